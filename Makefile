@@ -1,0 +1,102 @@
+# lappet-rx build, lint and test entry points
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+.DELETE_ON_ERROR:
+
+NPROC := $(shell nproc 2>/dev/null || echo 4)
+export TMPDIR ?= /tmp
+
+PYTHON ?= python3
+BUILD := build
+RTL := rtl
+
+# Shipped builds, one file list each (paths inside are relative to the list)
+BUILDS := lrx_top lrx_frontend lrx_backend
+SIM_MACROS_F := $(RTL)/sim_macros.f
+MACRO_MODULES := $(sort $(basename $(notdir $(wildcard $(RTL)/macros/*.sv))))
+
+# Simulator settings shared by every test fragment
+VERILATOR ?= verilator
+VERILATOR_COVERAGE ?= verilator_coverage
+VL_BUILD_JOBS ?= 2
+VL_SEED ?= 20417
+VL_FLAGS ?= --assert --timing -Wno-fatal -Wno-lint -Wno-style \
+            --x-assign unique --x-initial unique -O2 \
+            -CFLAGS -O1 -j $(VL_BUILD_JOBS)
+VL_RUN_ARGS ?= +verilator+rand+reset+2 +verilator+seed+$(VL_SEED)
+
+# Coverage builds add these to VL_FLAGS (set by the coverage target)
+VL_COVERAGE_FLAGS := --coverage-line --coverage-branch
+
+# Test runner settings
+TEST_JOBS ?= $(shell echo $$(( $(NPROC) / $(VL_BUILD_JOBS) > 0 ? $(NPROC) / $(VL_BUILD_JOBS) : 1 )))
+TEST_TIMEOUT ?= 1800
+KNOWN_ISSUES := dv/known_issues.txt
+
+# Test fragments append to TESTS and define test-<name>
+TESTS :=
+TEST_FRAGMENTS := $(sort $(wildcard dv/unit/*/test.mk)) $(sort $(wildcard dv/top/*.mk))
+include $(TEST_FRAGMENTS)
+
+# Synthesis and other vendor tool rules
+include tools/tools.mk
+
+.PHONY: help lint test coverage clean $(addprefix lint-,$(BUILDS))
+
+help:
+	@echo "Targets:"
+	@echo "  lint       Verilator -Wall and slang on each shipped build ($(BUILDS))"
+	@echo "  test       run every registered test, pass/fail table, known issues from $(KNOWN_ISSUES)"
+	@echo "  test-NAME  run one test (output on the terminal, build in $(BUILD)/NAME)"
+	@echo "  coverage   line and branch coverage of the tests, summary in $(BUILD)/coverage"
+	@printf '  %s\n' $(TOOLS_HELP)
+	@echo "  clean      remove $(BUILD)/"
+	@echo "Registered tests: $(if $(strip $(TESTS)),$(sort $(TESTS)),(none))"
+	@echo "Variables: VERILATOR VL_FLAGS VL_RUN_ARGS VL_SEED VL_BUILD_JOBS TEST_JOBS TEST_TIMEOUT TESTS"
+
+# Lint
+lint:
+	@$(MAKE) --no-print-directory -k $(addprefix lint-,$(BUILDS))
+	@echo "lint: all builds clean"
+
+LINT_WAIVERS_VLT := $(RTL)/lint_waivers.vlt
+LINT_WAIVERS_SLANG := $(RTL)/lint_waivers.slang
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@mkdir -p $(BUILD)/lint
+	@for list in $(RTL)/$*.f $(SIM_MACROS_F) $(LINT_WAIVERS_VLT) $(LINT_WAIVERS_SLANG); do \
+	  if [ ! -f $$list ]; then echo "lint $*: ERROR: $$list does not exist" >&2; exit 1; fi; \
+	done
+	@status=0; \
+	echo "lint $*: verilator --lint-only -Wall"; \
+	$(VERILATOR) --lint-only -Wall --top-module $* $(LINT_WAIVERS_VLT) \
+	  -F $(RTL)/$*.f -F $(SIM_MACROS_F) > $(BUILD)/lint/$*.verilator.log 2>&1 || status=1; \
+	cat $(BUILD)/lint/$*.verilator.log; \
+	echo "lint $*: slang"; \
+	slang --top $* -Werror -f $(LINT_WAIVERS_SLANG) \
+	  -F $(RTL)/$*.f -F $(SIM_MACROS_F) > $(BUILD)/lint/$*.slang.log 2>&1 || status=1; \
+	cat $(BUILD)/lint/$*.slang.log; \
+	if [ $$status -ne 0 ]; then echo "lint $*: FAILED" >&2; exit 1; fi; \
+	echo "lint $*: clean"
+
+# Tests
+RUN_TESTS = $(PYTHON) scripts/run_tests.py --make "$(MAKE)" --jobs $(TEST_JOBS) \
+            --timeout $(TEST_TIMEOUT) --known $(KNOWN_ISSUES)
+
+test:
+	@$(RUN_TESTS) --build $(BUILD) $(sort $(TESTS))
+
+# Coverage: the tests rebuilt with coverage, merged, summarized per RTL file
+coverage:
+	@rm -rf $(BUILD)/coverage
+	@mkdir -p $(BUILD)/coverage/data
+	@$(RUN_TESTS) --build $(BUILD) --log-dir $(BUILD)/coverage/logs \
+	  --coverage-dir $(BUILD)/coverage/data --run-args "$(VL_RUN_ARGS)" --no-fail \
+	  --set "VL_FLAGS=$(VL_FLAGS) $(VL_COVERAGE_FLAGS)" $(sort $(TESTS))
+	@$(PYTHON) scripts/coverage_summary.py --verilator-coverage $(VERILATOR_COVERAGE) \
+	  --out $(BUILD)/coverage --rtl $(RTL) $(BUILD)/coverage/data
+
+clean:
+	rm -rf $(BUILD)

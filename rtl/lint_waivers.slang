@@ -1,0 +1,1 @@
+# slang lint waivers (-Wno-<name>), each with its reason
