@@ -27,8 +27,9 @@ VL_FLAGS ?= --assert --timing -Wno-fatal -Wno-lint -Wno-style \
             -CFLAGS -O1 -j $(VL_BUILD_JOBS)
 VL_RUN_ARGS ?= +verilator+rand+reset+2 +verilator+seed+$(VL_SEED)
 
-# Coverage builds add these to VL_FLAGS (set by the coverage target)
-VL_COVERAGE_FLAGS := --coverage-line --coverage-branch
+# Coverage builds add this to VL_FLAGS. Line coverage also counts each arm of
+# an if or case as a branch point, which the summary reports as branches.
+VL_COVERAGE_FLAGS := --coverage-line
 
 # Test runner settings
 TEST_JOBS ?= $(shell echo $$(( $(NPROC) / $(VL_BUILD_JOBS) > 0 ? $(NPROC) / $(VL_BUILD_JOBS) : 1 )))
