@@ -8,7 +8,7 @@ GATESYN ?= gatesyn
 ELAB_TOP := lrx_top
 ELAB_DIR := $(BUILD)/elab
 ELAB_MACRO_FILES := $(sort $(wildcard $(RTL)/macros/*.sv))
-ELAB_FLAGS := --rules chip --no-latches --no-async --no-three-state --rising-only \
+ELAB_FLAGS := --rules chip --portable --no-latches --no-async --no-three-state --rising-only \
               --clock i_clk --reset i_rst_n --threads $(NPROC)
 
 .PHONY: elab
@@ -30,4 +30,43 @@ elab:
 	  echo "elab: FAILED, latches listed in $(ELAB_DIR)/$(ELAB_TOP)_latch.txt" >&2; exit 1; fi; \
 	echo "elab: clean"
 
-TOOLS_HELP := 'elab       synthesis reads $(ELAB_TOP) with the macros as black boxes and refuses latches, loops, undriven and multiply driven nets'
+# Synthesis of the full design at the ASAP7 slow corner (RVT), macros from their Liberty.
+# The standard cell Liberty comes first because the first file sets the units.
+SYNTH_TOP := lrx_top
+SYNTH_DIR := $(BUILD)/synth
+SYNTH_SDC := syn/$(SYNTH_TOP).sdc
+ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_CELL_LIBS = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
+                    AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+                    OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+                    SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_MACRO_LIBS = $(foreach module,$(MACRO_MODULES),$(ASAP7_LIB_DIR)/$(module).lib)
+SYNTH_DONT_USE := '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
+SYNTH_FLAGS := --reset i_rst_n --same-polarity --threads $(NPROC)
+
+.PHONY: synth
+
+synth:
+	@mkdir -p $(SYNTH_DIR)
+	@if [ -z "$(FLOW_HOME)" ]; then echo "synth: ERROR: FLOW_HOME is not set (the OpenROAD flow with the ASAP7 platform)" >&2; exit 1; fi
+	@for file in $(RTL)/$(SYNTH_TOP).f $(SYNTH_SDC) $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS); do \
+	  if [ ! -f $$file ]; then echo "synth: ERROR: $$file does not exist" >&2; exit 1; fi; \
+	done
+	@echo "synth: $(GATESYN) on $(SYNTH_TOP) at the slow corner"
+	@status=0; \
+	$(GATESYN) --top $(SYNTH_TOP) $(SYNTH_FLAGS) \
+	  $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(lib)) \
+	  $(foreach cell,$(SYNTH_DONT_USE),--dont-use $(cell)) \
+	  --sdc $(SYNTH_SDC) --stat $(SYNTH_DIR)/cells.txt -o $(SYNTH_DIR)/$(SYNTH_TOP).v \
+	  -F $(RTL)/$(SYNTH_TOP).f > $(SYNTH_DIR)/gatesyn.log 2>&1 || status=$$?; \
+	if [ $$status -ne 0 ]; then cat $(SYNTH_DIR)/gatesyn.log; echo "synth: FAILED (exit $$status)" >&2; exit 1; fi; \
+	{ grep -E 'FLOW-040|FLOW-046' $(SYNTH_DIR)/gatesyn.log; grep -E 'Chip area|sequential elements' $(SYNTH_DIR)/cells.txt; } \
+	  > $(SYNTH_DIR)/report.txt || true; \
+	cat $(SYNTH_DIR)/report.txt; \
+	if grep -qE 'SDC-002|Error' $(SYNTH_DIR)/gatesyn.log; then \
+	  grep -E 'SDC-002|Error' $(SYNTH_DIR)/gatesyn.log; echo "synth: FAILED, see $(SYNTH_DIR)/gatesyn.log" >&2; exit 1; fi; \
+	if ! grep -q 'FLOW-040' $(SYNTH_DIR)/gatesyn.log; then echo "synth: FAILED, no area and slack summary" >&2; exit 1; fi; \
+	echo "synth: area and worst slack in $(SYNTH_DIR)/report.txt"
+
+TOOLS_HELP := 'elab       synthesis reads $(ELAB_TOP) with the macros as black boxes and refuses latches, loops, undriven and multiply driven nets' \
+              'synth      synthesis of $(SYNTH_TOP) at the ASAP7 slow corner, area and worst slack in $(SYNTH_DIR)/report.txt'
