@@ -1,0 +1,2 @@
+common/lrx_ram_sp.sv
+common/lrx_ram_1r1w.sv
