@@ -1,0 +1,132 @@
+=============
+Design review
+=============
+
+The architecture was reviewed before any design work by reviewers who had no
+part in it and had only the requirements and the plan. They worked concrete
+cases through the plan and recomputed its budgets. A second review of the
+plan added cases 9 to 13. Each case below held for the plan as first written.
+The fix is now part of the specification, and the last column names the test
+or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 30 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - After a reset the timing buffer still holds old or random samples, and
+       the sliding window subtracts terms that were never added, so the timing
+       sum is wrong for good (and X forever in a four-state start). CIC
+       integrators have the same problem.
+     - Data corruption
+     - Per-channel fill counts suppress the subtraction until 128 samples have
+       been written since reset or enable. Every RAM-backed history reads
+       unwritten entries as zero. Integrators are cleared on reset and enable.
+       RAM models power up random.
+     - Not yet written: a reset in the middle of a strong burst, then a weak
+       burst at another timing phase on the same channel.
+   * - 2
+     - A symbol emitted one symbol behind real time waits 2 to 4 more sample
+       periods, about 17,000 cycles against a 720-cycle budget.
+     - Missed target
+     - Each symbol is interpolated as soon as the last sample of its cubic
+       support is written, with the newest estimate.
+     - Not yet written: the latency measurement with the last symbol at every
+       position relative to the sample grid.
+   * - 3
+     - Releasing a whole normalization block at once gives each sample a delay
+       that depends on its place in the block, so time stamps of bursts one
+       period apart could differ by 16 periods.
+     - Corrupt record field
+     - Normalization is a 16-sample delay line per channel, one sample in and
+       one out each period, scaled by its own block's shift.
+     - Not yet written: bursts started at 16 consecutive sample offsets give
+       time stamps one period apart.
+   * - 4
+     - An error response to a header write leaves the slot without its
+       completion mark, and software freeing in order waits on it forever.
+     - Hang of delivery
+     - The failed header's channel, slot and sequence number are latched with
+       an interrupt, and the slot is answered in ``RING_DONE``.
+     - Not yet written: error responses on payload and header writes, with
+       delivery continuing on every channel.
+   * - 5
+     - Near 600 Hz the eighth-power frequency estimate lands on the wrong
+       branch, every symbol is rotated by a sector and the header CRC fails.
+     - Data loss
+     - Successive estimates are unwrapped onto the nearest branch, the window
+       restarts at the detection point, and the frame sync corrects the whole
+       sectors from the angle of the sync correlation.
+     - Not yet written: maximum-length frames at 600 and 650 Hz at 15 dB.
+   * - 6
+     - A fade long enough to close the squelch re-arms the channel, and the
+       returning signal fires a ramp that aborts a frame that would decode.
+     - Data loss, counted
+     - A channel with an open frame is armed only after the squelch has stayed
+       closed for the bridge time.
+     - Not yet written: fades shorter and longer than the bridge time.
+   * - 7
+     - A final codeword queues behind mid-frame work of 15 other channels at
+       the decoder, the drain, the AXI slots and the timing replay, breaking
+       the 2 us bound.
+     - Missed target
+     - Final codewords and headers go first at every shared resource, one AXI
+       slot is kept for them, and real-time symbols go ahead of replays.
+     - Not yet written: one-channel latency with 15 channels in mid-frame.
+   * - 8
+     - With one shared ring freed in order, one 2,000-byte frame holds its slot
+       for 0.52 s and the ring fills behind it.
+     - Data loss, counted
+     - Every channel has its own ring.
+     - Not yet written: one long frame and 15 channels of short frames into
+       small rings, with no drop.
+   * - 9
+     - A weak burst follows a strong one after a 4-symbol gap at another
+       timing phase. From symbol 24 the sliding window still holds four
+       symbols of the strong burst, which outweigh the weak burst, so part of
+       its header is sampled half a symbol off and the CRC fails.
+     - Data loss
+     - A burst start clears the channel's window sum and fill count, so the
+       window holds only the new burst.
+     - Not yet written: a 20 dB weaker burst 4 symbols after a strong one at
+       half a symbol different timing.
+   * - 10
+     - Two header write errors close together. One sticky register holds only
+       one, and the other slot never gets its sequence number, so its ring
+       stalls for good.
+     - Hang of delivery
+     - ``RING_DONE`` advances on every header response, good or bad, and the
+       host treats a completed slot without its expected sequence number as
+       failed and frees it.
+     - Not yet written: two header errors on different channels within 1 us.
+   * - 11
+     - After a reset, records left in host memory carry sequence numbers that
+       the restarted DMA will use again, so an old record looks complete.
+     - Stale data delivered
+     - Sequence numbers start at 1 and skip 0, and software clears the
+       sequence word of every slot before it enables a ring after reset
+       (Interface specification, section Reset).
+     - Not yet written: a reset with records in the ring, then new records
+       into the same ring.
+   * - 12
+     - At Es/N0 = 15 dB the differential symbol error rate is about 2.9 %, so
+       a 14-symbol header is clean in only about two thirds of bursts. Locking
+       only on a clean header cannot acquire 98 % of bursts.
+     - Missed target
+     - Open. The Design specification, section Frame sync, gives the
+       acquisition measure and the header retry it uses.
+     - Not yet written: the acquisition run at 15 dB.
+   * - 13
+     - A four-error codeword whose values make S3 = S4 = S5 = 0 gives a
+       Berlekamp-Massey register length of 3 with a locator of degree 0. The
+       degree, root and range checks all pass, and four wrong bytes are
+       delivered as good.
+     - Data corruption
+     - The decoder also fails a codeword when the register length exceeds 3
+       or differs from the degree of the locator.
+     - Not yet written: four-error patterns with S3 = S4 = S5 = 0.

@@ -1,0 +1,401 @@
+=====================
+lappet-rx interface
+=====================
+
+lappet-rx is a sixteen-channel D8PSK burst receiver. It takes complex ADC words
+at 25.2 MS/s, tunes and decimates sixteen 25 kHz channels, demodulates every
+burst at 10.5 ksymbol/s and writes each received frame as a time-stamped record
+into a per-channel ring in host memory. Software configures it over APB and
+collects records from memory. This document specifies everything that is seen
+at the ports, in the registers and in host memory, and it is the reference for
+the transaction model and the tests.
+
+Everything runs on one clock, ``i_clk``, at 360 MHz, with one synchronous
+active-low reset, ``i_rst_n``. Every input is sampled and every output is
+driven on the rising edge of ``i_clk``. There is no other clock domain and no
+synchronizer.
+
+Ports
+=====
+
+=====================  =====  =====  ==============================================
+Port                   Dir    Width  Function
+=====================  =====  =====  ==============================================
+``i_clk``              in     1      Clock, 360 MHz
+``i_rst_n``            in     1      Synchronous reset, active low
+``i_adc_valid``        in     1      ADC word valid
+``i_adc_i``            in     16     ADC in-phase word, two's complement
+``i_adc_q``            in     16     ADC quadrature word, two's complement
+``i_station_time``     in     64     Station time, free-running, any unit
+``i_psel``             in     1      APB select
+``i_penable``          in     1      APB enable
+``i_pwrite``           in     1      APB write
+``i_paddr``            in     12     APB byte address
+``i_pwdata``           in     32     APB write data
+``i_pstrb``            in     4      APB write strobes
+``i_pprot``            in     3      APB protection, ignored
+``o_prdata``           out    32     APB read data
+``o_pready``           out    1      APB ready
+``o_pslverr``          out    1      APB error
+``o_awid``             out    4      AXI write ID, always zero
+``o_awaddr``           out    32     AXI write address
+``o_awlen``            out    8      AXI burst length minus one, at most 16
+``o_awsize``           out    3      AXI beat size, always 4 (16 bytes)
+``o_awburst``          out    2      AXI burst type, always INCR
+``o_awlock``           out    1      Always zero
+``o_awcache``          out    4      Always 0b0011 (bufferable, modifiable)
+``o_awprot``           out    3      Always 0b000
+``o_awqos``            out    4      Always zero
+``o_awvalid``          out    1      AXI write address valid
+``i_awready``          in     1      AXI write address ready
+``o_wdata``            out    128    AXI write data
+``o_wstrb``            out    16     AXI write strobes
+``o_wlast``            out    1      AXI last beat
+``o_wvalid``           out    1      AXI write data valid
+``i_wready``           in     1      AXI write data ready
+``i_bid``              in     4      AXI response ID, ignored
+``i_bresp``            in     2      AXI response
+``i_bvalid``           in     1      AXI response valid
+``o_bready``           out    1      AXI response ready
+``o_irq``              out    1      Interrupt, level, active high
+=====================  =====  =====  ==============================================
+
+ADC input
+---------
+
+The front end delivers one complex word per ``i_adc_valid`` cycle, at 25.2 MS/s
+on average, which is exactly 7 words in 100 cycles. Two valid cycles are never
+closer than 14 cycles. The block never stalls the ADC and has no ready. A valid
+cycle that comes fewer than 14 cycles after the previous accepted one is a
+protocol violation: the word is dropped, ``IRQ_STATUS.INPUT_OVERRUN`` is set and
+the following words are processed normally. The first valid after reset is
+always accepted.
+
+Station time
+------------
+
+``i_station_time`` is a 64-bit count supplied by the station, in any unit. The
+block samples it once per channel-filter output period (42 kS/s) into a ring of
+256 entries. A record's time stamp is the entry of the period in which the
+centre sample of the last sync symbol left the matched filter. It is therefore
+exact to one output period (23.8 us), whatever the processing delay inside the
+block was. The fixed delay from the antenna to the matched filter output is
+given in the Design specification, section Front end.
+
+Reset
+=====
+
+The block has one reset for its one clock domain, so there is no case of one
+part being reset alone. The APB completer and the AXI master are reset with
+the rest of the block, as the AMBA protocols require.
+
+While ``i_rst_n`` is low:
+
+* no ADC word is accepted,
+* ``o_pready`` is low and no APB transfer completes,
+* ``o_awvalid``, ``o_wvalid`` and ``o_bready`` are low,
+* ``o_irq`` is low.
+
+Reset clears every register to the reset value of the register map, every
+index, counter and sequence number, and all control state in every unit. RAM
+contents are not reset. Each RAM-backed history keeps a per-channel fill count
+that reset clears, and entries not written since then read as zero, so nothing
+from before the reset reaches a sum, an estimate or a decision.
+
+In the first cycle after ``i_rst_n`` rises, an ADC word is accepted and an APB
+transfer may start. A reset in the middle of an AXI burst abandons it. The
+interconnect must be reset with the block, as AXI requires, so no response to
+a burst issued before the reset arrives afterwards.
+
+After reset, software must clear the record sequence word (bytes 28 to 31) of
+every slot of a ring before it enables the DMA on that ring again, because
+sequence numbers restart at 1 and a stale record from before the reset would
+otherwise look complete. This is the host's part of the record ownership rule
+below.
+
+Warm-up
+-------
+
+A channel can report a burst only after its filters and averages hold samples
+written since its enable. The warm-up after reset or after a channel enable is
+given in the Design specification, section Burst detector. A retune (a new
+``PHASE_INC``) takes effect at the next ADC word without resetting the phase
+accumulator. The filters then still hold samples of the old frequency for
+their own length, which is the same warm-up, but no state is cleared.
+
+APB completer
+=============
+
+The completer follows APB4. A transfer takes its setup cycle and at least one
+access cycle. Writes and reads of every register except the counters complete
+in the first access cycle (``o_pready`` high, no wait state). Reads of the
+counter block (offsets 0x400 to 0x7FF) take one wait state, because the read
+multiplexer is pipelined. ``i_pprot`` is ignored. ``i_pstrb`` applies byte by
+byte to writable fields.
+
+``o_pslverr`` is raised, and the write has no effect, in these cases:
+
+* an address that is not in the register map (reads and writes),
+* a write to ``RING_BASE`` or ``RING_SIZE`` while ``DMA_CTRL.ENABLE`` is set or
+  ``DMA_STATUS.IDLE`` is clear,
+* a write to ``RING_BASE`` whose bits 10 to 0 are not zero, or to ``RING_SIZE``
+  with a value above 8,
+* a write to ``RING_FREE`` that would free a slot whose header has not been
+  answered, that is when ``(value - RING_DONE) mod 2**16`` is between 1 and
+  32767.
+
+Writes to read-only registers are ignored without an error.
+
+Register map
+============
+
+.. include:: registers.rst
+
+Requests that meet
+==================
+
+Every place where two requests can meet on one register, index or resource
+has one defined outcome.
+
+=================================================  ==========================================================
+Meeting                                            Outcome
+=================================================  ==========================================================
+APB write to a setting a unit is reading           The new value is seen by every unit from the cycle after
+                                                   the APB access cycle. A phase increment applies from the
+                                                   next ADC word. Thresholds apply from the next sample or
+                                                   symbol of each channel. No unit sees a mix of old and
+                                                   new bits of one field.
+Host writes ``RING_FREE`` in the cycle the DMA     The allocation uses the old free index. The new value
+allocates a slot on that channel                   applies from the next cycle. The DMA can therefore see a
+                                                   ring as full one cycle longer, never as having more room.
+Event and counter clear in the same cycle          A read of a counter clears it. If an event of that counter
+                                                   arrives in the same cycle as the clearing read, the read
+                                                   returns the old value and the counter becomes 1.
+Two events on one counter in one cycle             Cannot happen. Each counter has one source, and every
+                                                   source reports at most one event per cycle.
+W1C write and a new event on ``IRQ_STATUS`` or     The new event wins and the bit stays set.
+``HDR_ERR`` in the same cycle
+Second header write error while ``HDR_ERR.VALID``  The register keeps the first error. The second failed slot
+is set                                             is still answered in its channel's ``RING_DONE``, so the
+                                                   host finds it by its sequence word (see Records).
+Channel enable falls while a frame is open         The frame is closed as an aborted record.
+DMA disabled while records are open                Open records are closed as aborted. Their header is
+                                                   written once their outstanding data responses are in.
+                                                   New frames are dropped and counted as ring-full drops.
+RAM port conflicts inside units                    Each unit arbitrates its own RAM port with a fixed
+                                                   priority and a stated bound, given in the Design
+                                                   specification. None of them is visible at the ports
+                                                   beyond the latency bounds.
+=================================================  ==========================================================
+
+Host rings and records
+======================
+
+Every channel has its own ring in host memory, because a slot stays open for a
+whole frame (up to 0.52 s) and a shared ring freed in order would fill behind
+one long frame. A ring of channel ``n`` holds ``2**RING_SIZE(n)`` slots of
+2,048 bytes starting at ``RING_BASE(n)``, which must be 2 KB aligned. A ring of
+size 0 has one slot.
+
+Indices
+-------
+
+Three free-running 16-bit indices describe a ring. Slot ``k`` of the ring is
+at ``RING_BASE + (k mod 2**RING_SIZE) * 2048``.
+
+============  ==========  ====================================================
+Index         Written by  Meaning
+============  ==========  ====================================================
+RING_ALLOC    DMA         Slots allocated. Incremented when a frame locks and
+                          the ring has room.
+RING_DONE     DMA         Slots completed. Incremented when the header write of
+                          the oldest allocated slot is answered, good or bad.
+RING_FREE     Host        Slots the host has finished with.
+============  ==========  ====================================================
+
+The DMA allocates a slot only while ``(RING_ALLOC - RING_FREE) mod 2**16`` is
+less than the number of slots. Slots from ``RING_DONE`` up to ``RING_ALLOC``
+belong to the DMA, and it writes nowhere else. Slots from ``RING_FREE`` up to
+``RING_DONE`` belong to the host, and the DMA never writes them. Writing
+``RING_BASE`` or ``RING_SIZE`` resets the channel's three indices to zero.
+
+Records complete in ring order, because each record's header is written only
+after the header of the record before it on that channel. A frame that finds
+no free slot, or finds the DMA disabled, is dropped at lock, nothing is
+written, and ``CNT_RING_FULL`` counts it.
+
+Record layout
+-------------
+
+A record is a 32-byte header at slot offset 0 followed by the payload at
+offset 32. The payload of codeword ``i`` starts at offset ``32 + 249 * i``.
+All multi-byte fields are little-endian.
+
+======  =====  ========================  =============================================
+Offset  Bytes  Field                     Meaning
+======  =====  ========================  =============================================
+0       8      time stamp                Station time ring entry of the last sync symbol
+8       2      length                    Header length field, 1 to 2,000 (bits 11:0)
+10      1      frame type                Header type field (bits 3:0)
+11      1      frame sequence            Header sequence field
+12      1      channel                   Channel number (bits 3:0)
+13      1      status                    See below
+14      2      power                     Burst power at the burst start, power units
+16      2      timing                    Timing estimate at the last sync symbol
+18      2      frequency                 Corrected frequency estimate, signed
+20      2      corrected bytes           Bytes corrected by the decoder in this record
+22      2      failed codewords          Bit ``i`` set: codeword ``i`` failed
+24      2      payload bytes             Payload bytes written (the length unless closed early)
+26      2      reserved                  Zero
+28      4      record sequence           Per-channel record number, never zero
+======  =====  ========================  =============================================
+
+Status byte:
+
+====  ==========================================================================
+Bits  Meaning
+====  ==========================================================================
+1:0   0 complete, 1 aborted (burst start, channel disable or DMA disable while
+      open), 2 overrun (a codeword half or the job queue was still busy)
+2     An error response was received for a payload write of this record
+3     At least one codeword failed to decode. Its bytes are written uncorrected.
+7:4   Zero
+====  ==========================================================================
+
+Units of the estimates: power is ``256 * log2(P)`` where ``P`` is the mean
+squared magnitude of the matched filter output in its least significant bits,
+including the exponent. Timing is a fraction of a symbol, 65,536 per symbol.
+Frequency is a phase step per symbol, 65,536 per turn, so the offset in hertz
+is ``frequency * 10500 / 65536``.
+
+A failed codeword is written uncorrected with its bit set in the failed
+codewords field and status bit 3. Software must treat its bytes as bad data.
+A record that was closed early (aborted or overrun) holds the codewords
+drained before it closed. The payload bytes field gives how many.
+
+Ownership and completion
+------------------------
+
+The header is written as one two-beat burst after every payload write of its
+record has been answered. The beat holding the record sequence number (bytes
+16 to 31) is the last beat written. Record sequence numbers count each
+channel's allocations from 1 after reset, skip 0 when they wrap, and are never
+0. The host expects the sequence numbers of a channel in order: a slot is
+complete when its record sequence word equals the next number expected.
+
+The normal software loop for one channel is:
+
+1. Read ``RING_DONE``. Every slot before it has been answered.
+2. For each such slot, read the record sequence word. If it is the expected
+   number, the record is complete and valid. If it is anything else, the header
+   write failed (see ``HDR_ERR``) and the slot holds no usable record.
+3. Consume the records, clear their sequence words, and write the new
+   ``RING_FREE``.
+
+Two records' header errors close together are both answered in ``RING_DONE``,
+so neither ring stalls, although ``HDR_ERR`` holds only the first.
+
+AXI4 write master
+=================
+
+The master writes only. It uses one ID (zero), INCR bursts of 16-byte beats
+(``o_awsize`` = 4) and at most 17 beats (``o_awlen`` at most 16), and a burst
+never crosses a 2 KB slot. At most four bursts are outstanding, and one of the
+four is kept for final codewords and headers so that a record's completion
+never waits behind mid-frame writes. The write data of a burst follows its
+address in order, and ``o_wvalid`` is never raised for a burst whose address
+has not been issued or is issued in the same cycle. Payloads stay stable while
+a valid is high and its ready is low. ``o_bready`` is high whenever the block
+is out of reset.
+
+One channel's writes are issued in the order of its record: the payload
+bursts of codeword 0, 1 and so on, then the header. Writes of different
+channels interleave freely, and the final codeword and header of any record go
+ahead of mid-frame codewords of other channels.
+
+An error response (SLVERR or DECERR) to a payload burst sets bit 2 of the
+record's status and ``IRQ_STATUS.BUS_ERROR`` and counts in ``CNT_BUS_ERROR``.
+An error response to a header write also latches ``HDR_ERR`` and
+``HDR_ERR_SEQ`` if ``HDR_ERR.VALID`` is clear, and sets
+``IRQ_STATUS.HEADER_ERROR``. ``RING_DONE`` advances in both cases.
+
+Interrupts
+==========
+
+``o_irq`` is high while any bit of ``IRQ_STATUS`` is set whose bit in
+``IRQ_ENABLE`` is set. ``IRQ_STATUS.RECORDS`` is set by coalescing: when
+``IRQ_COUNT`` records (if not zero) have completed since it was last set, or
+when ``IRQ_TIMEOUT`` cycles (if not zero) have passed since the first
+completion that has not been signalled yet, whichever comes first.
+
+Frame format
+============
+
+.. include:: frame_format.rst
+
+Burst life cycle
+================
+
+Each channel runs the same life cycle. A channel with no frame open is armed
+when its squelch is closed, or when the frame sync has released its last
+burst. A channel with a frame open is armed only after its squelch has stayed
+closed for ``BRIDGE_TIME`` samples, so a short fade does not abort a frame
+that would still decode. An armed channel whose ramp detector fires starts a
+burst and is disarmed.
+
+After a burst start the timing unit acquires over 24 symbols, replays the
+buffered samples from before the detection point and then streams that
+channel's symbols without a break until the next burst start on it. The frame
+sync searches the stream from the burst start for ``SEARCH_LENGTH`` symbols. A
+candidate whose header passes the CRC and the length check locks the channel,
+and the frame then runs to the symbol count of its length field even if the
+squelch closes, so a faded frame ends in a record with failed codewords
+flagged. After the frame ends the channel is released and armed, and the frame
+sync searches the continuing stream again for ``SEARCH_LENGTH`` symbols, so a
+second burst after a short gap is found from its own ramp or from the running
+stream. A burst start while a frame is still open, which is possible only
+after the bridge time, closes that frame as an aborted record.
+
+Frame accounting
+----------------
+
+Every accepted sync ends in a record or a counted drop within the frame's
+symbol count plus the back-end latency bound.
+
+=======================================================  ===========================================  ==================
+Event                                                    Action                                       Counter
+=======================================================  ===========================================  ==================
+Header CRC or length check fails                         Candidate dropped, next candidate checked    CNT_CRC_FAIL
+Candidate queue full                                     Newest candidate dropped                     CNT_CAND_OVERFLOW
+Ring full or DMA disabled at lock                        Frame dropped, nothing written               CNT_RING_FULL
+Codeword half still draining, or job queue full          Frame closed as an overrun record            CNT_OVERRUN
+Burst start or channel disable while a frame is open     Frame closed as an aborted record            CNT_ABORTED
+Decoder failure                                          Codeword written uncorrected and flagged     CNT_FAILED_CW
+Error response to a payload write                        Record status bit 2, interrupt               CNT_BUS_ERROR
+Error response to a header write                         ``HDR_ERR`` latched, interrupt               CNT_BUS_ERROR
+ADC valid closer than 14 cycles                          Word dropped                                 INPUT_OVERRUN bit
+=======================================================  ===========================================  ==================
+
+Channel-filter boundary
+=======================
+
+The front end and the back end meet at a valid-qualified sample interface
+with no ready. The statistical tests drive the back end there directly at the
+full rate, so the interface is part of this specification.
+
+===================  =====  ================================================
+Field                Width  Meaning
+===================  =====  ================================================
+valid                1      Sample present
+channel              4      Channel number
+period               8      Output period index, one step per 42 kS/s period
+exponent             3      Block exponent, 0 to 7
+i, q                 12     Mantissas, two's complement
+===================  =====  ================================================
+
+The sample value is the mantissa times ``2**exponent``. Two valid cycles are
+never closer than 40 cycles. All samples of one period carry the same period
+index and come in increasing channel order, one per enabled channel. The
+period index increments by one from one period to the next and wraps at 256.
+In normal operation a period lasts 8,400 cycles. The statistical tests may
+shorten it to as little as the spacing of its samples allows.
