@@ -1,2 +1,3 @@
 common/lrx_ram_sp.sv
 common/lrx_ram_1r1w.sv
+common/lrx_fifo.sv
