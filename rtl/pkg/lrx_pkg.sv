@@ -249,6 +249,8 @@ package lrx_pkg;
     logic [NUM_CHANNELS-1:0][RING_INDEX_W-1:0] free_index;
     logic [7:0]   irq_count;
     logic [23:0]  irq_timeout;
+    logic         header_error_clear;
+    chan_mask_t   ring_reset;
   } backend_cfg_t;
 
   // Per-channel event, one cycle
