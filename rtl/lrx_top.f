@@ -1,5 +1,6 @@
 pkg/lrx_pkg.sv
 pkg/lrx_tables_pkg.sv
+pkg/lrx_regs_pkg.sv
 common/lrx_ram_sp.sv
 common/lrx_ram_1r1w.sv
 common/lrx_fifo.sv
