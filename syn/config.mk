@@ -1,0 +1,36 @@
+# OpenROAD flow settings for lrx_top on ASAP7
+
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
+
+export PLATFORM = asap7
+export DESIGN_NAME = lrx_top
+export DESIGN_NICKNAME = lrx_top
+
+# Sources from the shipped file list, read with slang for the packages
+export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(shell sed -e 's/#.*//' -e 's|//.*||' $(RTL_DIR)/lrx_top.f))
+export VERILOG_DEFINES = -D SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SDC_FILE = $(SYN_DIR)/lrx_top.sdc
+
+# RAM macros that the wrappers can choose
+LRX_MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
+             fakeram7_256x34 fakeram7_64x256 fakeram_256x64 fakeregfile_128x64 \
+             fakeregfile_32x46 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach macro,$(LRX_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(LRX_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# The fakeram macros have no layout, so their GDS cells stay empty
+export GDS_ALLOW_EMPTY = fake.*
+
+# Timing at the slow corner, hold also at the fast one
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2
