@@ -31,20 +31,14 @@ def read_known_issues(path):
 
 
 def child_makeflags():
-    # Keep command-line variables but drop the parent's job server and -j,
-    # because every test is its own make call and the runner sets the parallelism.
+    # Keep the flags and command-line variables but drop the parent's job server
+    # and -j, because each test is its own make call and the runner sets the parallelism.
     flags = os.environ.get("MAKEFLAGS", "")
-    words = shlex.split(flags) if flags else []
-    kept = []
-    for position, word in enumerate(words):
-        if word.startswith("--jobserver") or re.fullmatch(r"-?j\d*", word):
-            continue
-        if position == 0 and not word.startswith("-") and "=" not in word:
-            word = re.sub(r"j\d*", "", word)
-            if not word:
-                continue
-        kept.append(word)
-    return " ".join(shlex.quote(word) for word in kept)
+    head, separator, variables = flags.partition(" -- ")
+    if not separator and flags.startswith("-- "):
+        head, variables, separator = "", flags[3:], " -- "
+    head = re.sub(r"(^|\s)(-j\d*|--jobserver-(auth|fds)=\S+)(?=\s|$)", " ", head).strip()
+    return f"{head}{separator}{variables}" if separator else head
 
 
 def run_one(name, args):
