@@ -106,20 +106,20 @@ package lrx_pkg;
 
   // Front end to back end sample at the channel-filter boundary
   typedef struct packed {
-    chan_t                        channel;
-    period_t                      period;
-    exponent_t                    exponent;
-    logic signed [CF_MANT_W-1:0]  i;
-    logic signed [CF_MANT_W-1:0]  q;
+    chan_t                       channel;
+    period_t                     period;
+    exponent_t                   exponent;
+    logic signed [CF_MANT_W-1:0] i;
+    logic signed [CF_MANT_W-1:0] q;
   } cf_sample_t;
 
   // Matched filter output, to the burst detector and the timing unit
   typedef struct packed {
-    chan_t                        channel;
-    period_t                      period;
-    exponent_t                    exponent;
-    logic signed [MF_MANT_W-1:0]  i;
-    logic signed [MF_MANT_W-1:0]  q;
+    chan_t                       channel;
+    period_t                     period;
+    exponent_t                   exponent;
+    logic signed [MF_MANT_W-1:0] i;
+    logic signed [MF_MANT_W-1:0] q;
   } mf_sample_t;
 
   // Burst detector to timing unit
@@ -131,26 +131,26 @@ package lrx_pkg;
 
   // Timing unit to detector, one interpolated symbol
   typedef struct packed {
-    chan_t                    channel;
-    logic                     burst_start;
-    period_t                  period;
-    exponent_t                exponent;
-    logic signed [SYM_W-1:0]  i;
-    logic signed [SYM_W-1:0]  q;
-    timing_t                  timing;
-    power_t                   power;
+    chan_t                   channel;
+    logic                    burst_start;
+    period_t                 period;
+    exponent_t               exponent;
+    logic signed [SYM_W-1:0] i;
+    logic signed [SYM_W-1:0] q;
+    timing_t                 timing;
+    power_t                  power;
   } symbol_t;
 
   // Detector to frame sync, one decided symbol
   typedef struct packed {
-    chan_t       channel;
-    logic        burst_start;
-    period_t     period;
-    logic [2:0]  bits;
-    angle_t      diff_phase;
-    angle_t      frequency;
-    timing_t     timing;
-    power_t      power;
+    chan_t      channel;
+    logic       burst_start;
+    period_t    period;
+    logic [2:0] bits;
+    angle_t     diff_phase;
+    angle_t     frequency;
+    timing_t    timing;
+    power_t     power;
   } decision_t;
 
   // Frame sync to payload unit
@@ -161,41 +161,41 @@ package lrx_pkg;
   } frame_kind_e;
 
   typedef struct packed {
-    logic [TIME_W-1:0]    time_stamp;
-    logic [LENGTH_W-1:0]  length;
-    logic [TYPE_W-1:0]    frame_type;
-    logic [SEQ_W-1:0]     frame_sequence;
-    timing_t              timing;
-    angle_t               frequency;
-    power_t               power;
+    logic [TIME_W-1:0]   time_stamp;
+    logic [LENGTH_W-1:0] length;
+    logic [TYPE_W-1:0]   frame_type;
+    logic [SEQ_W-1:0]    frame_sequence;
+    timing_t             timing;
+    angle_t              frequency;
+    power_t              power;
   } frame_header_t;
 
   typedef struct packed {
-    frame_kind_e    kind;
-    chan_t          channel;
-    logic [1:0]     bit_count;
-    logic [2:0]     bits;
-    logic           last;
-    frame_header_t  header;
+    frame_kind_e   kind;
+    chan_t         channel;
+    logic [1:0]    bit_count;
+    logic [2:0]    bits;
+    logic          last;
+    frame_header_t header;
   } frame_token_t;
 
   // Payload unit and RS decoder
   typedef struct packed {
-    chan_t                       channel;
-    logic                        half;
-    logic                        final_codeword;
-    logic [GF_W-1:0]             length;
+    chan_t                          channel;
+    logic                           half;
+    logic                           final_codeword;
+    logic [GF_W-1:0]                length;
     logic [RS_PARITY-1:0][GF_W-1:0] syndrome;
   } rs_job_t;
 
   typedef struct packed {
-    chan_t                        channel;
-    logic                         half;
-    logic                         final_codeword;
-    logic                         failed;
-    logic [1:0]                   count;
-    logic [RS_T-1:0][GF_W-1:0]    position;
-    logic [RS_T-1:0][GF_W-1:0]    value;
+    chan_t                     channel;
+    logic                      half;
+    logic                      final_codeword;
+    logic                      failed;
+    logic [1:0]                count;
+    logic [RS_T-1:0][GF_W-1:0] position;
+    logic [RS_T-1:0][GF_W-1:0] value;
   } rs_result_t;
 
   // Payload unit to DMA
@@ -212,51 +212,51 @@ package lrx_pkg;
   } close_status_e;
 
   typedef struct packed {
-    record_kind_e                 kind;
-    chan_t                        channel;
-    logic [SLOT_OFFSET_W-1:0]     offset;
-    logic                         burst_first;
-    logic                         burst_last;
-    logic                         final_codeword;
-    logic [AXI_STRB_W-1:0]        strobe;
-    logic [AXI_DATA_W-1:0]        data;
-    close_status_e                status;
-    logic [15:0]                  corrected_bytes;
-    logic [15:0]                  failed_codewords;
-    frame_header_t                header;
+    record_kind_e             kind;
+    chan_t                    channel;
+    logic [SLOT_OFFSET_W-1:0] offset;
+    logic                     burst_first;
+    logic                     burst_last;
+    logic                     final_codeword;
+    logic [AXI_STRB_W-1:0]    strobe;
+    logic [AXI_DATA_W-1:0]    data;
+    close_status_e            status;
+    logic [15:0]              corrected_bytes;
+    logic [15:0]              failed_codewords;
+    frame_header_t            header;
   } record_token_t;
 
   // Configuration to the front end
   typedef struct packed {
-    chan_mask_t                       enable;
+    chan_mask_t                           enable;
     logic [NUM_CHANNELS-1:0][PHASE_W-1:0] phase_increment;
   } frontend_cfg_t;
 
   // Configuration to the back end
   typedef struct packed {
-    chan_mask_t   enable;
-    power_t       ramp_delta;
-    power_t       squelch_open;
-    power_t       squelch_close;
-    logic [15:0]  squelch_hang;
-    logic [15:0]  bridge_time;
-    logic [3:0]   noise_shift;
-    logic [SYNC_MAG_W-1:0]   sync_threshold;
-    logic [SEARCH_LEN_W-1:0] search_length;
-    logic                    dma_enable;
-    logic [NUM_CHANNELS-1:0][AXI_ADDR_W-1:0]  ring_base;
-    logic [NUM_CHANNELS-1:0][RING_LOG2_W-1:0] ring_log2_slots;
+    chan_mask_t                                enable;
+    power_t                                    ramp_delta;
+    power_t                                    squelch_open;
+    power_t                                    squelch_close;
+    logic [15:0]                               squelch_hang;
+    logic [15:0]                               bridge_time;
+    logic [3:0]                                noise_shift;
+    logic [SYNC_MAG_W-1:0]                     sync_threshold;
+    logic [SEARCH_LEN_W-1:0]                   search_length;
+    logic                                      dma_enable;
+    logic [NUM_CHANNELS-1:0][AXI_ADDR_W-1:0]   ring_base;
+    logic [NUM_CHANNELS-1:0][RING_LOG2_W-1:0]  ring_log2_slots;
     logic [NUM_CHANNELS-1:0][RING_INDEX_W-1:0] free_index;
-    logic [7:0]   irq_count;
-    logic [23:0]  irq_timeout;
-    logic         header_error_clear;
-    chan_mask_t   ring_reset;
+    logic [7:0]                                irq_count;
+    logic [23:0]                               irq_timeout;
+    logic                                      header_error_clear;
+    chan_mask_t                                ring_reset;
   } backend_cfg_t;
 
   // Per-channel event, one cycle
   typedef struct packed {
-    logic   valid;
-    chan_t  channel;
+    logic  valid;
+    chan_t channel;
   } chan_event_t;
 
   // Events and status from the back end
@@ -276,12 +276,12 @@ package lrx_pkg;
   typedef struct packed {
     logic [NUM_CHANNELS-1:0][RING_INDEX_W-1:0] alloc_index;
     logic [NUM_CHANNELS-1:0][RING_INDEX_W-1:0] done_index;
-    logic                     dma_idle;
-    logic                     header_error;
-    chan_t                    header_error_channel;
-    ring_index_t              header_error_index;
-    logic [RECORD_SEQ_W-1:0]  header_error_sequence;
-    logic                     irq_records;
+    logic                                      dma_idle;
+    logic                                      header_error;
+    chan_t                                     header_error_channel;
+    ring_index_t                               header_error_index;
+    logic [RECORD_SEQ_W-1:0]                   header_error_sequence;
+    logic                                      irq_records;
   } backend_status_t;
 
 endpackage

@@ -2,57 +2,57 @@
 module lrx_top
   import lrx_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
     // ADC words
-    input  logic                     i_adc_valid,
-    input  logic signed [ADC_W-1:0]  i_adc_i,
-    input  logic signed [ADC_W-1:0]  i_adc_q,
+    input logic                    i_adc_valid,
+    input logic signed [ADC_W-1:0] i_adc_i,
+    input logic signed [ADC_W-1:0] i_adc_q,
 
     // Station time
-    input  logic [TIME_W-1:0]        i_station_time,
+    input logic [TIME_W-1:0] i_station_time,
 
     // APB4 completer
-    input  logic                     i_psel,
-    input  logic                     i_penable,
-    input  logic                     i_pwrite,
-    input  logic [APB_ADDR_W-1:0]    i_paddr,
-    input  logic [APB_DATA_W-1:0]    i_pwdata,
-    input  logic [APB_DATA_W/8-1:0]  i_pstrb,
-    input  logic [2:0]               i_pprot,
-    output logic [APB_DATA_W-1:0]    o_prdata,
-    output logic                     o_pready,
-    output logic                     o_pslverr,
+    input  logic                    i_psel,
+    input  logic                    i_penable,
+    input  logic                    i_pwrite,
+    input  logic [  APB_ADDR_W-1:0] i_paddr,
+    input  logic [  APB_DATA_W-1:0] i_pwdata,
+    input  logic [APB_DATA_W/8-1:0] i_pstrb,
+    input  logic [             2:0] i_pprot,
+    output logic [  APB_DATA_W-1:0] o_prdata,
+    output logic                    o_pready,
+    output logic                    o_pslverr,
 
     // AXI4 write address
-    output logic [AXI_ID_W-1:0]      o_awid,
-    output logic [AXI_ADDR_W-1:0]    o_awaddr,
-    output logic [7:0]               o_awlen,
-    output logic [2:0]               o_awsize,
-    output logic [1:0]               o_awburst,
-    output logic                     o_awlock,
-    output logic [3:0]               o_awcache,
-    output logic [2:0]               o_awprot,
-    output logic [3:0]               o_awqos,
-    output logic                     o_awvalid,
-    input  logic                     i_awready,
+    output logic [  AXI_ID_W-1:0] o_awid,
+    output logic [AXI_ADDR_W-1:0] o_awaddr,
+    output logic [           7:0] o_awlen,
+    output logic [           2:0] o_awsize,
+    output logic [           1:0] o_awburst,
+    output logic                  o_awlock,
+    output logic [           3:0] o_awcache,
+    output logic [           2:0] o_awprot,
+    output logic [           3:0] o_awqos,
+    output logic                  o_awvalid,
+    input  logic                  i_awready,
 
     // AXI4 write data
-    output logic [AXI_DATA_W-1:0]    o_wdata,
-    output logic [AXI_STRB_W-1:0]    o_wstrb,
-    output logic                     o_wlast,
-    output logic                     o_wvalid,
-    input  logic                     i_wready,
+    output logic [AXI_DATA_W-1:0] o_wdata,
+    output logic [AXI_STRB_W-1:0] o_wstrb,
+    output logic                  o_wlast,
+    output logic                  o_wvalid,
+    input  logic                  i_wready,
 
     // AXI4 write response
-    input  logic [AXI_ID_W-1:0]      i_bid,
-    input  logic [1:0]               i_bresp,
-    input  logic                     i_bvalid,
-    output logic                     o_bready,
+    input  logic [AXI_ID_W-1:0] i_bid,
+    input  logic [         1:0] i_bresp,
+    input  logic                i_bvalid,
+    output logic                o_bready,
 
     // Interrupt
-    output logic                     o_irq
+    output logic o_irq
 );
 
   frontend_cfg_t   frontend_cfg;
@@ -107,24 +107,24 @@ module lrx_top
   );
 
   lrx_regs u_regs (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_psel           (i_psel),
-      .i_penable        (i_penable),
-      .i_pwrite         (i_pwrite),
-      .i_paddr          (i_paddr),
-      .i_pwdata         (i_pwdata),
-      .i_pstrb          (i_pstrb),
-      .i_pprot          (i_pprot),
-      .o_prdata         (o_prdata),
-      .o_pready         (o_pready),
-      .o_pslverr        (o_pslverr),
-      .o_frontend_cfg   (frontend_cfg),
-      .o_backend_cfg    (backend_cfg),
-      .i_events         (backend_events),
-      .i_status         (backend_status),
-      .i_input_overrun  (input_overrun),
-      .o_irq            (o_irq)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_psel         (i_psel),
+      .i_penable      (i_penable),
+      .i_pwrite       (i_pwrite),
+      .i_paddr        (i_paddr),
+      .i_pwdata       (i_pwdata),
+      .i_pstrb        (i_pstrb),
+      .i_pprot        (i_pprot),
+      .o_prdata       (o_prdata),
+      .o_pready       (o_pready),
+      .o_pslverr      (o_pslverr),
+      .o_frontend_cfg (frontend_cfg),
+      .o_backend_cfg  (backend_cfg),
+      .i_events       (backend_events),
+      .i_status       (backend_status),
+      .i_input_overrun(input_overrun),
+      .o_irq          (o_irq)
   );
 
 endmodule

@@ -1,0 +1,452 @@
+// APB register block: settings, ring registers, interrupts and event counters
+//
+// Writes and most reads complete in the first access cycle. Counter reads take
+// one wait state because the counter multiplexer is registered, and a counter
+// read clears the counter. Ring registers are refused while the DMA is enabled
+// or busy, and a free index that would pass the completion index is refused.
+module lrx_regs
+  import lrx_pkg::*;
+  import lrx_regs_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // APB4 completer
+    input  logic                    i_psel,
+    input  logic                    i_penable,
+    input  logic                    i_pwrite,
+    input  logic [  APB_ADDR_W-1:0] i_paddr,
+    input  logic [  APB_DATA_W-1:0] i_pwdata,
+    input  logic [APB_DATA_W/8-1:0] i_pstrb,
+    input  logic [             2:0] i_pprot,
+    output logic [  APB_DATA_W-1:0] o_prdata,
+    output logic                    o_pready,
+    output logic                    o_pslverr,
+
+    // Settings out, events and status in
+    output frontend_cfg_t   o_frontend_cfg,
+    output backend_cfg_t    o_backend_cfg,
+    input  backend_events_t i_events,
+    input  backend_status_t i_status,
+    input  logic            i_input_overrun,
+    output logic            o_irq
+);
+
+  localparam int NUM_COUNTERS = 10;
+  localparam int COUNTER_W = 32;
+  localparam int IRQ_BITS = 4;
+  localparam logic [APB_ADDR_W-1:0] PHASE_BLOCK = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] RING_BLOCK = 12'h200;
+  localparam logic [APB_ADDR_W-1:0] COUNTER_BLOCK = 12'h400;
+  localparam int RING_STRIDE_LOG2 = 5;
+  localparam int COUNTER_STRIDE_LOG2 = 6;
+  localparam int HALF_RING_SPAN = 32768;
+
+  typedef enum logic [3:0] {
+    COUNT_BURSTS    = 4'd0,
+    COUNT_LOCKS     = 4'd1,
+    COUNT_RECORDS   = 4'd2,
+    COUNT_CRC_FAIL  = 4'd3,
+    COUNT_CAND_OVER = 4'd4,
+    COUNT_RING_FULL = 4'd5,
+    COUNT_OVERRUN   = 4'd6,
+    COUNT_ABORTED   = 4'd7,
+    COUNT_FAILED_CW = 4'd8,
+    COUNT_BUS_ERROR = 4'd9
+  } counter_e;
+
+  // Settings
+  chan_mask_t                     chan_enable_r;
+  logic                           dma_enable_r;
+  power_t                         ramp_delta_r;
+  power_t                         squelch_open_r;
+  power_t                         squelch_close_r;
+  logic        [            15:0] squelch_hang_r;
+  logic        [            15:0] bridge_time_r;
+  logic        [             3:0] noise_shift_r;
+  logic        [  SYNC_MAG_W-1:0] sync_threshold_r;
+  logic        [SEARCH_LEN_W-1:0] search_length_r;
+  logic        [    IRQ_BITS-1:0] irq_status_r;
+  logic        [    IRQ_BITS-1:0] irq_enable_r;
+  logic        [             7:0] irq_count_r;
+  logic        [            23:0] irq_timeout_r;
+  phase_t                         phase_inc_r         [NUM_CHANNELS];
+  logic        [  AXI_ADDR_W-1:0] ring_base_r         [NUM_CHANNELS];
+  logic        [ RING_LOG2_W-1:0] ring_size_r         [NUM_CHANNELS];
+  ring_index_t                    ring_free_r         [NUM_CHANNELS];
+  logic        [   COUNTER_W-1:0] counter_r           [NUM_COUNTERS] [NUM_CHANNELS];
+  logic                           header_error_seen_r;
+  logic                           irq_r;
+
+  // APB decode
+  logic                           access;
+  logic                           write_access;
+  logic                           read_access;
+  chan_t                          phase_channel;
+  chan_t                          ring_channel;
+  logic        [             2:0] ring_field;
+  chan_t                          counter_channel;
+  logic        [             3:0] counter_field;
+  logic                           in_phase_block;
+  logic                           in_ring_block;
+  logic                           in_counter_block;
+  logic                           counter_wait_r;
+  logic        [  APB_DATA_W-1:0] counter_rdata_r;
+  logic        [  APB_DATA_W-1:0] byte_mask;
+
+  assign access = i_psel && i_penable;
+  assign in_phase_block = (i_paddr & 12'hF00) == PHASE_BLOCK && i_paddr[7:6] == 2'b00;
+  assign in_ring_block = (i_paddr & 12'hE00) == RING_BLOCK;
+  assign in_counter_block = (i_paddr & 12'hC00) == COUNTER_BLOCK;
+  assign phase_channel = i_paddr[5:2];
+  assign ring_channel = i_paddr[RING_STRIDE_LOG2+CHAN_W-1:RING_STRIDE_LOG2];
+  assign ring_field = i_paddr[4:2];
+  assign counter_channel = i_paddr[COUNTER_STRIDE_LOG2+CHAN_W-1:COUNTER_STRIDE_LOG2];
+  assign counter_field = i_paddr[5:2];
+
+  for (genvar b = 0; b < APB_DATA_W / 8; b++) begin : g_byte_mask
+    assign byte_mask[8*b+:8] = {8{i_pstrb[b]}};
+  end
+
+  // Counter reads wait one cycle for the registered multiplexer
+  logic counter_read;
+  assign counter_read = access && !i_pwrite && in_counter_block;
+  assign o_pready = !access ? 1'b0 : (counter_read ? counter_wait_r : 1'b1);
+  assign write_access = access && i_pwrite;
+  assign read_access = access && !i_pwrite && o_pready;
+
+  // Address map check and write refusal
+  logic address_ok;
+  logic ring_locked;
+  logic write_refused;
+  ring_index_t free_ahead;
+
+  always_comb begin
+    address_ok = 1'b0;
+    if (in_phase_block) begin
+      address_ok = 1'b1;
+    end else if (in_ring_block) begin
+      address_ok = ring_field <= 3'd4 && i_paddr[1:0] == 2'b00;
+    end else if (in_counter_block) begin
+      address_ok = counter_field < 4'(NUM_COUNTERS);
+    end else begin
+      unique case (i_paddr)
+        ADDR_ID, ADDR_CHAN_ENABLE, ADDR_DMA_CTRL, ADDR_DMA_STATUS, ADDR_RAMP_DELTA,
+        ADDR_SQUELCH_OPEN, ADDR_SQUELCH_CLOSE, ADDR_SQUELCH_HANG, ADDR_BRIDGE_TIME,
+        ADDR_NOISE_SHIFT, ADDR_SYNC_THRESHOLD, ADDR_SEARCH_LENGTH, ADDR_IRQ_STATUS,
+        ADDR_IRQ_ENABLE, ADDR_IRQ_COUNT, ADDR_IRQ_TIMEOUT, ADDR_HDR_ERR, ADDR_HDR_ERR_SEQ:
+        address_ok = 1'b1;
+        default: address_ok = 1'b0;
+      endcase
+    end
+  end
+
+  assign ring_locked = dma_enable_r || !i_status.dma_idle;
+  assign free_ahead  = i_pwdata[RING_INDEX_W-1:0] - i_status.done_index[ring_channel];
+
+  always_comb begin
+    write_refused = 1'b0;
+    if (in_ring_block) begin
+      unique case (ring_field)
+        3'd0: write_refused = ring_locked || i_pwdata[SLOT_OFFSET_W-1:0] != '0;
+        3'd1:
+        write_refused = ring_locked || i_pwdata[RING_LOG2_W-1:0] > 4'(MAX_RING_LOG2)
+                              || i_pwdata[APB_DATA_W-1:RING_LOG2_W] != '0;
+        3'd2: write_refused = free_ahead != '0 && free_ahead < ring_index_t'(HALF_RING_SPAN);
+        default: write_refused = 1'b0;
+      endcase
+    end
+  end
+
+  assign o_pslverr = access && o_pready && (!address_ok || (i_pwrite && write_refused));
+
+  logic write_ok;
+  assign write_ok = write_access && address_ok && !write_refused;
+
+  // Single registers
+  logic [IRQ_BITS-1:0] irq_set;
+  logic                hdr_err_clear;
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_STATUS_RECORDS_LSB] = i_status.irq_records;
+    irq_set[IRQ_STATUS_HEADER_ERROR_LSB] = i_status.header_error && !header_error_seen_r;
+    irq_set[IRQ_STATUS_BUS_ERROR_LSB] = i_events.bus_error.valid;
+    irq_set[IRQ_STATUS_INPUT_OVERRUN_LSB] = i_input_overrun;
+  end
+
+  assign hdr_err_clear = write_ok && i_paddr == ADDR_HDR_ERR && i_pstrb[0]
+      && i_pwdata[HDR_ERR_VALID_LSB];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chan_enable_r       <= CHAN_ENABLE_ENABLE_RESET;
+      dma_enable_r        <= DMA_CTRL_ENABLE_RESET;
+      ramp_delta_r        <= RAMP_DELTA_VALUE_RESET;
+      squelch_open_r      <= SQUELCH_OPEN_VALUE_RESET;
+      squelch_close_r     <= SQUELCH_CLOSE_VALUE_RESET;
+      squelch_hang_r      <= SQUELCH_HANG_SAMPLES_RESET;
+      bridge_time_r       <= BRIDGE_TIME_SAMPLES_RESET;
+      noise_shift_r       <= NOISE_SHIFT_SHIFT_RESET;
+      sync_threshold_r    <= SYNC_THRESHOLD_VALUE_RESET;
+      search_length_r     <= SEARCH_LENGTH_SYMBOLS_RESET;
+      irq_status_r        <= '0;
+      irq_enable_r        <= IRQ_ENABLE_MASK_RESET;
+      irq_count_r         <= IRQ_COUNT_RECORDS_RESET;
+      irq_timeout_r       <= IRQ_TIMEOUT_CYCLES_RESET;
+      header_error_seen_r <= 1'b0;
+      irq_r               <= 1'b0;
+    end else begin
+      header_error_seen_r <= i_status.header_error;
+      irq_r <= |(irq_status_r & irq_enable_r);
+
+      // W1C, a new event in the same cycle wins
+      if (write_ok && i_paddr == ADDR_IRQ_STATUS && i_pstrb[0]) begin
+        irq_status_r <= (irq_status_r & ~i_pwdata[IRQ_BITS-1:0]) | irq_set;
+      end else begin
+        irq_status_r <= irq_status_r | irq_set;
+      end
+
+      if (write_ok) begin
+        unique case (i_paddr)
+          ADDR_CHAN_ENABLE:
+          chan_enable_r <= (chan_enable_r & ~byte_mask[15:0]) | (i_pwdata[15:0] & byte_mask[15:0]);
+          ADDR_DMA_CTRL: if (i_pstrb[0]) dma_enable_r <= i_pwdata[DMA_CTRL_ENABLE_LSB];
+          ADDR_RAMP_DELTA:
+          ramp_delta_r <= (ramp_delta_r & ~byte_mask[15:0]) | (i_pwdata[15:0] & byte_mask[15:0]);
+          ADDR_SQUELCH_OPEN:
+          squelch_open_r <= (squelch_open_r & ~byte_mask[15:0])
+                            | (i_pwdata[15:0] & byte_mask[15:0]);
+          ADDR_SQUELCH_CLOSE:
+          squelch_close_r <= (squelch_close_r & ~byte_mask[15:0])
+                             | (i_pwdata[15:0] & byte_mask[15:0]);
+          ADDR_SQUELCH_HANG:
+          squelch_hang_r <= (squelch_hang_r & ~byte_mask[15:0])
+                            | (i_pwdata[15:0] & byte_mask[15:0]);
+          ADDR_BRIDGE_TIME:
+          bridge_time_r <= (bridge_time_r & ~byte_mask[15:0]) | (i_pwdata[15:0] & byte_mask[15:0]);
+          ADDR_NOISE_SHIFT: if (i_pstrb[0]) noise_shift_r <= i_pwdata[3:0];
+          ADDR_SYNC_THRESHOLD:
+          sync_threshold_r <= (sync_threshold_r & ~byte_mask[SYNC_MAG_W-1:0])
+                              | (i_pwdata[SYNC_MAG_W-1:0] & byte_mask[SYNC_MAG_W-1:0]);
+          ADDR_SEARCH_LENGTH: if (i_pstrb[0]) search_length_r <= i_pwdata[SEARCH_LEN_W-1:0];
+          ADDR_IRQ_ENABLE: if (i_pstrb[0]) irq_enable_r <= i_pwdata[IRQ_BITS-1:0];
+          ADDR_IRQ_COUNT: if (i_pstrb[0]) irq_count_r <= i_pwdata[7:0];
+          ADDR_IRQ_TIMEOUT:
+          irq_timeout_r <= (irq_timeout_r & ~byte_mask[23:0]) | (i_pwdata[23:0] & byte_mask[23:0]);
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Per-channel registers
+  chan_mask_t ring_reset;
+
+  always_comb begin
+    ring_reset = '0;
+    if (write_ok && in_ring_block && (ring_field == 3'd0 || ring_field == 3'd1)) begin
+      ring_reset[ring_channel] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        phase_inc_r[ch] <= PHASE_INC_VALUE_RESET;
+        ring_base_r[ch] <= RING_BASE_ADDRESS_RESET;
+        ring_size_r[ch] <= RING_SIZE_LOG2_SLOTS_RESET;
+        ring_free_r[ch] <= RING_FREE_INDEX_RESET;
+      end
+    end else if (write_ok) begin
+      if (in_phase_block) begin
+        phase_inc_r[phase_channel] <= (phase_inc_r[phase_channel] & ~byte_mask)
+                                      | (i_pwdata & byte_mask);
+      end
+      if (in_ring_block) begin
+        unique case (ring_field)
+          3'd0: begin
+            ring_base_r[ring_channel] <= (ring_base_r[ring_channel] & ~byte_mask)
+                                         | (i_pwdata & byte_mask);
+            ring_free_r[ring_channel] <= '0;
+          end
+          3'd1: begin
+            if (i_pstrb[0]) ring_size_r[ring_channel] <= i_pwdata[RING_LOG2_W-1:0];
+            ring_free_r[ring_channel] <= '0;
+          end
+          3'd2: begin
+            ring_free_r[ring_channel] <= (ring_free_r[ring_channel] & ~byte_mask[15:0])
+                                         | (i_pwdata[15:0] & byte_mask[15:0]);
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Event counters, cleared by a completed read
+  chan_event_t counter_event [NUM_COUNTERS];
+  logic        counter_clear;
+
+  assign counter_event[COUNT_BURSTS]    = i_events.burst_start;
+  assign counter_event[COUNT_LOCKS]     = i_events.sync_lock;
+  assign counter_event[COUNT_RECORDS]   = i_events.record_done;
+  assign counter_event[COUNT_CRC_FAIL]  = i_events.crc_failure;
+  assign counter_event[COUNT_CAND_OVER] = i_events.candidate_overflow;
+  assign counter_event[COUNT_RING_FULL] = i_events.ring_full_drop;
+  assign counter_event[COUNT_OVERRUN]   = i_events.overrun;
+  assign counter_event[COUNT_ABORTED]   = i_events.aborted_frame;
+  assign counter_event[COUNT_FAILED_CW] = i_events.failed_codeword;
+  assign counter_event[COUNT_BUS_ERROR] = i_events.bus_error;
+
+  assign counter_clear                  = read_access && in_counter_block && address_ok;
+
+  for (genvar k = 0; k < NUM_COUNTERS; k++) begin : g_counter
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+          counter_r[k][ch] <= '0;
+        end
+      end else begin
+        for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+          logic hit;
+          logic cleared;
+          hit = counter_event[k].valid && counter_event[k].channel == chan_t'(ch);
+          cleared = counter_clear && counter_field == 4'(k) && counter_channel == chan_t'(ch);
+          if (cleared) begin
+            counter_r[k][ch] <= COUNTER_W'(hit);
+          end else if (hit) begin
+            counter_r[k][ch] <= counter_r[k][ch] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Counter read pipeline: selected in the first access cycle, returned in the second
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      counter_wait_r  <= 1'b0;
+      counter_rdata_r <= '0;
+    end else begin
+      counter_wait_r <= counter_read && !counter_wait_r;
+      if (counter_read && !counter_wait_r) begin
+        counter_rdata_r <= counter_field < 4'(NUM_COUNTERS)
+            ? counter_r[counter_field][counter_channel] : '0;
+      end
+    end
+  end
+
+  // Read data
+  always_comb begin
+    o_prdata = '0;
+    if (read_access && address_ok) begin
+      if (in_phase_block) begin
+        o_prdata = phase_inc_r[phase_channel];
+      end else if (in_ring_block) begin
+        unique case (ring_field)
+          3'd0: o_prdata = ring_base_r[ring_channel];
+          3'd1: o_prdata = 32'(ring_size_r[ring_channel]);
+          3'd2: o_prdata = 32'(ring_free_r[ring_channel]);
+          3'd3: o_prdata = 32'(i_status.alloc_index[ring_channel]);
+          3'd4: o_prdata = 32'(i_status.done_index[ring_channel]);
+          default: o_prdata = '0;
+        endcase
+      end else if (in_counter_block) begin
+        o_prdata = counter_rdata_r;
+      end else begin
+        unique case (i_paddr)
+          ADDR_ID: o_prdata = ID_VALUE_RESET;
+          ADDR_CHAN_ENABLE: o_prdata = 32'(chan_enable_r);
+          ADDR_DMA_CTRL: o_prdata = 32'(dma_enable_r);
+          ADDR_DMA_STATUS: o_prdata = 32'(i_status.dma_idle);
+          ADDR_RAMP_DELTA: o_prdata = 32'(ramp_delta_r);
+          ADDR_SQUELCH_OPEN: o_prdata = 32'(squelch_open_r);
+          ADDR_SQUELCH_CLOSE: o_prdata = 32'(squelch_close_r);
+          ADDR_SQUELCH_HANG: o_prdata = 32'(squelch_hang_r);
+          ADDR_BRIDGE_TIME: o_prdata = 32'(bridge_time_r);
+          ADDR_NOISE_SHIFT: o_prdata = 32'(noise_shift_r);
+          ADDR_SYNC_THRESHOLD: o_prdata = 32'(sync_threshold_r);
+          ADDR_SEARCH_LENGTH: o_prdata = 32'(search_length_r);
+          ADDR_IRQ_STATUS: o_prdata = 32'(irq_status_r);
+          ADDR_IRQ_ENABLE: o_prdata = 32'(irq_enable_r);
+          ADDR_IRQ_COUNT: o_prdata = 32'(irq_count_r);
+          ADDR_IRQ_TIMEOUT: o_prdata = 32'(irq_timeout_r);
+          ADDR_HDR_ERR: begin
+            o_prdata[HDR_ERR_VALID_LSB] = i_status.header_error;
+            o_prdata[HDR_ERR_CHANNEL_LSB+:CHAN_W] = i_status.header_error_channel;
+            o_prdata[HDR_ERR_INDEX_LSB+:RING_INDEX_W] = i_status.header_error_index;
+          end
+          ADDR_HDR_ERR_SEQ: o_prdata = i_status.header_error_sequence;
+          default: o_prdata = '0;
+        endcase
+      end
+    end
+  end
+
+  // Settings out
+  always_comb begin
+    o_frontend_cfg.enable = chan_enable_r;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      o_frontend_cfg.phase_increment[ch] = phase_inc_r[ch];
+      o_backend_cfg.ring_base[ch] = ring_base_r[ch];
+      o_backend_cfg.ring_log2_slots[ch] = ring_size_r[ch];
+      o_backend_cfg.free_index[ch] = ring_free_r[ch];
+    end
+    o_backend_cfg.enable = chan_enable_r;
+    o_backend_cfg.ramp_delta = ramp_delta_r;
+    o_backend_cfg.squelch_open = squelch_open_r;
+    o_backend_cfg.squelch_close = squelch_close_r;
+    o_backend_cfg.squelch_hang = squelch_hang_r;
+    o_backend_cfg.bridge_time = bridge_time_r;
+    o_backend_cfg.noise_shift = noise_shift_r;
+    o_backend_cfg.sync_threshold = sync_threshold_r;
+    o_backend_cfg.search_length = search_length_r;
+    o_backend_cfg.dma_enable = dma_enable_r;
+    o_backend_cfg.irq_count = irq_count_r;
+    o_backend_cfg.irq_timeout = irq_timeout_r;
+    o_backend_cfg.header_error_clear = hdr_err_clear;
+    o_backend_cfg.ring_reset = ring_reset;
+  end
+
+  assign o_irq = irq_r;
+
+  // Protection attributes carry no meaning for this block
+  logic unused_pprot;
+  assign unused_pprot = ^i_pprot;
+
+`ifndef SYNTHESIS
+  // APB protocol
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_psel && !i_penable |=> i_psel && i_penable)
+  else $error("APB setup not followed by access");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_psel && i_penable && !o_pready |=> i_psel && i_penable && $stable(
+      i_paddr
+  ) && $stable(
+      i_pwrite
+  ))
+  else $error("APB access changed while waiting");
+
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready)
+  else $error("APB ready during reset");
+
+  // Counter wait is exactly one cycle
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) counter_wait_r |-> o_pready)
+  else $error("counter read waited more than one cycle");
+
+  // Ring registers never change while the DMA can use them
+  for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_ring_stable
+    logic [AXI_ADDR_W+RING_LOG2_W-1:0] ring_setting;
+    assign ring_setting = {ring_base_r[ch], ring_size_r[ch]};
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) dma_enable_r && $past(
+        dma_enable_r
+    ) |-> $stable(
+        ring_setting
+    ))
+    else $error("ring register changed while the DMA was enabled");
+  end
+`endif
+
+endmodule
