@@ -7,4 +7,5 @@ common/lrx_fifo.sv
 common/lrx_cordic.sv
 frontend/lrx_frontend.sv
 backend/lrx_backend.sv
+top/lrx_regs.sv
 top/lrx_top.sv
