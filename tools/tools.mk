@@ -60,7 +60,7 @@ synth:
 	  --sdc $(SYNTH_SDC) --stat $(SYNTH_DIR)/cells.txt -o $(SYNTH_DIR)/$(SYNTH_TOP).v \
 	  -F $(RTL)/$(SYNTH_TOP).f > $(SYNTH_DIR)/gatesyn.log 2>&1 || status=$$?; \
 	if [ $$status -ne 0 ]; then cat $(SYNTH_DIR)/gatesyn.log; echo "synth: FAILED (exit $$status)" >&2; exit 1; fi; \
-	{ grep -E 'FLOW-040|FLOW-046' $(SYNTH_DIR)/gatesyn.log; grep -E 'Chip area|sequential elements' $(SYNTH_DIR)/cells.txt; } \
+	{ grep -E 'FLOW-04[0-9]' $(SYNTH_DIR)/gatesyn.log; grep -E 'Chip area|sequential elements' $(SYNTH_DIR)/cells.txt; } \
 	  > $(SYNTH_DIR)/report.txt || true; \
 	cat $(SYNTH_DIR)/report.txt; \
 	if grep -qE 'SDC-002|Error' $(SYNTH_DIR)/gatesyn.log; then \
