@@ -1,0 +1,194 @@
+Burst detector
+==============
+
+The burst detector watches the matched filter output of every channel and
+tells the timing unit where a burst begins. For each sample it computes the
+power on a log2 scale, averages it over one symbol, and compares that
+short-term power with a slowly moving noise floor and with the absolute
+squelch levels. It also owns the arming rule of the burst life cycle described
+in the Interface specification, so it decides when a ramp may start a new
+burst. All sixteen channels share one pipeline, and the per-channel state is
+kept in register arrays indexed by the channel number of the sample.
+
+Ports
+-----
+
+=======================  =========  ===============  ===========================================
+Port                     Direction  Type             Meaning
+=======================  =========  ===============  ===========================================
+i_clk                    in         1                360 MHz clock
+i_rst_n                  in         1                Synchronous reset, active low
+i_enable                 in         chan_mask_t      Channel enable, low clears the channel
+i_ramp_delta             in         power_t          Ramp threshold above the noise floor
+i_squelch_open           in         power_t          Squelch open level
+i_squelch_close          in         power_t          Squelch close level
+i_squelch_hang           in         16               Squelch hang time, samples
+i_bridge_time            in         16               Bridge time, samples
+i_noise_shift            in         4                Noise floor time constant, ``2**shift`` samples
+i_valid                  in         1                Matched filter sample present
+i_sample                 in         mf_sample_t      Matched filter sample
+i_frame_open             in         chan_mask_t      A frame is open on the channel (frame sync)
+i_release                in         chan_event_t     The frame sync has released the channel's burst
+o_burst_start_valid      out        1                Burst start event present (one cycle)
+o_burst_start            out        burst_start_t    Channel, period and power of the burst start
+o_burst_event            out        chan_event_t     The same event for the counters
+o_squelch_open           out        chan_mask_t      Squelch state per channel
+=======================  =========  ===============  ===========================================
+
+The configuration inputs are sampled when a sample uses them and may change at
+any time. The defaults of the register block are ``RAMP_DELTA`` 0x600 (18 dB),
+``SQUELCH_OPEN`` 0x1000, ``SQUELCH_CLOSE`` 0xE00, ``SQUELCH_HANG`` 16,
+``BRIDGE_TIME`` 256 and ``NOISE_SHIFT`` 8, and the tests use these values
+unless a test says otherwise.
+
+Sample power
+------------
+
+For a sample with mantissas ``i``, ``q`` and exponent ``e`` the detector forms
+the exact power of the mantissas, ``P = i*i + q*q`` (at most ``2**31``, 32
+bits unsigned). The power in power units is a piecewise-linear log2 that is
+exact at every power of two::
+
+    if P == 0:  p = 0
+    else:       k = index of the highest set bit of P      (0..31)
+                f = floor(P * 256 / 2**k) mod 256           (the 8 bits below the leading one)
+                p = 256 * (k + 2*e) + f
+
+For example ``i = 300``, ``q = -400``, ``e = 2`` gives ``P = 250000``,
+``k = 17``, ``f = 232`` and ``p = 256 * 21 + 232 = 5608``, while the exact
+value of ``256 * log2(250000 * 16)`` is 5609.4. The error of this
+approximation is between 0 and -0.086 in log2 units (about -0.26 dB), and the
+largest value is ``256 * 45 + 255 = 11775``.
+
+Averages
+--------
+
+The short-term power ``s`` is the mean of the log powers of the channel's last
+four samples, the current one included::
+
+    s = (p + h0 + h1 + h2) >> 2        (floor)
+    h2 = h1, h1 = h0, h0 = p           (after the sample)
+
+The noise floor ``N`` is kept as a 32-bit unsigned accumulator ``acc`` with 16
+fraction bits, ``N = acc >> 16``. Let ``n`` be the number of samples of the
+channel processed before the current one since the last enable (saturating at
+64, the warm-up). Then, with ``squelch`` the squelch state after this sample's
+update and ``above`` as defined below::
+
+    if n < 3:                            acc unchanged (0 after enable)
+    elif n == 3:                         acc = s << 16            (seed)
+    elif squelch open:                   acc unchanged            (frozen)
+    else:
+        sh = noise_shift
+        if n < 64:  sh = min(sh, 4)      (fast settling during warm-up)
+        if above:   sh = sh + 4          (slow rise under a signal)
+        acc = acc + (((s << 16) - acc) >>> sh)
+
+The difference is a signed 33-bit value and ``>>>`` rounds toward minus
+infinity. The floor therefore follows the noise with the time constant
+``2**noise_shift`` samples while the squelch is closed, rises only 16 times
+more slowly while the short-term power is above the ramp threshold, and does
+not move at all while the squelch is open. A burst at enable time seeds the
+floor high, and the floor then decays with the normal time constant after the
+burst.
+
+Squelch
+-------
+
+The squelch has a state (closed after enable) and a counter ``below`` of
+consecutive samples under the close level::
+
+    closed and s >= squelch_open:        open, below = 0
+    open and s < squelch_close:          below = below + 1,
+                                         and if below >= max(squelch_hang, 1): closed, below = 0
+    open and s >= squelch_close:         below = 0
+
+With ``squelch_hang`` samples of hang the squelch closes on the
+``squelch_hang``-th consecutive sample below the close level. A second counter
+``quiet`` (16 bits, saturating) counts the consecutive samples after which the
+squelch was closed, the current one included, and is 0 when the squelch is
+open after the sample. ``o_squelch_open`` shows the squelch state of every
+enabled channel.
+
+Ramp detection and arming
+-------------------------
+
+The ramp condition is ``above = s > N + ramp_delta`` (17-bit compare, ``N``
+before this sample's update). The detector fires on the sample where ``above``
+becomes true, so a burst that stays above the threshold can start only once::
+
+    fire = armed and above and not above_prev
+
+``above_prev`` is the ``above`` of the channel's previous sample (0 after
+enable). A channel is armed by the first of its samples that meets the rule
+below, and ``armed`` is then held until the channel fires::
+
+    warm      = n >= 64
+    arm_rule  = not frame_open ? (squelch closed after this sample) or release_pending
+                               : quiet >= max(bridge_time, 1)
+    armed     = fire ? 0 : armed or (warm and arm_rule)
+
+``frame_open`` is ``i_frame_open[ch]`` in the cycle the sample is evaluated.
+An ``i_release`` pulse sets ``release_pending`` for its channel, and every
+sample of that channel clears it after use. A pulse in the same cycle in which
+a sample of that channel is evaluated is kept for the next sample.
+
+The edge rule is our addition to the arming rule of the life cycle. Without it
+a burst weaker than ``SQUELCH_OPEN`` would leave the squelch closed and re-arm
+the channel on every sample, and the release after a frame would restart the
+burst it just ended. With the rule, the channel needs the short-term power to
+cross the threshold from below.
+
+The warm-up is 64 samples (16 symbols) after reset or channel enable. The
+first sample that can arm the channel is its 65th, so the earliest burst start
+is on the channel's 66th sample.
+
+Burst start
+-----------
+
+When a sample fires, the detector sends one event with the channel, the
+sample's period and ``power = s``. ``o_burst_start_valid`` and
+``o_burst_event.valid`` are high for one cycle, 7 cycles after the ``i_valid``
+cycle of the firing sample. This is less than the minimum sample spacing, so
+the event always reaches the timing unit before the channel's next sample.
+
+Per-channel state
+-----------------
+
+==================  =====  ======================================================
+Register            Width  Meaning
+==================  =====  ======================================================
+history             3x16   Log powers of the last three samples
+noise               32     Noise floor accumulator, 16.16
+count               7      Samples since enable, saturating at 64
+squelch             1      Squelch open
+below               16     Consecutive samples below the close level
+quiet               16     Consecutive samples with the squelch closed
+armed               1      Channel armed
+above_prev          1      Ramp condition of the previous sample
+release_pending     1      Release pulse not yet used
+==================  =====  ======================================================
+
+Reset clears every register. A channel whose ``i_enable`` bit is low holds its
+state cleared, and samples of a disabled channel are ignored, so a channel
+starts from the cleared state when it is enabled. A sample already in the
+pipeline when its channel is disabled is not written back and fires no event.
+
+Pipeline and timing
+-------------------
+
+The pipeline has eight stages: input register, the two squares, the sum, the
+leading-one position, the log power, the short-term average with the state
+read, the comparisons with the state write and the event, and the noise floor
+update. The channel state is read in stage 6 and the noise floor is written in
+stage 8. Samples arrive at least 40 cycles apart, so a sample of the same
+channel at the minimum spacing always finds the state of the previous one
+written back, and no forwarding is needed. An assertion checks that no sample
+arrives while another is in the pipeline.
+
+Assertions
+----------
+
+* No ``i_valid`` while a sample is still in the pipeline.
+* A channel fires only when it was armed, and it is disarmed after firing.
+* The log power and the noise floor never exceed the largest log power (11775).
