@@ -126,12 +126,11 @@ their own length, which is the same warm-up, but no state is cleared.
 APB completer
 =============
 
-The completer follows APB4. A transfer takes its setup cycle and at least one
-access cycle. Writes and reads of every register except the counters complete
-in the first access cycle (``o_pready`` high, no wait state). Reads of the
-counter block (offsets 0x400 to 0x7FF) take one wait state, because the read
-multiplexer is pipelined. ``i_pprot`` is ignored. ``i_pstrb`` applies byte by
-byte to writable fields.
+The completer follows APB4. Every transfer completes in its first access
+cycle (``o_pready`` high, no wait state). The block decodes the address and
+selects the read data in the setup cycle, so a read returns the value the
+register held in the setup cycle. ``i_pprot`` is ignored. ``i_pstrb`` applies
+byte by byte to writable fields.
 
 ``o_pslverr`` is raised, and the write has no effect, in these cases:
 
@@ -168,9 +167,11 @@ APB write to a setting a unit is reading           The new value is seen by ever
 Host writes ``RING_FREE`` in the cycle the DMA     The allocation uses the old free index. The new value
 allocates a slot on that channel                   applies from the next cycle. The DMA can therefore see a
                                                    ring as full one cycle longer, never as having more room.
-Event and counter clear in the same cycle          A read of a counter clears it. If an event of that counter
-                                                   arrives in the same cycle as the clearing read, the read
-                                                   returns the old value and the counter becomes 1.
+Event and counter clear in the same cycle          A read of a counter returns its value in the setup cycle
+                                                   and clears it in the access cycle. Events in either of
+                                                   those two cycles are not in the value returned and are
+                                                   kept, so the counter then holds 1 or 2. No event is
+                                                   ever lost.
 Two events on one counter in one cycle             Cannot happen. Each counter has one source, and every
                                                    source reports at most one event per cycle.
 W1C write and a new event on ``IRQ_STATUS`` or     The new event wins and the bit stays set.

@@ -1,9 +1,10 @@
 // APB register block: settings, ring registers, interrupts and event counters
 //
-// Writes and most reads complete in the first access cycle. Counter reads take
-// one wait state because the counter multiplexer is registered, and a counter
-// read clears the counter. Ring registers are refused while the DMA is enabled
-// or busy, and a free index that would pass the completion index is refused.
+// Every transfer completes in its first access cycle. We decode the address,
+// check the write and select the read data in the APB setup cycle and register
+// them, so the access cycle only applies the result. A counter read clears the
+// counter. Ring registers are refused while the DMA is enabled or busy, and a
+// free index that would pass the completion index is refused.
 module lrx_regs
   import lrx_pkg::*;
   import lrx_regs_pkg::*;
@@ -79,9 +80,9 @@ module lrx_regs
   logic                           irq_r;
 
   // APB decode
+  logic                           setup;
   logic                           access;
   logic                           write_access;
-  logic                           read_access;
   chan_t                          phase_channel;
   chan_t                          ring_channel;
   logic        [             2:0] ring_field;
@@ -90,10 +91,13 @@ module lrx_regs
   logic                           in_phase_block;
   logic                           in_ring_block;
   logic                           in_counter_block;
-  logic                           counter_wait_r;
-  logic        [  APB_DATA_W-1:0] counter_rdata_r;
+  logic                           address_ok_r;
+  logic                           write_refused_r;
+  logic        [  APB_DATA_W-1:0] read_data_r;
+  logic                           counter_pending_r;
   logic        [  APB_DATA_W-1:0] byte_mask;
 
+  assign setup = i_psel && !i_penable;
   assign access = i_psel && i_penable;
   assign in_phase_block = (i_paddr & 12'hF00) == PHASE_BLOCK && i_paddr[7:6] == 2'b00;
   assign in_ring_block = (i_paddr & 12'hE00) == RING_BLOCK;
@@ -108,12 +112,8 @@ module lrx_regs
     assign byte_mask[8*b+:8] = {8{i_pstrb[b]}};
   end
 
-  // Counter reads wait one cycle for the registered multiplexer
-  logic counter_read;
-  assign counter_read = access && !i_pwrite && in_counter_block;
-  assign o_pready = !access ? 1'b0 : (counter_read ? counter_wait_r : 1'b1);
+  assign o_pready = access && i_rst_n;
   assign write_access = access && i_pwrite;
-  assign read_access = access && !i_pwrite && o_pready;
 
   // Address map check and write refusal
   logic address_ok;
@@ -158,10 +158,10 @@ module lrx_regs
     end
   end
 
-  assign o_pslverr = access && o_pready && (!address_ok || (i_pwrite && write_refused));
+  assign o_pslverr = o_pready && (!address_ok_r || (i_pwrite && write_refused_r));
 
   logic write_ok;
-  assign write_ok = write_access && address_ok && !write_refused;
+  assign write_ok = write_access && address_ok_r && !write_refused_r;
 
   // Single registers
   logic [IRQ_BITS-1:0] irq_set;
@@ -299,7 +299,7 @@ module lrx_regs
   assign counter_event[COUNT_FAILED_CW] = i_events.failed_codeword;
   assign counter_event[COUNT_BUS_ERROR] = i_events.bus_error;
 
-  assign counter_clear                  = read_access && in_counter_block && address_ok;
+  assign counter_clear                  = access && !i_pwrite && in_counter_block && address_ok_r;
 
   for (genvar k = 0; k < NUM_COUNTERS; k++) begin : g_counter
     always_ff @(posedge i_clk) begin
@@ -314,7 +314,7 @@ module lrx_regs
           hit = counter_event[k].valid && counter_event[k].channel == chan_t'(ch);
           cleared = counter_clear && counter_field == 4'(k) && counter_channel == chan_t'(ch);
           if (cleared) begin
-            counter_r[k][ch] <= COUNTER_W'(hit);
+            counter_r[k][ch] <= COUNTER_W'(hit) + COUNTER_W'(counter_pending_r);
           end else if (hit) begin
             counter_r[k][ch] <= counter_r[k][ch] + 1'b1;
           end
@@ -323,66 +323,85 @@ module lrx_regs
     end
   end
 
-  // Counter read pipeline: selected in the first access cycle, returned in the second
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      counter_wait_r  <= 1'b0;
-      counter_rdata_r <= '0;
-    end else begin
-      counter_wait_r <= counter_read && !counter_wait_r;
-      if (counter_read && !counter_wait_r) begin
-        counter_rdata_r <= counter_field < 4'(NUM_COUNTERS)
-            ? counter_r[counter_field][counter_channel] : '0;
+  // Read data, selected in the setup cycle
+  logic [APB_DATA_W-1:0] read_value;
+  logic                  counter_hit_now;
+
+  always_comb begin
+    read_value = '0;
+    begin
+      if (in_phase_block) begin
+        read_value = phase_inc_r[phase_channel];
+      end else if (in_ring_block) begin
+        unique case (ring_field)
+          3'd0: read_value = ring_base_r[ring_channel];
+          3'd1: read_value = 32'(ring_size_r[ring_channel]);
+          3'd2: read_value = 32'(ring_free_r[ring_channel]);
+          3'd3: read_value = 32'(i_status.alloc_index[ring_channel]);
+          3'd4: read_value = 32'(i_status.done_index[ring_channel]);
+          default: read_value = '0;
+        endcase
+      end else if (in_counter_block) begin
+        if (counter_field < 4'(NUM_COUNTERS)) begin
+          read_value = counter_r[counter_field][counter_channel];
+        end
+      end else begin
+        unique case (i_paddr)
+          ADDR_ID: read_value = ID_VALUE_RESET;
+          ADDR_CHAN_ENABLE: read_value = 32'(chan_enable_r);
+          ADDR_DMA_CTRL: read_value = 32'(dma_enable_r);
+          ADDR_DMA_STATUS: read_value = 32'(i_status.dma_idle);
+          ADDR_RAMP_DELTA: read_value = 32'(ramp_delta_r);
+          ADDR_SQUELCH_OPEN: read_value = 32'(squelch_open_r);
+          ADDR_SQUELCH_CLOSE: read_value = 32'(squelch_close_r);
+          ADDR_SQUELCH_HANG: read_value = 32'(squelch_hang_r);
+          ADDR_BRIDGE_TIME: read_value = 32'(bridge_time_r);
+          ADDR_NOISE_SHIFT: read_value = 32'(noise_shift_r);
+          ADDR_SYNC_THRESHOLD: read_value = 32'(sync_threshold_r);
+          ADDR_SEARCH_LENGTH: read_value = 32'(search_length_r);
+          ADDR_IRQ_STATUS: read_value = 32'(irq_status_r);
+          ADDR_IRQ_ENABLE: read_value = 32'(irq_enable_r);
+          ADDR_IRQ_COUNT: read_value = 32'(irq_count_r);
+          ADDR_IRQ_TIMEOUT: read_value = 32'(irq_timeout_r);
+          ADDR_HDR_ERR: begin
+            read_value[HDR_ERR_VALID_LSB] = i_status.header_error;
+            read_value[HDR_ERR_CHANNEL_LSB+:CHAN_W] = i_status.header_error_channel;
+            read_value[HDR_ERR_INDEX_LSB+:RING_INDEX_W] = i_status.header_error_index;
+          end
+          ADDR_HDR_ERR_SEQ: read_value = i_status.header_error_sequence;
+          default: read_value = '0;
+        endcase
       end
     end
   end
 
-  // Read data
+  // An event on the counter being read, in the setup cycle, is not in the
+  // sampled value, so it must survive the clear
   always_comb begin
-    o_prdata = '0;
-    if (read_access && address_ok) begin
-      if (in_phase_block) begin
-        o_prdata = phase_inc_r[phase_channel];
-      end else if (in_ring_block) begin
-        unique case (ring_field)
-          3'd0: o_prdata = ring_base_r[ring_channel];
-          3'd1: o_prdata = 32'(ring_size_r[ring_channel]);
-          3'd2: o_prdata = 32'(ring_free_r[ring_channel]);
-          3'd3: o_prdata = 32'(i_status.alloc_index[ring_channel]);
-          3'd4: o_prdata = 32'(i_status.done_index[ring_channel]);
-          default: o_prdata = '0;
-        endcase
-      end else if (in_counter_block) begin
-        o_prdata = counter_rdata_r;
-      end else begin
-        unique case (i_paddr)
-          ADDR_ID: o_prdata = ID_VALUE_RESET;
-          ADDR_CHAN_ENABLE: o_prdata = 32'(chan_enable_r);
-          ADDR_DMA_CTRL: o_prdata = 32'(dma_enable_r);
-          ADDR_DMA_STATUS: o_prdata = 32'(i_status.dma_idle);
-          ADDR_RAMP_DELTA: o_prdata = 32'(ramp_delta_r);
-          ADDR_SQUELCH_OPEN: o_prdata = 32'(squelch_open_r);
-          ADDR_SQUELCH_CLOSE: o_prdata = 32'(squelch_close_r);
-          ADDR_SQUELCH_HANG: o_prdata = 32'(squelch_hang_r);
-          ADDR_BRIDGE_TIME: o_prdata = 32'(bridge_time_r);
-          ADDR_NOISE_SHIFT: o_prdata = 32'(noise_shift_r);
-          ADDR_SYNC_THRESHOLD: o_prdata = 32'(sync_threshold_r);
-          ADDR_SEARCH_LENGTH: o_prdata = 32'(search_length_r);
-          ADDR_IRQ_STATUS: o_prdata = 32'(irq_status_r);
-          ADDR_IRQ_ENABLE: o_prdata = 32'(irq_enable_r);
-          ADDR_IRQ_COUNT: o_prdata = 32'(irq_count_r);
-          ADDR_IRQ_TIMEOUT: o_prdata = 32'(irq_timeout_r);
-          ADDR_HDR_ERR: begin
-            o_prdata[HDR_ERR_VALID_LSB] = i_status.header_error;
-            o_prdata[HDR_ERR_CHANNEL_LSB+:CHAN_W] = i_status.header_error_channel;
-            o_prdata[HDR_ERR_INDEX_LSB+:RING_INDEX_W] = i_status.header_error_index;
-          end
-          ADDR_HDR_ERR_SEQ: o_prdata = i_status.header_error_sequence;
-          default: o_prdata = '0;
-        endcase
+    counter_hit_now = 1'b0;
+    for (int k = 0; k < NUM_COUNTERS; k++) begin
+      if (counter_field == 4'(k) && counter_event[k].valid
+          && counter_event[k].channel == counter_channel) begin
+        counter_hit_now = 1'b1;
       end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      address_ok_r      <= 1'b0;
+      write_refused_r   <= 1'b0;
+      read_data_r       <= '0;
+      counter_pending_r <= 1'b0;
+    end else if (setup) begin
+      address_ok_r      <= address_ok;
+      write_refused_r   <= write_refused;
+      read_data_r       <= read_value;
+      counter_pending_r <= counter_hit_now && in_counter_block && !i_pwrite;
+    end
+  end
+
+  assign o_prdata = (o_pready && !i_pwrite && address_ok_r) ? read_data_r : '0;
 
   // Settings out
   always_comb begin
@@ -431,10 +450,6 @@ module lrx_regs
 
   assert property (@(posedge i_clk) !i_rst_n |-> !o_pready)
   else $error("APB ready during reset");
-
-  // Counter wait is exactly one cycle
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) counter_wait_r |-> o_pready)
-  else $error("counter read waited more than one cycle");
 
   // Ring registers never change while the DMA can use them
   for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_ring_stable
