@@ -1,0 +1,251 @@
+#!/usr/bin/env python3
+"""Draw and run one-line RTL faults.
+
+draw: picks lines of the unit RTL with shuf (fixed random source), half of
+them control logic, applies the first operator of a fixed list that fits the
+line, and appends the rows to dv/mutants/mutants.tsv. Rows already in the
+table are never redrawn or changed.
+
+run: applies each row to its own copy of the repository and runs the row's
+test there. A fault is killed when the test fails (a failed assertion or the
+cycle watchdog counts). A fault that does not build is reported as such and
+is not a kill. A surviving fault fails the run unless its row carries a waiver.
+"""
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
+
+# File name prefix to unit and the unit test that covers it
+UNITS = [
+    ("rtl/frontend/lrx_tuner", "tuner", "frontend"),
+    ("rtl/frontend/lrx_cic", "cic", "frontend"),
+    ("rtl/frontend/lrx_chan_filter", "chan_filter", "frontend"),
+    ("rtl/backend/lrx_matched_filter", "matched_filter", "matched_filter"),
+    ("rtl/backend/lrx_burst_detect", "burst_detect", "burst_detect"),
+    ("rtl/backend/lrx_timing", "timing", "timing"),
+    ("rtl/backend/lrx_farrow", "timing", "timing"),
+    ("rtl/backend/lrx_detector", "detector", "detector"),
+    ("rtl/backend/lrx_frame_sync", "frame_sync", "frame_sync"),
+    ("rtl/backend/lrx_sync", "frame_sync", "frame_sync"),
+    ("rtl/backend/lrx_header", "frame_sync", "frame_sync"),
+    ("rtl/backend/lrx_payload", "payload", "payload"),
+    ("rtl/backend/lrx_rs_", "rs_decoder", "rs_decoder"),
+    ("rtl/backend/lrx_dma", "dma", "dma"),
+    ("rtl/top/lrx_regs", "regs", "regs"),
+    ("rtl/common/lrx_fifo", "fifo", "fifo"),
+    ("rtl/common/lrx_cordic", "cordic", "cordic"),
+]
+
+# Fixed operator list, tried in this order on each drawn line
+OPERATORS = [
+    (r" == ", " != "),
+    (r" != ", " == "),
+    (r" && ", " || "),
+    (r" \|\| ", " && "),
+    (r" < ", " <= "),
+    (r" > ", " >= "),
+    (r" >= ", " > "),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r" \+ 1", " + 2"),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r" >>> ", " >> "),
+    (r" \^ ", " | "),
+    (r" & ", " | "),
+    (r"!(?!=)", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|valid|ready|state|enable|en|count|full|empty|last|first|busy|done|"
+    r"open|armed|pending|grant|req|push|pop|stall|hold|fill)\w*|==|!=|&&|\|\|")
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|localparam|parameter|typedef|input|output|"
+                  r"logic|wire|reg|genvar|end|begin|always|assign\s+unused|\)|\(|assert|cover|"
+                  r"else \$error|\$error)")
+
+
+def unit_of(path):
+    for prefix, unit, test in UNITS:
+        if path.startswith(prefix):
+            return unit, test
+    return None, None
+
+
+def read_table():
+    rows = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            for number, text in enumerate(handle):
+                if number == 0 or not text.strip():
+                    continue
+                rows.append(dict(zip(COLUMNS, text.rstrip("\n").split("\t"))))
+    return rows
+
+
+def write_table(rows):
+    with open(TABLE, "w") as handle:
+        handle.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            handle.write("\t".join(row.get(c, "") for c in COLUMNS) + "\n")
+
+
+def candidate_lines():
+    files = subprocess.run(["git", "ls-files", "rtl/frontend", "rtl/backend", "rtl/top",
+                            "rtl/common"], cwd=ROOT, capture_output=True, text=True,
+                           check=True).stdout.split()
+    lines = []
+    for path in sorted(files):
+        unit, _ = unit_of(path)
+        if unit is None or not path.endswith(".sv"):
+            continue
+        in_checks = False
+        with open(os.path.join(ROOT, path)) as handle:
+            for number, text in enumerate(handle, start=1):
+                if text.startswith("`ifndef SYNTHESIS"):
+                    in_checks = True
+                if text.startswith("`endif"):
+                    in_checks = False
+                if in_checks or SKIP.match(text) or not text.strip():
+                    continue
+                lines.append(f"{path}:{number}")
+    return lines
+
+
+def shuffled(items, seed):
+    source = os.path.join(ROOT, "build", "mutants", f"seed_{seed}")
+    os.makedirs(os.path.dirname(source), exist_ok=True)
+    with open(source, "wb") as handle:
+        handle.write((f"lappet-rx mutant draw {seed}\n" * 20000).encode())
+    result = subprocess.run(["shuf", f"--random-source={source}"], input="\n".join(items),
+                            capture_output=True, text=True, check=True)
+    return result.stdout.split()
+
+
+def mutate(text):
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, text)
+        if match:
+            return text[:match.start()] + replacement + text[match.end():]
+    return None
+
+
+def draw(count, seed):
+    rows = read_table()
+    taken = {(r["file"], r["line"]) for r in rows}
+    next_id = 1 + max([int(r["id"][1:]) for r in rows], default=0)
+    pools = {"control": [], "data": []}
+    for item in shuffled(candidate_lines(), seed):
+        path, number = item.rsplit(":", 1)
+        if (path, number) in taken:
+            continue
+        with open(os.path.join(ROOT, path)) as handle:
+            text = handle.read().split("\n")[int(number) - 1]
+        new = mutate(text)
+        if new is None or new == text:
+            continue
+        kind = "control" if CONTROL_WORDS.search(text) else "data"
+        pools[kind].append((path, number, kind, text, new))
+    half = count // 2
+    chosen = pools["control"][:count - half] + pools["data"][:half]
+    for path, number, kind, text, new in chosen:
+        unit, test = unit_of(path)
+        rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": path, "line": number,
+                     "kind": kind, "old": text.strip(), "new": new.strip(), "test": test,
+                     "waiver": ""})
+        next_id += 1
+    write_table(rows)
+    print(f"{len(chosen)} rows added, {len(rows)} in the table")
+
+
+def copy_tree(destination):
+    if os.path.exists(destination):
+        shutil.rmtree(destination)
+    files = subprocess.run(["git", "ls-files", "--cached", "--others", "--exclude-standard"],
+                           cwd=ROOT, capture_output=True, text=True, check=True).stdout.split()
+    for path in files:
+        if not os.path.exists(os.path.join(ROOT, path)):
+            continue
+        target = os.path.join(destination, path)
+        os.makedirs(os.path.dirname(target), exist_ok=True)
+        shutil.copy2(os.path.join(ROOT, path), target)
+
+
+def run_row(row, timeout):
+    workdir = os.path.join(ROOT, "build", "mutants", row["id"])
+    copy_tree(workdir)
+    path = os.path.join(workdir, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line gone"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    try:
+        result = subprocess.run(["make", "-C", workdir, f"test-{row['test']}"],
+                                capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "wall time-out"
+    log = result.stdout + result.stderr
+    with open(os.path.join(workdir, "mutant.log"), "w") as handle:
+        handle.write(log)
+    if re.search(r"%Error.*(syntax|Cannot find|not found)|error: ", log) and "PASS" not in log \
+            and "FAIL" not in log:
+        return "does not build"
+    passed = result.returncode == 0 and re.search(r"^PASS", log, re.M) and not re.search(
+        r"^(FAIL|%Error|%Fatal)|Assertion failed", log, re.M)
+    return "survived" if passed else "killed"
+
+
+def run(units, ids, timeout):
+    rows = read_table()
+    selected = [r for r in rows if (not units or r["unit"] in units) and (not ids or r["id"] in ids)]
+    if not selected:
+        print("no mutant rows selected")
+        return 1
+    failures = 0
+    for row in selected:
+        outcome = run_row(row, timeout)
+        waived = outcome == "survived" and row["waiver"]
+        print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{outcome}"
+              + (f"\twaived: {row['waiver']}" if waived else ""))
+        if outcome in ("does not build", "line gone"):
+            print(f"{row['id']}: the row leaves the table ({outcome})")
+        elif outcome in ("survived", "wall time-out") and not waived:
+            failures += 1
+    waivers = sum(1 for r in rows if r["waiver"])
+    if waivers > 2:
+        print(f"{waivers} waivers in the table, at most 2 are allowed")
+        failures += 1
+    print(f"{len(selected)} run, {failures} not killed")
+    return 1 if failures else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", default="1")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--unit", action="append", default=[])
+    run_parser.add_argument("--id", action="append", default=[])
+    run_parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args.count, args.seed)
+        return 0
+    return run(args.unit, args.id, args.timeout)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
