@@ -1,0 +1,295 @@
+// Second stage of the RS decoder: Chien search over the shortened length,
+// four degree indices a cycle, then Forney's formula for up to three roots.
+// Roots are found in increasing degree index, so decreasing byte index. The
+// root count is compared with the register length, and the result waits in
+// the output register until the payload unit takes it.
+
+module lrx_rs_chien
+  import lrx_pkg::*;
+  import lrx_rs_decoder_pkg::*;
+(
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    input  logic        i_valid,
+    input  rs_locator_t i_locator,
+    output logic        o_ready,
+    output logic        o_result_valid,
+    output rs_result_t  o_result,
+    input  logic        i_result_ready
+);
+
+  localparam int LANES = 4;
+  localparam int INDEX_W = CW_LENGTH_W + 1;
+  localparam int COUNT_W = 3;
+  localparam int FORNEY_STEPS = RS_T + 1;
+  localparam int FORNEY_W = $clog2(FORNEY_STEPS);
+  localparam gf_table_t GF_INVERSE = gf_inverse_table();
+
+  typedef enum logic [2:0] {
+    CHIEN_IDLE,
+    CHIEN_SEARCH,
+    CHIEN_COLLECT,
+    CHIEN_FORNEY,
+    CHIEN_OUTPUT
+  } chien_state_e;
+
+  // Lane and step constants
+  function automatic gf_t lane_factor(int term, int lane);
+    return gf_alpha_power(-term * lane);
+  endfunction
+
+  function automatic gf_t step_factor(int term);
+    return gf_alpha_power(-term * LANES);
+  endfunction
+
+  chien_state_e                               state_r;
+  chien_state_e                               state_nxt;
+  rs_locator_t                                job_r;
+  rs_locator_t                                job_nxt;
+  logic         [      INDEX_W-1:0]           base_r;
+  logic         [      INDEX_W-1:0]           base_nxt;
+  logic         [LOCATOR_TERMS-1:0][GF_W-1:0] locator_r;
+  logic         [LOCATOR_TERMS-1:0][GF_W-1:0] locator_nxt;
+  logic         [         RS_T-1:0][GF_W-1:0] evaluator_r;
+  logic         [         RS_T-1:0][GF_W-1:0] evaluator_nxt;
+
+  // Evaluation pipeline
+  logic                                       eval_valid_r;
+  logic         [        LANES-1:0]           eval_hit_r;
+  logic         [        LANES-1:0][GF_W-1:0] eval_odd_r;
+  logic         [        LANES-1:0][GF_W-1:0] eval_value_r;
+  logic         [  CW_LENGTH_W-1:0]           eval_base_r;
+  logic         [        LANES-1:0]           lane_hit;
+  logic         [        LANES-1:0][GF_W-1:0] lane_odd;
+  logic         [        LANES-1:0][GF_W-1:0] lane_value;
+
+  // Root slots
+  logic         [      COUNT_W-1:0]           root_count_r;
+  logic         [      COUNT_W-1:0]           root_count_nxt;
+  logic         [         RS_T-1:0][GF_W-1:0] root_position_r;
+  logic         [         RS_T-1:0][GF_W-1:0] root_position_nxt;
+  logic         [         RS_T-1:0][GF_W-1:0] root_odd_r;
+  logic         [         RS_T-1:0][GF_W-1:0] root_odd_nxt;
+  logic         [         RS_T-1:0][GF_W-1:0] root_value_r;
+  logic         [         RS_T-1:0][GF_W-1:0] root_value_nxt;
+
+  // Forney
+  logic         [     FORNEY_W-1:0]           forney_step_r;
+  logic         [     FORNEY_W-1:0]           forney_step_nxt;
+  gf_t                                        inverse_r;
+  gf_t                                        inverse_nxt;
+  logic         [         RS_T-1:0][GF_W-1:0] error_value_r;
+  logic         [         RS_T-1:0][GF_W-1:0] error_value_nxt;
+
+  // Output register
+  logic                                       out_valid_r;
+  logic                                       out_valid_nxt;
+  rs_result_t                                 out_r;
+  rs_result_t                                 out_nxt;
+
+  logic                                       take;
+  logic                                       out_free;
+  logic                                       search_last;
+
+  assign o_ready = (state_r == CHIEN_IDLE);
+  assign take = i_valid && o_ready;
+  assign out_free = !out_valid_r || i_result_ready;
+  assign search_last = (base_r + INDEX_W'(LANES)) >= INDEX_W'(job_r.length);
+  assign o_result_valid = out_valid_r;
+  assign o_result = out_r;
+
+  // Four lanes of the search
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      gf_t sum;
+      gf_t x1;
+      gf_t x2;
+      gf_t x3;
+      x1 = gf_mul(locator_r[1], lane_factor(1, lane));
+      x2 = gf_mul(locator_r[2], lane_factor(2, lane));
+      x3 = gf_mul(locator_r[3], lane_factor(3, lane));
+      sum = locator_r[0] ^ x1 ^ x2 ^ x3;
+      lane_hit[lane] = (sum == '0) && ((base_r + INDEX_W'(lane)) < INDEX_W'(job_r.length));
+      lane_odd[lane] = x1 ^ x3;
+      lane_value[lane] = evaluator_r[0] ^ gf_mul(evaluator_r[1], lane_factor(1, lane)) ^
+          gf_mul(evaluator_r[2], lane_factor(2, lane));
+    end
+  end
+
+  // Root collection
+  always_comb begin
+    logic [COUNT_W-1:0] slot;
+    slot = root_count_r;
+    root_count_nxt = root_count_r;
+    root_position_nxt = root_position_r;
+    root_odd_nxt = root_odd_r;
+    root_value_nxt = root_value_r;
+    if (take) begin
+      root_count_nxt = '0;
+      root_position_nxt = '0;
+      root_odd_nxt = '0;
+      root_value_nxt = '0;
+    end else if (eval_valid_r) begin
+      slot = root_count_r;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (eval_hit_r[lane]) begin
+          for (int index = 0; index < RS_T; index++) begin
+            if (slot == COUNT_W'(index)) begin
+              root_position_nxt[index] = GF_W'(job_r.length - CW_LENGTH_W'(1)
+                  - eval_base_r - CW_LENGTH_W'(lane));
+              root_odd_nxt[index] = eval_odd_r[lane];
+              root_value_nxt[index] = eval_value_r[lane];
+            end
+          end
+          if (slot != '1) begin
+            slot = slot + 1'b1;
+          end
+        end
+      end
+      root_count_nxt = slot;
+    end
+  end
+
+  // Next state
+  always_comb begin
+    state_nxt = state_r;
+    job_nxt = job_r;
+    base_nxt = base_r;
+    locator_nxt = locator_r;
+    evaluator_nxt = evaluator_r;
+    forney_step_nxt = forney_step_r;
+    inverse_nxt = inverse_r;
+    error_value_nxt = error_value_r;
+    out_valid_nxt = out_valid_r && !i_result_ready;
+    out_nxt = out_r;
+
+    case (state_r)
+      CHIEN_IDLE: begin
+        if (take) begin
+          job_nxt = i_locator;
+          base_nxt = '0;
+          locator_nxt = i_locator.locator;
+          evaluator_nxt = i_locator.evaluator;
+          error_value_nxt = '0;
+          state_nxt = i_locator.search ? CHIEN_SEARCH : CHIEN_OUTPUT;
+        end
+      end
+
+      CHIEN_SEARCH: begin
+        for (int term = 1; term < LOCATOR_TERMS; term++) begin
+          locator_nxt[term] = gf_mul(locator_r[term], step_factor(term));
+        end
+        for (int term = 1; term < RS_T; term++) begin
+          evaluator_nxt[term] = gf_mul(evaluator_r[term], step_factor(term));
+        end
+        base_nxt = base_r + INDEX_W'(LANES);
+        if (search_last) begin
+          state_nxt = CHIEN_COLLECT;
+        end
+      end
+
+      CHIEN_COLLECT: begin
+        forney_step_nxt = '0;
+        state_nxt = CHIEN_FORNEY;
+      end
+
+      // One inverse a cycle, each product one cycle later
+      CHIEN_FORNEY: begin
+        if (int'(forney_step_r) < RS_T) begin
+          inverse_nxt = GF_INVERSE[root_odd_r[forney_step_r]];
+        end
+        if (forney_step_r != '0) begin
+          error_value_nxt[forney_step_r-1'b1] = gf_mul(root_value_r[forney_step_r-1'b1], inverse_r);
+        end
+        forney_step_nxt = forney_step_r + 1'b1;
+        if (forney_step_r == FORNEY_W'(FORNEY_STEPS - 1)) begin
+          state_nxt = CHIEN_OUTPUT;
+        end
+      end
+
+      CHIEN_OUTPUT: begin
+        if (out_free) begin
+          out_valid_nxt = 1'b1;
+          out_nxt = '0;
+          out_nxt.channel = job_r.channel;
+          out_nxt.half = job_r.half;
+          out_nxt.final_codeword = job_r.final_codeword;
+          if (job_r.failed || (job_r.search && root_count_r != COUNT_W'(job_r.degree))) begin
+            out_nxt.failed = 1'b1;
+          end else if (job_r.search) begin
+            out_nxt.count = 2'(job_r.degree);
+            for (int index = 0; index < RS_T; index++) begin
+              if (index < int'(job_r.degree)) begin
+                out_nxt.position[index] = root_position_r[index];
+                out_nxt.value[index] = error_value_r[index];
+              end
+            end
+          end
+          state_nxt = CHIEN_IDLE;
+        end
+      end
+
+      default: begin
+        state_nxt = CHIEN_IDLE;
+      end
+    endcase
+  end
+
+  // Control state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= CHIEN_IDLE;
+      eval_valid_r <= 1'b0;
+      out_valid_r <= 1'b0;
+      forney_step_r <= '0;
+      root_count_r <= '0;
+    end else begin
+      state_r <= state_nxt;
+      eval_valid_r <= (state_r == CHIEN_SEARCH);
+      out_valid_r <= out_valid_nxt;
+      forney_step_r <= forney_step_nxt;
+      root_count_r <= root_count_nxt;
+    end
+  end
+
+  // Datapath
+  always_ff @(posedge i_clk) begin
+    job_r <= job_nxt;
+    base_r <= base_nxt;
+    locator_r <= locator_nxt;
+    evaluator_r <= evaluator_nxt;
+    eval_hit_r <= lane_hit;
+    eval_odd_r <= lane_odd;
+    eval_value_r <= lane_value;
+    eval_base_r <= base_r[CW_LENGTH_W-1:0];
+    root_position_r <= root_position_nxt;
+    root_odd_r <= root_odd_nxt;
+    root_value_r <= root_value_nxt;
+    inverse_r <= inverse_nxt;
+    error_value_r <= error_value_nxt;
+    out_r <= out_nxt;
+  end
+
+`ifndef SYNTHESIS
+  a_result_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_result_valid && !i_result_ready |=> o_result_valid && $stable(
+      o_result
+  ));
+
+  a_failed_no_corrections :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_result_valid && o_result.failed |-> o_result.count == '0);
+
+  a_search_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take && i_locator.search |-> i_locator.length > CW_LENGTH_W'(RS_PARITY));
+
+  a_roots_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) root_count_r <= COUNT_W'(RS_T));
+
+  a_no_take_while_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != CHIEN_IDLE |-> !o_ready);
+`endif
+
+endmodule

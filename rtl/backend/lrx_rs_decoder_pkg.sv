@@ -1,0 +1,75 @@
+// GF(2^8) arithmetic and types shared by the RS decoder and the payload unit
+package lrx_rs_decoder_pkg;
+
+  import lrx_pkg::*;
+
+  localparam logic [GF_W:0] GF_POLY = 9'h11D;
+  localparam int GF_SIZE = 1 << GF_W;
+  localparam int GF_ORDER = GF_SIZE - 1;
+  localparam int LOCATOR_TERMS = RS_T + 1;
+  localparam int CW_LENGTH_W = GF_W;
+  localparam int DEGREE_W = $clog2(RS_PARITY + 1);
+
+  typedef logic [GF_SIZE-1:0][GF_W-1:0] gf_table_t;
+
+  // Product in GF(2^8)
+  function automatic gf_t gf_mul(gf_t a, gf_t b);
+    logic [2*GF_W-2:0] wide;
+    wide = '0;
+    for (int bit_index = 0; bit_index < GF_W; bit_index++) begin
+      if (b[bit_index]) begin
+        wide = wide ^ ((2 * GF_W - 1)'(a) << bit_index);
+      end
+    end
+    for (int bit_index = 2 * GF_W - 2; bit_index >= GF_W; bit_index--) begin
+      if (wide[bit_index]) begin
+        wide = wide ^ ((2 * GF_W - 1)'(GF_POLY) << (bit_index - GF_W));
+      end
+    end
+    return wide[GF_W-1:0];
+  endfunction
+
+  // alpha**exponent for constants, exponent taken modulo 255
+  function automatic gf_t gf_alpha_power(int exponent);
+    gf_t value;
+    int  steps;
+    steps = exponent % GF_ORDER;
+    if (steps < 0) begin
+      steps = steps + GF_ORDER;
+    end
+    value = 8'd1;
+    for (int step = 0; step < steps; step++) begin
+      value = gf_mul(value, 8'd2);
+    end
+    return value;
+  endfunction
+
+  // Multiplicative inverses, entry 0 unused and zero
+  function automatic gf_table_t gf_inverse_table();
+    gf_table_t table_value;
+    gf_t       powers      [GF_ORDER];
+    powers[0] = 8'd1;
+    for (int exponent = 1; exponent < GF_ORDER; exponent++) begin
+      powers[exponent] = gf_mul(powers[exponent-1], 8'd2);
+    end
+    table_value = '0;
+    for (int exponent = 0; exponent < GF_ORDER; exponent++) begin
+      table_value[powers[exponent]] = powers[(GF_ORDER-exponent)%GF_ORDER];
+    end
+    return table_value;
+  endfunction
+
+  // Berlekamp-Massey result handed to the search stage
+  typedef struct packed {
+    chan_t                              channel;
+    logic                               half;
+    logic                               final_codeword;
+    logic [CW_LENGTH_W-1:0]                length;
+    logic                               search;
+    logic                               failed;
+    logic [DEGREE_W-1:0]                degree;
+    logic [LOCATOR_TERMS-1:0][GF_W-1:0] locator;
+    logic [RS_T-1:0][GF_W-1:0]          evaluator;
+  } rs_locator_t;
+
+endpackage
