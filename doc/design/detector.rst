@@ -1,0 +1,201 @@
+========
+Detector
+========
+
+The detector turns each interpolated symbol into three hard bits. It forms
+the differential product of the symbol with the previous symbol of the same
+channel, takes its angle with a CORDIC and subtracts a frequency estimate
+before slicing the angle into one of eight sectors. The frequency estimate is
+an eighth-power estimate: eight times every differential angle is turned into
+a unit vector, the vectors of the last 32 symbols of the channel are summed,
+and the angle of the sum divided by 8 is the rotation per symbol. The estimate
+is unambiguous to 1/16 of the symbol rate (656 Hz), and successive estimates
+are unwrapped so that noise near 600 Hz does not flip it by a whole sector.
+The eightfold ambiguity that is left is resolved by the frame sync.
+
+The unit is one in-order pipeline that takes one symbol per cycle. Every piece
+of per-channel state is read and written in a single stage, so symbols of one
+channel can follow each other back to back without forwarding or stalls.
+
+Ports
+=====
+
+==============  =====  ============  ===========================================
+Port            Dir    Type          Meaning
+==============  =====  ============  ===========================================
+``i_clk``       in     1             Clock
+``i_rst_n``     in     1             Synchronous reset, active low
+``i_enable``    in     chan_mask_t   Channel enables
+``i_valid``     in     1             Symbol present
+``i_symbol``    in     symbol_t      Symbol from the timing unit
+``o_ready``     out    1             Symbol taken when ``i_valid`` is also high
+``o_valid``     out    1             Decision present
+``o_decision``  out    decision_t    Decision to the frame sync
+``i_ready``     in     1             Decision taken when ``o_valid`` is high
+==============  =====  ============  ===========================================
+
+Arithmetic
+==========
+
+All angles are 16-bit two's complement with a full turn of 65,536, and all
+angle sums and differences wrap modulo 65,536. The CORDIC is ``lrx_cordic``
+with ``IN_W`` = 18 and ``ANGLE_W`` = 16, and ``cordic(x, y)`` below means its
+exact output angle for those inputs. ``>>>`` is an arithmetic (flooring) right
+shift.
+
+Differential product
+--------------------
+
+Let ``s = (i, q)`` be the mantissas of the symbol. The reference ``r`` is the
+previous symbol of the channel, or the constant ``(16384, 0)`` when the symbol
+carries ``burst_start`` or when no symbol of the channel has been stored since
+reset or the last channel disable. The products are exact 33-bit values::
+
+    zi = i * ri + q * rq
+    zq = q * ri - i * rq
+
+Both symbols carry their own exponent, but the product exponent is common to
+``zi`` and ``zq`` and does not change the angle, so we drop it.
+
+Scaling to the CORDIC
+---------------------
+
+The pair is scaled by a common power of two so that the wider of the two just
+fits 18 bits. Let ``w(v)`` be the smallest two's complement width that holds
+``v`` (1 for 0 and -1), ``b = max(w(zi), w(zq))`` and ``n = b - 18``. Then::
+
+    x = zi >>> n,  y = zq >>> n     (n >= 0)
+    x = zi << -n,  y = zq << -n     (n < 0)
+
+and the differential angle is ``theta = cordic(x, y)``. The same rule, applied
+to the 17-bit window sums, feeds the second CORDIC. Note that the CORDIC of
+``(0, 0)`` is not zero (it is the sum of its arctangent table), and the models
+must reproduce that value.
+
+Eighth-power window
+-------------------
+
+Eight times the angle is quantized to 64 directions. The rotor index is::
+
+    r = ((theta + 64) >>> 7) mod 64
+
+and it selects a unit vector from a 64-entry table with 12-bit signed entries
+``ROTOR_COS[r] = round(2047 * cos(2 * pi * r / 64))`` and
+``ROTOR_SIN[r] = round(2047 * sin(2 * pi * r / 64))`` (round half away from
+zero). The table is written out in the RTL and produced by the detector table
+script.
+
+Each channel keeps the rotor indices of its last 32 symbols in a history,
+together with a write position ``pos`` (0 to 31), a fill count ``fill`` (0 to
+32) and the window sums ``sx`` and ``sy`` (17-bit signed, ``|sx|, |sy| <= 32 *
+2047``). A symbol that does not carry ``burst_start`` updates them in this
+order:
+
+1. If ``fill = 32``, subtract ``ROTOR_COS`` and ``ROTOR_SIN`` of the entry at
+   ``pos`` (the oldest term) from ``sx`` and ``sy``.
+2. Add ``ROTOR_COS[r]`` and ``ROTOR_SIN[r]``, write ``r`` at ``pos``.
+3. ``pos = (pos + 1) mod 32``, ``fill = min(fill + 1, 32)``.
+
+A symbol that carries ``burst_start`` clears ``sx``, ``sy``, ``pos`` and
+``fill`` and adds no term, because its product is taken against the constant
+reference. The window therefore restarts at the burst start, and the first 31
+symbols after it use a partial window of 1 to 31 terms.
+
+Frequency estimate and unwrapping
+---------------------------------
+
+After the update, ``psi = cordic(scaled sx, sy)`` and the raw estimate is
+``raw = psi >>> 3`` (range -4,096 to 4,095). Each channel keeps the previous
+estimate ``fprev``. The new estimate is placed on the branch nearest to
+``fprev``::
+
+    d = (raw - fprev) mod 8192, read as 13-bit signed (-4096 to 4095)
+    fnew = fprev + d
+
+The symbol that carries ``burst_start`` sets ``fprev = 0`` instead. The first
+estimate after a burst start is therefore ``raw`` itself, and a tie (a
+distance of exactly 4,096) goes to the branch below. For example, with
+``fprev = 3900`` (555 Hz) a raw estimate of -4000 (-641 Hz) is unwrapped to
+4192 (672 Hz).
+
+Decision
+--------
+
+A symbol uses the estimate from before it, which keeps the estimate off the
+decision path: ``frequency = fprev`` as it stood before the symbol's own
+update (0 for the ``burst_start`` symbol and for the symbol after it). Then::
+
+    c = theta - frequency
+    sector = ((c + 4096) mod 65536) >>> 13        (0 to 7)
+    bits = Gray demapping of sector (Frame format, Gray mapping)
+
+so sector ``k`` covers ``k * 8192 - 4096`` up to but not including
+``k * 8192 + 4096``.
+
+The decision carries ``bits``, ``diff_phase = theta`` (not corrected),
+``frequency``, and the channel, ``burst_start``, ``period``, ``timing`` and
+``power`` of the symbol unchanged.
+
+The first symbol of a burst
+---------------------------
+
+The ``burst_start`` symbol has no valid predecessor. Its ``diff_phase`` is the
+absolute phase of the symbol (the angle against the constant reference), its
+frequency is 0, and its bits are the slice of that phase. It leaves the
+frequency window empty. The frame sync never uses it as part of a sync word.
+
+Per-channel state
+=================
+
+================  ======  ========================================  ===========
+State             Bits    Contents                                  Reset value
+================  ======  ========================================  ===========
+previous symbol   2 x 16  Mantissas of the last symbol              none
+stored            1       A previous symbol is held                 0
+history           32 x 6  Rotor indices of the window               none
+pos               5       Next history position                     0
+fill              6       Terms in the window                       0
+sx, sy            2 x 17  Window sums                               0
+fprev             16      Last estimate                             0
+================  ======  ========================================  ===========
+
+These are register arrays of 16 entries (the history is 3,072 bits). While a
+channel is disabled its state is held at the reset values, and symbols of a
+disabled channel are taken from the input and dropped. Symbols of that channel
+already inside the pipeline complete with whatever state they find. The timing
+unit starts every channel with a ``burst_start`` symbol, which restarts the
+window anyway.
+
+Timing
+======
+
+The pipeline takes one symbol per cycle with no restriction on channel order.
+The latency from a symbol taken at the input to its decision at ``o_valid`` is
+48 cycles when the output is not stalled:
+
+=========================================  ======
+Step                                       Cycles
+=========================================  ======
+Input register, reference selection        2
+Products and their sums                    2
+Scaling                                    2
+Differential angle (CORDIC)                18
+Rotor index and history, table, sums       3
+Scaling                                    2
+Estimate angle (CORDIC)                    18
+Unwrapping and decision                    1
+=========================================  ======
+
+When ``o_valid`` is high and ``i_ready`` is low, the whole pipeline holds
+(including both CORDICs through ``i_hold``) and ``o_ready`` is low in that
+cycle. ``o_ready`` is therefore ``!(o_valid && !i_ready)``, a combinational
+path from ``i_ready``.
+
+Assertions
+==========
+
+* ``o_valid`` and ``o_ready`` are never unknown after reset.
+* A decision held with ``o_valid`` and not taken stays stable.
+* ``fill`` never exceeds 32 and ``pos`` equals ``fill mod 32`` until the
+  window is full.
+* Decisions leave with known bits, frequency and channel.

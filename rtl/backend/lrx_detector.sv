@@ -1,0 +1,548 @@
+// Differential D8PSK detector with an eighth-power frequency estimate. Each
+// symbol is multiplied by the conjugate of the channel's previous symbol and a
+// first CORDIC gives the differential angle. Eight times that angle feeds a
+// 32-symbol window of unit vectors per channel, and a second CORDIC on the
+// window sum gives the estimate, which is unwrapped and subtracted from the
+// next symbol's angle before the sector decision. Every per-channel state is
+// read and written in one stage, so same-channel symbols may come back to back.
+
+module lrx_detector
+  import lrx_pkg::*;
+(
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  chan_mask_t i_enable,
+    input  logic       i_valid,
+    input  symbol_t    i_symbol,
+    output logic       o_ready,
+    output logic       o_valid,
+    output decision_t  o_decision,
+    input  logic       i_ready
+);
+
+  import lrx_tables_pkg::SECTOR_TO_GRAY;
+
+  localparam int PRODUCT_W = 2 * SYM_W + 1;
+  localparam int CORDIC_W = 18;
+  localparam int WINDOW = 32;
+  localparam int WINDOW_W = $clog2(WINDOW);
+  localparam int FILL_W = $clog2(WINDOW + 1);
+  localparam int ROTOR_INDEX_W = 6;
+  localparam int ROTOR_W = 12;
+  localparam int SUM_W = ROTOR_W + WINDOW_W;
+  localparam int SECTOR_W = 3;
+  localparam int BRANCH_W = ANGLE_W - SECTOR_W;
+  localparam logic signed [SYM_W-1:0] REFERENCE_I = SYM_W'(16384);
+  localparam logic [FILL_W-1:0] FULL_FILL = FILL_W'(WINDOW);
+  localparam angle_t HALF_SECTOR = angle_t'(4096);
+  localparam angle_t ROTOR_ROUND = angle_t'(64);
+
+  // Fields that ride along with a symbol
+  typedef struct packed {
+    chan_t   channel;
+    logic    burst_start;
+    period_t period;
+    timing_t timing;
+    power_t  power;
+  } side_t;
+
+  typedef struct packed {
+    side_t  side;
+    angle_t theta;
+  } window_tag_t;
+
+  localparam int SIDE_W = $bits(side_t);
+  localparam int WINDOW_TAG_W = $bits(window_tag_t);
+
+  logic hold;
+  logic accept;
+
+  // Input register
+  logic in_valid_r;
+  // The exponent drops out of the angle
+  /* verilator lint_off UNUSEDSIGNAL */
+  symbol_t in_symbol_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Reference selection
+  logic signed [SYM_W-1:0] previous_i_r[NUM_CHANNELS];
+  logic signed [SYM_W-1:0] previous_q_r[NUM_CHANNELS];
+  chan_mask_t stored_r;
+  logic reference_valid_r;
+  logic signed [SYM_W-1:0] symbol_i_r;
+  logic signed [SYM_W-1:0] symbol_q_r;
+  logic signed [SYM_W-1:0] reference_i_r;
+  logic signed [SYM_W-1:0] reference_q_r;
+  side_t reference_side_r;
+
+  // Products and sums
+  logic product_valid_r;
+  logic signed [2*SYM_W-1:0] product_ii_r;
+  logic signed [2*SYM_W-1:0] product_qq_r;
+  logic signed [2*SYM_W-1:0] product_qi_r;
+  logic signed [2*SYM_W-1:0] product_iq_r;
+  side_t product_side_r;
+  logic sum_valid_r;
+  logic signed [PRODUCT_W-1:0] z_i_r;
+  logic signed [PRODUCT_W-1:0] z_q_r;
+  side_t z_side_r;
+
+  // Differential angle
+  logic scaled_z_valid;
+  logic signed [CORDIC_W-1:0] scaled_z_x;
+  logic signed [CORDIC_W-1:0] scaled_z_y;
+  logic [SIDE_W-1:0] scaled_z_tag;
+  logic theta_valid;
+  angle_t theta;
+  logic [SIDE_W-1:0] theta_tag;
+  side_t theta_side;
+
+  // Window history and sums
+  logic [ROTOR_INDEX_W-1:0] history_r[NUM_CHANNELS][WINDOW];
+  logic [WINDOW_W-1:0] position_r[NUM_CHANNELS];
+  logic [FILL_W-1:0] fill_r[NUM_CHANNELS];
+  logic signed [SUM_W-1:0] sum_x_r[NUM_CHANNELS];
+  logic signed [SUM_W-1:0] sum_y_r[NUM_CHANNELS];
+  logic [ROTOR_INDEX_W-1:0] rotor_index;
+  logic rotor_valid_r;
+  logic [ROTOR_INDEX_W-1:0] rotor_new_r;
+  logic [ROTOR_INDEX_W-1:0] rotor_old_r;
+  logic rotor_add_r;
+  logic rotor_subtract_r;
+  window_tag_t rotor_tag_r;
+  logic signed [ROTOR_W-1:0] new_cos;
+  logic signed [ROTOR_W-1:0] new_sin;
+  logic signed [ROTOR_W-1:0] old_cos;
+  logic signed [ROTOR_W-1:0] old_sin;
+  logic term_valid_r;
+  logic signed [ROTOR_W:0] term_x_r;
+  logic signed [ROTOR_W:0] term_y_r;
+  logic term_clear_r;
+  window_tag_t term_tag_r;
+  chan_t term_channel;
+  logic signed [SUM_W-1:0] window_x_nxt;
+  logic signed [SUM_W-1:0] window_y_nxt;
+  logic window_valid_r;
+  logic signed [SUM_W-1:0] window_x_r;
+  logic signed [SUM_W-1:0] window_y_r;
+  window_tag_t window_tag_r;
+
+  // Estimate angle
+  logic scaled_w_valid;
+  logic signed [CORDIC_W-1:0] scaled_w_x;
+  logic signed [CORDIC_W-1:0] scaled_w_y;
+  logic [WINDOW_TAG_W-1:0] scaled_w_tag;
+  logic psi_valid;
+  angle_t psi;
+  // Magnitudes are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CORDIC_W:0] theta_magnitude;
+  logic [CORDIC_W:0] psi_magnitude;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [WINDOW_TAG_W-1:0] psi_tag;
+  window_tag_t estimate_tag;
+
+  // Unwrapping and decision
+  angle_t estimate_r[NUM_CHANNELS];
+  angle_t raw_estimate;
+  angle_t previous_estimate;
+  logic signed [BRANCH_W-1:0] branch_step;
+  angle_t unwrapped_estimate;
+  angle_t corrected;
+  // Only the sector bits of the rounded angle are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  angle_t sector_angle;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SECTOR_W-1:0] sector;
+  logic out_valid_r;
+  decision_t out_decision_r;
+
+  // Handshake
+  assign hold    = out_valid_r && !i_ready;
+  assign o_ready = !hold;
+  assign accept  = i_valid && o_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+    end else if (!hold) begin
+      in_valid_r <= accept && i_enable[i_symbol.channel];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      in_symbol_r <= i_symbol;
+    end
+  end
+
+  // Reference selection and previous-symbol store
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stored_r <= '0;
+    end else begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (!i_enable[channel]) begin
+          stored_r[channel] <= 1'b0;
+        end else if (!hold && in_valid_r && in_symbol_r.channel == chan_t'(channel)) begin
+          stored_r[channel] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!hold && in_valid_r) begin
+      previous_i_r[in_symbol_r.channel] <= in_symbol_r.i;
+      previous_q_r[in_symbol_r.channel] <= in_symbol_r.q;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reference_valid_r <= 1'b0;
+    end else if (!hold) begin
+      reference_valid_r <= in_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!hold) begin
+      symbol_i_r <= in_symbol_r.i;
+      symbol_q_r <= in_symbol_r.q;
+      if (in_symbol_r.burst_start || !stored_r[in_symbol_r.channel]) begin
+        reference_i_r <= REFERENCE_I;
+        reference_q_r <= '0;
+      end else begin
+        reference_i_r <= previous_i_r[in_symbol_r.channel];
+        reference_q_r <= previous_q_r[in_symbol_r.channel];
+      end
+      reference_side_r <= '{
+          channel: in_symbol_r.channel,
+          burst_start: in_symbol_r.burst_start,
+          period: in_symbol_r.period,
+          timing: in_symbol_r.timing,
+          power: in_symbol_r.power
+      };
+    end
+  end
+
+  // Differential product
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      product_valid_r <= 1'b0;
+      sum_valid_r     <= 1'b0;
+    end else if (!hold) begin
+      product_valid_r <= reference_valid_r;
+      sum_valid_r     <= product_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!hold) begin
+      product_ii_r   <= symbol_i_r * reference_i_r;
+      product_qq_r   <= symbol_q_r * reference_q_r;
+      product_qi_r   <= symbol_q_r * reference_i_r;
+      product_iq_r   <= symbol_i_r * reference_q_r;
+      product_side_r <= reference_side_r;
+      z_i_r          <= PRODUCT_W'(product_ii_r) + PRODUCT_W'(product_qq_r);
+      z_q_r          <= PRODUCT_W'(product_qi_r) - PRODUCT_W'(product_iq_r);
+      z_side_r       <= product_side_r;
+    end
+  end
+
+  lrx_detector_scale #(
+      .IN_W (PRODUCT_W),
+      .OUT_W(CORDIC_W),
+      .TAG_W(SIDE_W)
+  ) u_scale_product (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_hold (hold),
+      .i_valid(sum_valid_r),
+      .i_x    (z_i_r),
+      .i_y    (z_q_r),
+      .i_tag  (z_side_r),
+      .o_valid(scaled_z_valid),
+      .o_x    (scaled_z_x),
+      .o_y    (scaled_z_y),
+      .o_tag  (scaled_z_tag)
+  );
+
+  lrx_cordic #(
+      .IN_W   (CORDIC_W),
+      .ANGLE_W(ANGLE_W),
+      .TAG_W  (SIDE_W)
+  ) u_cordic_product (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_hold     (hold),
+      .i_valid    (scaled_z_valid),
+      .i_x        (scaled_z_x),
+      .i_y        (scaled_z_y),
+      .i_tag      (scaled_z_tag),
+      .o_valid    (theta_valid),
+      .o_angle    (theta),
+      .o_magnitude(theta_magnitude),
+      .o_tag      (theta_tag)
+  );
+
+  assign theta_side  = side_t'(theta_tag);
+
+  // Rotor index and window history
+  assign rotor_index = ROTOR_INDEX_W'((theta + ROTOR_ROUND) >>> 7);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        position_r[channel] <= '0;
+        fill_r[channel]     <= '0;
+      end
+    end else begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (!i_enable[channel]) begin
+          position_r[channel] <= '0;
+          fill_r[channel]     <= '0;
+        end else if (!hold && theta_valid && theta_side.channel == chan_t'(channel)) begin
+          if (theta_side.burst_start) begin
+            position_r[channel] <= '0;
+            fill_r[channel]     <= '0;
+          end else begin
+            position_r[channel] <= position_r[channel] + 1'b1;
+            if (fill_r[channel] != FULL_FILL) begin
+              fill_r[channel] <= fill_r[channel] + 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!hold && theta_valid && !theta_side.burst_start) begin
+      history_r[theta_side.channel][position_r[theta_side.channel]] <= rotor_index;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rotor_valid_r <= 1'b0;
+    end else if (!hold) begin
+      rotor_valid_r <= theta_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!hold) begin
+      rotor_new_r      <= rotor_index;
+      rotor_old_r      <= history_r[theta_side.channel][position_r[theta_side.channel]];
+      rotor_add_r      <= !theta_side.burst_start;
+      rotor_subtract_r <= !theta_side.burst_start && fill_r[theta_side.channel] == FULL_FILL;
+      rotor_tag_r      <= '{side: theta_side, theta: theta};
+    end
+  end
+
+  // Unit vectors of the incoming and outgoing terms
+  lrx_detector_rotor u_rotor_new (
+      .i_index(rotor_new_r),
+      .o_cos  (new_cos),
+      .o_sin  (new_sin)
+  );
+
+  lrx_detector_rotor u_rotor_old (
+      .i_index(rotor_old_r),
+      .o_cos  (old_cos),
+      .o_sin  (old_sin)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      term_valid_r <= 1'b0;
+    end else if (!hold) begin
+      term_valid_r <= rotor_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!hold) begin
+      term_x_r <= (rotor_add_r ? (ROTOR_W + 1)'(new_cos) : '0) -
+                  (rotor_subtract_r ? (ROTOR_W + 1)'(old_cos) : '0);
+      term_y_r <= (rotor_add_r ? (ROTOR_W + 1)'(new_sin) : '0) -
+                  (rotor_subtract_r ? (ROTOR_W + 1)'(old_sin) : '0);
+      term_clear_r <= !rotor_add_r;
+      term_tag_r <= rotor_tag_r;
+    end
+  end
+
+  // Window sums
+  assign term_channel = term_tag_r.side.channel;
+  assign window_x_nxt = term_clear_r ? '0 : sum_x_r[term_channel] + SUM_W'(term_x_r);
+  assign window_y_nxt = term_clear_r ? '0 : sum_y_r[term_channel] + SUM_W'(term_y_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        sum_x_r[channel] <= '0;
+        sum_y_r[channel] <= '0;
+      end
+    end else begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (!i_enable[channel]) begin
+          sum_x_r[channel] <= '0;
+          sum_y_r[channel] <= '0;
+        end else if (!hold && term_valid_r && term_channel == chan_t'(channel)) begin
+          sum_x_r[channel] <= window_x_nxt;
+          sum_y_r[channel] <= window_y_nxt;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_valid_r <= 1'b0;
+    end else if (!hold) begin
+      window_valid_r <= term_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!hold) begin
+      window_x_r   <= window_x_nxt;
+      window_y_r   <= window_y_nxt;
+      window_tag_r <= term_tag_r;
+    end
+  end
+
+  lrx_detector_scale #(
+      .IN_W (SUM_W),
+      .OUT_W(CORDIC_W),
+      .TAG_W(WINDOW_TAG_W)
+  ) u_scale_window (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_hold (hold),
+      .i_valid(window_valid_r),
+      .i_x    (window_x_r),
+      .i_y    (window_y_r),
+      .i_tag  (window_tag_r),
+      .o_valid(scaled_w_valid),
+      .o_x    (scaled_w_x),
+      .o_y    (scaled_w_y),
+      .o_tag  (scaled_w_tag)
+  );
+
+  lrx_cordic #(
+      .IN_W   (CORDIC_W),
+      .ANGLE_W(ANGLE_W),
+      .TAG_W  (WINDOW_TAG_W)
+  ) u_cordic_window (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_hold     (hold),
+      .i_valid    (scaled_w_valid),
+      .i_x        (scaled_w_x),
+      .i_y        (scaled_w_y),
+      .i_tag      (scaled_w_tag),
+      .o_valid    (psi_valid),
+      .o_angle    (psi),
+      .o_magnitude(psi_magnitude),
+      .o_tag      (psi_tag)
+  );
+
+  assign estimate_tag = window_tag_t'(psi_tag);
+
+  // Unwrapping onto the branch nearest the previous estimate
+  assign raw_estimate = psi >>> SECTOR_W;
+  assign previous_estimate = estimate_tag.side.burst_start ? '0 :
+                             estimate_r[estimate_tag.side.channel];
+  assign branch_step = BRANCH_W'(raw_estimate - previous_estimate);
+  assign unwrapped_estimate = previous_estimate + ANGLE_W'(branch_step);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        estimate_r[channel] <= '0;
+      end
+    end else begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (!i_enable[channel]) begin
+          estimate_r[channel] <= '0;
+        end else if (!hold && psi_valid && estimate_tag.side.channel == chan_t'(channel)) begin
+          estimate_r[channel] <= estimate_tag.side.burst_start ? '0 : unwrapped_estimate;
+        end
+      end
+    end
+  end
+
+  // Sector decision with the estimate from before the symbol
+  assign corrected = estimate_tag.theta - previous_estimate;
+  assign sector_angle = corrected + HALF_SECTOR;
+  assign sector = sector_angle[ANGLE_W-1-:SECTOR_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (!hold) begin
+      out_valid_r <= psi_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!hold) begin
+      out_decision_r <= '{
+          channel: estimate_tag.side.channel,
+          burst_start: estimate_tag.side.burst_start,
+          period: estimate_tag.side.period,
+          bits: SECTOR_TO_GRAY[sector],
+          diff_phase: estimate_tag.theta,
+          frequency: previous_estimate,
+          timing: estimate_tag.side.timing,
+          power: estimate_tag.side.power
+      };
+    end
+  end
+
+  assign o_valid    = out_valid_r;
+  assign o_decision = out_decision_r;
+
+`ifndef SYNTHESIS
+  valid_known_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      o_valid
+  ) && !$isunknown(
+      o_ready
+  ))
+  else $error("lrx_detector: handshake unknown");
+
+  output_stable_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_valid && !i_ready |=> o_valid && $stable(
+      o_decision
+  ))
+  else $error("lrx_detector: decision changed while stalled");
+
+  decision_known_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(
+      o_decision.bits
+  ) && !$isunknown(
+      o_decision.frequency
+  ) && !$isunknown(
+      o_decision.channel
+  ))
+  else $error("lrx_detector: decision unknown");
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : gen_channel_checks
+    fill_range_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r[channel] <= FULL_FILL)
+    else $error("lrx_detector: fill count above the window");
+
+    position_follows_fill_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     fill_r[channel] != FULL_FILL |->
+                     FILL_W'(position_r[channel]) == fill_r[channel])
+    else $error("lrx_detector: history position lost");
+  end
+`endif
+
+endmodule
