@@ -318,9 +318,10 @@ def main():
             diff = difflib.unified_diff(committed.splitlines(), texts[key].splitlines(),
                                         str(path), str(fresh), lineterm="", n=1)
             print("\n".join(list(diff)[:40]))
-            print(f"FAIL: {path} differs from a fresh run")
+            print(f"{path} differs from a fresh run")
         else:
             print(f"{path} matches")
+    print("FAIL: generated tables are out of date" if failed else "PASS")
     return 1 if failed else 0
 
 
