@@ -44,7 +44,24 @@ include $(TEST_FRAGMENTS)
 # Synthesis and other vendor tool rules
 include tools/tools.mk
 
-.PHONY: help lint test coverage clean $(addprefix lint-,$(BUILDS))
+.PHONY: help lint test coverage formal mutants clean $(addprefix lint-,$(BUILDS))
+
+# Proofs: one SymbiYosys job per formal/*.sby, run from formal/ into build/formal/
+FORMAL_JOBS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
+
+formal: $(addprefix formal-,$(FORMAL_JOBS))
+	@echo "formal: $(words $(FORMAL_JOBS)) jobs passed"
+
+formal-%: formal/%.sby
+	@mkdir -p $(BUILD)/formal
+	@rm -rf $(BUILD)/formal/$*
+	cd formal && TMPDIR=/tmp sby -f $*.sby -d ../$(BUILD)/formal/$*
+
+# One-line RTL faults of the units whose own tests pass, from dv/mutants/mutants.tsv
+MUTANT_UNITS ?=
+
+mutants:
+	$(PYTHON) scripts/mutants.py run $(addprefix --unit ,$(MUTANT_UNITS))
 
 help:
 	@echo "Targets:"
@@ -52,6 +69,8 @@ help:
 	@echo "  test       run every registered test, pass/fail table, known issues from $(KNOWN_ISSUES)"
 	@echo "  test-NAME  run one test (output on the terminal, build in $(BUILD)/NAME)"
 	@echo "  coverage   line and branch coverage of the tests, summary in $(BUILD)/coverage"
+	@echo "  formal     SymbiYosys proofs of formal/*.sby"
+	@echo "  mutants    one-line faults of dv/mutants/mutants.tsv for MUTANT_UNITS"
 	@printf '  %s\n' $(TOOLS_HELP)
 	@echo "  clean      remove $(BUILD)/"
 	@echo "Registered tests: $(if $(strip $(TESTS)),$(sort $(TESTS)),(none))"
