@@ -70,3 +70,16 @@ synth:
 
 TOOLS_HELP := 'elab       synthesis reads $(ELAB_TOP) with the macros as black boxes and refuses latches, loops, undriven and multiply driven nets' \
               'synth      synthesis of $(SYNTH_TOP) at the ASAP7 slow corner, area and worst slack in $(SYNTH_DIR)/report.txt'
+
+# Concurrent forms of the formal properties, four-state, in the simulator
+FORMAL_SVA_DIR := $(BUILD)/formal_sva
+POPPY ?= poppy
+
+.PHONY: formal-sva
+
+formal-sva:
+	@mkdir -p $(FORMAL_SVA_DIR)
+	cd $(FORMAL_SVA_DIR) && $(POPPY) sim $(abspath rtl/common/lrx_fifo.sv) \
+	  $(abspath formal/lrx_fifo_formal.sv) $(abspath formal/tb_lrx_fifo_formal.sv) \
+	  --top tb_lrx_fifo_formal --seed 1 > fifo.log 2>&1; status=$$?; cat fifo.log; \
+	  if [ $$status -ne 0 ] || ! grep -q '^PASS' fifo.log; then echo "formal-sva: FAILED" >&2; exit 1; fi
