@@ -1,0 +1,58 @@
+# lappet-rx
+
+lappet-rx is a sixteen-channel D8PSK burst receiver for VHF air-ground data
+link ground stations, written in SystemVerilog for ASAP7 at 360 MHz. It takes
+25.2 MS/s complex ADC words, tunes and decimates sixteen 25 kHz channels,
+recovers timing and symbols, finds CRC-gated frames, corrects Reed-Solomon
+codewords and writes time-stamped frame records into per-channel rings in
+host memory over AXI4. Software configures it over APB.
+
+```
+ ADC 25.2 MS/s                                       lrx_frontend
+ ─────────────► tuner (16 NCOs, 2 mixer lanes) ─► CIC 5 x R150 ─► channel filter 96 taps, /4, block normalization
+                                                                     │ 42 kS/s per channel (channel-filter boundary)
+                                                                     ▼                               lrx_backend
+                    matched filter RRC 33 taps ─┬─► burst detector ──(burst start)──┐
+                                                └─► timing unit (Oerder-Meyr, Farrow) ◄┘
+                                                        ▼
+                    detector (differential, CORDIC, 8th-power frequency) ─► frame sync (correlator, header CRC)
+                                                        ▼
+                    payload unit (descrambler, syndromes, codeword buffers) ◄─► RS(255,249) decoder
+                                                        ▼
+                    DMA (per-channel rings, 128-bit AXI4 write master) ─────────► host memory
+ APB ─► lrx_regs (settings, ring registers, interrupts, counters)
+```
+
+## Features
+
+- Sixteen channels anywhere in ±12.6 MHz on the 25 kHz raster, 32-bit NCOs.
+- 10.5 ksymbol/s D8PSK, differential detection with no carrier loop.
+- Feedforward Oerder-Meyr timing recovery with a cubic Farrow interpolator.
+- Eighth-power frequency estimate, unambiguous to ±656 Hz, with whole-sector
+  correction from the sync word.
+- CRC-16 gated frame sync on a 16-symbol sync word.
+- RS(255,249) correction of up to three bytes per codeword. A failed codeword is
+  delivered flagged, never as good data.
+- Time-stamped 32-byte record headers, per-channel host rings, interrupt
+  coalescing.
+
+## Documents
+
+| Document | Content |
+|---|---|
+| doc/interface.rst | Ports, reset, registers, host rings and records, frame format, burst life cycle |
+| doc/design/ | One section per unit: arithmetic, state, latency and spacing |
+| doc/design_review.rst | Review cases and the tests that cover them |
+| doc/verification.rst | Test plan and results |
+| doc/known_issues.rst | Known issues |
+| tools/README.rst | Which tool runs each step, with versions |
+
+## Running
+
+The CI command is
+
+    make lint test elab
+
+`make help` lists every target. `make coverage`, `make formal` and
+`make mutants` run outside the per-landing CI. The tool-specific commands live
+in tools/ (see tools/README.rst).
