@@ -130,9 +130,9 @@ def c_header():
 
 def rst_table():
     out = [f".. {HEADER_LINE}", "",
-           "======  ==================  ======  =====  ================================================",
-           "Offset  Register            Access  Count  Fields (bits, reset)",
-           "======  ==================  ======  =====  ================================================"]
+           "======  ==================  ======  =======  ================================================",
+           "Offset  Register            Access  Count    Fields (bits, reset)",
+           "======  ==================  ======  =======  ================================================"]
     for name, offset, access, count, stride, fields, _ in REGISTERS:
         where = f"0x{offset:03X}" + ("" if count == 1 else "")
         cnt = "1" if count == 1 else f"{count}/{stride:#x}"
@@ -141,11 +141,11 @@ def rst_table():
             bits = f"{lsb + width - 1}:{lsb}" if width > 1 else f"{lsb}"
             text = f"{fname} [{bits}], 0x{reset:X}"
             if first:
-                out.append(f"{where:<6}  {name:<18}  {access:<6}  {cnt:<5}  {text}")
+                out.append(f"{where:<6}  {name:<18}  {access:<6}  {cnt:<7}  {text}")
                 first = False
             else:
-                out.append(f"{'':<6}  {'':<18}  {'':<6}  {'':<5}  {text}")
-    out.append("======  ==================  ======  =====  ================================================")
+                out.append(f"{'':<6}  {'':<18}  {'':<6}  {'':<7}  {text}")
+    out.append("======  ==================  ======  =======  ================================================")
     out.append("")
     out.append("A count of n/stride means n copies, one per channel, at offset + channel * stride.")
     out.append("")
