@@ -1,0 +1,229 @@
+// Bit-true front-end reference, written from the design specification
+#pragma once
+
+#include <cmath>
+#include <cstdint>
+#include <deque>
+#include <vector>
+
+struct CfSample {
+    int channel;
+    int period;
+    int exponent;
+    int i;
+    int q;
+};
+
+class FrontendModel {
+  public:
+    static constexpr int kChannels = 16;
+    static constexpr int kStages = 5;
+    static constexpr int kDecim = 150;
+    static constexpr int kTaps = 96;
+    static constexpr int kBlock = 16;
+    static constexpr int kSpacing = 14;
+    static constexpr int kShift = 20;
+    static constexpr long kYMax = 262079;
+    static constexpr long kYMin = -262144;
+
+    std::deque<CfSample> expected;
+    uint64_t accepted_words = 0;
+
+    explicit FrontendModel(const std::vector<long>& coef) : coef_(coef) {
+        for (int k = 0; k < 1024; k++) {
+            table_[k] = std::lround(32767.0 * std::sin(2.0 * M_PI * (k + 0.5) / 4096.0));
+        }
+        reset();
+    }
+
+    void reset() {
+        gap_ = kSpacing;
+        word_ = 0;
+        bursts_ = 0;
+        expected.clear();
+        for (int c = 0; c < kChannels; c++) {
+            phase_[c] = 0;
+            enabled_[c] = false;
+            fresh_[c] = true;
+            wptr_[c] = fill_[c] = dfill_[c] = exp_[c] = 0;
+            bmax_[c] = bmin_[c] = 0;
+        }
+    }
+
+    // One clock cycle; returns true when the valid is dropped (overrun next cycle)
+    bool cycle(bool rst_n, bool valid, int adc_i, int adc_q, uint16_t enable,
+               const uint32_t* increment) {
+        if (!rst_n) {
+            reset();
+            return false;
+        }
+        bool accept = valid && gap_ == kSpacing;
+        if (accept) {
+            gap_ = 1;
+            word(adc_i, adc_q, enable, increment);
+        } else if (gap_ != kSpacing) {
+            gap_++;
+        }
+        return valid && !accept;
+    }
+
+  private:
+    std::vector<long> coef_;
+    long table_[1024];
+    int gap_;
+    uint64_t word_;
+    uint64_t bursts_;
+    uint32_t phase_[kChannels];
+    bool enabled_[kChannels];
+    bool fresh_[kChannels];
+    int64_t integ_[kStages][kChannels][2];
+    int64_t comb_[kStages][kChannels][2];
+    int64_t hist_[kChannels][kTaps][2];
+    int64_t dline_[kChannels][kBlock][2];
+    int wptr_[kChannels], fill_[kChannels], dfill_[kChannels], exp_[kChannels];
+    int64_t bmax_[kChannels], bmin_[kChannels];
+
+    static int64_t wrap52(int64_t value) {
+        uint64_t bits = static_cast<uint64_t>(value) & ((1ull << 52) - 1);
+        if (bits >> 51) bits |= ~((1ull << 52) - 1);
+        return static_cast<int64_t>(bits);
+    }
+
+    long full_wave(int m) const {
+        int quadrant = (m >> 10) & 3;
+        int index = m & 1023;
+        switch (quadrant) {
+            case 0: return table_[index];
+            case 1: return table_[1023 - index];
+            case 2: return -table_[index];
+            default: return -table_[1023 - index];
+        }
+    }
+
+    struct CicOut {
+        int channel;
+        bool restart;
+        int64_t value[2];
+    };
+
+    void word(int adc_i, int adc_q, uint16_t enable, const uint32_t* increment) {
+        bool decimate = (word_ % kDecim) == kDecim - 1;
+        word_++;
+        accepted_words++;
+        std::vector<CicOut> burst;
+        for (int c = 0; c < kChannels; c++) {
+            bool en = (enable >> c) & 1;
+            bool restart = en && !enabled_[c];
+            uint32_t phi = phase_[c];
+            phase_[c] = en ? phi + increment[c] : 0;
+            enabled_[c] = en;
+            if (!en) continue;
+
+            // Mixer
+            int m = phi >> 20;
+            int64_t s = full_wave(m);
+            int64_t co = full_wave((m + 1024) & 4095);
+            int64_t x[2];
+            x[0] = (int64_t(adc_i) * co + int64_t(adc_q) * s + 65536) >> 17;
+            x[1] = (int64_t(adc_q) * co - int64_t(adc_i) * s + 65536) >> 17;
+
+            // Integrators
+            int64_t v[2] = {x[0], x[1]};
+            for (int st = 0; st < kStages; st++) {
+                for (int p = 0; p < 2; p++) {
+                    integ_[st][c][p] = wrap52((restart ? 0 : integ_[st][c][p]) + v[p]);
+                    v[p] = integ_[st][c][p];
+                }
+            }
+            if (!decimate) {
+                fresh_[c] = fresh_[c] || restart;
+                continue;
+            }
+
+            // Combs
+            bool f = fresh_[c] || restart;
+            int64_t u[2] = {v[0], v[1]};
+            for (int st = 0; st < kStages; st++) {
+                for (int p = 0; p < 2; p++) {
+                    int64_t in = u[p];
+                    u[p] = wrap52(in - (f ? 0 : comb_[st][c][p]));
+                    comb_[st][c][p] = in;
+                }
+            }
+            fresh_[c] = false;
+            CicOut out;
+            out.channel = c;
+            out.restart = f;
+            for (int p = 0; p < 2; p++) out.value[p] = (u[p] + (1ll << 31)) >> 32;
+            burst.push_back(out);
+        }
+        if (decimate) channel_filter(burst);
+    }
+
+    static bool fits(int64_t high, int64_t low, int e) {
+        int64_t h = e == 0 ? 2047 : (1ll << (e + 11)) - (1ll << (e - 1)) - 1;
+        int64_t l = e == 0 ? -2048 : -(1ll << (e + 11)) - (1ll << (e - 1));
+        return high <= h && low >= l;
+    }
+
+    void channel_filter(const std::vector<CicOut>& burst) {
+        uint64_t b = bursts_++;
+        bool output = (b % 4) == 3;
+        int p = static_cast<int>((b / 4) % 256);
+        for (const CicOut& token : burst) {
+            int c = token.channel;
+            if (token.restart) {
+                wptr_[c] = fill_[c] = dfill_[c] = exp_[c] = 0;
+                bmax_[c] = bmin_[c] = 0;
+            }
+            int pos = wptr_[c];
+            hist_[c][pos][0] = token.value[0];
+            hist_[c][pos][1] = token.value[1];
+            wptr_[c] = (wptr_[c] + 1) % kTaps;
+            fill_[c] = std::min(fill_[c] + 1, kTaps);
+            if (!output) continue;
+
+            int64_t y[2];
+            for (int part = 0; part < 2; part++) {
+                int64_t acc = 0;
+                for (int k = 0; k < kTaps; k++) {
+                    int64_t x = k < fill_[c] ? hist_[c][(pos - k + kTaps) % kTaps][part] : 0;
+                    acc += coef_[k] * x;
+                }
+                int64_t r = (acc + (1ll << (kShift - 1))) >> kShift;
+                y[part] = std::min<int64_t>(std::max<int64_t>(r, kYMin), kYMax);
+            }
+
+            // Normalization
+            int slot = p % kBlock;
+            int e = exp_[c];
+            CfSample out;
+            out.channel = c;
+            out.period = p;
+            out.exponent = e;
+            int mant[2];
+            for (int part = 0; part < 2; part++) {
+                int64_t old = dfill_[c] == kBlock ? dline_[c][slot][part] : 0;
+                dline_[c][slot][part] = y[part];
+                mant[part] = static_cast<int>(e == 0 ? old : (old + (1ll << (e - 1))) >> e);
+            }
+            out.i = mant[0];
+            out.q = mant[1];
+            dfill_[c] = std::min(dfill_[c] + 1, kBlock);
+            expected.push_back(out);
+
+            if (slot == 0) bmax_[c] = bmin_[c] = 0;
+            for (int part = 0; part < 2; part++) {
+                bmax_[c] = std::max(bmax_[c], y[part]);
+                bmin_[c] = std::min(bmin_[c], y[part]);
+            }
+            if (slot == kBlock - 1) {
+                int chosen = 7;
+                for (int ex = 7; ex >= 0; ex--) {
+                    if (fits(bmax_[c], bmin_[c], ex)) chosen = ex;
+                }
+                exp_[c] = chosen;
+            }
+        }
+    }
+};

@@ -1,0 +1,551 @@
+// Channel FIR with decimation by 4 and block normalization for sixteen channels.
+// The CIC burst of each decimation word is captured per channel and then
+// processed channel by channel in increasing order on one complex MAC. Every
+// fourth burst the 96-tap FIR runs and its output passes a 16-period delay
+// line in the same RAM, leaving scaled by the exponent of its own block.
+
+module lrx_chan_filter
+  import lrx_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic        [NUM_LANES-1:0] i_valid,
+    input  chan_t                       i_channel  [NUM_LANES],
+    input  logic        [NUM_LANES-1:0] i_restart,
+    input  logic signed [CIC_OUT_W-1:0] i_i        [NUM_LANES],
+    input  logic signed [CIC_OUT_W-1:0] i_q        [NUM_LANES],
+    input  logic                        i_burst_end,
+    output logic                        o_valid,
+    output cf_sample_t                  o_sample
+);
+
+  localparam int WORD_W = 2 * CIC_OUT_W;
+  localparam int CHANNEL_WORDS = 128;
+  localparam int OFFSET_W = $clog2(CHANNEL_WORDS);
+  localparam int RAM_DEPTH = NUM_CHANNELS * CHANNEL_WORDS;
+  localparam int RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam int DELAY_BASE = CF_TAPS;
+  localparam int BLOCK_W = $clog2(CF_BLOCK);
+  localparam int TAP_W = $clog2(CF_TAPS);
+  localparam int FILL_W = $clog2(CF_TAPS + 1);
+  localparam int DFILL_W = $clog2(CF_BLOCK + 1);
+  localparam int PHASE_W4 = $clog2(CF_DECIM);
+  localparam int PRODUCT_W = CIC_OUT_W + CF_COEF_W;
+  localparam int ACC_W = PRODUCT_W + $clog2(CF_TAPS);
+  localparam int CF_SHIFT = 20;
+  localparam int NUM_PARTS = 2;
+  localparam int MAX_EXP = 2 ** EXP_W - 1;
+  localparam int NORM_W = CIC_OUT_W + 1;
+
+  localparam logic [TAP_W-1:0] LAST_TAP = TAP_W'(CF_TAPS - 1);
+  localparam logic [FILL_W-1:0] FULL_FILL = FILL_W'(CF_TAPS);
+  localparam logic [DFILL_W-1:0] FULL_DFILL = DFILL_W'(CF_BLOCK);
+  localparam logic [PHASE_W4-1:0] OUTPUT_PHASE = PHASE_W4'(CF_DECIM - 1);
+  localparam logic [BLOCK_W-1:0] LAST_IN_BLOCK = BLOCK_W'(CF_BLOCK - 1);
+  localparam logic signed [ACC_W-1:0] ROUND_HALF = ACC_W'(1) <<< (CF_SHIFT - 1);
+
+  // Largest filter output, so that a shift by 7 still fits the mantissa
+  localparam logic signed [CIC_OUT_W-1:0] Y_MAX = CIC_OUT_W'((2 ** (MAX_EXP + CF_MANT_W - 1)) -
+                                                             (2 ** (MAX_EXP - 1)) - 1);
+  localparam logic signed [CIC_OUT_W-1:0] Y_MIN = -CIC_OUT_W'(2 ** (CIC_OUT_W - 1));
+
+  // Limits of a block for each exponent
+  function automatic logic signed [NORM_W-1:0] high_limit(int exponent);
+    if (exponent == 0) begin
+      return NORM_W'(2 ** (CF_MANT_W - 1) - 1);
+    end
+    return NORM_W'(2 ** (exponent + CF_MANT_W - 1) - 2 ** (exponent - 1) - 1);
+  endfunction
+
+  function automatic logic signed [NORM_W-1:0] low_limit(int exponent);
+    if (exponent == 0) begin
+      return -NORM_W'(2 ** (CF_MANT_W - 1));
+    end
+    return -NORM_W'(2 ** (exponent + CF_MANT_W - 1) + 2 ** (exponent - 1));
+  endfunction
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_WRITE,
+    ST_READ_DELAY,
+    ST_TAPS,
+    ST_WAIT,
+    ST_STORE
+  } state_e;
+
+  // Burst capture
+  logic signed [CIC_OUT_W-1:0] capture_r[NUM_PARTS][NUM_CHANNELS];
+  chan_mask_t capture_restart_r;
+  chan_mask_t pending_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (i_valid[lane]) begin
+        capture_r[0][i_channel[lane]] <= i_i[lane];
+        capture_r[1][i_channel[lane]] <= i_q[lane];
+        capture_restart_r[i_channel[lane]] <= i_restart[lane];
+      end
+    end
+  end
+
+  // Burst and period count
+  logic [PHASE_W4-1:0] burst_phase_r;
+  period_t period_r;
+  chan_mask_t work_r;
+  chan_mask_t work_nxt;
+  logic work_output_r;
+  period_t work_period_r;
+
+  state_e state_r;
+  state_e state_nxt;
+  chan_t job_channel_r;
+  chan_t next_channel;
+
+  always_comb begin
+    next_channel = '0;
+    for (int channel = NUM_CHANNELS - 1; channel >= 0; channel--) begin
+      if (work_r[channel]) begin
+        next_channel = chan_t'(channel);
+      end
+    end
+  end
+
+  always_comb begin
+    work_nxt = work_r;
+    if (state_r == ST_IDLE && work_r != '0) begin
+      work_nxt[next_channel] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= '0;
+      work_r <= '0;
+      burst_phase_r <= '0;
+      period_r <= '0;
+      work_output_r <= 1'b0;
+      work_period_r <= '0;
+    end else begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (i_valid[lane]) begin
+          pending_r[i_channel[lane]] <= 1'b1;
+        end
+      end
+      work_r <= work_nxt;
+
+      if (i_burst_end) begin
+        pending_r <= '0;
+        work_r <= pending_r;
+        work_output_r <= (burst_phase_r == OUTPUT_PHASE);
+        work_period_r <= period_r;
+        burst_phase_r <= burst_phase_r + PHASE_W4'(1);
+        if (burst_phase_r == OUTPUT_PHASE) begin
+          period_r <= period_r + PERIOD_W'(1);
+        end
+      end
+    end
+  end
+
+  // Per-channel state
+  logic [TAP_W-1:0] wptr_r[NUM_CHANNELS];
+  logic [FILL_W-1:0] fill_r[NUM_CHANNELS];
+  logic [DFILL_W-1:0] dfill_r[NUM_CHANNELS];
+  exponent_t exp_r[NUM_CHANNELS];
+  logic signed [CIC_OUT_W-1:0] bmax_r[NUM_CHANNELS];
+  logic signed [CIC_OUT_W-1:0] bmin_r[NUM_CHANNELS];
+
+  // Job registers
+  logic [TAP_W-1:0] job_pos_r;
+  logic [FILL_W-1:0] job_fill_r;
+  logic [TAP_W-1:0] tap_r;
+  logic [TAP_W-1:0] tap_addr_r;
+  logic restart;
+  logic [TAP_W-1:0] start_pos;
+  logic [FILL_W-1:0] start_fill;
+  logic [FILL_W-1:0] new_fill;
+  logic [BLOCK_W-1:0] delay_slot;
+  logic y_ready_r;
+
+  assign restart = capture_restart_r[job_channel_r];
+  assign start_pos = restart ? '0 : wptr_r[job_channel_r];
+  assign start_fill = restart ? '0 : fill_r[job_channel_r];
+  assign new_fill = (start_fill == FULL_FILL) ? FULL_FILL : start_fill + FILL_W'(1);
+  assign delay_slot = work_period_r[BLOCK_W-1:0];
+
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      ST_IDLE: begin
+        if (work_r != '0) begin
+          state_nxt = ST_WRITE;
+        end
+      end
+      ST_WRITE: begin
+        state_nxt = work_output_r ? ST_READ_DELAY : ST_IDLE;
+      end
+      ST_READ_DELAY: begin
+        state_nxt = ST_TAPS;
+      end
+      ST_TAPS: begin
+        if (tap_r == LAST_TAP) begin
+          state_nxt = ST_WAIT;
+        end
+      end
+      ST_WAIT: begin
+        if (y_ready_r) begin
+          state_nxt = ST_STORE;
+        end
+      end
+      ST_STORE: begin
+        state_nxt = ST_IDLE;
+      end
+      default: begin
+        state_nxt = ST_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+    end else begin
+      state_r <= state_nxt;
+    end
+    if (state_r == ST_IDLE) begin
+      job_channel_r <= next_channel;
+    end
+    if (state_r == ST_WRITE) begin
+      job_pos_r  <= start_pos;
+      job_fill_r <= new_fill;
+    end
+    if (state_r == ST_READ_DELAY) begin
+      tap_r <= '0;
+      tap_addr_r <= job_pos_r;
+    end else if (state_r == ST_TAPS) begin
+      tap_r <= tap_r + TAP_W'(1);
+      tap_addr_r <= (tap_addr_r == '0) ? LAST_TAP : tap_addr_r - TAP_W'(1);
+    end
+  end
+
+  // RAM port
+  logic ram_en;
+  logic ram_we;
+  logic [OFFSET_W-1:0] ram_offset;
+  logic [RAM_ADDR_W-1:0] ram_addr;
+  logic [WORD_W-1:0] ram_wdata;
+  logic [WORD_W-1:0] ram_rdata;
+  logic signed [CIC_OUT_W-1:0] y_r[NUM_PARTS];
+
+  always_comb begin
+    ram_en = 1'b0;
+    ram_we = 1'b0;
+    ram_offset = OFFSET_W'(start_pos);
+    ram_wdata = {capture_r[0][job_channel_r], capture_r[1][job_channel_r]};
+    case (state_r)
+      ST_WRITE: begin
+        ram_en = 1'b1;
+        ram_we = 1'b1;
+      end
+      ST_READ_DELAY: begin
+        ram_en = 1'b1;
+        ram_offset = OFFSET_W'(DELAY_BASE) + OFFSET_W'(delay_slot);
+      end
+      ST_TAPS: begin
+        ram_en = 1'b1;
+        ram_offset = OFFSET_W'(tap_addr_r);
+      end
+      ST_STORE: begin
+        ram_en = 1'b1;
+        ram_we = 1'b1;
+        ram_offset = OFFSET_W'(DELAY_BASE) + OFFSET_W'(delay_slot);
+        ram_wdata = {y_r[0], y_r[1]};
+      end
+      default: begin
+      end
+    endcase
+    ram_addr = {job_channel_r, ram_offset};
+  end
+
+  lrx_ram_sp #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(WORD_W)
+  ) u_ram (
+      .i_clk  (i_clk),
+      .i_en   (ram_en),
+      .i_we   (ram_we),
+      .i_addr (ram_addr),
+      .i_wdata(ram_wdata),
+      .o_rdata(ram_rdata)
+  );
+
+  // MAC pipeline
+  logic m1_valid_r;
+  logic m1_keep_r;
+  logic m1_first_r;
+  logic m1_last_r;
+  logic signed [CF_COEF_W-1:0] m1_coef_r;
+  logic m2_valid_r;
+  logic m2_first_r;
+  logic m2_last_r;
+  logic signed [CF_COEF_W-1:0] m2_coef_r;
+  logic signed [CIC_OUT_W-1:0] m2_x_r[NUM_PARTS];
+  logic m3_valid_r;
+  logic m3_first_r;
+  logic m3_last_r;
+  logic signed [PRODUCT_W-1:0] m3_product_r[NUM_PARTS];
+  logic acc_done_r;
+  logic signed [ACC_W-1:0] acc_r[NUM_PARTS];
+  logic round_done_r;
+  logic signed [ACC_W-1:0] rounded_r[NUM_PARTS];
+  logic signed [CIC_OUT_W-1:0] old_r[NUM_PARTS];
+  logic delay_read_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      m1_valid_r <= 1'b0;
+      m2_valid_r <= 1'b0;
+      m3_valid_r <= 1'b0;
+      acc_done_r <= 1'b0;
+      round_done_r <= 1'b0;
+      y_ready_r <= 1'b0;
+      delay_read_r <= 1'b0;
+    end else begin
+      m1_valid_r <= (state_r == ST_TAPS);
+      m2_valid_r <= m1_valid_r;
+      m3_valid_r <= m2_valid_r;
+      acc_done_r <= m3_valid_r && m3_last_r;
+      round_done_r <= acc_done_r;
+      y_ready_r <= round_done_r || (y_ready_r && state_r != ST_STORE);
+      delay_read_r <= (state_r == ST_READ_DELAY);
+    end
+
+    // Tap address and coefficient
+    m1_keep_r  <= FILL_W'(tap_r) < job_fill_r;
+    m1_first_r <= (tap_r == '0);
+    m1_last_r  <= (tap_r == LAST_TAP);
+    m1_coef_r  <= lrx_tables_pkg::CF_COEF[tap_r];
+
+    // History word, zero where never written
+    m2_first_r <= m1_first_r;
+    m2_last_r  <= m1_last_r;
+    m2_coef_r  <= m1_coef_r;
+    m2_x_r[0]  <= m1_keep_r ? $signed(ram_rdata[WORD_W-1-:CIC_OUT_W]) : '0;
+    m2_x_r[1]  <= m1_keep_r ? $signed(ram_rdata[CIC_OUT_W-1:0]) : '0;
+
+    // Products
+    m3_first_r <= m2_first_r;
+    m3_last_r  <= m2_last_r;
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      m3_product_r[part] <= m2_x_r[part] * m2_coef_r;
+    end
+
+    // Accumulate, round and clamp
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      if (m3_valid_r) begin
+        acc_r[part] <= (m3_first_r ? '0 : acc_r[part]) + ACC_W'(m3_product_r[part]);
+      end
+      rounded_r[part] <= acc_r[part] + ROUND_HALF;
+      if (round_done_r) begin
+        if ((rounded_r[part] >>> CF_SHIFT) > ACC_W'(Y_MAX)) begin
+          y_r[part] <= Y_MAX;
+        end else if ((rounded_r[part] >>> CF_SHIFT) < ACC_W'(Y_MIN)) begin
+          y_r[part] <= Y_MIN;
+        end else begin
+          y_r[part] <= CIC_OUT_W'(rounded_r[part] >>> CF_SHIFT);
+        end
+      end
+    end
+
+    // Leaving delay-line word
+    if (delay_read_r) begin
+      old_r[0] <= $signed(ram_rdata[WORD_W-1-:CIC_OUT_W]);
+      old_r[1] <= $signed(ram_rdata[CIC_OUT_W-1:0]);
+    end
+  end
+
+  // Normalization of the leaving word
+  exponent_t job_exp;
+  logic job_delay_full;
+  logic signed [NORM_W-1:0] norm_half;
+  logic signed [NORM_W-1:0] norm_sum[NUM_PARTS];
+  logic signed [NORM_W-1:0] norm_shifted[NUM_PARTS];
+  logic signed [CF_MANT_W-1:0] mantissa[NUM_PARTS];
+
+  assign job_exp = exp_r[job_channel_r];
+  assign job_delay_full = (dfill_r[job_channel_r] == FULL_DFILL);
+  assign norm_half = (job_exp == '0) ? '0 : NORM_W'(1) <<< (job_exp - EXP_W'(1));
+
+  always_comb begin
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      norm_sum[part] = job_delay_full ? NORM_W'(old_r[part]) + norm_half : '0;
+      norm_shifted[part] = norm_sum[part] >>> job_exp;
+      mantissa[part] = CF_MANT_W'(norm_shifted[part]);
+    end
+  end
+
+  // Block peak
+  logic block_start;
+  logic signed [CIC_OUT_W-1:0] base_max;
+  logic signed [CIC_OUT_W-1:0] base_min;
+  logic signed [CIC_OUT_W-1:0] new_max;
+  logic signed [CIC_OUT_W-1:0] new_min;
+
+  assign block_start = (delay_slot == '0);
+  assign base_max = block_start ? '0 : bmax_r[job_channel_r];
+  assign base_min = block_start ? '0 : bmin_r[job_channel_r];
+
+  always_comb begin
+    new_max = base_max;
+    new_min = base_min;
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      if (y_r[part] > new_max) begin
+        new_max = y_r[part];
+      end
+      if (y_r[part] < new_min) begin
+        new_min = y_r[part];
+      end
+    end
+  end
+
+  // Exponent choice, one cycle after the last period of a block
+  logic exp_update_r;
+  chan_t exp_channel_r;
+  logic signed [CIC_OUT_W-1:0] exp_max_r;
+  logic signed [CIC_OUT_W-1:0] exp_min_r;
+  exponent_t exp_choice;
+
+  always_comb begin
+    exp_choice = exponent_t'(MAX_EXP);
+    for (int exponent = MAX_EXP; exponent >= 0; exponent--) begin
+      if (NORM_W'(exp_max_r) <= high_limit(
+              exponent
+          ) && NORM_W'(exp_min_r) >= low_limit(
+              exponent
+          )) begin
+        exp_choice = exponent_t'(exponent);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      exp_update_r <= 1'b0;
+    end else begin
+      exp_update_r <= (state_r == ST_STORE) && (delay_slot == LAST_IN_BLOCK);
+    end
+    exp_channel_r <= job_channel_r;
+    exp_max_r <= new_max;
+    exp_min_r <= new_min;
+  end
+
+  // Per-channel state update
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        wptr_r[channel]  <= '0;
+        fill_r[channel]  <= '0;
+        dfill_r[channel] <= '0;
+        exp_r[channel]   <= '0;
+        bmax_r[channel]  <= '0;
+        bmin_r[channel]  <= '0;
+      end
+    end else begin
+      if (state_r == ST_WRITE) begin
+        wptr_r[job_channel_r] <= (start_pos == LAST_TAP) ? '0 : start_pos + TAP_W'(1);
+        fill_r[job_channel_r] <= new_fill;
+        if (restart) begin
+          dfill_r[job_channel_r] <= '0;
+          exp_r[job_channel_r]   <= '0;
+          bmax_r[job_channel_r]  <= '0;
+          bmin_r[job_channel_r]  <= '0;
+        end
+      end
+      if (state_r == ST_STORE) begin
+        if (!job_delay_full) begin
+          dfill_r[job_channel_r] <= dfill_r[job_channel_r] + DFILL_W'(1);
+        end
+        bmax_r[job_channel_r] <= new_max;
+        bmin_r[job_channel_r] <= new_min;
+      end
+      if (exp_update_r) begin
+        exp_r[exp_channel_r] <= exp_choice;
+      end
+    end
+  end
+
+  // Output
+  logic out_valid_r;
+  cf_sample_t out_sample_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else begin
+      out_valid_r <= (state_r == ST_STORE);
+    end
+    if (state_r == ST_STORE) begin
+      out_sample_r.channel <= job_channel_r;
+      out_sample_r.period <= work_period_r;
+      out_sample_r.exponent <= job_exp;
+      out_sample_r.i <= mantissa[0];
+      out_sample_r.q <= mantissa[1];
+    end
+  end
+
+  assign o_valid  = out_valid_r;
+  assign o_sample = out_sample_r;
+
+`ifndef SYNTHESIS
+  // A burst is fully processed before the next one ends
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_burst_end |-> work_r == '0 && state_r == ST_IDLE);
+
+  // No capture overwrites a channel still waiting
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : gen_capture_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_valid[lane] |-> !work_r[i_channel[lane]] && !i_burst_end);
+  end
+
+  // Output spacing at the channel-filter boundary
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid |=> !o_valid [* BOUNDARY_MIN_SPACING - 1]);
+
+  // The job channel stays put while its job runs
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r != ST_IDLE && state_r != ST_WRITE |-> $stable(
+      job_channel_r
+  ));
+
+  // The normalized mantissa is never clipped
+  for (genvar part = 0; part < NUM_PARTS; part++) begin : gen_norm_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r == ST_STORE |-> norm_shifted[part] == NORM_W'(mantissa[part]));
+  end
+
+  // No history word is used before it was written since the last restart
+  logic [ RAM_DEPTH-1:0] written_r;
+  logic [RAM_ADDR_W-1:0] tap_read_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      written_r <= '0;
+    end else begin
+      if (state_r == ST_WRITE && restart) begin
+        for (int offset = 0; offset < CHANNEL_WORDS; offset++) begin
+          written_r[{job_channel_r, OFFSET_W'(offset)}] <= 1'b0;
+        end
+      end
+      if (ram_en && ram_we) begin
+        written_r[ram_addr] <= 1'b1;
+      end
+    end
+    tap_read_addr_r <= ram_addr;
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      m1_valid_r && m1_keep_r |-> written_r[tap_read_addr_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      delay_read_r && job_delay_full |-> written_r[tap_read_addr_r]);
+`endif
+
+endmodule
