@@ -1,0 +1,241 @@
+Timing unit
+===========
+
+The timing unit finds the symbol timing of every burst and delivers one
+interpolated sample per symbol. Every matched filter sample is written into a
+per-channel circular buffer of 128 samples (32 symbols). A burst start from
+the burst detector restarts the channel's Oerder-Meyr estimator, which
+accumulates the symbol-rate spectral line of ``|x|^2`` over the next 24
+symbols and turns its angle into a timing estimate with the CORDIC. The unit
+then replays the buffered samples from four symbols before the detection point
+through a cubic Lagrange interpolator at full speed, and after the replay it
+interpolates each symbol as soon as the last sample it needs has been written.
+The estimate found at acquisition is held for the rest of the burst.
+
+Sixteen channels share one RAM port, one estimator datapath and one
+interpolator. Per-channel state is kept in register arrays indexed by the
+channel that travels with each sample.
+
+Ports
+-----
+
+=====================  =========  ===============  ===============================================
+Port                   Direction  Type             Meaning
+=====================  =========  ===============  ===============================================
+i_clk                  in         1                360 MHz clock
+i_rst_n                in         1                Synchronous reset, active low
+i_enable               in         chan_mask_t      Channel enable, low clears the channel
+i_valid                in         1                Matched filter sample present
+i_sample               in         mf_sample_t      Matched filter sample
+i_burst_start_valid    in         1                Burst start event present
+i_burst_start          in         burst_start_t    Channel, period and power of the burst start
+o_valid                out        1                Symbol present
+o_symbol               out        symbol_t         Interpolated symbol
+i_ready                in         1                The detector takes the symbol
+=====================  =========  ===============  ===============================================
+
+Input samples have no ready and are always written. They must be at least 40
+cycles apart (any channels), and the samples of one channel must carry
+consecutive periods (modulo 256). The burst start event of a sample must
+arrive before the channel's next sample, which the burst detector's latency of
+7 cycles guarantees.
+
+Sample buffer
+-------------
+
+The buffer is one single-port RAM of 2,048 words of 35 bits (``lrx_ram_sp``,
+the ``fakeram7_2048x39`` macro). The word is ``{exponent, i, q}`` and the
+address is ``{channel, period[6:0]}``, so a sample stays in the buffer until
+the channel's sample 128 periods later overwrites it.
+
+A sample accepted in cycle ``t`` (``i_valid`` high and its channel enabled)
+reads the word it is about to overwrite in cycle ``t+1`` and writes itself in
+cycle ``t+2``. These two accesses always have the port. The interpolator reads
+in every other cycle.
+
+Estimator
+---------
+
+Each sample contributes the term::
+
+    T = ((i*i + q*q) << (2*e)) >> 4           (42 bits unsigned, floor)
+
+to the 4-point DFT of ``|x|^2`` at the symbol rate. The coefficient is
+``(-j)**(period mod 4)``, so the term is added to the real part for phase 0,
+subtracted from the imaginary part for phase 1, subtracted from the real part
+for phase 2 and added to the imaginary part for phase 3.
+
+Per channel the unit keeps the window sums ``re`` and ``im`` (48 bits signed
+each) and a fill count ``fill`` (0 to 128). For every accepted sample::
+
+    if fill == 128:  D = T(new) - T(old)      (old = the word read before the write)
+    else:            D = T(new),  fill = fill + 1
+    add  +D or -D to re or im as given by the phase
+
+The old sample has the same phase because 128 is a multiple of 4. The sums are
+exact integers and never drift. Reset, a channel enable and every burst start
+clear ``fill``, ``re`` and ``im``. A burst start takes effect at the channel's
+next sample, which then sees ``fill = 0`` and zero sums, so the window holds
+only samples that arrived after the event. For a burst that fired on period
+``P0`` these are the periods ``P0+1`` onwards.
+
+Acquisition
+-----------
+
+A counter runs from the first sample after the burst start. When the 96th
+sample (period ``P0+96``) has been added, the sums ``re`` and ``im`` (which
+then hold exactly those 96 samples) are normalized and passed to the CORDIC::
+
+    sh = min(rs(re), rs(im))           rs(v): redundant sign bits of the 48-bit v (0..47)
+    x  = (re << sh) >>> 30             18 bits signed
+    y  = (im << sh) >>> 30             18 bits signed
+    angle  = CORDIC vectoring angle of (x, y), 65,536 per turn
+    timing = (-angle) mod 65536
+
+The CORDIC is ``lrx_cordic`` with 18-bit inputs and 16-bit angles. Its angle
+is within 1 LSB of ``atan2(y, x)`` for these inputs, and the tests compare the
+timing with ``-atan2(im, re)`` of the exact sums within 8 LSB.
+
+Sign convention: the squared envelope peaks at the symbol centres, so with the
+centres at sample positions ``4*m + c`` (``c`` in samples, measured on the
+period index) the DFT has the angle ``-2*pi*c/4``. The timing is therefore the
+position of the symbol centre within the 4-sample grid in units of 1/65,536
+symbol, ``c = timing / 16384`` samples. For example ``timing = 0x6000`` puts
+the centres half a sample after every period that is 1 modulo 4.
+
+Symbol positions
+----------------
+
+A symbol is interpolated at the position ``base + mu / 16384`` samples, where
+``base`` is a period index and ``mu`` a 14-bit fraction. From the estimate
+``mu = timing[13:0]`` and every ``base`` is congruent to ``timing[15:14]``
+modulo 4. The first symbol of the burst is the earliest such position with
+``base >= P0 - 16`` (a pre-trigger of four symbols)::
+
+    base0 = P0 - 16 + ((timing[15:14] - P0[1:0]) mod 4)        (mod 256)
+
+and symbol ``k`` has ``base = base0 + 4*k``. Its cubic support is the
+samples ``base-1`` to ``base+2``. The symbol reports ``period = base``,
+``timing``, the ``power`` of the burst start event, and ``burst_start`` set on
+symbol 0 only.
+
+The burst's stream runs until the channel's next burst start. If that start
+fired on period ``P1``, the old stream ends with the last symbol whose support
+ends on or before ``P1`` (``base + 2 <= P1``), and the new burst's stream
+begins after its own acquisition. Symbols already computed are never dropped.
+If the next burst start fires on or before period ``P0 + 96``, the acquisition
+is abandoned and the earlier burst produces no symbols. The replay reads the
+buffer as it is, so a burst start less than 17 samples after the channel's
+enable would replay words from before the enable. The burst detector's
+warm-up rules this out.
+
+Interpolator
+------------
+
+The four support samples ``x[-1]``, ``x[0]``, ``x[1]``, ``x[2]`` (periods
+``base-1`` to ``base+2``) are aligned to the largest exponent ``E`` of the
+four, ``x_k = mantissa_k >>> (E - e_k)``. The Lagrange coefficients are formed
+in Q16 from ``m = mu << 2`` (``>>>`` rounds toward minus infinity)::
+
+    A   = (m * (m - 65536)) >>> 16
+    A6  = (A * 21845) >>> 17
+    B2  = (A >>> 1) - 65536
+    h[-1] = -((A6 * (m - 131072)) >>> 16)
+    h[2]  =    (A6 * (m + 65536)) >>> 16
+    h[0]  =    (B2 * (m - 65536)) >>> 16
+    h[1]  = -((B2 * m) >>> 16)
+
+``A`` is ``mu*(mu-1)``, ``A6`` is ``A/6`` and ``B2`` is ``(mu+1)(mu-2)/2``,
+so the four values are the cubic Lagrange weights in Q16 (18 bits signed).
+For ``mu = 0`` they are exactly 0, 65536, 0 and 0. The interpolated value of
+each of I and Q is::
+
+    S  = sum of h[k] * x_k                     (exact)
+    y1 = (S + 2**15) >>> 16
+    y2 = (S + 2**16) >>> 17
+
+If ``y1`` of both I and Q fits in 16 bits, the symbol is ``y1`` with exponent
+``E``. Otherwise, if ``E < 7``, it is ``y2`` with exponent ``E + 1``, and if
+``E == 7`` it is ``y1`` saturated to 16 bits with exponent 7. ``y2`` always
+fits, because the weights sum to at most 1.3 in magnitude.
+
+Scheduling
+----------
+
+The interpolator takes one symbol every five cycles: four RAM reads and one
+cycle to start the next symbol. A channel has a symbol ready when its stream
+runs, the sample ``base + 2`` has been written and the end rule above allows
+it. A ready symbol whose last support sample is one of the channel's four
+newest samples is real time, and the others belong to a replay. Real-time
+symbols are served first, and each class is served round robin over the
+channels. The reads of one symbol are suspended while an input sample holds
+the port.
+
+A symbol is started only if the output FIFO has room for it when it comes
+out, counting the symbols already in the interpolator. The FIFO holds 16
+symbols and therefore never overflows. While ``i_ready`` is low the symbols
+wait in the channels' stream positions, and nothing is lost as long as the
+oldest sample of a pending symbol is read before it is overwritten.
+
+Latency and stall tolerance
+---------------------------
+
+A real-time symbol appears at ``o_valid`` at most 25 cycles after the
+``i_valid`` cycle of its last support sample, when ``i_ready`` is high and the
+FIFO is empty. The replay of a burst begins 28 cycles after its 96th sample.
+Its oldest sample, ``P0 - 17`` at most, is overwritten by the sample
+``P0 + 111``, which comes at least 15 channel samples (600 cycles when a
+single channel is enabled) after the 96th. The replay needs at most 27
+symbols of 5 cycles, so ``i_ready`` may be held low for up to 400 cycles in
+total during the 600 cycles after an acquisition. With more channels enabled
+the samples of each channel are further apart and the margin grows in
+proportion. An assertion checks every interpolator read against the
+overwrite.
+
+Per-channel state
+-----------------
+
+==================  =====  ======================================================
+Register            Width  Meaning
+==================  =====  ======================================================
+newest              8      Period of the channel's newest written sample
+written             1      At least one sample written since enable
+fill                8      Estimator window fill, 0 to 128
+re, im              2x48   Estimator window sums
+acquire, count      1, 7   Acquisition running, samples added since the start
+pending             1      Burst start seen, not yet applied to a sample
+start period/power  8, 16  Period and power of the latest burst start
+run                 1      The channel's symbol stream is running
+base, mu            8, 14  Position of the next symbol
+timing, power       16,16  Estimate and power of the running burst
+first               1      The next symbol is the burst's first
+stop, stop period   1, 8   End rule of the running stream after a new start
+==================  =====  ======================================================
+
+Reset clears the control state. A channel whose ``i_enable`` bit is low holds
+its state cleared and its samples are ignored. Symbols of a disabled channel
+already in the interpolator or the FIFO are still delivered.
+
+Pipeline
+--------
+
+An accepted sample passes through the RAM access (cycles ``t+1`` and ``t+2``),
+the squares, the sums of squares, the exponent shift, the difference with the
+old term (with the fill count update) and the window sum update, which is
+written in cycle ``t+6``. The normalization takes two more cycles and the
+CORDIC 18, so an acquisition's timing is known 28 cycles after its last
+sample. The channel state is read and written in one cycle per stage, and the
+next sample of any channel is at least 40 cycles behind, so no forwarding is
+needed. The scheduler's ready flags are one cycle old, which is safe because
+a channel's position moves only when it starts a symbol and no symbol starts
+within five cycles of the previous one.
+
+Assertions
+----------
+
+* An input sample never arrives while the previous one still needs the RAM
+  port, and the samples of a channel carry consecutive periods.
+* Every interpolator read finds its sample not yet overwritten.
+* The FIFO is never pushed when full, and the number of symbols in flight
+  plus the FIFO level never exceeds its depth.
+* ``o_symbol`` is stable while ``o_valid`` is high and ``i_ready`` low.

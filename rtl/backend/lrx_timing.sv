@@ -1,0 +1,504 @@
+// Timing recovery for all sixteen channels. Every matched filter sample is
+// written into its channel's 128-sample circular buffer and feeds the timing
+// estimator. When an acquisition completes, the channel's symbol stream starts
+// four symbols before the detection point: buffered symbols are replayed at
+// full speed, and afterwards each symbol is interpolated as soon as its last
+// support sample is written. Real-time symbols are started ahead of replays.
+
+module lrx_timing
+  import lrx_pkg::*;
+(
+    input  logic         i_clk,
+    input  logic         i_rst_n,
+    input  chan_mask_t   i_enable,
+    input  logic         i_valid,
+    input  mf_sample_t   i_sample,
+    input  logic         i_burst_start_valid,
+    input  burst_start_t i_burst_start,
+    output logic         o_valid,
+    output symbol_t      o_symbol,
+    input  logic         i_ready
+);
+
+  localparam int BUFFER_LOG2 = 7;
+  localparam int BUFFER_SAMPLES = 1 << BUFFER_LOG2;
+  localparam int RAM_DEPTH = NUM_CHANNELS * BUFFER_SAMPLES;
+  localparam int RAM_ADDR_W = CHAN_W + BUFFER_LOG2;
+  localparam int WORD_W = EXP_W + 2 * MF_MANT_W;
+  localparam int MU_W = TIMING_W - 2;
+  localparam int PRE_SAMPLES = 16;
+  localparam int TAPS = 4;
+  localparam int TAP_W = 2;
+  localparam int FIFO_DEPTH = 16;
+  localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int REALTIME_SAMPLES = 4;
+
+  typedef struct packed {
+    chan_t   channel;
+    logic    burst_start;
+    period_t period;
+    timing_t timing;
+    power_t  power;
+  } job_meta_t;
+
+  localparam int META_W = $bits(job_meta_t);
+  localparam int SYMBOL_W = $bits(symbol_t);
+
+  typedef struct packed {
+    exponent_t                   exponent;
+    logic signed [MF_MANT_W-1:0] i;
+    logic signed [MF_MANT_W-1:0] q;
+  } word_t;
+
+  // Input stages: read the old word, then write the new one
+  logic                           in_valid_r;
+  mf_sample_t                     in_sample_r;
+  logic                           in_clear_r;
+  logic                           write_valid_r;
+  mf_sample_t                     write_sample_r;
+  logic                           write_clear_r;
+  logic                           in_accept;
+
+  // RAM port
+  logic                           ram_en;
+  logic                           ram_we;
+  logic        [  RAM_ADDR_W-1:0] ram_addr;
+  word_t                          ram_wdata;
+  word_t                          ram_rdata;
+  logic                           port_busy;
+
+  // Per-channel state
+  period_t                        newest_r          [NUM_CHANNELS];
+  chan_mask_t                     written_r;
+  chan_mask_t                     pending_r;
+  chan_mask_t                     estimate_wait_r;
+  period_t                        start_period_r    [NUM_CHANNELS];
+  power_t                         start_power_r     [NUM_CHANNELS];
+  chan_mask_t                     run_r;
+  chan_mask_t                     stop_r;
+  period_t                        stop_period_r     [NUM_CHANNELS];
+  period_t                        base_r            [NUM_CHANNELS];
+  logic        [        MU_W-1:0] mu_r              [NUM_CHANNELS];
+  timing_t                        timing_r          [NUM_CHANNELS];
+  power_t                         power_r           [NUM_CHANNELS];
+  chan_mask_t                     first_r;
+
+  // Estimator result
+  logic                           estimate_valid;
+  chan_t                          estimate_channel;
+  timing_t                        estimate_timing;
+  logic                           estimate_accept;
+  period_t                        first_base;
+  logic        [             1:0] grid_offset;
+
+  // Scheduler
+  chan_mask_t                     ready_r;
+  chan_mask_t                     realtime_r;
+  chan_mask_t                     ready_nxt;
+  chan_mask_t                     realtime_nxt;
+  chan_t                          rr_realtime_r;
+  chan_t                          rr_replay_r;
+  chan_t                          pick_realtime;
+  chan_t                          pick_replay;
+  logic                           found_realtime;
+  logic                           found_replay;
+  chan_t                          pick;
+  logic                           issue;
+  logic                           engine_free;
+  logic        [FIFO_COUNT_W-1:0] in_flight_r;
+  logic        [FIFO_COUNT_W-1:0] fifo_level;
+  logic        [  FIFO_COUNT_W:0] occupancy;
+  logic                           credit;
+
+  // Read engine
+  logic                           job_active_r;
+  chan_t                          job_channel_r;
+  period_t                        job_base_r;
+  logic        [        MU_W-1:0] job_mu_r;
+  job_meta_t                      job_meta_r;
+  logic        [         TAP_W:0] job_reads_r;
+  logic                           capture_r;
+  logic        [       TAP_W-1:0] capture_tap_r;
+  word_t                          taps_r            [        TAPS];
+  logic                           engine_read;
+  period_t                        read_period;
+  logic                           last_capture;
+
+  // Interpolator and output
+  logic                           farrow_valid;
+  exponent_t                      farrow_exponent_in[        TAPS];
+  logic signed [   MF_MANT_W-1:0] farrow_i_in       [        TAPS];
+  logic signed [   MF_MANT_W-1:0] farrow_q_in       [        TAPS];
+  logic                           farrow_out_valid;
+  exponent_t                      farrow_exponent;
+  logic signed [       SYM_W-1:0] farrow_i;
+  logic signed [       SYM_W-1:0] farrow_q;
+  job_meta_t                      farrow_meta;
+  symbol_t                        push_symbol;
+  logic                           fifo_full;
+  logic                           fifo_empty;
+  logic        [    SYMBOL_W-1:0] fifo_head;
+  logic                           pop;
+
+  // Input stages
+  assign in_accept = i_valid && i_enable[i_sample.channel];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r    <= 1'b0;
+      write_valid_r <= 1'b0;
+    end else begin
+      in_valid_r    <= in_accept;
+      write_valid_r <= in_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    in_sample_r    <= i_sample;
+    in_clear_r     <= pending_r[i_sample.channel];
+    write_sample_r <= in_sample_r;
+    write_clear_r  <= in_clear_r;
+  end
+
+  // RAM port: the input sample's read and write always win
+  assign port_busy   = in_valid_r || write_valid_r;
+  assign engine_read = job_active_r && job_reads_r != (TAP_W + 1)'(TAPS) && !port_busy;
+  assign read_period = job_base_r + period_t'(job_reads_r) - 1'b1;
+
+  always_comb begin
+    ram_en    = 1'b0;
+    ram_we    = 1'b0;
+    ram_addr  = {job_channel_r, read_period[BUFFER_LOG2-1:0]};
+    ram_wdata = {write_sample_r.exponent, write_sample_r.i, write_sample_r.q};
+    if (in_valid_r) begin
+      ram_en   = 1'b1;
+      ram_addr = {in_sample_r.channel, in_sample_r.period[BUFFER_LOG2-1:0]};
+    end else if (write_valid_r) begin
+      ram_en   = 1'b1;
+      ram_we   = 1'b1;
+      ram_addr = {write_sample_r.channel, write_sample_r.period[BUFFER_LOG2-1:0]};
+    end else if (engine_read) begin
+      ram_en = 1'b1;
+    end
+  end
+
+  lrx_ram_sp #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(WORD_W)
+  ) u_buffer (
+      .i_clk  (i_clk),
+      .i_en   (ram_en),
+      .i_we   (ram_we),
+      .i_addr (ram_addr),
+      .i_wdata(ram_wdata),
+      .o_rdata(ram_rdata)
+  );
+
+  // Estimator
+  lrx_timing_estimator u_estimator (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_enable      (i_enable),
+      .i_valid       (write_valid_r),
+      .i_sample      (write_sample_r),
+      .i_clear       (write_clear_r),
+      .i_old_exponent(ram_rdata.exponent),
+      .i_old_i       (ram_rdata.i),
+      .i_old_q       (ram_rdata.q),
+      .o_valid       (estimate_valid),
+      .o_channel     (estimate_channel),
+      .o_timing      (estimate_timing)
+  );
+
+  // First symbol: four symbols before the detection point, on the estimated grid
+  assign grid_offset = estimate_timing[TIMING_W-1-:2] - start_period_r[estimate_channel][1:0];
+  assign first_base = start_period_r[estimate_channel] - period_t'(PRE_SAMPLES)
+                      + period_t'(grid_offset);
+  assign estimate_accept = estimate_valid && estimate_wait_r[estimate_channel]
+                           && i_enable[estimate_channel]
+                           && !(i_burst_start_valid && i_burst_start.channel == estimate_channel);
+
+  // Channel state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      written_r       <= '0;
+      pending_r       <= '0;
+      estimate_wait_r <= '0;
+      run_r           <= '0;
+      stop_r          <= '0;
+      first_r         <= '0;
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        newest_r[channel]       <= '0;
+        start_period_r[channel] <= '0;
+        start_power_r[channel]  <= '0;
+        stop_period_r[channel]  <= '0;
+        base_r[channel]         <= '0;
+        mu_r[channel]           <= '0;
+        timing_r[channel]       <= '0;
+        power_r[channel]        <= '0;
+      end
+    end else begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (!i_enable[channel]) begin
+          written_r[channel]       <= 1'b0;
+          pending_r[channel]       <= 1'b0;
+          estimate_wait_r[channel] <= 1'b0;
+          run_r[channel]           <= 1'b0;
+          stop_r[channel]          <= 1'b0;
+          first_r[channel]         <= 1'b0;
+        end else begin
+          // Sample written
+          if (write_valid_r && write_sample_r.channel == chan_t'(channel)) begin
+            newest_r[channel]  <= write_sample_r.period;
+            written_r[channel] <= 1'b1;
+          end
+
+          // A pending burst start is applied to the next sample
+          if (in_accept && i_sample.channel == chan_t'(channel) && pending_r[channel]) begin
+            pending_r[channel]       <= 1'b0;
+            estimate_wait_r[channel] <= 1'b1;
+          end
+
+          // Symbol started
+          if (issue && pick == chan_t'(channel)) begin
+            base_r[channel]  <= base_r[channel] + period_t'(SAMPLES_PER_SYMBOL);
+            first_r[channel] <= 1'b0;
+          end
+
+          // Acquisition complete
+          if (estimate_accept && estimate_channel == chan_t'(channel)) begin
+            estimate_wait_r[channel] <= 1'b0;
+            run_r[channel]           <= 1'b1;
+            stop_r[channel]          <= 1'b0;
+            first_r[channel]         <= 1'b1;
+            base_r[channel]          <= first_base;
+            mu_r[channel]            <= estimate_timing[MU_W-1:0];
+            timing_r[channel]        <= estimate_timing;
+            power_r[channel]         <= start_power_r[channel];
+          end
+
+          // Burst start: end the running stream at its period
+          if (i_burst_start_valid && i_burst_start.channel == chan_t'(channel)) begin
+            pending_r[channel]       <= 1'b1;
+            estimate_wait_r[channel] <= 1'b0;
+            start_period_r[channel]  <= i_burst_start.period;
+            start_power_r[channel]   <= i_burst_start.power;
+            if (run_r[channel] && !stop_r[channel]) begin
+              stop_r[channel]        <= 1'b1;
+              stop_period_r[channel] <= i_burst_start.period;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Ready flags, one cycle old
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      period_t last_support;
+      period_t age;
+      period_t to_stop;
+      last_support = base_r[channel] + period_t'(2);
+      age = newest_r[channel] - last_support;
+      to_stop = stop_period_r[channel] - last_support;
+      ready_nxt[channel] = i_enable[channel] && run_r[channel] && written_r[channel]
+                           && !age[PERIOD_W-1] && (!stop_r[channel] || !to_stop[PERIOD_W-1]);
+      realtime_nxt[channel] = ready_nxt[channel] && age < period_t'(REALTIME_SAMPLES);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r    <= '0;
+      realtime_r <= '0;
+    end else begin
+      ready_r    <= ready_nxt & ~(issue ? chan_mask_t'(1) << pick : '0);
+      realtime_r <= realtime_nxt & ~(issue ? chan_mask_t'(1) << pick : '0);
+    end
+  end
+
+  // Round-robin pick, real time first
+  always_comb begin
+    pick_realtime  = rr_realtime_r;
+    pick_replay    = rr_replay_r;
+    found_realtime = 1'b0;
+    found_replay   = 1'b0;
+    for (int offset = NUM_CHANNELS - 1; offset >= 0; offset--) begin
+      chan_t candidate;
+      candidate = rr_realtime_r + chan_t'(offset);
+      if (realtime_r[candidate]) begin
+        pick_realtime  = candidate;
+        found_realtime = 1'b1;
+      end
+      candidate = rr_replay_r + chan_t'(offset);
+      if (ready_r[candidate]) begin
+        pick_replay  = candidate;
+        found_replay = 1'b1;
+      end
+    end
+  end
+
+  assign pick = found_realtime ? pick_realtime : pick_replay;
+  assign occupancy = {1'b0, in_flight_r} + {1'b0, fifo_level};
+  assign credit = occupancy < (FIFO_COUNT_W + 1)'(FIFO_DEPTH);
+  assign last_capture = capture_r && capture_tap_r == TAP_W'(TAPS - 1);
+  assign engine_free = !job_active_r || last_capture;
+  assign issue = engine_free && credit && (found_realtime || found_replay);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rr_realtime_r <= '0;
+      rr_replay_r   <= '0;
+    end else if (issue) begin
+      if (found_realtime) begin
+        rr_realtime_r <= pick + 1'b1;
+      end else begin
+        rr_replay_r <= pick + 1'b1;
+      end
+    end
+  end
+
+  // Read engine: four reads per symbol, suspended while the input holds the port
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_active_r <= 1'b0;
+      job_reads_r  <= '0;
+      capture_r    <= 1'b0;
+    end else begin
+      capture_r <= engine_read;
+      if (issue) begin
+        job_active_r <= 1'b1;
+        job_reads_r  <= '0;
+      end else if (last_capture) begin
+        job_active_r <= 1'b0;
+      end else if (engine_read) begin
+        job_reads_r <= job_reads_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    capture_tap_r <= job_reads_r[TAP_W-1:0];
+    if (capture_r) begin
+      taps_r[capture_tap_r] <= ram_rdata;
+    end
+    if (issue) begin
+      job_channel_r          <= pick;
+      job_base_r             <= base_r[pick];
+      job_mu_r               <= mu_r[pick];
+      job_meta_r.channel     <= pick;
+      job_meta_r.burst_start <= first_r[pick];
+      job_meta_r.period      <= base_r[pick];
+      job_meta_r.timing      <= timing_r[pick];
+      job_meta_r.power       <= power_r[pick];
+    end
+  end
+
+  // Interpolator input: the last tap comes straight from the RAM
+  always_comb begin
+    for (int tap = 0; tap < TAPS; tap++) begin
+      word_t word;
+      word                    = (tap == TAPS - 1) ? ram_rdata : taps_r[tap];
+      farrow_exponent_in[tap] = word.exponent;
+      farrow_i_in[tap]        = word.i;
+      farrow_q_in[tap]        = word.q;
+    end
+  end
+
+  assign farrow_valid = last_capture;
+
+  lrx_farrow #(
+      .MU_W  (MU_W),
+      .META_W(META_W)
+  ) u_farrow (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (farrow_valid),
+      .i_exponent(farrow_exponent_in),
+      .i_i       (farrow_i_in),
+      .i_q       (farrow_q_in),
+      .i_mu      (job_mu_r),
+      .i_meta    (job_meta_r),
+      .o_valid   (farrow_out_valid),
+      .o_exponent(farrow_exponent),
+      .o_i       (farrow_i),
+      .o_q       (farrow_q),
+      .o_meta    (farrow_meta)
+  );
+
+  // Credits: symbols started and not yet in the FIFO
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_flight_r <= '0;
+    end else begin
+      in_flight_r <= in_flight_r + FIFO_COUNT_W'(issue) - FIFO_COUNT_W'(farrow_out_valid);
+    end
+  end
+
+  assign push_symbol.channel     = farrow_meta.channel;
+  assign push_symbol.burst_start = farrow_meta.burst_start;
+  assign push_symbol.period      = farrow_meta.period;
+  assign push_symbol.exponent    = farrow_exponent;
+  assign push_symbol.i           = farrow_i;
+  assign push_symbol.q           = farrow_q;
+  assign push_symbol.timing      = farrow_meta.timing;
+  assign push_symbol.power       = farrow_meta.power;
+
+  assign pop                     = o_valid && i_ready;
+
+  lrx_fifo #(
+      .WIDTH(SYMBOL_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (farrow_out_valid),
+      .i_data (push_symbol),
+      .o_full (fifo_full),
+      .i_pop  (pop),
+      .o_data (fifo_head),
+      .o_empty(fifo_empty),
+      .o_count(fifo_level)
+  );
+
+  assign o_valid  = !fifo_empty;
+  assign o_symbol = symbol_t'(fifo_head);
+
+`ifndef SYNTHESIS
+  period_t read_age;
+  assign read_age = newest_r[job_channel_r] - read_period;
+
+  input_spacing_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !in_valid_r && !write_valid_r)
+  else $error("lrx_timing: sample arrived while the previous one holds the RAM port");
+
+  consecutive_periods_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   in_accept && written_r[i_sample.channel] && !in_valid_r && !write_valid_r
+                   |-> i_sample.period == newest_r[i_sample.channel] + 1'b1)
+  else $error("lrx_timing: samples of a channel with non-consecutive periods");
+
+  read_not_overwritten_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   engine_read |-> written_r[job_channel_r] && !read_age[PERIOD_W-1])
+  else $error("lrx_timing: interpolator read a sample that was already overwritten");
+
+  fifo_no_overflow_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) farrow_out_valid |-> !fifo_full)
+  else $error("lrx_timing: symbol FIFO overflow");
+
+  credit_bound_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   occupancy <= (FIFO_COUNT_W + 1)'(FIFO_DEPTH))
+  else $error("lrx_timing: symbols in flight exceed the FIFO room");
+
+  output_stable_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_valid && !i_ready |=> o_valid && $stable(
+      o_symbol
+  ))
+  else $error("lrx_timing: symbol changed while stalled");
+`endif
+
+endmodule
