@@ -1,0 +1,216 @@
+==========
+Frame sync
+==========
+
+The frame sync finds frames in the decided symbol stream of every channel and
+passes each frame's header and payload bits on to the payload unit. A
+correlator compares the last 16 uncorrected differential phases of the channel
+with the sync word on every symbol. A symbol where the correlation is strong
+enough becomes a candidate and waits in a small per-channel queue until its
+header is complete. The header is then read from the channel's symbol
+history, corrected by the whole number of sectors that the correlation angle
+reveals in the detector's frequency estimate, and checked. The first candidate
+that passes locks the channel, and the frame's payload bits follow with the
+same correction until the frame's bit count is reached.
+
+Like the detector, the unit is one in-order pipeline that takes one decision
+per cycle, and every piece of per-channel state is read and written in one
+stage. Decisions of one channel can therefore come back to back.
+
+Ports
+=====
+
+=====================  =====  ===============  ====================================
+Port                   Dir    Type             Meaning
+=====================  =====  ===============  ====================================
+``i_clk``              in     1                Clock
+``i_rst_n``            in     1                Synchronous reset, active low
+``i_enable``           in     chan_mask_t      Channel enables
+``i_sync_threshold``   in     9                Correlation threshold, see below
+``i_search_length``    in     8                Search length in symbols
+``i_valid``            in     1                Decision present
+``i_decision``         in     decision_t       Decision from the detector
+``o_ready``            out    1                Decision taken
+``i_mf_valid``         in     1                Matched filter output sample
+``i_mf_period``        in     period_t         Period index of that sample
+``i_station_time``     in     64               Station time
+``o_valid``            out    1                Token present
+``o_token``            out    frame_token_t    Token to the payload unit
+``i_ready``            in     1                Token taken
+``o_frame_open``       out    chan_mask_t      A frame is open on the channel
+``o_release``          out    chan_event_t     The burst has ended for the back end
+``o_sync_lock``        out    chan_event_t     A candidate passed and locked
+``o_crc_failure``      out    chan_event_t     A candidate failed its header check
+``o_candidate_overflow``  out  chan_event_t    A candidate was dropped, queue full
+``o_aborted_frame``    out    chan_event_t     An open frame was closed early
+=====================  =====  ===============  ====================================
+
+Events are one-cycle pulses. Several different events can be raised in the
+same cycle, and each port carries at most one event per cycle.
+
+Correlator
+==========
+
+Every decision's ``diff_phase`` (16-bit angle, full turn 65,536) is quantized
+to 64 directions, ``u = ((diff_phase + 512) >>> 10) mod 64``. Each channel
+keeps the last 15 quantized phases and a fill count. The fill count is set to
+0 by a decision with ``burst_start`` and by reset and channel disable, and
+every other decision increments it up to 16. For the newest decision ``n`` and
+the 15 before it, the terms are
+
+``t[i] = (u[n - 15 + i] - 8 * SYNC_WORD[i]) mod 64``, for ``i`` = 0 to 15,
+
+and the correlation is the sum of unit vectors from a 64-entry table,
+``SYNC_COS[t] = round(128 * cos(2 * pi * t / 64))`` and
+``SYNC_SIN[t] = round(128 * sin(2 * pi * t / 64))`` (9-bit signed, round half
+away from zero)::
+
+    cx = sum SYNC_COS[t[i]],  cy = sum SYNC_SIN[t[i]]      (13-bit signed)
+    m = cx * cx + cy * cy
+
+The decision is a candidate when ``m >= 16 * T * T``, with ``T`` the value of
+``i_sync_threshold``, and the fill count is 16. In other words ``T`` is the
+threshold on ``|C|`` in units of 1/32 of one term, so a noise-free sync word
+gives 512 and a useful setting is about 320 (``|C|`` = 10 of 16). A value of
+0 makes every eligible symbol a candidate. Because the fill count starts over
+at the ``burst_start`` decision, a sync word never includes that decision's
+phase.
+
+The angle of the correlation is ``a = cordic(32 * cx, 32 * cy)`` with the
+shared CORDIC (``IN_W`` = 18, ``ANGLE_W`` = 16). With ``f`` the ``frequency``
+of the candidate's decision, the sector error of the estimate and the
+corrected estimate are::
+
+    k = ((a - f + 4096) mod 65536) >> 13         (0 to 7)
+    corrected frequency = (f + 8192 * k) mod 65536
+
+Sector correction
+=================
+
+The detector decided ``sector = round((phase - f) / 8192)``, while the right
+decision uses the corrected estimate. Every header and payload symbol of the
+candidate is therefore mapped through
+
+``bits' = SECTOR_TO_GRAY[(GRAY_TO_SECTOR[bits] - k) mod 8]``
+
+which is exact, because ``8192 * k`` is a whole number of sectors. For
+example, at 600 Hz (3,745 units per symbol) an estimate of -4,447 on the wrong
+branch gives ``k`` = 1, so every decided sector is moved back by one and the
+record carries 3,745.
+
+Candidates and the header check
+===============================
+
+Each channel has a symbol counter that is cleared by the ``burst_start``
+decision and advances by one on every other decision. A candidate found on
+the decision with counter value ``n`` (the last sync symbol) is checked on the
+decision with counter value ``n + 14``, which carries the last header bit.
+Candidates are found in increasing ``n`` and every check happens 14 symbols
+after its candidate, so the check order is the queue order and at most one
+check falls on any decision. The header is then exactly the 14 newest
+symbols of the channel. The symbol history therefore holds the Gray bits of
+the last 13 decisions per channel (39 bits), and the check runs in the same
+cycle as the decision that completes the header, so header checks never stall
+the input.
+
+The queue holds up to 4 candidates per channel. An entry contains the check
+counter value (mod 16), ``k``, the corrected frequency, and the ``period``,
+``timing`` and ``power`` of the candidate's decision. A candidate that arrives
+when the queue holds 4 entries (after this decision's own check) is dropped
+and raises ``o_candidate_overflow``.
+
+At the check the 14 symbols are corrected with the entry's ``k`` and read as
+the 40 header bits (``b0`` of the newest symbol is header bit 39). The header
+passes when the CRC-16 of bits 0 to 23 (polynomial 0x1021, preset 0xFFFF, no
+reflection, no final XOR) equals bits 24 to 39 and the length is 1 to 2,000.
+A failing candidate raises ``o_crc_failure`` and is dropped. Later candidates
+stay queued and are checked in their turn, so a false sync three symbols ahead
+of the true one costs nothing.
+
+Lock and payload
+================
+
+A passing candidate locks the channel. The queue is cleared, ``o_sync_lock``
+pulses, ``o_frame_open`` rises and the unit emits a ``FRAME_OPEN`` token with
+the header fields, the time stamp, the corrected frequency and the candidate's
+timing and power. The payload bit count is ``8 * C`` with ``C = L + 6 * w``
+coded bytes, where ``w`` is the number of codewords, ``w = ceil(L / 249)``,
+computed as the count of ``i`` in 0 to 8 with ``L > 249 * i``.
+
+The payload follows as ``FRAME_BITS`` tokens, one per decision, each corrected
+with the frame's ``k``. The decision that completes the header carries two
+payload bits (``b1`` and ``b2``), so the lock emits two tokens, and the
+pipeline holds for one cycle to send the second. Every later decision carries
+3 bits until fewer remain. The last token carries the 1 to 3 remaining bits
+and ``last``. The pad bits after it are dropped.
+
+A ``FRAME_BITS`` token with ``bit_count`` = ``n`` holds its bits right-aligned
+in ``bits[n-1:0]``, with ``bits[n-1]`` first on the air. Unused bits are zero.
+
+After the last token the frame is closed, ``o_frame_open`` falls, ``o_release``
+pulses and the channel searches the following decisions again for up to
+``i_search_length`` symbols.
+
+Search and release
+==================
+
+Each channel is idle, searching or open. It searches from a ``burst_start``
+decision (which closes an open frame, see below) and from the end of a frame.
+A search counter is cleared on these decisions and incremented on every other
+decision of the search, saturating at 255. A candidate is accepted only while
+the counter is at most ``i_search_length``. When, after a decision, the
+counter is at least ``i_search_length`` and the queue is empty, the search
+expires and the channel becomes idle. If the search began with a
+``burst_start`` decision, ``o_release`` pulses then. After a frame end the
+channel was already released, so the expiry is silent.
+
+Decisions of an idle channel only update the correlator and the history.
+
+Aborts
+======
+
+A ``burst_start`` decision on a channel with an open frame emits a
+``FRAME_ABORT`` token and raises ``o_aborted_frame``, and the new search
+starts with that decision. When a channel is disabled while its frame is open,
+the frame is closed in the same way: the channel becomes idle at once, and the
+``FRAME_ABORT`` token is inserted at the output as soon as the output register
+is free, holding the pipeline for that cycle. Decisions of a disabled channel
+are dropped. While disabled, the channel's state is held at its reset values.
+
+Station-time ring
+=================
+
+A 256 x 64-bit single-port RAM holds one station time per output period.
+When ``i_mf_valid`` is high and ``i_mf_period`` differs from the last period
+written (or nothing was written since reset), ``i_station_time`` is written to
+entry ``i_mf_period``. The write waits in a holding register while the port
+is used for a read, which is possible because matched filter periods change
+at most once every 40 cycles.
+
+The time stamp of a record is the entry of the candidate's ``period``, read in
+the cycle of the lock. It is exact as long as fewer than 256 periods have
+passed since the matched filter emitted that period, that is, as long as the
+header check comes less than about 50 symbols after the sync in real time. The
+replay of the timing unit keeps the stream well inside that, and an assertion
+checks the distance at every read.
+
+Timing
+======
+
+The latency from a decision taken at the input to its token at ``o_valid`` is
+26 cycles when the output is not stalled (input register, phase history,
+term table, two adder stages, squares, threshold, 18 cycles of CORDIC and the
+control stage). The unit takes one decision per cycle. ``o_ready`` is low when
+the output holds a token that is not taken, for the one extra cycle of the
+lock, and for one cycle per aborted frame of a disabled channel.
+
+Assertions
+==========
+
+* The output token is stable while it is not taken, and the handshake is
+  never unknown.
+* The queue count never exceeds 4, and the entry at the head is due no
+  earlier than the current decision.
+* A ring write never waits while a second period arrives.
+* A time stamp read is within 200 periods of the newest period written.
+* ``FRAME_BITS`` tokens carry 1 to 3 bits.
