@@ -236,3 +236,62 @@ exponent that was chosen in period 47 from periods 32 to 47.
 After a restart the channel emits zeros with exponent 0 for 16 periods, then
 its first filter outputs with the exponent of the (possibly partial) block in
 which they entered.
+
+Timing
+------
+
+With the word accepted in cycle ``t``, slot ``k`` runs in cycle ``t+1+k``,
+the tuner output of slot ``k`` leaves in cycle ``t+6+k`` and, on a decimation
+word, the CIC output of slot ``k`` leaves in cycle ``t+18+k``. The burst-end
+mark follows in cycle ``t+26``.
+
+The channel filter starts on a burst one cycle after its burst-end mark and
+works through the channels one job at a time. A job takes 2 cycles in a burst
+without output and 106 cycles in an output burst:
+
+=====================  =========================================================
+Cycles of a job        RAM port
+=====================  =========================================================
+1                      Idle, the next channel is picked
+1                      Write of the CIC word to the history
+1                      Read of the leaving delay-line word
+96                     Reads of taps 0 to 95
+6                      None, the MAC drains and the result is rounded and clamped
+1                      Write of the filter output to the delay line
+=====================  =========================================================
+
+The output sample leaves in the cycle after the last write, so in an output
+burst the ``j``-th enabled channel (counting from 0) leaves ``133 + 106*j``
+cycles after the decimation word was accepted, and the sixteenth after 1,723
+cycles. Two outputs are therefore never closer than 106 cycles, which is well
+above ``BOUNDARY_MIN_SPACING``, and a burst always ends before the next one
+starts (at least 2,100 cycles later). The RAM port never has two requests in
+one cycle, because only the job sequencer uses it.
+
+The front end has a fixed delay. Counting accepted words from reset, the
+sample that the front end emits with period index ``q`` is centred on word
+``600*q - 16498.5``. This is made of the CIC group delay (372.5 words), the
+FIR group delay (47.5 CIC samples, 7,125 words), the normalization delay (16
+periods) and the 599 words from the start of a period to its decimation word.
+The matched filter adds 16 periods, so its output with period index ``q`` is
+centred on word ``600*q - 26098.5``.
+
+Assertions
+----------
+
+=================  ===============================================================
+Module             Checks
+=================  ===============================================================
+lrx_tuner          Accepted words at least 14 cycles apart, the eight slots of a
+                   word done before the next word, token channels belong to their
+                   lane, mixer output without overflow, overrun after a drop
+lrx_cic            Both lanes in step, tokens belong to their lane at every
+                   adder position, no two tokens of one channel in flight, output
+                   within 19 bits, slot-0 tokens at least 14 cycles apart
+lrx_chan_filter    Burst done before the next burst ends, no capture onto a waiting
+                   channel, job channel held during its job, no present tap or
+                   delay-line word read before it was written (a simulation-only
+                   written map cleared on restart), mantissa never clipped, output
+                   spacing at least 40 cycles
+lrx_frontend       Output spacing at least 40 cycles
+=================  ===============================================================

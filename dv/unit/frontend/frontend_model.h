@@ -29,6 +29,8 @@ class FrontendModel {
     std::deque<CfSample> expected;
     uint64_t accepted_words = 0;
 
+    uint64_t words_since_reset() const { return word_; }
+
     explicit FrontendModel(const std::vector<long>& coef) : coef_(coef) {
         for (int k = 0; k < 1024; k++) {
             table_[k] = std::lround(32767.0 * std::sin(2.0 * M_PI * (k + 0.5) / 4096.0));

@@ -22,6 +22,7 @@ constexpr double kAdcRate = 25.2e6;
 constexpr int kWordsPerPeriod = 600;
 constexpr uint64_t kStallLimit = 40000;
 constexpr uint64_t kDrainCycles = 12000;
+constexpr uint64_t kMaxLatency = 1723;
 
 uint32_t increment_for(double hertz) {
     double turns = hertz / kAdcRate * 4294967296.0;
@@ -136,11 +137,13 @@ class Bench {
         top_->final();
         if (failed_) return 1;
         std::printf("PASS: %s, %llu words, %llu samples compared (%llu nonzero, exponents 0..%d), "
-                    "%llu overruns, %d resets\n",
+                    "%llu overruns, %d resets, output %llu to %llu cycles after the decimation word\n",
                     scenario_.c_str(), static_cast<unsigned long long>(model_.accepted_words),
                     static_cast<unsigned long long>(compared_),
                     static_cast<unsigned long long>(nonzero_), max_exponent_,
-                    static_cast<unsigned long long>(overruns_), resets_);
+                    static_cast<unsigned long long>(overruns_), resets_,
+                    static_cast<unsigned long long>(min_latency_),
+                    static_cast<unsigned long long>(max_latency_));
         return 0;
     }
 
@@ -166,6 +169,9 @@ class Bench {
     uint64_t overruns_ = 0;
     uint64_t expected_overruns_ = 0;
     uint64_t last_output_cycle_ = 0;
+    uint64_t decimation_cycle_ = 0;
+    uint64_t min_latency_ = UINT64_MAX;
+    uint64_t max_latency_ = 0;
     uint64_t last_valid_cycle_ = 0;
     bool seen_valid_ = false;
     int max_exponent_ = 0;
@@ -257,7 +263,11 @@ class Bench {
         top_->i_adc_valid = valid;
         top_->i_adc_i = static_cast<uint16_t>(adc_i);
         top_->i_adc_q = static_cast<uint16_t>(adc_q);
+        uint64_t words_before = model_.accepted_words;
         bool dropped = model_.cycle(rst_n, valid, adc_i, adc_q, enable_, increment_);
+        if (model_.accepted_words != words_before && (model_.words_since_reset() % 150) == 0) {
+            decimation_cycle_ = cycle_;
+        }
 
         top_->i_clk = 0;
         top_->eval();
@@ -281,6 +291,13 @@ class Bench {
             seen_valid_ = true;
             last_valid_cycle_ = cycle_;
             last_output_cycle_ = cycle_;
+            uint64_t latency = cycle_ - decimation_cycle_;
+            min_latency_ = std::min(min_latency_, latency);
+            max_latency_ = std::max(max_latency_, latency);
+            if (latency > kMaxLatency) {
+                fail("output %llu cycles after its decimation word",
+                     static_cast<unsigned long long>(latency));
+            }
             check(top_->o_cf_sample);
         }
     }
