@@ -118,7 +118,9 @@ Register            Width  Meaning
 ``fresh_r[c]``      1      Restart seen since the last output, reset to 1
 ==================  =====  =================================================
 
-For a token with the enable low nothing changes. For an enabled token with
+Reset does not clear the adder arrays. It clears ``enabled_r`` in the tuner,
+so the first enabled word of every channel after reset is a restart and the
+old contents are never used. For a token with the enable low nothing changes. For an enabled token with
 input ``x`` (I and Q alike):
 
 ::

@@ -117,8 +117,10 @@ The history RAM holds 16 x 64 words of 27 bits (``lrx_ram_sp``, mapped to the
 Assertions
 ----------
 
-The module checks that input valids are at least 40 cycles apart, that every
-pipeline stage works on the channel of the current job, that no present tap
-reads an entry that was not written since the channel's history was last
-emptied, that the aligned mantissas fit 12 bits and that the output spacing is
-at least 40 cycles.
+The module checks that input valids are at least 40 cycles apart, that a new
+sample never starts while the previous one is still reading or accumulating,
+that the job channel and ``emax`` are held until the output leaves, that no
+present tap reads an entry that was not written since the channel's history
+was last emptied (a simulation-only written map), that every present tap has
+an exponent not above ``emax``, that the aligned mantissas fit 12 bits and that
+the output spacing is at least 40 cycles.
