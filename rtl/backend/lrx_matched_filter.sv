@@ -29,6 +29,22 @@ module lrx_matched_filter
   localparam int PRODUCT_W = CF_MANT_W + MF_COEF_W;
   localparam int ACC_W = PRODUCT_W + $clog2(MF_TAPS);
   localparam int MF_SHIFT = 14;
+  // Coefficients padded to a power of two, so no tap index can pass the end
+  typedef logic signed [MF_COEF_W-1:0] coef_rom_t[2**TAP_W];
+
+  function automatic coef_rom_t pad_coefficients();
+    coef_rom_t rom;
+    for (int tap = 0; tap < 2 ** TAP_W; tap++) begin
+      rom[tap] = '0;
+      if (tap < MF_TAPS) begin
+        rom[tap] = lrx_tables_pkg::MF_COEF[tap];
+      end
+    end
+    return rom;
+  endfunction
+
+  localparam coef_rom_t COEF_ROM = pad_coefficients();
+
   localparam logic [TAP_W-1:0] LAST_TAP = TAP_W'(MF_TAPS - 1);
   localparam logic [FILL_W-1:0] FULL_FILL = FILL_W'(MF_TAPS);
   localparam logic signed [ACC_W-1:0] ROUND_HALF = ACC_W'(1) <<< (MF_SHIFT - 1);
@@ -248,7 +264,7 @@ module lrx_matched_filter
     a1_keep_r <= FILL_W'(tap_r) < job_fill_r;
     a1_first_r <= (tap_r == '0);
     a1_last_r <= (tap_r == LAST_TAP);
-    a1_coef_r <= lrx_tables_pkg::MF_COEF[tap_r];
+    a1_coef_r <= COEF_ROM[tap_r];
 
     // History word, zero where absent
     a2_first_r <= a1_first_r;

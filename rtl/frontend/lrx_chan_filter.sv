@@ -37,6 +37,22 @@ module lrx_chan_filter
   localparam int MAX_EXP = 2 ** EXP_W - 1;
   localparam int NORM_W = CIC_OUT_W + 1;
 
+  // Coefficients padded to a power of two, so no tap index can pass the end
+  typedef logic signed [CF_COEF_W-1:0] coef_rom_t[2**TAP_W];
+
+  function automatic coef_rom_t pad_coefficients();
+    coef_rom_t rom;
+    for (int tap = 0; tap < 2 ** TAP_W; tap++) begin
+      rom[tap] = '0;
+      if (tap < CF_TAPS) begin
+        rom[tap] = lrx_tables_pkg::CF_COEF[tap];
+      end
+    end
+    return rom;
+  endfunction
+
+  localparam coef_rom_t COEF_ROM = pad_coefficients();
+
   localparam logic [TAP_W-1:0] LAST_TAP = TAP_W'(CF_TAPS - 1);
   localparam logic [FILL_W-1:0] FULL_FILL = FILL_W'(CF_TAPS);
   localparam logic [DFILL_W-1:0] FULL_DFILL = DFILL_W'(CF_BLOCK);
@@ -323,7 +339,7 @@ module lrx_chan_filter
     m1_keep_r  <= FILL_W'(tap_r) < job_fill_r;
     m1_first_r <= (tap_r == '0);
     m1_last_r  <= (tap_r == LAST_TAP);
-    m1_coef_r  <= lrx_tables_pkg::CF_COEF[tap_r];
+    m1_coef_r  <= COEF_ROM[tap_r];
 
     // History word, zero where never written
     m2_first_r <= m1_first_r;

@@ -73,8 +73,8 @@ module lrx_cic
     logic [SLOT_W-1:0] fresh_index;
 
     // Adder state and pipeline halves, part 0 is I and part 1 is Q
-    logic [HALF_W-1:0] state_lo_r[1:NUM_ADDERS][NUM_PARTS][LANE_CHANNELS];
-    logic [HALF_W-1:0] state_hi_r[1:NUM_ADDERS][NUM_PARTS][LANE_CHANNELS];
+    logic [NUM_ADDERS:1][NUM_PARTS-1:0][HALF_W-1:0] state_lo;
+    logic [NUM_ADDERS:1][NUM_PARTS-1:0][HALF_W-1:0] state_hi;
     logic [HALF_W-1:0] lo_r[1:NUM_ADDERS][NUM_PARTS];
     logic carry_r[1:NUM_ADDERS][NUM_PARTS];
     logic [HALF_W-1:0] hi_r[0:NUM_ADDERS][NUM_PARTS];
@@ -150,15 +150,11 @@ module lrx_cic
     always_comb begin
       for (int stage = 1; stage <= NUM_ADDERS; stage++) begin
         for (int part = 0; part < NUM_PARTS; part++) begin
-          logic [SLOT_W-1:0] lo_index;
-          logic [SLOT_W-1:0] hi_index;
           logic [HALF_W-1:0] lo_state;
           logic [HALF_W-1:0] hi_state;
           logic lo_clear;
           logic hi_clear;
 
-          lo_index = tag[stage-1].channel[SLOT_W-1:0];
-          hi_index = tag[stage].channel[SLOT_W-1:0];
           lo_in[stage][part] = (stage == 1) ? input_word[part][HALF_W-1:0] : lo_r[stage-1][part];
 
           if (stage <= CIC_STAGES) begin
@@ -168,8 +164,8 @@ module lrx_cic
             lo_clear = tag_eff[stage-1].fresh;
             hi_clear = tag[stage].fresh;
           end
-          lo_state = lo_clear ? '0 : state_lo_r[stage][part][lo_index];
-          hi_state = hi_clear ? '0 : state_hi_r[stage][part][hi_index];
+          lo_state = lo_clear ? '0 : state_lo[stage][part];
+          hi_state = hi_clear ? '0 : state_hi[stage][part];
 
           if (stage <= CIC_STAGES) begin
             {lo_carry[stage][part], lo_sum[stage][part]} =
@@ -184,24 +180,33 @@ module lrx_cic
       end
     end
 
-    // Adder state
-    always_ff @(posedge i_clk) begin
-      for (int stage = 1; stage <= NUM_ADDERS; stage++) begin
-        for (int part = 0; part < NUM_PARTS; part++) begin
-          if (stage <= CIC_STAGES) begin
-            if (tag[stage-1].valid && tag[stage-1].enable) begin
-              state_lo_r[stage][part][tag[stage-1].channel[SLOT_W-1:0]] <= lo_sum[stage][part];
-            end
-            if (tag[stage].valid && tag[stage].enable) begin
-              state_hi_r[stage][part][tag[stage].channel[SLOT_W-1:0]] <= hi_sum[stage][part];
-            end
-          end else begin
-            if (tag[stage-1].valid && tag[stage-1].enable && tag[stage-1].decimate) begin
-              state_lo_r[stage][part][tag[stage-1].channel[SLOT_W-1:0]] <= lo_in[stage][part];
-            end
-            if (tag[stage].valid && tag[stage].enable && tag[stage].decimate) begin
-              state_hi_r[stage][part][tag[stage].channel[SLOT_W-1:0]] <= hi_r[stage-1][part];
-            end
+    // Adder state, one small register array per stage and half
+    for (genvar stage = 1; stage <= NUM_ADDERS; stage++) begin : gen_stage
+      localparam bit IS_COMB = stage > CIC_STAGES;
+
+      logic [HALF_W-1:0] lo_state_r[NUM_PARTS][LANE_CHANNELS];
+      logic [HALF_W-1:0] hi_state_r[NUM_PARTS][LANE_CHANNELS];
+      logic [SLOT_W-1:0] lo_index;
+      logic [SLOT_W-1:0] hi_index;
+      logic lo_write;
+      logic hi_write;
+
+      assign lo_index = tag[stage-1].channel[SLOT_W-1:0];
+      assign hi_index = tag[stage].channel[SLOT_W-1:0];
+      assign lo_write = tag[stage-1].valid && tag[stage-1].enable &&
+          (!IS_COMB || tag[stage-1].decimate);
+      assign hi_write = tag[stage].valid && tag[stage].enable && (!IS_COMB || tag[stage].decimate);
+
+      for (genvar part = 0; part < NUM_PARTS; part++) begin : gen_part
+        assign state_lo[stage][part] = lo_state_r[part][lo_index];
+        assign state_hi[stage][part] = hi_state_r[part][hi_index];
+
+        always_ff @(posedge i_clk) begin
+          if (lo_write) begin
+            lo_state_r[part][lo_index] <= IS_COMB ? lo_in[stage][part] : lo_sum[stage][part];
+          end
+          if (hi_write) begin
+            hi_state_r[part][hi_index] <= IS_COMB ? hi_r[stage-1][part] : hi_sum[stage][part];
           end
         end
       end
