@@ -17,18 +17,18 @@ The sub-top ``lrx_frontend`` contains three units in a chain:
 Ports
 -----
 
-=================  =========  =====  ================================================
-Port               Direction  Width  Meaning
-=================  =========  =====  ================================================
-i_clk              in         1      360 MHz clock
-i_rst_n            in         1      Synchronous reset, active low
-i_adc_valid        in         1      ADC word present
-i_adc_i, i_adc_q   in         16     ADC word, two's complement
-i_cfg              in         struct ``frontend_cfg_t``: enable mask and 16 phase increments
-o_cf_valid         out        1      Output sample present
-o_cf_sample        out        struct ``cf_sample_t``: channel, period, exponent, i, q
-o_input_overrun    out        1      One-cycle pulse, an ADC word was dropped
-=================  =========  =====  ================================================
+=================  =========  ==============  =========================================
+Port               Direction  Type            Meaning
+=================  =========  ==============  =========================================
+i_clk              in         1 bit           360 MHz clock
+i_rst_n            in         1 bit           Synchronous reset, active low
+i_adc_valid        in         1 bit           ADC word present
+i_adc_i, i_adc_q   in         16 bits signed  ADC word
+i_cfg              in         frontend_cfg_t  Enable mask and 16 phase increments
+o_cf_valid         out        1 bit           Output sample present
+o_cf_sample        out        cf_sample_t     Channel, period, exponent, i, q
+o_input_overrun    out        1 bit           One-cycle pulse, an ADC word was dropped
+=================  =========  ==============  =========================================
 
 In the arithmetic below ``>>>`` is an arithmetic right shift (rounding toward
 minus infinity) on a two's complement value, and all sums are exact unless a
@@ -120,8 +120,8 @@ Register            Width  Meaning
 
 Reset does not clear the adder arrays. It clears ``enabled_r`` in the tuner,
 so the first enabled word of every channel after reset is a restart and the
-old contents are never used. For a token with the enable low nothing changes. For an enabled token with
-input ``x`` (I and Q alike):
+old contents are never used. For a token with the enable low nothing changes.
+For an enabled token with input ``x`` (I and Q alike):
 
 ::
 

@@ -16,17 +16,17 @@ that exponent.
 Ports
 -----
 
-==========  =========  =====  ====================================================
-Port        Direction  Width  Meaning
-==========  =========  =====  ====================================================
-i_clk       in         1      360 MHz clock
-i_rst_n     in         1      Synchronous reset, active low
-i_enable    in         16     Channel enables, a rising bit empties that history
-i_valid     in         1      Input sample present
-i_sample    in         struct ``cf_sample_t``
-o_valid     out        1      Output sample present, no ready
-o_sample    out        struct ``mf_sample_t``: channel, period, exponent, i, q
-==========  =========  =====  ====================================================
+==========  =========  ===========  ====================================================
+Port        Direction  Type         Meaning
+==========  =========  ===========  ====================================================
+i_clk       in         1 bit        360 MHz clock
+i_rst_n     in         1 bit        Synchronous reset, active low
+i_enable    in         chan_mask_t  Channel enables, a rising bit empties that history
+i_valid     in         1 bit        Input sample present
+i_sample    in         cf_sample_t  Channel, period, exponent, i, q
+o_valid     out        1 bit        Output sample present, no ready
+o_sample    out        mf_sample_t  Channel, period, exponent, i, q
+==========  =========  ===========  ====================================================
 
 Two input valid cycles must be at least 40 cycles apart
 (``BOUNDARY_MIN_SPACING``), whatever their channels. Samples of the same
