@@ -2,14 +2,12 @@
 
 MATCHED_FILTER_SOURCES := rtl/pkg/lrx_pkg.sv rtl/pkg/lrx_tables_pkg.sv rtl/common/lrx_ram_sp.sv \
   -F rtl/sim_macros.f rtl/backend/lrx_matched_filter.sv
-MATCHED_FILTER_HARNESS := dv/unit/matched_filter/tb_matched_filter.cpp
 
 TESTS += matched_filter
 
-build/matched_filter/sim: $(MATCHED_FILTER_HARNESS) dv/unit/frontend/table_reader.h rtl/backend/lrx_matched_filter.sv rtl/pkg/lrx_pkg.sv rtl/pkg/lrx_tables_pkg.sv
+test-matched_filter:
 	@mkdir -p build/matched_filter
-	$(VERILATOR) $(VL_FLAGS) --cc --exe --build --top-module lrx_matched_filter $(MATCHED_FILTER_SOURCES) \
-	  $(MATCHED_FILTER_HARNESS) -CFLAGS -I$(CURDIR)/dv/unit/frontend --Mdir build/matched_filter -o sim
-
-test-matched_filter: build/matched_filter/sim
+	$(VERILATOR) $(VL_FLAGS) --cc --exe --build --top-module lrx_matched_filter \
+	  $(MATCHED_FILTER_SOURCES) dv/unit/matched_filter/tb_matched_filter.cpp \
+	  -CFLAGS -I$(CURDIR)/dv/unit/frontend --Mdir build/matched_filter -o sim
 	build/matched_filter/sim $(VL_RUN_ARGS)
