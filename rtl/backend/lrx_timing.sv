@@ -467,7 +467,29 @@ module lrx_timing
 
 `ifndef SYNTHESIS
   period_t read_age;
+  chan_mask_t lagging;
   assign read_age = newest_r[job_channel_r] - read_period;
+
+  // A stream whose next symbol is 125 or more samples behind is about to lose
+  // its oldest support sample. The band check cannot be skipped, because the
+  // lag moves by one sample per write.
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      period_t last_support;
+      period_t age;
+      period_t to_stop;
+      last_support = base_r[channel] + period_t'(2);
+      age = newest_r[channel] - last_support;
+      to_stop = stop_period_r[channel] - last_support;
+      lagging[channel] = i_enable[channel] && run_r[channel] && written_r[channel]
+                         && (!stop_r[channel] || !to_stop[PERIOD_W-1])
+                         && age > period_t'(BUFFER_SAMPLES - 4) && age < period_t'(256 - 4);
+    end
+  end
+
+  stream_not_lapped_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lagging == '0)
+  else $error("lrx_timing: a stream fell a buffer length behind its samples");
 
   input_spacing_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !in_valid_r && !write_valid_r)

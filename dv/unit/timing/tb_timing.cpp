@@ -1,0 +1,711 @@
+// Timing unit testbench: shaped D8PSK bursts in, symbols checked against a
+// model written from the timing unit's design section.
+#include <verilated.h>
+
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vlrx_timing.h"
+
+namespace {
+
+constexpr int kChannels = 16;
+constexpr int kSpacing = 40;
+constexpr int kPre = 16;
+constexpr int kAcq = 96;
+constexpr int kLatencyBound = 25;
+constexpr int kTimingTolerance = 8;  // CORDIC against atan2 of the exact sums
+constexpr double kRolloff = 0.6;
+constexpr uint64_t kWatchdog = 20000000;
+
+int failures = 0;
+
+void fail(const std::string &msg) {
+  if (failures < 20) std::printf("FAIL: %s\n", msg.c_str());
+  failures++;
+}
+
+int64_t floor_shift(int64_t v, int s) { return v >> s; }  // arithmetic on this target
+
+struct Sample {
+  int exponent = 0;
+  int i = 0;
+  int q = 0;
+};
+
+// Raised cosine pulse, t in symbols
+double raised_cosine(double t) {
+  if (std::fabs(t) < 1e-9) return 1.0;
+  double denom = 1.0 - 4.0 * kRolloff * kRolloff * t * t;
+  double sinc = std::sin(M_PI * t) / (M_PI * t);
+  if (std::fabs(denom) < 1e-9) return M_PI / 4.0 * sinc;
+  return sinc * std::cos(M_PI * kRolloff * t) / denom;
+}
+
+struct Burst {
+  int64_t start;     // sample index of symbol 0 (before the timing offset)
+  double tau;        // timing offset in symbols, [0, 1)
+  double amplitude;  // peak symbol amplitude in LSB
+  int symbols;
+};
+
+// One channel's matched filter output, built from its bursts and noise
+struct ChannelSignal {
+  std::vector<Sample> samples;
+
+  void build(int64_t length, const std::vector<Burst> &bursts, double noise, std::mt19937_64 &rng) {
+    std::vector<double> re(length, 0.0), im(length, 0.0);
+    std::normal_distribution<double> gauss(0.0, noise);
+    for (int64_t n = 0; n < length; n++) {
+      re[n] = gauss(rng);
+      im[n] = gauss(rng);
+    }
+    std::uniform_int_distribution<int> step(0, 7);
+    for (const Burst &burst : bursts) {
+      double phase = 0.0;
+      for (int k = 0; k < burst.symbols; k++) {
+        phase += step(rng) * M_PI / 4.0;
+        double ramp = k < 4 ? (k + 1) / 5.0 : 1.0;
+        double a = burst.amplitude * ramp;
+        double centre = burst.start + 4.0 * (k + burst.tau);
+        int64_t lo = std::max<int64_t>(0, (int64_t)std::floor(centre - 24));
+        int64_t hi = std::min<int64_t>(length - 1, (int64_t)std::ceil(centre + 24));
+        for (int64_t n = lo; n <= hi; n++) {
+          double g = raised_cosine((n - centre) / 4.0);
+          re[n] += a * g * std::cos(phase);
+          im[n] += a * g * std::sin(phase);
+        }
+      }
+    }
+    // Block exponent over 16 samples
+    samples.assign(length, Sample());
+    for (int64_t block = 0; block < length; block += 16) {
+      double peak = 0.0;
+      for (int64_t n = block; n < std::min<int64_t>(length, block + 16); n++)
+        peak = std::max({peak, std::fabs(re[n]), std::fabs(im[n])});
+      int e = 0;
+      while (e < 7 && peak / std::ldexp(1.0, e) >= 32767.0) e++;
+      for (int64_t n = block; n < std::min<int64_t>(length, block + 16); n++) {
+        auto quant = [&](double v) {
+          double m = std::nearbyint(v / std::ldexp(1.0, e));
+          return (int)std::clamp(m, -32768.0, 32767.0);
+        };
+        samples[n].exponent = e;
+        samples[n].i = quant(re[n]);
+        samples[n].q = quant(im[n]);
+      }
+    }
+  }
+};
+
+// Reference arithmetic from the design section
+uint64_t term_of(const Sample &s) {
+  uint64_t power = (uint64_t)((int64_t)s.i * s.i + (int64_t)s.q * s.q);
+  return (power << (2 * s.exponent)) >> 4;
+}
+
+struct Sums {
+  int64_t re = 0;
+  int64_t im = 0;
+};
+
+Sums window_sums(const std::vector<Sample> &samples, int64_t first, int64_t last) {
+  Sums sums;
+  for (int64_t n = first; n <= last; n++) {
+    int64_t t = (int64_t)term_of(samples[n]);
+    switch (n & 3) {
+      case 0: sums.re += t; break;
+      case 1: sums.im -= t; break;
+      case 2: sums.re -= t; break;
+      default: sums.im += t; break;
+    }
+  }
+  return sums;
+}
+
+int timing_from_sums(const Sums &sums) {
+  double angle = std::atan2((double)sums.im, (double)sums.re) / (2.0 * M_PI) * 65536.0;
+  long t = std::lround(-angle);
+  return (int)(((t % 65536) + 65536) % 65536);
+}
+
+int circular_distance(int a, int b) {
+  int d = ((a - b) % 65536 + 65536) % 65536;
+  return std::min(d, 65536 - d);
+}
+
+struct Symbol {
+  int channel = 0;
+  int burst_start = 0;
+  int period = 0;
+  int exponent = 0;
+  int i = 0;
+  int q = 0;
+  int timing = 0;
+  int power = 0;
+};
+
+Symbol interpolate(const std::vector<Sample> &samples, int64_t base, int timing) {
+  int64_t m = (int64_t)(timing & 0x3FFF) << 2;
+  int64_t a = floor_shift(m * (m - 65536), 16);
+  int64_t a6 = floor_shift(a * 21845, 17);
+  int64_t b2 = floor_shift(a, 1) - 65536;
+  int64_t h[4];
+  h[0] = -floor_shift(a6 * (m - 131072), 16);
+  h[1] = floor_shift(b2 * (m - 65536), 16);
+  h[2] = -floor_shift(b2 * m, 16);
+  h[3] = floor_shift(a6 * (m + 65536), 16);
+  int emax = 0;
+  for (int k = 0; k < 4; k++) emax = std::max(emax, samples[base - 1 + k].exponent);
+  int64_t si = 0, sq = 0;
+  for (int k = 0; k < 4; k++) {
+    const Sample &s = samples[base - 1 + k];
+    int shift = emax - s.exponent;
+    si += floor_shift(s.i, shift) * h[k];
+    sq += floor_shift(s.q, shift) * h[k];
+  }
+  auto fits = [](int64_t v) { return v >= -32768 && v <= 32767; };
+  auto sat = [](int64_t v) { return (int)std::clamp<int64_t>(v, -32768, 32767); };
+  int64_t yi1 = floor_shift(si + (1 << 15), 16), yq1 = floor_shift(sq + (1 << 15), 16);
+  int64_t yi2 = floor_shift(si + (1 << 16), 17), yq2 = floor_shift(sq + (1 << 16), 17);
+  Symbol out;
+  if (fits(yi1) && fits(yq1)) {
+    out.i = (int)yi1;
+    out.q = (int)yq1;
+    out.exponent = emax;
+  } else if (emax < 7) {
+    if (!fits(yi2) || !fits(yq2)) fail("reference: half-scale result does not fit");
+    out.i = sat(yi2);
+    out.q = sat(yq2);
+    out.exponent = emax + 1;
+  } else {
+    out.i = sat(yi1);
+    out.q = sat(yq1);
+    out.exponent = 7;
+  }
+  return out;
+}
+
+// One burst start as the checker sees it
+struct Expected {
+  int64_t p0;           // firing sample (absolute index)
+  int power;
+  int64_t limit;        // last support sample allowed (next start), -1 for open end
+  bool acquires = true; // 96 samples follow before the next start
+  bool truncated = false;
+  bool seen = false;
+  int epoch = 0;
+  int timing = -1;      // from the first symbol, checked against the model
+  int64_t base0 = 0;
+  int64_t next = 0;     // symbols received
+  double tau = -1.0;    // true timing of the burst it should lock to, -1 when unknown
+};
+
+struct ChannelCheck {
+  std::vector<Expected> bursts;
+  size_t current = 0;  // index of the burst whose stream is running
+  bool any = false;
+};
+
+class Bench {
+ public:
+  Bench(uint64_t seed) : rng_(seed) {
+    context_ = std::make_unique<VerilatedContext>();
+    context_->randReset(2);
+    top_ = std::make_unique<Vlrx_timing>(context_.get());
+  }
+
+  // Scenario setup
+  std::vector<ChannelSignal> signal{kChannels};
+  std::vector<ChannelCheck> check{kChannels};
+  uint32_t enable = 0;
+  double ready_low_probability = 0.0;
+  int ready_low_run_max = 0;
+  std::vector<uint64_t> sample_cycle[kChannels];
+  std::map<int, int> latency_max;  // by last support sample mod 4
+  int latency_checked = 0;
+  int latency_skip_after = 8;  // samples after the acquisition end before checking
+  int64_t stall_at_sample = -1;
+  int stall_cycles = 0;
+  int stall_channel = 0;
+
+  struct Event {
+    int channel;
+    int64_t p0;
+    int delay;
+    double tau;
+  };
+  std::vector<Event> events;   // sorted by p0 per channel order of use
+  std::vector<int64_t> resets; // reset before the sample of this period index (all channels)
+
+  void reset_dut(int cycles) {
+    top_->i_rst_n = 0;
+    top_->i_valid = 0;
+    top_->i_burst_start_valid = 0;
+    top_->i_ready = 1;
+    for (int c = 0; c < cycles; c++) tick();
+    top_->i_rst_n = 1;
+  }
+
+  void tick() {
+    top_->i_clk = 0;
+    top_->eval();
+    // Output transfer in this cycle
+    if (top_->i_rst_n && top_->o_valid) {
+      if (!head_seen_) {
+        head_seen_ = true;
+        head_cycle_ = cycle_;
+      }
+      if (top_->i_ready) {
+        take_symbol();
+        head_seen_ = false;
+      }
+    } else {
+      head_seen_ = false;
+    }
+    top_->i_clk = 1;
+    top_->eval();
+    cycle_++;
+    if (cycle_ > kWatchdog) {
+      fail("watchdog");
+      finish();
+    }
+  }
+
+  void drive_ready() {
+    if (stall_left_ > 0) {
+      stall_left_--;
+      top_->i_ready = 0;
+      stalled_since_ = cycle_;
+      return;
+    }
+    if (low_left_ > 0) {
+      low_left_--;
+      top_->i_ready = 0;
+      stalled_since_ = cycle_;
+      return;
+    }
+    std::uniform_real_distribution<double> u(0.0, 1.0);
+    if (ready_low_probability > 0 && u(rng_) < ready_low_probability / 8.0) {
+      low_left_ = std::uniform_int_distribution<int>(1, ready_low_run_max)(rng_);
+      top_->i_ready = 0;
+      stalled_since_ = cycle_;
+      return;
+    }
+    top_->i_ready = 1;
+  }
+
+  // Runs the samples 0..length-1 of every enabled channel, period by period
+  void run(int64_t length) {
+    reset_dut(3);
+    std::uniform_int_distribution<int> extra(0, 8);
+    std::vector<std::deque<Event>> pending(kChannels);
+    for (const Event &e : events) pending[e.channel].push_back(e);
+    for (int c = 0; c < kChannels; c++) {
+      sample_cycle[c].assign(length, 0);
+      std::sort(pending[c].begin(), pending[c].end(),
+                [](const Event &a, const Event &b) { return a.p0 < b.p0; });
+    }
+    size_t reset_index = 0;
+    for (int64_t n = 0; n < length; n++) {
+      if (reset_index < resets.size() && resets[reset_index] == n) {
+        reset_index++;
+        apply_reset();
+        // An input sample in the first cycle after reset
+        first_after_reset_ = true;
+      }
+      for (int c = 0; c < kChannels; c++) {
+        if (!(enable >> c & 1)) continue;
+        const Sample &s = signal[c].samples[n];
+        top_->i_enable = enable;
+        drive_ready();
+        top_->i_valid = 1;
+        top_->i_sample = ((uint64_t)c << 43) | ((uint64_t)(n & 255) << 35) |
+                         ((uint64_t)s.exponent << 32) | ((uint64_t)(uint16_t)s.i << 16) |
+                         (uint64_t)(uint16_t)s.q;
+        sample_cycle[c][n] = cycle_;
+        newest_[c] = n;
+        if (stall_at_sample == n && c == stall_channel) stall_left_ = stall_cycles;
+        tick();
+        top_->i_valid = 0;
+        int gap = first_after_reset_ ? kSpacing - 1 : kSpacing - 1 + extra(rng_);
+        first_after_reset_ = false;
+        for (int g = 0; g < gap; g++) {
+          // Burst start for this sample after its delay
+          if (!pending[c].empty() && pending[c].front().p0 == n && g + 1 == pending[c].front().delay) {
+            Event e = pending[c].front();
+            pending[c].pop_front();
+            const Sample &fs = signal[c].samples[n];
+            (void)fs;
+            int power = std::uniform_int_distribution<int>(0, 65535)(rng_);
+            top_->i_burst_start_valid = 1;
+            top_->i_burst_start = ((uint32_t)c << 24) | ((uint32_t)(n & 255) << 16) | (uint32_t)power;
+            add_expected(c, n, power, e.tau);
+          }
+          drive_ready();
+          tick();
+          top_->i_burst_start_valid = 0;
+        }
+      }
+    }
+    // Drain
+    top_->i_ready = 1;
+    stall_left_ = 0;
+    low_left_ = 0;
+    for (int k = 0; k < 4000; k++) {
+      top_->i_ready = 1;
+      tick();
+    }
+    close_all(length - 1);
+  }
+
+  void finish() {
+    top_->final();
+    if (failures == 0) {
+      std::printf("PASS\n");
+      std::exit(0);
+    }
+    std::printf("FAIL: %d errors\n", failures);
+    std::exit(1);
+  }
+
+  uint64_t cycle() const { return cycle_; }
+
+ private:
+  std::mt19937_64 rng_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vlrx_timing> top_;
+  uint64_t cycle_ = 0;
+  bool head_seen_ = false;
+  uint64_t head_cycle_ = 0;
+  uint64_t stalled_since_ = 0;
+  int stall_left_ = 0;
+  int low_left_ = 0;
+  bool first_after_reset_ = false;
+  int64_t newest_[kChannels] = {};
+  int epoch_ = 0;
+
+  void add_expected(int c, int64_t p0, int power, double tau) {
+    ChannelCheck &cc = check[c];
+    if (!cc.bursts.empty() && cc.bursts.back().epoch == epoch_) {
+      Expected &prev = cc.bursts.back();
+      if (prev.limit < 0) prev.limit = p0;
+      if (p0 <= prev.p0 + kAcq) prev.acquires = false;
+    }
+    Expected e;
+    e.p0 = p0;
+    e.power = power;
+    e.limit = -1;
+    e.tau = tau;
+    e.epoch = epoch_;
+    cc.bursts.push_back(e);
+  }
+
+  void apply_reset() {
+    for (int c = 0; c < kChannels; c++) {
+      for (Expected &e : check[c].bursts) {
+        e.truncated = true;
+        if (e.limit < 0 || e.limit > newest_[c]) e.limit = newest_[c];
+      }
+      check[c].any = false;
+    }
+    epoch_++;
+    reset_dut(5);
+  }
+
+  static int64_t unwrap(int period, int64_t near) {
+    int64_t base = near - (near & 255) + period;
+    while (base > near + 128) base -= 256;
+    while (base < near - 128) base += 256;
+    return base;
+  }
+
+  void take_symbol() {
+    const uint32_t *w = top_->o_symbol.data();
+    auto bits = [&](int lsb, int width) -> uint32_t {
+      uint64_t v = 0;
+      for (int b = 0; b < width; b++) {
+        int pos = lsb + b;
+        v |= (uint64_t)((w[pos / 32] >> (pos % 32)) & 1u) << b;
+      }
+      return (uint32_t)v;
+    };
+    Symbol got;
+    got.power = bits(0, 16);
+    got.timing = bits(16, 16);
+    got.q = (int16_t)bits(32, 16);
+    got.i = (int16_t)bits(48, 16);
+    got.exponent = bits(64, 3);
+    got.period = bits(67, 8);
+    got.burst_start = bits(75, 1);
+    got.channel = bits(76, 4);
+    check_symbol(got);
+  }
+
+  void check_symbol(const Symbol &got) {
+    char msg[256];
+    ChannelCheck &cc = check[got.channel];
+    if (got.burst_start) {
+      // Move to the next burst that acquires
+      size_t next = cc.any ? cc.current + 1 : 0;
+      if (cc.any && !cc.bursts[cc.current].truncated) {
+        Expected &prev = cc.bursts[cc.current];
+        int64_t expected_count = prev.limit < 0 ? -1 : (prev.limit - 2 - prev.base0) / 4 + 1;
+        if (!prev.truncated && expected_count >= 0 && prev.next != expected_count) {
+          std::snprintf(msg, sizeof msg, "ch %d burst p0 %ld ended after %ld symbols, expected %ld",
+                        got.channel, (long)prev.p0, (long)prev.next, (long)expected_count);
+          fail(msg);
+        }
+      }
+      while (next < cc.bursts.size() &&
+             (!cc.bursts[next].acquires || cc.bursts[next].epoch != epoch_))
+        next++;
+      if (next >= cc.bursts.size()) {
+        std::snprintf(msg, sizeof msg, "ch %d unexpected burst start symbol", got.channel);
+        fail(msg);
+        return;
+      }
+      cc.current = next;
+      cc.any = true;
+      Expected &e = cc.bursts[next];
+      e.seen = true;
+      // Estimate against the model
+      Sums sums = window_sums(signal[got.channel].samples, e.p0 + 1, e.p0 + kAcq);
+      int model = timing_from_sums(sums);
+      if (circular_distance(model, got.timing) > kTimingTolerance) {
+        std::snprintf(msg, sizeof msg, "ch %d p0 %ld timing %d, model %d", got.channel, (long)e.p0,
+                      got.timing, model);
+        fail(msg);
+      }
+      if (e.tau >= 0) {
+        int truth = (int)std::lround(e.tau * 65536.0) & 0xFFFF;
+        if (circular_distance(truth, got.timing) > 4096) {
+          std::snprintf(msg, sizeof msg, "ch %d p0 %ld timing %d far from the burst's own %d",
+                        got.channel, (long)e.p0, got.timing, truth);
+          fail(msg);
+        }
+      }
+      e.timing = got.timing;
+      int offset = (((got.timing >> 14) - (int)(e.p0 & 3)) % 4 + 4) % 4;
+      e.base0 = e.p0 - kPre + offset;
+      e.next = 0;
+    }
+    if (!cc.any) {
+      std::snprintf(msg, sizeof msg, "ch %d symbol before any burst start symbol", got.channel);
+      fail(msg);
+      return;
+    }
+    Expected &e = cc.bursts[cc.current];
+    int64_t base = e.base0 + 4 * e.next;
+    if (e.limit >= 0 && base + 2 > e.limit) {
+      std::snprintf(msg, sizeof msg, "ch %d symbol at %ld beyond the end %ld of burst p0 %ld",
+                    got.channel, (long)base, (long)e.limit, (long)e.p0);
+      fail(msg);
+    }
+    Symbol want = interpolate(signal[got.channel].samples, base, e.timing);
+    want.channel = got.channel;
+    want.burst_start = e.next == 0;
+    want.period = (int)(base & 255);
+    want.timing = e.timing;
+    want.power = e.power;
+    if (got.burst_start != want.burst_start || got.period != want.period ||
+        got.exponent != want.exponent || got.i != want.i || got.q != want.q ||
+        got.timing != want.timing || got.power != want.power) {
+      std::snprintf(msg, sizeof msg,
+                    "ch %d symbol %ld: got bs %d per %d e %d (%d,%d) t %d p %d, want bs %d per %d e %d "
+                    "(%d,%d) t %d p %d",
+                    got.channel, (long)e.next, got.burst_start, got.period, got.exponent, got.i,
+                    got.q, got.timing, got.power, want.burst_start, want.period, want.exponent,
+                    want.i, want.q, want.timing, want.power);
+      fail(msg);
+    }
+    // Latency from the last support sample, real-time symbols without a stall
+    int64_t last = base + 2;
+    if (last >= e.p0 + kAcq + latency_skip_after && last < (int64_t)sample_cycle[got.channel].size()) {
+      uint64_t in = sample_cycle[got.channel][last];
+      if (stalled_since_ + 100 < in && head_cycle_ >= in) {
+        int latency = (int)(head_cycle_ - in);
+        int position = (int)(last & 3);
+        latency_max[position] = std::max(latency_max[position], latency);
+        latency_checked++;
+        if (latency > kLatencyBound) {
+          std::snprintf(msg, sizeof msg, "ch %d symbol at %ld latency %d above %d", got.channel,
+                        (long)base, latency, kLatencyBound);
+          fail(msg);
+        }
+      }
+    }
+    e.next++;
+  }
+
+  void close_all(int64_t last_sample) {
+    char msg[256];
+    for (int c = 0; c < kChannels; c++) {
+      ChannelCheck &cc = check[c];
+      for (size_t b = 0; b < cc.bursts.size(); b++) {
+        Expected &e = cc.bursts[b];
+        bool acquired_in_time = e.acquires && e.p0 + kAcq <= last_sample;
+        if (e.truncated) continue;
+        if (acquired_in_time && !e.seen) {
+          std::snprintf(msg, sizeof msg, "ch %d burst p0 %ld produced no symbols", c, (long)e.p0);
+          fail(msg);
+        }
+        if (!e.acquires && e.seen) {
+          std::snprintf(msg, sizeof msg, "ch %d abandoned burst p0 %ld produced symbols", c,
+                        (long)e.p0);
+          fail(msg);
+        }
+        if (e.seen) {
+          int64_t limit = e.limit < 0 ? last_sample : e.limit;
+          int64_t expected_count = (limit - 2 - e.base0) / 4 + 1;
+          if (e.next != expected_count) {
+            std::snprintf(msg, sizeof msg, "ch %d burst p0 %ld: %ld symbols, expected %ld", c,
+                          (long)e.p0, (long)e.next, (long)expected_count);
+            fail(msg);
+          }
+        }
+      }
+    }
+  }
+};
+
+// Scenario helpers
+struct Plan {
+  std::vector<Burst> bursts[kChannels];
+};
+
+void add_burst(Bench &bench, Plan &plan, int channel, int64_t start, double tau, double amplitude,
+               int symbols, int delay, bool know_tau = true) {
+  plan.bursts[channel].push_back({start, tau, amplitude, symbols});
+  int64_t p0 = start + 8 + 2;  // two symbols into the ramp
+  double truth = std::fmod(tau + (double)(start % 4) / 4.0, 1.0);
+  bench.events.push_back({channel, p0, delay, know_tau ? truth : -1.0});
+}
+
+void build(Bench &bench, Plan &plan, int64_t length, double noise, std::mt19937_64 &rng) {
+  for (int c = 0; c < kChannels; c++) {
+    if (bench.enable >> c & 1) bench.signal[c].build(length, plan.bursts[c], noise, rng);
+  }
+}
+
+void report(Bench &bench, const char *name) {
+  std::printf("%s: cycles %llu, latency checked on %d symbols, max by grid position:", name,
+              (unsigned long long)bench.cycle(), bench.latency_checked);
+  for (auto &kv : bench.latency_max) std::printf(" [%d] %d", kv.first, kv.second);
+  std::printf("\n");
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  std::string scenario = "multi";
+  uint64_t seed = 1;
+  for (int a = 1; a < argc; a++) {
+    std::string arg = argv[a];
+    if (arg.rfind("+scenario=", 0) == 0) scenario = arg.substr(10);
+    if (arg.rfind("+seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 6, nullptr, 10);
+  }
+  Verilated::commandArgs(argc, argv);
+  std::mt19937_64 rng(seed * 7919 + 17);
+  Bench bench(seed);
+  Plan plan;
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  std::uniform_int_distribution<int> delay(1, 30);
+  double strong = 600000.0;
+  double weak = strong / 10.0;  // 20 dB below
+
+  if (scenario == "multi") {
+    // Six channels, staggered bursts, mild backpressure
+    int64_t length = 1400;
+    bench.enable = 0b1010'0110'0101'0000 | 0x3;
+    for (int c = 0; c < kChannels; c++) {
+      if (!(bench.enable >> c & 1)) continue;
+      int64_t start = 100 + 4 * std::uniform_int_distribution<int>(0, 40)(rng);
+      while (start + 300 < length) {
+        int symbols = std::uniform_int_distribution<int>(40, 120)(rng);
+        double amplitude = unit(rng) < 0.5 ? strong : weak;
+        add_burst(bench, plan, c, start, unit(rng), amplitude, symbols, delay(rng));
+        start += 4 * symbols + 4 * std::uniform_int_distribution<int>(2, 30)(rng);
+      }
+    }
+    // A start during another channel's acquisition and a restart right after acquisition
+    add_burst(bench, plan, 1, 1180, 0.3, strong, 40, 5, false);
+    bench.ready_low_probability = 0.2;
+    bench.ready_low_run_max = 40;
+    build(bench, plan, length, 40.0, rng);
+    bench.run(length);
+    report(bench, "multi");
+  } else if (scenario == "all16") {
+    // Sixteen simultaneous acquisitions, no backpressure: replay contention and latency
+    int64_t length = 760;
+    bench.enable = 0xFFFF;
+    for (int c = 0; c < kChannels; c++) {
+      double tau = (c % 4) * 0.25 + 0.1 * unit(rng);
+      add_burst(bench, plan, c, 120, tau, c % 2 ? strong : weak, 100, 7);
+      add_burst(bench, plan, c, 120 + 4 * 110, unit(rng), strong, 30, 7);
+    }
+    build(bench, plan, length, 30.0, rng);
+    bench.run(length);
+    report(bench, "all16");
+  } else if (scenario == "single") {
+    // One channel at the minimum spacing: strong burst, then 4 symbols later a
+    // 20 dB weaker burst half a symbol away, and a 400-cycle stall at the replay
+    int64_t length = 1200;
+    bench.enable = 1u << 5;
+    double tau = unit(rng);
+    add_burst(bench, plan, 5, 100, tau, strong, 120, 7);
+    double weak_tau = std::fmod(tau + 0.5, 1.0);
+    add_burst(bench, plan, 5, 100 + 4 * 120 + 16, weak_tau, weak, 100, 7);
+    bench.stall_at_sample = 100 + 4 * 120 + 16 + 10 + kAcq;
+    bench.stall_channel = 5;
+    bench.stall_cycles = 400;
+    build(bench, plan, length, 30.0, rng);
+    bench.run(length);
+    report(bench, "single");
+  } else if (scenario == "reset") {
+    // Reset in the middle of a strong burst, then a weak burst at another timing
+    int64_t length = 900;
+    bench.enable = (1u << 9) | (1u << 3);
+    double tau = unit(rng);
+    add_burst(bench, plan, 9, 100, tau, strong, 50, 7);
+    add_burst(bench, plan, 3, 120, unit(rng), weak, 30, 20);
+    bench.resets.push_back(246);
+    add_burst(bench, plan, 9, 316, std::fmod(tau + 0.37, 1.0), weak, 120, 7);
+    add_burst(bench, plan, 3, 330, unit(rng), strong, 100, 3);
+    bench.ready_low_probability = 0.1;
+    bench.ready_low_run_max = 20;
+    build(bench, plan, length, 30.0, rng);
+    bench.run(length);
+    report(bench, "reset");
+  } else if (scenario == "grid") {
+    // Bursts with the symbol centres at every position of the sample grid
+    int64_t length = 1600;
+    bench.enable = (1u << 0) | (1u << 15);
+    int64_t start = 100;
+    for (int position = 0; position < 8; position++) {
+      double tau = (position % 4) * 0.25 + 0.02 + 0.2 * unit(rng);
+      add_burst(bench, plan, position % 2 ? 15 : 0, start, tau, strong, 80, delay(rng));
+      if (position % 2) start += 4 * 80 + 40;
+    }
+    build(bench, plan, length, 30.0, rng);
+    bench.run(length);
+    report(bench, "grid");
+    for (int position = 0; position < 4; position++) {
+      if (!bench.latency_max.count(position)) fail("no latency sample at grid position " +
+                                                   std::to_string(position));
+    }
+  } else {
+    fail("unknown scenario " + scenario);
+  }
+  bench.finish();
+  return 0;
+}

@@ -1,0 +1,20 @@
+TESTS += timing
+
+TIMING_SOURCES := rtl/pkg/lrx_pkg.sv rtl/common/lrx_ram_sp.sv rtl/common/lrx_fifo.sv \
+  rtl/common/lrx_cordic.sv rtl/macros/fakeram7_2048x39.sv rtl/backend/lrx_farrow.sv \
+  rtl/backend/lrx_timing_estimator.sv rtl/backend/lrx_timing.sv
+TIMING_SCENARIOS := multi all16 single reset grid
+
+test-timing:
+	@mkdir -p build/timing
+	$(VERILATOR) $(VL_FLAGS) --cc --exe --build --top-module lrx_timing \
+	  $(TIMING_SOURCES) dv/unit/timing/tb_timing.cpp --Mdir build/timing -o sim
+	@status=0; \
+	for scenario in $(TIMING_SCENARIOS); do \
+	  for seed in 1 2; do \
+	    echo "timing: $$scenario seed $$seed"; \
+	    build/timing/sim $(VL_RUN_ARGS) +scenario=$$scenario +seed=$$seed || status=1; \
+	  done; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "FAIL: timing scenarios failed"; exit 1; fi; \
+	echo "PASS"
