@@ -40,6 +40,7 @@ class FrontendModel {
 
     void reset() {
         gap_ = kSpacing;
+        slot_ = -1;
         word_ = 0;
         bursts_ = 0;
         expected.clear();
@@ -52,17 +53,28 @@ class FrontendModel {
         }
     }
 
-    // One clock cycle; returns true when the valid is dropped (overrun next cycle)
+    // One clock cycle with the inputs of that cycle; returns true when the valid
+    // is dropped (overrun in the next cycle). The word accepted in cycle t is
+    // mixed in slots t+1..t+8 with the configuration of each slot cycle.
     bool cycle(bool rst_n, bool valid, int adc_i, int adc_q, uint16_t enable,
                const uint32_t* increment) {
         if (!rst_n) {
             reset();
             return false;
         }
+        if (slot_ >= 0) {
+            for (int c : {slot_, slot_ + kChannels / 2}) {
+                channel_slot(c, (enable >> c) & 1, increment[c]);
+            }
+            if (++slot_ == kChannels / 2) {
+                slot_ = -1;
+                finish_word();
+            }
+        }
         bool accept = valid && gap_ == kSpacing;
         if (accept) {
             gap_ = 1;
-            word(adc_i, adc_q, enable, increment);
+            start_word(adc_i, adc_q);
         } else if (gap_ != kSpacing) {
             gap_++;
         }
@@ -73,6 +85,10 @@ class FrontendModel {
     std::vector<long> coef_;
     long table_[1024];
     int gap_;
+    int slot_;
+    int adc_i_ = 0;
+    int adc_q_ = 0;
+    bool decimate_ = false;
     uint64_t word_;
     uint64_t bursts_;
     uint32_t phase_[kChannels];
@@ -108,58 +124,75 @@ class FrontendModel {
         int64_t value[2];
     };
 
-    void word(int adc_i, int adc_q, uint16_t enable, const uint32_t* increment) {
-        bool decimate = (word_ % kDecim) == kDecim - 1;
+    struct SlotOut {
+        bool present;
+        CicOut out;
+    };
+    SlotOut slot_out_[kChannels];
+
+    void start_word(int adc_i, int adc_q) {
+        adc_i_ = adc_i;
+        adc_q_ = adc_q;
+        decimate_ = (word_ % kDecim) == kDecim - 1;
         word_++;
         accepted_words++;
+        slot_ = 0;
+        for (int c = 0; c < kChannels; c++) slot_out_[c].present = false;
+    }
+
+    void finish_word() {
+        if (!decimate_) return;
         std::vector<CicOut> burst;
         for (int c = 0; c < kChannels; c++) {
-            bool en = (enable >> c) & 1;
-            bool restart = en && !enabled_[c];
-            uint32_t phi = phase_[c];
-            phase_[c] = en ? phi + increment[c] : 0;
-            enabled_[c] = en;
-            if (!en) continue;
-
-            // Mixer
-            int m = phi >> 20;
-            int64_t s = full_wave(m);
-            int64_t co = full_wave((m + 1024) & 4095);
-            int64_t x[2];
-            x[0] = (int64_t(adc_i) * co + int64_t(adc_q) * s + 65536) >> 17;
-            x[1] = (int64_t(adc_q) * co - int64_t(adc_i) * s + 65536) >> 17;
-
-            // Integrators
-            int64_t v[2] = {x[0], x[1]};
-            for (int st = 0; st < kStages; st++) {
-                for (int p = 0; p < 2; p++) {
-                    integ_[st][c][p] = wrap52((restart ? 0 : integ_[st][c][p]) + v[p]);
-                    v[p] = integ_[st][c][p];
-                }
-            }
-            if (!decimate) {
-                fresh_[c] = fresh_[c] || restart;
-                continue;
-            }
-
-            // Combs
-            bool f = fresh_[c] || restart;
-            int64_t u[2] = {v[0], v[1]};
-            for (int st = 0; st < kStages; st++) {
-                for (int p = 0; p < 2; p++) {
-                    int64_t in = u[p];
-                    u[p] = wrap52(in - (f ? 0 : comb_[st][c][p]));
-                    comb_[st][c][p] = in;
-                }
-            }
-            fresh_[c] = false;
-            CicOut out;
-            out.channel = c;
-            out.restart = f;
-            for (int p = 0; p < 2; p++) out.value[p] = (u[p] + (1ll << 31)) >> 32;
-            burst.push_back(out);
+            if (slot_out_[c].present) burst.push_back(slot_out_[c].out);
         }
-        if (decimate) channel_filter(burst);
+        channel_filter(burst);
+    }
+
+    void channel_slot(int c, bool en, uint32_t increment) {
+        bool restart = en && !enabled_[c];
+        uint32_t phi = phase_[c];
+        phase_[c] = en ? phi + increment : 0;
+        enabled_[c] = en;
+        if (!en) return;
+
+        // Mixer
+        int m = phi >> 20;
+        int64_t s = full_wave(m);
+        int64_t co = full_wave((m + 1024) & 4095);
+        int64_t x[2];
+        x[0] = (int64_t(adc_i_) * co + int64_t(adc_q_) * s + 65536) >> 17;
+        x[1] = (int64_t(adc_q_) * co - int64_t(adc_i_) * s + 65536) >> 17;
+
+        // Integrators
+        int64_t v[2] = {x[0], x[1]};
+        for (int st = 0; st < kStages; st++) {
+            for (int p = 0; p < 2; p++) {
+                integ_[st][c][p] = wrap52((restart ? 0 : integ_[st][c][p]) + v[p]);
+                v[p] = integ_[st][c][p];
+            }
+        }
+        if (!decimate_) {
+            fresh_[c] = fresh_[c] || restart;
+            return;
+        }
+
+        // Combs
+        bool f = fresh_[c] || restart;
+        int64_t u[2] = {v[0], v[1]};
+        for (int st = 0; st < kStages; st++) {
+            for (int p = 0; p < 2; p++) {
+                int64_t in = u[p];
+                u[p] = wrap52(in - (f ? 0 : comb_[st][c][p]));
+                comb_[st][c][p] = in;
+            }
+        }
+        fresh_[c] = false;
+        CicOut& out = slot_out_[c].out;
+        slot_out_[c].present = true;
+        out.channel = c;
+        out.restart = f;
+        for (int p = 0; p < 2; p++) out.value[p] = (u[p] + (1ll << 31)) >> 32;
     }
 
     static bool fits(int64_t high, int64_t low, int e) {

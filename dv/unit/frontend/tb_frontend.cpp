@@ -35,9 +35,11 @@ struct Tone {
     double amplitude;
 };
 
-// One change of configuration or stimulus, applied ten cycles after a word
+// One change of configuration or stimulus, applied a number of cycles after a
+// word was accepted (10 is after its slots, 1 to 8 inside them)
 struct Event {
     std::function<void()> apply;
+    int offset = 10;
 };
 
 class Bench {
@@ -109,7 +111,7 @@ class Bench {
                 auto planned = plan_.find(word);
                 if (planned != plan_.end()) {
                     for (auto& event : planned->second) {
-                        events_at_cycle_[cycle_ + 9].push_back(event);
+                        events_at_cycle_[cycle_ + event.offset - 1].push_back(event);
                     }
                     plan_.erase(planned);
                 }
@@ -217,6 +219,17 @@ class Bench {
             plan_[26 * kWordsPerPeriod + 5].push_back({[this] { enable_ &= ~0x0041; }});
             plan_[29 * kWordsPerPeriod + 149].push_back({[this] { enable_ |= 0x0040; }});
             plan_[31 * kWordsPerPeriod + 404].push_back({[this] { enable_ |= 0x0001; }});
+            // Changes that land inside the slots of a word
+            plan_[36 * kWordsPerPeriod + 17].push_back(
+                {[this] { set_channel(12, 0.05e6, 700.0, 1100.0); }, 2});
+            plan_[37 * kWordsPerPeriod + 90].push_back(
+                {[this] {
+                     set_channel(2, -12.55e6, 300.0, 1200.0);
+                     set_channel(13, -0.05e6, -900.0, 90.0);
+                     enable_ &= ~0x0800;
+                 },
+                 6});
+            plan_[39 * kWordsPerPeriod + 299].push_back({[this] { enable_ |= 0x0800; }, 4});
             // Power step on channel 7
             plan_[34 * kWordsPerPeriod + 250].push_back({[this] { tone_[7].amplitude = 2600; }});
             // ADC spacing violations
@@ -232,6 +245,28 @@ class Bench {
             violation_words_.insert(9000);
             plan_[40 * kWordsPerPeriod + 33].push_back({[this] { enable_ &= 0xfffe; }});
             plan_[41 * kWordsPerPeriod + 33].push_back({[this] { enable_ |= 0x0001; }});
+        } else if (scenario_ == "slots") {
+            // Random retunes and enable toggles at every offset around the slots
+            periods_ = 48;
+            enable_ = 0xffff;
+            std::uniform_int_distribution<int> channel(0, 15);
+            std::uniform_int_distribution<int> offset(1, 14);
+            std::uniform_int_distribution<int> step(-40, 40);
+            for (uint64_t word = 3000; word < 26000; word += 97) {
+                int c = channel(random_);
+                int k = step(random_);
+                int at = offset(random_);
+                if ((word / 97) % 40 == 0) {
+                    // Off for one word, back on in the slots of a later word
+                    uint16_t bit = static_cast<uint16_t>(1u << c);
+                    plan_[word].push_back({[this, bit] { enable_ &= ~bit; }, at});
+                    plan_[word + 1].push_back({[this, bit] { enable_ |= bit; }, offset(random_)});
+                } else {
+                    plan_[word].push_back(
+                        {[this, c, k] { increment_[c] += static_cast<uint32_t>(k * 1704); }, at});
+                }
+            }
+            plan_[26100].push_back({[this] { enable_ = 0xffff; }});
         } else {
             std::printf("FAIL: unknown scenario %s\n", scenario_.c_str());
             std::exit(1);

@@ -1,4 +1,4 @@
-# Front-end unit test against the C++ reference model, two scenarios
+# Front-end unit test against the C++ reference model, three scenarios
 
 FRONTEND_SOURCES := rtl/pkg/lrx_pkg.sv rtl/pkg/lrx_tables_pkg.sv rtl/common/lrx_ram_sp.sv \
   -F rtl/sim_macros.f rtl/frontend/lrx_tuner.sv rtl/frontend/lrx_cic.sv \
@@ -14,3 +14,4 @@ test-frontend:
 	  --Mdir build/frontend -o sim
 	build/frontend/sim $(VL_RUN_ARGS) +scenario=traffic
 	build/frontend/sim $(VL_RUN_ARGS) +scenario=reset
+	build/frontend/sim $(VL_RUN_ARGS) +scenario=slots
