@@ -1,0 +1,758 @@
+// Frame sync unit test: decision streams built from the frame format on all channels
+#include <algorithm>
+#include <cmath>
+#include <complex>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vlrx_frame_sync.h"
+#include "frame_sync_model.h"
+#include "verilated.h"
+
+using namespace lrx_model;
+
+namespace {
+
+constexpr int kChannels = 16;
+constexpr uint64_t kWatchdogCycles = 6000000;
+constexpr int kSearchLength = 60;
+constexpr int kNormalThreshold = 320;
+
+template <typename Wide>
+void set_field(Wide &word, int lsb, int width, uint64_t value) {
+  for (int bit = 0; bit < width; bit++) {
+    const int index = lsb + bit;
+    const uint32_t mask = 1u << (index % 32);
+    if ((value >> bit) & 1) {
+      word[index / 32] |= mask;
+    } else {
+      word[index / 32] &= ~mask;
+    }
+  }
+}
+
+template <typename Wide>
+uint64_t get_field(const Wide &word, int lsb, int width) {
+  uint64_t value = 0;
+  for (int bit = 0; bit < width; bit++) {
+    const int index = lsb + bit;
+    value |= uint64_t((word[index / 32] >> (index % 32)) & 1) << bit;
+  }
+  return value;
+}
+
+// decision_t, LSB first: power 16, timing 16, frequency 16, diff_phase 16, bits 3, period 8, burst_start 1, channel 4
+template <typename Wide>
+void pack_decision(Wide &word, const FsDecision &d) {
+  set_field(word, 0, 16, uint16_t(d.power));
+  set_field(word, 16, 16, uint16_t(d.timing));
+  set_field(word, 32, 16, uint16_t(d.frequency));
+  set_field(word, 48, 16, uint16_t(d.diff_phase));
+  set_field(word, 64, 3, d.bits);
+  set_field(word, 67, 8, d.period);
+  set_field(word, 75, 1, d.burst_start);
+  set_field(word, 76, 4, d.channel);
+}
+
+// frame_token_t, LSB first: power 16, frequency 16, timing 16, sequence 8, type 4, length 12,
+// time stamp 64, last 1, bits 3, bit_count 2, channel 4, kind 2
+template <typename Wide>
+Token unpack_token(const Wide &word) {
+  Token t;
+  t.power = int(get_field(word, 0, 16));
+  t.frequency = int(wrap_signed(int64_t(get_field(word, 16, 16)), 16));
+  t.timing = int(get_field(word, 32, 16));
+  t.frame_sequence = int(get_field(word, 48, 8));
+  t.frame_type = int(get_field(word, 56, 4));
+  t.length = int(get_field(word, 60, 12));
+  t.time_stamp = get_field(word, 72, 64);
+  t.last = get_field(word, 136, 1);
+  t.bits = int(get_field(word, 137, 3));
+  t.bit_count = int(get_field(word, 140, 2));
+  t.channel = int(get_field(word, 142, 4));
+  t.kind = int(get_field(word, 146, 2));
+  return t;
+}
+
+// Bits tokens carry no header fields
+Token normalize(Token t) {
+  if (t.kind != kOpen) {
+    t.time_stamp = 0;
+    t.length = t.frame_type = t.frame_sequence = t.timing = t.frequency = t.power = 0;
+  }
+  if (t.kind != kBits) {
+    t.bit_count = 0;
+    t.bits = 0;
+    t.last = false;
+  }
+  return t;
+}
+
+std::string describe(const Token &t) {
+  char text[200];
+  std::snprintf(text, sizeof text,
+                "kind %d ch %d count %d bits %d last %d len %d type %d seq %d freq %d timing %d "
+                "power %d stamp %llu",
+                t.kind, t.channel, t.bit_count, t.bits, t.last, t.length, t.frame_type,
+                t.frame_sequence, t.frequency, t.timing, t.power, (unsigned long long)t.time_stamp);
+  return text;
+}
+
+// One scripted step of a channel
+struct Step {
+  bool disable = false;
+  bool burst_start = false;
+  int sector = 0;            // true differential sector
+  int offset = 0;            // true rotation per symbol, angle units
+  int sector_error = 0;      // detector estimate off by this many sectors
+  int noise = 0;             // phase noise bound, angle units
+  bool watch_candidate = false;
+  int intent = -1;           // index of an intended frame whose last sync symbol this is
+};
+
+struct IntendedFrame {
+  int channel = 0;
+  int length = 0;
+  int frame_type = 0;
+  int frame_sequence = 0;
+  int offset = 0;
+  std::vector<int> payload;  // 8 * C bits
+  bool delivered = false;
+  bool false_sync_seen = false;
+  bool in_false_sync_phase = false;
+};
+
+double exact_correlation(const std::vector<int> &diffs, int end) {
+  std::complex<double> sum = 0;
+  for (int i = 0; i < 16; i++) {
+    const int d = end - 15 + i >= 0 ? diffs[end - 15 + i] : 0;
+    sum += std::polar(1.0, (d - kSyncWord[i]) * M_PI / 4.0);
+  }
+  return std::abs(sum);
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  auto dut = std::make_unique<Vlrx_frame_sync>(context.get());
+
+  std::mt19937_64 rng(0xf5a9e1);
+  auto uniform = [&](int low, int high) {
+    return int(std::uniform_int_distribution<int>(low, high)(rng));
+  };
+
+  FrameSyncModel model;
+  const bool trace = std::getenv("TB_TRACE") != nullptr;
+  model.search_length = kSearchLength;
+  model.threshold = kNormalThreshold;
+
+  std::vector<IntendedFrame> intents;
+  std::deque<Step> script[kChannels];
+  int failures = 0;
+  uint64_t cycle = 0;
+  auto fail = [&](const std::string &message) {
+    if (failures < 25) std::printf("ERROR cycle %llu: %s\n", (unsigned long long)cycle, message.c_str());
+    failures++;
+  };
+
+  // Frame builder from the frame format
+  auto header_bits = [&](int length, int type, int sequence, std::vector<int> &out) {
+    int bits[40];
+    for (int b = 0; b < 12; b++) bits[b] = (length >> (11 - b)) & 1;
+    for (int b = 0; b < 4; b++) bits[12 + b] = (type >> (3 - b)) & 1;
+    for (int b = 0; b < 8; b++) bits[16 + b] = (sequence >> (7 - b)) & 1;
+    const uint16_t crc = crc16_bits(bits, 24);
+    for (int b = 0; b < 16; b++) bits[24 + b] = (crc >> (15 - b)) & 1;
+    out.assign(bits, bits + 40);
+  };
+
+  auto add_noise_symbols = [&](int channel, int count, int offset, int error, int noise) {
+    for (int n = 0; n < count; n++) {
+      Step s;
+      s.sector = uniform(0, 7);
+      s.offset = offset;
+      s.sector_error = error;
+      s.noise = noise;
+      script[channel].push_back(s);
+    }
+  };
+
+  // Ramp, sync word, header and payload; cut_payload < 0 sends the whole frame
+  auto add_frame = [&](int channel, int length, bool corrupt_header, int offset, int error,
+                       int noise, int cut_payload, bool intended, const int *ramp_override) {
+    const int type = uniform(0, 15);
+    const int sequence = uniform(0, 255);
+    std::vector<int> bits;
+    header_bits(length, type, sequence, bits);
+    const int coded = (length >= 1 && length <= 2000) ? length + 6 * ((length + 248) / 249) : 20;
+    std::vector<int> payload;
+    for (int b = 0; b < 8 * coded; b++) payload.push_back(uniform(0, 1));
+    bits.insert(bits.end(), payload.begin(), payload.end());
+    while (bits.size() % 3) bits.push_back(0);
+
+    std::vector<int> sectors;
+    sectors.push_back(ramp_override ? 0 : uniform(0, 7));
+    for (int r = 1; r < 4; r++) sectors.push_back(ramp_override ? ramp_override[r - 1] : 0);
+    for (int i = 0; i < 16; i++) sectors.push_back(kSyncWord[i]);
+    for (size_t g = 0; g < bits.size(); g += 3) {
+      sectors.push_back(kGrayToSector[(bits[g] << 2) | (bits[g + 1] << 1) | bits[g + 2]]);
+    }
+    if (corrupt_header) {
+      const int victim = 20 + uniform(0, 12);
+      sectors[victim] = (sectors[victim] + uniform(1, 7)) & 7;
+    }
+    size_t count = sectors.size();
+    if (cut_payload >= 0) count = std::min(count, size_t(20 + 14 + cut_payload));
+
+    int intent_index = -1;
+    if (intended) {
+      IntendedFrame f;
+      f.channel = channel;
+      f.length = length;
+      f.frame_type = type;
+      f.frame_sequence = sequence;
+      f.offset = offset;
+      f.payload = payload;
+      intents.push_back(f);
+      intent_index = int(intents.size()) - 1;
+    }
+    for (size_t n = 0; n < count; n++) {
+      Step s;
+      s.sector = sectors[n];
+      s.offset = offset;
+      s.sector_error = error;
+      s.noise = noise;
+      if (n == 19) s.intent = intent_index;
+      if (ramp_override && n == 16) s.watch_candidate = true;
+      script[channel].push_back(s);
+    }
+  };
+
+  auto add_burst_start = [&](int channel, int offset, int error, int noise) {
+    Step s;
+    s.burst_start = true;
+    s.sector = uniform(0, 7);
+    s.offset = offset;
+    s.sector_error = error;
+    s.noise = noise;
+    script[channel].push_back(s);
+  };
+
+  const int kOffsets[] = {0, 3745, -3745, 3121};  // 0, +-600 Hz, 500 Hz per symbol
+  const int kErrors[] = {0, 1, -1, 3, -3};
+  auto pick_length = [&]() {
+    const int choice = uniform(0, 9);
+    if (choice == 0) return 249;
+    if (choice == 1) return 250;
+    return uniform(1, 60);
+  };
+
+  // Coverage of the scenarios
+  int scenario_count[8] = {};
+
+  auto build_phase_one = [&](int bursts_per_channel) {
+    for (int c = 0; c < kChannels; c++) {
+      for (int b = 0; b < bursts_per_channel; b++) {
+        const int offset = kOffsets[uniform(0, 3)];
+        const int error = kErrors[uniform(0, 4)];
+        const int noise = 600;
+        const int kind = (c == 0 && b == bursts_per_channel - 1) ? 7 : uniform(0, 6);
+        scenario_count[kind]++;
+        add_burst_start(c, offset, error, noise);
+        add_noise_symbols(c, uniform(2, 10), offset, error, noise);
+        switch (kind) {
+          case 0:  // one frame, search expires afterwards
+            add_frame(c, pick_length(), false, offset, error, noise, -1, true, nullptr);
+            add_noise_symbols(c, uniform(0, 90), offset, error, noise);
+            break;
+          case 1:  // two frames with a 4-symbol gap, the second from the running stream
+            add_frame(c, pick_length(), false, offset, error, noise, -1, true, nullptr);
+            add_noise_symbols(c, 4, offset, error, noise);
+            add_frame(c, pick_length(), false, offset, error, noise, -1, true, nullptr);
+            add_noise_symbols(c, uniform(0, 90), offset, error, noise);
+            break;
+          case 2:  // header symbol corrupted
+            add_frame(c, pick_length(), true, offset, error, noise, -1, false, nullptr);
+            add_noise_symbols(c, 70, offset, error, noise);
+            break;
+          case 3:  // length out of range with a good CRC
+            add_frame(c, uniform(0, 1) ? 0 : 2001, false, offset, error, noise, -1, false, nullptr);
+            add_noise_symbols(c, 70, offset, error, noise);
+            break;
+          case 4:  // burst start while the frame is open
+            add_frame(c, uniform(20, 60), false, offset, error, noise, uniform(1, 30), false, nullptr);
+            break;
+          case 5: {  // channel disable while the frame is open
+            add_frame(c, uniform(20, 60), false, offset, error, noise, uniform(1, 30), false, nullptr);
+            Step s;
+            s.disable = true;
+            script[c].push_back(s);
+            break;
+          }
+          case 6:  // no frame at all: search expiry and release
+            add_noise_symbols(c, 80, offset, error, noise);
+            break;
+          case 7:  // maximum length frame at 600 Hz, estimate off by one sector
+            add_frame(c, 2000, false, 3745, 1, noise, -1, true, nullptr);
+            add_noise_symbols(c, 70, 3745, 1, noise);
+            break;
+        }
+      }
+    }
+  };
+
+  // False sync three symbols ahead of the true one: pick the three symbols
+  // before the sync word that make the correlation there strongest
+  int false_sync_threshold = 0;
+  int best_ramp[3] = {0, 0, 0};
+  {
+    double best = -1;
+    for (int choice = 0; choice < 512; choice++) {
+      std::vector<int> diffs(10, 0);
+      diffs.push_back(choice & 7);
+      diffs.push_back((choice >> 3) & 7);
+      diffs.push_back((choice >> 6) & 7);
+      for (int i = 0; i < 16; i++) diffs.push_back(kSyncWord[i]);
+      const int peak = int(diffs.size()) - 1;
+      const double early = exact_correlation(diffs, peak - 3);
+      double others = 0;
+      for (int w = peak - 15; w <= peak - 4; w++) others = std::max(others, exact_correlation(diffs, w));
+      if (early > best && others < early - 0.7) {
+        best = early;
+        best_ramp[0] = choice & 7;
+        best_ramp[1] = (choice >> 3) & 7;
+        best_ramp[2] = (choice >> 6) & 7;
+      }
+    }
+    false_sync_threshold = int(std::floor(32.0 * (best - 0.3)));
+    std::printf("frame_sync: false sync window |C| = %.3f, threshold %d for that phase\n", best,
+                false_sync_threshold);
+    if (best < 3.0) fail("no usable false sync pattern");
+  }
+
+  auto build_phase_two = [&]() {
+    for (int c = 0; c < kChannels; c++) {
+      add_burst_start(c, 0, 0, 0);
+      for (int n = 0; n < 10; n++) {
+        Step s;
+        s.sector = 0;
+        script[c].push_back(s);
+      }
+      add_frame(c, uniform(1, 30), false, 0, 0, 0, -1, true, best_ramp);
+      intents.back().in_false_sync_phase = true;
+      add_noise_symbols(c, 70, 0, 0, 0);
+    }
+  };
+
+  // Decision from a step, as the detector would have made it
+  auto make_decision = [&](int channel, const Step &s, int period) {
+    FsDecision d;
+    d.channel = channel;
+    d.burst_start = s.burst_start;
+    d.period = period;
+    const int phase_noise = s.noise ? uniform(-s.noise, s.noise) : 0;
+    const int estimate_noise = s.noise ? uniform(-s.noise / 2, s.noise / 2) : 0;
+    d.diff_phase = int(wrap_signed(s.sector * 8192 + s.offset + phase_noise, 16));
+    d.frequency = s.burst_start ? 0
+                                : int(wrap_signed(s.offset + 8192 * s.sector_error + estimate_noise, 16));
+    const int sector = ((d.diff_phase - d.frequency + 4096) & 0xFFFF) >> 13;
+    d.bits = kSectorToGray[sector];
+    d.timing = uniform(0, 65535);
+    d.power = uniform(0, 65535);
+    return d;
+  };
+
+  std::deque<Token> expected[kChannels];
+  std::vector<int> expected_events[kChannels];
+  std::vector<int> got_events[kChannels];
+  // Model view of the frames, for the intent checks
+  struct Assembled {
+    Token open;
+    std::vector<int> bits;
+    bool complete = false;
+  };
+  std::vector<Assembled> assembled[kChannels];
+  std::deque<int> intent_at_lock[kChannels];
+
+  uint16_t enable = 0xFFFF;
+  int phase = 1;
+  build_phase_one(8);
+
+  // Reset
+  dut->i_clk = 0;
+  dut->i_rst_n = 0;
+  dut->i_valid = 0;
+  dut->i_ready = 0;
+  dut->i_mf_valid = 0;
+  dut->i_enable = enable;
+  dut->i_sync_threshold = kNormalThreshold;
+  dut->i_search_length = kSearchLength;
+  dut->eval();
+  for (int n = 0; n < 4; n++) {
+    dut->i_clk = 1;
+    dut->eval();
+    dut->i_clk = 0;
+    dut->eval();
+  }
+  dut->i_rst_n = 1;
+
+  int mf_period = 0;
+  int periods_seen = 0;
+  int mf_samples_in_period = 0;
+  uint64_t last_accept[kChannels] = {};
+  int disable_wait[kChannels] = {};
+  int disabled_left[kChannels] = {};
+  int offered_while_disabled = 0;
+  int run_channel = -1;
+  int run_left = 0;
+  bool pending_valid = false;
+  FsDecision pending;
+  Step pending_step;
+  int stall_left = 0;
+  uint64_t stall_cycles = 0;
+  uint64_t back_to_back = 0;
+  int last_accept_channel = -1;
+  bool last_cycle_accept = false;
+  uint64_t tokens_checked = 0;
+  uint64_t decisions = 0;
+  bool reset_done = false;
+  uint64_t reset_cycle = 0;
+  int in_reset = 0;
+  int false_sync_windows = 0;
+  uint64_t last_any_accept = 0;
+
+  auto all_scripts_empty = [&]() {
+    for (int c = 0; c < kChannels; c++)
+      if (!script[c].empty() || disabled_left[c] > 0) return false;
+    return true;
+  };
+  auto all_expected_empty = [&]() {
+    for (int c = 0; c < kChannels; c++)
+      if (!expected[c].empty()) return false;
+    return true;
+  };
+
+  auto record_model_output = [&](int channel, int intent) {
+    for (const Token &t : model.tokens) {
+      expected[channel].push_back(t);
+      if (t.kind == kOpen) {
+        Assembled a;
+        a.open = t;
+        assembled[channel].push_back(a);
+      } else if (t.kind == kBits && !assembled[channel].empty()) {
+        Assembled &a = assembled[channel].back();
+        for (int b = t.bit_count - 1; b >= 0; b--) a.bits.push_back((t.bits >> b) & 1);
+        if (t.last) a.complete = true;
+      }
+    }
+    for (int e : model.events) expected_events[channel].push_back(e);
+    (void)intent;
+  };
+
+  // Intent bookkeeping: the frame whose sync ended at a step is matched to the next lock
+  std::deque<int> pending_intents[kChannels];
+
+  while (true) {
+    if (++cycle > kWatchdogCycles) {
+      for (int c = 0; c < kChannels; c++)
+        std::printf("channel %d: script %zu expected %zu disabled %d\n", c, script[c].size(),
+                    expected[c].size(), disabled_left[c]);
+      std::printf("FAIL: watchdog after %llu cycles, phase %d, %d errors\n", (unsigned long long)cycle,
+                  phase, failures);
+      return 1;
+    }
+
+    // Reset in the middle of phase one traffic
+    if (!reset_done && cycle == 3000) {
+      in_reset = 3;
+      reset_done = true;
+      reset_cycle = cycle;
+    }
+    if (in_reset > 0) {
+      dut->i_rst_n = 0;
+      if (--in_reset == 0) {
+        model.reset();
+        for (int c = 0; c < kChannels; c++) {
+          expected[c].clear();
+          expected_events[c].clear();
+          got_events[c].clear();
+          assembled[c].clear();
+          // Frames cut by the reset are not checked against the transmitter
+          for (int i : pending_intents[c]) intents[i].delivered = true;
+          for (int i : intent_at_lock[c])
+            if (i >= 0) intents[i].delivered = true;
+          pending_intents[c].clear();
+          intent_at_lock[c].clear();
+          // The rest of each channel's current burst is meaningless after the reset
+          while (!script[c].empty() && !script[c].front().burst_start) {
+            if (script[c].front().intent >= 0) intents[script[c].front().intent].delivered = true;
+            script[c].pop_front();
+          }
+          disable_wait[c] = 0;
+          disabled_left[c] = 0;
+        }
+        enable = 0xFFFF;
+        pending_valid = false;
+        run_left = 0;
+      }
+    } else {
+      dut->i_rst_n = 1;
+    }
+
+    // Phase change once the pipeline has drained, then the low threshold
+    const bool drained = all_scripts_empty() && all_expected_empty() && !pending_valid &&
+                         cycle - last_any_accept > 100;
+    if (phase == 1 && drained) {
+      phase = 2;
+      model.threshold = false_sync_threshold;
+      dut->i_sync_threshold = false_sync_threshold;
+      build_phase_two();
+    } else if (phase == 2 && drained) {
+      break;
+    }
+
+    // Matched filter samples and the station time
+    dut->i_station_time = 1000000007ull + cycle * 13;
+    dut->i_mf_valid = 0;
+    if (cycle % 45 == 1) {
+      if (++mf_samples_in_period == 4) {
+        mf_samples_in_period = 0;
+        mf_period = (mf_period + 1) & 255;
+        periods_seen++;
+      }
+      dut->i_mf_valid = 1;
+      dut->i_mf_period = mf_period;
+      if (dut->i_rst_n) model.mf_sample(mf_period, dut->i_station_time);
+    }
+
+    // Channel disables: wait for the channel's decisions to pass, then disable
+    for (int c = 0; c < kChannels; c++) {
+      if (disabled_left[c] > 0) {
+        if (--disabled_left[c] == 0) enable |= uint16_t(1u << c);
+      } else if (!script[c].empty() && script[c].front().disable && dut->i_rst_n) {
+        if (!(pending_valid && pending.channel == c) && cycle - last_accept[c] > 100) {
+          script[c].pop_front();
+          enable &= uint16_t(~(1u << c));
+          disabled_left[c] = 60;
+          model.disable(c);
+          record_model_output(c, -1);
+        }
+      }
+    }
+    dut->i_enable = enable;
+
+    // Now and then a decision of a disabled channel, which must be dropped
+    if (!pending_valid && dut->i_rst_n && uniform(0, 7) == 0) {
+      for (int c = 0; c < kChannels; c++) {
+        if (disabled_left[c] > 10) {
+          Step s;
+          s.sector = uniform(0, 7);
+          pending_step = s;
+          pending = make_decision(c, s, mf_period);
+          pending_valid = true;
+          offered_while_disabled++;
+          break;
+        }
+      }
+    }
+
+    // Source: runs of one channel back to back, or random channels
+    if (!pending_valid && dut->i_rst_n && uniform(0, 99) < 80) {
+      if (run_left == 0 || run_channel < 0 || script[run_channel].empty() ||
+          script[run_channel].front().disable) {
+        std::vector<int> ready;
+        for (int c = 0; c < kChannels; c++)
+          if (!script[c].empty() && !script[c].front().disable && disabled_left[c] == 0) ready.push_back(c);
+        if (!ready.empty()) {
+          run_channel = ready[uniform(0, int(ready.size()) - 1)];
+          run_left = uniform(0, 3) == 0 ? uniform(2, 30) : 1;
+        } else {
+          run_channel = -1;
+        }
+      }
+      if (run_channel >= 0 && !script[run_channel].empty() && !script[run_channel].front().disable) {
+        pending_step = script[run_channel].front();
+        script[run_channel].pop_front();
+        // Only periods whose first sample has been seen
+        const int lag = std::min(uniform(0, 5), periods_seen);
+        pending = make_decision(run_channel, pending_step, (mf_period - lag) & 255);
+        pending_valid = true;
+        run_left--;
+      }
+    }
+    dut->i_valid = pending_valid && dut->i_rst_n;
+    if (pending_valid) pack_decision(dut->i_decision, pending);
+
+    // Sink: random backpressure and some long stalls
+    if (stall_left > 0) {
+      stall_left--;
+      dut->i_ready = 0;
+    } else {
+      if (uniform(0, 999) == 0) stall_left = uniform(20, 80);
+      dut->i_ready = uniform(0, 99) < 75;
+    }
+    dut->eval();
+
+    const bool in_fire = dut->i_rst_n && dut->i_valid && dut->o_ready;
+    const bool out_fire = dut->i_rst_n && dut->o_valid && dut->i_ready;
+    if (dut->i_rst_n && dut->o_valid && !dut->i_ready) stall_cycles++;
+
+    if (out_fire) {
+      const Token got = normalize(unpack_token(dut->o_token));
+      if (expected[got.channel].empty()) {
+        fail("unexpected token " + describe(got));
+      } else {
+        const Token want = normalize(expected[got.channel].front());
+        expected[got.channel].pop_front();
+        tokens_checked++;
+        if (!(got == want)) fail("token mismatch, got " + describe(got) + " want " + describe(want));
+      }
+    }
+
+    // Events, in a fixed order within a cycle
+    if (dut->i_rst_n) {
+      const uint8_t ports[5] = {dut->o_crc_failure, dut->o_candidate_overflow, dut->o_sync_lock,
+                                dut->o_aborted_frame, dut->o_release};
+      for (int e = 0; e < 5; e++) {
+        if (ports[e] & 0x10 && trace)
+          std::printf("trace %llu: rtl event %d ch %d\n", (unsigned long long)cycle, e, ports[e] & 15);
+        if (ports[e] & 0x10) got_events[ports[e] & 15].push_back(e);
+      }
+    }
+
+    if (in_fire) {
+      const int c = pending.channel;
+      if (enable & (1u << c)) {
+        decisions++;
+        if (last_cycle_accept && last_accept_channel == c) back_to_back++;
+        last_accept[c] = cycle;
+        last_any_accept = cycle;
+        model.process(pending);
+        if (pending_step.watch_candidate && model.last_candidate) false_sync_windows++;
+        if (pending_step.intent >= 0) pending_intents[c].push_back(pending_step.intent);
+        for (int e : model.events) {
+          if (e == kLock) {
+            // The lock belongs to the frame whose sync came first and is still waiting
+            if (!pending_intents[c].empty()) {
+              intent_at_lock[c].push_back(pending_intents[c].front());
+              pending_intents[c].pop_front();
+            } else {
+              intent_at_lock[c].push_back(-1);
+            }
+          }
+          if (e == kCrcFailure && !pending_intents[c].empty()) {
+            IntendedFrame &f = intents[pending_intents[c].front()];
+            if (f.in_false_sync_phase) f.false_sync_seen = true;
+          }
+        }
+        if (trace)
+          for (int e : model.events)
+            std::printf("trace %llu: model event %d ch %d\n", (unsigned long long)cycle, e, c);
+        record_model_output(c, -1);
+      }
+      last_accept_channel = c;
+      pending_valid = false;
+    }
+    last_cycle_accept = in_fire;
+
+    dut->i_clk = 1;
+    dut->eval();
+    dut->i_clk = 0;
+    dut->eval();
+  }
+
+  // Events per channel, in order
+  for (int c = 0; c < kChannels; c++) {
+    if (got_events[c] != expected_events[c]) {
+      fail("event sequence differs on channel " + std::to_string(c) + ": got " +
+           std::to_string(got_events[c].size()) + " events, want " +
+           std::to_string(expected_events[c].size()));
+    }
+  }
+  int event_totals[5] = {};
+  for (int c = 0; c < kChannels; c++)
+    for (int e : expected_events[c]) event_totals[e]++;
+
+  // The model's frames against the intended frames (after the reset)
+  int intended_checked = 0;
+  int delivered = 0;
+  int false_sync_frames = 0;
+  for (int c = 0; c < kChannels; c++) {
+    size_t lock_index = 0;
+    for (const Assembled &a : assembled[c]) {
+      const int intent = lock_index < intent_at_lock[c].size() ? intent_at_lock[c][lock_index] : -1;
+      lock_index++;
+      if (intent < 0) continue;
+      IntendedFrame &f = intents[intent];
+      if (f.delivered) continue;
+      f.delivered = true;
+      delivered++;
+      if (!a.complete) {
+        fail("intended frame not complete on channel " + std::to_string(c));
+        continue;
+      }
+      if (a.open.length != f.length || a.open.frame_type != f.frame_type ||
+          a.open.frame_sequence != f.frame_sequence || a.bits != f.payload) {
+        fail("frame content differs from the transmitted frame on channel " + std::to_string(c));
+      }
+      const int error = int(wrap_signed(a.open.frequency - f.offset, 16));
+      if (std::abs(error) > 400) {
+        fail("corrected frequency " + std::to_string(a.open.frequency) + " for offset " +
+             std::to_string(f.offset));
+      }
+      if (f.in_false_sync_phase) {
+        false_sync_frames++;
+        if (!f.false_sync_seen) fail("no failed candidate ahead of the true sync on channel " + std::to_string(c));
+      }
+    }
+  }
+  for (const IntendedFrame &f : intents) {
+    if (!f.delivered) {
+      intended_checked++;
+      fail("intended frame on channel " + std::to_string(f.channel) + " length " +
+           std::to_string(f.length) + " was not delivered");
+    }
+  }
+
+  std::printf("frame_sync: %llu decisions, %llu tokens checked, %llu back-to-back same-channel, "
+              "%llu stall cycles, %d decisions of disabled channels offered, %llu cycles\n",
+              (unsigned long long)decisions, (unsigned long long)tokens_checked,
+              (unsigned long long)back_to_back, (unsigned long long)stall_cycles,
+              offered_while_disabled, (unsigned long long)cycle);
+  std::printf("frame_sync: scenarios frame %d, two frames %d, bad header %d, bad length %d, "
+              "abort %d, disable %d, no frame %d, long frame %d\n",
+              scenario_count[0], scenario_count[1], scenario_count[2], scenario_count[3],
+              scenario_count[4], scenario_count[5], scenario_count[6], scenario_count[7]);
+  std::printf("frame_sync: events crc_failure %d, candidate_overflow %d, sync_lock %d, "
+              "aborted_frame %d, release %d\n",
+              event_totals[0], event_totals[1], event_totals[2], event_totals[3], event_totals[4]);
+  std::printf("frame_sync: %d intended frames delivered and checked against the transmitter, "
+              "%d behind a false sync (%d early candidates seen)\n",
+              delivered, false_sync_frames, false_sync_windows);
+  (void)intended_checked;
+  (void)reset_cycle;
+
+  if (!reset_done) fail("reset in mid-traffic did not happen");
+  if (back_to_back < 500) fail("too few back-to-back same-channel decisions");
+  if (stall_cycles < 1000) fail("too little backpressure");
+  if (offered_while_disabled == 0) fail("no decision of a disabled channel was offered");
+  if (false_sync_frames < kChannels) fail("too few frames behind a false sync");
+  if (false_sync_windows < kChannels) fail("the early false candidate did not appear");
+  for (int e = 0; e < 5; e++)
+    if (event_totals[e] == 0) fail("event kind " + std::to_string(e) + " never raised");
+  dut->final();
+  if (failures) {
+    std::printf("FAIL: %d errors\n", failures);
+    return 1;
+  }
+  std::printf("PASS\n");
+  return 0;
+}

@@ -1,0 +1,530 @@
+// Frame sync: finds sync words in every channel's decisions, checks each
+// candidate's header when it is complete and streams the locked frame's
+// payload bits to the payload unit. Candidates wait in a 4-deep queue per
+// channel and are checked in order on the decision that completes their
+// header, which is always the newest 14 symbols, so checks never stall. All
+// per-channel state is read and written in the control stage, and a station
+// time ring gives each record its time stamp.
+
+module lrx_frame_sync
+  import lrx_pkg::*;
+(
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  chan_mask_t                      i_enable,
+    input  logic         [  SYNC_MAG_W-1:0] i_sync_threshold,
+    input  logic         [SEARCH_LEN_W-1:0] i_search_length,
+    input  logic                            i_valid,
+    input  decision_t                       i_decision,
+    output logic                            o_ready,
+    input  logic                            i_mf_valid,
+    input  period_t                         i_mf_period,
+    input  logic         [      TIME_W-1:0] i_station_time,
+    output logic                            o_valid,
+    output frame_token_t                    o_token,
+    input  logic                            i_ready,
+    output chan_mask_t                      o_frame_open,
+    output chan_event_t                     o_release,
+    output chan_event_t                     o_sync_lock,
+    output chan_event_t                     o_crc_failure,
+    output chan_event_t                     o_candidate_overflow,
+    output chan_event_t                     o_aborted_frame
+);
+
+  localparam int HEADER_SYMBOLS = (HEADER_BITS + 2) / 3;
+  localparam int HISTORY_W = 3 * (HEADER_SYMBOLS - 1);
+  localparam int QUEUE_DEPTH = 4;
+  localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
+  localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int INDEX_W = 4;
+  localparam int PAYLOAD_BITS_W = 15;
+  localparam int RING_DEPTH = 2 ** PERIOD_W;
+  localparam int STAMP_MAX_AGE = 200;
+  localparam logic [SEARCH_LEN_W-1:0] SEARCH_MAX = '1;
+  localparam logic [QUEUE_COUNT_W-1:0] QUEUE_FULL = QUEUE_COUNT_W'(QUEUE_DEPTH);
+  localparam angle_t HALF_SECTOR = angle_t'(4096);
+
+  typedef enum logic [1:0] {
+    MODE_IDLE   = 2'd0,
+    MODE_SEARCH = 2'd1,
+    MODE_OPEN   = 2'd2
+  } mode_e;
+
+  typedef struct packed {
+    logic [INDEX_W-1:0] due;
+    logic [2:0]         sectors;
+    period_t            period;
+    angle_t             frequency;
+    timing_t            timing;
+    power_t             power;
+  } candidate_t;
+
+  logic hold;
+  logic out_free;
+  logic abort_insert;
+
+  // Input register
+  logic in_valid_r;
+  decision_t in_decision_r;
+
+  // Correlator output, the control stage
+  logic control_valid;
+  // The differential phase is used up by the correlator
+  /* verilator lint_off UNUSEDSIGNAL */
+  decision_t decision;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic candidate;
+  angle_t correlation_angle;
+  // Only the sector bits of the rounded angle are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  angle_t sector_angle;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [2:0] sectors;
+  chan_t channel;
+  logic active;
+
+  // Per-channel state
+  mode_e mode_r[NUM_CHANNELS];
+  logic [SEARCH_LEN_W-1:0] search_count_r[NUM_CHANNELS];
+  chan_mask_t release_pending_r;
+  logic [INDEX_W-1:0] index_r[NUM_CHANNELS];
+  logic [HISTORY_W-1:0] history_r[NUM_CHANNELS];
+  candidate_t queue_r[NUM_CHANNELS][QUEUE_DEPTH];
+  logic [QUEUE_PTR_W-1:0] head_r[NUM_CHANNELS];
+  logic [QUEUE_COUNT_W-1:0] count_r[NUM_CHANNELS];
+  logic [2:0] frame_sectors_r[NUM_CHANNELS];
+  logic [PAYLOAD_BITS_W-1:0] remaining_r[NUM_CHANNELS];
+  chan_mask_t abort_pending_r;
+
+  // Control stage
+  mode_e mode;
+  candidate_t head;
+  logic [INDEX_W-1:0] index_nxt;
+  logic [SEARCH_LEN_W-1:0] search_step;
+  logic due;
+  logic header_pass;
+  logic [LENGTH_W-1:0] header_length;
+  logic [TYPE_W-1:0] header_type;
+  logic [SEQ_W-1:0] header_sequence;
+  logic [PAYLOAD_BITS_W-1:0] payload_bits;
+  logic [1:0] first_bits;
+  logic lock;
+  logic check_fail;
+  logic [QUEUE_COUNT_W-1:0] count_after_check;
+  logic push_wanted;
+  logic overflow;
+  logic push;
+  logic [QUEUE_PTR_W-1:0] tail;
+  logic payload;
+  logic [2:0] payload_symbol;
+  logic frame_end;
+  logic abort_on_start;
+  mode_e mode_nxt;
+  logic [SEARCH_LEN_W-1:0] search_nxt;
+  logic [QUEUE_COUNT_W-1:0] count_nxt;
+  logic expire;
+  logic release_now;
+  frame_token_t token_first;
+  logic token_first_valid;
+  frame_token_t token_second;
+  logic token_second_valid;
+
+  // Abort insertion for disabled channels
+  chan_t abort_channel;
+
+  // Output
+  logic out_valid_r;
+  frame_token_t out_token_r;
+  logic spill_valid_r;
+  frame_token_t spill_token_r;
+
+  // Station-time ring
+  logic ring_read;
+  logic ring_capture;
+  logic ring_written_r;
+  period_t ring_last_period_r;
+  logic ring_pending_r;
+  period_t ring_pending_period_r;
+  logic [TIME_W-1:0] ring_pending_time_r;
+  logic [TIME_W-1:0] ring_rdata;
+  logic stamp_fresh_r;
+
+  // Handshake
+  assign out_free = !out_valid_r || i_ready;
+  assign abort_insert = |abort_pending_r && out_free && !spill_valid_r;
+  assign hold = !out_free || spill_valid_r || abort_insert;
+  assign o_ready = !hold;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+    end else if (!hold) begin
+      in_valid_r <= i_valid && i_enable[i_decision.channel];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!hold && i_valid) begin
+      in_decision_r <= i_decision;
+    end
+  end
+
+  lrx_frame_sync_correlator u_correlator (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_hold     (hold),
+      .i_enable   (i_enable),
+      .i_threshold(i_sync_threshold),
+      .i_valid    (in_valid_r),
+      .i_decision (in_decision_r),
+      .o_valid    (control_valid),
+      .o_decision (decision),
+      .o_candidate(candidate),
+      .o_angle    (correlation_angle)
+  );
+
+  // Sector error of the candidate's frequency estimate
+  assign sector_angle = correlation_angle - decision.frequency + HALF_SECTOR;
+  assign sectors = sector_angle[ANGLE_W-1-:3];
+
+  assign channel = decision.channel;
+  assign active = control_valid && !hold && i_enable[channel];
+  assign mode = mode_r[channel];
+  assign head = queue_r[channel][head_r[channel]];
+  assign index_nxt = decision.burst_start ? '0 : index_r[channel] + 1'b1;
+  assign search_step = (search_count_r[channel] == SEARCH_MAX) ? SEARCH_MAX :
+      search_count_r[channel] + 1'b1;
+
+  // Header check of the due candidate
+  lrx_frame_sync_header #(
+      .SYMBOLS       (HEADER_SYMBOLS),
+      .PAYLOAD_BITS_W(PAYLOAD_BITS_W)
+  ) u_header (
+      .i_symbols       ({history_r[channel], decision.bits}),
+      .i_sectors       (head.sectors),
+      .o_pass          (header_pass),
+      .o_length        (header_length),
+      .o_frame_type    (header_type),
+      .o_frame_sequence(header_sequence),
+      .o_payload_bits  (payload_bits),
+      .o_first_bits    (first_bits)
+  );
+
+  assign due = mode == MODE_SEARCH && !decision.burst_start && count_r[channel] != '0 &&
+      head.due == index_nxt;
+  assign lock = due && header_pass;
+  assign check_fail = due && !header_pass;
+  assign count_after_check = count_r[channel] - QUEUE_COUNT_W'(due);
+  assign push_wanted = mode == MODE_SEARCH && !decision.burst_start && !lock && candidate &&
+      search_step <= i_search_length;
+  assign overflow = push_wanted && count_after_check == QUEUE_FULL;
+  assign push = push_wanted && !overflow;
+  assign tail = head_r[channel] + QUEUE_PTR_W'(count_r[channel]);
+
+  // Payload of the open frame
+  lrx_frame_sync_remap u_payload_remap (
+      .i_bits   (decision.bits),
+      .i_sectors(frame_sectors_r[channel]),
+      .o_bits   (payload_symbol)
+  );
+
+  assign payload = mode == MODE_OPEN && !decision.burst_start;
+  assign frame_end = payload && remaining_r[channel] <= PAYLOAD_BITS_W'(3);
+  assign abort_on_start = mode == MODE_OPEN && decision.burst_start;
+
+  // Next mode and search
+  always_comb begin
+    mode_nxt   = mode;
+    search_nxt = search_count_r[channel];
+    count_nxt  = count_after_check + QUEUE_COUNT_W'(push);
+    if (decision.burst_start) begin
+      mode_nxt   = MODE_SEARCH;
+      search_nxt = '0;
+      count_nxt  = '0;
+    end else if (lock) begin
+      mode_nxt  = MODE_OPEN;
+      count_nxt = '0;
+    end else if (frame_end) begin
+      mode_nxt   = MODE_SEARCH;
+      search_nxt = '0;
+    end else if (mode == MODE_SEARCH) begin
+      search_nxt = search_step;
+    end
+    expire = mode_nxt == MODE_SEARCH && search_nxt >= i_search_length && count_nxt == '0;
+    if (expire) begin
+      mode_nxt = MODE_IDLE;
+    end
+  end
+
+  assign release_now = frame_end ||
+      (expire && (decision.burst_start || release_pending_r[channel]));
+
+  // Tokens of this decision
+  always_comb begin
+    token_first = '0;
+    token_first.channel = channel;
+    token_first_valid = 1'b0;
+    token_second = '0;
+    token_second.channel = channel;
+    token_second_valid = 1'b0;
+    if (abort_on_start) begin
+      token_first.kind  = FRAME_ABORT;
+      token_first_valid = 1'b1;
+    end else if (lock) begin
+      token_first.kind                  = FRAME_OPEN;
+      token_first.header.length         = header_length;
+      token_first.header.frame_type     = header_type;
+      token_first.header.frame_sequence = header_sequence;
+      token_first.header.timing         = head.timing;
+      token_first.header.frequency      = head.frequency;
+      token_first.header.power          = head.power;
+      token_first_valid                 = 1'b1;
+      token_second.kind                 = FRAME_BITS;
+      token_second.bit_count            = 2'd2;
+      token_second.bits                 = {1'b0, first_bits};
+      token_second_valid                = 1'b1;
+    end else if (payload) begin
+      token_first.kind  = FRAME_BITS;
+      token_first_valid = 1'b1;
+      if (frame_end) begin
+        token_first.bit_count = remaining_r[channel][1:0];
+        token_first.bits = payload_symbol >> (2'd3 - remaining_r[channel][1:0]);
+        token_first.last = 1'b1;
+      end else begin
+        token_first.bit_count = 2'd3;
+        token_first.bits = payload_symbol;
+      end
+    end
+  end
+
+  // Per-channel state updates
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int index = 0; index < NUM_CHANNELS; index++) begin
+        mode_r[index]         <= MODE_IDLE;
+        search_count_r[index] <= '0;
+        index_r[index]        <= '0;
+        head_r[index]         <= '0;
+        count_r[index]        <= '0;
+      end
+      release_pending_r <= '0;
+      abort_pending_r   <= '0;
+    end else begin
+      for (int index = 0; index < NUM_CHANNELS; index++) begin
+        if (!i_enable[index]) begin
+          mode_r[index]            <= MODE_IDLE;
+          search_count_r[index]    <= '0;
+          index_r[index]           <= '0;
+          head_r[index]            <= '0;
+          count_r[index]           <= '0;
+          release_pending_r[index] <= 1'b0;
+          if (mode_r[index] == MODE_OPEN) begin
+            abort_pending_r[index] <= 1'b1;
+          end
+        end else if (active && channel == chan_t'(index)) begin
+          mode_r[index]         <= mode_nxt;
+          search_count_r[index] <= search_nxt;
+          index_r[index]        <= index_nxt;
+          head_r[index]         <= head_r[index] + QUEUE_PTR_W'(due);
+          count_r[index]        <= count_nxt;
+          if (decision.burst_start) begin
+            release_pending_r[index] <= !expire;
+          end else if (release_now) begin
+            release_pending_r[index] <= 1'b0;
+          end
+        end
+      end
+      if (abort_insert) begin
+        abort_pending_r[abort_channel] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (active) begin
+      history_r[channel] <= {history_r[channel][HISTORY_W-4:0], decision.bits};
+      if (push) begin
+        queue_r[channel][tail] <= '{
+            due: index_nxt + INDEX_W'(HEADER_SYMBOLS),
+            sectors: sectors,
+            period: decision.period,
+            frequency: decision.frequency + {sectors, (ANGLE_W - 3)'(0)},
+            timing: decision.timing,
+            power: decision.power
+        };
+      end
+      if (lock) begin
+        frame_sectors_r[channel] <= head.sectors;
+        remaining_r[channel]     <= payload_bits - PAYLOAD_BITS_W'(2);
+      end else if (payload) begin
+        remaining_r[channel] <= remaining_r[channel] - PAYLOAD_BITS_W'(3);
+      end
+    end
+  end
+
+  always_comb begin
+    abort_channel = '0;
+    for (int index = NUM_CHANNELS - 1; index >= 0; index--) begin
+      if (abort_pending_r[index]) begin
+        abort_channel = chan_t'(index);
+      end
+    end
+  end
+
+  // Output register and the spill slot for the second token of a lock
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r   <= 1'b0;
+      spill_valid_r <= 1'b0;
+    end else if (out_free) begin
+      if (spill_valid_r) begin
+        out_valid_r   <= 1'b1;
+        spill_valid_r <= 1'b0;
+      end else if (abort_insert) begin
+        out_valid_r <= 1'b1;
+      end else begin
+        out_valid_r   <= active && token_first_valid;
+        spill_valid_r <= active && token_second_valid;
+      end
+    end
+  end
+
+  // The time stamp is copied into the token the cycle after the read, so the
+  // token does not depend on the macro holding its read data across a write.
+  always_ff @(posedge i_clk) begin
+    if (stamp_fresh_r) begin
+      out_token_r.header.time_stamp <= ring_rdata;
+    end
+    if (out_free) begin
+      if (spill_valid_r) begin
+        out_token_r <= spill_token_r;
+      end else if (abort_insert) begin
+        out_token_r         <= '0;
+        out_token_r.kind    <= FRAME_ABORT;
+        out_token_r.channel <= abort_channel;
+      end else begin
+        out_token_r   <= token_first;
+        spill_token_r <= token_second;
+      end
+    end
+  end
+
+  always_comb begin
+    o_token = out_token_r;
+    if (stamp_fresh_r) begin
+      o_token.header.time_stamp = ring_rdata;
+    end
+  end
+
+  assign o_valid = out_valid_r;
+
+  // Events
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_release            <= '0;
+      o_sync_lock          <= '0;
+      o_crc_failure        <= '0;
+      o_candidate_overflow <= '0;
+      o_aborted_frame      <= '0;
+    end else begin
+      o_release            <= '{valid: active && release_now, channel: channel};
+      o_sync_lock          <= '{valid: active && lock, channel: channel};
+      o_crc_failure        <= '{valid: active && check_fail, channel: channel};
+      o_candidate_overflow <= '{valid: active && overflow, channel: channel};
+      if (abort_insert) begin
+        o_aborted_frame <= '{valid: 1'b1, channel: abort_channel};
+      end else begin
+        o_aborted_frame <= '{valid: active && abort_on_start, channel: channel};
+      end
+    end
+  end
+
+  for (genvar index = 0; index < NUM_CHANNELS; index++) begin : gen_frame_open
+    assign o_frame_open[index] = mode_r[index] == MODE_OPEN;
+  end
+
+  // Station-time ring: writes wait while the port serves a lock
+  assign ring_read = active && lock;
+  assign ring_capture = i_mf_valid && (!ring_written_r || i_mf_period != ring_last_period_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_written_r <= 1'b0;
+      ring_pending_r <= 1'b0;
+      stamp_fresh_r  <= 1'b0;
+    end else begin
+      stamp_fresh_r <= ring_read;
+      if (ring_capture) begin
+        ring_written_r <= 1'b1;
+      end
+      ring_pending_r <= ring_capture || (ring_pending_r && ring_read);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ring_capture) begin
+      ring_last_period_r    <= i_mf_period;
+      ring_pending_period_r <= i_mf_period;
+      ring_pending_time_r   <= i_station_time;
+    end
+  end
+
+  lrx_ram_sp #(
+      .DEPTH(RING_DEPTH),
+      .WIDTH(TIME_W)
+  ) u_ring (
+      .i_clk  (i_clk),
+      .i_en   (ring_read || ring_pending_r),
+      .i_we   (!ring_read),
+      .i_addr (ring_read ? head.period : ring_pending_period_r),
+      .i_wdata(ring_pending_time_r),
+      .o_rdata(ring_rdata)
+  );
+
+`ifndef SYNTHESIS
+  handshake_known_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      o_valid
+  ) && !$isunknown(
+      o_ready
+  ))
+  else $error("lrx_frame_sync: handshake unknown");
+
+  token_stable_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_valid && !i_ready |=> o_valid && $stable(
+      o_token
+  ))
+  else $error("lrx_frame_sync: token changed while stalled");
+
+  bits_count_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_valid && o_token.kind == FRAME_BITS |-> o_token.bit_count != 2'd0)
+  else $error("lrx_frame_sync: bits token without bits");
+
+  ring_write_kept_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(ring_capture && ring_pending_r && ring_read))
+  else $error("lrx_frame_sync: station time write lost");
+
+  stamp_age_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ring_read |-> PERIOD_W'(ring_last_period_r - head.period) <
+                   PERIOD_W'(STAMP_MAX_AGE))
+  else $error("lrx_frame_sync: time stamp entry too old");
+
+  for (genvar index = 0; index < NUM_CHANNELS; index++) begin : gen_queue_checks
+    queue_count_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r[index] <= QUEUE_FULL)
+    else $error("lrx_frame_sync: candidate queue count above its depth");
+  end
+
+  head_not_late_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   active && mode == MODE_SEARCH && !decision.burst_start &&
+                   count_r[channel] != '0 |->
+                   INDEX_W'(head.due - index_nxt) <= INDEX_W'(HEADER_SYMBOLS))
+  else $error("lrx_frame_sync: a queued candidate was passed over");
+`endif
+
+endmodule

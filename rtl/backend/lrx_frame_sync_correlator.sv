@@ -1,0 +1,288 @@
+// Sync word correlator of the frame sync. Each decision's differential phase
+// is quantized to 64 directions and the channel's last 16 phases, rotated back
+// by the sync word, are summed as unit vectors. The squared magnitude of the
+// sum against the threshold marks a candidate, and a CORDIC gives the angle of
+// the sum for the sector correction. The phase history is read and written in
+// one stage, so same-channel decisions may come back to back.
+
+module lrx_frame_sync_correlator
+  import lrx_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_hold,
+    input  chan_mask_t                  i_enable,
+    input  logic       [SYNC_MAG_W-1:0] i_threshold,
+    input  logic                        i_valid,
+    input  decision_t                   i_decision,
+    output logic                        o_valid,
+    output decision_t                   o_decision,
+    output logic                        o_candidate,
+    output angle_t                      o_angle
+);
+
+  import lrx_tables_pkg::SYNC_WORD;
+  import lrx_tables_pkg::GRAY_W;
+
+  localparam int DIRECTION_W = 6;
+  localparam int FILL_W = $clog2(SYNC_LEN + 1);
+  localparam int TERM_W = 9;
+  localparam int QUAD_W = TERM_W + 2;
+  localparam int SUM_W = TERM_W + 4;
+  localparam int SQUARE_W = 2 * SUM_W;
+  localparam int MAGNITUDE_W = SQUARE_W + 1;
+  localparam int CORDIC_W = 18;
+  localparam int CORDIC_SHIFT = CORDIC_W - SUM_W;
+  localparam logic [FILL_W-1:0] FULL_FILL = FILL_W'(SYNC_LEN);
+  localparam angle_t PHASE_ROUND = angle_t'(512);
+
+  typedef struct packed {
+    decision_t decision;
+    logic      candidate;
+  } tag_t;
+
+  localparam int TAG_W = $bits(tag_t);
+
+  // Phase history
+  logic [DIRECTION_W-1:0] history_r[NUM_CHANNELS][SYNC_LEN-1];
+  logic [FILL_W-1:0] fill_r[NUM_CHANNELS];
+  logic [FILL_W-1:0] fill_nxt;
+  logic [DIRECTION_W-1:0] phase;
+  angle_t rounded_phase;
+  chan_t channel;
+
+  // Pipeline
+  logic term_valid_r;
+  logic [DIRECTION_W-1:0] term_r[SYNC_LEN];
+  logic term_eligible_r;
+  decision_t term_decision_r;
+  logic signed [TERM_W-1:0] term_cos[SYNC_LEN];
+  logic signed [TERM_W-1:0] term_sin[SYNC_LEN];
+  logic vector_valid_r;
+  logic signed [TERM_W-1:0] vector_cos_r[SYNC_LEN];
+  logic signed [TERM_W-1:0] vector_sin_r[SYNC_LEN];
+  logic vector_eligible_r;
+  decision_t vector_decision_r;
+  logic quad_valid_r;
+  logic signed [QUAD_W-1:0] quad_x_r[4];
+  logic signed [QUAD_W-1:0] quad_y_r[4];
+  logic quad_eligible_r;
+  decision_t quad_decision_r;
+  logic sum_valid_r;
+  logic signed [SUM_W-1:0] sum_x_r;
+  logic signed [SUM_W-1:0] sum_y_r;
+  logic sum_eligible_r;
+  decision_t sum_decision_r;
+  logic square_valid_r;
+  logic signed [SQUARE_W-1:0] square_x_r;
+  logic signed [SQUARE_W-1:0] square_y_r;
+  logic signed [SUM_W-1:0] square_sum_x_r;
+  logic signed [SUM_W-1:0] square_sum_y_r;
+  logic square_eligible_r;
+  decision_t square_decision_r;
+  logic [MAGNITUDE_W-1:0] magnitude;
+  logic [MAGNITUDE_W-1:0] threshold_square_r;
+  logic compare_valid_r;
+  logic signed [CORDIC_W-1:0] compare_x_r;
+  logic signed [CORDIC_W-1:0] compare_y_r;
+  tag_t compare_tag_r;
+  logic [TAG_W-1:0] angle_tag;
+  tag_t out_tag;
+  // Magnitude of the CORDIC is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CORDIC_W:0] cordic_magnitude;
+  logic [DIRECTION_W-1:0] phase_low_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Quantized phase
+  assign channel = i_decision.channel;
+  assign rounded_phase = i_decision.diff_phase + PHASE_ROUND;
+  assign phase = rounded_phase[ANGLE_W-1-:DIRECTION_W];
+  assign phase_low_unused = DIRECTION_W'(rounded_phase[ANGLE_W-DIRECTION_W-1:0]);
+
+  always_comb begin
+    if (i_decision.burst_start) begin
+      fill_nxt = '0;
+    end else if (fill_r[channel] == FULL_FILL) begin
+      fill_nxt = FULL_FILL;
+    end else begin
+      fill_nxt = fill_r[channel] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int index = 0; index < NUM_CHANNELS; index++) begin
+        fill_r[index] <= '0;
+      end
+    end else begin
+      for (int index = 0; index < NUM_CHANNELS; index++) begin
+        if (!i_enable[index]) begin
+          fill_r[index] <= '0;
+        end else if (!i_hold && i_valid && channel == chan_t'(index)) begin
+          fill_r[index] <= fill_nxt;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_hold && i_valid) begin
+      for (int index = 0; index < SYNC_LEN - 2; index++) begin
+        history_r[channel][index] <= history_r[channel][index+1];
+      end
+      history_r[channel][SYNC_LEN-2] <= phase;
+    end
+  end
+
+  // Terms: phases rotated back by the sync word
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      term_valid_r <= 1'b0;
+    end else if (!i_hold) begin
+      term_valid_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_hold) begin
+      for (int index = 0; index < SYNC_LEN - 1; index++) begin
+        term_r[index] <= history_r[channel][index] - {SYNC_WORD[index], (DIRECTION_W - GRAY_W)'(0)};
+      end
+      term_r[SYNC_LEN-1] <= phase - {SYNC_WORD[SYNC_LEN-1], (DIRECTION_W - GRAY_W)'(0)};
+      term_eligible_r <= fill_nxt == FULL_FILL;
+      term_decision_r <= i_decision;
+    end
+  end
+
+  // Unit vectors
+  for (genvar index = 0; index < SYNC_LEN; index++) begin : gen_term
+    lrx_frame_sync_rotor u_rotor (
+        .i_index(term_r[index]),
+        .o_cos  (term_cos[index]),
+        .o_sin  (term_sin[index])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vector_valid_r <= 1'b0;
+      quad_valid_r   <= 1'b0;
+      sum_valid_r    <= 1'b0;
+      square_valid_r <= 1'b0;
+    end else if (!i_hold) begin
+      vector_valid_r <= term_valid_r;
+      quad_valid_r   <= vector_valid_r;
+      sum_valid_r    <= quad_valid_r;
+      square_valid_r <= sum_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_hold) begin
+      vector_cos_r      <= term_cos;
+      vector_sin_r      <= term_sin;
+      vector_eligible_r <= term_eligible_r;
+      vector_decision_r <= term_decision_r;
+    end
+  end
+
+  // Adder tree, 16 to 4 to 1
+  always_ff @(posedge i_clk) begin
+    if (!i_hold) begin
+      for (int quad = 0; quad < 4; quad++) begin
+        quad_x_r[quad] <= QUAD_W'(vector_cos_r[4*quad]) + QUAD_W'(vector_cos_r[4*quad+1]) +
+            QUAD_W'(vector_cos_r[4*quad+2]) + QUAD_W'(vector_cos_r[4*quad+3]);
+        quad_y_r[quad] <= QUAD_W'(vector_sin_r[4*quad]) + QUAD_W'(vector_sin_r[4*quad+1]) +
+            QUAD_W'(vector_sin_r[4*quad+2]) + QUAD_W'(vector_sin_r[4*quad+3]);
+      end
+      quad_eligible_r <= vector_eligible_r;
+      quad_decision_r <= vector_decision_r;
+      sum_x_r <= SUM_W'(quad_x_r[0]) + SUM_W'(quad_x_r[1]) + SUM_W'(quad_x_r[2]) +
+          SUM_W'(quad_x_r[3]);
+      sum_y_r <= SUM_W'(quad_y_r[0]) + SUM_W'(quad_y_r[1]) + SUM_W'(quad_y_r[2]) +
+          SUM_W'(quad_y_r[3]);
+      sum_eligible_r <= quad_eligible_r;
+      sum_decision_r <= quad_decision_r;
+    end
+  end
+
+  // Squared magnitude against the threshold
+  always_ff @(posedge i_clk) begin
+    if (!i_hold) begin
+      square_x_r        <= sum_x_r * sum_x_r;
+      square_y_r        <= sum_y_r * sum_y_r;
+      square_sum_x_r    <= sum_x_r;
+      square_sum_y_r    <= sum_y_r;
+      square_eligible_r <= sum_eligible_r;
+      square_decision_r <= sum_decision_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      threshold_square_r <= '0;
+    end else begin
+      threshold_square_r <= (MAGNITUDE_W'(i_threshold) * MAGNITUDE_W'(i_threshold)) << 4;
+    end
+  end
+
+  assign magnitude = MAGNITUDE_W'(square_x_r) + MAGNITUDE_W'(square_y_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      compare_valid_r <= 1'b0;
+    end else if (!i_hold) begin
+      compare_valid_r <= square_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_hold) begin
+      compare_x_r <= CORDIC_W'(square_sum_x_r) <<< CORDIC_SHIFT;
+      compare_y_r <= CORDIC_W'(square_sum_y_r) <<< CORDIC_SHIFT;
+      compare_tag_r <= '{
+          decision: square_decision_r,
+          candidate: square_eligible_r && magnitude >= threshold_square_r
+      };
+    end
+  end
+
+  // Angle of the correlation
+  lrx_cordic #(
+      .IN_W   (CORDIC_W),
+      .ANGLE_W(ANGLE_W),
+      .TAG_W  (TAG_W)
+  ) u_cordic (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_hold     (i_hold),
+      .i_valid    (compare_valid_r),
+      .i_x        (compare_x_r),
+      .i_y        (compare_y_r),
+      .i_tag      (compare_tag_r),
+      .o_valid    (o_valid),
+      .o_angle    (o_angle),
+      .o_magnitude(cordic_magnitude),
+      .o_tag      (angle_tag)
+  );
+
+  assign out_tag     = tag_t'(angle_tag);
+  assign o_decision  = out_tag.decision;
+  assign o_candidate = out_tag.candidate;
+
+`ifndef SYNTHESIS
+  for (genvar index = 0; index < NUM_CHANNELS; index++) begin : gen_fill_checks
+    fill_range_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r[index] <= FULL_FILL)
+    else $error("lrx_frame_sync_correlator: fill count above the window");
+  end
+
+  sum_range_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   sum_valid_r |-> sum_x_r <= 13'sd2048 && sum_x_r >= -13'sd2048 &&
+                   sum_y_r <= 13'sd2048 && sum_y_r >= -13'sd2048)
+  else $error("lrx_frame_sync_correlator: correlation out of range");
+`endif
+
+endmodule
