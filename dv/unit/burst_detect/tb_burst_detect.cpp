@@ -1,0 +1,483 @@
+// Burst detector testbench: events and squelch states checked against a model
+// written from the burst detector's design section.
+#include <verilated.h>
+
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vlrx_burst_detect.h"
+
+namespace {
+
+constexpr int kChannels = 16;
+constexpr int kSpacing = 40;
+constexpr int kEventLatency = 7;
+constexpr int kEvalCycle = 6;  // cycles after i_valid in which the state is written
+constexpr uint64_t kWatchdog = 50000000;
+
+int failures = 0;
+
+void fail(const std::string &msg) {
+  if (failures < 20) std::printf("FAIL: %s\n", msg.c_str());
+  failures++;
+}
+
+struct Config {
+  int ramp_delta = 0x600;
+  int squelch_open = 0x1000;
+  int squelch_close = 0xE00;
+  int squelch_hang = 16;
+  int bridge_time = 256;
+  int noise_shift = 8;
+};
+
+struct Sample {
+  int exponent = 0;
+  int i = 0;
+  int q = 0;
+};
+
+// Model of one channel
+struct ChannelModel {
+  int history[3] = {0, 0, 0};
+  uint32_t acc = 0;
+  int count = 0;
+  bool squelch = false;
+  int below = 0;
+  int quiet = 0;
+  bool armed = false;
+  bool above_prev = false;
+  bool release_pending = false;
+
+  static int log_power(const Sample &s) {
+    uint64_t p = (uint64_t)((int64_t)s.i * s.i + (int64_t)s.q * s.q);
+    if (p == 0) return 0;
+    int k = 63 - __builtin_clzll(p);
+    int f = (int)(((p << 8) >> k) & 0xFF);
+    return 256 * (k + 2 * s.exponent) + f;
+  }
+
+  // Returns true when the sample fires; power receives s
+  bool step(const Sample &sample, const Config &cfg, bool frame_open, int &power) {
+    int p = log_power(sample);
+    int s = (p + history[0] + history[1] + history[2]) >> 2;
+    history[2] = history[1];
+    history[1] = history[0];
+    history[0] = p;
+    int n = count;
+    int floor_now = (int)(acc >> 16);
+    bool above = s > floor_now + cfg.ramp_delta;
+
+    // Squelch
+    if (!squelch) {
+      if (s >= cfg.squelch_open) {
+        squelch = true;
+        below = 0;
+      }
+    } else if (s < cfg.squelch_close) {
+      below = std::min(below + 1, 65535);
+      if (below >= std::max(cfg.squelch_hang, 1)) {
+        squelch = false;
+        below = 0;
+      }
+    } else {
+      below = 0;
+    }
+    quiet = squelch ? 0 : std::min(quiet + 1, 65535);
+
+    // Ramp and arming
+    bool fire = armed && above && !above_prev;
+    bool warm = n >= 64;
+    bool rule = !frame_open ? (!squelch || release_pending) : quiet >= std::max(cfg.bridge_time, 1);
+    armed = fire ? false : (armed || (warm && rule));
+    above_prev = above;
+    release_pending = false;
+
+    // Noise floor
+    if (n < 3) {
+    } else if (n == 3) {
+      acc = (uint32_t)s << 16;
+    } else if (!squelch) {
+      int sh = cfg.noise_shift;
+      if (n < 64) sh = std::min(sh, 4);
+      if (above) sh += 4;
+      int64_t diff = ((int64_t)s << 16) - (int64_t)acc;
+      acc = (uint32_t)((int64_t)acc + (diff >> sh));
+    }
+    count = std::min(count + 1, 64);
+    power = s;
+    return fire;
+  }
+};
+
+// Matched-filter-like complex noise: white Gaussian through a raised cosine
+std::vector<std::pair<double, double>> shaped_noise(int64_t length, double rms, std::mt19937_64 &rng) {
+  std::normal_distribution<double> gauss(0.0, 1.0);
+  const int taps = 33;
+  std::vector<double> h(taps);
+  double energy = 0.0;
+  for (int k = 0; k < taps; k++) {
+    double t = (k - 16) / 4.0;
+    double v;
+    if (std::fabs(t) < 1e-9) {
+      v = 1.0;
+    } else {
+      double d = 1.0 - 4.0 * 0.36 * t * t;
+      double sinc = std::sin(M_PI * t) / (M_PI * t);
+      v = std::fabs(d) < 1e-9 ? M_PI / 4.0 * sinc : sinc * std::cos(M_PI * 0.6 * t) / d;
+    }
+    h[k] = v;
+    energy += v * v;
+  }
+  std::vector<double> wr(length + taps), wi(length + taps);
+  for (auto &x : wr) x = gauss(rng);
+  for (auto &x : wi) x = gauss(rng);
+  std::vector<std::pair<double, double>> out(length);
+  double scale = rms / std::sqrt(2.0 * energy);
+  for (int64_t n = 0; n < length; n++) {
+    double r = 0, q = 0;
+    for (int k = 0; k < taps; k++) {
+      r += h[k] * wr[n + k];
+      q += h[k] * wi[n + k];
+    }
+    out[n] = {r * scale, q * scale};
+  }
+  return out;
+}
+
+std::vector<Sample> quantize(const std::vector<std::pair<double, double>> &x) {
+  std::vector<Sample> out(x.size());
+  for (size_t block = 0; block < x.size(); block += 16) {
+    double peak = 0;
+    size_t end = std::min(x.size(), block + 16);
+    for (size_t n = block; n < end; n++) peak = std::max({peak, std::fabs(x[n].first), std::fabs(x[n].second)});
+    int e = 0;
+    while (e < 7 && peak / std::ldexp(1.0, e) >= 32767.0) e++;
+    for (size_t n = block; n < end; n++) {
+      auto quant = [&](double v) {
+        return (int)std::clamp(std::nearbyint(v / std::ldexp(1.0, e)), -32768.0, 32767.0);
+      };
+      out[n] = {e, quant(x[n].first), quant(x[n].second)};
+    }
+  }
+  return out;
+}
+
+// A burst: constant-envelope random-phase samples with a 4-symbol ramp
+void add_burst(std::vector<std::pair<double, double>> &x, int64_t start, int64_t length, double amplitude,
+               std::mt19937_64 &rng) {
+  std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
+  for (int64_t n = start; n < std::min<int64_t>((int64_t)x.size(), start + length); n++) {
+    double ramp = std::min(1.0, (n - start + 1) / 16.0);
+    double a = amplitude * ramp * (0.8 + 0.2 * std::cos(M_PI * (n % 4) / 2.0));
+    double ph = phase(rng);
+    x[n].first += a * std::cos(ph);
+    x[n].second += a * std::sin(ph);
+  }
+}
+
+struct Event {
+  int channel;
+  int period;
+  int power;
+  int64_t sample;
+};
+
+class Bench {
+ public:
+  Config cfg;
+  uint32_t enable = 0;
+  std::vector<Sample> signal[kChannels];
+  // Test-driven frame sync: frame_open(channel, sample) and release after a sample
+  std::function<bool(int, int64_t)> frame_open = [](int, int64_t) { return false; };
+  std::function<int(int, int64_t)> release_gap = [](int, int64_t) { return -1; };
+  std::function<uint32_t(int64_t)> enable_at = nullptr;
+  std::vector<int64_t> resets;
+  std::vector<Event> got;
+  std::vector<Event> want;
+  int squelch_checks = 0;
+
+  Bench() {
+    context_ = std::make_unique<VerilatedContext>();
+    context_->randReset(2);
+    top_ = std::make_unique<Vlrx_burst_detect>(context_.get());
+  }
+
+  void apply_config() {
+    top_->i_ramp_delta = cfg.ramp_delta;
+    top_->i_squelch_open = cfg.squelch_open;
+    top_->i_squelch_close = cfg.squelch_close;
+    top_->i_squelch_hang = cfg.squelch_hang;
+    top_->i_bridge_time = cfg.bridge_time;
+    top_->i_noise_shift = cfg.noise_shift;
+  }
+
+  void tick() {
+    top_->i_clk = 0;
+    top_->eval();
+    if (!top_->i_rst_n) {
+    } else if (top_->o_burst_start_valid) {
+      uint32_t v = top_->o_burst_start;
+      Event e{(int)(v >> 24 & 15), (int)(v >> 16 & 255), (int)(v & 0xFFFF), -1};
+      if (cycle_ != last_valid_cycle_ + kEventLatency) fail("burst start not 7 cycles after its sample");
+      if (!(top_->o_burst_event & 0x10) || (int)(top_->o_burst_event & 15) != e.channel)
+        fail("counter event differs from the burst start");
+      e.sample = last_sample_;
+      got.push_back(e);
+    } else if (top_->o_burst_event & 0x10) {
+      // Counter event must follow the burst start
+      fail("counter event without a burst start");
+    }
+    top_->i_clk = 1;
+    top_->eval();
+    cycle_++;
+    if (cycle_ > kWatchdog) {
+      fail("watchdog");
+      finish();
+    }
+  }
+
+  void reset_dut(int cycles) {
+    top_->i_rst_n = 0;
+    top_->i_valid = 0;
+    top_->i_release = 0;
+    for (int c = 0; c < cycles; c++) tick();
+    top_->i_rst_n = 1;
+    for (auto &m : model_) m = ChannelModel();
+  }
+
+  void run(int64_t length) {
+    apply_config();
+    top_->i_enable = enable;
+    top_->i_frame_open = 0;
+    reset_dut(4);
+    size_t reset_index = 0;
+    std::mt19937_64 rng(99);
+    for (int64_t n = 0; n < length; n++) {
+      bool after_reset = false;
+      if (reset_index < resets.size() && resets[reset_index] == n) {
+        reset_index++;
+        reset_dut(3);
+        after_reset = true;
+      }
+      if (enable_at) {
+        uint32_t next = enable_at(n);
+        for (int c = 0; c < kChannels; c++) {
+          if ((enable >> c & 1) && !(next >> c & 1)) model_[c] = ChannelModel();
+        }
+        enable = next;
+        top_->i_enable = enable;
+      }
+      for (int c = 0; c < kChannels; c++) {
+        if (!(enable >> c & 1)) continue;
+        const Sample &s = signal[c][n];
+        bool open = frame_open(c, n);
+        uint32_t mask = top_->i_frame_open;
+        mask = open ? (mask | 1u << c) : (mask & ~(1u << c));
+        top_->i_frame_open = mask;
+        top_->i_valid = 1;
+        top_->i_sample = ((uint64_t)c << 43) | ((uint64_t)(n & 255) << 35) | ((uint64_t)s.exponent << 32) |
+                         ((uint64_t)(uint16_t)s.i << 16) | (uint64_t)(uint16_t)s.q;
+        last_valid_cycle_ = cycle_;
+        last_sample_ = n;
+        tick();
+        top_->i_valid = 0;
+
+        int release = release_gap(c, n);
+        if (release >= 0 && release <= 4) model_[c].release_pending = true;
+        int power = 0;
+        if (model_[c].step(s, cfg, open, power)) want.push_back({c, (int)(n & 255), power, n});
+        if (release > 4) model_[c].release_pending = true;
+
+        int gap = after_reset ? kSpacing - 1 : kSpacing - 1 + (int)(rng() % 5);
+        after_reset = false;
+        for (int g = 0; g < gap; g++) {
+          if (g == release) top_->i_release = 0x10 | c;
+          tick();
+          top_->i_release = 0;
+          if (g == kEvalCycle) {
+            bool rtl = top_->o_squelch_open >> c & 1;
+            if (rtl != model_[c].squelch) {
+              fail("ch " + std::to_string(c) + " sample " + std::to_string(n) + " squelch " +
+                   std::to_string(rtl) + ", model " + std::to_string(model_[c].squelch));
+            }
+            squelch_checks++;
+          }
+        }
+      }
+    }
+    for (int k = 0; k < 20; k++) tick();
+    compare();
+  }
+
+  void compare() {
+    size_t count = std::max(got.size(), want.size());
+    for (size_t k = 0; k < count; k++) {
+      if (k >= got.size()) {
+        fail("missing burst start ch " + std::to_string(want[k].channel) + " sample " +
+             std::to_string(want[k].sample));
+        continue;
+      }
+      if (k >= want.size()) {
+        fail("extra burst start ch " + std::to_string(got[k].channel) + " sample " +
+             std::to_string(got[k].sample));
+        continue;
+      }
+      if (got[k].channel != want[k].channel || got[k].period != want[k].period ||
+          got[k].power != want[k].power || got[k].sample != want[k].sample) {
+        char msg[200];
+        std::snprintf(msg, sizeof msg, "burst start %zu: got ch %d per %d pow %d, want ch %d per %d pow %d", k,
+                      got[k].channel, got[k].period, got[k].power, want[k].channel, want[k].period,
+                      want[k].power);
+        fail(msg);
+      }
+    }
+  }
+
+  int count_starts(int channel, int64_t from, int64_t to) const {
+    int total = 0;
+    for (const Event &e : got)
+      if (e.channel == channel && e.sample >= from && e.sample < to) total++;
+    return total;
+  }
+
+  void finish() {
+    top_->final();
+    if (failures == 0) {
+      std::printf("PASS\n");
+      std::exit(0);
+    }
+    std::printf("FAIL: %d errors\n", failures);
+    std::exit(1);
+  }
+
+ private:
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vlrx_burst_detect> top_;
+  ChannelModel model_[kChannels];
+  uint64_t cycle_ = 0;
+  uint64_t last_valid_cycle_ = 0;
+  int64_t last_sample_ = 0;
+};
+
+void expect_count(const Bench &bench, int channel, int64_t from, int64_t to, int expected, const char *what) {
+  int count = bench.count_starts(channel, from, to);
+  std::printf("  %s: %d burst start(s), expected %d\n", what, count, expected);
+  if (count != expected) fail(std::string(what) + ": wrong number of burst starts");
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  std::string scenario = "ramp";
+  uint64_t seed = 1;
+  for (int a = 1; a < argc; a++) {
+    std::string arg = argv[a];
+    if (arg.rfind("+scenario=", 0) == 0) scenario = arg.substr(10);
+    if (arg.rfind("+seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 6, nullptr, 10);
+  }
+  Verilated::commandArgs(argc, argv);
+  std::mt19937_64 rng(seed * 1000003 + 11);
+  Bench bench;
+  const double noise = 40.0;
+  const double strong = 4000.0;
+
+  if (scenario == "ramp") {
+    // Five channels of random bursts, a channel disabled for a while, random releases
+    int64_t length = 3000;
+    bench.enable = 0x8A13;
+    bench.cfg.squelch_hang = 8 + (int)(rng() % 24);
+    for (int c = 0; c < kChannels; c++) {
+      auto x = shaped_noise(length, noise, rng);
+      int64_t start = 100 + rng() % 200;
+      while (start < length - 50) {
+        int64_t len = 20 + rng() % 400;
+        double amplitude = (rng() % 3 == 0) ? strong / 8.0 : strong * (1 + rng() % 8);
+        add_burst(x, start, len, amplitude, rng);
+        start += len + 10 + rng() % 300;
+      }
+      bench.signal[c] = quantize(x);
+    }
+    std::mt19937_64 release_rng(seed);
+    bench.release_gap = [&release_rng](int, int64_t) {
+      return (release_rng() % 97 == 0) ? (int)(release_rng() % 30) : -1;
+    };
+    bench.enable_at = [](int64_t n) -> uint32_t {
+      return (n >= 1200 && n < 1500) ? 0x8A13 & ~0x0002u : 0x8A13;
+    };
+    bench.run(length);
+    std::printf("ramp: %zu burst starts, %d squelch checks\n", bench.got.size(), bench.squelch_checks);
+    if (bench.got.size() < 10) fail("too few burst starts to be a test");
+  } else if (scenario == "bridge") {
+    // One channel at the minimum spacing. The frame sync keeps a frame open from
+    // the first burst start on. A fade shorter than the bridge time must not
+    // start a burst, a longer one must.
+    int64_t length = 2400;
+    int c = 7;
+    bench.enable = 1u << c;
+    bench.cfg.bridge_time = 120;
+    auto x = shaped_noise(length, noise, rng);
+    add_burst(x, 200, 400, strong * 4, rng);    // burst A
+    add_burst(x, 660, 400, strong * 4, rng);    // after a fade of 60 samples
+    add_burst(x, 1300, 500, strong * 4, rng);   // after a fade of 240 samples
+    bench.signal[c] = quantize(x);
+    bench.frame_open = [](int, int64_t n) { return n >= 230 && n < 2000; };
+    bench.run(length);
+    expect_count(bench, c, 150, 260, 1, "ramp of the first burst");
+    expect_count(bench, c, 600, 720, 0, "re-rise after a fade shorter than the bridge time");
+    expect_count(bench, c, 1250, 1360, 1, "re-rise after a fade longer than the bridge time");
+  } else if (scenario == "release") {
+    // No frame opens. A long burst with a dip that crosses the ramp threshold but
+    // keeps the squelch open: only the release re-arms the channel.
+    int64_t length = 2000;
+    bench.enable = (1u << 2) | (1u << 12);
+    bench.cfg.squelch_hang = 200;
+    for (int c : {2, 12}) {
+      auto x = shaped_noise(length, noise, rng);
+      add_burst(x, 200, 300, strong * 8, rng);
+      add_burst(x, 540, 500, strong * 8, rng);  // 40 samples of quiet inside the hang time
+      bench.signal[c] = quantize(x);
+    }
+    bench.release_gap = [](int c, int64_t n) { return (c == 12 && n == 400) ? 9 : -1; };
+    bench.run(length);
+    expect_count(bench, 2, 150, 260, 1, "first ramp");
+    expect_count(bench, 2, 500, 620, 0, "second ramp with the squelch held open, no release");
+    expect_count(bench, 12, 150, 260, 1, "first ramp");
+    expect_count(bench, 12, 500, 620, 1, "second ramp after a release");
+  } else if (scenario == "noise") {
+    // Noise only on every channel at the default thresholds
+    int64_t length = 6000;
+    bench.enable = 0xFFFF;
+    for (int c = 0; c < kChannels; c++) bench.signal[c] = quantize(shaped_noise(length, noise * (1 + c % 4), rng));
+    bench.run(length);
+    std::printf("noise: %zu burst starts in %d channel samples\n", bench.got.size(), 16 * 6000);
+    if (!bench.got.empty()) fail("false burst start on noise");
+  } else if (scenario == "reset") {
+    // Traffic with a reset in the middle of a burst and a sample in the first cycle after it
+    int64_t length = 2000;
+    bench.enable = 0x0F0F;
+    for (int c = 0; c < kChannels; c++) {
+      auto x = shaped_noise(length, noise, rng);
+      add_burst(x, 150 + 10 * c, 500, strong * 2, rng);
+      add_burst(x, 1100 + 10 * c, 300, strong, rng);
+      bench.signal[c] = quantize(x);
+    }
+    bench.resets.push_back(400);
+    bench.resets.push_back(1050);
+    bench.run(length);
+    std::printf("reset: %zu burst starts\n", bench.got.size());
+    if (bench.got.size() < 8) fail("too few burst starts to be a test");
+  } else {
+    fail("unknown scenario " + scenario);
+  }
+  bench.finish();
+  return 0;
+}

@@ -1,0 +1,18 @@
+TESTS += burst_detect
+
+BURST_DETECT_SOURCES := rtl/pkg/lrx_pkg.sv rtl/backend/lrx_burst_detect.sv
+BURST_DETECT_SCENARIOS := ramp bridge release noise reset
+
+test-burst_detect:
+	@mkdir -p build/burst_detect
+	$(VERILATOR) $(VL_FLAGS) --cc --exe --build --top-module lrx_burst_detect \
+	  $(BURST_DETECT_SOURCES) dv/unit/burst_detect/tb_burst_detect.cpp --Mdir build/burst_detect -o sim
+	@status=0; \
+	for scenario in $(BURST_DETECT_SCENARIOS); do \
+	  for seed in 1 2; do \
+	    echo "burst_detect: $$scenario seed $$seed"; \
+	    build/burst_detect/sim $(VL_RUN_ARGS) +scenario=$$scenario +seed=$$seed || status=1; \
+	  done; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "FAIL: burst_detect scenarios failed"; exit 1; fi; \
+	echo "PASS"
