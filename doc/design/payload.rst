@@ -267,7 +267,7 @@ Case (final codeword ``k = 249``, 17 beats)                        Cycles
 =================================================================  ========
 Decoder idle, errors in the codeword                               116
 Decoder idle, no errors                                            34
-One searched full-length job ahead in the decoder                  187
+One searched full-length job ahead in the decoder                  186
 =================================================================  ========
 
 Assertions

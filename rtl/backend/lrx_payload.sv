@@ -423,6 +423,9 @@ module lrx_payload
     if (token_fire && free_current) begin
       half_busy_nxt[slot] = 1'b0;
     end
+    if (drain_drop) begin
+      half_busy_nxt[{drain_drop_channel, drain_drop_half}] = 1'b0;
+    end
     if (drain_free) begin
       half_busy_nxt[{drain_free_channel, drain_free_half}] = 1'b0;
     end
@@ -485,6 +488,9 @@ module lrx_payload
       .o_ram_address     (drain_ram_address),
       .i_ram_grant       (drain_ram_grant),
       .i_ram_data        (ram_read_data),
+      .o_drop            (drain_drop),
+      .o_drop_channel    (drain_drop_channel),
+      .o_drop_half       (drain_drop_half),
       .o_free            (drain_free),
       .o_free_channel    (drain_free_channel),
       .o_free_half       (drain_free_half),

@@ -19,6 +19,9 @@ module lrx_payload_drain
     output logic          [BUFFER_ADDR_W-1:0] o_ram_address,
     input  logic                              i_ram_grant,
     input  logic          [       WORD_W-1:0] i_ram_data,
+    output logic                              o_drop,
+    output chan_t                             o_drop_channel,
+    output logic                              o_drop_half,
     output logic                              o_free,
     output chan_t                             o_free_channel,
     output logic                              o_free_half,
@@ -61,6 +64,8 @@ module lrx_payload_drain
   logic          [      CHUNK_W-1:0] previous_r;
   logic                              out_valid_r;
   record_token_t                     out_r;
+  logic                              out_frees_r;
+  logic                              out_half_r;
 
   logic                              take;
   logic                              out_free;
@@ -137,9 +142,14 @@ module lrx_payload_drain
   assign o_account_codeword = info_r.codeword;
   assign o_account_failed = result_r.failed;
   assign o_account_count = result_r.failed ? 2'd0 : result_r.count;
-  assign o_free = ((state_r == DRAIN_START) && !info_r.keep) || (emit && last_beat);
-  assign o_free_channel = result_r.channel;
-  assign o_free_half = result_r.half;
+  // A drained half is freed when its last beat leaves, so that an early close
+  // of the channel cannot overtake that beat
+  assign o_drop = (state_r == DRAIN_START) && !info_r.keep;
+  assign o_drop_channel = result_r.channel;
+  assign o_drop_half = result_r.half;
+  assign o_free = out_valid_r && i_token_ready && out_frees_r;
+  assign o_free_channel = out_r.channel;
+  assign o_free_half = out_half_r;
 
   // Next state
   always_comb begin
@@ -227,6 +237,8 @@ module lrx_payload_drain
       word_r <= corrected_word;
     end
     if (out_free) begin
+      out_frees_r <= emit && last_beat;
+      out_half_r <= result_r.half;
       out_r <= '0;
       out_r.channel <= result_r.channel;
       if (state_r == DRAIN_CLOSE) begin
