@@ -28,8 +28,18 @@ class FrontendModel {
 
     std::deque<CfSample> expected;
     uint64_t accepted_words = 0;
+    uint64_t clamps = 0;
 
     uint64_t words_since_reset() const { return word_; }
+
+    struct CicOut {
+        int channel;
+        bool restart;
+        int64_t value[2];
+    };
+
+    // One CIC burst into the channel filter, channels in increasing order
+    void burst(const std::vector<CicOut>& tokens) { channel_filter(tokens); }
 
     explicit FrontendModel(const std::vector<long>& coef) : coef_(coef) {
         for (int k = 0; k < 1024; k++) {
@@ -117,12 +127,6 @@ class FrontendModel {
             default: return -table_[1023 - index];
         }
     }
-
-    struct CicOut {
-        int channel;
-        bool restart;
-        int64_t value[2];
-    };
 
     struct SlotOut {
         bool present;
@@ -227,6 +231,7 @@ class FrontendModel {
                 }
                 int64_t r = (acc + (1ll << (kShift - 1))) >> kShift;
                 y[part] = std::min<int64_t>(std::max<int64_t>(r, kYMin), kYMax);
+                if (y[part] != r) clamps++;
             }
 
             // Normalization

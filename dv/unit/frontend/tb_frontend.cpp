@@ -15,6 +15,9 @@
 #include "frontend_model.h"
 #include "table_reader.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -137,6 +140,13 @@ class Bench {
         }
         if (!failed_) final_checks();
         top_->final();
+#if VM_COVERAGE
+        // One file per scenario, because all three run from the same test target
+        std::string file = context_->coverageFilename();
+        size_t dot = file.rfind(".dat");
+        if (dot != std::string::npos) file.insert(dot, "_" + scenario_);
+        context_->coveragep()->write(file);
+#endif
         if (failed_) return 1;
         std::printf("PASS: %s, %llu words, %llu samples compared (%llu nonzero, exponents 0..%d), "
                     "%llu overruns, %d resets, output %llu to %llu cycles after the decimation word\n",

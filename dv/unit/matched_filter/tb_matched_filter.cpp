@@ -12,6 +12,9 @@
 #include "Vlrx_matched_filter.h"
 #include "table_reader.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -150,6 +153,9 @@ class Bench {
         }
         if (!failed_) final_checks();
         top_->final();
+#if VM_COVERAGE
+        context_->coveragep()->write();
+#endif
         if (failed_) return 1;
         std::printf("PASS: %llu outputs compared, peak |out| %d, %llu history clears, max exponent %d\n",
                     static_cast<unsigned long long>(compared_), peak_,
