@@ -146,8 +146,9 @@ candidates, in priority order, are:
    channels starting after the channel of the previous header,
 2. the head of the final queue, if no data burst of the same record is still
    in the mid queue,
-3. the head of the mid queue, if fewer than three bursts are outstanding and
-   the channel's previous record has no burst left in the final queue.
+3. the head of the mid queue, if fewer than three bursts are outstanding and,
+   when its record is not the channel's oldest live record, the older record
+   has no burst left in the final queue.
 
 Headers and final bursts therefore have the fourth outstanding burst to
 themselves and pass mid-frame bursts of other channels. One channel's writes
@@ -202,8 +203,8 @@ header error come in the same cycle, the new error is latched.
 DMA disable
 -----------
 
-``dma_enable`` is registered once. In the cycle after the registered enable
-falls the DMA accepts no token and aborts: a partly buffered burst is queued as
+``dma_enable`` is registered once. In the first cycle in which the registered
+enable is low after being high, the DMA decides no token and aborts: a partly buffered burst is queued as
 a final burst with the beats received so far, every open bank is closed with
 status aborted, and its channel discards tokens up to its RECORD_CLOSE. The
 aborted records' headers are written after their outstanding responses like
@@ -215,7 +216,8 @@ cycle write responses, ``o_dma_idle`` rises at most 4,200 cycles after the
 registered enable falls. The bound counts the work that can be pending at the
 disable: 64 buffered beats in at most 40 queued bursts, four outstanding bursts
 and 32 parked headers, issued four at a time at one response latency plus 30
-cycles for each group of four.
+cycles for each group of four. The unit test measures 1,108 cycles with 16
+channels of maximum-length records open at the disable.
 
 Interrupt coalescing
 --------------------
@@ -248,10 +250,21 @@ counts from the second decision after it. Events, indices and
 ``o_irq_records`` are registered outputs.
 
 The latency from the acceptance of a record's last data token to the response
-of its header, with the AXI slave ready and every response 180 cycles after
-the last beat of its burst, is at most 2 x 180 + 40 cycles for one channel
-alone and 2,200 cycles when all 16 channels end a record with a 17-beat burst
-at the same time. The measured values are in the verification results.
+of its header, with the AXI slave always ready and every response ``R``
+cycles after the last write beat of its burst, is ``2 * R + n + 12`` cycles
+for one channel alone, where ``n`` is the number of beats of the final burst.
+With ``R`` = 180 (500 ns) and a 17-beat final burst this is 389 cycles, which
+the unit test measures exactly. The cycles are: one to register the token, one
+to decide it and queue the burst, one to issue the address, three from the
+address handshake to the first write beat, ``n`` beats, ``R``, two until the
+header is ready, one to issue it, three to its first beat, two beats and
+``R`` again.
+
+When all 16 channels end a record with a 17-beat burst at the same time, the
+four outstanding bursts limit the rate to four writes per response latency.
+The 16 final bursts and 16 headers then complete within 2,200 cycles of the
+first final token. The unit test measures 1,632 cycles, and at most 1,160
+cycles from any record's own last token to its header response.
 
 Reset
 -----

@@ -231,7 +231,7 @@ module lrx_dma_write
 
   // Fill counts only feed assertions
   logic unused_job;
-  assign unused_job = ^{job_full, job_count, job.index};
+  assign unused_job = ^{job_full, job_count, job.index, out_full};
 
 `ifndef SYNTHESIS
   w_stable_a :

@@ -220,7 +220,6 @@ struct Generator {
       const Beat& beat = rec->beats[token.beat];
       rec->data_fire_cycles.push_back(g_cycle);
       if (beat.last && beat.final) rec->last_token_cycle = g_cycle;
-      if (std::getenv("DMA_TRACE")) std::printf("fire ch %d beat %d cycle %llu next %llu\n", token.channel, token.beat, (unsigned long long)g_cycle, (unsigned long long)ch.next_cycle);
       burst_channel = beat.last ? -1 : token.channel;
       ch.beat++;
       if (ch.beat == static_cast<int>(rec->beats.size())) ch.stage = 2;
@@ -305,7 +304,7 @@ struct Bench {
   uint16_t consumed[kChannels];
   bool host_active = true;
   double host_rate = 1.0;
-  uint64_t records_checked = 0, header_errors_seen = 0;
+  uint64_t records_checked = 0, header_errors_seen = 0, aborted_checked = 0, partial_bursts = 0;
   std::deque<std::pair<uint64_t, std::pair<int, uint16_t>>> pending_frees;
   int host_free_delay = 0;
 
@@ -490,6 +489,10 @@ struct Bench {
               if (beat.codeword == cw) expected++;
             if (len + 1 > expected || (len + 1 < expected && !was_aborted(rec)))
               error("codeword %d burst of %d beats, expected %d", cw, len + 1, expected);
+            if (len + 1 < expected) partial_bursts++;
+            // Mid-frame bursts leave the fourth outstanding burst free
+            if (cw < rec->codewords - 1 && len + 1 == expected && outstanding > 3)
+              error("mid-frame burst issued with %d others outstanding", outstanding - 1);
             if (cw <= rec->last_codeword_issued) error("codeword %d issued after %d", cw, rec->last_codeword_issued);
             if (rec->header_issued) error("data after the header");
             rec->last_codeword_issued = cw;
@@ -584,6 +587,7 @@ struct Bench {
         error("aborted ch %d payload bytes %d not a prefix of %d accepted beats", c, bytes, fired_before);
       beats_written = k;
       payload_bytes = bytes;
+      aborted_checked++;
     }
     struct Field {
       const char* name;
@@ -1098,9 +1102,32 @@ void disable(Bench& bench) {
   std::printf("disable to idle: %llu cycles\n", static_cast<unsigned long long>(idle_at));
   if (idle_at == 0 || idle_at > 4200) error("disable: idle after %llu cycles, bound 4200", static_cast<unsigned long long>(idle_at));
   for (int k = 0; k < 5000; k++) bench.cycle();
+  std::printf("disable: %llu aborted records checked, %llu partial bursts\n",
+              static_cast<unsigned long long>(bench.aborted_checked),
+              static_cast<unsigned long long>(bench.partial_bursts));
+  if (bench.aborted_checked == 0) error("disable: no record was aborted");
+
+  // New ring for channel 9 while disabled and idle
+  const int moved = 9;
+  if (!bench.top->o_dma_idle) error("disable: not idle before the ring change");
+  bench.ring_base[moved] = kMemBase + moved * kRingStride + 37 * kSlotBytes;
+  bench.ring_log2[moved] = 2;
+  bench.ring_reset = 1u << moved;
+  bench.free_index[moved] = 0;
+  bench.consumed[moved] = 0;
+  bench.slots[moved].clear();
+  bench.clear_rings();
+  bench.cycle();
+  bench.ring_reset = 0;
+  if (bench.top->o_alloc_index[moved] != 0 || bench.top->o_done_index[moved] != 0)
+    error("ring reset: indices not cleared");
+  for (int k = 0; k < 10; k++) bench.gen.add(bench.new_record(moved, random_length(bench.rng)));
   bench.enable = true;
   bench.drain(2000000);
+  if (bench.alloc[moved] != 10) error("ring reset: %d records on the new ring, expected 10", bench.alloc[moved]);
   bench.audit("disable and re-enable", first);
+  bench.ring_base[moved] = kMemBase + moved * kRingStride;
+  bench.ring_log2[moved] = 3;
 }
 
 void mid_reset(Bench& bench) {
