@@ -198,8 +198,12 @@ In a burst with ``b mod 4 = 3`` the FIR then runs on I and Q alike, with the
    acc = sum over k = 0..95 of CF_COEF[k] * (k < fill ? hist[(pos - k) mod 96] : 0)
    y = clamp((acc + 2**(CF_SHIFT-1)) >>> CF_SHIFT, -262144, 262079)
 
-The clamp limit 262,079 is the largest value that still fits 12 bits after a
-shift by 7, so the normalization never clips.
+with ``CF_SHIFT = 20``, because the coefficients sum to 1,060,820 and the DC
+gain is therefore close to 1. The clamp limit 262,079 is the largest value
+that still fits 12 bits after a shift by 7, so the normalization never clips.
+Signals within the passband stay well below it (the CIC output never exceeds
+204,830), and only a contrived input that follows the signs of the
+coefficients can reach the clamp.
 
 Normalization
 -------------

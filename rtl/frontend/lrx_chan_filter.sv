@@ -29,7 +29,7 @@ module lrx_chan_filter
   localparam int TAP_W = $clog2(CF_TAPS);
   localparam int FILL_W = $clog2(CF_TAPS + 1);
   localparam int DFILL_W = $clog2(CF_BLOCK + 1);
-  localparam int PHASE_W4 = $clog2(CF_DECIM);
+  localparam int BURST_PHASE_W = $clog2(CF_DECIM);
   localparam int PRODUCT_W = CIC_OUT_W + CF_COEF_W;
   localparam int ACC_W = PRODUCT_W + $clog2(CF_TAPS);
   localparam int CF_SHIFT = 20;
@@ -56,7 +56,7 @@ module lrx_chan_filter
   localparam logic [TAP_W-1:0] LAST_TAP = TAP_W'(CF_TAPS - 1);
   localparam logic [FILL_W-1:0] FULL_FILL = FILL_W'(CF_TAPS);
   localparam logic [DFILL_W-1:0] FULL_DFILL = DFILL_W'(CF_BLOCK);
-  localparam logic [PHASE_W4-1:0] OUTPUT_PHASE = PHASE_W4'(CF_DECIM - 1);
+  localparam logic [BURST_PHASE_W-1:0] OUTPUT_PHASE = BURST_PHASE_W'(CF_DECIM - 1);
   localparam logic [BLOCK_W-1:0] LAST_IN_BLOCK = BLOCK_W'(CF_BLOCK - 1);
   localparam logic signed [ACC_W-1:0] ROUND_HALF = ACC_W'(1) <<< (CF_SHIFT - 1);
 
@@ -105,7 +105,7 @@ module lrx_chan_filter
   end
 
   // Burst and period count
-  logic [PHASE_W4-1:0] burst_phase_r;
+  logic [BURST_PHASE_W-1:0] burst_phase_r;
   period_t period_r;
   chan_mask_t work_r;
   chan_mask_t work_nxt;
@@ -154,7 +154,7 @@ module lrx_chan_filter
         work_r <= pending_r;
         work_output_r <= (burst_phase_r == OUTPUT_PHASE);
         work_period_r <= period_r;
-        burst_phase_r <= burst_phase_r + PHASE_W4'(1);
+        burst_phase_r <= burst_phase_r + BURST_PHASE_W'(1);
         if (burst_phase_r == OUTPUT_PHASE) begin
           period_r <= period_r + PERIOD_W'(1);
         end
