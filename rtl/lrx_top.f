@@ -2,10 +2,39 @@ pkg/lrx_pkg.sv
 pkg/lrx_tables_pkg.sv
 pkg/lrx_regs_pkg.sv
 common/lrx_ram_sp.sv
+frontend/lrx_tuner.sv
+frontend/lrx_cic.sv
+frontend/lrx_chan_filter.sv
+frontend/lrx_frontend.sv
+backend/lrx_rs_decoder_pkg.sv
+backend/lrx_payload_pkg.sv
+backend/lrx_dma_pkg.sv
 common/lrx_ram_1r1w.sv
 common/lrx_fifo.sv
 common/lrx_cordic.sv
-frontend/lrx_frontend.sv
+backend/lrx_matched_filter.sv
+backend/lrx_burst_detect.sv
+backend/lrx_farrow.sv
+backend/lrx_timing_estimator.sv
+backend/lrx_timing.sv
+backend/lrx_detector_scale.sv
+backend/lrx_detector_rotor.sv
+backend/lrx_detector.sv
+backend/lrx_frame_sync_correlator.sv
+backend/lrx_frame_sync_rotor.sv
+backend/lrx_frame_sync_remap.sv
+backend/lrx_frame_sync_header.sv
+backend/lrx_frame_sync.sv
+backend/lrx_job_queue.sv
+backend/lrx_payload_drain.sv
+backend/lrx_payload.sv
+backend/lrx_rs_bm.sv
+backend/lrx_rs_chien.sv
+backend/lrx_rs_decoder.sv
+backend/lrx_dma_issue.sv
+backend/lrx_dma_write.sv
+backend/lrx_dma_response.sv
+backend/lrx_dma.sv
 backend/lrx_backend.sv
 top/lrx_regs.sv
 top/lrx_top.sv

@@ -1,0 +1,291 @@
+// Back end: matched filter to AXI4 records
+//
+// The matched filter feeds the burst detector and the timing unit in the same
+// cycle. From the timing unit on, units pass tagged per-channel tokens with
+// valid/ready, so the symbol path absorbs the short stalls of the frame path
+// while the matched filter and the timing buffer never stop.
+module lrx_backend
+  import lrx_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Channel-filter boundary
+    input logic       i_cf_valid,
+    input cf_sample_t i_cf_sample,
+
+    // Station time
+    input logic [TIME_W-1:0] i_station_time,
+
+    // Settings
+    input backend_cfg_t i_cfg,
+
+    // AXI4 write address
+    output logic [  AXI_ID_W-1:0] o_awid,
+    output logic [AXI_ADDR_W-1:0] o_awaddr,
+    output logic [           7:0] o_awlen,
+    output logic [           2:0] o_awsize,
+    output logic [           1:0] o_awburst,
+    output logic                  o_awlock,
+    output logic [           3:0] o_awcache,
+    output logic [           2:0] o_awprot,
+    output logic [           3:0] o_awqos,
+    output logic                  o_awvalid,
+    input  logic                  i_awready,
+
+    // AXI4 write data
+    output logic [AXI_DATA_W-1:0] o_wdata,
+    output logic [AXI_STRB_W-1:0] o_wstrb,
+    output logic                  o_wlast,
+    output logic                  o_wvalid,
+    input  logic                  i_wready,
+
+    // AXI4 write response
+    input  logic [AXI_ID_W-1:0] i_bid,
+    input  logic [         1:0] i_bresp,
+    input  logic                i_bvalid,
+    output logic                o_bready,
+
+    // Events and status
+    output backend_events_t o_events,
+    output backend_status_t o_status
+);
+
+  // Matched filter output
+  logic          mf_valid;
+  mf_sample_t    mf_sample;
+
+  // Burst detector
+  logic          burst_start_valid;
+  burst_start_t  burst_start;
+  chan_event_t   burst_event;
+  chan_mask_t    squelch_open;
+
+  // Timing unit to detector
+  logic          symbol_valid;
+  symbol_t       symbol;
+  logic          symbol_ready;
+
+  // Detector to frame sync
+  logic          decision_valid;
+  decision_t     decision;
+  logic          decision_ready;
+
+  // Frame sync to payload unit
+  logic          frame_valid;
+  frame_token_t  frame;
+  logic          frame_ready;
+  chan_mask_t    frame_open;
+  chan_event_t   release_event;
+
+  // Payload unit and decoder
+  logic          job_valid;
+  rs_job_t       job;
+  logic          job_ready;
+  logic          result_valid;
+  rs_result_t    result;
+  logic          result_ready;
+
+  // Payload unit to DMA
+  logic          record_valid;
+  record_token_t record;
+  logic          record_ready;
+
+  lrx_matched_filter u_matched_filter (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_enable(i_cfg.enable),
+      .i_valid (i_cf_valid),
+      .i_sample(i_cf_sample),
+      .o_valid (mf_valid),
+      .o_sample(mf_sample)
+  );
+
+  lrx_burst_detect u_burst_detect (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_enable           (i_cfg.enable),
+      .i_ramp_delta       (i_cfg.ramp_delta),
+      .i_squelch_open     (i_cfg.squelch_open),
+      .i_squelch_close    (i_cfg.squelch_close),
+      .i_squelch_hang     (i_cfg.squelch_hang),
+      .i_bridge_time      (i_cfg.bridge_time),
+      .i_noise_shift      (i_cfg.noise_shift),
+      .i_valid            (mf_valid),
+      .i_sample           (mf_sample),
+      .i_frame_open       (frame_open),
+      .i_release          (release_event),
+      .o_burst_start_valid(burst_start_valid),
+      .o_burst_start      (burst_start),
+      .o_burst_event      (burst_event),
+      .o_squelch_open     (squelch_open)
+  );
+
+  lrx_timing u_timing (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_enable           (i_cfg.enable),
+      .i_valid            (mf_valid),
+      .i_sample           (mf_sample),
+      .i_burst_start_valid(burst_start_valid),
+      .i_burst_start      (burst_start),
+      .o_valid            (symbol_valid),
+      .o_symbol           (symbol),
+      .i_ready            (symbol_ready)
+  );
+
+  lrx_detector u_detector (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_enable  (i_cfg.enable),
+      .i_valid   (symbol_valid),
+      .i_symbol  (symbol),
+      .o_ready   (symbol_ready),
+      .o_valid   (decision_valid),
+      .o_decision(decision),
+      .i_ready   (decision_ready)
+  );
+
+  lrx_frame_sync u_frame_sync (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_enable            (i_cfg.enable),
+      .i_sync_threshold    (i_cfg.sync_threshold),
+      .i_search_length     (i_cfg.search_length),
+      .i_valid             (decision_valid),
+      .i_decision          (decision),
+      .o_ready             (decision_ready),
+      .i_mf_valid          (mf_valid),
+      .i_mf_period         (mf_sample.period),
+      .i_station_time      (i_station_time),
+      .o_valid             (frame_valid),
+      .o_token             (frame),
+      .i_ready             (frame_ready),
+      .o_frame_open        (frame_open),
+      .o_release           (release_event),
+      .o_sync_lock         (o_events.sync_lock),
+      .o_crc_failure       (o_events.crc_failure),
+      .o_candidate_overflow(o_events.candidate_overflow),
+      .o_aborted_frame     (o_events.aborted_frame)
+  );
+
+  lrx_payload u_payload (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_frame_valid    (frame_valid),
+      .i_frame          (frame),
+      .o_frame_ready    (frame_ready),
+      .o_job_valid      (job_valid),
+      .o_job            (job),
+      .i_job_ready      (job_ready),
+      .i_result_valid   (result_valid),
+      .i_result         (result),
+      .o_result_ready   (result_ready),
+      .o_record_valid   (record_valid),
+      .o_record         (record),
+      .i_record_ready   (record_ready),
+      .o_overrun        (o_events.overrun),
+      .o_failed_codeword(o_events.failed_codeword)
+  );
+
+  lrx_rs_decoder u_rs_decoder (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_job_valid   (job_valid),
+      .i_job         (job),
+      .o_job_ready   (job_ready),
+      .o_result_valid(result_valid),
+      .o_result      (result),
+      .i_result_ready(result_ready)
+  );
+
+  lrx_dma u_dma (
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_cfg                  (i_cfg),
+      .i_valid                (record_valid),
+      .i_token                (record),
+      .o_ready                (record_ready),
+      .o_awid                 (o_awid),
+      .o_awaddr               (o_awaddr),
+      .o_awlen                (o_awlen),
+      .o_awsize               (o_awsize),
+      .o_awburst              (o_awburst),
+      .o_awlock               (o_awlock),
+      .o_awcache              (o_awcache),
+      .o_awprot               (o_awprot),
+      .o_awqos                (o_awqos),
+      .o_awvalid              (o_awvalid),
+      .i_awready              (i_awready),
+      .o_wdata                (o_wdata),
+      .o_wstrb                (o_wstrb),
+      .o_wlast                (o_wlast),
+      .o_wvalid               (o_wvalid),
+      .i_wready               (i_wready),
+      .i_bid                  (i_bid),
+      .i_bresp                (i_bresp),
+      .i_bvalid               (i_bvalid),
+      .o_bready               (o_bready),
+      .o_alloc_index          (o_status.alloc_index),
+      .o_done_index           (o_status.done_index),
+      .o_dma_idle             (o_status.dma_idle),
+      .o_header_error         (o_status.header_error),
+      .o_header_error_channel (o_status.header_error_channel),
+      .o_header_error_index   (o_status.header_error_index),
+      .o_header_error_sequence(o_status.header_error_sequence),
+      .o_irq_records          (o_status.irq_records),
+      .o_ring_full_drop       (o_events.ring_full_drop),
+      .o_bus_error            (o_events.bus_error),
+      .o_record_done          (o_events.record_done)
+  );
+
+  assign o_events.burst_start = burst_event;
+
+  // Squelch state is kept for status and test visibility only
+  logic unused_squelch;
+  assign unused_squelch = ^squelch_open;
+
+`ifndef SYNTHESIS
+  // Every handshake holds its payload while it waits
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    symbol_valid && !symbol_ready |=> symbol_valid && $stable(
+      symbol
+  ))
+  else $error("symbol token changed while stalled");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    decision_valid && !decision_ready |=> decision_valid && $stable(
+      decision
+  ))
+  else $error("decision token changed while stalled");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_valid && !frame_ready |=> frame_valid && $stable(
+      frame
+  ))
+  else $error("frame token changed while stalled");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    job_valid && !job_ready |=> job_valid && $stable(
+      job
+  ))
+  else $error("decoder job changed while stalled");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    result_valid && !result_ready |=> result_valid && $stable(
+      result
+  ))
+  else $error("decoder result changed while stalled");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    record_valid && !record_ready |=> record_valid && $stable(
+      record
+  ))
+  else $error("record token changed while stalled");
+
+  // The matched filter output is never closer than the boundary spacing
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mf_valid |=> !mf_valid)
+  else $error("matched filter outputs in consecutive cycles");
+`endif
+
+endmodule
