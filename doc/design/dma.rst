@@ -216,8 +216,8 @@ cycle write responses, ``o_dma_idle`` rises at most 4,200 cycles after the
 registered enable falls. The bound counts the work that can be pending at the
 disable: 64 buffered beats in at most 40 queued bursts, four outstanding bursts
 and 32 parked headers, issued four at a time at one response latency plus 30
-cycles for each group of four. The unit test measures 1,108 cycles with 16
-channels of maximum-length records open at the disable.
+cycles for each group of four. The unit test measures 1,084 to 1,275 cycles
+(13 seeds) with 16 channels of maximum-length records open at the disable.
 
 Interrupt coalescing
 --------------------
@@ -262,9 +262,11 @@ header is ready, one to issue it, three to its first beat, two beats and
 
 When all 16 channels end a record with a 17-beat burst at the same time, the
 four outstanding bursts limit the rate to four writes per response latency.
-The 16 final bursts and 16 headers then complete within 2,200 cycles of the
-first final token. The unit test measures 1,632 cycles, and at most 1,160
-cycles from any record's own last token to its header response.
+The 32 writes go out in eight groups of four at about ``R + 25`` cycles each,
+so the 16 final bursts and 16 headers complete within 2,200 cycles of the
+first final token. The unit test measures 1,632 to 1,799 cycles (13 seeds),
+and at most 1,196 cycles from any record's own last token to its header
+response.
 
 Reset
 -----

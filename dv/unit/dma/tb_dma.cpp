@@ -329,6 +329,7 @@ struct Bench {
   double long_stall_p = 0.0;
   uint64_t aw_stall_until = 0, w_stall_until = 0;
   uint64_t last_due = 0;
+  uint64_t longest_stall = 0;
   std::function<bool(const Burst&)> inject;
   uint64_t data_errors = 0, header_error_count = 0;
 
@@ -420,8 +421,14 @@ struct Bench {
     gen.drive(top);
 
     // Slave readiness
-    if (long_stall_p > 0 && rng.chance(long_stall_p)) aw_stall_until = g_cycle + rng.below(kMaxStall + 1);
-    if (long_stall_p > 0 && rng.chance(long_stall_p)) w_stall_until = g_cycle + rng.below(kMaxStall + 1);
+    if (long_stall_p > 0 && rng.chance(long_stall_p)) {
+      aw_stall_until = g_cycle + rng.below(kMaxStall + 1);
+      longest_stall = std::max(longest_stall, aw_stall_until - g_cycle);
+    }
+    if (long_stall_p > 0 && rng.chance(long_stall_p)) {
+      w_stall_until = g_cycle + rng.below(kMaxStall + 1);
+      longest_stall = std::max(longest_stall, w_stall_until - g_cycle);
+    }
     top->i_awready = g_cycle >= aw_stall_until && rng.chance(aw_ready_p);
     top->i_wready = g_cycle >= w_stall_until && rng.chance(w_ready_p);
     top->i_bid = 0;
@@ -533,6 +540,7 @@ struct Bench {
       }
     }
     uint64_t extra = (long_stall_p > 0 && rng.chance(long_stall_p * 20)) ? rng.below(kMaxStall + 1) : 0;
+    longest_stall = std::max(longest_stall, extra);
     burst.due = std::max(g_cycle + latency + extra, last_due + 1);
     last_due = burst.due;
     response_queue.push_back(burst);
@@ -958,6 +966,8 @@ void stress(Bench& bench) {
   for (int k = 0; k < 400; k++)
     bench.gen.add(bench.new_record(static_cast<int>(bench.rng.below(kChannels)), random_length(bench.rng)));
   bench.drain(3000000);
+  std::printf("stress: longest AXI stall %llu cycles\n", static_cast<unsigned long long>(bench.longest_stall));
+  if (bench.longest_stall < 1000) error("stress: no stall near 4 us");
   bench.audit("stress 16ch stalls", first);
   bench.slave_defaults();
   bench.host_rate = 1.0;
@@ -1117,6 +1127,7 @@ void disable(Bench& bench) {
   bench.consumed[moved] = 0;
   bench.slots[moved].clear();
   bench.clear_rings();
+  uint64_t reset_cycle = g_cycle;
   bench.cycle();
   bench.ring_reset = 0;
   if (bench.top->o_alloc_index[moved] != 0 || bench.top->o_done_index[moved] != 0)
@@ -1124,7 +1135,13 @@ void disable(Bench& bench) {
   for (int k = 0; k < 10; k++) bench.gen.add(bench.new_record(moved, random_length(bench.rng)));
   bench.enable = true;
   bench.drain(2000000);
-  if (bench.alloc[moved] != 10) error("ring reset: %d records on the new ring, expected 10", bench.alloc[moved]);
+  int on_new_ring = 0;
+  for (size_t k = first; k < bench.records.size(); k++) {
+    Record* rec = bench.records[k].get();
+    if (rec->channel == moved && rec->outcome == Record::kAllocated && rec->alloc_cycle > reset_cycle) on_new_ring++;
+  }
+  if (on_new_ring == 0 || bench.alloc[moved] != on_new_ring)
+    error("ring reset: alloc index %d after %d records on the new ring", bench.alloc[moved], on_new_ring);
   bench.audit("disable and re-enable", first);
   bench.ring_base[moved] = kMemBase + moved * kRingStride;
   bench.ring_log2[moved] = 3;
@@ -1245,7 +1262,8 @@ int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
   auto top = std::make_unique<Vtb_lrx_dma>(context.get());
-  Bench bench(top.get(), 0x5eed0d3a5eedULL);
+  const char* seed = std::getenv("DMA_SEED");
+  Bench bench(top.get(), seed ? std::strtoull(seed, nullptr, 0) : 0x5eed0d3a5eedULL);
 
   const char* only = std::getenv("DMA_ONLY");
   struct Scenario {
