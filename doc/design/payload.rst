@@ -116,7 +116,8 @@ Halves and jobs
 
 The first data byte of a codeword claims the channel's current half. The
 half's record is set to the codeword index, ``k``, the final flag and ``keep``.
-A half stays busy until the drain has sent its last beat (or dropped it). If
+A half stays busy until its last beat has left the drain for the output
+register, or until the drain drops it. If
 the half is still busy when the first byte arrives, the frame is closed as an
 overrun (see below) and the byte is not written.
 
@@ -242,13 +243,14 @@ Buffer port and conflicts
 =========================
 
 The RAM port serves one access a cycle, in this order: the writer's write-back,
-the writer's read, the drain's read. A token whose data byte needs the read in
-a cycle where the previous byte is written back waits one cycle, so
-``o_frame_ready`` is low for at most one cycle at a time. Only a token that
-completes a data byte directly after another such token waits. The drain reads
-in every cycle the writer leaves free. Two tokens of the same channel can
-follow each other in consecutive cycles, because the channel's state is read
-and written in the single processing cycle.
+the writer's read, the drain's read. The cycle after a token that wrote a data
+byte belongs to the write-back, so a FRAME_BITS token in the token stage waits
+in that cycle, whether or not it completes a byte. ``o_frame_ready`` is
+therefore low for at most one cycle at a time, and only directly after a data
+byte, and it depends on registers only. The drain reads in every cycle the
+writer leaves free. Two tokens of the same channel can follow each other in
+consecutive cycles, because the channel's state is read and written in the
+single processing cycle.
 
 Latency
 =======

@@ -130,6 +130,9 @@ module lrx_payload
   logic                                      drain_ram_request;
   logic            [BUFFER_ADDR_W-1:0]       drain_ram_address;
   logic                                      drain_ram_grant;
+  logic                                      drain_drop;
+  chan_t                                     drain_drop_channel;
+  logic                                      drain_drop_half;
   logic                                      drain_free;
   chan_t                                     drain_free_channel;
   logic                                      drain_free_half;
@@ -350,8 +353,9 @@ module lrx_payload
     end
   end
 
-  // A data byte needs the port now and in the next cycle
-  assign token_go = !(write_byte && write_valid_r);
+  // A data byte needs the port now and in the next cycle. Any bits token
+  // waits behind a write-back, which keeps o_frame_ready off the writer logic.
+  assign token_go = !(write_valid_r && token_r.kind == FRAME_BITS);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

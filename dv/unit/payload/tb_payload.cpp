@@ -62,6 +62,7 @@ struct Frame {
   std::vector<bool> fails;
   std::vector<Token> tokens;             // OPEN, bits, maybe ABORT
   bool tb_aborted = false;
+  int complete_at_abort = 0;  // codewords fully sent before the abort
 };
 
 // Scrambler of the frame format, one bit at a time
@@ -189,12 +190,33 @@ Frame make_frame(int channel, int length, int error_percent, int fail_percent) {
 }
 
 void abort_frame_at(Frame& fr, size_t token_index) {
+  int bits = 0;
+  for (size_t i = 1; i < token_index; i++) bits += fr.tokens[i].bit_count;
+  int bytes = bits / 8;
+  for (size_t i = 0; i < fr.beats.size(); i++) {
+    int n = std::min(kRsK, fr.length - kRsK * static_cast<int>(i)) + kParity;
+    if (bytes < n) break;
+    bytes -= n;
+    fr.complete_at_abort++;
+  }
   fr.tokens.resize(token_index);
   Token abort;
   abort.kind = kKindAbort;
   fr.tokens.push_back(abort);
   fr.tb_aborted = true;
 }
+
+// Index of the first token after the first codeword
+size_t token_after_first_codeword(const Frame& fr) {
+  int bits = 0;
+  for (size_t i = 1; i < fr.tokens.size(); i++) {
+    bits += fr.tokens[i].bit_count;
+    if (bits >= 8 * (kRsK + kParity)) return i + 1;
+  }
+  return fr.tokens.size() - 1;
+}
+
+int dropped_after_abort = 0;
 
 // Checker state per channel
 struct ChannelCheck {
@@ -319,6 +341,7 @@ void check_record(Scoreboard& sb, const Record& r) {
     case kStatusAborted:
       c.closes_aborted++;
       if (!fr->tb_aborted) error("channel %d: aborted close of frame %d that was not aborted", r.channel, fr->id);
+      if (static_cast<int>(c.codeword) < fr->complete_at_abort) dropped_after_abort++;
       break;
     case kStatusOverrun:
       c.overrun_closes++;
@@ -577,7 +600,6 @@ int main(int argc, char** argv) {
   b.ready_percent = 100;
   b.run_to_idle(200000);
   b.check_accounting("phase 1");
-  collect();
 
   // Phase 2: latency, decoder idle, final codeword k = 249 with 17 beats
   std::printf("phase 2: latency\n");
@@ -620,10 +642,10 @@ int main(int argc, char** argv) {
     error("latency differs from the documented 116, 34 and 186 cycles");
   }
   b.check_accounting("phase 2");
-  collect();
 
   // Phase 3: sixteen channels interleaved, errors, aborts, DMA backpressure
   std::printf("phase 3: interleaved channels\n");
+  collect();
   b.reset(3);
   for (int round = 0; round < 4; round++) {
     for (int ch = 0; ch < kChannels; ch++) {
@@ -635,7 +657,18 @@ int main(int argc, char** argv) {
   b.ready_percent = 60;
   b.run_to_idle(3000000);
   b.check_accounting("phase 3");
-  collect();
+
+  // Phase 3b: aborts just after a codeword completes, so its queued job is dropped
+  std::printf("phase 3b: aborts behind queued codewords\n");
+  for (int ch = 0; ch < kChannels; ch += 2) {
+    Frame* fr = b.add(make_frame(ch, 498 + rand_int(0, 1000), 40, 0));
+    abort_frame_at(*fr, token_after_first_codeword(*fr));
+  }
+  b.token_percent = 100;
+  b.ready_percent = 100;
+  b.run_to_idle(1000000);
+  b.check_accounting("phase 3b");
+  if (dropped_after_abort == 0) error("no queued codeword was dropped by an abort");
 
   // Phase 4: reset in mid traffic, then traffic again from the first cycle
   std::printf("phase 4: reset in mid traffic\n");
@@ -643,6 +676,7 @@ int main(int argc, char** argv) {
   b.token_percent = 90;
   b.ready_percent = 50;
   for (int i = 0; i < 30000; i++) b.step();
+  collect();
   b.reset(2);
   for (int ch = 0; ch < kChannels; ch += 3) b.add(make_frame(ch, random_length(), 30, 5));
   b.run_to_idle(1000000);
@@ -666,9 +700,9 @@ int main(int argc, char** argv) {
   collect();
 
   std::printf("records %d, data beats %d, jobs %d; closes ok %d, aborted %d, overrun %d; refused frames %d; "
-              "failed codewords drained %d; cycles %llu\n",
+              "failed codewords drained %d; aborts that dropped a queued codeword %d; cycles %llu\n",
               b.sb.records, b.sb.beats, b.job_fires, totals_ok, totals_aborted, totals_overrun, totals_refused,
-              totals_failed, static_cast<unsigned long long>(b.cycle));
+              totals_failed, dropped_after_abort, static_cast<unsigned long long>(b.cycle));
   if (totals_overrun == 0 || totals_aborted == 0 || totals_failed == 0 || totals_ok < 60) {
     error("a case was not exercised: ok %d, aborted %d, overrun %d, failed %d", totals_ok, totals_aborted,
           totals_overrun, totals_failed);
