@@ -1,0 +1,172 @@
+#!/usr/bin/env python3
+"""Find the Es/N0 at which the floating-point model's symbol error rate is 1e-2."""
+
+import argparse
+import concurrent.futures
+import math
+import os
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+import float_model as fm  # noqa: E402
+import framegen as fg  # noqa: E402
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+OUTPUT = ROOT / "dv/tests/cases/ser_point.txt"
+
+TARGET_SER = 1e-2
+OFFSET_HZ = 500.0
+FRAME_BYTES = 1000
+LEAD_SYMBOLS = 100
+TAIL_SYMBOLS = 10
+RAMP_DELTA = 0x400
+SEARCH_SEED = 20417
+CHECK_SEED = 7919
+CHECK_DECADES = 0.1
+SLIP_RUN = 64
+
+
+def burst_errors(es_n0_db, seed, index, ramp_delta=RAMP_DELTA):
+    """Errors, counted symbols and the slip flag of one burst, or None when it was not found.
+
+    The burst gets a random timing phase, carrier phase and ramp phase, and the
+    offset alternates between +500 and -500 Hz with the burst index. The chain
+    starts from the burst detector, and the stream is the one of the latest
+    burst start before the sync word. A symbol is in error when its decided sector,
+    after the whole-sector correction of the sync correlation, differs from the
+    sent differential phase. The count runs from the first sync symbol to the end
+    of the frame.
+    """
+    rng = np.random.default_rng([seed, index])
+    frame = fg.Frame(FRAME_BYTES, int(rng.integers(0, 16)), index % 256,
+                     payload_seed=int(rng.integers(0, 2 ** 31)), first_phase=int(rng.integers(0, 8)))
+    delay = rng.uniform(0.0, 1.0)
+    offset = OFFSET_HZ if index % 2 else -OFFSET_HZ
+    baseband = fg.burst(frame, delay=delay, offset_hz=offset, es_n0_db=es_n0_db, rng=rng,
+                        carrier_phase=rng.uniform(0.0, 2 * np.pi),
+                        lead_symbols=LEAD_SYMBOLS, tail_symbols=TAIL_SYMBOLS)
+    mf = fm.matched_filter(baseband)
+    fires = fm.burst_detect(mf, ramp_delta=ramp_delta / 256, start_index=fm.MF_COEF.size)
+
+    # a false start in the lead noise is replaced by the ramp's own start, as in the timing unit
+    first_sync = (fg.RAMP_SYMBOLS + fg.RRC_SPAN / 2 + delay + LEAD_SYMBOLS) * 4 + fm.MF_COEF.size // 2
+    fires = [n for n in fires if n <= first_sync]
+    if not fires:
+        return None
+    result = fm.receive(mf, fires[-1])
+
+    # frame symbol index of every interpolated symbol
+    centre = result["bases"] + (4 * result["timing"]) % 1.0
+    sent = np.round((centre - 16) / 4 - fg.RRC_SPAN / 2 - delay - LEAD_SYMBOLS).astype(np.int64)
+    sync_end = np.flatnonzero(sent == fg.RAMP_SYMBOLS + len(fg.SYNC_WORD) - 1)
+    if sync_end.size == 0 or sync_end[0] < 16:
+        return None
+    end = sync_end[0]
+    peak = np.sum(np.exp(1j * result["theta"][end - 15:end + 1]) * np.conj(fm.SYNC_PHASORS))
+    shift = fm.sector_shift(peak, result["frequency"][end])
+
+    dphases = (frame.phases[1:] - frame.phases[:-1]) % fm.SECTORS
+    keep = (np.arange(sent.size) >= 1) & (sent >= fg.RAMP_SYMBOLS) & (sent < frame.phases.size)
+    decided = (result["sector"][keep] - shift) % fm.SECTORS
+    wrong = decided != dphases[sent[keep] - 1]
+    runs = np.convolve(wrong, np.ones(SLIP_RUN), mode="valid")
+    slipped = bool(runs.size and runs.max() > SLIP_RUN / 2)
+    return int(np.sum(wrong)), int(wrong.size), slipped
+
+
+class Point:
+    """Counts of one Es/N0 over at least a given number of symbols in bursts that did not slip."""
+
+    def __init__(self, es_n0_db, symbols, seed, pool):
+        self.es_n0_db = es_n0_db
+        per_burst = fg.frame_symbol_count(FRAME_BYTES) - fg.RAMP_SYMBOLS
+        count = -(-symbols // per_burst)
+        results = []
+        while True:
+            results += pool.map(burst_errors, [es_n0_db] * count, [seed] * count,
+                                range(len(results), len(results) + count))
+            found = [r for r in results if r is not None]
+            clean = [r for r in found if not r[2]]
+            self.errors = sum(r[0] for r in clean)
+            self.counted = sum(r[1] for r in clean)
+            if self.counted >= symbols:
+                break
+            count = -(-(symbols - self.counted) // per_burst)
+        self.bursts = len(results)
+        self.missed = len(results) - len(found)
+        self.slipped = len(found) - len(clean)
+        self.all_errors = sum(r[0] for r in found)
+        self.all_counted = sum(r[1] for r in found)
+        self.ser = self.errors / self.counted
+        self.all_ser = self.all_errors / self.all_counted
+
+    def __str__(self):
+        return (f"Es/N0 {self.es_n0_db:.3f} dB, SER {self.ser:.4e} ({self.errors}/{self.counted}), "
+                f"bursts {self.bursts}, missed {self.missed}, slipped {self.slipped}, "
+                f"SER with slips {self.all_ser:.4e}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--symbols", type=int, default=100000, help="symbols per bisection point")
+    parser.add_argument("--check-symbols", type=int, default=400000, help="symbols of the final measurement")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--low", type=float, default=12.0)
+    parser.add_argument("--high", type=float, default=22.0)
+    parser.add_argument("--steps", type=int, default=10)
+    parser.add_argument("--output", type=pathlib.Path, default=OUTPUT)
+    args = parser.parse_args()
+
+    # bisection on log SER with the same noise at every point
+    low, high = args.low, args.high
+    with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
+        for step in range(args.steps):
+            middle = (low + high) / 2
+            point = Point(middle, args.symbols, SEARCH_SEED, pool)
+            print(f"step {step}: {point}")
+            if point.ser > TARGET_SER:
+                low = middle
+            else:
+                high = middle
+        check = Point(round((low + high) / 2, 2), args.check_symbols, CHECK_SEED, pool)
+    print(f"check: {check}")
+    if check.missed:
+        print(f"FAIL: the burst detector missed {check.missed} bursts at the SER point")
+        return 1
+    if abs(math.log10(check.ser / TARGET_SER)) > CHECK_DECADES:
+        print(f"FAIL: the check run is more than {CHECK_DECADES} decades from the target")
+        return 1
+
+    args.output.parent.mkdir(parents=True, exist_ok=True)
+    args.output.write_text(
+        "# Es/N0 at which the floating-point model's symbol error rate is 1e-2, found by\n"
+        "# dv/pymodel/find_ser_point.py. Conditions: bursts at the channel-filter boundary,\n"
+        f"# 4 samples per symbol, {FRAME_BYTES}-byte frames, offset alternating +-{OFFSET_HZ:g} Hz,\n"
+        "# uniform random timing phase, carrier phase and ramp phase, Es/N0 as in the frame\n"
+        f"# generator, {LEAD_SYMBOLS} noise symbols before each burst, RAMP_DELTA 0x{RAMP_DELTA:X}, the\n"
+        "# stream of the latest burst start before the sync word.\n"
+        "# Errors are counted from the first sync symbol to the end of the frame after the\n"
+        "# whole-sector correction of the sync correlation. A burst in which 64 consecutive\n"
+        "# symbols hold more than 32 errors has slipped a sector: it is left out of ser and\n"
+        "# counted in slipped_bursts, and ser_with_slips includes it.\n"
+        f"es_n0_db {check.es_n0_db:.2f}\n"
+        f"ser {check.ser:.4e}\n"
+        f"errors {check.errors}\n"
+        f"symbols {check.counted}\n"
+        f"bursts {check.bursts}\n"
+        f"slipped_bursts {check.slipped}\n"
+        f"ser_with_slips {check.all_ser:.4e}\n"
+        f"ramp_delta 0x{RAMP_DELTA:X}\n"
+        f"offset_hz {OFFSET_HZ:g}\n"
+        f"frame_bytes {FRAME_BYTES}\n")
+    print(f"wrote {args.output.relative_to(ROOT) if args.output.is_relative_to(ROOT) else args.output}")
+    print("PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,307 @@
+"""Floating-point model of the lappet-rx receive chain, without quantization."""
+
+import numpy as np
+import reedsolo
+from scipy import signal
+
+try:
+    from . import lrx_tables
+except ImportError:
+    import lrx_tables
+
+# Rates and sizes
+ADC_RATE = 25.2e6
+SYMBOL_RATE = 10500.0
+SPS = 4
+CIC_DECIM = 150
+CIC_STAGES = 5
+CF_DECIM = 4
+NUM_CHANNELS = 16
+ACQUIRE_SAMPLES = 96
+PRE_TRIGGER = 16
+WINDOW = 32
+SECTORS = 8
+SYNC_LEN = 16
+RAMP_LEN = 4
+HEADER_BITS = 40
+LENGTH_MAX = 2000
+RS_K = 249
+RS_PARITY = 6
+
+MF_COEF = np.array(lrx_tables.MF_COEF, dtype=float)
+CF_COEF = np.array(lrx_tables.CF_COEF, dtype=float)
+SYNC_WORD = np.array(lrx_tables.SYNC_WORD, dtype=np.int64)
+SECTOR_TO_GRAY = np.array(lrx_tables.SECTOR_TO_GRAY, dtype=np.int64)
+SYNC_PHASORS = np.exp(1j * np.pi * SYNC_WORD / 4)
+
+# Gains of the bit-true chain, so the two can be compared sample for sample
+TUNER_GAIN = 32767.0 / 2 ** 17
+CIC_GAIN = float(CIC_DECIM) ** CIC_STAGES / 2 ** 32
+CF_SHIFT = 20  # spec question, see the bit-true model
+
+_CODEC = reedsolo.RSCodec(RS_PARITY, nsize=255, fcr=0, prim=0x11D, generator=2, c_exp=8)
+
+
+# Front end
+
+def tuner(adc, increment):
+    """Mix with exp(-j*phi), phi of word n = n * increment / 2**32 turns."""
+    n = np.arange(len(adc), dtype=np.uint64)
+    phase = (n * np.uint64(increment % 2 ** 32)) % np.uint64(2 ** 32)
+    return np.asarray(adc, dtype=complex) * np.exp(-2j * np.pi * phase.astype(float) / 2 ** 32) * TUNER_GAIN
+
+
+def cic(x):
+    """Five-stage CIC by 150 as its equivalent FIR, outputs at words n = 149, 299, ..."""
+    box = np.ones(CIC_DECIM)
+    taps = box
+    for _ in range(CIC_STAGES - 1):
+        taps = np.convolve(taps, box)
+    full = signal.fftconvolve(x, taps)[:len(x)]
+    return full[CIC_DECIM - 1::CIC_DECIM] / 2 ** 32
+
+
+def channel_filter(x):
+    """96-tap FIR at 168 kS/s, outputs at CIC bursts b = 3, 7, ... (period p = b // 4)."""
+    full = signal.lfilter(CF_COEF, [1.0], x)
+    return full[CF_DECIM - 1::CF_DECIM] / 2 ** CF_SHIFT
+
+
+def frontend(adc, increment):
+    return channel_filter(cic(tuner(adc, increment)))
+
+
+# Matched filter
+
+def matched_filter(x, gain=1.0):
+    """Output n is the filter over inputs n-32 .. n, so the group delay is 16 samples."""
+    return signal.lfilter(MF_COEF * gain, [1.0], np.asarray(x, dtype=complex))
+
+
+# Burst detector
+
+def burst_detect(mf, ramp_delta=6.0, noise_shift=8, squelch_open=None, squelch_close=None,
+                 squelch_hang=16, warm_up=64, start_index=0):
+    """Exact log2 powers, the four-sample mean and the noise floor of the burst detector.
+
+    Levels are in log2 units of the sample's power. Returns the indices where the
+    ramp condition rises while the channel is armed (the channel re-arms when the
+    squelch is closed, as with no frame open).
+    """
+    power = np.abs(np.asarray(mf)) ** 2
+    logp = np.where(power > 0, np.log2(np.maximum(power, 1e-300)), 0.0)
+    fires = []
+    history = [0.0, 0.0, 0.0]
+    noise = 0.0
+    squelch = False
+    below = 0
+    armed = False
+    above_prev = False
+    for n in range(start_index, len(logp)):
+        count = n - start_index
+        p = logp[n]
+        s = (p + sum(history)) / 4
+        history = [p, history[0], history[1]]
+        above = s > noise + ramp_delta
+        if squelch_open is not None:
+            if not squelch and s >= squelch_open:
+                squelch, below = True, 0
+            elif squelch and s < squelch_close:
+                below += 1
+                if below >= max(squelch_hang, 1):
+                    squelch, below = False, 0
+            elif squelch:
+                below = 0
+        if count == 3:
+            noise = s
+        elif count > 3 and not squelch:
+            shift = noise_shift
+            if count < warm_up:
+                shift = min(shift, 4)
+            if above:
+                shift += 4
+            noise += (s - noise) / 2 ** shift
+        fire = armed and above and not above_prev
+        armed = False if fire else (armed or (count >= warm_up and not squelch))
+        above_prev = above
+        if fire:
+            fires.append(n)
+    return fires
+
+
+# Timing
+
+def om_timing(mf, start):
+    """Oerder-Meyr over samples start+1 .. start+96: timing in symbols, 0 <= t < 1."""
+    index = np.arange(start + 1, start + 1 + ACQUIRE_SAMPLES)
+    line = np.sum(np.abs(mf[index]) ** 2 * (-1j) ** (index % 4))
+    return (-np.angle(line) / (2 * np.pi)) % 1.0
+
+
+def lagrange_weights(mu):
+    """Cubic Lagrange weights for x[-1], x[0], x[1], x[2] at 0 <= mu < 1."""
+    return np.array([-mu * (mu - 1) * (mu - 2) / 6,
+                     (mu + 1) * (mu - 1) * (mu - 2) / 2,
+                     -(mu + 1) * mu * (mu - 2) / 2,
+                     (mu + 1) * mu * (mu - 1) / 6])
+
+
+def symbol_positions(start, timing, end):
+    """Bases of the symbols of a burst that fired on `start`, with samples 0 .. end-1 available."""
+    centre = 4 * timing
+    whole = int(np.floor(centre)) % 4
+    base0 = start - PRE_TRIGGER + ((whole - start) % 4)
+    bases = np.arange(base0, end - 2, 4)
+    return bases, centre - np.floor(centre)
+
+
+def interpolate(mf, bases, mu):
+    h = lagrange_weights(mu)
+    return sum(h[k] * mf[bases - 1 + k] for k in range(4))
+
+
+# Detector
+
+def detect(symbols):
+    """Differential angle, eighth-power window, unwrapping and sector decision.
+
+    symbols[0] is the burst_start symbol. Returns theta, the frequency used by
+    every symbol (radians per symbol), the corrected angle and the sector.
+    """
+    symbols = np.asarray(symbols, dtype=complex)
+    reference = np.concatenate([[1.0 + 0j], symbols[:-1]])
+    theta = np.angle(symbols * np.conj(reference))
+    rotor = np.exp(8j * theta)
+    rotor[0] = 0
+    sums = np.cumsum(rotor)
+    sums[WINDOW + 1:] -= sums[1:-WINDOW]
+    raw = np.angle(sums) / 8
+    step = 2 * np.pi / 8
+    frequency = np.zeros(len(symbols))
+    fprev = 0.0
+    for k in range(1, len(symbols)):
+        frequency[k] = fprev
+        d = (raw[k] - fprev + step / 2) % step - step / 2
+        fprev = fprev + d
+    corrected = np.angle(np.exp(1j * (theta - frequency)))
+    sector = np.floor((corrected + np.pi / 8) / (np.pi / 4)).astype(np.int64) % SECTORS
+    return theta, frequency, corrected, sector
+
+
+def sector_bits(sectors):
+    gray = SECTOR_TO_GRAY[np.asarray(sectors, dtype=np.int64) % SECTORS]
+    return np.stack([(gray >> 2) & 1, (gray >> 1) & 1, gray & 1], axis=1).reshape(-1)
+
+
+# Frame sync and frame decoding
+
+def sync_correlation(theta):
+    """C[n] over the 16 most recent uncorrected differential angles, n = 15 .. len-1."""
+    phasors = np.exp(1j * np.asarray(theta))
+    return np.correlate(phasors, SYNC_PHASORS, mode="valid")
+
+
+def sector_shift(peak, frequency):
+    """Whole sectors between the detector's estimate and the offset seen by the sync word."""
+    return int(np.round((np.angle(peak) - frequency) / (np.pi / 4))) % SECTORS
+
+
+def crc16(data):
+    crc = 0xFFFF
+    for byte in bytes(data):
+        crc ^= byte << 8
+        for _ in range(8):
+            crc = ((crc << 1) ^ 0x1021) if crc & 0x8000 else (crc << 1)
+            crc &= 0xFFFF
+    return crc
+
+
+def bits_value(bits):
+    value = 0
+    for bit in bits:
+        value = (value << 1) | int(bit)
+    return value
+
+
+def parse_header(bits):
+    length = bits_value(bits[0:12])
+    frame_type = bits_value(bits[12:16])
+    sequence = bits_value(bits[16:24])
+    word = (length << 12) | (frame_type << 8) | sequence
+    good = bits_value(bits[24:40]) == crc16(word.to_bytes(3, "big")) and 1 <= length <= LENGTH_MAX
+    return length, frame_type, sequence, good
+
+
+def descramble(bits, frame_type, sequence):
+    state = 0x4000 | (frame_type << 8) | sequence
+    out = np.empty(len(bits), dtype=np.int64)
+    for k, bit in enumerate(bits):
+        feedback = ((state >> 14) ^ (state >> 13)) & 1
+        state = ((state << 1) | feedback) & 0x7FFF
+        out[k] = int(bit) ^ feedback
+    return out
+
+
+def codeword_lengths(length):
+    full, rest = divmod(length, RS_K)
+    return [RS_K] * full + ([rest] if rest else [])
+
+
+def decode_payload(bits, length, frame_type, sequence):
+    """Descramble and RS-decode. Returns payload, corrected bytes per codeword, failed flags."""
+    coded_bytes = length + RS_PARITY * len(codeword_lengths(length))
+    coded = bytes(np.packbits(descramble(bits[:8 * coded_bytes], frame_type, sequence).astype(np.uint8)))
+    payload = bytearray()
+    corrected, failed = [], []
+    start = 0
+    for k in codeword_lengths(length):
+        word = coded[start:start + k + RS_PARITY]
+        start += k + RS_PARITY
+        try:
+            message, _, errata = _CODEC.decode(word)
+            payload += message
+            corrected.append(len(errata))
+            failed.append(False)
+        except reedsolo.ReedSolomonError:
+            payload += word[:k]
+            corrected.append(0)
+            failed.append(True)
+    return bytes(payload), corrected, failed
+
+
+def frame_symbols(length):
+    coded_bytes = length + RS_PARITY * len(codeword_lengths(length))
+    return -(-(HEADER_BITS + 8 * coded_bytes) // 3)
+
+
+def receive(mf, start, threshold=12.0):
+    """Receive one burst from the matched filter output given its burst start index.
+
+    Returns a dict with the timing, the symbols, the detector outputs and, when a
+    sync passes the threshold and its header the CRC, the decoded frame.
+    """
+    timing = om_timing(mf, start)
+    bases, mu = symbol_positions(start, timing, len(mf))
+    symbols = interpolate(mf, bases, mu)
+    theta, frequency, corrected, sector = detect(symbols)
+    result = {"timing": timing, "bases": bases, "symbols": symbols, "theta": theta,
+              "frequency": frequency, "corrected": corrected, "sector": sector, "frame": None}
+    corr = sync_correlation(theta[1:])
+    peaks = np.flatnonzero(np.abs(corr) >= threshold)
+    for peak in peaks:
+        end = peak + 1 + 15 + 1
+        shift = sector_shift(corr[peak], frequency[end - 1])
+        fixed = (sector[end:] - shift) % SECTORS
+        bits = sector_bits(fixed)
+        if len(bits) < HEADER_BITS:
+            continue
+        length, frame_type, sequence, good = parse_header(bits)
+        if not good or frame_symbols(length) > len(fixed):
+            continue
+        payload, cw_corrected, cw_failed = decode_payload(bits[HEADER_BITS:], length, frame_type, sequence)
+        result["frame"] = {"sync_symbol": end - 1, "sector_shift": shift, "length": length,
+                           "frame_type": frame_type, "sequence": sequence, "payload": payload,
+                           "corrected": cw_corrected, "failed": cw_failed,
+                           "frequency": frequency[end - 1] + shift * np.pi / 4}
+        break
+    return result
