@@ -10,7 +10,9 @@ symbols and turns its angle into a timing estimate with the CORDIC. The unit
 then replays the buffered samples from four symbols before the detection point
 through a cubic Lagrange interpolator at full speed, and after the replay it
 interpolates each symbol as soon as the last sample it needs has been written.
-The estimate found at acquisition is held for the rest of the burst.
+After the acquisition the estimator keeps running on a sliding window of 32
+symbols, and every later symbol follows its newest estimate, so a symbol clock
+offset is tracked by slipping or stuffing one sample now and then.
 
 Sixteen channels share one RAM port, one estimator datapath and one
 interpolator. Per-channel state is kept in register arrays indexed by the
@@ -79,12 +81,15 @@ next sample, which then sees ``fill = 0`` and zero sums, so the window holds
 only samples that arrived after the event. For a burst that fired on period
 ``P0`` these are the periods ``P0+1`` onwards.
 
-Acquisition
------------
+Acquisition and sliding estimates
+---------------------------------
 
 A counter runs from the first sample after the burst start. When the 96th
 sample (period ``P0+96``) has been added, the sums ``re`` and ``im`` (which
-then hold exactly those 96 samples) are normalized and passed to the CORDIC::
+then hold exactly those 96 samples) give the acquisition estimate. From then
+on every sample ``r`` of the channel gives an estimate ``tau(r)`` in the same
+way, from the window of the samples ``max(P0+1, r-127)`` to ``r``. The sums
+are normalized and passed to the CORDIC::
 
     sh = min(rs(re), rs(im))           rs(v): redundant sign bits of the 48-bit v (0..47)
     x  = (re << sh) >>> 30             18 bits signed
@@ -95,6 +100,10 @@ then hold exactly those 96 samples) are normalized and passed to the CORDIC::
 The CORDIC is ``lrx_cordic`` with 18-bit inputs and 16-bit angles. Its angle
 is within 1 LSB of ``atan2(y, x)`` for these inputs, and the tests compare the
 timing with ``-atan2(im, re)`` of the exact sums within 8 LSB.
+
+The acquisition estimate is ``tau(P0+96)``. The estimates stop at the
+channel's next burst start, and the estimates of the samples up to that
+start's period are still used by the ending stream.
 
 Sign convention: the squared envelope peaks at the symbol centres, so with the
 centres at sample positions ``4*m + c`` (``c`` in samples, measured on the
@@ -107,17 +116,38 @@ Symbol positions
 ----------------
 
 A symbol is interpolated at the position ``base + mu / 16384`` samples, where
-``base`` is a period index and ``mu`` a 14-bit fraction. From the estimate
-``mu = timing[13:0]`` and every ``base`` is congruent to ``timing[15:14]``
-modulo 4. The first symbol of the burst is the earliest such position with
+``base`` is a period index and ``mu`` a 14-bit fraction, with the estimate
+``timing``. The low 16 bits of the position in units of 1/16,384 sample are
+always equal to ``timing``, so ``mu = timing[13:0]`` and ``base`` is congruent
+to ``timing[15:14]`` modulo 4.
+
+Symbol 0 uses the acquisition estimate and is the earliest such position with
 ``base >= P0 - 16`` (a pre-trigger of four symbols)::
 
     base0 = P0 - 16 + ((timing[15:14] - P0[1:0]) mod 4)        (mod 256)
 
-and symbol ``k`` has ``base = base0 + 4*k``. Its cubic support is the
-samples ``base-1`` to ``base+2``. The symbol reports ``period = base``,
-``timing``, the ``power`` of the burst start event, and ``burst_start`` set on
-symbol 0 only.
+Symbol ``k`` (``k >= 1``) starts from its nominal base ``nominal = base[k-1] +
+4``. If ``nominal <= P0 + 96`` it keeps the acquisition estimate and
+``base = nominal``. Otherwise it uses the estimate of the window that ends at
+its nominal base sample::
+
+    timing[k] = tau(nominal)
+    step      = timing[k] - timing[k-1]              (16-bit two's complement)
+    position  = nominal * 16384 + mu[k-1] + step     (22 bits, modulo)
+    base[k]   = position >> 14
+    mu[k]     = position & 16383
+
+The step is read as a signed 16-bit number, so an estimate that moves across
+the symbol boundary (from 65,500 to 40, say) is a small step of +76. When the
+fraction wraps, ``base`` moves by 3 or 5 instead of 4, which slips or stuffs a
+sample, and a written sample then completes no symbol or two. The estimate of
+the nominal base sample arrives 27 cycles after that sample and so before the
+next sample of the channel, which means a symbol that moves back by one sample
+is still found in time.
+
+Every symbol's cubic support is the samples ``base-1`` to ``base+2``. The
+symbol reports ``period = base``, its ``timing``, the ``power`` of the burst
+start event, and ``burst_start`` set on symbol 0 only.
 
 The burst's stream runs until the channel's next burst start. If that start
 fired on period ``P1``, the old stream ends with the last symbol whose support
@@ -164,33 +194,44 @@ Scheduling
 
 The interpolator takes one symbol every five cycles: four RAM reads and one
 cycle to start the next symbol. A channel has a symbol ready when its stream
-runs, the sample ``base + 2`` has been written and the end rule above allows
-it. A ready symbol whose last support sample is one of the channel's four
-newest samples is real time, and the others belong to a replay. Real-time
-symbols are served first, and each class is served round robin over the
-channels. The reads of one symbol are suspended while an input sample holds
-the port.
+runs, the position of its next symbol is known, the sample ``base + 2`` has
+been written and the end rule above allows it. A ready symbol whose last
+support sample is one of the channel's four newest samples is real time, and
+the others belong to a replay. Real-time symbols are served first, and each
+class is served round robin over the channels. The reads of one symbol are
+suspended while an input sample holds the port.
+
+The position of the next symbol is worked out in the cycle after its
+predecessor starts, from the estimate history (the last 16 estimates of each
+channel), or when the estimate of its nominal base sample arrives from the
+CORDIC. Before the acquisition point no estimate is needed.
 
 A symbol is started only if the output FIFO has room for it when it comes
 out, counting the symbols already in the interpolator. The FIFO holds 16
 symbols and therefore never overflows. While ``i_ready`` is low the symbols
 wait in the channels' stream positions, and nothing is lost as long as the
-oldest sample of a pending symbol is read before it is overwritten.
+oldest sample of a pending symbol is read before it is overwritten and its
+estimate is still in the history.
 
 Latency and stall tolerance
 ---------------------------
 
 A real-time symbol appears at ``o_valid`` at most 25 cycles after the
-``i_valid`` cycle of its last support sample, when ``i_ready`` is high and the
-FIFO is empty. The replay of a burst begins 28 cycles after its 96th sample.
-Its oldest sample, ``P0 - 17`` at most, is overwritten by the sample
-``P0 + 111``, which comes at least 15 channel samples (600 cycles when a
-single channel is enabled) after the 96th. The replay needs at most 27
-symbols of 5 cycles, so ``i_ready`` may be held low for up to 400 cycles in
-total during the 600 cycles after an acquisition. With more channels enabled
-the samples of each channel are further apart and the margin grows in
-proportion. An assertion checks every interpolator read against the
-overwrite.
+``i_valid`` cycle of its last support sample, when ``i_ready`` is high, the
+FIFO is empty and its estimate moved by less than a quarter symbol from its
+predecessor's. A larger step can move the symbol back by two samples, and it
+then waits for its estimate, which gives a bound of 52 cycles.
+
+The replay of a burst begins 29 cycles after the ``i_valid`` cycle of its
+96th sample. Its oldest sample, ``P0 - 17`` at most, is overwritten by the
+sample ``P0 + 111``, which comes at least 15 channel samples (600 cycles when
+a single channel is enabled) after the 96th, and the estimate history also
+covers 15 samples of lag. The replay needs at most 28 symbols of 5 cycles, so
+``i_ready`` may be held low for up to 400 cycles in total during the 600
+cycles after an acquisition. With more channels enabled the samples of each
+channel are further apart and the margin grows in proportion. Assertions check
+every interpolator read against the overwrite, every stream against a lag of
+a buffer length and every history read against the history depth.
 
 Per-channel state
 -----------------
@@ -206,8 +247,13 @@ acquire, count      1, 7   Acquisition running, samples added since the start
 pending             1      Burst start seen, not yet applied to a sample
 start period/power  8, 16  Period and power of the latest burst start
 run                 1      The channel's symbol stream is running
-base, mu            8, 14  Position of the next symbol
+base, mu            8, 14  Position of the next symbol (nominal until resolved)
+resolved            1      The next symbol's position is final
 timing, power       16,16  Estimate and power of the running burst
+acquired period     8      ``P0 + 96`` of the running burst
+tracking            1      The stream has passed the acquisition point
+estimated           8      Period of the newest sliding estimate
+history             16x16  Sliding estimates by period modulo 16
 first               1      The next symbol is the burst's first
 stop, stop period   1, 8   End rule of the running stream after a new start
 ==================  =====  ======================================================
@@ -220,11 +266,12 @@ Pipeline
 --------
 
 An accepted sample passes through the RAM access (cycles ``t+1`` and ``t+2``),
-the squares, the sums of squares, the exponent shift, the difference with the
-old term (with the fill count update) and the window sum update, which is
-written in cycle ``t+6``. The normalization takes two more cycles and the
-CORDIC 18, so an acquisition's timing is known 28 cycles after its last
-sample. The channel state is read and written in one cycle per stage, and the
+the registered old word, the squares, the sums of squares, the exponent
+shift, the difference with the old term (with the fill count update) and the
+window sum update, which is written at the end of cycle ``t+7``. The
+normalization takes two more cycles and the CORDIC 18, so every estimate is
+known 27 cycles after the ``i_valid`` cycle of its sample. The interpolator
+takes 8 cycles after its fourth read. The channel state is read and written in one cycle per stage, and the
 next sample of any channel is at least 40 cycles behind, so no forwarding is
 needed. The scheduler's ready flags are one cycle old, which is safe because
 a channel's position moves only when it starts a symbol and no symbol starts
@@ -235,7 +282,10 @@ Assertions
 
 * An input sample never arrives while the previous one still needs the RAM
   port, and the samples of a channel carry consecutive periods.
-* Every interpolator read finds its sample not yet overwritten.
+* Every interpolator read finds its sample not yet overwritten, no running
+  stream falls 125 samples behind its channel, and every position resolved
+  from the history finds its estimate there. One position is never resolved
+  twice in a cycle.
 * The FIFO is never pushed when full, and the number of symbols in flight
   plus the FIFO level never exceeds its depth.
 * ``o_symbol`` is stable while ``o_valid`` is high and ``i_ready`` low.

@@ -4,6 +4,7 @@
 // four symbols before the detection point: buffered symbols are replayed at
 // full speed, and afterwards each symbol is interpolated as soon as its last
 // support sample is written. Real-time symbols are started ahead of replays.
+// After the acquisition every symbol moves with the newest sliding estimate.
 
 module lrx_timing
   import lrx_pkg::*;
@@ -32,6 +33,9 @@ module lrx_timing
   localparam int FIFO_DEPTH = 16;
   localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int REALTIME_SAMPLES = 4;
+  localparam int HISTORY_LOG2 = 4;
+  localparam int HISTORY = 1 << HISTORY_LOG2;
+  localparam int POSITION_W = PERIOD_W + MU_W;
 
   typedef struct packed {
     chan_t   channel;
@@ -68,26 +72,46 @@ module lrx_timing
   logic                           port_busy;
 
   // Per-channel state
-  period_t                        newest_r          [NUM_CHANNELS];
+  period_t                        newest_r                 [NUM_CHANNELS];
   chan_mask_t                     written_r;
   chan_mask_t                     pending_r;
   chan_mask_t                     estimate_wait_r;
-  period_t                        start_period_r    [NUM_CHANNELS];
-  power_t                         start_power_r     [NUM_CHANNELS];
+  period_t                        start_period_r           [NUM_CHANNELS];
+  power_t                         start_power_r            [NUM_CHANNELS];
   chan_mask_t                     run_r;
   chan_mask_t                     stop_r;
-  period_t                        stop_period_r     [NUM_CHANNELS];
-  period_t                        base_r            [NUM_CHANNELS];
-  logic        [        MU_W-1:0] mu_r              [NUM_CHANNELS];
-  timing_t                        timing_r          [NUM_CHANNELS];
-  power_t                         power_r           [NUM_CHANNELS];
+  period_t                        stop_period_r            [NUM_CHANNELS];
+  period_t                        base_r                   [NUM_CHANNELS];
+  logic        [        MU_W-1:0] mu_r                     [NUM_CHANNELS];
+  timing_t                        timing_r                 [NUM_CHANNELS];
+  power_t                         power_r                  [NUM_CHANNELS];
   chan_mask_t                     first_r;
 
   // Estimator result
   logic                           estimate_valid;
+  logic                           estimate_acquired;
   chan_t                          estimate_channel;
+  period_t                        estimate_period;
   timing_t                        estimate_timing;
   logic                           estimate_accept;
+  logic                           track_accept;
+  period_t                        track_to_stop;
+
+  // Tracking: estimate history and the position of the next symbol
+  period_t                        acquired_period_r        [NUM_CHANNELS];
+  period_t                        estimated_r              [NUM_CHANNELS];
+  timing_t                        history_r                [NUM_CHANNELS] [HISTORY];
+  chan_mask_t                     resolved_r;
+  chan_mask_t                     tracking_r;
+  logic                           resolve_check_r;
+  logic                           track_resolve;
+  logic                           history_resolve;
+  logic                           trivial_resolve;
+  period_t                        resolve_from_acquisition;
+  period_t                        resolve_age;
+  logic        [  POSITION_W-1:0] track_position;
+  logic        [  POSITION_W-1:0] history_position;
+  timing_t                        history_timing;
   period_t                        first_base;
   logic        [             1:0] grid_offset;
 
@@ -119,16 +143,16 @@ module lrx_timing
   logic        [         TAP_W:0] job_reads_r;
   logic                           capture_r;
   logic        [       TAP_W-1:0] capture_tap_r;
-  word_t                          taps_r            [        TAPS];
+  word_t                          taps_r                   [        TAPS];
   logic                           engine_read;
   period_t                        read_period;
   logic                           last_capture;
 
   // Interpolator and output
   logic                           farrow_valid;
-  exponent_t                      farrow_exponent_in[        TAPS];
-  logic signed [   MF_MANT_W-1:0] farrow_i_in       [        TAPS];
-  logic signed [   MF_MANT_W-1:0] farrow_q_in       [        TAPS];
+  exponent_t                      farrow_exponent_in       [        TAPS];
+  logic signed [   MF_MANT_W-1:0] farrow_i_in              [        TAPS];
+  logic signed [   MF_MANT_W-1:0] farrow_q_in              [        TAPS];
   logic                           farrow_out_valid;
   exponent_t                      farrow_exponent;
   logic signed [       SYM_W-1:0] farrow_i;
@@ -206,7 +230,9 @@ module lrx_timing
       .i_old_i       (ram_rdata.i),
       .i_old_q       (ram_rdata.q),
       .o_valid       (estimate_valid),
+      .o_acquired    (estimate_acquired),
       .o_channel     (estimate_channel),
+      .o_period      (estimate_period),
       .o_timing      (estimate_timing)
   );
 
@@ -214,9 +240,52 @@ module lrx_timing
   assign grid_offset = estimate_timing[TIMING_W-1-:2] - start_period_r[estimate_channel][1:0];
   assign first_base = start_period_r[estimate_channel] - period_t'(PRE_SAMPLES)
                       + period_t'(grid_offset);
-  assign estimate_accept = estimate_valid && estimate_wait_r[estimate_channel]
+  assign estimate_accept = estimate_valid && estimate_acquired && estimate_wait_r[estimate_channel]
                            && i_enable[estimate_channel]
                            && !(i_burst_start_valid && i_burst_start.channel == estimate_channel);
+
+  // Sliding estimates of a running stream, up to its end rule
+  assign track_to_stop = stop_period_r[estimate_channel] - estimate_period;
+  assign track_accept = estimate_valid && !estimate_acquired && i_enable[estimate_channel]
+                        && run_r[estimate_channel]
+                        && (!stop_r[estimate_channel] || !track_to_stop[PERIOD_W-1]);
+
+  // The next symbol's position moves by the step from the estimate in use to
+  // the estimate of the window ending at its nominal base sample. A jump of
+  // more than half a symbol reads as the short way round.
+  function automatic logic [POSITION_W-1:0] moved(period_t base, logic [MU_W-1:0] mu, timing_t from,
+                                                  timing_t to);
+    timing_t step;
+    step = to - from;
+    return {base, mu} + {{(POSITION_W - TIMING_W) {step[TIMING_W-1]}}, step};
+  endfunction
+
+  // Estimate arriving now for the nominal base of an unresolved channel
+  assign track_resolve = track_accept && !resolved_r[estimate_channel]
+                         && base_r[estimate_channel] == estimate_period;
+  assign track_position = moved(
+      base_r[estimate_channel], mu_r[estimate_channel], timing_r[estimate_channel], estimate_timing
+  );
+
+  // The cycle after a start: resolve from the acquisition or the history
+  assign resolve_from_acquisition = base_r[job_channel_r] - acquired_period_r[job_channel_r];
+  assign resolve_age = estimated_r[job_channel_r] - base_r[job_channel_r];
+  assign trivial_resolve = resolve_check_r && !resolved_r[job_channel_r] && !tracking_r[job_channel_r]
+                           && (resolve_from_acquisition[PERIOD_W-1] || resolve_from_acquisition == '0);
+  assign history_resolve = resolve_check_r && !resolved_r[job_channel_r] && !trivial_resolve
+                           && !resolve_age[PERIOD_W-1];
+  assign history_timing = history_r[job_channel_r][base_r[job_channel_r][HISTORY_LOG2-1:0]];
+  assign history_position = moved(
+      base_r[job_channel_r], mu_r[job_channel_r], timing_r[job_channel_r], history_timing
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      resolve_check_r <= 1'b0;
+    end else begin
+      resolve_check_r <= issue;
+    end
+  end
 
   // Channel state
   always_ff @(posedge i_clk) begin
@@ -227,15 +296,19 @@ module lrx_timing
       run_r           <= '0;
       stop_r          <= '0;
       first_r         <= '0;
+      resolved_r      <= '0;
+      tracking_r      <= '0;
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        newest_r[channel]       <= '0;
-        start_period_r[channel] <= '0;
-        start_power_r[channel]  <= '0;
-        stop_period_r[channel]  <= '0;
-        base_r[channel]         <= '0;
-        mu_r[channel]           <= '0;
-        timing_r[channel]       <= '0;
-        power_r[channel]        <= '0;
+        acquired_period_r[channel] <= '0;
+        estimated_r[channel]       <= '0;
+        newest_r[channel]          <= '0;
+        start_period_r[channel]    <= '0;
+        start_power_r[channel]     <= '0;
+        stop_period_r[channel]     <= '0;
+        base_r[channel]            <= '0;
+        mu_r[channel]              <= '0;
+        timing_r[channel]          <= '0;
+        power_r[channel]           <= '0;
       end
     end else begin
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
@@ -246,6 +319,8 @@ module lrx_timing
           run_r[channel]           <= 1'b0;
           stop_r[channel]          <= 1'b0;
           first_r[channel]         <= 1'b0;
+          resolved_r[channel]      <= 1'b0;
+          tracking_r[channel]      <= 1'b0;
         end else begin
           // Sample written
           if (write_valid_r && write_sample_r.channel == chan_t'(channel)) begin
@@ -259,22 +334,53 @@ module lrx_timing
             estimate_wait_r[channel] <= 1'b1;
           end
 
-          // Symbol started
+          // Symbol started, the next one is at its nominal place until resolved
           if (issue && pick == chan_t'(channel)) begin
-            base_r[channel]  <= base_r[channel] + period_t'(SAMPLES_PER_SYMBOL);
-            first_r[channel] <= 1'b0;
+            base_r[channel]     <= base_r[channel] + period_t'(SAMPLES_PER_SYMBOL);
+            first_r[channel]    <= 1'b0;
+            resolved_r[channel] <= 1'b0;
+          end
+
+          if (job_channel_r == chan_t'(channel)) begin
+            if (trivial_resolve) begin
+              resolved_r[channel] <= 1'b1;
+            end else if (history_resolve) begin
+              resolved_r[channel] <= 1'b1;
+              tracking_r[channel] <= 1'b1;
+              base_r[channel]     <= history_position[POSITION_W-1-:PERIOD_W];
+              mu_r[channel]       <= history_position[MU_W-1:0];
+              timing_r[channel]   <= history_timing;
+            end
+          end
+
+          // Sliding estimate
+          if (track_accept && estimate_channel == chan_t'(channel)) begin
+            history_r[channel][estimate_period[HISTORY_LOG2-1:0]] <= estimate_timing;
+            estimated_r[channel] <= estimate_period;
+            if (track_resolve) begin
+              resolved_r[channel] <= 1'b1;
+              tracking_r[channel] <= 1'b1;
+              base_r[channel]     <= track_position[POSITION_W-1-:PERIOD_W];
+              mu_r[channel]       <= track_position[MU_W-1:0];
+              timing_r[channel]   <= estimate_timing;
+            end
           end
 
           // Acquisition complete
           if (estimate_accept && estimate_channel == chan_t'(channel)) begin
-            estimate_wait_r[channel] <= 1'b0;
-            run_r[channel]           <= 1'b1;
-            stop_r[channel]          <= 1'b0;
-            first_r[channel]         <= 1'b1;
-            base_r[channel]          <= first_base;
-            mu_r[channel]            <= estimate_timing[MU_W-1:0];
-            timing_r[channel]        <= estimate_timing;
-            power_r[channel]         <= start_power_r[channel];
+            estimate_wait_r[channel]                              <= 1'b0;
+            run_r[channel]                                        <= 1'b1;
+            stop_r[channel]                                       <= 1'b0;
+            first_r[channel]                                      <= 1'b1;
+            resolved_r[channel]                                   <= 1'b1;
+            tracking_r[channel]                                   <= 1'b0;
+            acquired_period_r[channel]                            <= estimate_period;
+            estimated_r[channel]                                  <= estimate_period;
+            history_r[channel][estimate_period[HISTORY_LOG2-1:0]] <= estimate_timing;
+            base_r[channel]                                       <= first_base;
+            mu_r[channel]                                         <= estimate_timing[MU_W-1:0];
+            timing_r[channel]                                     <= estimate_timing;
+            power_r[channel]                                      <= start_power_r[channel];
           end
 
           // Burst start: end the running stream at its period
@@ -302,7 +408,8 @@ module lrx_timing
       last_support = base_r[channel] + period_t'(2);
       age = newest_r[channel] - last_support;
       to_stop = stop_period_r[channel] - last_support;
-      ready_nxt[channel] = i_enable[channel] && run_r[channel] && written_r[channel]
+      ready_nxt[channel] = i_enable[channel] && run_r[channel] && resolved_r[channel]
+                           && written_r[channel]
                            && !age[PERIOD_W-1] && (!stop_r[channel] || !to_stop[PERIOD_W-1]);
       realtime_nxt[channel] = ready_nxt[channel] && age < period_t'(REALTIME_SAMPLES);
     end
@@ -483,9 +590,20 @@ module lrx_timing
       to_stop = stop_period_r[channel] - last_support;
       lagging[channel] = i_enable[channel] && run_r[channel] && written_r[channel]
                          && (!stop_r[channel] || !to_stop[PERIOD_W-1])
-                         && age > period_t'(BUFFER_SAMPLES - 4) && age < period_t'(256 - 4);
+                         && age > period_t'(BUFFER_SAMPLES - 4) && age < period_t'(256 - 8);
     end
   end
+
+  history_kept_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   history_resolve |-> resolve_age < period_t'(HISTORY))
+  else $error("lrx_timing: the estimate for a symbol left the history");
+
+  resolve_exclusive_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   track_resolve |-> !((trivial_resolve || history_resolve)
+                                       && job_channel_r == estimate_channel))
+  else $error("lrx_timing: two resolutions of one symbol position");
 
   stream_not_lapped_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lagging == '0)

@@ -1,8 +1,8 @@
 // Oerder-Meyr timing estimator. Each written sample adds the symbol-rate DFT
 // term of its squared magnitude to its channel's window sums and removes the
-// term of the sample it overwrites once the window holds 128 samples. The
-// 96th sample after a burst start sends the normalized sums to the CORDIC,
-// whose angle gives the timing of the burst.
+// term of the sample it overwrites once the window holds 128 samples. From the
+// 96th sample after a burst start on, every sample sends the normalized sums
+// to the CORDIC, whose angle gives the timing. The 96th gives the acquisition.
 
 module lrx_timing_estimator
   import lrx_pkg::*;
@@ -17,7 +17,9 @@ module lrx_timing_estimator
     input  logic signed [MF_MANT_W-1:0] i_old_i,
     input  logic signed [MF_MANT_W-1:0] i_old_q,
     output logic                        o_valid,
+    output logic                        o_acquired,
     output chan_t                       o_channel,
+    output period_t                     o_period,
     output timing_t                     o_timing
 );
 
@@ -33,6 +35,7 @@ module lrx_timing_estimator
   localparam int ACQ_SAMPLES = 96;
   localparam int ACQ_W = 7;
   localparam int SHIFT_W = 6;
+  localparam int TAG_W = 1 + CHAN_W + PERIOD_W;
 
   typedef logic [TERM_W-1:0] term_t;
   typedef logic signed [SUM_W-1:0] sum_t;
@@ -42,7 +45,7 @@ module lrx_timing_estimator
   // Stage 1: registered samples
   logic                          s1_valid_r;
   chan_t                         s1_channel_r;
-  logic        [            1:0] s1_phase_r;
+  period_t                       s1_period_r;
   logic                          s1_clear_r;
   exponent_t                     s1_new_exp_r;
   exponent_t                     s1_old_exp_r;
@@ -54,7 +57,7 @@ module lrx_timing_estimator
   // Stage 2: squares
   logic                          s2_valid_r;
   chan_t                         s2_channel_r;
-  logic        [            1:0] s2_phase_r;
+  period_t                       s2_period_r;
   logic                          s2_clear_r;
   exponent_t                     s2_new_exp_r;
   exponent_t                     s2_old_exp_r;
@@ -64,7 +67,7 @@ module lrx_timing_estimator
   // Stage 3: power sums
   logic                          s3_valid_r;
   chan_t                         s3_channel_r;
-  logic        [            1:0] s3_phase_r;
+  period_t                       s3_period_r;
   logic                          s3_clear_r;
   exponent_t                     s3_new_exp_r;
   exponent_t                     s3_old_exp_r;
@@ -74,7 +77,7 @@ module lrx_timing_estimator
   // Stage 4: terms
   logic                          s4_valid_r;
   chan_t                         s4_channel_r;
-  logic        [            1:0] s4_phase_r;
+  period_t                       s4_period_r;
   logic                          s4_clear_r;
   term_t                         s4_new_term_r;
   term_t                         s4_old_term_r;
@@ -82,9 +85,10 @@ module lrx_timing_estimator
   // Stage 5: window difference
   logic                          s5_valid_r;
   chan_t                         s5_channel_r;
-  logic        [            1:0] s5_phase_r;
+  period_t                       s5_period_r;
   logic                          s5_clear_r;
   logic                          s5_launch_r;
+  logic                          s5_first_r;
   logic signed [     DIFF_W-1:0] s5_diff_r;
 
   // Stage 6: normalization shift
@@ -93,12 +97,16 @@ module lrx_timing_estimator
   sum_t                          s6_im_r;
   logic        [    SHIFT_W-1:0] s6_shift_r;
   chan_t                         s6_channel_r;
+  period_t                       s6_period_r;
+  logic                          s6_first_r;
 
   // Stage 7: CORDIC input
   logic                          s7_valid_r;
   logic signed [   CORDIC_W-1:0] s7_x_r;
   logic signed [   CORDIC_W-1:0] s7_y_r;
   chan_t                         s7_channel_r;
+  period_t                       s7_period_r;
+  logic                          s7_first_r;
 
   // Per-channel state
   fill_t                         fill_r           [NUM_CHANNELS];
@@ -128,7 +136,7 @@ module lrx_timing_estimator
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [     CORDIC_W:0] cordic_magnitude;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [     CHAN_W-1:0] cordic_tag;
+  logic        [      TAG_W-1:0] cordic_tag;
   logic                          cordic_valid;
 
   always_ff @(posedge i_clk) begin
@@ -154,7 +162,7 @@ module lrx_timing_estimator
   // Squares, power sums and terms
   always_ff @(posedge i_clk) begin
     s1_channel_r       <= i_sample.channel;
-    s1_phase_r         <= i_sample.period[1:0];
+    s1_period_r        <= i_sample.period;
     s1_clear_r         <= i_clear;
     s1_new_exp_r       <= i_sample.exponent;
     s1_old_exp_r       <= i_old_exponent;
@@ -164,7 +172,7 @@ module lrx_timing_estimator
     s1_old_q_r         <= i_old_q;
 
     s2_channel_r       <= s1_channel_r;
-    s2_phase_r         <= s1_phase_r;
+    s2_period_r        <= s1_period_r;
     s2_clear_r         <= s1_clear_r;
     s2_new_exp_r       <= s1_new_exp_r;
     s2_old_exp_r       <= s1_old_exp_r;
@@ -174,7 +182,7 @@ module lrx_timing_estimator
     s2_old_square_r[1] <= SQUARE_W'(s1_old_q_r * s1_old_q_r);
 
     s3_channel_r       <= s2_channel_r;
-    s3_phase_r         <= s2_phase_r;
+    s3_period_r        <= s2_period_r;
     s3_clear_r         <= s2_clear_r;
     s3_new_exp_r       <= s2_new_exp_r;
     s3_old_exp_r       <= s2_old_exp_r;
@@ -182,7 +190,7 @@ module lrx_timing_estimator
     s3_old_power_r     <= s2_old_square_r[0] + s2_old_square_r[1];
 
     s4_channel_r       <= s3_channel_r;
-    s4_phase_r         <= s3_phase_r;
+    s4_period_r        <= s3_period_r;
     s4_clear_r         <= s3_clear_r;
     s4_new_term_r      <= TERM_W'(({14'd0, s3_new_power_r} << {s3_new_exp_r, 1'b0}) >> TERM_SHIFT);
     s4_old_term_r      <= TERM_W'(({14'd0, s3_old_power_r} << {s3_old_exp_r, 1'b0}) >> TERM_SHIFT);
@@ -205,21 +213,21 @@ module lrx_timing_estimator
       if (!use_old) begin
         fill_nxt = fill_r[s4_channel_r] + 1'b1;
       end
-      if (acquire_r[s4_channel_r]) begin
+      if (acquire_r[s4_channel_r] && acq_count_r[s4_channel_r] != ACQ_W'(ACQ_SAMPLES)) begin
         acq_nxt = acq_count_r[s4_channel_r] + 1'b1;
       end
     end
     if (acquire_nxt && acq_nxt == ACQ_W'(ACQ_SAMPLES)) begin
-      launch_nxt  = 1'b1;
-      acquire_nxt = 1'b0;
+      launch_nxt = 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     s5_channel_r <= s4_channel_r;
-    s5_phase_r <= s4_phase_r;
+    s5_period_r <= s4_period_r;
     s5_clear_r <= s4_clear_r;
     s5_launch_r <= launch_nxt;
+    s5_first_r <= acq_count_r[s4_channel_r] != ACQ_W'(ACQ_SAMPLES) || s4_clear_r;
     s5_diff_r <= $signed({1'b0, s4_new_term_r}) - (use_old ? $signed({1'b0, s4_old_term_r}) : '0);
   end
 
@@ -232,7 +240,7 @@ module lrx_timing_estimator
   always_comb begin
     re_nxt = re_base;
     im_nxt = im_base;
-    unique case (s5_phase_r)
+    unique case (s5_period_r[1:0])
       2'd0: re_nxt = re_base + diff_ext;
       2'd1: im_nxt = im_base - diff_ext;
       2'd2: re_nxt = re_base - diff_ext;
@@ -296,6 +304,8 @@ module lrx_timing_estimator
     s6_im_r      <= im_nxt;
     s6_shift_r   <= (re_redundant < im_redundant) ? re_redundant : im_redundant;
     s6_channel_r <= s5_channel_r;
+    s6_period_r  <= s5_period_r;
+    s6_first_r   <= s5_first_r;
   end
 
   assign x_nxt = CORDIC_W'((s6_re_r <<< s6_shift_r) >>> (SUM_W - CORDIC_W));
@@ -305,12 +315,14 @@ module lrx_timing_estimator
     s7_x_r       <= x_nxt;
     s7_y_r       <= y_nxt;
     s7_channel_r <= s6_channel_r;
+    s7_period_r  <= s6_period_r;
+    s7_first_r   <= s6_first_r;
   end
 
   lrx_cordic #(
       .IN_W   (CORDIC_W),
       .ANGLE_W(ANGLE_W),
-      .TAG_W  (CHAN_W)
+      .TAG_W  (TAG_W)
   ) u_cordic (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -318,7 +330,7 @@ module lrx_timing_estimator
       .i_valid    (s7_valid_r),
       .i_x        (s7_x_r),
       .i_y        (s7_y_r),
-      .i_tag      (s7_channel_r),
+      .i_tag      ({s7_first_r, s7_channel_r, s7_period_r}),
       .o_valid    (cordic_valid),
       .o_angle    (cordic_angle),
       .o_magnitude(cordic_magnitude),
@@ -326,9 +338,11 @@ module lrx_timing_estimator
   );
 
   // Timing is the negated angle
-  assign o_valid   = cordic_valid;
-  assign o_channel = cordic_tag;
-  assign o_timing  = timing_t'(-cordic_angle);
+  assign o_valid = cordic_valid;
+  assign o_acquired = cordic_tag[TAG_W-1];
+  assign o_channel = cordic_tag[PERIOD_W+:CHAN_W];
+  assign o_period = cordic_tag[PERIOD_W-1:0];
+  assign o_timing = timing_t'(-cordic_angle);
 
 `ifndef SYNTHESIS
   spacing_a :
@@ -344,7 +358,8 @@ module lrx_timing_estimator
 
   launch_window_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   s4_accept && launch_nxt |-> fill_nxt == FILL_W'(ACQ_SAMPLES))
+                   s4_accept && launch_nxt && acq_count_r[s4_channel_r] != ACQ_W'(ACQ_SAMPLES)
+                   |-> fill_nxt == FILL_W'(ACQ_SAMPLES))
   else $error("lrx_timing_estimator: acquisition window is not 96 samples");
 `endif
 

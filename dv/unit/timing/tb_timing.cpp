@@ -23,6 +23,7 @@ constexpr int kSpacing = 40;
 constexpr int kPre = 16;
 constexpr int kAcq = 96;
 constexpr int kLatencyBound = 25;
+constexpr int kLatencyBoundLargeStep = 52;  // estimate step of a quarter symbol or more
 constexpr int kTimingTolerance = 8;  // CORDIC against atan2 of the exact sums
 constexpr double kRolloff = 0.6;
 constexpr uint64_t kWatchdog = 20000000;
@@ -56,6 +57,7 @@ struct Burst {
   double tau;        // timing offset in symbols, [0, 1)
   double amplitude;  // peak symbol amplitude in LSB
   int symbols;
+  double drift = 0.0;  // symbol period is 4 * (1 + drift) samples
 };
 
 // One channel's matched filter output, built from its bursts and noise
@@ -76,7 +78,7 @@ struct ChannelSignal {
         phase += step(rng) * M_PI / 4.0;
         double ramp = k < 4 ? (k + 1) / 5.0 : 1.0;
         double a = burst.amplitude * ramp;
-        double centre = burst.start + 4.0 * (k + burst.tau);
+        double centre = burst.start + 4.0 * (k * (1.0 + burst.drift) + burst.tau);
         int64_t lo = std::max<int64_t>(0, (int64_t)std::floor(centre - 24));
         int64_t hi = std::min<int64_t>(length - 1, (int64_t)std::ceil(centre + 24));
         for (int64_t n = lo; n <= hi; n++) {
@@ -136,6 +138,15 @@ int timing_from_sums(const Sums &sums) {
   double angle = std::atan2((double)sums.im, (double)sums.re) / (2.0 * M_PI) * 65536.0;
   long t = std::lround(-angle);
   return (int)(((t % 65536) + 65536) % 65536);
+}
+
+int sliding_timing(const std::vector<Sample> &samples, int64_t p0, int64_t r) {
+  return timing_from_sums(window_sums(samples, std::max(p0 + 1, r - 127), r));
+}
+
+int signed_step(int from, int to) {
+  int d = (to - from) & 0xFFFF;
+  return d >= 32768 ? d - 65536 : d;
 }
 
 int circular_distance(int a, int b) {
@@ -207,6 +218,8 @@ struct Expected {
   int timing = -1;      // from the first symbol, checked against the model
   int64_t base0 = 0;
   int64_t next = 0;     // symbols received
+  int64_t last_base = 0;
+  int last_timing = 0;
   double tau = -1.0;    // true timing of the burst it should lock to, -1 when unknown
 };
 
@@ -233,6 +246,8 @@ class Bench {
   std::vector<uint64_t> sample_cycle[kChannels];
   std::map<int, int> latency_max;  // by last support sample mod 4
   int latency_checked = 0;
+  int slips = 0;
+  int large_steps = 0;
   int latency_skip_after = 8;  // samples after the acquisition end before checking
   int64_t stall_at_sample = -1;
   int stall_cycles = 0;
@@ -459,10 +474,9 @@ class Bench {
       size_t next = cc.any ? cc.current + 1 : 0;
       if (cc.any && !cc.bursts[cc.current].truncated) {
         Expected &prev = cc.bursts[cc.current];
-        int64_t expected_count = prev.limit < 0 ? -1 : (prev.limit - 2 - prev.base0) / 4 + 1;
-        if (!prev.truncated && expected_count >= 0 && prev.next != expected_count) {
-          std::snprintf(msg, sizeof msg, "ch %d burst p0 %ld ended after %ld symbols, expected %ld",
-                        got.channel, (long)prev.p0, (long)prev.next, (long)expected_count);
+        if (prev.limit >= 0 && should_continue(got.channel, prev, prev.limit)) {
+          std::snprintf(msg, sizeof msg, "ch %d burst p0 %ld ended early after %ld symbols",
+                        got.channel, (long)prev.p0, (long)prev.next);
           fail(msg);
         }
       }
@@ -505,7 +519,25 @@ class Bench {
       return;
     }
     Expected &e = cc.bursts[cc.current];
-    int64_t base = e.base0 + 4 * e.next;
+    int64_t base = e.base0;
+    int step = e.next > 0 ? std::abs(signed_step(e.last_timing, got.timing)) : 0;
+    if (e.next > 0) {
+      // Position of the next symbol from the estimate of its nominal base sample
+      int64_t nominal = e.last_base + 4;
+      base = nominal;
+      if (nominal > e.p0 + kAcq) {
+        int model = sliding_timing(signal[got.channel].samples, e.p0, nominal);
+        if (circular_distance(model, got.timing) > kTimingTolerance) {
+          std::snprintf(msg, sizeof msg, "ch %d symbol %ld sliding timing %d, model %d", got.channel,
+                        (long)e.next, got.timing, model);
+          fail(msg);
+        }
+        int64_t position = nominal * 16384 + (e.last_timing & 0x3FFF) + signed_step(e.last_timing, got.timing);
+        base = position >> 14;
+        if (base != nominal) slips++;
+        e.timing = got.timing;
+      }
+    }
     if (e.limit >= 0 && base + 2 > e.limit) {
       std::snprintf(msg, sizeof msg, "ch %d symbol at %ld beyond the end %ld of burst p0 %ld",
                     got.channel, (long)base, (long)e.limit, (long)e.p0);
@@ -535,16 +567,33 @@ class Bench {
       if (stalled_since_ + 100 < in && head_cycle_ >= in) {
         int latency = (int)(head_cycle_ - in);
         int position = (int)(last & 3);
-        latency_max[position] = std::max(latency_max[position], latency);
+        if (step < 16384) latency_max[position] = std::max(latency_max[position], latency);
         latency_checked++;
-        if (latency > kLatencyBound) {
+        int bound = step < 16384 ? kLatencyBound : kLatencyBoundLargeStep;
+        if (step >= 16384) large_steps++;
+        if (latency > bound) {
           std::snprintf(msg, sizeof msg, "ch %d symbol at %ld latency %d above %d", got.channel,
-                        (long)base, latency, kLatencyBound);
+                        (long)base, latency, bound);
           fail(msg);
         }
       }
     }
+    e.last_base = base;
+    e.last_timing = e.timing;
     e.next++;
+  }
+
+  // Whether the stream should have gone on past its last symbol before limit
+  bool should_continue(int channel, const Expected &e, int64_t limit) {
+    int64_t nominal = e.last_base + 4;
+    if (nominal <= e.p0 + kAcq) return nominal + 2 <= limit;
+    if (nominal + 2 - 2 > limit) return false;
+    if (nominal >= (int64_t)signal[channel].samples.size()) return false;
+    int model = sliding_timing(signal[channel].samples, e.p0, nominal);
+    int64_t position = nominal * 16384 + (e.last_timing & 0x3FFF) + signed_step(e.last_timing, model);
+    int fraction = (int)(position & 0x3FFF);
+    if (fraction < 16 || fraction > 16384 - 16) return false;  // too close to call
+    return (position >> 14) + 2 <= limit;
   }
 
   void close_all(int64_t last_sample) {
@@ -566,10 +615,9 @@ class Bench {
         }
         if (e.seen) {
           int64_t limit = e.limit < 0 ? last_sample : e.limit;
-          int64_t expected_count = (limit - 2 - e.base0) / 4 + 1;
-          if (e.next != expected_count) {
-            std::snprintf(msg, sizeof msg, "ch %d burst p0 %ld: %ld symbols, expected %ld", c,
-                          (long)e.p0, (long)e.next, (long)expected_count);
+          if (should_continue(c, e, limit)) {
+            std::snprintf(msg, sizeof msg, "ch %d burst p0 %ld ended early after %ld symbols", c,
+                          (long)e.p0, (long)e.next);
             fail(msg);
           }
         }
@@ -584,8 +632,8 @@ struct Plan {
 };
 
 void add_burst(Bench &bench, Plan &plan, int channel, int64_t start, double tau, double amplitude,
-               int symbols, int delay, bool know_tau = true) {
-  plan.bursts[channel].push_back({start, tau, amplitude, symbols});
+               int symbols, int delay, bool know_tau = true, double drift = 0.0) {
+  plan.bursts[channel].push_back({start, tau, amplitude, symbols, drift});
   int64_t p0 = start + 8 + 2;  // two symbols into the ramp
   double truth = std::fmod(tau + (double)(start % 4) / 4.0, 1.0);
   bench.events.push_back({channel, p0, delay, know_tau ? truth : -1.0});
@@ -598,8 +646,8 @@ void build(Bench &bench, Plan &plan, int64_t length, double noise, std::mt19937_
 }
 
 void report(Bench &bench, const char *name) {
-  std::printf("%s: cycles %llu, latency checked on %d symbols, max by grid position:", name,
-              (unsigned long long)bench.cycle(), bench.latency_checked);
+  std::printf("%s: cycles %llu, %d slips or stuffs, latency checked on %d symbols, max by grid position:",
+              name, (unsigned long long)bench.cycle(), bench.slips, bench.latency_checked);
   for (auto &kv : bench.latency_max) std::printf(" [%d] %d", kv.first, kv.second);
   std::printf("\n");
 }
@@ -703,6 +751,22 @@ int main(int argc, char **argv) {
       if (!bench.latency_max.count(position)) fail("no latency sample at grid position " +
                                                    std::to_string(position));
     }
+  } else if (scenario == "drift") {
+    // Symbol clocks off by +-1/500 on four channels: the position slips and stuffs,
+    // and the estimate wraps across the symbol boundary
+    int64_t length = 2400;
+    bench.enable = 0x1111;
+    for (int c = 0; c < kChannels; c += 4) {
+      double drift = (c / 4 % 2 ? 1.0 : -1.0) / 500.0;
+      add_burst(bench, plan, c, 100 + 4 * c, unit(rng), c == 8 ? weak : strong, 500, delay(rng), false,
+                drift);
+    }
+    bench.ready_low_probability = 0.1;
+    bench.ready_low_run_max = 30;
+    build(bench, plan, length, 30.0, rng);
+    bench.run(length);
+    report(bench, "drift");
+    if (bench.slips < 8) fail("too few slips and stuffs to test the tracking");
   } else {
     fail("unknown scenario " + scenario);
   }
