@@ -10,10 +10,12 @@ buffer, one address channel and four outstanding bursts, so a record that is
 waiting for its responses is parked in a small per-channel record bank and
 never holds up the other channels.
 
-The unit is ``lrx_dma`` with three submodules: ``lrx_dma_issue`` (burst queues,
-header selection and the address channel), ``lrx_dma_write`` (the write-data
-channel and header assembly) and ``lrx_dma_response`` (write responses, ring
-completion, header errors, events and interrupt coalescing).
+The unit is ``lrx_dma`` (token decisions and record banks) with four
+submodules: ``lrx_dma_buffer`` (write-data buffer and free list),
+``lrx_dma_issue`` (burst queues, header selection and the address channel),
+``lrx_dma_write`` (the write-data channel and header assembly) and
+``lrx_dma_response`` (write responses, ring completion, header errors, events
+and interrupt coalescing). Their shared types are in ``lrx_dma_pkg``.
 
 Ports
 -----

@@ -98,7 +98,7 @@ module lrx_dma
   entry_t                           buffer_read_entry;
   logic          [  AXI_DATA_W-1:0] buffer_read_data;
   logic          [  AXI_STRB_W-1:0] buffer_read_strobe;
-  logic                             release_entry;
+  entry_t                           buffer_read_next;
   logic                             header_read;
   chan_t                            header_read_channel;
   logic                             header_read_bank;
@@ -141,55 +141,49 @@ module lrx_dma
   end
 
   // Channel and bank state
-  chan_mode_e  [  NUM_CHANNELS-1:0]                mode_r;
-  chan_mode_e  [  NUM_CHANNELS-1:0]                mode_nxt;
-  logic        [  NUM_CHANNELS-1:0]                current_bank_r;
-  logic        [  NUM_CHANNELS-1:0]                current_bank_nxt;
-  logic        [  NUM_CHANNELS-1:0]                head_bank_r;
-  logic        [  NUM_CHANNELS-1:0]                head_bank_nxt;
-  ring_index_t [  NUM_CHANNELS-1:0]                alloc_r;
-  ring_index_t [  NUM_CHANNELS-1:0]                alloc_nxt;
-  chan_mask_t                                      room_r;
-  chan_mask_t                                      header_ready_r;
-  bank_state_e [  NUM_CHANNELS-1:0][NUM_BANKS-1:0] bank_state_r;
-  bank_state_e [  NUM_CHANNELS-1:0][NUM_BANKS-1:0] bank_state_nxt;
-  pending_t    [  NUM_CHANNELS-1:0][NUM_BANKS-1:0] pending_r;
-  pending_t    [  NUM_CHANNELS-1:0][NUM_BANKS-1:0] pending_nxt;
-  close_info_t [  NUM_CHANNELS-1:0][NUM_BANKS-1:0] info_r;
-  close_info_t [  NUM_CHANNELS-1:0][NUM_BANKS-1:0] info_nxt;
-  slot_addr_t  [  NUM_CHANNELS-1:0][NUM_BANKS-1:0] slot_addr_r;
-  ring_index_t [  NUM_CHANNELS-1:0][NUM_BANKS-1:0] slot_index_r;
+  chan_mode_e  [NUM_CHANNELS-1:0]                mode_r;
+  chan_mode_e  [NUM_CHANNELS-1:0]                mode_nxt;
+  logic        [NUM_CHANNELS-1:0]                current_bank_r;
+  logic        [NUM_CHANNELS-1:0]                current_bank_nxt;
+  logic        [NUM_CHANNELS-1:0]                head_bank_r;
+  logic        [NUM_CHANNELS-1:0]                head_bank_nxt;
+  ring_index_t [NUM_CHANNELS-1:0]                alloc_r;
+  ring_index_t [NUM_CHANNELS-1:0]                alloc_nxt;
+  chan_mask_t                                    room_r;
+  chan_mask_t                                    header_ready_r;
+  bank_state_e [NUM_CHANNELS-1:0][NUM_BANKS-1:0] bank_state_r;
+  bank_state_e [NUM_CHANNELS-1:0][NUM_BANKS-1:0] bank_state_nxt;
+  pending_t    [NUM_CHANNELS-1:0][NUM_BANKS-1:0] pending_r;
+  pending_t    [NUM_CHANNELS-1:0][NUM_BANKS-1:0] pending_nxt;
+  close_info_t [NUM_CHANNELS-1:0][NUM_BANKS-1:0] info_r;
+  close_info_t [NUM_CHANNELS-1:0][NUM_BANKS-1:0] info_nxt;
+  slot_addr_t  [NUM_CHANNELS-1:0][NUM_BANKS-1:0] slot_addr_r;
+  ring_index_t [NUM_CHANNELS-1:0][NUM_BANKS-1:0] slot_index_r;
 
   // Burst being buffered
-  logic                                            assembly_valid_r;
-  logic                                            assembly_valid_nxt;
-  chan_t                                           assembly_channel_r;
-  logic                                            assembly_bank_r;
-  entry_t                                          assembly_first_r;
-  entry_t                                          assembly_tail_r;
-  beat_count_t                                     assembly_beats_r;
-  beat_count_t                                     assembly_beats_nxt;
-  beat_index_t                                     assembly_offset_r;
-  beat_index_t                                     assembly_offset_nxt;
+  logic                                          assembly_valid_r;
+  logic                                          assembly_valid_nxt;
+  chan_t                                         assembly_channel_r;
+  logic                                          assembly_bank_r;
+  entry_t                                        assembly_first_r;
+  entry_t                                        assembly_tail_r;
+  beat_count_t                                   assembly_beats_r;
+  beat_count_t                                   assembly_beats_nxt;
+  beat_index_t                                   assembly_offset_r;
+  beat_index_t                                   assembly_offset_nxt;
 
-  // Free list of buffer entries
-  entry_t                                          free_list_r         [BUFFER_DEPTH];
-  entry_t                                          free_head_r;
-  entry_t                                          free_tail_r;
-  logic        [BUFFER_COUNT_W-1:0]                free_count_r;
-  entry_t                                          free_entry;
-  logic                                            free_pop;
-
-  assign free_entry = free_list_r[free_head_r];
+  // Write-data buffer
+  logic                                          free_available;
+  entry_t                                        free_entry;
 
   // Token decision
-  chan_t channel;
-  logic  bank;
-  logic  open_slot;
-  logic  data_write;
-  logic  link_write;
-  logic  drop;
-  logic  mid_burst_last;
+  chan_t                                         channel;
+  logic                                          bank;
+  logic                                          open_slot;
+  logic                                          data_write;
+  logic                                          link_write;
+  logic                                          drop;
+  logic                                          mid_burst_last;
 
   assign channel = token_r.channel;
   assign bank = current_bank_r[channel];
@@ -261,7 +255,7 @@ module lrx_dma
         RECORD_DATA: begin
           if (mode_r[channel] != MODE_OPEN) begin
             token_done = 1'b1;
-          end else if (free_count_r != '0 && !(mid_burst_last && mid_full)) begin
+          end else if (free_available && !(mid_burst_last && mid_full)) begin
             token_done = 1'b1;
             data_write = 1'b1;
             info_nxt[channel][bank].payload_bytes = info_r[channel][bank].payload_bytes
@@ -333,8 +327,6 @@ module lrx_dma
     end
   end
 
-  assign free_pop = data_write;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mode_r           <= '{default: MODE_IDLE};
@@ -396,64 +388,21 @@ module lrx_dma
     end
   end
 
-  // Free list and entry chain
-  entry_t link_r[BUFFER_DEPTH];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int index = 0; index < BUFFER_DEPTH; index++) begin
-        free_list_r[index] <= entry_t'(index);
-      end
-      free_head_r  <= '0;
-      free_tail_r  <= '0;
-      free_count_r <= BUFFER_COUNT_W'(BUFFER_DEPTH);
-    end else begin
-      if (free_pop) begin
-        free_head_r <= free_head_r + 1'b1;
-      end
-      if (release_entry) begin
-        free_list_r[free_tail_r] <= buffer_read_entry;
-        free_tail_r <= free_tail_r + 1'b1;
-      end
-      if (free_pop && !release_entry) begin
-        free_count_r <= free_count_r - 1'b1;
-      end else if (release_entry && !free_pop) begin
-        free_count_r <= free_count_r + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (link_write) begin
-      link_r[assembly_tail_r] <= free_entry;
-    end
-  end
-
-  // Write-data buffer
-  lrx_ram_1r1w #(
-      .DEPTH(BUFFER_DEPTH),
-      .WIDTH(AXI_DATA_W)
-  ) u_data_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (data_write),
-      .i_wr_addr(free_entry),
-      .i_wr_data(token_r.data),
-      .i_rd_en  (buffer_read),
-      .i_rd_addr(buffer_read_entry),
-      .o_rd_data(buffer_read_data)
-  );
-
-  lrx_ram_1r1w #(
-      .DEPTH(BUFFER_DEPTH),
-      .WIDTH(AXI_STRB_W)
-  ) u_strobe_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (data_write),
-      .i_wr_addr(free_entry),
-      .i_wr_data(token_r.strobe),
-      .i_rd_en  (buffer_read),
-      .i_rd_addr(buffer_read_entry),
-      .o_rd_data(buffer_read_strobe)
+  lrx_dma_buffer u_buffer (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .o_free_available(free_available),
+      .o_free_entry    (free_entry),
+      .i_write         (data_write),
+      .i_write_data    (token_r.data),
+      .i_write_strobe  (token_r.strobe),
+      .i_link          (link_write),
+      .i_link_from     (assembly_tail_r),
+      .i_read          (buffer_read),
+      .i_read_entry    (buffer_read_entry),
+      .o_read_data     (buffer_read_data),
+      .o_read_strobe   (buffer_read_strobe),
+      .o_read_next     (buffer_read_next)
   );
 
   // Header fields of every bank
@@ -512,8 +461,7 @@ module lrx_dma
       .o_buffer_entry  (buffer_read_entry),
       .i_buffer_data   (buffer_read_data),
       .i_buffer_strobe (buffer_read_strobe),
-      .i_link_next     (link_r[buffer_read_entry]),
-      .o_release       (release_entry),
+      .i_link_next     (buffer_read_next),
       .o_header_read   (header_read),
       .o_header_channel(header_read_channel),
       .o_header_bank   (header_read_bank),
@@ -627,16 +575,7 @@ module lrx_dma
                    !(assembly_valid_r && assembly_channel_r == channel))
   else $error("lrx_dma: CLOSE on channel %0d inside a burst", channel);
 
-  // Buffer and counters
-  buffer_overflow_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_pop |-> free_count_r != '0)
-  else $error("lrx_dma: write-data buffer overflow");
-
-  free_count_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   free_count_r <= BUFFER_COUNT_W'(BUFFER_DEPTH))
-  else $error("lrx_dma: free list holds %0d entries", free_count_r);
-
+  // Queues and counters
   final_room_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push_final |-> !final_full)
   else $error("lrx_dma: final queue overflow");

@@ -15,13 +15,12 @@ module lrx_dma_write
     input logic       i_job_valid,
     input write_job_t i_job,
 
-    // Write-data buffer and its entry chain
+    // Write-data buffer and its entry chain, a read frees the entry
     output logic                    o_buffer_read,
     output entry_t                  o_buffer_entry,
     input  logic   [AXI_DATA_W-1:0] i_buffer_data,
     input  logic   [AXI_STRB_W-1:0] i_buffer_strobe,
     input  entry_t                  i_link_next,
-    output logic                    o_release,
 
     // Header RAM and record bank
     output logic          o_header_read,
@@ -136,7 +135,6 @@ module lrx_dma_write
 
   assign o_buffer_read = read_fire && !job.header;
   assign o_buffer_entry = read_entry;
-  assign o_release = o_buffer_read;
 
   assign o_header_read = read_fire && job.header && beat_r == '0;
   assign o_header_channel = job.channel;

@@ -173,7 +173,7 @@ module tb_lrx_dma
     if (i_debug) begin
       $display("token valid %0d kind %0d ch %0d abort %0d asm %0d ch %0d free %0d",
                u_dma.token_valid_r, u_dma.token_r.kind, u_dma.token_r.channel, u_dma.abort_r,
-               u_dma.assembly_valid_r, u_dma.assembly_channel_r, u_dma.free_count_r);
+               u_dma.assembly_valid_r, u_dma.assembly_channel_r, u_dma.u_buffer.free_count_r);
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
         $display("ch %0d mode %0d cur %0d head %0d banks %0d/%0d pending %0d/%0d ready %0d",
                  channel, u_dma.mode_r[channel], u_dma.current_bank_r[channel],
