@@ -186,16 +186,18 @@ Estimate angle (CORDIC)                    18
 Unwrapping and decision                    1
 =========================================  ======
 
-When ``o_valid`` is high and ``i_ready`` is low, the whole pipeline holds
-(including both CORDICs through ``i_hold``) and ``o_ready`` is low in that
-cycle. ``o_ready`` is therefore ``!(o_valid && !i_ready)``, a combinational
-path from ``i_ready``.
+The output is a register with one skid slot behind it. When a decision
+cannot leave, the next one waits in the skid slot, and while the slot is
+full the whole pipeline holds, both CORDICs included (``i_hold``). ``o_ready``
+is low exactly while the skid slot is full, so it comes from a register and
+has no combinational path from ``i_ready``.
 
 Assertions
 ==========
 
 * ``o_valid`` and ``o_ready`` are never unknown after reset.
 * A decision held with ``o_valid`` and not taken stays stable.
+* The skid slot is used only while the output register is full.
 * ``fill`` never exceeds 32 and ``pos`` equals ``fill mod 32`` until the
   window is full.
 * Decisions leave with known bits, frequency and channel.

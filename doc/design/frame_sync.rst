@@ -139,8 +139,7 @@ computed as the count of ``i`` in 0 to 8 with ``L > 249 * i``.
 
 The payload follows as ``FRAME_BITS`` tokens, one per decision, each corrected
 with the frame's ``k``. The decision that completes the header carries two
-payload bits (``b1`` and ``b2``), so the lock emits two tokens, and the
-pipeline holds for one cycle to send the second. Every later decision carries
+payload bits (``b1`` and ``b2``), so the lock emits two tokens. Every later decision carries
 3 bits until fewer remain. The last token carries the 1 to 3 remaining bits
 and ``last``. The pad bits after it are dropped.
 
@@ -200,15 +199,22 @@ Timing
 The latency from a decision taken at the input to its token at ``o_valid`` is
 26 cycles when the output is not stalled (input register, phase history,
 term table, two adder stages, squares, threshold, 18 cycles of CORDIC and the
-control stage). The unit takes one decision per cycle. ``o_ready`` is low when
-the output holds a token that is not taken, for the one extra cycle of the
-lock, and for one cycle per aborted frame of a disabled channel.
+control stage). The unit takes one decision per cycle.
+
+Tokens leave through a 4-entry output queue. A decision pushes up to two
+tokens, so the pipeline (CORDIC included) holds while three or more entries
+are occupied. It also holds for one cycle for every ``FRAME_ABORT`` of a
+disabled channel, which takes the push slots of that cycle. ``o_ready`` is
+low exactly when the pipeline holds. It is derived from registers only and
+has no combinational path from ``i_ready``. Header checks never hold the
+pipeline.
 
 Assertions
 ==========
 
 * The output token is stable while it is not taken, and the handshake is
   never unknown.
+* The output queue never holds more than 4 tokens.
 * The queue count never exceeds 4, and the entry at the head is due no
   earlier than the current decision.
 * A ring write never waits while a second period arrives.

@@ -154,11 +154,15 @@ module lrx_detector
   angle_t sector_angle;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [SECTOR_W-1:0] sector;
+  decision_t decision_nxt;
+  logic out_taken;
   logic out_valid_r;
   decision_t out_decision_r;
+  logic skid_valid_r;
+  decision_t skid_decision_r;
 
   // Handshake
-  assign hold    = out_valid_r && !i_ready;
+  assign hold    = skid_valid_r;
   assign o_ready = !hold;
   assign accept  = i_valid && o_ready;
 
@@ -480,17 +484,7 @@ module lrx_detector
   assign sector_angle = corrected + HALF_SECTOR;
   assign sector = sector_angle[ANGLE_W-1-:SECTOR_W];
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
-    end else if (!hold) begin
-      out_valid_r <= psi_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!hold) begin
-      out_decision_r <= '{
+  assign decision_nxt = '{
           channel: estimate_tag.side.channel,
           burst_start: estimate_tag.side.burst_start,
           period: estimate_tag.side.period,
@@ -500,6 +494,34 @@ module lrx_detector
           timing: estimate_tag.side.timing,
           power: estimate_tag.side.power
       };
+
+  // Output register with a skid slot, so the hold never depends on i_ready
+  assign out_taken = out_valid_r && i_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r  <= 1'b0;
+      skid_valid_r <= 1'b0;
+    end else if (skid_valid_r) begin
+      if (out_taken) begin
+        skid_valid_r <= 1'b0;
+      end
+    end else if (!out_valid_r || out_taken) begin
+      out_valid_r <= psi_valid;
+    end else begin
+      skid_valid_r <= psi_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (skid_valid_r) begin
+      if (out_taken) begin
+        out_decision_r <= skid_decision_r;
+      end
+    end else if (!out_valid_r || out_taken) begin
+      out_decision_r <= decision_nxt;
+    end else begin
+      skid_decision_r <= decision_nxt;
     end
   end
 
@@ -514,6 +536,10 @@ module lrx_detector
       o_ready
   ))
   else $error("lrx_detector: handshake unknown");
+
+  skid_only_when_stalled_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> out_valid_r)
+  else $error("lrx_detector: skid slot used with the output empty");
 
   output_stable_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -39,6 +39,9 @@ module lrx_frame_sync
   localparam int INDEX_W = 4;
   localparam int PAYLOAD_BITS_W = 15;
   localparam int RING_DEPTH = 2 ** PERIOD_W;
+  localparam int OUTPUT_DEPTH = 4;
+  localparam int OUTPUT_PTR_W = $clog2(OUTPUT_DEPTH);
+  localparam int OUTPUT_COUNT_W = $clog2(OUTPUT_DEPTH + 1);
   localparam int STAMP_MAX_AGE = 200;
   localparam logic [SEARCH_LEN_W-1:0] SEARCH_MAX = '1;
   localparam logic [QUEUE_COUNT_W-1:0] QUEUE_FULL = QUEUE_COUNT_W'(QUEUE_DEPTH);
@@ -60,7 +63,7 @@ module lrx_frame_sync
   } candidate_t;
 
   logic hold;
-  logic out_free;
+  logic output_busy;
   logic abort_insert;
 
   // Input register
@@ -133,10 +136,17 @@ module lrx_frame_sync
   chan_t abort_channel;
 
   // Output
-  logic out_valid_r;
-  frame_token_t out_token_r;
-  logic spill_valid_r;
-  frame_token_t spill_token_r;
+  frame_token_t output_queue_r[OUTPUT_DEPTH];
+  logic [OUTPUT_COUNT_W-1:0] output_count_r;
+  logic [OUTPUT_PTR_W-1:0] output_read_r;
+  logic [OUTPUT_PTR_W-1:0] output_write_r;
+  logic [OUTPUT_PTR_W-1:0] stamp_slot_r;
+  logic output_pop;
+  logic push_abort;
+  logic push_first;
+  logic push_second;
+  frame_token_t first_token;
+  frame_token_t abort_token;
 
   // Station-time ring
   logic ring_read;
@@ -150,9 +160,9 @@ module lrx_frame_sync
   logic stamp_fresh_r;
 
   // Handshake
-  assign out_free = !out_valid_r || i_ready;
-  assign abort_insert = |abort_pending_r && out_free && !spill_valid_r;
-  assign hold = !out_free || spill_valid_r || abort_insert;
+  assign output_busy = output_count_r > OUTPUT_COUNT_W'(OUTPUT_DEPTH - 2);
+  assign abort_insert = |abort_pending_r && !output_busy;
+  assign hold = output_busy || abort_insert;
   assign o_ready = !hold;
 
   always_ff @(posedge i_clk) begin
@@ -371,52 +381,59 @@ module lrx_frame_sync
     end
   end
 
-  // Output register and the spill slot for the second token of a lock
+  // Output queue: a decision pushes up to two tokens, so the pipeline holds
+  // while fewer than two slots are free. The hold comes from registers only.
+  assign output_pop  = output_count_r != '0 && i_ready;
+  assign push_abort  = abort_insert;
+  assign push_first  = !abort_insert && active && token_first_valid;
+  assign push_second = !abort_insert && active && token_second_valid;
+  assign first_token = push_abort ? abort_token : token_first;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_valid_r   <= 1'b0;
-      spill_valid_r <= 1'b0;
-    end else if (out_free) begin
-      if (spill_valid_r) begin
-        out_valid_r   <= 1'b1;
-        spill_valid_r <= 1'b0;
-      end else if (abort_insert) begin
-        out_valid_r <= 1'b1;
-      end else begin
-        out_valid_r   <= active && token_first_valid;
-        spill_valid_r <= active && token_second_valid;
-      end
+      output_count_r <= '0;
+      output_read_r  <= '0;
+      output_write_r <= '0;
+    end else begin
+      output_count_r <= output_count_r + OUTPUT_COUNT_W'(push_abort || push_first) +
+          OUTPUT_COUNT_W'(push_second) - OUTPUT_COUNT_W'(output_pop);
+      output_read_r <= output_read_r + OUTPUT_PTR_W'(output_pop);
+      output_write_r <= output_write_r + OUTPUT_PTR_W'(push_abort || push_first) +
+          OUTPUT_PTR_W'(push_second);
     end
   end
 
-  // The time stamp is copied into the token the cycle after the read, so the
-  // token does not depend on the macro holding its read data across a write.
+  // The time stamp is copied into the queued token the cycle after the read,
+  // so the token does not depend on the macro holding its read data.
   always_ff @(posedge i_clk) begin
     if (stamp_fresh_r) begin
-      out_token_r.header.time_stamp <= ring_rdata;
+      output_queue_r[stamp_slot_r].header.time_stamp <= ring_rdata;
     end
-    if (out_free) begin
-      if (spill_valid_r) begin
-        out_token_r <= spill_token_r;
-      end else if (abort_insert) begin
-        out_token_r         <= '0;
-        out_token_r.kind    <= FRAME_ABORT;
-        out_token_r.channel <= abort_channel;
-      end else begin
-        out_token_r   <= token_first;
-        spill_token_r <= token_second;
-      end
+    if (push_abort || push_first) begin
+      output_queue_r[output_write_r] <= first_token;
+    end
+    if (push_second) begin
+      output_queue_r[output_write_r+1'b1] <= token_second;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ring_read) begin
+      stamp_slot_r <= output_write_r;
     end
   end
 
   always_comb begin
-    o_token = out_token_r;
-    if (stamp_fresh_r) begin
+    abort_token = '0;
+    abort_token.kind = FRAME_ABORT;
+    abort_token.channel = abort_channel;
+    o_token = output_queue_r[output_read_r];
+    if (stamp_fresh_r && stamp_slot_r == output_read_r) begin
       o_token.header.time_stamp = ring_rdata;
     end
   end
 
-  assign o_valid = out_valid_r;
+  assign o_valid = output_count_r != '0;
 
   // Events
   always_ff @(posedge i_clk) begin
@@ -489,6 +506,11 @@ module lrx_frame_sync
       o_ready
   ))
   else $error("lrx_frame_sync: handshake unknown");
+
+  output_queue_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   output_count_r <= OUTPUT_COUNT_W'(OUTPUT_DEPTH))
+  else $error("lrx_frame_sync: output queue overflow");
 
   token_stable_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
