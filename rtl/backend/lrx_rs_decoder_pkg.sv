@@ -64,7 +64,7 @@ package lrx_rs_decoder_pkg;
     chan_t                              channel;
     logic                               half;
     logic                               final_codeword;
-    logic [CW_LENGTH_W-1:0]                length;
+    logic [CW_LENGTH_W-1:0]             length;
     logic                               search;
     logic                               failed;
     logic [DEGREE_W-1:0]                degree;
