@@ -206,11 +206,17 @@ DMA disable
 -----------
 
 ``dma_enable`` is registered once. In the first cycle in which the registered
-enable is low after being high, the DMA decides no token and aborts: a partly buffered burst is queued as
-a final burst with the beats received so far, every open bank is closed with
-status aborted, and its channel discards tokens up to its RECORD_CLOSE. The
-aborted records' headers are written after their outstanding responses like
-any other. While the DMA is disabled every RECORD_OPEN is dropped.
+enable is low after being high, the DMA decides no token and aborts. A partly
+buffered burst is queued as a final burst with the beats received so far,
+every open bank is closed with status aborted, and its channel discards tokens
+up to its RECORD_CLOSE. The aborted records' headers are written after their
+outstanding responses like any other. While the DMA is disabled every
+RECORD_OPEN is dropped.
+
+For example, if ``dma_enable`` is low in cycle ``t`` for the first time, the
+registered enable is low in ``t+1`` and the abort happens in ``t+1``. Tokens
+decided up to ``t`` count normally, so a record whose RECORD_CLOSE was
+accepted in ``t-1`` or earlier completes normally.
 
 ``o_dma_idle`` is high when every bank is free, no burst is buffered, queued or
 outstanding and the data channel is empty. With the AXI slave ready and 180
@@ -256,11 +262,12 @@ of its header, with the AXI slave always ready and every response ``R``
 cycles after the last write beat of its burst, is ``2 * R + n + 12`` cycles
 for one channel alone, where ``n`` is the number of beats of the final burst.
 With ``R`` = 180 (500 ns) and a 17-beat final burst this is 389 cycles, which
-the unit test measures exactly. The cycles are: one to register the token, one
-to decide it and queue the burst, one to issue the address, three from the
-address handshake to the first write beat, ``n`` beats, ``R``, two until the
-header is ready, one to issue it, three to its first beat, two beats and
-``R`` again.
+the unit test measures exactly. If the last token is accepted in cycle ``a``,
+it is decided in ``a+1``, its burst's address is loaded in ``a+2`` and
+accepted in ``a+3``, the first write beat goes out in ``a+6`` and the last in
+``a+n+5``, and the response comes in ``a+n+5+R``. The header is then ready and
+loaded in ``a+n+7``, accepted in ``a+n+8``, its beats go out in ``a+n+11`` and
+``a+n+12``, and its response comes in ``a+n+12+R``.
 
 When all 16 channels end a record with a 17-beat burst at the same time, the
 four outstanding bursts limit the rate to four writes per response latency.
@@ -298,3 +305,37 @@ The RTL checks, in simulation:
 * the token protocol: OPEN only on an idle channel, DATA and CLOSE only inside a
   record, consecutive offsets within a burst, no other channel's data inside a
   burst.
+
+Unit test
+---------
+
+The testbench in ``dv/unit/dma`` drives the unit from a C++ harness with a
+token source in the payload unit's format, an AXI4 memory slave and a host that
+reads every completed slot by ``done_index`` and its sequence word, compares
+every header field and payload byte with a record built from the tokens sent,
+clears the sequence word and writes ``free_index``. The slave answers 180
+cycles after the last beat by default, can stall AWREADY, WREADY and each
+response by up to 1,440 cycles and can answer chosen bursts with SLVERR. The
+interrupt pulse, the events, ``done_index`` and the latched header error are
+compared with a reference in every cycle.
+
+=====================  =========================================================
+Scenario               What it covers
+=====================  =========================================================
+basic                  Four channels, random lengths, slave always ready
+ring full              A two-slot ring without frees (three exact drops), a
+                       ``free_index`` write in the cycle an OPEN is decided
+                       (dropped) and the OPEN after it (allocated)
+errors                 SLVERR on data and header bursts, two header errors close
+                       together on different channels, both slots freed
+long and short         One 2,000-byte record with 15 channels of short records
+                       into four-slot rings, no drop
+disable                Disable with 16 records open, abort and idle bound,
+                       ring reset to a new base and size, re-enable
+reset                  Reset in mid-traffic, a token in the first cycle after
+                       reset, sequence numbers from 1
+interrupts             Coalescing by count, by timeout and both
+latency                The two latency figures above
+stress                 16 channels back to back, ring sizes 1 to 16, slow host,
+                       AXI stalls up to 1,440 cycles
+=====================  =========================================================
