@@ -257,12 +257,19 @@ Latency
 
 The latency runs from the cycle the last FRAME_BITS token is taken to the first
 cycle the last beat of the final codeword is offered to the DMA, with the DMA
-always ready. The token is processed in the next cycle and its job reaches the
-decoder one cycle later, the decoder takes ``D`` cycles (the RS decoder section
-gives ``ceil(n/4) + 21`` for a searched job, 16 for a job that fails in
-Berlekamp-Massey and 3 for a clean one), and the drain needs six cycles to its
-first beat at the output plus one cycle per beat and one more for every second
-chunk of 16 bytes.
+always ready and the buffer port free. The token is processed in the next
+cycle and its job reaches the decoder one cycle later. The decoder takes ``D``
+cycles from job to result (``ceil(n/4) + 21`` for a searched job, 16 for a job
+that fails in Berlekamp-Massey and 3 for a clean one, see the RS decoder
+section). The drain offers its first beat six cycles after the result and
+reads a word every third cycle, so with ``B`` beats and ``C = ceil(k/16)``
+chunks of 16 bytes::
+
+    latency = 2 + D + 6 + (B - 1) + floor((C - 1) / 2)
+
+A searched full-length job of another channel that reached the decoder one
+cycle earlier adds 70 cycles, because our job waits for the search stage.
+Each further job ahead in the queue adds at most 71 cycles.
 
 =================================================================  ========
 Case (final codeword ``k = 249``, 17 beats)                        Cycles
