@@ -108,6 +108,7 @@ module lrx_timing
   logic                           history_resolve;
   logic                           trivial_resolve;
   period_t                        resolve_from_acquisition;
+  logic                           before_acquisition;
   period_t                        resolve_age;
   logic        [  POSITION_W-1:0] track_position;
   logic        [  POSITION_W-1:0] history_position;
@@ -270,8 +271,10 @@ module lrx_timing
   // The cycle after a start: resolve from the acquisition or the history
   assign resolve_from_acquisition = base_r[job_channel_r] - acquired_period_r[job_channel_r];
   assign resolve_age = estimated_r[job_channel_r] - base_r[job_channel_r];
-  assign trivial_resolve = resolve_check_r && !resolved_r[job_channel_r] && !tracking_r[job_channel_r]
-                           && (resolve_from_acquisition[PERIOD_W-1] || resolve_from_acquisition == '0);
+  assign before_acquisition = resolve_from_acquisition[PERIOD_W-1]
+                              || resolve_from_acquisition == '0;
+  assign trivial_resolve = resolve_check_r && !resolved_r[job_channel_r]
+                           && !tracking_r[job_channel_r] && before_acquisition;
   assign history_resolve = resolve_check_r && !resolved_r[job_channel_r] && !trivial_resolve
                            && !resolve_age[PERIOD_W-1];
   assign history_timing = history_r[job_channel_r][base_r[job_channel_r][HISTORY_LOG2-1:0]];
@@ -610,7 +613,8 @@ module lrx_timing
   else $error("lrx_timing: a stream fell a buffer length behind its samples");
 
   input_spacing_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !in_valid_r && !write_valid_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid |-> !in_valid_r && !write_valid_r)
   else $error("lrx_timing: sample arrived while the previous one holds the RAM port");
 
   consecutive_periods_a :
