@@ -177,14 +177,15 @@ pipeline when its channel is disabled is not written back and fires no event.
 Pipeline and timing
 -------------------
 
-The pipeline has eight stages: input register, the two squares, the sum, the
-leading-one position, the log power, the short-term average with the state
-read, the comparisons with the state write and the event, and the noise floor
-update. The channel state is read in stage 6 and the noise floor is written in
-stage 8. Samples arrive at least 40 cycles apart, so a sample of the same
-channel at the minimum spacing always finds the state of the previous one
-written back, and no forwarding is needed. An assertion checks that no sample
-arrives while another is in the pipeline.
+The pipeline has seven register stages: input, squares, sum, leading-one
+position, log power, short-term average and the noise floor step. The log
+history is read while the short-term average is formed. The rest of the
+channel state is read and written in the following cycle, when the event
+register is loaded, and the noise floor accumulator is written one cycle
+later, 8 cycles after ``i_valid``. Samples arrive at least 40 cycles apart, so
+a sample of the same channel at the minimum spacing always finds the state of
+the previous one written back, and no forwarding is needed. An assertion
+checks that no sample arrives while another is in the pipeline.
 
 Assertions
 ----------
