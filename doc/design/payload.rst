@@ -286,8 +286,9 @@ Assertions
 * ``o_frame_ready`` is never low for two cycles in a row.
 * The job queue and the open queue never overflow, and a final job never
   leaves ahead of a mid-frame job of its own channel.
-* A half is claimed only when free, and no byte is written into a half that is
-  not claimed by its writer (so never while its drain runs).
+* A half is claimed only when free, bytes are written only into a half that is
+  being filled, and the drain never takes the result of a half being filled.
+* Each record drains its codewords in order, 0, 1 and so on.
 * The writer's read and write-back never meet.
 * Per channel on the output: OPEN only when closed, DATA and CLOSE only when
   open, and no burst of one codeword interleaved with another.

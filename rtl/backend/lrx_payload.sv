@@ -669,6 +669,48 @@ module lrx_payload
     end
   end
 
+  // Halves being filled by the writer, and the next codeword each record drains
+  logic [HALF_SLOTS-1:0] filling_r;
+  logic [CW_INDEX_W-1:0] next_drained_r[NUM_CHANNELS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      filling_r <= '0;
+    end else begin
+      if (token_fire && claim) begin
+        filling_r[{token_r.channel, current.half}] <= 1'b1;
+      end
+      if (token_fire && (push_job || free_current)) begin
+        filling_r[{token_r.channel, current.half}] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (token_fire && push_open) begin
+      next_drained_r[token_r.channel] <= '0;
+    end
+    if (drain_account) begin
+      next_drained_r[drain_account_channel] <= drain_account_codeword + 1'b1;
+    end
+  end
+
+  a_write_only_while_filling :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      token_fire && write_byte && !claim |-> filling_r[{
+    token_r.channel, current.half
+  }]);
+
+  a_drain_not_filling :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_result_valid && o_result_ready |-> !filling_r[{
+    i_result.channel, i_result.half
+  }]);
+
+  a_drain_in_codeword_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drain_account |-> drain_account_codeword == next_drained_r[drain_account_channel]);
+
   a_input_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_frame_valid && !o_frame_ready |=> i_frame_valid && $stable(
