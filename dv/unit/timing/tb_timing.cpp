@@ -247,6 +247,7 @@ class Bench {
   std::map<int, int> latency_max;  // by last support sample mod 4
   int latency_checked = 0;
   int slips = 0;
+  int starts_during_replay = 0;
   int large_steps = 0;
   int latency_skip_after = 8;  // samples after the acquisition end before checking
   int64_t stall_at_sample = -1;
@@ -364,6 +365,7 @@ class Bench {
             int power = std::uniform_int_distribution<int>(0, 65535)(rng_);
             top_->i_burst_start_valid = 1;
             top_->i_burst_start = ((uint32_t)c << 24) | ((uint32_t)(n & 255) << 16) | (uint32_t)power;
+            count_crossing(c);
             add_expected(c, n, power, e.tau);
           }
           drive_ready();
@@ -408,6 +410,19 @@ class Bench {
   bool first_after_reset_ = false;
   int64_t newest_[kChannels] = {};
   int epoch_ = 0;
+
+  // A burst start while another channel is still replaying its buffer
+  void count_crossing(int channel) {
+    for (int c = 0; c < kChannels; c++) {
+      const ChannelCheck &cc = check[c];
+      if (c == channel || !cc.any) continue;
+      const Expected &e = cc.bursts[cc.current];
+      if (!e.truncated && e.next > 0 && e.last_base + 2 < e.p0 + kAcq) {
+        starts_during_replay++;
+        return;
+      }
+    }
+  }
 
   void add_expected(int c, int64_t p0, int power, double tau) {
     ChannelCheck &cc = check[c];
@@ -646,8 +661,10 @@ void build(Bench &bench, Plan &plan, int64_t length, double noise, std::mt19937_
 }
 
 void report(Bench &bench, const char *name) {
-  std::printf("%s: cycles %llu, %d slips or stuffs, latency checked on %d symbols, max by grid position:",
-              name, (unsigned long long)bench.cycle(), bench.slips, bench.latency_checked);
+  std::printf("%s: cycles %llu, %d slips or stuffs, %d starts during a replay, latency checked on %d "
+              "symbols, max by grid position:",
+              name, (unsigned long long)bench.cycle(), bench.slips, bench.starts_during_replay,
+              bench.latency_checked);
   for (auto &kv : bench.latency_max) std::printf(" [%d] %d", kv.first, kv.second);
   std::printf("\n");
 }
@@ -751,6 +768,18 @@ int main(int argc, char **argv) {
       if (!bench.latency_max.count(position)) fail("no latency sample at grid position " +
                                                    std::to_string(position));
     }
+  } else if (scenario == "crossing") {
+    // A burst start on one channel while another replays, both channels at the
+    // minimum spacing of their period
+    int64_t length = 700;
+    bench.enable = (1u << 4) | (1u << 11);
+    add_burst(bench, plan, 4, 100, unit(rng), strong, 120, 7);
+    add_burst(bench, plan, 11, 100 + 96 + 1, unit(rng), weak, 100, 7);
+    add_burst(bench, plan, 4, 100 + 4 * 120 + 16, unit(rng), weak, 30, 7);
+    build(bench, plan, length, 30.0, rng);
+    bench.run(length);
+    report(bench, "crossing");
+    if (bench.starts_during_replay == 0) fail("no burst start during another channel's replay");
   } else if (scenario == "drift") {
     // Symbol clocks off by +-1/500 on four channels: the position slips and stuffs,
     // and the estimate wraps across the symbol boundary

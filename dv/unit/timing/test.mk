@@ -3,7 +3,7 @@ TESTS += timing
 TIMING_SOURCES := rtl/pkg/lrx_pkg.sv rtl/common/lrx_ram_sp.sv rtl/common/lrx_fifo.sv \
   rtl/common/lrx_cordic.sv rtl/macros/fakeram7_2048x39.sv rtl/backend/lrx_farrow.sv \
   rtl/backend/lrx_timing_estimator.sv rtl/backend/lrx_timing.sv
-TIMING_SCENARIOS := multi all16 single reset grid drift
+TIMING_SCENARIOS := multi all16 single reset grid drift crossing
 
 test-timing:
 	@mkdir -p build/timing
