@@ -1,0 +1,92 @@
+#include "case_file.h"
+
+#include <fstream>
+#include <sstream>
+
+namespace {
+
+std::vector<uint8_t> from_hex(const std::string &text) {
+  std::vector<uint8_t> bytes;
+  for (size_t n = 0; n + 1 < text.size(); n += 2) bytes.push_back(uint8_t(std::stoul(text.substr(n, 2), nullptr, 16)));
+  return bytes;
+}
+
+// The words after the key of a line, as name/value pairs
+std::map<std::string, std::string> pairs(std::istringstream &line) {
+  std::map<std::string, std::string> values;
+  std::string name;
+  std::string value;
+  while (line >> name >> value) values[name] = value;
+  return values;
+}
+
+}  // namespace
+
+std::string CaseFile::load(const std::string &path) {
+  std::ifstream file(path);
+  if (!file) return "cannot open " + path;
+  std::string text;
+  int number = 0;
+  try {
+    while (std::getline(file, text)) {
+      number++;
+      if (text.empty() || text[0] == '#') continue;
+      std::istringstream line(text);
+      std::string key;
+      line >> key;
+      if (key == "case") {
+        line >> name;
+      } else if (key == "adc_sha256") {
+        line >> adc_sha256;
+      } else if (key == "adc_words") {
+        line >> adc_words;
+      } else if (key == "reset_word") {
+        line >> reset_word;
+      } else if (key == "reset_cycles") {
+        line >> reset_cycles;
+      } else if (key == "channel") {
+        CaseChannel channel;
+        line >> channel.number;
+        auto values = pairs(line);
+        channel.raster = std::stoi(values.at("raster"));
+        channel.phase_increment = uint32_t(std::stoul(values.at("phase_inc"), nullptr, 16));
+        channel.ring_log2 = std::stoi(values.at("ring_log2"));
+        channels.push_back(channel);
+      } else if (key == "frame") {
+        CaseFrame frame;
+        line >> frame.id;
+        auto values = pairs(line);
+        frame.phase = std::stoi(values.at("phase"));
+        frame.channel = std::stoi(values.at("channel"));
+        frame.start_word = std::stoull(values.at("start_word"));
+        frame.end_word = std::stoull(values.at("end_word"));
+        frame.sync_word = std::stod(values.at("sync_word"));
+        frame.length = std::stoi(values.at("length"));
+        frame.frame_type = std::stoi(values.at("type"));
+        frame.sequence = std::stoi(values.at("sequence"));
+        frame.offset_hz = std::stod(values.at("offset_hz"));
+        frame.expect_delivered = values.at("expect") == "delivered";
+        frame.error = values.at("error");
+        frame.failed_mask = uint16_t(std::stoul(values.at("failed_mask")));
+        frames.push_back(frame);
+      } else if (key == "payload" || key == "received") {
+        int id = 0;
+        std::string hex;
+        line >> id >> hex;
+        for (CaseFrame &frame : frames) {
+          if (frame.id != id) continue;
+          (key == "payload" ? frame.payload : frame.received) = from_hex(hex);
+        }
+      }
+    }
+  } catch (const std::exception &error) {
+    return path + ":" + std::to_string(number) + ": " + error.what();
+  }
+  if (channels.empty() || frames.empty() || adc_words == 0) return path + ": no channels, frames or words";
+  for (const CaseFrame &frame : frames) {
+    if (int(frame.payload.size()) != frame.length || frame.received.size() != frame.payload.size()) {
+      return path + ": frame " + std::to_string(frame.id) + " payload does not match its length";
+    }
+  }
+  return "";
+}

@@ -1,0 +1,389 @@
+// End-to-end test: bursts on four channels from ADC words to records in host memory
+#include <cmath>
+#include <cstdio>
+#include <map>
+#include <string>
+
+#include "adc_source.h"
+#include "apb_driver.h"
+#include "axi_memory.h"
+#include "bench.h"
+#include "case_file.h"
+#include "host.h"
+#include "lrx_regs.h"
+
+namespace {
+
+constexpr int kWordsPerPeriod = 600;
+constexpr double kSymbolRate = 10500.0;
+constexpr int kResetCycles = 16;
+constexpr uint64_t kPollCycles = 20000;
+constexpr uint64_t kDrainCycles = 200000;
+constexpr uint32_t kRingArea = 0x80000000u;
+constexpr uint32_t kRingStride = 0x00100000u;
+constexpr double kFrequencyTolerance = 30.0;
+constexpr uint32_t kRampDelta = 0x600;
+
+// The matched filter output with period index q is centred on accepted
+// word 600*q - 26098.5 (Design specification, section Front end)
+constexpr double kMatchedFilterWord = 26098.5;
+
+const char *kCounterNames[] = {"CNT_BURSTS",  "CNT_LOCKS",   "CNT_RECORDS",   "CNT_CRC_FAIL",
+                               "CNT_CAND_OVERFLOW", "CNT_RING_FULL", "CNT_OVERRUN", "CNT_ABORTED",
+                               "CNT_FAILED_CW", "CNT_BUS_ERROR"};
+constexpr int kCounters = 10;
+
+struct Counts {
+  uint32_t value[kCounters] = {};
+};
+
+class E2eTest {
+ public:
+  E2eTest(int argc, char **argv, const CaseFile &cases, const std::string &adc_path)
+      : bench_(argc, argv, "e2e", watchdog(cases)), apb_(bench_), memory_(bench_),
+        host_(bench_, apb_, memory_), case_(cases) {
+    bench_.add_agent(&adc_);
+    bench_.add_agent(&apb_);
+    bench_.add_agent(&memory_);
+    if (!adc_.load(adc_path) || adc_.words_total() != case_.adc_words) {
+      bench_.abort_run("ADC words of " + adc_path + " missing or not as many as the case says");
+    }
+
+    // Random stalls on every channel, now and then up to 4 us
+    StallPattern address;
+    address.probability = 0.05;
+    address.long_fraction = 0.02;
+    StallPattern data = address;
+    StallPattern response;
+    response.probability = 0.1;
+    response.long_fraction = 0.05;
+    memory_.set_address_stalls(address);
+    memory_.set_data_stalls(data);
+    memory_.set_response_stalls(response);
+    memory_.set_error_rule([this](const AxiBurst &burst) { return error_wanted(burst); });
+  }
+
+  int run() {
+    start();
+    phase_ = 1;
+    configure();
+    run_until_word(case_.reset_word);
+    finish_phase();
+
+    reset_in_traffic();
+    phase_ = 2;
+    configure();
+    run_until_word(case_.adc_words);
+    bench_.step(kDrainCycles);
+    finish_phase();
+
+    final_checks();
+    bench_.not_run("record comparison with the bit-true model: the model does not cover the whole chain yet");
+    return bench_.finish();
+  }
+
+ private:
+  static uint64_t watchdog(const CaseFile &cases) {
+    return cases.adc_words * 100 / 7 + 2 * kDrainCycles + 100000;
+  }
+
+  uint32_t ring_base(int channel) const { return kRingArea + uint32_t(channel) * kRingStride; }
+
+  bool error_wanted(const AxiBurst &burst) const {
+    for (const CaseFrame &frame : case_.frames) {
+      if (frame.phase != phase_ || frame.error == "none") continue;
+      const uint32_t slot = ring_base(frame.channel) + uint32_t(frame_ring_index(frame) % ring_slots(frame.channel)) * 2048u;
+      if (frame.error == "payload" && burst.address == slot + 32) return true;
+      if (frame.error == "header" && burst.address == slot && burst.length == 2) return true;
+    }
+    return false;
+  }
+
+  uint32_t ring_slots(int channel) const {
+    for (const CaseChannel &c : case_.channels) {
+      if (c.number == channel) return 1u << c.ring_log2;
+    }
+    return 1;
+  }
+
+  // Ring index the frame's record gets: its position among the frames of its
+  // channel in its phase
+  int frame_ring_index(const CaseFrame &frame) const {
+    int index = 0;
+    for (const CaseFrame &other : case_.frames) {
+      if (other.id == frame.id) break;
+      if (other.phase == frame.phase && other.channel == frame.channel) index++;
+    }
+    return index;
+  }
+
+  // Reset, then release it so that the first cycle after it carries an ADC
+  // word and an APB setup cycle
+  void release_reset() {
+    while (adc_.running() && adc_.cycles_to_next_word() != 0) bench_.step();
+    if (!adc_.running()) adc_.start();
+    const uint64_t release = bench_.cycle();
+    bench_.set_reset(false);
+    auto first = apb_.submit(false, LRX_ID);
+    bench_.step();
+    bench_.check(first->setup_cycle == release && adc_.last_word_cycle() == release,
+                 "no APB setup and ADC word in the first cycle after reset");
+    while (!first->done) bench_.step();
+    bench_.check(!first->aborted && !first->slverr && first->rdata == 0x4C525801u,
+                 "ID read in the first cycle after reset returned 0x%08X", first->rdata);
+    origin_word_ = adc_.words_sent() - 1;
+    phase_origin_[phase_ + 1] = origin_word_;
+    bench_.note("reset released, first word after it is %llu", (unsigned long long)origin_word_);
+  }
+
+  void start() {
+    bench_.set_reset(true);
+    bench_.step(kResetCycles);
+    release_reset();
+  }
+
+  void configure() {
+    uint32_t enable = 0;
+    for (const CaseChannel &channel : case_.channels) {
+      host_.setup_ring(channel.number, ring_base(channel.number), channel.ring_log2);
+      apb_.write_ok(LRX_PHASE_INC(channel.number), channel.phase_increment);
+      enable |= 1u << channel.number;
+    }
+    apb_.write_ok(LRX_IRQ_ENABLE, LRX_IRQ_STATUS_RECORDS_MASK | LRX_IRQ_STATUS_HEADER_ERROR_MASK |
+                                      LRX_IRQ_STATUS_BUS_ERROR_MASK | LRX_IRQ_STATUS_INPUT_OVERRUN_MASK);
+    host_.enable_dma(true);
+    apb_.write_ok(LRX_CHAN_ENABLE, enable);
+  }
+
+  void service() {
+    if (bench_.top().o_irq) {
+      const uint32_t status = apb_.read_ok(LRX_IRQ_STATUS);
+      irq_seen_[phase_] |= status;
+      irq_services_[phase_]++;
+      bench_.check(!(status & LRX_IRQ_STATUS_INPUT_OVERRUN_MASK), "INPUT_OVERRUN set by a paced ADC stream");
+      if (status & LRX_IRQ_STATUS_HEADER_ERROR_MASK) {
+        const uint32_t latched = apb_.read_ok(LRX_HDR_ERR);
+        const uint32_t sequence = apb_.read_ok(LRX_HDR_ERR_SEQ);
+        if (latched & LRX_HDR_ERR_VALID_MASK) header_errors_.push_back({latched, sequence});
+        apb_.write_ok(LRX_HDR_ERR, LRX_HDR_ERR_VALID_MASK);
+        bench_.check(!(apb_.read_ok(LRX_HDR_ERR) & LRX_HDR_ERR_VALID_MASK), "HDR_ERR.VALID not cleared by W1C");
+      }
+      apb_.write_ok(LRX_IRQ_STATUS, status);
+    }
+    host_.poll();
+    last_poll_ = bench_.cycle();
+  }
+
+  void run_until_word(uint64_t word) {
+    while (adc_.words_sent() < word) {
+      bench_.step();
+      if (bench_.top().o_irq || bench_.cycle() - last_poll_ >= kPollCycles) service();
+    }
+  }
+
+  Counts read_counters(int channel) {
+    Counts counts;
+    for (int n = 0; n < kCounters; n++) counts.value[n] = apb_.read_ok(LRX_CNT_BURSTS(channel) + 4u * uint32_t(n));
+    return counts;
+  }
+
+  void finish_phase() {
+    service();
+    for (const CaseChannel &channel : case_.channels) {
+      const Counts counts = read_counters(channel.number);
+      Counts expected;
+      for (const CaseFrame &frame : case_.frames) {
+        if (frame.phase != phase_ || frame.channel != channel.number) continue;
+        expected.value[0]++;
+        expected.value[1]++;
+        if (frame.expect_delivered) expected.value[2]++;
+        if (frame.failed_mask) expected.value[8] += uint32_t(__builtin_popcount(frame.failed_mask));
+        if (frame.error != "none") expected.value[9]++;
+      }
+      std::string line;
+      for (int n = 0; n < kCounters; n++) {
+        line += std::string(" ") + kCounterNames[n] + "=" + std::to_string(counts.value[n]);
+        // Header CRC failures and candidate overflows depend on the noise and
+        // are only printed
+        if (n == 3 || n == 4) continue;
+        bench_.check(counts.value[n] == expected.value[n], "phase %d: %s[%d] is %u, expected %u", phase_,
+                     kCounterNames[n], channel.number, counts.value[n], expected.value[n]);
+      }
+      bench_.note("phase %d channel %d:%s", phase_, channel.number, line.c_str());
+    }
+    check_records();
+  }
+
+  void reset_in_traffic() {
+    bench_.note("reset with %d bursts outstanding", memory_.outstanding());
+    bench_.set_reset(true);
+    bench_.step(uint64_t(case_.reset_cycles));
+    host_.block_reset();
+    phase_records_.push_back(host_.all_records());
+    host_.forget_records();
+    release_reset();
+    bench_.check(apb_.read_ok(LRX_DMA_STATUS) == 1, "DMA_STATUS.IDLE clear after reset");
+    for (const CaseChannel &channel : case_.channels) {
+      const Counts counts = read_counters(channel.number);
+      for (int n = 0; n < kCounters; n++) {
+        bench_.check(counts.value[n] == 0, "%s[%d] is %u after reset", kCounterNames[n], channel.number,
+                     counts.value[n]);
+      }
+      bench_.check(apb_.read_ok(LRX_RING_ALLOC(channel.number)) == 0 && apb_.read_ok(LRX_RING_DONE(channel.number)) == 0,
+                   "ring %d indices not zero after reset", channel.number);
+    }
+  }
+
+  void check_frame(const CaseFrame &frame, const Record &record) {
+    const std::string what = "frame " + std::to_string(frame.id) + " (" + record.describe() + ")";
+    bench_.check(record.channel_field == frame.channel, "%s: channel field", what.c_str());
+    bench_.check(record.length == frame.length && record.frame_type == frame.frame_type &&
+                     record.frame_sequence == frame.sequence,
+                 "%s: header fields, sent length %d type %d sequence %d", what.c_str(), frame.length,
+                 frame.frame_type, frame.sequence);
+    bench_.check(record.close_status() == 0, "%s: not closed as complete", what.c_str());
+    bench_.check(record.data_error() == (frame.error == "payload"), "%s: status bit 2, expected %d", what.c_str(),
+                 int(frame.error == "payload"));
+    bench_.check(record.failed_codeword() == (frame.failed_mask != 0) && record.failed_codewords == frame.failed_mask,
+                 "%s: failed codewords, expected 0x%X", what.c_str(), frame.failed_mask);
+    bench_.check(record.payload_bytes == frame.length, "%s: payload bytes", what.c_str());
+    bench_.check(record.reserved == 0 && (record.status & 0xF0) == 0, "%s: reserved bits", what.c_str());
+    const int codewords = (frame.length + 248) / 249;
+    const int good = codewords - __builtin_popcount(frame.failed_mask);
+    bench_.check(record.corrected_bytes <= 3 * good, "%s: %u corrected bytes in %d decodable codewords",
+                 what.c_str(), record.corrected_bytes, good);
+    bench_.check(record.power > kRampDelta, "%s: power %u not above the ramp threshold", what.c_str(), record.power);
+
+    if (!record.data_error()) {
+      const std::vector<uint8_t> &expected = frame.failed_mask ? frame.received : frame.payload;
+      int wrong = 0;
+      for (size_t n = 0; n < expected.size() && n < record.payload.size(); n++) wrong += record.payload[n] != expected[n];
+      bench_.check(record.payload.size() == expected.size() && wrong == 0, "%s: %d payload bytes differ from %s",
+                   what.c_str(), wrong, frame.failed_mask ? "the received codeword" : "the sent payload");
+      if (frame.failed_mask) {
+        bench_.check(record.payload != frame.payload, "%s: failed codeword delivered as the sent data", what.c_str());
+      }
+    }
+
+    const double hertz = record.frequency * kSymbolRate / 65536.0;
+    bench_.check(std::fabs(hertz - frame.offset_hz) <= kFrequencyTolerance,
+                 "%s: frequency %.1f Hz, sent with %.1f Hz", what.c_str(), hertz, frame.offset_hz);
+
+    // Time stamp: the station time is the cycle count plus a base, sampled
+    // once per output period. The period of the last sync symbol's centre
+    // at the matched filter output is known to a sample, the sampling point
+    // inside a period is not, so the window is one period either side.
+    const uint64_t origin = frame.phase == 1 ? phase_origin_[1] : phase_origin_[2];
+    const double relative = frame.sync_word - double(origin);
+    const int64_t period = std::llround((relative + kMatchedFilterWord) / kWordsPerPeriod);
+    const uint64_t low = adc_.word_cycle(origin + uint64_t(std::max<int64_t>(0, period - 1) * kWordsPerPeriod));
+    const uint64_t high = adc_.word_cycle(origin + uint64_t((period + 2) * kWordsPerPeriod));
+    const uint64_t stamp = record.time_stamp - Bench::kStationTimeBase;
+    bench_.check(stamp >= low && stamp <= high, "%s: time stamp at cycle %llu, expected within %llu..%llu", what.c_str(),
+                 (unsigned long long)stamp, (unsigned long long)low, (unsigned long long)high);
+    bench_.note("frame %d: record found at cycle %llu, %llu cycles after its last ADC word", frame.id,
+                (unsigned long long)record.found_cycle,
+                (unsigned long long)(record.found_cycle - adc_.word_cycle(frame.end_word)));
+  }
+
+  void check_records() {
+    const std::vector<Record> records = host_.all_records();
+    std::map<int, std::vector<const Record *>> by_channel;
+    for (const Record &record : records) by_channel[record.channel].push_back(&record);
+
+    for (const CaseChannel &channel : case_.channels) {
+      std::vector<const CaseFrame *> expected;
+      for (const CaseFrame &frame : case_.frames) {
+        if (frame.phase == phase_ && frame.channel == channel.number && frame.expect_delivered &&
+            frame.error != "header") {
+          expected.push_back(&frame);
+        }
+      }
+      const auto &found = by_channel[channel.number];
+      bench_.check(found.size() == expected.size(), "phase %d channel %d: %zu records, expected %zu", phase_,
+                   channel.number, found.size(), expected.size());
+      for (size_t n = 0; n < found.size() && n < expected.size(); n++) check_frame(*expected[n], *found[n]);
+    }
+
+    // Header errors: the slot is answered but holds no record
+    size_t header_frames = 0;
+    for (const CaseFrame &frame : case_.frames) {
+      if (frame.phase != phase_ || frame.error != "header") continue;
+      header_frames++;
+      bool seen = false;
+      for (const FailedSlot &slot : host_.failed_slots()) {
+        seen |= slot.channel == frame.channel && slot.ring_index == frame_ring_index(frame);
+      }
+      bench_.check(seen, "frame %d: header write error not seen as a failed slot", frame.id);
+      bool latched = false;
+      for (const auto &error : header_errors_) {
+        const uint32_t channel = (error.first & LRX_HDR_ERR_CHANNEL_MASK) >> LRX_HDR_ERR_CHANNEL_SHIFT;
+        const uint32_t index = (error.first & LRX_HDR_ERR_INDEX_MASK) >> LRX_HDR_ERR_INDEX_SHIFT;
+        latched |= int(channel) == frame.channel && int(index) == frame_ring_index(frame) &&
+                   error.second == uint32_t(frame_ring_index(frame) + 1);
+      }
+      bench_.check(latched, "frame %d: HDR_ERR and HDR_ERR_SEQ did not latch channel %d index %d sequence %d",
+                   frame.id, frame.channel, frame_ring_index(frame), frame_ring_index(frame) + 1);
+      bench_.check(irq_seen_[phase_] & LRX_IRQ_STATUS_HEADER_ERROR_MASK, "IRQ_STATUS.HEADER_ERROR never seen");
+    }
+    bench_.check(host_.failed_slots().size() == header_frames, "phase %d: %zu failed slots, expected %zu", phase_,
+                 host_.failed_slots().size(), header_frames);
+    bench_.check(irq_seen_[phase_] & LRX_IRQ_STATUS_RECORDS_MASK, "phase %d: IRQ_STATUS.RECORDS never seen", phase_);
+    bool bus_errors = false;
+    for (const CaseFrame &frame : case_.frames) bus_errors |= frame.phase == phase_ && frame.error != "none";
+    bench_.check(bool(irq_seen_[phase_] & LRX_IRQ_STATUS_BUS_ERROR_MASK) == bus_errors,
+                 "phase %d: IRQ_STATUS.BUS_ERROR seen %d, expected %d", phase_,
+                 int(bool(irq_seen_[phase_] & LRX_IRQ_STATUS_BUS_ERROR_MASK)), int(bus_errors));
+    bench_.note("phase %d: %zu records, %zu failed slots, %d interrupt services", phase_, records.size(),
+                host_.failed_slots().size(), irq_services_[phase_]);
+  }
+
+  void final_checks() {
+    bench_.check(apb_.read_ok(LRX_DMA_STATUS) == 1, "DMA_STATUS.IDLE clear at the end");
+    for (const CaseChannel &channel : case_.channels) {
+      const uint32_t alloc = apb_.read_ok(LRX_RING_ALLOC(channel.number));
+      const uint32_t done = apb_.read_ok(LRX_RING_DONE(channel.number));
+      bench_.check(alloc == done, "ring %d: RING_ALLOC %u and RING_DONE %u differ at the end", channel.number, alloc,
+                   done);
+    }
+    bench_.note("AXI: %llu bursts, %llu beats, %llu error responses, at most %d outstanding, longest wait %llu",
+                (unsigned long long)memory_.bursts(), (unsigned long long)memory_.beats(),
+                (unsigned long long)memory_.error_responses(), memory_.max_outstanding(),
+                (unsigned long long)memory_.max_response_wait());
+  }
+
+  Bench bench_;
+  AdcSource adc_;
+  ApbDriver apb_;
+  AxiMemory memory_;
+  Host host_;
+  const CaseFile &case_;
+  int phase_ = 0;
+  uint64_t origin_word_ = 0;
+  uint64_t phase_origin_[3] = {};
+  uint64_t last_poll_ = 0;
+  uint32_t irq_seen_[3] = {};
+  int irq_services_[3] = {};
+  std::vector<std::pair<uint32_t, uint32_t>> header_errors_;
+  std::vector<std::vector<Record>> phase_records_;
+};
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  std::string case_path;
+  std::string adc_path;
+  for (int n = 1; n < argc; n++) {
+    const std::string arg = argv[n];
+    if (arg.rfind("+case+", 0) == 0) case_path = arg.substr(6);
+    if (arg.rfind("+adc+", 0) == 0) adc_path = arg.substr(5);
+  }
+  CaseFile cases;
+  const std::string problem = case_path.empty() ? "no +case+<file>" : cases.load(case_path);
+  if (!problem.empty() || adc_path.empty()) {
+    std::printf("FAIL: %s\n", problem.empty() ? "no +adc+<file>" : problem.c_str());
+    return 1;
+  }
+  E2eTest test(argc, argv, cases, adc_path);
+  return test.run();
+}

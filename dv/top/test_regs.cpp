@@ -1,0 +1,510 @@
+// Register test at the top level of lrx_top
+#include <cmath>
+#include <cstdio>
+#include <map>
+#include <string>
+
+#include "adc_source.h"
+#include "apb_driver.h"
+#include "axi_memory.h"
+#include "bench.h"
+#include "register_map.h"
+
+namespace {
+
+constexpr uint64_t kWatchdogCycles = 4000000;
+constexpr double kAdcRate = 25.2e6;
+constexpr double kRaster = 25000.0;
+constexpr int kWordsPerPeriod = 600;
+constexpr int kResetCycles = 16;
+constexpr int kIrqLatencyLimit = 2;
+
+// Tone test: a channel enabled on silence until its burst detector is warm,
+// then a tone inside the channel starts abruptly
+constexpr int kToneChannel = 6;
+constexpr int kQuietChannel = 11;
+constexpr int kToneRaster = -173;
+constexpr int kQuietRaster = 302;
+constexpr double kToneOffset = 1000.0;
+constexpr double kToneAmplitude = 1000.0;
+constexpr int kWarmPeriods = 130;
+constexpr int kDetectPeriods = 60;
+
+uint32_t phase_increment(double hertz) {
+  double turns = hertz / kAdcRate;
+  turns -= std::floor(turns);
+  return uint32_t(uint64_t(std::llround(turns * 4294967296.0)) & 0xFFFFFFFFu);
+}
+
+class RegsTest {
+ public:
+  RegsTest(int argc, char **argv)
+      : bench_(argc, argv, "regs", kWatchdogCycles), apb_(bench_), memory_(bench_) {
+    bench_.add_agent(&adc_);
+    bench_.add_agent(&apb_);
+    bench_.add_agent(&memory_);
+    adc_.set_generator([this](uint64_t index) { return tone_word(index); });
+  }
+
+  int run() {
+    power_on();
+    reset_values("after the first reset");
+    unmapped_addresses();
+    read_only_writes();
+    read_write_fields();
+    refused_writes();
+    interrupts();
+    counters();
+    reset_in_transfer(true, false, "in the setup cycle of a write");
+    reset_in_transfer(true, true, "in the access cycle of a write");
+    reset_in_transfer(false, true, "in the access cycle of a read");
+    bench_.check(memory_.bursts() == 0, "%llu AXI bursts in a test without records",
+                 (unsigned long long)memory_.bursts());
+    return bench_.finish();
+  }
+
+ private:
+  // Stimulus
+
+  AdcWord tone_word(uint64_t index) {
+    AdcWord word;
+    if (!tone_on_ || index < tone_start_) return word;
+    const double angle = 2.0 * M_PI * tone_hertz_ * double(index) / kAdcRate;
+    word.i = int16_t(std::lround(kToneAmplitude * std::cos(angle)));
+    word.q = int16_t(std::lround(kToneAmplitude * std::sin(angle)));
+    return word;
+  }
+
+  // Release reset so that the first cycle after it carries both an ADC word
+  // and the setup cycle of an APB read
+  std::shared_ptr<ApbTransfer> release_reset_with_read(uint32_t address) {
+    while (adc_.cycles_to_next_word() != 0) bench_.step();
+    const uint64_t release = bench_.cycle();
+    bench_.set_reset(false);
+    auto transfer = apb_.submit(false, address);
+    bench_.step();
+    apb_.hold_through_reset(false);
+    bench_.check(bench_.first_cycle_after_reset(), "reset release bookkeeping");
+    bench_.check(transfer->setup_cycle == release, "APB setup not in the first cycle after reset");
+    bench_.check(adc_.last_word_cycle() == release, "ADC word not in the first cycle after reset");
+    while (!transfer->done) bench_.step();
+    bench_.check(!transfer->aborted && !transfer->slverr,
+                 "APB read started in the first cycle after reset did not complete cleanly");
+    return transfer;
+  }
+
+  void reset_shadow() {
+    shadow_.clear();
+    for (const RegisterSpec &spec : register_map()) {
+      for (int copy = 0; copy < spec.count; copy++) shadow_[register_address(spec, copy)] = spec.reset;
+    }
+  }
+
+  // Every mapped register against its expected value. Counters are read
+  // too, which clears them, so callers expect zero counters.
+  void check_all(const std::string &when) {
+    int mismatches = 0;
+    for (const RegisterSpec &spec : register_map()) {
+      for (int copy = 0; copy < spec.count; copy++) {
+        const uint32_t address = register_address(spec, copy);
+        const uint32_t value = apb_.read_ok(address) & spec.mask;
+        if (value != shadow_[address]) {
+          mismatches++;
+          bench_.error("%s: %s[%d] (0x%03X) reads 0x%08X, expected 0x%08X", when.c_str(), spec.name, copy, address,
+                       value, shadow_[address]);
+        }
+      }
+    }
+    if (!mismatches) bench_.note("%s: all %zu registers as expected", when.c_str(), shadow_.size());
+  }
+
+  void expect_irq(bool level, const char *when) {
+    int waited = 0;
+    while (bool(bench_.top().o_irq) != level && waited <= kIrqLatencyLimit) {
+      bench_.step();
+      waited++;
+    }
+    bench_.check(bool(bench_.top().o_irq) == level, "%s: o_irq not %d within %d cycles", when, int(level),
+                 kIrqLatencyLimit);
+    for (int n = 0; n < 8; n++) {
+      bench_.step();
+      bench_.check(bool(bench_.top().o_irq) == level, "%s: o_irq did not stay %d", when, int(level));
+    }
+  }
+
+  // Tests
+
+  void power_on() {
+    reset_shadow();
+    adc_.start();
+    bench_.set_reset(true);
+    apb_.hold_through_reset(true);
+    auto held = apb_.submit(true, LRX_CHAN_ENABLE, 0xFFFF);
+    bench_.step(kResetCycles);
+    auto first = release_reset_with_read(LRX_ID);
+    bench_.check(held->aborted, "an APB write held through reset completed");
+    bench_.check(first->rdata == 0x4C525801u, "ID read in the first cycle after reset returned 0x%08X",
+                 first->rdata);
+  }
+
+  void reset_values(const char *when) { check_all(when); }
+
+  void unmapped_addresses() {
+    int unmapped = 0;
+    for (uint32_t address = 0; address < 0x1000; address += 4) {
+      if (find_register(address)) {
+        bool slverr = false;
+        apb_.read(address, &slverr);
+        bench_.check(!slverr, "read of mapped address 0x%03X returned PSLVERR", address);
+        continue;
+      }
+      unmapped++;
+      bool slverr = false;
+      apb_.read(address, &slverr);
+      bench_.check(slverr, "read of unmapped address 0x%03X returned no PSLVERR", address);
+      slverr = apb_.write(address, uint32_t(bench_.random()));
+      bench_.check(slverr, "write to unmapped address 0x%03X returned no PSLVERR", address);
+    }
+    bench_.note("%d unmapped word addresses checked", unmapped);
+    check_all("after writes to unmapped addresses");
+  }
+
+  void read_only_writes() {
+    for (const RegisterSpec &spec : register_map()) {
+      if (spec.access != Access::kReadOnly) continue;
+      for (int copy = 0; copy < spec.count; copy++) {
+        const uint32_t address = register_address(spec, copy);
+        const bool slverr = apb_.write(address, uint32_t(bench_.random()) | 1u);
+        bench_.check(!slverr, "write to read-only %s[%d] returned PSLVERR", spec.name, copy);
+      }
+    }
+    // The read-only fields of HDR_ERR, with VALID written as zero
+    bench_.check(!apb_.write(LRX_HDR_ERR, 0xFFFFFFFEu), "write to HDR_ERR returned PSLVERR");
+    // Ones to clear with nothing set
+    bench_.check(!apb_.write(LRX_IRQ_STATUS, 0xFFFFFFFFu), "write to IRQ_STATUS returned PSLVERR");
+    bench_.check(!apb_.write(LRX_HDR_ERR, 0xFFFFFFFFu), "write to HDR_ERR returned PSLVERR");
+    check_all("after writes to read-only registers");
+  }
+
+  uint32_t field_data(const RegisterSpec &spec, int copy, uint8_t strobe) {
+    uint32_t data = uint32_t(bench_.random());
+    const std::string name = spec.name;
+    if (name == "RING_BASE") return data & ~0x7FFu;
+    if (name == "RING_SIZE") return uint32_t(bench_.random() % 9);
+    if (name == "RING_FREE") {
+      // Stay clear of the refusal rule whichever way the strobes are read:
+      // with RING_DONE at zero, 0 and 0x8000 to 0xFFFF are accepted.
+      const uint32_t old = shadow_[register_address(spec, copy)];
+      data |= 0x8000u;
+      if (!(strobe & 2) && old < 0x8000u) data &= ~0xFFu;
+      return data;
+    }
+    return data;
+  }
+
+  void write_field(const RegisterSpec &spec, int copy, uint8_t strobe) {
+    const uint32_t address = register_address(spec, copy);
+    const uint32_t data = field_data(spec, copy, strobe);
+    const bool slverr = apb_.write(address, data, strobe);
+    bench_.check(!slverr, "write 0x%08X strobe 0x%X to %s[%d] returned PSLVERR", data, strobe, spec.name, copy);
+    const uint32_t lanes = strobe_mask(strobe);
+    const uint32_t expected = ((shadow_[address] & ~lanes) | (data & lanes)) & spec.mask;
+    const uint32_t value = apb_.read_ok(address) & spec.mask;
+    bench_.check(value == expected, "%s[%d] after write 0x%08X strobe 0x%X reads 0x%08X, expected 0x%08X", spec.name,
+                 copy, data, strobe, value, expected);
+    shadow_[address] = expected;
+    const std::string name = spec.name;
+    if (name == "RING_BASE" || name == "RING_SIZE") shadow_[LRX_RING_FREE(copy)] = 0;
+  }
+
+  void read_write_fields() {
+    const RegisterSpec *dma_ctrl = nullptr;
+    int writes = 0;
+    for (const RegisterSpec &spec : register_map()) {
+      if (spec.access != Access::kReadWrite) continue;
+      if (std::string(spec.name) == "DMA_CTRL") {
+        dma_ctrl = &spec;
+        continue;
+      }
+      const std::string name = spec.name;
+      for (int copy = 0; copy < spec.count; copy++) {
+        for (int strobe = 0; strobe < 16; strobe++) {
+          // Whether a write that selects no byte of the field still resets
+          // the ring indices is an open question, so those writes are left out.
+          if (name == "RING_BASE" && strobe == 0) continue;
+          if (name == "RING_SIZE" && !(strobe & 1)) continue;
+          write_field(spec, copy, uint8_t(strobe));
+          writes++;
+        }
+      }
+    }
+    for (int strobe = 0; strobe < 16; strobe++) {
+      write_field(*dma_ctrl, 0, uint8_t(strobe));
+      writes++;
+    }
+    apb_.write_ok(LRX_DMA_CTRL, 0);
+    shadow_[LRX_DMA_CTRL] = 0;
+    bench_.note("%d strobed writes to read-write fields", writes);
+    check_all("after the read-write field pass");
+    bench_.check(!bench_.top().o_irq, "o_irq high with nothing in IRQ_STATUS");
+  }
+
+  void expect_refused(uint32_t address, uint32_t data, const char *what) {
+    const bool slverr = apb_.write(address, data);
+    bench_.check(slverr, "%s: write 0x%08X to 0x%03X returned no PSLVERR", what, data, address);
+  }
+
+  void refused_writes() {
+    // Make the index reset of a ring write visible in RING_FREE
+    for (int channel = 0; channel < 16; channel++) {
+      apb_.write_ok(LRX_RING_FREE(channel), 0x8000u + uint32_t(channel));
+      shadow_[LRX_RING_FREE(channel)] = 0x8000u + uint32_t(channel);
+    }
+
+    for (int channel = 0; channel < 16; channel++) {
+      for (int bit = 0; bit < 11; bit++) {
+        const uint32_t data = (uint32_t(bench_.random()) & ~0x7FFu) | (1u << bit);
+        expect_refused(LRX_RING_BASE(channel), data, "misaligned RING_BASE");
+      }
+      expect_refused(LRX_RING_BASE(channel), uint32_t(bench_.random()) | 0x7FFu, "misaligned RING_BASE");
+      for (uint32_t size = 9; size < 16; size++) expect_refused(LRX_RING_SIZE(channel), size, "RING_SIZE above 8");
+    }
+    check_all("after refused RING_BASE and RING_SIZE writes");
+
+    // Ring registers while the DMA is enabled
+    apb_.write_ok(LRX_DMA_CTRL, 1);
+    shadow_[LRX_DMA_CTRL] = 1;
+    for (int channel = 0; channel < 16; channel++) {
+      expect_refused(LRX_RING_BASE(channel), uint32_t(bench_.random()) & ~0x7FFu, "RING_BASE with the DMA enabled");
+      expect_refused(LRX_RING_SIZE(channel), uint32_t(bench_.random() % 9), "RING_SIZE with the DMA enabled");
+      const uint32_t free_index = 0x9000u + uint32_t(channel);
+      apb_.write_ok(LRX_RING_FREE(channel), free_index);
+      shadow_[LRX_RING_FREE(channel)] = free_index;
+    }
+    check_all("after ring writes with the DMA enabled");
+    apb_.write_ok(LRX_DMA_CTRL, 0);
+    shadow_[LRX_DMA_CTRL] = 0;
+
+    // RING_FREE may not pass RING_DONE, which is zero here
+    for (int channel = 0; channel < 16; channel++) {
+      bench_.check(apb_.read_ok(LRX_RING_DONE(channel)) == 0, "RING_DONE[%d] not zero", channel);
+      const uint32_t refused[] = {1, 2, 0x4000, 0x7FFF, 1 + uint32_t(bench_.random() % 0x7FFF)};
+      for (uint32_t value : refused) expect_refused(LRX_RING_FREE(channel), value, "RING_FREE passing RING_DONE");
+    }
+    check_all("after refused RING_FREE writes");
+    for (int channel = 0; channel < 16; channel++) {
+      const uint32_t accepted[] = {0xFFFF, 0x8000, 0};
+      for (uint32_t value : accepted) {
+        apb_.write_ok(LRX_RING_FREE(channel), value);
+        shadow_[LRX_RING_FREE(channel)] = value;
+        bench_.check(apb_.read_ok(LRX_RING_FREE(channel)) == value, "RING_FREE[%d] not 0x%04X", channel, value);
+      }
+    }
+
+    // With the DMA disabled again the ring registers take writes and reset
+    // the indices
+    apb_.write_ok(LRX_RING_FREE(3), 0x8123);
+    apb_.write_ok(LRX_RING_BASE(3), 0x40000000u);
+    shadow_[LRX_RING_BASE(3)] = 0x40000000u;
+    shadow_[LRX_RING_FREE(3)] = 0;
+    apb_.write_ok(LRX_RING_FREE(4), 0x8124);
+    apb_.write_ok(LRX_RING_SIZE(4), 8);
+    shadow_[LRX_RING_SIZE(4)] = 8;
+    shadow_[LRX_RING_FREE(4)] = 0;
+    check_all("after ring writes with the DMA disabled");
+  }
+
+  // Cycle of the next paced ADC word, at least `margin` cycles ahead
+  uint64_t next_paced_word(int margin) {
+    while (adc_.cycles_to_next_word() < margin) bench_.step();
+    return bench_.cycle() + uint64_t(adc_.cycles_to_next_word());
+  }
+
+  // An ADC word 5 cycles after a paced one, with IRQ_STATUS read back to back
+  // around it. Returns the setup cycle of the first read that shows the
+  // overrun, relative to the early word.
+  int overrun_seen_after(int offset) {
+    constexpr int kSpacing = 5;
+    constexpr int kReads = 20;
+    apb_.write_ok(LRX_IRQ_STATUS, LRX_IRQ_STATUS_INPUT_OVERRUN_MASK);
+    bench_.check(apb_.read_ok(LRX_IRQ_STATUS) == 0, "IRQ_STATUS not clear before the overrun");
+    const uint64_t early = next_paced_word(12) + kSpacing;
+    adc_.inject_early(kSpacing);
+    while (bench_.cycle() < early - 6 + uint64_t(offset)) bench_.step();
+    std::vector<std::shared_ptr<ApbTransfer>> reads;
+    for (int n = 0; n < kReads; n++) reads.push_back(apb_.submit(false, LRX_IRQ_STATUS));
+    apb_.wait_idle();
+    bench_.check(!adc_.early_cycles().empty() && adc_.early_cycles().back() == early,
+                 "early ADC word not at the planned cycle");
+    for (const auto &read : reads) {
+      if (read->rdata & LRX_IRQ_STATUS_INPUT_OVERRUN_MASK) {
+        bench_.check((read->rdata & 0xFu) == LRX_IRQ_STATUS_INPUT_OVERRUN_MASK,
+                     "IRQ_STATUS 0x%X, only INPUT_OVERRUN expected", read->rdata);
+        return int(int64_t(read->setup_cycle) - int64_t(early));
+      }
+    }
+    bench_.error("INPUT_OVERRUN not set within %d cycles of an ADC word 5 cycles after the previous one",
+                 2 * kReads - 6);
+    return -1000;
+  }
+
+  // W1C write whose access cycle is `delta` cycles from the first cycle in
+  // which the overrun event is visible
+  void clear_against_event(int latency, int delta, bool expect_set) {
+    constexpr int kSpacing = 6;
+    apb_.write_ok(LRX_IRQ_STATUS, LRX_IRQ_STATUS_INPUT_OVERRUN_MASK);
+    bench_.check(apb_.read_ok(LRX_IRQ_STATUS) == 0, "IRQ_STATUS not clear before the overrun");
+    const uint64_t early = next_paced_word(12) + kSpacing;
+    adc_.inject_early(kSpacing);
+    const uint64_t visible = early + uint64_t(latency);
+    const uint64_t setup = visible + uint64_t(int64_t(delta)) - 1;
+    while (bench_.cycle() < setup) bench_.step();
+    auto clear = apb_.submit(true, LRX_IRQ_STATUS, LRX_IRQ_STATUS_INPUT_OVERRUN_MASK);
+    apb_.wait_idle();
+    bench_.check(clear->complete_cycle == visible + uint64_t(int64_t(delta)), "W1C write not at the planned cycle");
+    bench_.step(4);
+    const bool set = apb_.read_ok(LRX_IRQ_STATUS) & LRX_IRQ_STATUS_INPUT_OVERRUN_MASK;
+    bench_.check(set == expect_set,
+                 "W1C of INPUT_OVERRUN with its access cycle %d cycles from the event: bit %s, expected %s", delta,
+                 set ? "set" : "clear", expect_set ? "set" : "clear");
+  }
+
+  void interrupts() {
+    apb_.write_ok(LRX_IRQ_ENABLE, 0);
+    shadow_[LRX_IRQ_ENABLE] = 0;
+
+    // Where the overrun becomes visible, from two read grids one cycle apart
+    const int seen_even = overrun_seen_after(0);
+    const int seen_odd = overrun_seen_after(1);
+    const int latency = std::min(seen_even, seen_odd);
+    bench_.check(std::abs(seen_even - seen_odd) == 1, "overrun latency not consistent: %d and %d", seen_even,
+                 seen_odd);
+    bench_.note("INPUT_OVERRUN visible %d cycles after the early ADC word", latency);
+    bench_.check(!bench_.top().o_irq, "o_irq high with IRQ_ENABLE zero");
+
+    // Enable mask and o_irq
+    apb_.write_ok(LRX_IRQ_ENABLE, LRX_IRQ_STATUS_HEADER_ERROR_MASK | LRX_IRQ_STATUS_BUS_ERROR_MASK |
+                                      LRX_IRQ_STATUS_RECORDS_MASK);
+    expect_irq(false, "INPUT_OVERRUN set, its enable clear");
+    apb_.write_ok(LRX_IRQ_ENABLE, LRX_IRQ_STATUS_INPUT_OVERRUN_MASK);
+    expect_irq(true, "INPUT_OVERRUN set and enabled");
+
+    // Write one to clear, byte by byte
+    apb_.write_ok(LRX_IRQ_STATUS, LRX_IRQ_STATUS_INPUT_OVERRUN_MASK, 0xE);
+    bench_.check(apb_.read_ok(LRX_IRQ_STATUS) == LRX_IRQ_STATUS_INPUT_OVERRUN_MASK,
+                 "W1C without byte 0 strobed cleared INPUT_OVERRUN");
+    apb_.write_ok(LRX_IRQ_STATUS, ~LRX_IRQ_STATUS_INPUT_OVERRUN_MASK);
+    bench_.check(apb_.read_ok(LRX_IRQ_STATUS) == LRX_IRQ_STATUS_INPUT_OVERRUN_MASK,
+                 "writing zero to INPUT_OVERRUN cleared it");
+    expect_irq(true, "INPUT_OVERRUN still set");
+    apb_.write_ok(LRX_IRQ_STATUS, LRX_IRQ_STATUS_INPUT_OVERRUN_MASK, 0x1);
+    bench_.check(apb_.read_ok(LRX_IRQ_STATUS) == 0, "W1C did not clear INPUT_OVERRUN");
+    expect_irq(false, "INPUT_OVERRUN cleared");
+
+    // A new event in the cycle of the clear wins
+    if (latency > 0) {
+      clear_against_event(latency, -2, true);
+      clear_against_event(latency, -1, true);
+      clear_against_event(latency, 0, false);
+    }
+
+    apb_.write_ok(LRX_IRQ_STATUS, 0xF);
+    apb_.write_ok(LRX_IRQ_ENABLE, 0);
+    expect_irq(false, "all clear");
+    check_all("after the interrupt checks");
+  }
+
+  void counters() {
+    // Channels start from a cleared state only on a rising enable
+    apb_.write_ok(LRX_CHAN_ENABLE, 0);
+    apb_.write_ok(LRX_PHASE_INC(kToneChannel), phase_increment(kToneRaster * kRaster));
+    apb_.write_ok(LRX_PHASE_INC(kQuietChannel), phase_increment(kQuietRaster * kRaster));
+    shadow_[LRX_PHASE_INC(kToneChannel)] = phase_increment(kToneRaster * kRaster);
+    shadow_[LRX_PHASE_INC(kQuietChannel)] = phase_increment(kQuietRaster * kRaster);
+    for (const RegisterSpec &spec : register_map()) {
+      if (spec.access != Access::kReadToClear) continue;
+      for (int copy = 0; copy < spec.count; copy++) apb_.read_ok(register_address(spec, copy));
+    }
+
+    tone_hertz_ = kToneRaster * kRaster + kToneOffset;
+    tone_start_ = adc_.words_sent() + uint64_t(kWarmPeriods) * kWordsPerPeriod;
+    tone_on_ = true;
+    const uint32_t enable = (1u << kToneChannel) | (1u << kQuietChannel);
+    apb_.write_ok(LRX_CHAN_ENABLE, enable);
+    shadow_[LRX_CHAN_ENABLE] = enable;
+    while (adc_.words_sent() < tone_start_) bench_.step(1000);
+    bench_.check(apb_.read_ok(LRX_CNT_BURSTS(kToneChannel)) == 0, "burst counted on channel %d before its tone",
+                 kToneChannel);
+    bench_.step(uint64_t(kDetectPeriods) * kWordsPerPeriod * 100 / 7);
+
+    const uint32_t bursts = apb_.read_ok(LRX_CNT_BURSTS(kToneChannel));
+    const uint32_t again = apb_.read_ok(LRX_CNT_BURSTS(kToneChannel));
+    bench_.note("CNT_BURSTS[%d] read %u, then %u", kToneChannel, bursts, again);
+    bench_.check(bursts == 1, "CNT_BURSTS[%d] is %u after one tone onset, expected 1", kToneChannel, bursts);
+    bench_.check(again == 0, "CNT_BURSTS[%d] is %u on the read after a read", kToneChannel, again);
+    for (int channel = 0; channel < 16; channel++) {
+      if (channel == kToneChannel) continue;
+      for (const RegisterSpec &spec : register_map()) {
+        if (spec.access != Access::kReadToClear) continue;
+        const uint32_t value = apb_.read_ok(register_address(spec, channel));
+        bench_.check(value == 0, "%s[%d] is %u, no event on that channel", spec.name, channel, value);
+      }
+    }
+
+    tone_on_ = false;
+    apb_.write_ok(LRX_CHAN_ENABLE, 0);
+    shadow_[LRX_CHAN_ENABLE] = 0;
+    bench_.step(100);
+    for (const RegisterSpec &spec : register_map()) {
+      if (spec.access == Access::kReadToClear) apb_.read_ok(register_address(spec, kToneChannel));
+    }
+    bench_.check(apb_.read_ok(LRX_DMA_STATUS) == 1, "DMA_STATUS.IDLE clear without records");
+    bench_.check(!(apb_.read_ok(LRX_IRQ_STATUS) & LRX_IRQ_STATUS_INPUT_OVERRUN_MASK),
+                 "INPUT_OVERRUN set by a paced ADC stream");
+  }
+
+  void reset_in_transfer(bool write, bool in_access, const char *where) {
+    // Leave state that reset must clear: settings, an interrupt, a pending overrun
+    apb_.write_ok(LRX_RAMP_DELTA, 0x1357);
+    apb_.write_ok(LRX_PHASE_INC(9), 0x12345678u);
+    apb_.write_ok(LRX_RING_SIZE(2), 5);
+    apb_.write_ok(LRX_IRQ_ENABLE, LRX_IRQ_STATUS_INPUT_OVERRUN_MASK);
+    next_paced_word(12);
+    adc_.inject_early(7);
+    bench_.step(40);
+    expect_irq(true, "overrun before the reset");
+
+    apb_.hold_through_reset(true);
+    std::shared_ptr<ApbTransfer> transfer;
+    if (write) {
+      transfer = apb_.submit(true, LRX_CHAN_ENABLE, 0x00FF);
+    } else {
+      transfer = apb_.submit(false, LRX_ID);
+    }
+    if (in_access) bench_.step();
+    bench_.set_reset(true);
+    bench_.step(kResetCycles);
+    release_reset_with_read(LRX_DMA_STATUS);
+    bench_.check(transfer->aborted, "APB transfer caught by a reset %s completed", where);
+    reset_shadow();
+    check_all(std::string("after a reset ") + where);
+    bench_.check(!bench_.top().o_irq, "o_irq high after reset");
+  }
+
+  Bench bench_;
+  AdcSource adc_;
+  ApbDriver apb_;
+  AxiMemory memory_;
+  std::map<uint32_t, uint32_t> shadow_;
+
+  bool tone_on_ = false;
+  uint64_t tone_start_ = 0;
+  double tone_hertz_ = 0.0;
+};
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  RegsTest test(argc, argv);
+  return test.run();
+}
