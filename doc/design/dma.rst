@@ -147,7 +147,9 @@ candidates, in priority order, are:
 1. a header whose record is ready (see Parking), round-robin over the
    channels starting after the channel of the previous header,
 2. the head of the final queue, if no data burst of the same record is still
-   in the mid queue,
+   in the mid queue and, when its record is not the channel's oldest live
+   record, the older record has no burst left in the mid queue (a record
+   closed early by the payload unit has no final burst),
 3. the head of the mid queue, if fewer than three bursts are outstanding and,
    when its record is not the channel's oldest live record, the older record
    has no burst left in the final queue.
@@ -224,8 +226,8 @@ cycle write responses, ``o_dma_idle`` rises at most 4,200 cycles after the
 registered enable falls. The bound counts the work that can be pending at the
 disable: 64 buffered beats in at most 40 queued bursts, four outstanding bursts
 and 32 parked headers, issued four at a time at one response latency plus 30
-cycles for each group of four. The unit test measures 1,084 to 1,275 cycles
-(13 seeds) with 16 channels of maximum-length records open at the disable.
+cycles for each group of four. The unit test measures 1,106 to 1,273 cycles
+(17 seeds) with 16 channels of maximum-length records open at the disable.
 
 Interrupt coalescing
 --------------------
@@ -273,8 +275,8 @@ When all 16 channels end a record with a 17-beat burst at the same time, the
 four outstanding bursts limit the rate to four writes per response latency.
 The 32 writes go out in eight groups of four at about ``R + 25`` cycles each,
 so the 16 final bursts and 16 headers complete within 2,200 cycles of the
-first final token. The unit test measures 1,632 to 1,799 cycles (13 seeds),
-and at most 1,196 cycles from any record's own last token to its header
+first final token. The unit test measures 1,616 to 1,799 cycles (17 seeds),
+and at most 1,346 cycles from any record's own last token to its header
 response.
 
 Reset
@@ -322,7 +324,8 @@ compared with a reference in every cycle.
 =====================  =========================================================
 Scenario               What it covers
 =====================  =========================================================
-basic                  Four channels, random lengths, slave always ready
+basic                  Four channels, random lengths, slave always ready, some
+                       records closed early without a final codeword
 ring full              A two-slot ring without frees (three exact drops), a
                        ``free_index`` write in the cycle an OPEN is decided
                        (dropped) and the OPEN after it (allocated)

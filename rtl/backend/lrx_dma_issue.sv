@@ -151,8 +151,12 @@ module lrx_dma_issue
   assign address_free = !awvalid_r || i_awready;
   assign header_bank = i_head_bank[header_channel];
   assign header_ok = header_found && outstanding_r < MAX_OUTSTANDING;
+  // A record closed early has no final burst, so its mid-frame bursts must
+  // also go before the next record's final burst
   assign final_ok = !final_empty && outstanding_r < MAX_OUTSTANDING
-      && mid_queued_r[final_head.channel][final_head.bank] == '0;
+      && mid_queued_r[final_head.channel][final_head.bank] == '0
+      && !(final_head.bank != i_head_bank[final_head.channel]
+           && mid_queued_r[final_head.channel][!final_head.bank] != '0);
   // The other bank holds the previous record only when this one is not the oldest
   assign mid_ok = !mid_empty && outstanding_r < MID_OUTSTANDING
       && !(mid_head.bank != i_head_bank[mid_head.channel]

@@ -77,6 +77,7 @@ struct Record {
   std::vector<uint8_t> payload;
   std::vector<Beat> beats;
   int codewords = 0;
+  int codewords_sent = 0;
 
   // Outcome
   enum { kPending, kAllocated, kDropped } outcome = kPending;
@@ -98,7 +99,7 @@ struct Record {
 
 uint16_t popcount16(uint16_t v) { return static_cast<uint16_t>(__builtin_popcount(v)); }
 
-std::unique_ptr<Record> make_record(Rng& rng, int channel, int payload_bytes) {
+std::unique_ptr<Record> make_record(Rng& rng, int channel, int payload_bytes, bool complete) {
   auto rec = std::make_unique<Record>();
   rec->channel = channel;
   rec->time_stamp = rng.engine();
@@ -108,7 +109,7 @@ std::unique_ptr<Record> make_record(Rng& rng, int channel, int payload_bytes) {
   rec->timing = static_cast<uint16_t>(rng.below(65536));
   rec->frequency = static_cast<uint16_t>(rng.below(65536));
   rec->power = static_cast<uint16_t>(rng.below(65536));
-  rec->close_status = static_cast<uint8_t>(rng.chance(0.8) ? 0 : 1 + rng.below(2));
+  rec->close_status = static_cast<uint8_t>((complete || rng.chance(0.8)) ? 0 : 1 + rng.below(2));
   rec->corrected = static_cast<uint16_t>(rng.below(65536));
   rec->failed = static_cast<uint16_t>(rng.chance(0.7) ? 0 : rng.below(65536));
   rec->payload.resize(payload_bytes);
@@ -138,6 +139,20 @@ std::unique_ptr<Record> make_record(Rng& rng, int channel, int payload_bytes) {
       rec->beats.push_back(beat);
     }
   }
+  // An aborted or overrun frame ends after the codewords drained so far,
+  // none of them marked final
+  if (rec->close_status != 0 && rec->codewords > 1 && rng.chance(0.5)) {
+    int kept = static_cast<int>(rng.below(rec->codewords));
+    std::vector<Beat> beats;
+    for (auto beat : rec->beats)
+      if (beat.codeword < kept) {
+        beat.final = false;
+        beats.push_back(beat);
+      }
+    rec->beats = beats;
+  }
+  for (auto& beat : rec->beats)
+    if (beat.first) rec->codewords_sent++;
   return rec;
 }
 
@@ -382,8 +397,8 @@ struct Bench {
     enable_history.clear();
   }
 
-  Record* new_record(int channel, int payload_bytes) {
-    records.push_back(make_record(rng, channel, payload_bytes));
+  Record* new_record(int channel, int payload_bytes, bool complete = false) {
+    records.push_back(make_record(rng, channel, payload_bytes, complete));
     return records.back().get();
   }
 
@@ -476,6 +491,15 @@ struct Bench {
       } else {
         burst.rec = it->second;
         Record* rec = burst.rec;
+        // Every older record of the channel has all its data issued
+        uint16_t age = static_cast<uint16_t>(index - done[burst.channel]);
+        for (auto& entry : slots[burst.channel]) {
+          Record* older = entry.second;
+          if (static_cast<uint16_t>(entry.first - done[burst.channel]) >= age || was_aborted(older)) continue;
+          if (older->data_bursts_issued != older->codewords_sent)
+            error("ch %d index %d written before %d bursts of index %d", burst.channel, index,
+                  older->codewords_sent - older->data_bursts_issued, entry.first);
+        }
         uint32_t offset = addr & 0x7FF;
         if (offset == 0) {
           burst.header = true;
@@ -498,7 +522,10 @@ struct Bench {
               error("codeword %d burst of %d beats, expected %d", cw, len + 1, expected);
             if (len + 1 < expected) partial_bursts++;
             // Mid-frame bursts leave the fourth outstanding burst free
-            if (cw < rec->codewords - 1 && len + 1 == expected && outstanding > 3)
+            bool final = false;
+            for (auto& beat : rec->beats)
+              if (beat.codeword == cw) final = beat.final;
+            if (!final && len + 1 == expected && outstanding > 3)
               error("mid-frame burst issued with %d others outstanding", outstanding - 1);
             if (cw <= rec->last_codeword_issued) error("codeword %d issued after %d", cw, rec->last_codeword_issued);
             if (rec->header_issued) error("data after the header");
@@ -578,7 +605,8 @@ struct Bench {
     uint8_t status = static_cast<uint8_t>((aborted ? 1 : rec->close_status) | (rec->error_codewords.empty() ? 0 : 4) |
                                           ((!aborted && rec->failed) ? 8 : 0));
     int beats_written = static_cast<int>(rec->beats.size());
-    int payload_bytes = static_cast<int>(rec->payload.size());
+    int payload_bytes = 0;
+    for (auto& beat : rec->beats) payload_bytes += popcount16(beat.strobe);
     if (aborted) {
       // A prefix of the beats accepted before the abort
       int bytes = get16(24);
@@ -1096,8 +1124,10 @@ void disable(Bench& bench) {
   size_t first = bench.records.size();
   bench.reset(5);
   bench.gen.gap = 0.0;
-  for (int k = 0; k < 64; k++) bench.gen.add(bench.new_record(k % kChannels, kMaxPayload));
+  for (int k = 0; k < 64; k++) bench.gen.add(bench.new_record(k % kChannels, kMaxPayload, true));
   for (int k = 0; k < 1500; k++) bench.cycle();
+  // Disable in the middle of a burst, so a partly buffered burst is flushed
+  while (bench.gen.burst_channel < 0 || bench.gen.channels[bench.gen.burst_channel].beat < 3) bench.cycle();
   bench.enable = false;
   bench.disable_cycles.push_back(g_cycle);
   uint64_t start = g_cycle;
@@ -1115,7 +1145,7 @@ void disable(Bench& bench) {
   std::printf("disable: %llu aborted records checked, %llu partial bursts\n",
               static_cast<unsigned long long>(bench.aborted_checked),
               static_cast<unsigned long long>(bench.partial_bursts));
-  if (bench.aborted_checked == 0) error("disable: no record was aborted");
+  if (bench.aborted_checked == 0 || bench.partial_bursts == 0) error("disable: no record or burst was aborted");
 
   // New ring for channel 9 while disabled and idle
   const int moved = 9;
@@ -1207,7 +1237,7 @@ void latency(Bench& bench) {
   bench.reset(5);
   bench.gen.gap = 0.0;
   // One channel alone: two full codewords, the final one 17 beats
-  Record* alone = bench.new_record(4, 2 * kCodewordBytes);
+  Record* alone = bench.new_record(4, 2 * kCodewordBytes, true);
   bench.gen.add(alone);
   bench.drain(100000);
   uint64_t single = alone->header_response_cycle - alone->last_token_cycle;
@@ -1216,7 +1246,7 @@ void latency(Bench& bench) {
   // channel's first codeword is written, then send them back to back
   std::vector<Record*> group;
   for (int c = 0; c < kChannels; c++) {
-    Record* rec = bench.new_record(c, 2 * kCodewordBytes);
+    Record* rec = bench.new_record(c, 2 * kCodewordBytes, true);
     group.push_back(rec);
     bench.gen.add(rec);
   }
