@@ -86,6 +86,11 @@ module lrx_backend
   rs_result_t    result;
   logic          result_ready;
 
+  // AXI handshakes before the reset gate
+  logic          dma_awvalid;
+  logic          dma_wvalid;
+  logic          dma_bready;
+
   // Payload unit to DMA
   logic          record_valid;
   record_token_t record;
@@ -215,17 +220,17 @@ module lrx_backend
       .o_awcache              (o_awcache),
       .o_awprot               (o_awprot),
       .o_awqos                (o_awqos),
-      .o_awvalid              (o_awvalid),
+      .o_awvalid              (dma_awvalid),
       .i_awready              (i_awready),
       .o_wdata                (o_wdata),
       .o_wstrb                (o_wstrb),
       .o_wlast                (o_wlast),
-      .o_wvalid               (o_wvalid),
+      .o_wvalid               (dma_wvalid),
       .i_wready               (i_wready),
       .i_bid                  (i_bid),
       .i_bresp                (i_bresp),
       .i_bvalid               (i_bvalid),
-      .o_bready               (o_bready),
+      .o_bready               (dma_bready),
       .o_alloc_index          (o_status.alloc_index),
       .o_done_index           (o_status.done_index),
       .o_dma_idle             (o_status.dma_idle),
@@ -240,6 +245,13 @@ module lrx_backend
   );
 
   assign o_events.burst_start = burst_event;
+
+  // The reset is synchronous, so the DMA registers still hold their old state in
+  // the first cycle of a reset. Gating the handshakes keeps every AXI valid and
+  // BREADY low from that cycle on, and anything the DMA sees then is reset anyway.
+  assign o_awvalid = dma_awvalid && i_rst_n;
+  assign o_wvalid = dma_wvalid && i_rst_n;
+  assign o_bready = dma_bready && i_rst_n;
 
   // Squelch state is kept for status and test visibility only
   logic unused_squelch;

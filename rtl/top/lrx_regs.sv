@@ -428,7 +428,8 @@ module lrx_regs
     o_backend_cfg.ring_reset = ring_reset;
   end
 
-  assign o_irq = irq_r;
+  // Gated so the output is low from the first cycle of a reset
+  assign o_irq = irq_r && i_rst_n;
 
   // Protection attributes carry no meaning for this block
   logic unused_pprot;
@@ -455,7 +456,9 @@ module lrx_regs
   for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_ring_stable
     logic [AXI_ADDR_W+RING_LOG2_W-1:0] ring_setting;
     assign ring_setting = {ring_base_r[ch], ring_size_r[ch]};
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) dma_enable_r && $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) && dma_enable_r && $past(
         dma_enable_r
     ) |-> $stable(
         ring_setting
