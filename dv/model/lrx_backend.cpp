@@ -1,0 +1,104 @@
+// Back-end chain at transaction level, from the channel-filter boundary to host memory
+#include "lrx_model.h"
+
+namespace lrx {
+
+Backend::Backend(const BackendConfig& config) {
+  burst_detect.config = config.burst;
+  frame_sync.sync_threshold = config.sync_threshold;
+  frame_sync.search_length = config.search_length;
+  dma.config = config.dma;
+  enable_ = 0;
+  set_enable(config.enable);
+}
+
+void Backend::set_enable(uint16_t enable) {
+  for (int c = 0; c < NUM_CHANNELS; c++) {
+    const bool was = (enable_ >> c) & 1;
+    const bool now = (enable >> c) & 1;
+    if (was == now) continue;
+    if (now) {
+      matched_filter.clear_channel(c);
+      continue;
+    }
+    frame_tokens_.clear();
+    FrameSyncEvents events;
+    frame_sync.disable_channel(c, frame_tokens_, events);
+    frame_tokens_out(frame_tokens_, events, c);
+    burst_detect.clear_channel(c);
+    timing.clear_channel(c);
+    detector.clear_channel(c);
+  }
+  enable_ = enable;
+}
+
+void Backend::set_dma_enable(bool enable) {
+  if (!enable && dma.config.enable) {
+    std::vector<Record> closed;
+    dma.disable(closed);
+    for (Record& record : closed) {
+      counters.records[record.channel]++;
+      records.push_back(std::move(record));
+    }
+  }
+  dma.config.enable = enable;
+}
+
+void Backend::frame_tokens_out(std::vector<FrameToken>& tokens, const FrameSyncEvents& events, int channel) {
+  if (events.lock) counters.locks[channel]++;
+  if (events.crc_failure) counters.crc_fail[channel]++;
+  if (events.candidate_overflow) counters.cand_overflow[channel]++;
+  if (events.aborted) counters.aborted[channel]++;
+  if (events.release) burst_detect.release(channel);
+  for (const FrameToken& token : tokens) {
+    if (trace.keep) trace.frame_tokens.push_back(token);
+    record_tokens_.clear();
+    PayloadEvents payload_events;
+    payload.push(token, record_tokens_, payload_events);
+    if (payload_events.overrun) counters.overrun[channel]++;
+    counters.failed_cw[channel] += payload_events.failed_codewords;
+    for (const RecordToken& record_token : record_tokens_) {
+      if (trace.keep) trace.record_tokens.push_back(record_token);
+      Record record;
+      bool dropped = false;
+      if (dma.push(record_token, record, dropped)) {
+        counters.records[channel]++;
+        records.push_back(std::move(record));
+      }
+      if (dropped) counters.ring_full[channel]++;
+    }
+  }
+}
+
+void Backend::symbols_out(std::vector<Symbol>& symbols) {
+  for (const Symbol& symbol : symbols) {
+    if (trace.keep) trace.symbols.push_back(symbol);
+    const Decision decision = detector.push(symbol);
+    if (trace.keep) trace.decisions.push_back(decision);
+    frame_tokens_.clear();
+    FrameSyncEvents events;
+    frame_sync.push(decision, frame_tokens_, events);
+    frame_tokens_out(frame_tokens_, events, decision.channel);
+  }
+}
+
+void Backend::push(const CfSample& sample, uint64_t station_time) {
+  if (!((enable_ >> sample.channel) & 1)) return;
+  const MfSample mf = matched_filter.push(sample);
+  if (trace.keep) trace.mf.push_back(mf);
+  frame_sync.station_time(mf.period, station_time);
+
+  // the burst detector sees the frame sync's state from before this sample's symbols
+  BurstStart start;
+  const bool fired = burst_detect.push(mf, frame_sync.frame_open(mf.channel), start);
+  symbols_.clear();
+  timing.push(mf, symbols_);
+  if (fired) {
+    counters.bursts[mf.channel]++;
+    if (trace.keep) trace.bursts.push_back(start);
+    timing.burst_start(start);
+  }
+  symbols_out(symbols_);
+}
+
+}  // namespace lrx

@@ -1,0 +1,248 @@
+// Shared arithmetic: helpers, CORDIC, GF(2^8), Reed-Solomon and frame coding
+#include <cmath>
+
+#include "lrx_model.h"
+
+namespace lrx {
+
+int64_t wrap_signed(int64_t value, int width) {
+  const uint64_t mask = (uint64_t(1) << width) - 1;
+  uint64_t low = uint64_t(value) & mask;
+  if (low >> (width - 1)) return int64_t(low) - (int64_t(1) << width);
+  return int64_t(low);
+}
+
+int signed_width(int64_t value) {
+  uint64_t magnitude = value >= 0 ? uint64_t(value) : ~uint64_t(value);
+  int bits = 0;
+  while (magnitude) {
+    bits++;
+    magnitude >>= 1;
+  }
+  return bits + 1;
+}
+
+int64_t round_shift(int64_t value, int shift) {
+  if (shift <= 0) return value;
+  return (value + (int64_t(1) << (shift - 1))) >> shift;
+}
+
+// CORDIC placeholder
+// Spec question: the specification does not state the CORDIC arithmetic. This is a
+// plain vectoring CORDIC: a half-turn pre-rotation for x < 0, 16 iterations that
+// drive y to zero (y = 0 counts as positive, so (0, 0) returns the table sum),
+// 6 guard bits on x and y, a 21-bit angle register and a final round half up.
+namespace {
+
+constexpr int CORDIC_ITERATIONS = 16;
+constexpr int CORDIC_XY_GUARD = 6;
+constexpr int CORDIC_ANGLE_BITS = 21;
+
+struct CordicTable {
+  std::array<int64_t, CORDIC_ITERATIONS> step{};
+  CordicTable() {
+    for (int k = 0; k < CORDIC_ITERATIONS; k++) {
+      // the 32-bit table of the atan generator, rounded to the angle register
+      const int64_t full = std::llround(std::atan(std::ldexp(1.0, -k)) / (2.0 * M_PI) * 4294967296.0);
+      step[k] = round_shift(full, 32 - CORDIC_ANGLE_BITS);
+    }
+  }
+};
+
+const CordicTable cordic_table;
+
+}  // namespace
+
+int cordic_angle(int64_t x, int64_t y) {
+  int64_t xr = x * (int64_t(1) << CORDIC_XY_GUARD);
+  int64_t yr = y * (int64_t(1) << CORDIC_XY_GUARD);
+  int64_t z = 0;
+  if (x < 0) {
+    xr = -xr;
+    yr = -yr;
+    z = int64_t(1) << (CORDIC_ANGLE_BITS - 1);
+  }
+  for (int k = 0; k < CORDIC_ITERATIONS; k++) {
+    const int64_t xs = xr >> k;
+    const int64_t ys = yr >> k;
+    if (yr >= 0) {
+      xr += ys;
+      yr -= xs;
+      z += cordic_table.step[k];
+    } else {
+      xr -= ys;
+      yr += xs;
+      z -= cordic_table.step[k];
+    }
+  }
+  return int(wrap_signed(round_shift(z, CORDIC_ANGLE_BITS - 16), 16));
+}
+
+// GF(2^8), primitive polynomial 0x11D, alpha = 2
+namespace gf {
+namespace {
+
+struct Tables {
+  std::array<uint8_t, 512> exp{};
+  std::array<int, 256> log{};
+  std::array<uint8_t, 256> inverse{};
+  Tables() {
+    int value = 1;
+    for (int k = 0; k < 255; k++) {
+      exp[k] = uint8_t(value);
+      log[value] = k;
+      value <<= 1;
+      if (value & 0x100) value ^= 0x11D;
+    }
+    for (int k = 255; k < 512; k++) exp[k] = exp[k - 255];
+    inverse[0] = 0;
+    for (int a = 1; a < 256; a++) inverse[a] = exp[(255 - log[a]) % 255];
+  }
+};
+
+const Tables tables;
+
+}  // namespace
+
+uint8_t mul(uint8_t a, uint8_t b) {
+  if (a == 0 || b == 0) return 0;
+  return tables.exp[tables.log[a] + tables.log[b]];
+}
+
+uint8_t inv(uint8_t a) { return tables.inverse[a]; }
+
+uint8_t pow_alpha(int power) {
+  int reduced = power % 255;
+  if (reduced < 0) reduced += 255;
+  return tables.exp[reduced];
+}
+
+}  // namespace gf
+
+std::array<uint8_t, RS_PARITY> rs_syndromes(const uint8_t* codeword, int length) {
+  std::array<uint8_t, RS_PARITY> syndrome{};
+  for (int j = 0; j < RS_PARITY; j++) {
+    const uint8_t root = gf::pow_alpha(j);
+    uint8_t acc = 0;
+    for (int k = 0; k < length; k++) acc = gf::mul(acc, root) ^ codeword[k];
+    syndrome[j] = acc;
+  }
+  return syndrome;
+}
+
+RsResult rs_decode(const RsJob& job) {
+  RsResult result;
+  result.channel = job.channel;
+  result.half = job.half;
+  result.final_codeword = job.final_codeword;
+  const auto& s = job.syndrome;
+
+  bool all_zero = true;
+  for (uint8_t v : s) all_zero = all_zero && v == 0;
+  if (all_zero) return result;
+
+  // inversionless Berlekamp-Massey, degrees 0..3
+  std::array<uint8_t, 4> lambda{1, 0, 0, 0};
+  std::array<uint8_t, 4> helper{1, 0, 0, 0};
+  uint8_t gamma = 1;
+  int length = 0;
+  for (int r = 0; r < RS_PARITY; r++) {
+    uint8_t delta = 0;
+    for (int j = 0; j < 4; j++)
+      if (r - j >= 0) delta ^= gf::mul(lambda[j], s[r - j]);
+    std::array<uint8_t, 4> next{};
+    for (int j = 0; j < 4; j++) next[j] = gf::mul(gamma, lambda[j]) ^ (j > 0 ? gf::mul(delta, helper[j - 1]) : 0);
+    if (delta != 0 && 2 * length <= r) {
+      helper = lambda;
+      length = r + 1 - length;
+      gamma = delta;
+    } else {
+      for (int j = 3; j > 0; j--) helper[j] = helper[j - 1];
+      helper[0] = 0;
+    }
+    lambda = next;
+  }
+
+  const uint8_t omega0 = gf::mul(s[0], lambda[0]);
+  const uint8_t omega1 = gf::mul(s[1], lambda[0]) ^ gf::mul(s[0], lambda[1]);
+  const uint8_t omega2 = gf::mul(s[2], lambda[0]) ^ gf::mul(s[1], lambda[1]) ^ gf::mul(s[0], lambda[2]);
+
+  int degree = 0;
+  for (int j = 0; j < 4; j++)
+    if (lambda[j]) degree = j;
+  if (length > RS_T || degree != length) {
+    result.failed = true;
+    return result;
+  }
+
+  // Chien search and Forney over the shortened length only
+  int roots = 0;
+  std::array<uint8_t, RS_T> position{}, value{};
+  for (int p = 0; p < job.length; p++) {
+    const uint8_t x = gf::pow_alpha(-p);
+    const uint8_t x2 = gf::mul(x, x);
+    const uint8_t x3 = gf::mul(x2, x);
+    const uint8_t sum = lambda[0] ^ gf::mul(lambda[1], x) ^ gf::mul(lambda[2], x2) ^ gf::mul(lambda[3], x3);
+    if (sum != 0) continue;
+    const uint8_t numerator = omega0 ^ gf::mul(omega1, x) ^ gf::mul(omega2, x2);
+    const uint8_t denominator = gf::mul(lambda[1], x) ^ gf::mul(lambda[3], x3);
+    if (roots < RS_T) {
+      position[roots] = uint8_t(job.length - 1 - p);
+      value[roots] = gf::mul(numerator, gf::inv(denominator));
+    }
+    roots++;
+  }
+  if (roots != length) {
+    result.failed = true;
+    return result;
+  }
+  result.count = length;
+  result.position = position;
+  result.value = value;
+  return result;
+}
+
+std::vector<uint8_t> rs_encode(const std::vector<uint8_t>& data) {
+  // generator with roots alpha^0 .. alpha^5, highest degree first
+  std::vector<uint8_t> generator{1};
+  for (int j = 0; j < RS_PARITY; j++) {
+    std::vector<uint8_t> next(generator.size() + 1, 0);
+    const uint8_t root = gf::pow_alpha(j);
+    for (size_t k = 0; k < generator.size(); k++) {
+      next[k] ^= generator[k];
+      next[k + 1] ^= gf::mul(generator[k], root);
+    }
+    generator = next;
+  }
+  std::vector<uint8_t> remainder(RS_PARITY, 0);
+  for (uint8_t byte : data) {
+    const uint8_t feedback = byte ^ remainder[0];
+    for (int k = 0; k < RS_PARITY - 1; k++) remainder[k] = remainder[k + 1] ^ gf::mul(feedback, generator[k + 1]);
+    remainder[RS_PARITY - 1] = gf::mul(feedback, generator[RS_PARITY]);
+  }
+  std::vector<uint8_t> codeword = data;
+  codeword.insert(codeword.end(), remainder.begin(), remainder.end());
+  return codeword;
+}
+
+// Frame coding
+uint16_t crc16(const uint8_t* data, int length) {
+  uint16_t crc = 0xFFFF;
+  for (int k = 0; k < length; k++) {
+    crc ^= uint16_t(data[k]) << 8;
+    for (int bit = 0; bit < 8; bit++) crc = (crc & 0x8000) ? uint16_t((crc << 1) ^ 0x1021) : uint16_t(crc << 1);
+  }
+  return crc;
+}
+
+int scrambler_seed(int frame_type, int frame_sequence) { return 0x4000 | (frame_type << 8) | frame_sequence; }
+
+std::vector<int> codeword_lengths(int length) {
+  std::vector<int> lengths(length / RS_K, RS_K);
+  if (length % RS_K) lengths.push_back(length % RS_K);
+  return lengths;
+}
+
+int coded_length(int length) { return length + RS_PARITY * int(codeword_lengths(length).size()); }
+
+}  // namespace lrx

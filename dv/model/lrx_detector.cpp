@@ -1,0 +1,94 @@
+// Detector: differential angle, eighth-power frequency window, unwrapping, sector decision
+#include <algorithm>
+#include <cmath>
+
+#include "lrx_model.h"
+
+namespace lrx {
+
+namespace {
+
+constexpr int CORDIC_IN_W = 18;
+constexpr int WINDOW = 32;
+constexpr int REFERENCE = 16384;
+
+int round_away(double value) { return int(std::floor(std::fabs(value) + 0.5)) * (value >= 0 ? 1 : -1); }
+
+struct RotorTable {
+  std::array<int, ROTOR_ENTRIES> cosine{}, sine{};
+  RotorTable() {
+    for (int r = 0; r < ROTOR_ENTRIES; r++) {
+      const double angle = 2.0 * M_PI * r / ROTOR_ENTRIES;
+      cosine[r] = round_away(2047.0 * std::cos(angle));
+      sine[r] = round_away(2047.0 * std::sin(angle));
+    }
+  }
+};
+
+const RotorTable rotor;
+
+int scaled_angle(int64_t x, int64_t y) {
+  const int shift = std::max(signed_width(x), signed_width(y)) - CORDIC_IN_W;
+  if (shift >= 0) return cordic_angle(x >> shift, y >> shift);
+  return cordic_angle(x * (int64_t(1) << -shift), y * (int64_t(1) << -shift));
+}
+
+}  // namespace
+
+int rotor_cos(int index) { return rotor.cosine[index]; }
+int rotor_sin(int index) { return rotor.sine[index]; }
+
+void Detector::reset() {
+  for (auto& state : state_) state = State{};
+}
+
+Decision Detector::push(const Symbol& symbol) {
+  State& st = state_[symbol.channel];
+  const bool fresh = symbol.burst_start || !st.stored;
+  const int64_t ri = fresh ? REFERENCE : st.prev_i;
+  const int64_t rq = fresh ? 0 : st.prev_q;
+  const int64_t zi = int64_t(symbol.i) * ri + int64_t(symbol.q) * rq;
+  const int64_t zq = int64_t(symbol.q) * ri - int64_t(symbol.i) * rq;
+  const int theta = scaled_angle(zi, zq);
+  st.prev_i = symbol.i;
+  st.prev_q = symbol.q;
+  st.stored = true;
+
+  const int frequency = symbol.burst_start ? 0 : st.fprev;
+  if (symbol.burst_start) {
+    st.sx = st.sy = 0;
+    st.pos = st.fill = 0;
+    st.fprev = 0;
+  } else {
+    const int r = ((theta + 64) >> 7) & (ROTOR_ENTRIES - 1);
+    if (st.fill == WINDOW) {
+      st.sx -= rotor.cosine[st.history[st.pos]];
+      st.sy -= rotor.sine[st.history[st.pos]];
+    }
+    st.sx += rotor.cosine[r];
+    st.sy += rotor.sine[r];
+    st.history[st.pos] = uint8_t(r);
+    st.pos = (st.pos + 1) % WINDOW;
+    st.fill = std::min(st.fill + 1, WINDOW);
+    const int psi = scaled_angle(st.sx, st.sy);
+    const int raw = psi >> 3;
+    const int d = int(wrap_signed(raw - st.fprev, 13));
+    st.fprev = int(wrap_signed(st.fprev + d, 16));
+  }
+
+  const int corrected = int(wrap_signed(theta - frequency, 16));
+  const int sector = ((corrected + 4096) & 0xFFFF) >> 13;
+
+  Decision decision;
+  decision.channel = symbol.channel;
+  decision.burst_start = symbol.burst_start;
+  decision.period = symbol.period;
+  decision.bits = SECTOR_TO_GRAY[sector];
+  decision.diff_phase = theta;
+  decision.frequency = frequency;
+  decision.timing = symbol.timing;
+  decision.power = symbol.power;
+  return decision;
+}
+
+}  // namespace lrx

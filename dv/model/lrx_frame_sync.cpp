@@ -1,0 +1,196 @@
+// Frame sync: correlator, candidate queue, header check, sector correction and payload bits
+#include <algorithm>
+#include <cmath>
+
+#include "lrx_model.h"
+
+namespace lrx {
+
+namespace {
+
+constexpr int SYNC_DIRECTIONS = 64;
+constexpr int HEADER_SYMBOLS = 14;
+
+int round_away(double value) { return int(std::floor(std::fabs(value) + 0.5)) * (value >= 0 ? 1 : -1); }
+
+struct SyncTable {
+  std::array<int, SYNC_DIRECTIONS> cosine{}, sine{};
+  SyncTable() {
+    for (int t = 0; t < SYNC_DIRECTIONS; t++) {
+      cosine[t] = round_away(128.0 * std::cos(2.0 * M_PI * t / SYNC_DIRECTIONS));
+      sine[t] = round_away(128.0 * std::sin(2.0 * M_PI * t / SYNC_DIRECTIONS));
+    }
+  }
+};
+
+const SyncTable sync_table;
+
+int correct_bits(int bits, int k) { return SECTOR_TO_GRAY[(GRAY_TO_SECTOR[bits] - k) & 7]; }
+
+int payload_bits(int length) {
+  int codewords = 0;
+  for (int i = 0; i < 9; i++) codewords += length > RS_K * i;
+  return 8 * (length + RS_PARITY * codewords);
+}
+
+}  // namespace
+
+int sync_cos(int index) { return sync_table.cosine[index]; }
+int sync_sin(int index) { return sync_table.sine[index]; }
+
+void FrameSync::reset() {
+  for (auto& st : state_) st = State{};
+  ring_.fill(0);
+  last_ring_period_ = -1;
+}
+
+void FrameSync::station_time(int period, uint64_t time) {
+  if (period == last_ring_period_) return;
+  ring_[period & 255] = time;
+  last_ring_period_ = period;
+}
+
+void FrameSync::disable_channel(int channel, std::vector<FrameToken>& out, FrameSyncEvents& events) {
+  State& st = state_[channel];
+  if (st.mode == Mode::Open) {
+    FrameToken token;
+    token.kind = FrameKind::Abort;
+    token.channel = channel;
+    out.push_back(token);
+    events.aborted = true;
+  }
+  st = State{};
+}
+
+void FrameSync::push(const Decision& decision, std::vector<FrameToken>& out, FrameSyncEvents& events) {
+  const int channel = decision.channel;
+  State& st = state_[channel];
+
+  // correlator
+  const int u = ((decision.diff_phase + 512) >> 10) & (SYNC_DIRECTIONS - 1);
+  if (decision.burst_start) {
+    st.fill = 0;
+    st.counter = 0;
+  } else {
+    st.fill = std::min(st.fill + 1, SYNC_LEN);
+    st.counter++;
+  }
+  int cx = 0, cy = 0;
+  for (int i = 0; i < SYNC_LEN; i++) {
+    const int phase = i < SYNC_LEN - 1 ? st.phase[i] : u;
+    const int t = (phase - 8 * SYNC_WORD[i]) & (SYNC_DIRECTIONS - 1);
+    cx += sync_table.cosine[t];
+    cy += sync_table.sine[t];
+  }
+  std::rotate(st.phase.begin(), st.phase.begin() + 1, st.phase.end());
+  st.phase[SYNC_LEN - 2] = uint8_t(u);
+  last_cx = cx;
+  last_cy = cy;
+  const int64_t magnitude = int64_t(cx) * cx + int64_t(cy) * cy;
+  const bool candidate = st.fill == SYNC_LEN && magnitude >= 16 * int64_t(sync_threshold) * sync_threshold;
+
+  // a burst start closes an open frame and starts a search
+  // Spec question: the section does not say whether a burst start clears queued candidates; we clear them
+  bool counted = !decision.burst_start;
+  if (decision.burst_start) {
+    if (st.mode == Mode::Open) {
+      FrameToken token;
+      token.kind = FrameKind::Abort;
+      token.channel = channel;
+      out.push_back(token);
+      events.aborted = true;
+    }
+    st.mode = Mode::Search;
+    st.search = 0;
+    st.search_from_start = true;
+    st.queue.clear();
+  } else if (st.mode == Mode::Open) {
+    const int count = std::min(3, st.remaining);
+    FrameToken token;
+    token.kind = FrameKind::Bits;
+    token.channel = channel;
+    token.bit_count = count;
+    token.bits = correct_bits(decision.bits, st.k) >> (3 - count);
+    st.remaining -= count;
+    token.last = st.remaining == 0;
+    out.push_back(token);
+    if (token.last) {
+      events.release = true;
+      st.mode = Mode::Search;
+      st.search = 0;
+      st.search_from_start = false;
+      counted = false;
+    }
+  } else if (st.mode == Mode::Search) {
+    st.search = std::min(st.search + 1, 255);
+  }
+
+  if (st.mode == Mode::Search && counted) {
+    // header check of the head candidate
+    if (!st.queue.empty() && st.queue.front().check == (st.counter & 15)) {
+      const Candidate head = st.queue.front();
+      st.queue.pop_front();
+      uint64_t header = 0;
+      for (int s = 0; s < HEADER_SYMBOLS - 1; s++) header = (header << 3) | correct_bits(st.history[s], head.k);
+      const int newest = correct_bits(decision.bits, head.k);
+      header = (header << 1) | (newest >> 2);
+      const int length = int(header >> 28) & 0xFFF;
+      const int frame_type = int(header >> 24) & 0xF;
+      const int frame_sequence = int(header >> 16) & 0xFF;
+      const uint8_t fields[3] = {uint8_t(header >> 32), uint8_t(header >> 24), uint8_t(header >> 16)};
+      const bool good = crc16(fields, 3) == (header & 0xFFFF) && length >= 1 && length <= MAX_FRAME_BYTES;
+      if (!good) {
+        events.crc_failure = true;
+      } else {
+        st.queue.clear();
+        events.lock = true;
+        st.mode = Mode::Open;
+        st.k = head.k;
+        FrameToken open;
+        open.kind = FrameKind::Open;
+        open.channel = channel;
+        open.header.time_stamp = ring_[head.period & 255];
+        open.header.length = length;
+        open.header.frame_type = frame_type;
+        open.header.frame_sequence = frame_sequence;
+        open.header.timing = head.timing;
+        open.header.frequency = head.frequency;
+        open.header.power = head.power;
+        out.push_back(open);
+        FrameToken bits;
+        bits.kind = FrameKind::Bits;
+        bits.channel = channel;
+        bits.bit_count = 2;
+        bits.bits = newest & 3;
+        st.remaining = payload_bits(length) - 2;
+        out.push_back(bits);
+      }
+    }
+    if (st.mode == Mode::Search && candidate && st.search <= search_length) {
+      if (st.queue.size() == CANDIDATE_QUEUE) {
+        events.candidate_overflow = true;
+      } else {
+        const int angle = cordic_angle(32 * cx, 32 * cy);
+        const int k = ((angle - decision.frequency + 4096) & 0xFFFF) >> 13;
+        Candidate entry;
+        entry.check = (st.counter + HEADER_SYMBOLS) & 15;
+        entry.k = k;
+        entry.frequency = int(wrap_signed(decision.frequency + 8192 * k, 16));
+        entry.period = decision.period;
+        entry.timing = decision.timing;
+        entry.power = decision.power;
+        st.queue.push_back(entry);
+      }
+    }
+  }
+
+  if (st.mode == Mode::Search && st.search >= search_length && st.queue.empty()) {
+    st.mode = Mode::Idle;
+    if (st.search_from_start) events.release = true;
+  }
+
+  std::rotate(st.history.begin(), st.history.begin() + 1, st.history.end());
+  st.history[HEADER_SYMBOLS - 2] = uint8_t(decision.bits);
+}
+
+}  // namespace lrx

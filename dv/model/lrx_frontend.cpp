@@ -1,0 +1,203 @@
+// Front end: input check, tuner, CIC and channel filter with block normalization
+#include <algorithm>
+
+#include "lrx_model.h"
+
+namespace lrx {
+
+namespace {
+
+constexpr int CIC_STATE_W = 52;
+constexpr int CF_CLAMP_LOW = -262144;
+constexpr int CF_CLAMP_HIGH = 262079;
+
+int sine_full(int m) {
+  const int quadrant = (m >> 10) & 3;
+  const int index = m & 1023;
+  switch (quadrant) {
+    case 0:
+      return TUNER_SINE[index];
+    case 1:
+      return TUNER_SINE[1023 - index];
+    case 2:
+      return -TUNER_SINE[index];
+    default:
+      return -TUNER_SINE[1023 - index];
+  }
+}
+
+int64_t wrap52(int64_t value) { return wrap_signed(value, CIC_STATE_W); }
+
+int block_limit_high(int e) { return e == 0 ? 2047 : (1 << (e + 11)) - (1 << (e - 1)) - 1; }
+int block_limit_low(int e) { return e == 0 ? -2048 : -(1 << (e + 11)) - (1 << (e - 1)); }
+
+}  // namespace
+
+// Tuner
+void Tuner::reset() {
+  any_accepted_ = false;
+  last_cycle_ = 0;
+  phase_.fill(0);
+  enabled_.fill(false);
+}
+
+bool Tuner::accept(const AdcWord& word) {
+  if (any_accepted_ && word.cycle - last_cycle_ < uint64_t(ADC_MIN_SPACING)) return false;
+  any_accepted_ = true;
+  last_cycle_ = word.cycle;
+  return true;
+}
+
+void Tuner::mix(const AdcWord& word, const FrontendConfig& config, std::array<TunerToken, NUM_CHANNELS>& out) {
+  for (int c = 0; c < NUM_CHANNELS; c++) {
+    TunerToken& token = out[c];
+    const bool enable = (config.enable >> c) & 1;
+    const int m = int(phase_[c] >> 20);
+    const int64_t sine = sine_full(m);
+    const int64_t cosine = sine_full((m + 1024) & 4095);
+    token.channel = c;
+    token.enable = enable;
+    token.restart = enable && !enabled_[c];
+    token.i = int32_t((word.i * cosine + word.q * sine + (1 << 16)) >> 17);
+    token.q = int32_t((word.q * cosine - word.i * sine + (1 << 16)) >> 17);
+    phase_[c] = enable ? phase_[c] + config.phase_increment[c] : 0;
+    enabled_[c] = enable;
+  }
+}
+
+// CIC
+void Cic::reset() {
+  word_ = 0;
+  for (int c = 0; c < NUM_CHANNELS; c++) {
+    integ_i_[c].fill(0);
+    integ_q_[c].fill(0);
+    comb_i_[c].fill(0);
+    comb_q_[c].fill(0);
+  }
+  fresh_.fill(true);
+}
+
+bool Cic::push(const std::array<TunerToken, NUM_CHANNELS>& tokens, std::vector<CicToken>& out) {
+  const bool decimate = word_ % CIC_DECIM == CIC_DECIM - 1;
+  word_++;
+  for (int c = 0; c < NUM_CHANNELS; c++) {
+    const TunerToken& token = tokens[c];
+    if (!token.enable) continue;
+    int64_t vi = token.i, vq = token.q;
+    for (int s = 0; s < CIC_STAGES; s++) {
+      integ_i_[c][s] = wrap52((token.restart ? 0 : integ_i_[c][s]) + vi);
+      integ_q_[c][s] = wrap52((token.restart ? 0 : integ_q_[c][s]) + vq);
+      vi = integ_i_[c][s];
+      vq = integ_q_[c][s];
+    }
+    if (!decimate) {
+      fresh_[c] = fresh_[c] || token.restart;
+      continue;
+    }
+    const bool flag = fresh_[c] || token.restart;
+    int64_t ui = vi, uq = vq;
+    for (int s = 0; s < CIC_STAGES; s++) {
+      const int64_t next_i = wrap52(ui - (flag ? 0 : comb_i_[c][s]));
+      const int64_t next_q = wrap52(uq - (flag ? 0 : comb_q_[c][s]));
+      comb_i_[c][s] = ui;
+      comb_q_[c][s] = uq;
+      ui = next_i;
+      uq = next_q;
+    }
+    fresh_[c] = false;
+    CicToken result;
+    result.channel = c;
+    result.restart = flag;
+    result.i = int32_t((ui + (int64_t(1) << 31)) >> 32);
+    result.q = int32_t((uq + (int64_t(1) << 31)) >> 32);
+    out.push_back(result);
+  }
+  return decimate;
+}
+
+// Channel filter
+void ChannelFilter::reset() {
+  burst_ = 0;
+  for (auto& state : state_) state = State{};
+}
+
+void ChannelFilter::push_burst(const std::vector<CicToken>& burst, std::vector<CfSample>& out) {
+  const bool output = burst_ % CF_DECIM == CF_DECIM - 1;
+  const int period = int((burst_ / CF_DECIM) % 256);
+  burst_++;
+  for (const CicToken& token : burst) {
+    State& st = state_[token.channel];
+    if (token.restart) {
+      const auto hist_i = st.hist_i, hist_q = st.hist_q;
+      const auto dline_i = st.dline_i, dline_q = st.dline_q;
+      st = State{};
+      // RAM contents survive a restart, the fill counts hide them
+      st.hist_i = hist_i;
+      st.hist_q = hist_q;
+      st.dline_i = dline_i;
+      st.dline_q = dline_q;
+    }
+    const int pos = st.wptr;
+    st.hist_i[pos] = token.i;
+    st.hist_q[pos] = token.q;
+    st.wptr = (st.wptr + 1) % CF_TAPS;
+    st.fill = std::min(st.fill + 1, CF_TAPS);
+    if (!output) continue;
+
+    int64_t acc_i = 0, acc_q = 0;
+    for (int k = 0; k < st.fill; k++) {
+      const int index = (pos - k + CF_TAPS) % CF_TAPS;
+      acc_i += int64_t(CF_COEF[k]) * st.hist_i[index];
+      acc_q += int64_t(CF_COEF[k]) * st.hist_q[index];
+    }
+    const int32_t yi = int32_t(std::clamp<int64_t>(round_shift(acc_i, CF_SHIFT), CF_CLAMP_LOW, CF_CLAMP_HIGH));
+    const int32_t yq = int32_t(std::clamp<int64_t>(round_shift(acc_q, CF_SHIFT), CF_CLAMP_LOW, CF_CLAMP_HIGH));
+
+    // normalization delay line
+    const int slot = period % CF_BLOCK;
+    const int32_t old_i = st.dfill == CF_BLOCK ? st.dline_i[slot] : 0;
+    const int32_t old_q = st.dfill == CF_BLOCK ? st.dline_q[slot] : 0;
+    st.dline_i[slot] = yi;
+    st.dline_q[slot] = yq;
+    st.dfill = std::min(st.dfill + 1, CF_BLOCK);
+    CfSample sample;
+    sample.channel = token.channel;
+    sample.period = period;
+    sample.exponent = st.exp;
+    sample.i = int32_t(round_shift(old_i, st.exp));
+    sample.q = int32_t(round_shift(old_q, st.exp));
+    out.push_back(sample);
+
+    if (slot == 0) {
+      st.bmax = 0;
+      st.bmin = 0;
+    }
+    st.bmax = std::max({st.bmax, yi, yq});
+    st.bmin = std::min({st.bmin, yi, yq});
+    if (slot == CF_BLOCK - 1) {
+      int e = 0;
+      while (e < 7 && !(st.bmin >= block_limit_low(e) && st.bmax <= block_limit_high(e))) e++;
+      st.exp = e;
+    }
+  }
+}
+
+// Front end
+void Frontend::reset() {
+  tuner_.reset();
+  cic_.reset();
+  filter_.reset();
+  input_overruns = 0;
+}
+
+void Frontend::push(const AdcWord& word, std::vector<CfSample>& out) {
+  if (!tuner_.accept(word)) {
+    input_overruns++;
+    return;
+  }
+  tuner_.mix(word, config, tokens_);
+  burst_.clear();
+  if (cic_.push(tokens_, burst_)) filter_.push_burst(burst_, out);
+}
+
+}  // namespace lrx

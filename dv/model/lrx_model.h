@@ -1,0 +1,592 @@
+// Bit-true transaction model of the lappet-rx receive chain
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <string>
+#include <vector>
+
+#include "lrx_tables.h"
+
+namespace lrx {
+
+// Fixed numbers
+inline constexpr int NUM_CHANNELS = 16;
+inline constexpr int ADC_MIN_SPACING = 14;
+inline constexpr int CIC_STAGES = 5;
+inline constexpr int CIC_DECIM = 150;
+inline constexpr int CF_TAPS = 96;
+inline constexpr int CF_DECIM = 4;
+inline constexpr int CF_BLOCK = 16;
+inline constexpr int MF_TAPS = 33;
+inline constexpr int SAMPLES_PER_SYMBOL = 4;
+inline constexpr int SYNC_LEN = 16;
+inline constexpr int RAMP_LEN = 4;
+inline constexpr int HEADER_BITS = 40;
+inline constexpr int MAX_FRAME_BYTES = 2000;
+inline constexpr int RS_N = 255;
+inline constexpr int RS_K = 249;
+inline constexpr int RS_PARITY = 6;
+inline constexpr int RS_T = 3;
+inline constexpr int SLOT_BYTES = 2048;
+inline constexpr int RECORD_HEADER_BYTES = 32;
+
+// Spec question: CF_SHIFT is not given by the front-end section, 20 is floor(log2(CF_DC_GAIN))
+inline constexpr int CF_SHIFT = 20;
+
+// Unit boundaries
+struct AdcWord {
+  uint64_t cycle = 0;
+  int32_t i = 0;
+  int32_t q = 0;
+};
+
+struct TunerToken {
+  int channel = 0;
+  bool enable = false;
+  bool restart = false;
+  int32_t i = 0;
+  int32_t q = 0;
+};
+
+struct CicToken {
+  int channel = 0;
+  bool restart = false;
+  int32_t i = 0;
+  int32_t q = 0;
+};
+
+struct CfSample {
+  int channel = 0;
+  int period = 0;
+  int exponent = 0;
+  int32_t i = 0;
+  int32_t q = 0;
+};
+
+struct MfSample {
+  int channel = 0;
+  int period = 0;
+  int exponent = 0;
+  int32_t i = 0;
+  int32_t q = 0;
+};
+
+struct BurstStart {
+  int channel = 0;
+  int period = 0;
+  int power = 0;
+};
+
+struct Symbol {
+  int channel = 0;
+  bool burst_start = false;
+  int period = 0;
+  int exponent = 0;
+  int32_t i = 0;
+  int32_t q = 0;
+  int timing = 0;
+  int power = 0;
+};
+
+struct Decision {
+  int channel = 0;
+  bool burst_start = false;
+  int period = 0;
+  int bits = 0;
+  int diff_phase = 0;
+  int frequency = 0;
+  int timing = 0;
+  int power = 0;
+};
+
+struct FrameHeader {
+  uint64_t time_stamp = 0;
+  int length = 0;
+  int frame_type = 0;
+  int frame_sequence = 0;
+  int timing = 0;
+  int frequency = 0;
+  int power = 0;
+};
+
+enum class FrameKind { Open, Bits, Abort };
+
+struct FrameToken {
+  FrameKind kind = FrameKind::Bits;
+  int channel = 0;
+  int bit_count = 0;
+  int bits = 0;
+  bool last = false;
+  FrameHeader header;
+};
+
+struct RsJob {
+  int channel = 0;
+  int half = 0;
+  bool final_codeword = false;
+  int length = 0;
+  std::array<uint8_t, RS_PARITY> syndrome{};
+};
+
+struct RsResult {
+  int channel = 0;
+  int half = 0;
+  bool final_codeword = false;
+  bool failed = false;
+  int count = 0;
+  std::array<uint8_t, RS_T> position{};
+  std::array<uint8_t, RS_T> value{};
+};
+
+enum class RecordKind { Open, Data, Close };
+enum CloseStatus { STATUS_OK = 0, STATUS_ABORTED = 1, STATUS_OVERRUN = 2 };
+
+struct RecordToken {
+  RecordKind kind = RecordKind::Data;
+  int channel = 0;
+  int offset = 0;
+  bool burst_first = false;
+  bool burst_last = false;
+  bool final_codeword = false;
+  uint16_t strobe = 0;
+  std::array<uint8_t, 16> data{};
+  int status = STATUS_OK;
+  int corrected_bytes = 0;
+  int failed_codewords = 0;
+  FrameHeader header;
+};
+
+// A record as it lands in host memory
+struct Record {
+  int channel = 0;
+  int ring_index = 0;
+  std::vector<uint8_t> bytes;  // 32-byte header, then the payload bytes written
+};
+
+// Counter events per channel, named as the counters
+struct Counters {
+  std::array<uint64_t, NUM_CHANNELS> bursts{};
+  std::array<uint64_t, NUM_CHANNELS> locks{};
+  std::array<uint64_t, NUM_CHANNELS> records{};
+  std::array<uint64_t, NUM_CHANNELS> crc_fail{};
+  std::array<uint64_t, NUM_CHANNELS> cand_overflow{};
+  std::array<uint64_t, NUM_CHANNELS> ring_full{};
+  std::array<uint64_t, NUM_CHANNELS> overrun{};
+  std::array<uint64_t, NUM_CHANNELS> aborted{};
+  std::array<uint64_t, NUM_CHANNELS> failed_cw{};
+  std::array<uint64_t, NUM_CHANNELS> bus_error{};
+  uint64_t input_overrun = 0;
+};
+
+// Helpers
+int64_t wrap_signed(int64_t value, int width);
+int signed_width(int64_t value);
+int64_t round_shift(int64_t value, int shift);  // (value + 2**(shift-1)) >>> shift, plain for shift 0
+
+// CORDIC angle, full turn = 65536, range [-32768, 32768)
+int cordic_angle(int64_t x, int64_t y);
+
+// Galois field and Reed-Solomon
+namespace gf {
+uint8_t mul(uint8_t a, uint8_t b);
+uint8_t inv(uint8_t a);
+uint8_t pow_alpha(int power);  // alpha**power, any integer power
+}  // namespace gf
+
+std::array<uint8_t, RS_PARITY> rs_syndromes(const uint8_t* codeword, int length);
+RsResult rs_decode(const RsJob& job);
+std::vector<uint8_t> rs_encode(const std::vector<uint8_t>& data);  // data then parity
+
+// Frame format
+uint16_t crc16(const uint8_t* data, int length);
+int scrambler_seed(int frame_type, int frame_sequence);
+std::vector<int> codeword_lengths(int length);
+int coded_length(int length);
+
+// Front end
+struct FrontendConfig {
+  uint16_t enable = 0;
+  std::array<uint32_t, NUM_CHANNELS> phase_increment{};
+};
+
+class Tuner {
+ public:
+  // Returns false when the word is dropped by the input check
+  bool accept(const AdcWord& word);
+  void mix(const AdcWord& word, const FrontendConfig& config, std::array<TunerToken, NUM_CHANNELS>& out);
+  void reset();
+
+ private:
+  bool any_accepted_ = false;
+  uint64_t last_cycle_ = 0;
+  std::array<uint32_t, NUM_CHANNELS> phase_{};
+  std::array<bool, NUM_CHANNELS> enabled_{};
+};
+
+class Cic {
+ public:
+  // One word of sixteen tuner tokens; returns true on a decimation word, with the outputs appended
+  bool push(const std::array<TunerToken, NUM_CHANNELS>& tokens, std::vector<CicToken>& out);
+  void reset();
+
+ private:
+  uint64_t word_ = 0;
+  std::array<std::array<int64_t, CIC_STAGES>, NUM_CHANNELS> integ_i_{}, integ_q_{};
+  std::array<std::array<int64_t, CIC_STAGES>, NUM_CHANNELS> comb_i_{}, comb_q_{};
+  std::array<bool, NUM_CHANNELS> fresh_{};
+};
+
+class ChannelFilter {
+ public:
+  ChannelFilter() { reset(); }
+  // One CIC burst (the outputs of one decimation word, increasing channel order)
+  void push_burst(const std::vector<CicToken>& burst, std::vector<CfSample>& out);
+  void reset();
+
+ private:
+  struct State {
+    std::array<int32_t, CF_TAPS> hist_i{}, hist_q{};
+    std::array<int32_t, CF_BLOCK> dline_i{}, dline_q{};
+    int wptr = 0, fill = 0, dfill = 0, exp = 0;
+    int32_t bmax = 0, bmin = 0;
+  };
+  uint64_t burst_ = 0;
+  std::array<State, NUM_CHANNELS> state_;
+};
+
+class Frontend {
+ public:
+  FrontendConfig config;
+  void push(const AdcWord& word, std::vector<CfSample>& out);
+  void reset();
+  uint64_t input_overruns = 0;
+
+ private:
+  Tuner tuner_;
+  Cic cic_;
+  ChannelFilter filter_;
+  std::array<TunerToken, NUM_CHANNELS> tokens_{};
+  std::vector<CicToken> burst_;
+};
+
+// Burst detector
+struct BurstDetectConfig {
+  int ramp_delta = 0x600;
+  int squelch_open = 0x1000;
+  int squelch_close = 0xE00;
+  int squelch_hang = 16;
+  int bridge_time = 256;
+  int noise_shift = 8;
+};
+
+int log_power(int32_t i, int32_t q, int exponent);
+
+class BurstDetect {
+ public:
+  BurstDetectConfig config;
+  BurstDetect() { reset(); }
+  // frame_open is the frame sync's level for the sample's channel
+  bool push(const MfSample& sample, bool frame_open, BurstStart& start);
+  void release(int channel) { state_[channel].release_pending = true; }
+  void clear_channel(int channel) { state_[channel] = State{}; }
+  bool squelch_open(int channel) const { return state_[channel].squelch; }
+  int noise_floor(int channel) const { return int(state_[channel].noise >> 16); }
+  void reset();
+
+ private:
+  struct State {
+    std::array<int, 3> history{};
+    uint32_t noise = 0;
+    int count = 0;
+    bool squelch = false;
+    int below = 0;
+    int quiet = 0;
+    bool armed = false;
+    bool above_prev = false;
+    bool release_pending = false;
+  };
+  std::array<State, NUM_CHANNELS> state_;
+};
+
+// Detector
+inline constexpr int ROTOR_ENTRIES = 64;
+int rotor_cos(int index);
+int rotor_sin(int index);
+
+class Detector {
+ public:
+  Detector() { reset(); }
+  Decision push(const Symbol& symbol);
+  void clear_channel(int channel) { state_[channel] = State{}; }
+  void reset();
+
+ private:
+  struct State {
+    int32_t prev_i = 0, prev_q = 0;
+    bool stored = false;
+    std::array<uint8_t, 32> history{};
+    int pos = 0, fill = 0;
+    int sx = 0, sy = 0;
+    int fprev = 0;
+  };
+  std::array<State, NUM_CHANNELS> state_;
+};
+
+// Timing unit
+class Timing {
+ public:
+  Timing() { reset(); }
+  // One matched filter sample; symbols that become ready are appended
+  void push(const MfSample& sample, std::vector<Symbol>& out);
+  // Burst start event of the channel's latest sample, applied at its next sample
+  void burst_start(const BurstStart& start);
+  void clear_channel(int channel);
+  void reset();
+  // Acquisition figures of the latest acquisition, for the tests
+  struct Acquisition {
+    int64_t re = 0, im = 0;
+    int timing = 0;
+    int start_period = 0;
+  };
+  const Acquisition& last_acquisition(int channel) const { return state_[channel].acquisition; }
+
+ private:
+  struct Entry {
+    int exponent = 0;
+    int32_t i = 0, q = 0;
+  };
+  struct State {
+    std::array<Entry, 128> buffer{};
+    bool written = false;
+    int64_t newest = 0;  // unwrapped period of the newest sample
+    int fill = 0;
+    int64_t re = 0, im = 0;
+    bool acquire = false;
+    int count = 0;
+    bool pending = false;
+    int start_period = 0;
+    int start_power = 0;
+    int64_t start_abs = 0;
+    bool run = false;
+    int64_t base = 0;
+    int mu = 0;
+    int timing = 0;
+    int power = 0;
+    bool first = false;
+    Acquisition acquisition;
+  };
+  Symbol interpolate(const State& st) const;
+  std::array<State, NUM_CHANNELS> state_;
+};
+
+int timing_from_sums(int64_t re, int64_t im);
+void lagrange_weights(int mu, std::array<int64_t, 4>& h);
+
+// Matched filter
+class MatchedFilter {
+ public:
+  MatchedFilter() { reset(); }
+  MfSample push(const CfSample& sample);
+  // A rising enable empties the channel's history
+  void clear_channel(int channel) { state_[channel].fill = 0; }
+  void reset();
+
+ private:
+  struct State {
+    std::array<int, 64> exponent{};
+    std::array<int32_t, 64> i{}, q{};
+    int wptr = 0;
+    int fill = 0;
+  };
+  std::array<State, NUM_CHANNELS> state_;
+};
+
+// Frame sync
+inline constexpr int CANDIDATE_QUEUE = 4;
+
+struct FrameSyncEvents {
+  bool lock = false;
+  bool crc_failure = false;
+  bool candidate_overflow = false;
+  bool aborted = false;
+  bool release = false;
+};
+
+class FrameSync {
+ public:
+  int sync_threshold = 0xC0;
+  int search_length = 0x40;
+  FrameSync() { reset(); }
+  // Station time of each matched filter period, written when the period changes
+  void station_time(int period, uint64_t time);
+  void push(const Decision& decision, std::vector<FrameToken>& out, FrameSyncEvents& events);
+  // A channel disable: an open frame is aborted
+  void disable_channel(int channel, std::vector<FrameToken>& out, FrameSyncEvents& events);
+  bool frame_open(int channel) const { return state_[channel].mode == Mode::Open; }
+  void reset();
+  // Correlation of the latest decision, for the tests
+  int last_cx = 0, last_cy = 0;
+
+ private:
+  enum class Mode { Idle, Search, Open };
+  struct Candidate {
+    int check = 0;
+    int k = 0;
+    int frequency = 0;
+    int period = 0;
+    int timing = 0;
+    int power = 0;
+  };
+  struct State {
+    std::array<uint8_t, 15> phase{};
+    int fill = 0;
+    std::array<uint8_t, 13> history{};
+    int counter = 0;
+    std::deque<Candidate> queue;
+    Mode mode = Mode::Idle;
+    int search = 0;
+    bool search_from_start = false;
+    int k = 0;
+    int remaining = 0;
+  };
+  std::array<State, NUM_CHANNELS> state_;
+  std::array<uint64_t, 256> ring_{};
+  int last_ring_period_ = -1;
+};
+
+int sync_cos(int index);
+int sync_sin(int index);
+
+// Payload unit with its RS decoder, transaction level: every codeword is decoded and
+// drained as soon as its last byte is written
+struct PayloadEvents {
+  bool overrun = false;
+  int failed_codewords = 0;
+};
+
+class Payload {
+ public:
+  Payload() { reset(); }
+  void push(const FrameToken& token, std::vector<RecordToken>& out, PayloadEvents& events);
+  void reset();
+  // RS jobs and results in decode order, for the tests
+  std::vector<RsJob> jobs;
+  std::vector<RsResult> results;
+  bool keep_jobs = false;
+
+ private:
+  struct State {
+    bool active = false;
+    FrameHeader header;
+    int scrambler = 0;
+    int partial = 0, partial_bits = 0;
+    int byte_index = 0;
+    int codeword = 0;
+    int data_bytes = 0;
+    int remaining = 0;
+    int half = 0;
+    std::array<uint8_t, RS_PARITY> syndrome{};
+    std::array<uint8_t, RS_K> buffer{};
+    int corrected = 0;
+    int failed = 0;
+  };
+  void finish_codeword(State& st, int channel, std::vector<RecordToken>& out, PayloadEvents& events);
+  std::array<State, NUM_CHANNELS> state_;
+};
+
+// DMA, transaction level: the host memory contents of every completed record
+struct DmaConfig {
+  bool enable = true;
+  std::array<int, NUM_CHANNELS> ring_log2_slots{};
+  // The host frees every slot as soon as its record completes
+  bool auto_free = true;
+};
+
+class Dma {
+ public:
+  DmaConfig config;
+  Dma() { reset(); }
+  // Returns true when a record completed, with it in `record`
+  bool push(const RecordToken& token, Record& record, bool& ring_full_drop);
+  void set_free_index(int channel, int index) { state_[channel].free = index & 0xFFFF; }
+  int alloc_index(int channel) const { return state_[channel].alloc; }
+  int done_index(int channel) const { return state_[channel].done; }
+  // DMA disable: open records close as aborted and complete
+  void disable(std::vector<Record>& records);
+  void reset();
+
+ private:
+  struct State {
+    int alloc = 0, done = 0, free = 0;
+    uint32_t sequence = 0;
+    bool open = false;
+    bool dropping = false;
+    int ring_index = 0;
+    FrameHeader header;
+    std::vector<uint8_t> slot;
+    int payload_bytes = 0;
+  };
+  Record complete(int channel, State& st, int status, int corrected, int failed);
+  std::array<State, NUM_CHANNELS> state_;
+};
+
+// Back end chain from the channel-filter boundary to the records
+struct BackendConfig {
+  uint16_t enable = 0xFFFF;
+  BurstDetectConfig burst;
+  int sync_threshold = 0xC0;
+  int search_length = 0x40;
+  DmaConfig dma;
+};
+
+// Everything the chain produced, in production order
+struct Trace {
+  bool keep = false;
+  std::vector<MfSample> mf;
+  std::vector<BurstStart> bursts;
+  std::vector<Symbol> symbols;
+  std::vector<Decision> decisions;
+  std::vector<FrameToken> frame_tokens;
+  std::vector<RecordToken> record_tokens;
+};
+
+class Backend {
+ public:
+  explicit Backend(const BackendConfig& config = BackendConfig{});
+  // station_time: the station time when the sample's matched filter output leaves
+  void push(const CfSample& sample, uint64_t station_time);
+  void set_enable(uint16_t enable);
+  void set_dma_enable(bool enable);
+  std::vector<Record> records;
+  Counters counters;
+  Trace trace;
+  MatchedFilter matched_filter;
+  BurstDetect burst_detect;
+  Timing timing;
+  Detector detector;
+  FrameSync frame_sync;
+  Payload payload;
+  Dma dma;
+
+ private:
+  void symbols_out(std::vector<Symbol>& symbols);
+  void frame_tokens_out(std::vector<FrameToken>& tokens, const FrameSyncEvents& events, int channel);
+  uint16_t enable_ = 0;
+  std::vector<Symbol> symbols_;
+  std::vector<FrameToken> frame_tokens_;
+  std::vector<RecordToken> record_tokens_;
+};
+
+// Record header fields, as the host reads them
+struct RecordHeader {
+  uint64_t time_stamp = 0;
+  int length = 0, frame_type = 0, frame_sequence = 0, channel = 0, status = 0;
+  int power = 0, timing = 0, frequency = 0;
+  int corrected_bytes = 0, failed_codewords = 0, payload_bytes = 0, reserved = 0;
+  uint32_t sequence = 0;
+};
+RecordHeader parse_record_header(const std::vector<uint8_t>& bytes);
+
+}  // namespace lrx

@@ -1,0 +1,297 @@
+// Command-line driver of the bit-true model
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <fstream>
+#include <iostream>
+#include <map>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "lrx_model.h"
+
+namespace {
+
+const char* const USAGE =
+    "usage: lrx_model <frontend|backend|chain> [options]\n"
+    "inputs:\n"
+    "  --adc FILE             ADC words, text lines 'cycle i q'\n"
+    "  --adc-bin FILE         ADC words, little-endian int16 I and Q pairs, word n at cycle floor(100*n/7)\n"
+    "  --cf FILE              channel-filter samples, text lines 'cycle channel period exponent i q'\n"
+    "configuration (register values):\n"
+    "  --enable MASK --phase-inc CH=VALUE --ramp-delta V --squelch-open V --squelch-close V\n"
+    "  --squelch-hang V --bridge-time V --noise-shift V --sync-threshold V --search-length V\n"
+    "  --ring-log2 CH=L|all=L --no-auto-free --dma-disable\n"
+    "  --station-offset N     station time of a sample = its cycle + N (default 41, the matched filter latency)\n"
+    "outputs (text, one item a line, in production order):\n"
+    "  --out-cf --out-mf --out-bursts --out-symbols --out-decisions --out-frame-tokens\n"
+    "  --out-record-tokens --out-records --out-counters FILE\n";
+
+[[noreturn]] void fail(const std::string& message) {
+  std::fprintf(stderr, "lrx_model: %s\n%s", message.c_str(), USAGE);
+  std::exit(2);
+}
+
+long long number(const std::string& text) {
+  char* end = nullptr;
+  const long long value = std::strtoll(text.c_str(), &end, 0);
+  if (end == text.c_str() || *end) fail("not a number: " + text);
+  return value;
+}
+
+std::pair<int, long long> channel_value(const std::string& text) {
+  const auto equals = text.find('=');
+  if (equals == std::string::npos) fail("expected CH=VALUE: " + text);
+  const std::string channel = text.substr(0, equals);
+  return {channel == "all" ? -1 : int(number(channel)), number(text.substr(equals + 1))};
+}
+
+struct Options {
+  std::string command;
+  std::string adc, adc_bin, cf;
+  std::map<std::string, std::string> out;
+  lrx::FrontendConfig frontend;
+  lrx::BackendConfig backend;
+  bool dma_disable = false;
+  long long station_offset = 41;
+};
+
+Options parse(int argc, char** argv) {
+  if (argc < 2) fail("no command");
+  Options options;
+  options.command = argv[1];
+  options.frontend.enable = 0xFFFF;
+  for (int k = 2; k < argc; k++) {
+    const std::string flag = argv[k];
+    auto value = [&]() -> std::string {
+      if (k + 1 >= argc) fail("missing value of " + flag);
+      return argv[++k];
+    };
+    if (flag == "--adc") {
+      options.adc = value();
+    } else if (flag == "--adc-bin") {
+      options.adc_bin = value();
+    } else if (flag == "--cf") {
+      options.cf = value();
+    } else if (flag == "--enable") {
+      options.frontend.enable = uint16_t(number(value()));
+      options.backend.enable = options.frontend.enable;
+    } else if (flag == "--phase-inc") {
+      const auto [channel, increment] = channel_value(value());
+      for (int c = 0; c < lrx::NUM_CHANNELS; c++)
+        if (channel < 0 || channel == c) options.frontend.phase_increment[c] = uint32_t(increment);
+    } else if (flag == "--ramp-delta") {
+      options.backend.burst.ramp_delta = int(number(value()));
+    } else if (flag == "--squelch-open") {
+      options.backend.burst.squelch_open = int(number(value()));
+    } else if (flag == "--squelch-close") {
+      options.backend.burst.squelch_close = int(number(value()));
+    } else if (flag == "--squelch-hang") {
+      options.backend.burst.squelch_hang = int(number(value()));
+    } else if (flag == "--bridge-time") {
+      options.backend.burst.bridge_time = int(number(value()));
+    } else if (flag == "--noise-shift") {
+      options.backend.burst.noise_shift = int(number(value()));
+    } else if (flag == "--sync-threshold") {
+      options.backend.sync_threshold = int(number(value()));
+    } else if (flag == "--search-length") {
+      options.backend.search_length = int(number(value()));
+    } else if (flag == "--ring-log2") {
+      const auto [channel, log2] = channel_value(value());
+      for (int c = 0; c < lrx::NUM_CHANNELS; c++)
+        if (channel < 0 || channel == c) options.backend.dma.ring_log2_slots[c] = int(log2);
+    } else if (flag == "--no-auto-free") {
+      options.backend.dma.auto_free = false;
+    } else if (flag == "--dma-disable") {
+      options.dma_disable = true;
+    } else if (flag == "--station-offset") {
+      options.station_offset = number(value());
+    } else if (flag.rfind("--out-", 0) == 0) {
+      options.out[flag.substr(6)] = value();
+    } else {
+      fail("unknown option " + flag);
+    }
+  }
+  return options;
+}
+
+class Writer {
+ public:
+  explicit Writer(const std::string& path) {
+    if (path.empty()) return;
+    file_ = std::fopen(path.c_str(), "w");
+    if (!file_) fail("cannot write " + path);
+  }
+  ~Writer() {
+    if (file_) std::fclose(file_);
+  }
+  FILE* get() const { return file_; }
+  explicit operator bool() const { return file_ != nullptr; }
+
+ private:
+  FILE* file_ = nullptr;
+};
+
+// ADC words from either input, one at a time
+class AdcSource {
+ public:
+  explicit AdcSource(const Options& options) {
+    if (!options.adc.empty()) {
+      text_.open(options.adc);
+      if (!text_) fail("cannot read " + options.adc);
+    } else if (!options.adc_bin.empty()) {
+      binary_ = std::fopen(options.adc_bin.c_str(), "rb");
+      if (!binary_) fail("cannot read " + options.adc_bin);
+    } else {
+      fail("no ADC input");
+    }
+  }
+  ~AdcSource() {
+    if (binary_) std::fclose(binary_);
+  }
+  bool next(lrx::AdcWord& word) {
+    if (binary_) {
+      int16_t pair[2];
+      if (std::fread(pair, sizeof(int16_t), 2, binary_) != 2) return false;
+      word.cycle = count_ * 100 / 7;
+      word.i = pair[0];
+      word.q = pair[1];
+      count_++;
+      return true;
+    }
+    std::string line;
+    while (std::getline(text_, line)) {
+      if (line.empty() || line[0] == '#') continue;
+      std::istringstream fields(line);
+      long long cycle, i, q;
+      if (!(fields >> cycle >> i >> q)) fail("bad ADC line: " + line);
+      word.cycle = uint64_t(cycle);
+      word.i = int32_t(i);
+      word.q = int32_t(q);
+      return true;
+    }
+    return false;
+  }
+
+ private:
+  std::ifstream text_;
+  FILE* binary_ = nullptr;
+  uint64_t count_ = 0;
+};
+
+void write_records(const Options& options, lrx::Backend& backend) {
+  Writer records(options.out.count("records") ? options.out.at("records") : "");
+  if (records) {
+    for (const lrx::Record& record : backend.records) {
+      std::fprintf(records.get(), "%d %d %zu ", record.channel, record.ring_index, record.bytes.size());
+      for (uint8_t byte : record.bytes) std::fprintf(records.get(), "%02x", byte);
+      std::fprintf(records.get(), "\n");
+    }
+  }
+  Writer counters(options.out.count("counters") ? options.out.at("counters") : "");
+  if (counters) {
+    const lrx::Counters& c = backend.counters;
+    const std::pair<const char*, const std::array<uint64_t, lrx::NUM_CHANNELS>*> table[] = {
+        {"bursts", &c.bursts},       {"locks", &c.locks},       {"records", &c.records},
+        {"crc_fail", &c.crc_fail},   {"cand_overflow", &c.cand_overflow},
+        {"ring_full", &c.ring_full}, {"overrun", &c.overrun},   {"aborted", &c.aborted},
+        {"failed_cw", &c.failed_cw}, {"bus_error", &c.bus_error}};
+    for (const auto& [name, values] : table)
+      for (int ch = 0; ch < lrx::NUM_CHANNELS; ch++)
+        std::fprintf(counters.get(), "%s %d %" PRIu64 "\n", name, ch, (*values)[ch]);
+    std::fprintf(counters.get(), "input_overrun - %" PRIu64 "\n", c.input_overrun);
+  }
+
+  auto trace_file = [&](const char* key) { return Writer(options.out.count(key) ? options.out.at(key) : ""); };
+  const lrx::Trace& trace = backend.trace;
+  if (Writer f = trace_file("mf"))
+    for (const auto& s : trace.mf) std::fprintf(f.get(), "%d %d %d %d %d\n", s.channel, s.period, s.exponent, s.i, s.q);
+  if (Writer f = trace_file("bursts"))
+    for (const auto& b : trace.bursts) std::fprintf(f.get(), "%d %d %d\n", b.channel, b.period, b.power);
+  if (Writer f = trace_file("symbols"))
+    for (const auto& s : trace.symbols)
+      std::fprintf(f.get(), "%d %d %d %d %d %d %d %d\n", s.channel, int(s.burst_start), s.period, s.exponent, s.i, s.q,
+                   s.timing, s.power);
+  if (Writer f = trace_file("decisions"))
+    for (const auto& d : trace.decisions)
+      std::fprintf(f.get(), "%d %d %d %d %d %d %d %d\n", d.channel, int(d.burst_start), d.period, d.bits, d.diff_phase,
+                   d.frequency, d.timing, d.power);
+  if (Writer f = trace_file("frame-tokens")) {
+    for (const auto& t : trace.frame_tokens) {
+      if (t.kind == lrx::FrameKind::Open)
+        std::fprintf(f.get(), "OPEN %d %" PRIu64 " %d %d %d %d %d %d\n", t.channel, t.header.time_stamp, t.header.length,
+                     t.header.frame_type, t.header.frame_sequence, t.header.timing, t.header.frequency, t.header.power);
+      else if (t.kind == lrx::FrameKind::Bits)
+        std::fprintf(f.get(), "BITS %d %d %d %d\n", t.channel, t.bit_count, t.bits, int(t.last));
+      else
+        std::fprintf(f.get(), "ABORT %d\n", t.channel);
+    }
+  }
+  if (Writer f = trace_file("record-tokens")) {
+    for (const auto& t : trace.record_tokens) {
+      if (t.kind == lrx::RecordKind::Open) {
+        std::fprintf(f.get(), "OPEN %d\n", t.channel);
+      } else if (t.kind == lrx::RecordKind::Close) {
+        std::fprintf(f.get(), "CLOSE %d %d %d %d\n", t.channel, t.status, t.corrected_bytes, t.failed_codewords);
+      } else {
+        std::fprintf(f.get(), "DATA %d %d %d %d %d %04x ", t.channel, t.offset, int(t.burst_first), int(t.burst_last),
+                     int(t.final_codeword), t.strobe);
+        for (int lane = 15; lane >= 0; lane--) std::fprintf(f.get(), "%02x", t.data[lane]);
+        std::fprintf(f.get(), "\n");
+      }
+    }
+  }
+}
+
+void keep_trace(const Options& options, lrx::Backend& backend) {
+  for (const char* key : {"mf", "bursts", "symbols", "decisions", "frame-tokens", "record-tokens"})
+    if (options.out.count(key)) backend.trace.keep = true;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  const Options options = parse(argc, argv);
+  const bool run_frontend = options.command == "frontend" || options.command == "chain";
+  const bool run_backend = options.command == "backend" || options.command == "chain";
+  if (!run_frontend && !run_backend) fail("unknown command " + options.command);
+
+  lrx::Backend backend(options.backend);
+  keep_trace(options, backend);
+  if (options.dma_disable) backend.set_dma_enable(false);
+  Writer cf_out(options.out.count("cf") ? options.out.at("cf") : "");
+
+  if (run_frontend) {
+    lrx::Frontend frontend;
+    frontend.reset();
+    frontend.config = options.frontend;
+    AdcSource source(options);
+    lrx::AdcWord word;
+    std::vector<lrx::CfSample> samples;
+    while (source.next(word)) {
+      samples.clear();
+      frontend.push(word, samples);
+      for (const lrx::CfSample& s : samples) {
+        if (cf_out) std::fprintf(cf_out.get(), "%" PRIu64 " %d %d %d %d %d\n", word.cycle, s.channel, s.period, s.exponent, s.i, s.q);
+        if (run_backend) backend.push(s, word.cycle + uint64_t(options.station_offset));
+      }
+    }
+    backend.counters.input_overrun = frontend.input_overruns;
+  } else {
+    std::ifstream input(options.cf);
+    if (!input) fail("cannot read " + options.cf);
+    std::string line;
+    while (std::getline(input, line)) {
+      if (line.empty() || line[0] == '#') continue;
+      std::istringstream fields(line);
+      long long cycle;
+      lrx::CfSample s;
+      if (!(fields >> cycle >> s.channel >> s.period >> s.exponent >> s.i >> s.q)) fail("bad sample line: " + line);
+      backend.push(s, uint64_t(cycle + options.station_offset));
+    }
+  }
+  if (run_backend) write_records(options, backend);
+  return 0;
+}
