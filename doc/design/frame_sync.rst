@@ -127,6 +127,42 @@ A failing candidate raises ``o_crc_failure`` and is dropped. Later candidates
 stay queued and are checked in their turn, so a false sync three symbols ahead
 of the true one costs nothing.
 
+Header retry
+============
+
+At an Es/N0 of 15 dB about a third of the headers carry a wrong symbol, and
+nearly always it is a symbol whose angle lay close to a sector edge. When the
+header as decided fails, we therefore try again with the least reliable
+symbols replaced by their second choice.
+
+For every decision the correlator stage forms the detector's corrected angle
+``c = diff_phase - frequency`` and its position in the decided sector,
+``o = (c + 4096) mod 8192`` (0 to 8191). The nearer edge is the upper one
+when ``o >= 4096`` (``up``), and the distance to it is ``e = 8192 - o`` when
+``up`` and ``e = o`` otherwise (0 to 4,096). The reliability is
+``min(e >> 4, 255)``. The second choice is the neighbouring sector behind the
+nearer edge, ``SECTOR_TO_GRAY[(GRAY_TO_SECTOR[bits] + 1) mod 8]`` when ``up``
+and ``- 1`` otherwise. Both are invariant under the sector correction, so
+they are taken from the decisions as they arrive. Each channel keeps the
+reliability and ``up`` of its last 13 decisions next to the phase history.
+
+A tree picks the two least reliable of the 14 header symbols, ordered by
+reliability and then by position (the newer symbol first on a tie), over
+five pipeline stages that run beside the correlator. At the check four header
+variants are evaluated in parallel: as decided, with the weakest symbol
+replaced, with the second weakest replaced, and with both replaced. The
+header passes when the first variant passes. Otherwise it passes when at
+least one of the three retries passes and every passing retry reads the same
+40 header bits (the second choice of the newest symbol may change only its
+payload bits). The lock then uses the first passing retry in the order
+weakest, second weakest, both, including its two payload bits.
+
+The retry costs false locks. A false candidate passes one CRC check with a
+probability of ``2**-16`` times the share of valid lengths (2,000 of 4,096),
+about 7.5e-6. With up to three more headers checked, this rises to about
+3e-5 per false candidate, four times as much. The record of a false lock is
+still checked by the Reed-Solomon decoder.
+
 Lock and payload
 ================
 
@@ -220,3 +256,4 @@ Assertions
 * A ring write never waits while a second period arrives.
 * A time stamp read is within 200 periods of the newest period written.
 * ``FRAME_BITS`` tokens carry 1 to 3 bits.
+* The two symbols picked for the retry are different.

@@ -8,6 +8,8 @@
 
 module lrx_frame_sync
   import lrx_pkg::*;
+  import lrx_tables_pkg::GRAY_TO_SECTOR;
+  import lrx_tables_pkg::SECTOR_TO_GRAY;
 (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
@@ -34,6 +36,7 @@ module lrx_frame_sync
   localparam int HEADER_SYMBOLS = (HEADER_BITS + 2) / 3;
   localparam int HISTORY_W = 3 * (HEADER_SYMBOLS - 1);
   localparam int QUEUE_DEPTH = 4;
+  localparam int HEADER_VARIANTS = 4;
   localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int INDEX_W = 4;
@@ -105,6 +108,27 @@ module lrx_frame_sync
   logic [INDEX_W-1:0] index_nxt;
   logic [SEARCH_LEN_W-1:0] search_step;
   logic due;
+  logic [3:0] weak_first;
+  logic weak_first_up;
+  logic [3:0] weak_second;
+  logic weak_second_up;
+  logic [HEADER_SYMBOLS-1:0][2:0] symbols;
+  logic [2:0] first_sector;
+  logic [2:0] second_sector;
+  logic [HEADER_SYMBOLS-1:0][2:0] variant_symbols[HEADER_VARIANTS];
+  logic [HEADER_VARIANTS-1:0] variant_pass;
+  logic [HEADER_BITS-1:0] variant_header[HEADER_VARIANTS];
+  logic [LENGTH_W-1:0] variant_length[HEADER_VARIANTS];
+  logic [TYPE_W-1:0] variant_type[HEADER_VARIANTS];
+  logic [SEQ_W-1:0] variant_sequence[HEADER_VARIANTS];
+  logic [PAYLOAD_BITS_W-1:0] variant_payload_bits[HEADER_VARIANTS];
+  logic [1:0] variant_first_bits[HEADER_VARIANTS];
+  logic [HEADER_VARIANTS-2:0] retry_passes;
+  logic retry_unique;
+  logic header_equal_12;
+  logic header_equal_13;
+  logic header_equal_23;
+  logic [1:0] chosen;
   logic header_pass;
   logic [LENGTH_W-1:0] header_length;
   logic [TYPE_W-1:0] header_type;
@@ -180,17 +204,21 @@ module lrx_frame_sync
   end
 
   lrx_frame_sync_correlator u_correlator (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_hold     (hold),
-      .i_enable   (i_enable),
-      .i_threshold(i_sync_threshold),
-      .i_valid    (in_valid_r),
-      .i_decision (in_decision_r),
-      .o_valid    (control_valid),
-      .o_decision (decision),
-      .o_candidate(candidate),
-      .o_angle    (correlation_angle)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_hold          (hold),
+      .i_enable        (i_enable),
+      .i_threshold     (i_sync_threshold),
+      .i_valid         (in_valid_r),
+      .i_decision      (in_decision_r),
+      .o_valid         (control_valid),
+      .o_decision      (decision),
+      .o_candidate     (candidate),
+      .o_weak_first    (weak_first),
+      .o_weak_first_up (weak_first_up),
+      .o_weak_second   (weak_second),
+      .o_weak_second_up(weak_second_up),
+      .o_angle         (correlation_angle)
   );
 
   // Sector error of the candidate's frequency estimate
@@ -206,19 +234,67 @@ module lrx_frame_sync
       search_count_r[channel] + 1'b1;
 
   // Header check of the due candidate
-  lrx_frame_sync_header #(
-      .SYMBOLS       (HEADER_SYMBOLS),
-      .PAYLOAD_BITS_W(PAYLOAD_BITS_W)
-  ) u_header (
-      .i_symbols       ({history_r[channel], decision.bits}),
-      .i_sectors       (head.sectors),
-      .o_pass          (header_pass),
-      .o_length        (header_length),
-      .o_frame_type    (header_type),
-      .o_frame_sequence(header_sequence),
-      .o_payload_bits  (payload_bits),
-      .o_first_bits    (first_bits)
-  );
+  // Header variants: as decided, and with the weakest, the second weakest or
+  // both symbols replaced by their second choice
+  assign symbols = {history_r[channel], decision.bits};
+
+  assign first_sector = GRAY_TO_SECTOR[symbols[weak_first]] + (weak_first_up ? 3'd1 : 3'd7);
+  assign second_sector = GRAY_TO_SECTOR[symbols[weak_second]] + (weak_second_up ? 3'd1 : 3'd7);
+
+  always_comb begin
+    for (int variant = 0; variant < HEADER_VARIANTS; variant++) begin
+      variant_symbols[variant] = symbols;
+    end
+    variant_symbols[1][weak_first]  = SECTOR_TO_GRAY[first_sector];
+    variant_symbols[2][weak_second] = SECTOR_TO_GRAY[second_sector];
+    variant_symbols[3][weak_first]  = SECTOR_TO_GRAY[first_sector];
+    variant_symbols[3][weak_second] = SECTOR_TO_GRAY[second_sector];
+  end
+
+  for (genvar variant = 0; variant < HEADER_VARIANTS; variant++) begin : gen_header
+    lrx_frame_sync_header #(
+        .SYMBOLS       (HEADER_SYMBOLS),
+        .PAYLOAD_BITS_W(PAYLOAD_BITS_W)
+    ) u_header (
+        .i_symbols       (variant_symbols[variant]),
+        .i_sectors       (head.sectors),
+        .o_pass          (variant_pass[variant]),
+        .o_header        (variant_header[variant]),
+        .o_length        (variant_length[variant]),
+        .o_frame_type    (variant_type[variant]),
+        .o_frame_sequence(variant_sequence[variant]),
+        .o_payload_bits  (variant_payload_bits[variant]),
+        .o_first_bits    (variant_first_bits[variant])
+    );
+  end
+
+  // A retry is taken only when every passing variant reads the same header,
+  // because a second choice may change only payload bits of the newest symbol
+  assign retry_passes = variant_pass[HEADER_VARIANTS-1:1];
+  assign header_equal_12 = variant_header[1] == variant_header[2];
+  assign header_equal_13 = variant_header[1] == variant_header[3];
+  assign header_equal_23 = variant_header[2] == variant_header[3];
+  assign retry_unique = |retry_passes &&
+      (!retry_passes[0] || !retry_passes[1] || header_equal_12) &&
+      (!retry_passes[0] || !retry_passes[2] || header_equal_13) &&
+      (!retry_passes[1] || !retry_passes[2] || header_equal_23);
+  assign header_pass = variant_pass[0] || retry_unique;
+
+  always_comb begin
+    chosen = '0;
+    if (!variant_pass[0]) begin
+      for (int variant = HEADER_VARIANTS - 1; variant > 0; variant--) begin
+        if (variant_pass[variant]) begin
+          chosen = 2'(variant);
+        end
+      end
+    end
+    header_length   = variant_length[chosen];
+    header_type     = variant_type[chosen];
+    header_sequence = variant_sequence[chosen];
+    payload_bits    = variant_payload_bits[chosen];
+    first_bits      = variant_first_bits[chosen];
+  end
 
   assign due = mode == MODE_SEARCH && !decision.burst_start && count_r[channel] != '0 &&
       head.due == index_nxt;
@@ -540,6 +616,10 @@ module lrx_frame_sync
     assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r[index] <= QUEUE_FULL)
     else $error("lrx_frame_sync: candidate queue count above its depth");
   end
+
+  weakest_distinct_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) active && due |-> weak_first != weak_second)
+  else $error("lrx_frame_sync: the same symbol picked twice for the retry");
 
   head_not_late_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -18,6 +18,10 @@ module lrx_frame_sync_correlator
     output logic                        o_valid,
     output decision_t                   o_decision,
     output logic                        o_candidate,
+    output logic       [           3:0] o_weak_first,
+    output logic                        o_weak_first_up,
+    output logic       [           3:0] o_weak_second,
+    output logic                        o_weak_second_up,
     output angle_t                      o_angle
 );
 
@@ -35,10 +39,22 @@ module lrx_frame_sync_correlator
   localparam int CORDIC_SHIFT = CORDIC_W - SUM_W;
   localparam logic [FILL_W-1:0] FULL_FILL = FILL_W'(SYNC_LEN);
   localparam angle_t PHASE_ROUND = angle_t'(512);
+  localparam int HEADER_SYMBOLS = (HEADER_BITS + 2) / 3;
+  localparam int RELIABILITY_W = 8;
+  localparam int OFFSET_W = ANGLE_W - 3;
+  localparam angle_t HALF_SECTOR = angle_t'(4096);
+
+  typedef struct packed {
+    logic [3:0] first;
+    logic       first_up;
+    logic [3:0] second;
+    logic       second_up;
+  } pick_t;
 
   typedef struct packed {
     decision_t decision;
     logic      candidate;
+    pick_t     weakest;
   } tag_t;
 
   localparam int TAG_W = $bits(tag_t);
@@ -50,6 +66,21 @@ module lrx_frame_sync_correlator
   logic [DIRECTION_W-1:0] phase;
   angle_t rounded_phase;
   chan_t channel;
+
+  // Reliability of the newest symbols
+  logic [RELIABILITY_W-1:0] reliability_history_r[NUM_CHANNELS][HEADER_SYMBOLS-1];
+  chan_mask_t up_history_r[HEADER_SYMBOLS-1];
+  logic [OFFSET_W-1:0] offset;
+  // The lowest bits are below the reliability step
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [OFFSET_W-1:0] edge_distance;
+  angle_t sector_offset;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [RELIABILITY_W-1:0] reliability;
+  logic up;
+  logic [HEADER_SYMBOLS-1:0][RELIABILITY_W-1:0] window_reliability;
+  logic [HEADER_SYMBOLS-1:0] window_up;
+  pick_t weakest;
 
   // Pipeline
   logic term_valid_r;
@@ -134,6 +165,48 @@ module lrx_frame_sync_correlator
       history_r[channel][SYNC_LEN-2] <= phase;
     end
   end
+
+  // Distance of the detector's corrected angle from the nearer sector edge,
+  // and which neighbour lies behind that edge
+  assign sector_offset = i_decision.diff_phase - i_decision.frequency + HALF_SECTOR;
+  assign offset = sector_offset[OFFSET_W-1:0];
+  assign up = offset[OFFSET_W-1];
+  assign edge_distance = up ? -offset : offset;
+  assign reliability = edge_distance[OFFSET_W-1] ? '1 : edge_distance[OFFSET_W-2-:RELIABILITY_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_hold && i_valid) begin
+      for (int index = HEADER_SYMBOLS - 2; index > 0; index--) begin
+        reliability_history_r[channel][index] <= reliability_history_r[channel][index-1];
+        up_history_r[index][channel] <= up_history_r[index-1][channel];
+      end
+      reliability_history_r[channel][0] <= reliability;
+      up_history_r[0][channel] <= up;
+    end
+  end
+
+  always_comb begin
+    window_reliability[0] = reliability;
+    window_up[0] = up;
+    for (int index = 1; index < HEADER_SYMBOLS; index++) begin
+      window_reliability[index] = reliability_history_r[channel][index-1];
+      window_up[index] = up_history_r[index-1][channel];
+    end
+  end
+
+  lrx_frame_sync_weakest #(
+      .SYMBOLS      (HEADER_SYMBOLS),
+      .RELIABILITY_W(RELIABILITY_W)
+  ) u_weakest (
+      .i_clk        (i_clk),
+      .i_hold       (i_hold),
+      .i_reliability(window_reliability),
+      .i_up         (window_up),
+      .o_first      (weakest.first),
+      .o_first_up   (weakest.first_up),
+      .o_second     (weakest.second),
+      .o_second_up  (weakest.second_up)
+  );
 
   // Terms: phases rotated back by the sync word
   always_ff @(posedge i_clk) begin
@@ -243,6 +316,7 @@ module lrx_frame_sync_correlator
       compare_y_r <= CORDIC_W'(square_sum_y_r) <<< CORDIC_SHIFT;
       compare_tag_r <= '{
           decision: square_decision_r,
+          weakest: weakest,
           candidate: square_eligible_r && magnitude >= threshold_square_r
       };
     end
@@ -267,9 +341,13 @@ module lrx_frame_sync_correlator
       .o_tag      (angle_tag)
   );
 
-  assign out_tag     = tag_t'(angle_tag);
-  assign o_decision  = out_tag.decision;
-  assign o_candidate = out_tag.candidate;
+  assign out_tag          = tag_t'(angle_tag);
+  assign o_decision       = out_tag.decision;
+  assign o_candidate      = out_tag.candidate;
+  assign o_weak_first     = out_tag.weakest.first;
+  assign o_weak_first_up  = out_tag.weakest.first_up;
+  assign o_weak_second    = out_tag.weakest.second;
+  assign o_weak_second_up = out_tag.weakest.second_up;
 
 `ifndef SYNTHESIS
   for (genvar index = 0; index < NUM_CHANNELS; index++) begin : gen_fill_checks

@@ -12,6 +12,7 @@ module lrx_frame_sync_header
     input  logic [       SYMBOLS-1:0][2:0] i_symbols,
     input  logic [               2:0]      i_sectors,
     output logic                           o_pass,
+    output logic [   HEADER_BITS-1:0]      o_header,
     output logic [      LENGTH_W-1:0]      o_length,
     output logic [        TYPE_W-1:0]      o_frame_type,
     output logic [         SEQ_W-1:0]      o_frame_sequence,
@@ -50,6 +51,7 @@ module lrx_frame_sync_header
 
   // Header bit 0 is the most significant bit of the stream
   assign header = stream[3*SYMBOLS-1-:HEADER_BITS];
+  assign o_header = header;
   assign stream_tail = stream[3*SYMBOLS-HEADER_BITS-1:0];
   assign o_first_bits = corrected[0][1:0];
 

@@ -110,7 +110,13 @@ int main(int argc, char **argv) {
   context->commandArgs(argc, argv);
   auto dut = std::make_unique<Vlrx_detector>(context.get());
 
-  std::mt19937_64 rng(0x5eed0d37);
+  // +tb_seed=N picks another stimulus, the default is fixed
+  uint64_t seed = 0x5eed0d37;
+  for (int arg = 1; arg < argc; arg++) {
+    const std::string text = argv[arg];
+    if (text.rfind("+tb_seed=", 0) == 0) seed = std::stoull(text.substr(9));
+  }
+  std::mt19937_64 rng(seed);
   std::normal_distribution<double> gauss(0.0, 1.0);
   auto uniform = [&](int low, int high) {
     return int(std::uniform_int_distribution<int>(low, high)(rng));
@@ -254,6 +260,8 @@ int main(int argc, char **argv) {
       disable_at = 0;
       // Symbols already inside the pipeline meet the cleared state: not defined, not checked
       for (Decision &d : expected[disabled_channel]) d.unwrap_step = kUnchecked;
+      // The timing unit restarts a channel with a burst start after an enable
+      bursts[disabled_channel].active = false;
     }
     if (disable_left > 0) {
       if (--disable_left == 0) enable |= uint16_t(1u << disabled_channel);
@@ -263,7 +271,14 @@ int main(int argc, char **argv) {
 
     // Source
     if (!pending_valid && accepted < total_symbols && dut->i_rst_n) {
-      if (first_after_reset || uniform(0, 99) < 75) {
+      if (disable_left > 0 && disable_left < 300 && uniform(0, 19) == 0) {
+        // A symbol of the disabled channel, which must be dropped
+        run_channel = disabled_channel;
+        run_left = 1;
+        pending = next_symbol(run_channel);
+        pending_valid = true;
+        run_left--;
+      } else if (first_after_reset || uniform(0, 99) < 75) {
         if (run_left == 0) {
           if (uniform(0, 9) < 3) {
             run_channel = uniform(0, kChannels - 1);
@@ -331,7 +346,12 @@ int main(int argc, char **argv) {
           if (st.last_offset >= 0 && offset != st.last_offset) st.offset_changes++;
           st.last_offset = offset;
           st.checked_bits++;
-          if (std::fabs(f_truth) <= 500.0 && offset != 0) st.bit_errors++;
+          if (std::fabs(f_truth) <= 500.0 && offset != 0) {
+            st.bit_errors++;
+            if (st.bit_errors < 4)
+              std::printf("bit error ch %d symbol %d offset %d f %.0f freq %d phase %d\n", got.channel,
+                          st.offset_symbols, offset, f_truth, got.frequency, got.diff_phase);
+          }
         }
       }
     }

@@ -2,6 +2,8 @@
 #pragma once
 
 #include <cmath>
+#include <algorithm>
+#include <cstdio>
 #include <cstdint>
 #include <deque>
 #include <vector>
@@ -123,6 +125,9 @@ class FrameSyncModel {
     clear_channel(channel);
   }
 
+  int retries_taken = 0;
+  bool debug = false;
+
   void process(const FsDecision &d) {
     tokens.clear();
     events.clear();
@@ -175,22 +180,65 @@ class FrameSyncModel {
       if (!s.queue.empty() && s.queue.front().due == index_next) {
         head = s.queue.front();
         s.queue.pop_front();
-        int header[42];
-        for (int m = 0; m < 14; m++) {
-          const int raw = m < 13 ? s.history[m] : d.bits;
-          const int fixed = remap_bits(raw, head.sectors);
-          header[3 * m] = (fixed >> 2) & 1;
-          header[3 * m + 1] = (fixed >> 1) & 1;
-          header[3 * m + 2] = fixed & 1;
+        // Symbols oldest first, and their reliabilities by window position (0 newest)
+        int raw[14];
+        for (int m = 0; m < 14; m++) raw[m] = m < 13 ? s.history[m] : d.bits;
+        int order[14];
+        for (int p = 0; p < 14; p++) order[p] = p;
+        std::stable_sort(order, order + 14, [&](int a, int b) {
+          return reliability_at(s, d, a) < reliability_at(s, d, b);
+        });
+        const int weakest[2] = {order[0], order[1]};
+        HeaderView variants[4];
+        for (int v = 0; v < 4; v++) {
+          int symbols[14];
+          for (int m = 0; m < 14; m++) symbols[m] = raw[m];
+          for (int w = 0; w < 2; w++) {
+            const bool replace = (v == 1 && w == 0) || (v == 2 && w == 1) || v == 3;
+            if (!replace) continue;
+            const int position = weakest[w];
+            const int m = 13 - position;
+            const int step = up_at(s, d, position) ? 1 : 7;
+            symbols[m] = kSectorToGray[(kGrayToSector[symbols[m]] + step) & 7];
+          }
+          variants[v] = read_header(symbols, head.sectors);
         }
+        // Passing retries must all read the same 40 header bits
+        bool retry_pass = false;
+        bool retry_same = true;
+        int first_pass = 0;
+        for (int v = 1; v < 4; v++) {
+          if (!variants[v].pass) continue;
+          if (!retry_pass) {
+            retry_pass = true;
+            first_pass = v;
+          } else if (!std::equal(variants[v].bits, variants[v].bits + 40, variants[first_pass].bits)) {
+            retry_same = false;
+          }
+        }
+        const bool pass = variants[0].pass || (retry_pass && retry_same);
+        int chosen = 0;
+        if (!variants[0].pass) {
+          for (int v = 3; v >= 1; v--)
+            if (variants[v].pass) chosen = v;
+        }
+        if (pass && chosen != 0) retries_taken++;
+        if (debug && !pass) {
+          std::printf("model check fail ch %d: passes %d %d %d %d weakest %d(%d) %d(%d) rel", d.channel,
+                      variants[0].pass, variants[1].pass, variants[2].pass, variants[3].pass,
+                      weakest[0], reliability_at(s, d, weakest[0]), weakest[1],
+                      reliability_at(s, d, weakest[1]));
+          for (int p = 0; p < 14; p++) std::printf(" %d", reliability_at(s, d, p));
+          std::printf("\n");
+        }
+        const HeaderView &view = variants[chosen];
+        const int *header = view.bits;
         auto field = [&](int first, int width) {
           int value = 0;
           for (int b = 0; b < width; b++) value = (value << 1) | header[first + b];
           return value;
         };
         const int length = field(0, 12);
-        const int received_crc = field(24, 16);
-        const bool pass = crc16_bits(header, 24) == received_crc && length >= 1 && length <= 2000;
         if (pass) {
           lock = true;
           const int codewords = (length + 248) / 249;
@@ -274,6 +322,12 @@ class FrameSyncModel {
     s.index = index_next;
     for (int m = 0; m < 12; m++) s.history[m] = s.history[m + 1];
     s.history[12] = d.bits;
+    for (int p = 12; p > 0; p--) {
+      s.reliability[p] = s.reliability[p - 1];
+      s.up[p] = s.up[p - 1];
+    }
+    s.reliability[0] = reliability_of(d);
+    s.up[0] = up_of(d);
   }
 
  private:
@@ -299,7 +353,47 @@ class FrameSyncModel {
     std::deque<Entry> queue;
     int frame_sectors = 0;
     int remaining = 0;
+    // Position p holds the decision p + 1 back from the newest
+    int reliability[13] = {};
+    bool up[13] = {};
   };
+
+  struct HeaderView {
+    int bits[42] = {};
+    bool pass = false;
+  };
+
+  static int sector_offset(const FsDecision &d) {
+    return ((d.diff_phase - d.frequency + 4096) & 0xFFFF) & 0x1FFF;
+  }
+  static bool up_of(const FsDecision &d) { return sector_offset(d) >= 4096; }
+  static int reliability_of(const FsDecision &d) {
+    const int offset = sector_offset(d);
+    const int distance = up_of(d) ? 8192 - offset : offset;
+    return distance >= 4096 ? 255 : distance >> 4;
+  }
+  static int reliability_at(const Channel &s, const FsDecision &d, int position) {
+    return position == 0 ? reliability_of(d) : s.reliability[position - 1];
+  }
+  static bool up_at(const Channel &s, const FsDecision &d, int position) {
+    return position == 0 ? up_of(d) : s.up[position - 1];
+  }
+
+  static HeaderView read_header(const int *symbols, int sectors) {
+    HeaderView view;
+    for (int m = 0; m < 14; m++) {
+      const int fixed = remap_bits(symbols[m], sectors);
+      view.bits[3 * m] = (fixed >> 2) & 1;
+      view.bits[3 * m + 1] = (fixed >> 1) & 1;
+      view.bits[3 * m + 2] = fixed & 1;
+    }
+    int length = 0;
+    for (int b = 0; b < 12; b++) length = (length << 1) | view.bits[b];
+    int received = 0;
+    for (int b = 24; b < 40; b++) received = (received << 1) | view.bits[b];
+    view.pass = crc16_bits(view.bits, 24) == received && length >= 1 && length <= 2000;
+    return view;
+  }
 
   void clear_channel(int c) {
     Channel &s = channels_[c];

@@ -112,6 +112,7 @@ struct Step {
   int offset = 0;            // true rotation per symbol, angle units
   int sector_error = 0;      // detector estimate off by this many sectors
   int noise = 0;             // phase noise bound, angle units
+  int edge = 0;              // pushed just past the sector edge, up (+1) or down (-1)
   bool watch_candidate = false;
   int intent = -1;           // index of an intended frame whose last sync symbol this is
 };
@@ -126,6 +127,7 @@ struct IntendedFrame {
   bool delivered = false;
   bool false_sync_seen = false;
   bool in_false_sync_phase = false;
+  int weak_errors = 0;
 };
 
 double exact_correlation(const std::vector<int> &diffs, int end) {
@@ -144,13 +146,20 @@ int main(int argc, char **argv) {
   context->commandArgs(argc, argv);
   auto dut = std::make_unique<Vlrx_frame_sync>(context.get());
 
-  std::mt19937_64 rng(0xf5a9e1);
+  // +tb_seed=N picks another stimulus, the default is fixed
+  uint64_t seed = 0xf5a9e1;
+  for (int arg = 1; arg < argc; arg++) {
+    const std::string text = argv[arg];
+    if (text.rfind("+tb_seed=", 0) == 0) seed = std::stoull(text.substr(9));
+  }
+  std::mt19937_64 rng(seed);
   auto uniform = [&](int low, int high) {
     return int(std::uniform_int_distribution<int>(low, high)(rng));
   };
 
   FrameSyncModel model;
   const bool trace = std::getenv("TB_TRACE") != nullptr;
+  model.debug = trace;
   model.search_length = kSearchLength;
   model.threshold = kNormalThreshold;
 
@@ -187,7 +196,8 @@ int main(int argc, char **argv) {
 
   // Ramp, sync word, header and payload; cut_payload < 0 sends the whole frame
   auto add_frame = [&](int channel, int length, bool corrupt_header, int offset, int error,
-                       int noise, int cut_payload, bool intended, const int *ramp_override) {
+                       int noise, int cut_payload, bool intended, const int *ramp_override,
+                       int weak_errors = 0) {
     const int type = uniform(0, 15);
     const int sequence = uniform(0, 255);
     std::vector<int> bits;
@@ -209,6 +219,15 @@ int main(int argc, char **argv) {
       const int victim = 20 + uniform(0, 12);
       sectors[victim] = (sectors[victim] + uniform(1, 7)) & 7;
     }
+    // Header symbols decided one sector off, close to the edge
+    std::vector<int> edges(sectors.size(), 0);
+    for (int w = 0; w < weak_errors; w++) {
+      int victim;
+      do {
+        victim = 20 + uniform(0, 12);
+      } while (edges[victim] != 0);
+      edges[victim] = uniform(0, 1) ? 1 : -1;
+    }
     size_t count = sectors.size();
     if (cut_payload >= 0) count = std::min(count, size_t(20 + 14 + cut_payload));
 
@@ -221,6 +240,7 @@ int main(int argc, char **argv) {
       f.frame_sequence = sequence;
       f.offset = offset;
       f.payload = payload;
+      f.weak_errors = weak_errors;
       intents.push_back(f);
       intent_index = int(intents.size()) - 1;
     }
@@ -230,6 +250,7 @@ int main(int argc, char **argv) {
       s.offset = offset;
       s.sector_error = error;
       s.noise = noise;
+      s.edge = edges[n];
       if (n == 19) s.intent = intent_index;
       if (ramp_override && n == 16) s.watch_candidate = true;
       script[channel].push_back(s);
@@ -256,7 +277,7 @@ int main(int argc, char **argv) {
   };
 
   // Coverage of the scenarios
-  int scenario_count[8] = {};
+  int scenario_count[9] = {};
 
   auto build_phase_one = [&](int bursts_per_channel) {
     for (int c = 0; c < kChannels; c++) {
@@ -264,7 +285,8 @@ int main(int argc, char **argv) {
         const int offset = kOffsets[uniform(0, 3)];
         const int error = kErrors[uniform(0, 4)];
         const int noise = 600;
-        const int kind = (c == 0 && b == bursts_per_channel - 1) ? 7 : uniform(0, 6);
+        int kind = (c == 0 && b == bursts_per_channel - 1) ? 7 : uniform(0, 7);
+        if (kind == 7 && !(c == 0 && b == bursts_per_channel - 1)) kind = 8;
         scenario_count[kind]++;
         add_burst_start(c, offset, error, noise);
         add_noise_symbols(c, uniform(2, 10), offset, error, noise);
@@ -299,6 +321,10 @@ int main(int argc, char **argv) {
           }
           case 6:  // no frame at all: search expiry and release
             add_noise_symbols(c, 80, offset, error, noise);
+            break;
+          case 8:  // one or two weak header symbols on the wrong side of the edge
+            add_frame(c, pick_length(), false, offset, error, noise, -1, true, nullptr, uniform(1, 2));
+            add_noise_symbols(c, uniform(0, 90), offset, error, noise);
             break;
           case 7:  // maximum length frame at 600 Hz, estimate off by one sector
             add_frame(c, 2000, false, 3745, 1, noise, -1, true, nullptr);
@@ -358,8 +384,9 @@ int main(int argc, char **argv) {
     d.channel = channel;
     d.burst_start = s.burst_start;
     d.period = period;
-    const int phase_noise = s.noise ? uniform(-s.noise, s.noise) : 0;
     const int estimate_noise = s.noise ? uniform(-s.noise / 2, s.noise / 2) : 0;
+    const int phase_noise = s.edge ? s.edge * (4096 + uniform(16, 300)) + estimate_noise
+                            : (s.noise ? uniform(-s.noise, s.noise) : 0);
     d.diff_phase = int(wrap_signed(s.sector * 8192 + s.offset + phase_noise, 16));
     d.frequency = s.burst_start ? 0
                                 : int(wrap_signed(s.offset + 8192 * s.sector_error + estimate_noise, 16));
@@ -696,12 +723,19 @@ int main(int argc, char **argv) {
       f.delivered = true;
       delivered++;
       if (!a.complete) {
-        fail("intended frame not complete on channel " + std::to_string(c));
+        fail("intended frame not complete on channel " + std::to_string(c) + ": length " +
+             std::to_string(a.open.length) + "/" + std::to_string(f.length) + " weak " +
+             std::to_string(f.weak_errors) + " bits " + std::to_string(a.bits.size()));
         continue;
       }
       if (a.open.length != f.length || a.open.frame_type != f.frame_type ||
           a.open.frame_sequence != f.frame_sequence || a.bits != f.payload) {
-        fail("frame content differs from the transmitted frame on channel " + std::to_string(c));
+        fail("frame content differs from the transmitted frame on channel " + std::to_string(c) +
+             ": length " + std::to_string(a.open.length) + "/" + std::to_string(f.length) +
+             " type " + std::to_string(a.open.frame_type) + "/" + std::to_string(f.frame_type) +
+             " sequence " + std::to_string(a.open.frame_sequence) + "/" +
+             std::to_string(f.frame_sequence) + " bits " + std::to_string(a.bits.size()) + "/" +
+             std::to_string(f.payload.size()) + " weak " + std::to_string(f.weak_errors));
       }
       const int error = int(wrap_signed(a.open.frequency - f.offset, 16));
       if (std::abs(error) > 400) {
@@ -728,9 +762,12 @@ int main(int argc, char **argv) {
               (unsigned long long)back_to_back, (unsigned long long)stall_cycles,
               offered_while_disabled, (unsigned long long)cycle);
   std::printf("frame_sync: scenarios frame %d, two frames %d, bad header %d, bad length %d, "
-              "abort %d, disable %d, no frame %d, long frame %d\n",
+              "abort %d, disable %d, no frame %d, long frame %d, weak header symbols %d\n",
               scenario_count[0], scenario_count[1], scenario_count[2], scenario_count[3],
-              scenario_count[4], scenario_count[5], scenario_count[6], scenario_count[7]);
+              scenario_count[4], scenario_count[5], scenario_count[6], scenario_count[7],
+              scenario_count[8]);
+  std::printf("frame_sync: %d locks through a second-choice retry\n", model.retries_taken);
+  if (model.retries_taken == 0) fail("no header was recovered by a retry");
   std::printf("frame_sync: events crc_failure %d, candidate_overflow %d, sync_lock %d, "
               "aborted_frame %d, release %d\n",
               event_totals[0], event_totals[1], event_totals[2], event_totals[3], event_totals[4]);
