@@ -212,6 +212,33 @@ the frame is closed in the same way: the channel becomes idle at once, and the
 is free, holding the pipeline for that cycle. Decisions of a disabled channel
 are dropped. While disabled, the channel's state is held at its reset values.
 
+Per-channel state
+=================
+
+=====================  ==============  ==========================================  ===========
+State                  Bits            Contents                                    Reset value
+=====================  ==============  ==========================================  ===========
+phase history          15 x 6          Quantized phases of the last 15 decisions   none
+fill                   5               Decisions since the burst start, up to 16   0
+reliability history    13 x 9          Reliability and ``up`` of 13 decisions      none
+symbol history         13 x 3          Gray bits of the last 13 decisions          none
+mode                   2               Idle, searching or open                     idle
+search counter         8               Symbols of the current search               0
+release pending        1               The search began with a burst start         0
+symbol counter         4               Decisions since the burst start, mod 16     0
+queue                  4 x 63          Candidates waiting for their check          none
+queue head, count      2, 3            Queue pointers                              0
+frame correction       3               ``k`` of the open frame                     none
+remaining bits         15              Payload bits still to send                  none
+abort pending          1               Disabled with a frame open, abort not sent  0
+=====================  ==============  ==========================================  ===========
+
+All are register arrays of 16 entries. The histories are not reset, because
+a candidate is only possible 16 decisions after a burst start and is checked
+14 decisions later, by which time every entry it reads has been written.
+Disabling a channel clears its fill count and resets the control state
+(mode, counters, queue pointers), as described under Aborts.
+
 Station-time ring
 =================
 
