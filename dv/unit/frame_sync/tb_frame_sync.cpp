@@ -454,6 +454,8 @@ int main(int argc, char **argv) {
   uint64_t reset_cycle = 0;
   int in_reset = 0;
   int false_sync_windows = 0;
+  bool offer_now = true;
+  int offered_first_cycle = 0;
   uint64_t last_any_accept = 0;
 
   auto all_scripts_empty = [&]() {
@@ -529,6 +531,7 @@ int main(int argc, char **argv) {
         enable = 0xFFFF;
         pending_valid = false;
         run_left = 0;
+        offer_now = true;
       }
     } else {
       dut->i_rst_n = 1;
@@ -592,7 +595,9 @@ int main(int argc, char **argv) {
     }
 
     // Source: runs of one channel back to back, or random channels
-    if (!pending_valid && dut->i_rst_n && uniform(0, 99) < 80) {
+    if (!pending_valid && dut->i_rst_n && (offer_now || uniform(0, 99) < 80)) {
+      if (offer_now) offered_first_cycle++;
+      offer_now = false;
       if (run_left == 0 || run_channel < 0 || script[run_channel].empty() ||
           script[run_channel].front().disable) {
         std::vector<int> ready;
@@ -778,6 +783,7 @@ int main(int argc, char **argv) {
   (void)reset_cycle;
 
   if (!reset_done) fail("reset in mid-traffic did not happen");
+  if (offered_first_cycle != 2) fail("no decision in the first cycle after each reset");
   if (back_to_back < 500) fail("too few back-to-back same-channel decisions");
   if (stall_cycles < 1000) fail("too little backpressure");
   if (offered_while_disabled == 0) fail("no decision of a disabled channel was offered");
