@@ -245,12 +245,14 @@ Buffer port and conflicts
 The RAM port serves one access a cycle, in this order: the writer's write-back,
 the writer's read, the drain's read. The cycle after a token that wrote a data
 byte belongs to the write-back, so a FRAME_BITS token in the token stage waits
-in that cycle, whether or not it completes a byte. ``o_frame_ready`` is
-therefore low for at most one cycle at a time, and only directly after a data
-byte, and it depends on registers only. The drain reads in every cycle the
-writer leaves free. Two tokens of the same channel can follow each other in
-consecutive cycles, because the channel's state is read and written in the
-single processing cycle.
+in that cycle, whether or not it completes a byte. A FRAME_BITS token also
+waits in the cycle after the drain was refused the port, and the drain gets
+the port in that cycle unless it is a write-back cycle. The drain therefore
+reads at least once in every three cycles however dense the tokens are, and
+``o_frame_ready`` is low for at most two cycles in a row. ``o_frame_ready``
+depends on registers only. Two tokens of the same channel can follow each
+other in consecutive cycles, because the channel's state is read and written
+in the single processing cycle.
 
 Latency
 =======
@@ -283,7 +285,8 @@ Assertions
 ==========
 
 * Input, job, result and record handshakes keep payloads stable.
-* ``o_frame_ready`` is never low for two cycles in a row.
+* ``o_frame_ready`` is never low for three cycles in a row, and a drain that
+  was refused the port gets it in the next cycle unless that is a write-back.
 * The job queue and the open queue never overflow, and a final job never
   leaves ahead of a mid-frame job of its own channel.
 * A half is claimed only when free, bytes are written only into a half that is

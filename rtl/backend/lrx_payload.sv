@@ -84,6 +84,7 @@ module lrx_payload
 
   // Byte write stage
   logic                                      write_valid_r;
+  logic                                      drain_waited_r;
   logic            [BUFFER_ADDR_W-1:0]       write_address_r;
   logic            [       LANE_W-1:0]       write_lane_r;
   gf_t                                       write_byte_r;
@@ -355,13 +356,17 @@ module lrx_payload
 
   // A data byte needs the port now and in the next cycle. Any bits token
   // waits behind a write-back, which keeps o_frame_ready off the writer logic.
-  assign token_go = !(write_valid_r && token_r.kind == FRAME_BITS);
+  // It also waits one cycle after the drain was refused the port, so that a
+  // flood of tokens cannot starve the drain.
+  assign token_go = !((write_valid_r || drain_waited_r) && token_r.kind == FRAME_BITS);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      write_valid_r <= 1'b0;
+      write_valid_r  <= 1'b0;
+      drain_waited_r <= 1'b0;
     end else begin
-      write_valid_r <= token_fire && write_byte;
+      write_valid_r  <= token_fire && write_byte;
+      drain_waited_r <= drain_ram_request && !drain_ram_grant;
     end
   end
 
@@ -723,8 +728,13 @@ module lrx_payload
       o_record
   ));
 
-  a_ready_stall_one_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_frame_ready |=> o_frame_ready);
+  a_ready_stall_two_cycles :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_frame_ready ##1 !o_frame_ready |=> o_frame_ready);
+
+  a_drain_served :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drain_waited_r && !write_valid_r && drain_ram_request |-> drain_ram_grant);
 
   a_open_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

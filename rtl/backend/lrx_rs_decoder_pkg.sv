@@ -11,6 +11,7 @@ package lrx_rs_decoder_pkg;
   localparam int DEGREE_W = $clog2(RS_PARITY + 1);
 
   typedef logic [GF_SIZE-1:0][GF_W-1:0] gf_table_t;
+  typedef logic [GF_ORDER-1:0][GF_W-1:0] gf_power_table_t;
 
   // Product in GF(2^8)
   function automatic gf_t gf_mul(gf_t a, gf_t b);
@@ -29,32 +30,39 @@ package lrx_rs_decoder_pkg;
     return wide[GF_W-1:0];
   endfunction
 
+  // Product with alpha
+  function automatic gf_t gf_times_alpha(gf_t a);
+    return {a[GF_W-2:0], 1'b0} ^ (a[GF_W-1] ? GF_POLY[GF_W-1:0] : '0);
+  endfunction
+
+  // Powers of alpha, built once so that constant lookups need no loops
+  function automatic gf_power_table_t gf_power_table();
+    gf_power_table_t powers;
+    powers[0] = 8'd1;
+    for (int exponent = 1; exponent < GF_ORDER; exponent++) begin
+      powers[exponent] = gf_times_alpha(powers[exponent-1]);
+    end
+    return powers;
+  endfunction
+
+  localparam gf_power_table_t GF_POWERS = gf_power_table();
+
   // alpha**exponent for constants, exponent taken modulo 255
   function automatic gf_t gf_alpha_power(int exponent);
-    gf_t value;
-    int  steps;
+    int steps;
     steps = exponent % GF_ORDER;
     if (steps < 0) begin
       steps = steps + GF_ORDER;
     end
-    value = 8'd1;
-    for (int step = 0; step < steps; step++) begin
-      value = gf_mul(value, 8'd2);
-    end
-    return value;
+    return GF_POWERS[steps];
   endfunction
 
   // Multiplicative inverses, entry 0 unused and zero
   function automatic gf_table_t gf_inverse_table();
     gf_table_t table_value;
-    gf_t       powers      [GF_ORDER];
-    powers[0] = 8'd1;
-    for (int exponent = 1; exponent < GF_ORDER; exponent++) begin
-      powers[exponent] = gf_mul(powers[exponent-1], 8'd2);
-    end
     table_value = '0;
     for (int exponent = 0; exponent < GF_ORDER; exponent++) begin
-      table_value[powers[exponent]] = powers[(GF_ORDER-exponent)%GF_ORDER];
+      table_value[GF_POWERS[exponent]] = GF_POWERS[(GF_ORDER-exponent)%GF_ORDER];
     end
     return table_value;
   endfunction
