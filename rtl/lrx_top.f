@@ -24,6 +24,7 @@ backend/lrx_frame_sync_correlator.sv
 backend/lrx_frame_sync_rotor.sv
 backend/lrx_frame_sync_remap.sv
 backend/lrx_frame_sync_header.sv
+backend/lrx_frame_sync_weakest.sv
 backend/lrx_frame_sync.sv
 backend/lrx_job_queue.sv
 backend/lrx_payload_drain.sv
@@ -34,6 +35,7 @@ backend/lrx_rs_decoder.sv
 backend/lrx_dma_issue.sv
 backend/lrx_dma_write.sv
 backend/lrx_dma_response.sv
+backend/lrx_dma_buffer.sv
 backend/lrx_dma.sv
 backend/lrx_backend.sv
 top/lrx_regs.sv
