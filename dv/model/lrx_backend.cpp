@@ -70,6 +70,11 @@ void Backend::frame_tokens_out(std::vector<FrameToken>& tokens, const FrameSyncE
   }
 }
 
+void Backend::push_frame_token(const FrameToken& token) {
+  std::vector<FrameToken> tokens{token};
+  frame_tokens_out(tokens, FrameSyncEvents{}, token.channel);
+}
+
 void Backend::symbols_out(std::vector<Symbol>& symbols) {
   for (const Symbol& symbol : symbols) {
     if (trace.keep) trace.symbols.push_back(symbol);
@@ -95,9 +100,13 @@ void Backend::push(const CfSample& sample, uint64_t station_time) {
   timing.push(mf, symbols_);
   if (fired) {
     counters.bursts[mf.channel]++;
-    if (trace.keep) trace.bursts.push_back(start);
+    if (trace.keep) {
+      trace.bursts.push_back(start);
+      trace.burst_samples.push_back(samples_[mf.channel]);
+    }
     timing.burst_start(start);
   }
+  samples_[mf.channel]++;
   symbols_out(symbols_);
 }
 

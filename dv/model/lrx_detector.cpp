@@ -35,6 +35,10 @@ int scaled_angle(int64_t x, int64_t y) {
 
 }  // namespace
 
+int unwrap_estimate(int previous, int raw) {
+  return int(wrap_signed(previous + wrap_signed(raw - previous, 13), 16));
+}
+
 int rotor_cos(int index) { return rotor.cosine[index]; }
 int rotor_sin(int index) { return rotor.sine[index]; }
 
@@ -72,8 +76,7 @@ Decision Detector::push(const Symbol& symbol) {
     st.fill = std::min(st.fill + 1, WINDOW);
     const int psi = scaled_angle(st.sx, st.sy);
     const int raw = psi >> 3;
-    const int d = int(wrap_signed(raw - st.fprev, 13));
-    st.fprev = int(wrap_signed(st.fprev + d, 16));
+    st.fprev = unwrap_estimate(st.fprev, raw);
   }
 
   const int corrected = int(wrap_signed(theta - frequency, 16));

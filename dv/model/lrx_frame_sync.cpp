@@ -35,6 +35,8 @@ int payload_bits(int length) {
 
 }  // namespace
 
+int sector_error(int angle, int frequency) { return ((angle - frequency + 4096) & 0xFFFF) >> 13; }
+
 int sync_cos(int index) { return sync_table.cosine[index]; }
 int sync_sin(int index) { return sync_table.sine[index]; }
 
@@ -171,7 +173,7 @@ void FrameSync::push(const Decision& decision, std::vector<FrameToken>& out, Fra
         events.candidate_overflow = true;
       } else {
         const int angle = cordic_angle(32 * cx, 32 * cy);
-        const int k = ((angle - decision.frequency + 4096) & 0xFFFF) >> 13;
+        const int k = sector_error(angle, decision.frequency);
         Candidate entry;
         entry.check = (st.counter + HEADER_SYMBOLS) & 15;
         entry.k = k;

@@ -312,6 +312,7 @@ class BurstDetect {
 
 // Detector
 inline constexpr int ROTOR_ENTRIES = 64;
+int unwrap_estimate(int previous, int raw);
 int rotor_cos(int index);
 int rotor_sin(int index);
 
@@ -457,6 +458,7 @@ class FrameSync {
 };
 
 int sync_cos(int index);
+int sector_error(int angle, int frequency);
 int sync_sin(int index);
 
 // Payload unit with its RS decoder, transaction level: every codeword is decoded and
@@ -546,6 +548,7 @@ struct Trace {
   bool keep = false;
   std::vector<MfSample> mf;
   std::vector<BurstStart> bursts;
+  std::vector<uint64_t> burst_samples;  // the channel's sample count at each burst start
   std::vector<Symbol> symbols;
   std::vector<Decision> decisions;
   std::vector<FrameToken> frame_tokens;
@@ -559,6 +562,8 @@ class Backend {
   void push(const CfSample& sample, uint64_t station_time);
   void set_enable(uint16_t enable);
   void set_dma_enable(bool enable);
+  // Enters the chain at the payload unit
+  void push_frame_token(const FrameToken& token);
   std::vector<Record> records;
   Counters counters;
   Trace trace;
@@ -574,6 +579,7 @@ class Backend {
   void symbols_out(std::vector<Symbol>& symbols);
   void frame_tokens_out(std::vector<FrameToken>& tokens, const FrameSyncEvents& events, int channel);
   uint16_t enable_ = 0;
+  std::array<uint64_t, NUM_CHANNELS> samples_{};
   std::vector<Symbol> symbols_;
   std::vector<FrameToken> frame_tokens_;
   std::vector<RecordToken> record_tokens_;

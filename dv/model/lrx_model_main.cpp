@@ -15,11 +15,12 @@
 namespace {
 
 const char* const USAGE =
-    "usage: lrx_model <frontend|backend|chain> [options]\n"
+    "usage: lrx_model <frontend|backend|chain|payload> [options]\n"
     "inputs:\n"
     "  --adc FILE             ADC words, text lines 'cycle i q'\n"
     "  --adc-bin FILE         ADC words, little-endian int16 I and Q pairs, word n at cycle floor(100*n/7)\n"
     "  --cf FILE              channel-filter samples, text lines 'cycle channel period exponent i q'\n"
+    "  --frame-tokens FILE    frame tokens for the payload unit, lines as written by --out-frame-tokens\n"
     "configuration (register values):\n"
     "  --enable MASK --phase-inc CH=VALUE --ramp-delta V --squelch-open V --squelch-close V\n"
     "  --squelch-hang V --bridge-time V --noise-shift V --sync-threshold V --search-length V\n"
@@ -27,7 +28,8 @@ const char* const USAGE =
     "  --station-offset N     station time of a sample = its cycle + N (default 41, the matched filter latency)\n"
     "outputs (text, one item a line, in production order):\n"
     "  --out-cf --out-mf --out-bursts --out-symbols --out-decisions --out-frame-tokens\n"
-    "  --out-record-tokens --out-records --out-counters FILE\n";
+    "  --out-record-tokens --out-records --out-counters FILE\n"
+    "  bursts: channel period power sample, the sample being the channel's sample count since the start\n";
 
 [[noreturn]] void fail(const std::string& message) {
   std::fprintf(stderr, "lrx_model: %s\n%s", message.c_str(), USAGE);
@@ -50,7 +52,7 @@ std::pair<int, long long> channel_value(const std::string& text) {
 
 struct Options {
   std::string command;
-  std::string adc, adc_bin, cf;
+  std::string adc, adc_bin, cf, frame_tokens;
   std::map<std::string, std::string> out;
   lrx::FrontendConfig frontend;
   lrx::BackendConfig backend;
@@ -75,6 +77,8 @@ Options parse(int argc, char** argv) {
       options.adc_bin = value();
     } else if (flag == "--cf") {
       options.cf = value();
+    } else if (flag == "--frame-tokens") {
+      options.frame_tokens = value();
     } else if (flag == "--enable") {
       options.frontend.enable = uint16_t(number(value()));
       options.backend.enable = options.frontend.enable;
@@ -209,7 +213,9 @@ void write_records(const Options& options, lrx::Backend& backend) {
   if (Writer f = trace_file("mf"))
     for (const auto& s : trace.mf) std::fprintf(f.get(), "%d %d %d %d %d\n", s.channel, s.period, s.exponent, s.i, s.q);
   if (Writer f = trace_file("bursts"))
-    for (const auto& b : trace.bursts) std::fprintf(f.get(), "%d %d %d\n", b.channel, b.period, b.power);
+    for (size_t k = 0; k < trace.bursts.size(); k++)
+      std::fprintf(f.get(), "%d %d %d %" PRIu64 "\n", trace.bursts[k].channel, trace.bursts[k].period,
+                   trace.bursts[k].power, trace.burst_samples[k]);
   if (Writer f = trace_file("symbols"))
     for (const auto& s : trace.symbols)
       std::fprintf(f.get(), "%d %d %d %d %d %d %d %d\n", s.channel, int(s.burst_start), s.period, s.exponent, s.i, s.q,
@@ -256,12 +262,44 @@ int main(int argc, char** argv) {
   const Options options = parse(argc, argv);
   const bool run_frontend = options.command == "frontend" || options.command == "chain";
   const bool run_backend = options.command == "backend" || options.command == "chain";
-  if (!run_frontend && !run_backend) fail("unknown command " + options.command);
+  const bool run_payload = options.command == "payload";
+  if (!run_frontend && !run_backend && !run_payload) fail("unknown command " + options.command);
 
   lrx::Backend backend(options.backend);
   keep_trace(options, backend);
   if (options.dma_disable) backend.set_dma_enable(false);
   Writer cf_out(options.out.count("cf") ? options.out.at("cf") : "");
+
+  if (run_payload) {
+    std::ifstream input(options.frame_tokens);
+    if (!input) fail("cannot read " + options.frame_tokens);
+    std::string line;
+    while (std::getline(input, line)) {
+      if (line.empty() || line[0] == '#') continue;
+      std::istringstream fields(line);
+      std::string kind;
+      lrx::FrameToken token;
+      fields >> kind >> token.channel;
+      if (kind == "OPEN") {
+        token.kind = lrx::FrameKind::Open;
+        fields >> token.header.time_stamp >> token.header.length >> token.header.frame_type >>
+            token.header.frame_sequence >> token.header.timing >> token.header.frequency >> token.header.power;
+      } else if (kind == "BITS") {
+        int last = 0;
+        token.kind = lrx::FrameKind::Bits;
+        fields >> token.bit_count >> token.bits >> last;
+        token.last = last != 0;
+      } else if (kind == "ABORT") {
+        token.kind = lrx::FrameKind::Abort;
+      } else {
+        fail("bad token line: " + line);
+      }
+      if (!fields) fail("bad token line: " + line);
+      backend.push_frame_token(token);
+    }
+    write_records(options, backend);
+    return 0;
+  }
 
   if (run_frontend) {
     lrx::Frontend frontend;

@@ -302,6 +302,6 @@ def receive(mf, start, threshold=12.0):
         result["frame"] = {"sync_symbol": end - 1, "sector_shift": shift, "length": length,
                            "frame_type": frame_type, "sequence": sequence, "payload": payload,
                            "corrected": cw_corrected, "failed": cw_failed,
-                           "frequency": frequency[end - 1] + shift * np.pi / 4}
+                           "frequency": np.angle(np.exp(1j * (frequency[end - 1] + shift * np.pi / 4)))}
         break
     return result

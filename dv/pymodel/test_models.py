@@ -1,0 +1,496 @@
+#!/usr/bin/env python3
+"""Self-test of the bit-true model against the floating-point model and the frame generator."""
+
+import argparse
+import pathlib
+import subprocess
+import sys
+import time
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+import float_model as fm  # noqa: E402
+import framegen as fg  # noqa: E402
+
+SEED = 2718
+MF_LATENCY = 41
+SAMPLE_SPACING = 40
+TIMING_TOLERANCE = 8          # LSB, the timing unit's own test tolerance against atan2 of the exact sums
+DIFF_PHASE_TOLERANCE = 2      # LSB, CORDIC and the 18-bit scaling
+FREQUENCY_TOLERANCE = 40      # LSB, rotor error +-64 per term, 6.5 rms over 32 dithered terms, six times that
+TRUE_FREQUENCY_TOLERANCE = 100  # LSB (16 Hz) from the sent offset at 30 dB
+TRUE_TIMING_TOLERANCE = 0.06  # symbols from the sent timing phase at 30 dB
+FRONTEND_NOISE_MARGIN = 1.1   # error power against the mantissa rounding the block exponent implies
+MF_NOISE_MARGIN = 1.1         # error power against the output rounding
+SPEED_LIMIT_S = 20.0
+
+# Levels at the boundary: the noise stays below SQUELCH_CLOSE and the burst opens the squelch.
+# The noise floor needs about 2,000 samples after enable before the ramp rule is quiet
+# (see the burst detector's seed), hence the long lead.
+LEAD_SYMBOLS = 500
+
+failures = []
+
+
+def check(condition, message):
+    if not condition:
+        failures.append(message)
+        print(f"  not met: {message}")
+    return condition
+
+
+def wrap16(value):
+    return ((np.asarray(value, dtype=np.int64) + 32768) % 65536) - 32768
+
+
+class Model:
+    """The command-line model, with text inputs and outputs in a work folder."""
+
+    def __init__(self, binary, work):
+        self.binary = str(binary)
+        self.work = pathlib.Path(work)
+        self.work.mkdir(parents=True, exist_ok=True)
+
+    def run(self, command, name, options, outputs):
+        paths = {key: self.work / f"{name}.{key}.txt" for key in outputs}
+        args = [self.binary, command] + [str(o) for o in options]
+        for key, path in paths.items():
+            args += [f"--out-{key}", str(path)]
+        start = time.monotonic()
+        subprocess.run(args, check=True)
+        elapsed = time.monotonic() - start
+        return {key: path.read_text().splitlines() for key, path in paths.items()}, elapsed
+
+
+def block_quantize(values, limit=2047, block=16):
+    """Mantissas and exponents as the front end delivers them: one exponent per 16 periods."""
+    values = np.asarray(values, dtype=complex)
+    mant = np.zeros((values.size, 2), dtype=np.int64)
+    exps = np.zeros(values.size, dtype=np.int64)
+    for start in range(0, values.size, block):
+        part = values[start:start + block]
+        for e in range(8):
+            m = np.stack([np.round(part.real / 2 ** e), np.round(part.imag / 2 ** e)], axis=1)
+            if np.abs(m).max() <= limit or e == 7:
+                break
+        mant[start:start + block] = np.clip(m, -limit - 1, limit)
+        exps[start:start + block] = e
+    return mant, exps
+
+
+def write_boundary(path, streams):
+    """Interleave per-channel sample streams into one boundary file, channels in order within a period."""
+    channels = sorted(streams)
+    length = max(streams[c][0].shape[0] for c in channels)
+    period_cycles = SAMPLE_SPACING * len(channels)
+    lines = []
+    for n in range(length):
+        for slot, c in enumerate(channels):
+            mant, exps = streams[c]
+            if n >= mant.shape[0]:
+                continue
+            lines.append(f"{n * period_cycles + slot * SAMPLE_SPACING} {c} {n % 256} {exps[n]} {mant[n, 0]} {mant[n, 1]}")
+    pathlib.Path(path).write_text("\n".join(lines) + "\n")
+    return period_cycles
+
+
+def parse_rows(lines, columns):
+    rows = [line.split() for line in lines]
+    return np.array([[int(v) for v in row[:columns]] for row in rows], dtype=np.int64).reshape(-1, columns)
+
+
+def parse_records(lines):
+    records = []
+    for line in lines:
+        channel, index, size, data = line.split()
+        raw = bytes.fromhex(data)
+        assert len(raw) == int(size)
+        header = {
+            "time_stamp": int.from_bytes(raw[0:8], "little"),
+            "length": int.from_bytes(raw[8:10], "little"),
+            "frame_type": raw[10],
+            "sequence": raw[11],
+            "channel": raw[12],
+            "status": raw[13],
+            "power": int.from_bytes(raw[14:16], "little"),
+            "timing": int.from_bytes(raw[16:18], "little"),
+            "frequency": int.from_bytes(raw[18:20], "little", signed=True),
+            "corrected": int.from_bytes(raw[20:22], "little"),
+            "failed": int.from_bytes(raw[22:24], "little"),
+            "payload_bytes": int.from_bytes(raw[24:26], "little"),
+            "reserved": int.from_bytes(raw[26:28], "little"),
+            "record_sequence": int.from_bytes(raw[28:32], "little"),
+        }
+        records.append((int(channel), int(index), header, raw[32:]))
+    return records
+
+
+# Front end
+
+def test_frontend(model):
+    print("front end against the float chain")
+    rng = np.random.default_rng(SEED)
+    frame = fg.Frame(60, 1, 2, payload_seed=1)
+    centre = 3 * fg.CHANNEL_RASTER
+    baseband = fg.burst(frame, delay=0.3, offset_hz=300, es_n0_db=30, rng=rng, lead_symbols=20, tail_symbols=10)
+    adc = fg.quantize_adc(fg.to_adc_rate(baseband, centre) * 0.2, 1.0)
+    tone = fg.quantize_adc(0.05 * np.exp(2j * np.pi * -250e3 * np.arange(adc.shape[0]) / fg.ADC_RATE), 1.0)
+    adc = np.clip(adc + tone, -32768, 32767)
+    path = model.work / "frontend.adc.bin"
+    adc.astype("<i2").tofile(path)
+    increments = {0: 0, 3: round(centre / fg.ADC_RATE * 2 ** 32) % 2 ** 32,
+                  6: round(-250e3 / fg.ADC_RATE * 2 ** 32) % 2 ** 32}
+    options = ["--adc-bin", path, "--enable", hex(sum(1 << c for c in increments))]
+    for c, inc in increments.items():
+        options += ["--phase-inc", f"{c}={inc}"]
+    out, _ = model.run("frontend", "frontend", options, ["cf"])
+    cf = parse_rows(out["cf"], 6)
+    x = adc[:, 0] + 1j * adc[:, 1]
+    for channel, increment in increments.items():
+        rows = cf[cf[:, 1] == channel]
+        check(np.array_equal(rows[:, 2], np.arange(rows.shape[0]) % 256),
+              f"channel {channel}: one sample per period from period 0")
+        value = (rows[:, 4] + 1j * rows[:, 5]) * 2.0 ** rows[:, 3]
+        reference = np.concatenate([np.zeros(16), fm.frontend(x, increment)])[:value.size]
+        check(np.all(value[:16] == 0) and np.all(rows[:16, 3] == 0), f"channel {channel}: 16 zero periods after enable")
+        keep = np.arange(value.size) >= 16 + fm.CF_COEF.size // fm.CF_DECIM
+        error = np.sum(np.abs(value[keep] - reference[keep]) ** 2)
+        # mantissa rounding, the filter's own output rounding, tuner and CIC rounding (about half an LSB
+        # squared after the filter) and the 12-bit phase of the oscillator, all of it taken as in band
+        signal = np.sum(np.abs(reference[keep]) ** 2)
+        exps = rows[keep, 3]
+        predicted = np.sum(2 / 12 * (np.where(exps > 0, 4.0 ** exps, 0) + 1.5)) + signal * (2 * np.pi / 4096) ** 2 / 12
+        snr = 10 * np.log10(signal / error)
+        print(f"  channel {channel}: SNR {snr:.1f} dB, error power {error / predicted:.3f} of the predicted rounding")
+        check(error <= FRONTEND_NOISE_MARGIN * predicted,
+              f"channel {channel}: front-end error within the rounding the arithmetic implies")
+        if channel:
+            check(snr > 60, f"channel {channel}: front-end SNR above 60 dB")
+    adc_words = adc.shape[0]
+    periods = (adc_words // fm.CIC_DECIM) // fm.CF_DECIM
+    check(cf.shape[0] == periods * len(increments), "every enabled channel has every period")
+
+
+# Back end: one burst per channel at the listed offsets
+
+def make_bursts(rng, offsets, es_n0_db, lengths, amplitude=400.0, lead=LEAD_SYMBOLS, tail=20):
+    streams, truth = {}, {}
+    for channel, (offset, length) in enumerate(zip(offsets, lengths)):
+        frame = fg.Frame(length, int(rng.integers(0, 16)), int(rng.integers(0, 256)),
+                         payload_seed=int(rng.integers(0, 2 ** 31)), first_phase=int(rng.integers(0, 8)),
+                         channel=channel)
+        delay = float(rng.uniform(0, 1))
+        baseband = fg.burst(frame, delay=delay, offset_hz=offset, es_n0_db=es_n0_db, rng=rng,
+                            carrier_phase=rng.uniform(0, 2 * np.pi), lead_symbols=lead, tail_symbols=tail)
+        streams[channel] = block_quantize(baseband * amplitude)
+        truth[channel] = {"frame": frame, "delay": delay, "offset": offset, "lead": lead}
+    return streams, truth
+
+
+def run_backend(model, name, streams, extra=()):
+    path = model.work / f"{name}.cf.txt"
+    write_boundary(path, streams)
+    mask = sum(1 << c for c in streams)
+    options = ["--cf", path, "--enable", hex(mask), "--station-offset", MF_LATENCY] + list(extra)
+    return model.run("backend", name, options,
+                     ["mf", "bursts", "symbols", "decisions", "frame-tokens", "records", "counters"])
+
+
+def test_backend_units(model):
+    print("back-end units against the float model at 0, +-500 and +-600 Hz")
+    rng = np.random.default_rng(SEED + 1)
+    offsets = [0.0, 500.0, -500.0, 600.0, -600.0]
+    streams, truth = make_bursts(rng, offsets, 30.0, [120] * len(offsets))
+    out, _ = run_backend(model, "units", streams)
+    mf = parse_rows(out["mf"], 5)
+    bursts = parse_rows(out["bursts"], 4)
+    symbols = parse_rows(out["symbols"], 8)
+    decisions = parse_rows(out["decisions"], 8)
+    records = parse_records(out["records"])
+
+    for channel, info in truth.items():
+        label = f"channel {channel} ({info['offset']:+.0f} Hz)"
+        mant, exps = streams[channel]
+        value_in = (mant[:, 0] + 1j * mant[:, 1]) * 2.0 ** exps
+
+        # matched filter
+        rows = mf[mf[:, 0] == channel]
+        value = (rows[:, 3] + 1j * rows[:, 4]) * 2.0 ** rows[:, 2]
+        reference = fm.matched_filter(value_in, 2.0 ** -14)
+        emax = rows[:, 2]
+        misaligned = np.zeros(value.size)
+        for k, c in enumerate(fm.MF_COEF):
+            shifted = np.concatenate([np.full(k, -1), exps[:value.size - k]])
+            misaligned += np.where((shifted >= 0) & (shifted < emax), abs(c) / 2 ** 14, 0.0)
+        error = value - reference
+        bound = 2.0 ** emax * (0.5 + 0.5 * misaligned) + 1e-9
+        check(np.all(np.abs(error.real) <= bound) and np.all(np.abs(error.imag) <= bound),
+              f"{label}: matched filter within its output and alignment rounding")
+        aligned = misaligned == 0
+        ratio = np.sum(np.abs(error[aligned]) ** 2) / np.sum(2 * 4.0 ** emax[aligned] / 12)
+        print(f"  {label}: matched filter error {ratio:.3f} of the output rounding where the span is aligned")
+        check(ratio <= MF_NOISE_MARGIN, f"{label}: matched filter error power within its output rounding")
+
+        # burst start and timing
+        starts = bursts[bursts[:, 0] == channel]
+        if not check(starts.shape[0] >= 1, f"{label}: a burst start"):
+            continue
+        start = int(starts[-1, 3])
+        sym = symbols[symbols[:, 0] == channel]
+        first = np.flatnonzero(sym[:, 1] == 1)
+        sym = sym[first[-1]:]
+        timing = int(sym[0, 6])
+        float_timing = fm.om_timing(value, start)
+        difference = int(wrap16(timing - round(float_timing * 65536)))
+        check(abs(difference) <= TIMING_TOLERANCE, f"{label}: timing {timing} within {TIMING_TOLERANCE} LSB of the "
+              f"float estimate ({difference})")
+        sent = (4 * info["delay"] + 16) % 4 / 4
+        check(abs((float_timing - sent + 0.5) % 1 - 0.5) < TRUE_TIMING_TOLERANCE,
+              f"{label}: timing {float_timing:.3f} near the sent phase {sent:.3f}")
+
+        # interpolated symbols
+        bases = start - (starts[-1, 1] - sym[0, 2]) % 256 + 4 * np.arange(sym.shape[0])
+        check(np.array_equal(bases % 256, sym[:, 2]), f"{label}: symbol periods step by 4")
+        mu = (timing & 0x3FFF) / 16384
+        exact = fm.interpolate(value, bases, mu)
+        got = (sym[:, 4] + 1j * sym[:, 5]) * 2.0 ** sym[:, 3]
+        scale = 2.0 ** sym[:, 3]
+        weights = np.abs(fm.lagrange_weights(mu)).sum()
+        support = sum(np.abs(value[bases - 1 + k]) for k in range(4))
+        bound = scale * (0.5 + weights) * np.sqrt(2) + support * 8 / 65536
+        check(np.all(np.abs(got - exact) <= bound), f"{label}: symbols within the interpolator rounding")
+
+        # detector
+        dec = decisions[decisions[:, 0] == channel]
+        dec = dec[np.flatnonzero(dec[:, 1] == 1)[-1]:]
+        theta, frequency, corrected, sector = fm.detect(got)
+        diff_phase = wrap16(np.round(theta / (2 * np.pi) * 65536))
+        check(np.all(np.abs(wrap16(dec[:, 4] - diff_phase)) <= DIFF_PHASE_TOLERANCE),
+              f"{label}: differential angles within {DIFF_PHASE_TOLERANCE} LSB of the float angle")
+        # the estimate of symbol k comes from the window after symbol k-1; each 64-direction rotor
+        # term is off its exact unit vector by at most 2 sin(pi/64) plus table rounding, so the sum's
+        # angle is off by at most asin(n * 0.1 / |sum|), divided by 8
+        rotor = np.exp(8j * theta)
+        rotor[0] = 0
+        sums = np.cumsum(rotor)
+        sums[fm.WINDOW + 1:] -= sums[1:-fm.WINDOW]
+        terms = np.minimum(np.arange(theta.size), fm.WINDOW)
+        spread = np.arcsin(np.minimum(1.0, terms * 0.1 / np.maximum(np.abs(sums), 1e-9)))
+        bound = spread / (2 * np.pi) * 65536 / 8 + 3
+        float_frequency = wrap16(np.round(frequency / (2 * np.pi) * 65536))
+        gap = np.abs(((dec[2:, 5] - float_frequency[2:] + 4096) % 8192) - 4096)
+        usable = bound[1:-1] < 2048
+        check(np.all(gap[usable] <= bound[1:-1][usable]),
+              f"{label}: frequency estimate within the rotor quantization of the float estimate")
+        same_branch = np.all(wrap16(dec[2:, 5] - float_frequency[2:])[usable] == (dec[2:, 5] - float_frequency[2:])[usable])
+        # inside the frame, once the window holds 32 full-amplitude symbols
+        index = np.round((bases + mu - 16) / 4 - fg.RRC_SPAN / 2 - info["delay"] - info["lead"]).astype(np.int64)
+        inside = (np.arange(index.size) >= 40) & (index < info["frame"].phases.size)
+        settled = np.abs(wrap16(dec[inside, 5] - float_frequency[inside]))
+        print(f"  {label}: frequency estimate within {settled.max()} LSB of the float estimate inside the frame")
+        check(settled.max() <= FREQUENCY_TOLERANCE, f"{label}: settled estimate within {FREQUENCY_TOLERANCE} LSB")
+        del same_branch
+        margin = np.abs(((corrected / (np.pi / 4)) % 1) - 0.5) * 8192
+        clear = margin > 2 * FREQUENCY_TOLERANCE
+        bits = fm.SECTOR_TO_GRAY[sector]
+        check(np.array_equal(dec[clear, 3], bits[clear]),
+              f"{label}: decisions agree with the float detector away from sector edges")
+
+        # against what was sent, through the record
+        mine = [r for r in records if r[0] == channel]
+        if not check(len(mine) == 1, f"{label}: one record"):
+            continue
+        _, _, header, payload = mine[0]
+        frame = info["frame"]
+        check(payload == frame.payload, f"{label}: payload as encoded")
+        sent_frequency = info["offset"] / fg.SYMBOL_RATE * 65536
+        check(abs(header["frequency"] - sent_frequency) <= TRUE_FREQUENCY_TOLERANCE,
+              f"{label}: record frequency {header['frequency']} near the sent {sent_frequency:.0f}")
+        check(header["timing"] == timing, f"{label}: record timing is the stream's estimate")
+        check(header["power"] == starts[-1, 2], f"{label}: record power is the burst start's power")
+        float_power = np.mean(np.log2(np.abs(value[start - 3:start + 1]) ** 2 + 1e-9)) * 256
+        check(abs(header["power"] - float_power) < 0.1 * 256, f"{label}: power near the float log power")
+
+        # sector-corrected decisions against the sent differential phases, 0 errors
+        k = int(round((header["frequency"] - dec[1:, 5].astype(float)).mean() / 8192)) % 8
+        sent_dphases = (frame.phases[1:] - frame.phases[:-1]) % 8
+        keep = (np.arange(index.size) >= 1) & (index >= fg.RAMP_SYMBOLS) & (index < frame.phases.size)
+        decided = (fm.SECTOR_TO_GRAY.argsort()[dec[keep, 3]] - k) % 8
+        errors = int(np.sum(decided != sent_dphases[index[keep] - 1]))
+        check(errors == 0, f"{label}: {errors} symbol errors on a clean burst")
+
+
+def test_clean_frames(model):
+    print("clean frames of 1 to 2000 bytes through the whole back end")
+    rng = np.random.default_rng(SEED + 2)
+    lengths = [1, 2, 248, 249, 250, 498, 1000, 2000]
+    offsets = list(rng.uniform(-600, 600, len(lengths)))
+    streams, truth = make_bursts(rng, offsets, 35.0, lengths, amplitude=600.0)
+    # a second frame on channel 0 after a gap, to see the record sequence go on
+    extra = fg.Frame(77, 9, 200, payload_seed=5, first_phase=3)
+    second = fg.burst(extra, delay=0.6, offset_hz=-300.0, es_n0_db=35.0, rng=rng, lead_symbols=100,
+                      tail_symbols=20)
+    mant, exps = streams[0]
+    mant2, exps2 = block_quantize(second * 600.0)
+    pad = (-mant.shape[0]) % 16
+    noise = block_quantize(fg.add_noise(np.zeros(pad, dtype=complex), 35.0, 4, rng) * 600.0)
+    streams[0] = (np.concatenate([mant, noise[0], mant2]), np.concatenate([exps, noise[1], exps2]))
+    out, elapsed = run_backend(model, "frames", streams)
+    records = parse_records(out["records"])
+    cf_path = model.work / "frames.cf.txt"
+    cycles = parse_rows(cf_path.read_text().splitlines(), 3)
+    period_cycles = SAMPLE_SPACING * len(streams)
+    first_cycles = np.array([cycles[cycles[:, 0] // period_cycles == n, 0].min()
+                             for n in range(cycles[-1, 0] // period_cycles + 1)])
+    print(f"  {len(records)} records in {elapsed:.2f} s")
+
+    for channel, info in truth.items():
+        frame = info["frame"]
+        label = f"channel {channel} ({frame.length} bytes)"
+        mine = [r for r in records if r[0] == channel]
+        expected = [frame] + ([extra] if channel == 0 else [])
+        if not check(len(mine) == len(expected), f"{label}: {len(expected)} records, got {len(mine)}"):
+            continue
+        for number, ((_, index, header, payload), sent) in enumerate(zip(mine, expected)):
+            check(index == number, f"{label}: ring index {number}")
+            check(header["record_sequence"] == number + 1, f"{label}: record sequence {number + 1}")
+            check(header["length"] == sent.length and header["frame_type"] == sent.frame_type
+                  and header["sequence"] == sent.sequence, f"{label}: header fields")
+            check(header["channel"] == channel and header["status"] == 0 and header["reserved"] == 0,
+                  f"{label}: channel, status and reserved")
+            check(header["corrected"] == 0 and header["failed"] == 0, f"{label}: nothing corrected or failed")
+            check(header["payload_bytes"] == sent.length and payload == sent.payload, f"{label}: payload")
+        # time stamp: the station time of the period holding the last sync symbol's support
+        # the ring holds the station time of each period's first matched filter output, any channel
+        _, _, header, _ = mine[0]
+        centre = (fg.RAMP_SYMBOLS + len(fg.SYNC_WORD) - 1 + fg.RRC_SPAN / 2 + info["delay"] + info["lead"]) * 4 + 16
+        near = first_cycles[int(np.floor(centre)) - 1:int(np.floor(centre)) + 2] + MF_LATENCY
+        check(header["time_stamp"] in near, f"{label}: time stamp within a period of the last sync symbol")
+    counters = {}
+    for line in out["counters"]:
+        name, channel, count = line.split()
+        counters[(name, channel)] = int(count)
+    for c in range(len(lengths)):
+        wanted = 2 if c == 0 else 1
+        check(counters[("locks", str(c))] == wanted and counters[("records", str(c))] == wanted,
+              f"channel {c}: {wanted} locks and records")
+        check(counters[("aborted", str(c))] == 0 and counters[("overrun", str(c))] == 0
+              and counters[("ring_full", str(c))] == 0, f"channel {c}: no abort, overrun or drop")
+
+
+def test_float_receiver():
+    print("float receiver on clean bursts")
+    rng = np.random.default_rng(SEED + 5)
+    for length, offset in [(1, 0.0), (300, 600.0), (1000, -600.0), (2000, 500.0)]:
+        frame = fg.Frame(length, 4, 77, payload_seed=int(rng.integers(0, 2 ** 31)), first_phase=5)
+        delay = float(rng.uniform(0, 1))
+        baseband = fg.burst(frame, delay=delay, offset_hz=offset, es_n0_db=30.0, rng=rng,
+                            carrier_phase=1.0, lead_symbols=100, tail_symbols=10)
+        mf = fm.matched_filter(baseband)
+        # the float detector has no frame sync to disarm it, so take the ramp's own start
+        first_sync = (fg.RAMP_SYMBOLS + fg.RRC_SPAN / 2 + delay + 100) * 4 + fm.MF_COEF.size // 2
+        fires = [n for n in fm.burst_detect(mf, start_index=fm.MF_COEF.size) if n <= first_sync]
+        label = f"{length} bytes at {offset:+.0f} Hz"
+        if not check(len(fires) > 0, f"float: {label} detected"):
+            continue
+        result = fm.receive(mf, fires[-1], threshold=10.0)
+        got = result["frame"]
+        if not check(got is not None, f"float: {label} locks"):
+            continue
+        check(got["length"] == length and got["frame_type"] == 4 and got["sequence"] == 77, f"float: {label} header")
+        check(got["payload"] == frame.payload and not any(got["failed"]), f"float: {label} payload")
+        hz = got["frequency"] * fg.SYMBOL_RATE / (2 * np.pi)
+        check(abs(hz - offset) < 20, f"float: {label} frequency {hz:.1f} Hz")
+
+
+def test_payload_corrections(model):
+    print("payload unit and RS decoder against reedsolo")
+    rng = np.random.default_rng(SEED + 3)
+    lines = []
+    expected = []
+    for channel, length in enumerate([1, 249, 700, 2000]):
+        frame = fg.Frame(length, channel, 10 + channel, payload_seed=int(rng.integers(0, 2 ** 31)))
+        coded = bytearray(frame.coded)
+        start = 0
+        for size in fg.codeword_lengths(length):
+            n = size + fg.RS_PARITY
+            errors = int(rng.integers(0, 6))
+            for position in rng.choice(n, size=errors, replace=False):
+                coded[start + position] ^= int(rng.integers(1, 256))
+            start += n
+        payload, corrected, failed = fg.rs_decode_payload(bytes(coded), length)
+        bits = fg.scramble(fg.bytes_to_bits(bytes(coded)), frame.seed)
+        lines.append(f"OPEN {channel} {1000 + channel} {length} {frame.frame_type} {frame.sequence} 100 -200 3000")
+        for k in range(0, bits.size, 3):
+            group = bits[k:k + 3]
+            value = int("".join(str(b) for b in group), 2)
+            lines.append(f"BITS {channel} {group.size} {value} {int(k + 3 >= bits.size)}")
+        expected.append((channel, length, payload, corrected, failed))
+    path = model.work / "payload.tokens.txt"
+    path.write_text("\n".join(lines) + "\n")
+    out, _ = model.run("payload", "payload", ["--frame-tokens", path], ["records", "counters"])
+    records = parse_records(out["records"])
+    check(len(records) == len(expected), "one record per frame")
+    for (channel, length, payload, corrected, failed), record in zip(expected, records):
+        _, _, header, data = record
+        label = f"channel {channel} ({length} bytes)"
+        mask = sum(1 << i for i, f in enumerate(failed) if f)
+        # reedsolo counts every corrected position, parity included, as the decoder's count does
+        check(data == payload, f"{label}: payload as reedsolo decodes it")
+        check(header["failed"] == mask, f"{label}: failed codewords {header['failed']:#x}, reedsolo {mask:#x}")
+        check(header["corrected"] == sum(c for c, f in zip(corrected, failed) if not f),
+              f"{label}: corrected bytes {header['corrected']}, reedsolo {sum(corrected)}")
+        check(header["status"] == (8 if mask else 0), f"{label}: status bit 3 exactly when a codeword failed")
+        check(header["time_stamp"] == 1000 + channel and header["frequency"] == -200 and header["timing"] == 100
+              and header["power"] == 3000, f"{label}: header estimates from the frame open")
+
+
+def test_speed(model):
+    print("statistical run of 2x10^4 symbols")
+    rng = np.random.default_rng(SEED + 4)
+    symbols = 0
+    streams = {}
+    for channel in range(4):
+        parts_m, parts_e = [], []
+        while sum(p.shape[0] for p in parts_m) < 4 * 5500:
+            frame = fg.Frame(600, 1, 1, payload_seed=int(rng.integers(0, 2 ** 31)))
+            baseband = fg.burst(frame, delay=float(rng.uniform(0, 1)), offset_hz=500.0, es_n0_db=17.0, rng=rng,
+                                lead_symbols=LEAD_SYMBOLS, tail_symbols=10)
+            pad = (-baseband.size) % 16
+            baseband = np.concatenate([baseband, fg.add_noise(np.zeros(pad, dtype=complex), 17.0, 4, rng)])
+            m, e = block_quantize(baseband * 150.0)
+            parts_m.append(m)
+            parts_e.append(e)
+            symbols += frame.phases.size
+        streams[channel] = (np.concatenate(parts_m), np.concatenate(parts_e))
+    path = model.work / "speed.cf.txt"
+    write_boundary(path, streams)
+    _, elapsed = model.run("backend", "speed", ["--cf", path, "--enable", "0xf"], ["records"])
+    print(f"  {symbols} burst symbols in {elapsed:.2f} s")
+    check(symbols >= 20000, "the run holds at least 2x10^4 symbols")
+    check(elapsed < SPEED_LIMIT_S, f"the run takes {elapsed:.1f} s, less than {SPEED_LIMIT_S} s")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--model", type=pathlib.Path, required=True)
+    parser.add_argument("--work", type=pathlib.Path, required=True)
+    args = parser.parse_args()
+    model = Model(args.model, args.work)
+    test_frontend(model)
+    test_backend_units(model)
+    test_clean_frames(model)
+    test_float_receiver()
+    test_payload_corrections(model)
+    test_speed(model)
+    if failures:
+        print(f"FAIL: {len(failures)} checks of the models failed")
+        return 1
+    print("PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

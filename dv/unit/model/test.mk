@@ -1,0 +1,19 @@
+TESTS += model
+
+MODEL_CXX ?= g++
+MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -Idv/model
+MODEL_LIB_SOURCES := $(filter-out dv/model/lrx_model_main.cpp,$(wildcard dv/model/*.cpp))
+MODEL_HEADERS := dv/model/lrx_model.h dv/model/lrx_tables.h
+
+$(BUILD)/model/lrx_model: $(MODEL_LIB_SOURCES) dv/model/lrx_model_main.cpp $(MODEL_HEADERS)
+	@mkdir -p $(@D)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_LIB_SOURCES) dv/model/lrx_model_main.cpp
+
+$(BUILD)/model/test_model_units: $(MODEL_LIB_SOURCES) dv/unit/model/test_model_units.cpp $(MODEL_HEADERS)
+	@mkdir -p $(@D)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_LIB_SOURCES) dv/unit/model/test_model_units.cpp
+
+.PHONY: test-model
+test-model: $(BUILD)/model/lrx_model $(BUILD)/model/test_model_units
+	$(BUILD)/model/test_model_units dv/tests/cases/rs_vectors.txt
+	$(PYTHON) dv/pymodel/test_models.py --model $(BUILD)/model/lrx_model --work $(BUILD)/model

@@ -1,0 +1,434 @@
+// Self-test of the bit-true model against the worked examples and rules of the specification
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <fstream>
+#include <random>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "lrx_model.h"
+
+namespace {
+
+int failures = 0;
+int checks = 0;
+
+void check(bool condition, const std::string& message) {
+  checks++;
+  if (condition) return;
+  failures++;
+  if (failures <= 30) std::printf("  not met: %s\n", message.c_str());
+}
+
+std::vector<uint8_t> bytes_of(const std::string& hex) {
+  std::vector<uint8_t> out;
+  for (size_t k = 0; k + 1 < hex.size(); k += 2) out.push_back(uint8_t(std::stoi(hex.substr(k, 2), nullptr, 16)));
+  return out;
+}
+
+// Frame coding
+void test_frame_coding() {
+  std::printf("frame coding\n");
+  const std::string digits = "123456789";
+  check(lrx::crc16(reinterpret_cast<const uint8_t*>(digits.data()), 9) == 0x29B1, "CRC check value 0x29B1");
+  const uint8_t fields[3] = {0x00, 0x12, 0x35};
+  check(lrx::crc16(fields, 3) == 0xCF7B, "worked example header CRC 0xCF7B");
+  check(lrx::rs_encode({0xA5}) == bytes_of("a586a5c219bde0"), "worked example codeword a5 86 a5 c2 19 bd e0");
+  check(lrx::scrambler_seed(2, 0x35) == 0x4235, "worked example seed 0x4235");
+  check(lrx::coded_length(1) == 7 && lrx::coded_length(249) == 255 && lrx::coded_length(2000) == 2054,
+        "coded lengths of the frame length table");
+  check(lrx::codeword_lengths(2000).size() == 9 && lrx::codeword_lengths(2000).back() == 8, "2000 bytes: 9 codewords, k = 8");
+}
+
+// Reed-Solomon
+void test_rs_random() {
+  std::printf("RS decoder, random codewords\n");
+  std::mt19937 rng(4711);
+  int failed_beyond = 0, wrong_beyond = 0, total_beyond = 0;
+  for (int trial = 0; trial < 6000; trial++) {
+    const int n = 7 + int(rng() % 249);
+    std::vector<uint8_t> data(n - lrx::RS_PARITY);
+    for (auto& b : data) b = uint8_t(rng());
+    const std::vector<uint8_t> codeword = lrx::rs_encode(data);
+    const auto clean = lrx::rs_syndromes(codeword.data(), n);
+    check(std::all_of(clean.begin(), clean.end(), [](uint8_t s) { return s == 0; }), "encoded codeword has zero syndromes");
+
+    const int errors = trial % 7;
+    std::vector<int> positions;
+    while (int(positions.size()) < errors) {
+      const int p = int(rng() % n);
+      if (std::find(positions.begin(), positions.end(), p) == positions.end()) positions.push_back(p);
+    }
+    std::vector<uint8_t> received = codeword;
+    std::vector<uint8_t> values;
+    for (int p : positions) {
+      const uint8_t v = uint8_t(1 + rng() % 255);
+      values.push_back(v);
+      received[p] ^= v;
+    }
+    lrx::RsJob job;
+    job.length = n;
+    job.syndrome = lrx::rs_syndromes(received.data(), n);
+    const lrx::RsResult result = lrx::rs_decode(job);
+    if (errors <= lrx::RS_T) {
+      check(!result.failed && result.count == errors, "up to three errors are corrected");
+      std::vector<uint8_t> fixed = received;
+      for (int c = 0; c < result.count; c++) fixed[result.position[c]] ^= result.value[c];
+      check(fixed == codeword, "corrections restore the codeword");
+      for (int c = 1; c < result.count; c++)
+        check(result.position[c] < result.position[c - 1], "corrections in decreasing byte index");
+      for (int c = result.count; c < lrx::RS_T; c++)
+        check(result.position[c] == 0 && result.value[c] == 0, "unused slots are zero");
+    } else {
+      total_beyond++;
+      if (result.failed) {
+        failed_beyond++;
+        check(result.count == 0, "a failed codeword has no corrections");
+      } else {
+        // a decoder result beyond t must still land on a codeword
+        std::vector<uint8_t> fixed = received;
+        for (int c = 0; c < result.count; c++) fixed[result.position[c]] ^= result.value[c];
+        const auto s = lrx::rs_syndromes(fixed.data(), n);
+        check(std::all_of(s.begin(), s.end(), [](uint8_t v) { return v == 0; }), "a miscorrection lands on a codeword");
+        wrong_beyond++;
+      }
+    }
+  }
+  std::printf("  beyond t: %d codewords, %d failed, %d miscorrected\n", total_beyond, failed_beyond, wrong_beyond);
+  check(failed_beyond > total_beyond * 9 / 10, "most codewords beyond t fail");
+}
+
+// Four errors whose values make S3 = S4 = S5 = 0 (design review case 13)
+void test_rs_collapsed_locator() {
+  std::printf("RS decoder, four errors with S3 = S4 = S5 = 0\n");
+  std::mt19937 rng(99);
+  int built = 0;
+  for (int trial = 0; trial < 400 && built < 100; trial++) {
+    const int n = 7 + int(rng() % 249);
+    std::vector<int> p;
+    while (p.size() < 4) {
+      const int v = int(rng() % n);
+      if (std::find(p.begin(), p.end(), v) == p.end()) p.push_back(v);
+    }
+    // solve sum Y_k X_k^j = 0 for j = 3, 4, 5 with Y_3 = 1
+    uint8_t m[3][4];
+    for (int j = 0; j < 3; j++)
+      for (int k = 0; k < 4; k++) m[j][k] = lrx::gf::pow_alpha((n - 1 - p[k]) * (j + 3));
+    bool singular = false;
+    for (int col = 0; col < 3 && !singular; col++) {
+      int pivot = col;
+      while (pivot < 3 && m[pivot][col] == 0) pivot++;
+      if (pivot == 3) {
+        singular = true;
+        break;
+      }
+      std::swap(m[pivot], m[col]);
+      const uint8_t inverse = lrx::gf::inv(m[col][col]);
+      for (int k = 0; k < 4; k++) m[col][k] = lrx::gf::mul(m[col][k], inverse);
+      for (int row = 0; row < 3; row++) {
+        if (row == col || m[row][col] == 0) continue;
+        const uint8_t factor = m[row][col];
+        for (int k = 0; k < 4; k++) m[row][k] ^= lrx::gf::mul(factor, m[col][k]);
+      }
+    }
+    if (singular) continue;
+    const uint8_t values[4] = {m[0][3], m[1][3], m[2][3], 1};
+    if (!values[0] || !values[1] || !values[2]) continue;
+    std::vector<uint8_t> data(n - lrx::RS_PARITY);
+    for (auto& b : data) b = uint8_t(rng());
+    std::vector<uint8_t> received = lrx::rs_encode(data);
+    for (int k = 0; k < 4; k++) received[p[k]] ^= values[k];
+    lrx::RsJob job;
+    job.length = n;
+    job.syndrome = lrx::rs_syndromes(received.data(), n);
+    check(job.syndrome[3] == 0 && job.syndrome[4] == 0 && job.syndrome[5] == 0, "pattern has S3 = S4 = S5 = 0");
+    check(lrx::rs_decode(job).failed, "collapsed locator fails the codeword");
+    built++;
+  }
+  check(built >= 50, "enough collapsed-locator patterns built");
+}
+
+// Vectors of the RS decoder's own test set, position:value of each error
+void test_rs_vectors(const std::string& path) {
+  std::printf("RS decoder, test vectors\n");
+  std::ifstream file(path);
+  check(bool(file), "vector file " + path + " opens");
+  std::string line;
+  int count = 0;
+  while (std::getline(file, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    int n, errors;
+    std::string hex;
+    fields >> n >> errors >> hex;
+    const std::vector<uint8_t> sent = bytes_of(hex);
+    std::vector<uint8_t> received = sent;
+    std::vector<std::pair<int, int>> expected;
+    std::string item;
+    while (fields >> item) {
+      const auto colon = item.find(':');
+      expected.emplace_back(std::stoi(item.substr(0, colon)), std::stoi(item.substr(colon + 1)));
+      received[expected.back().first] ^= uint8_t(expected.back().second);
+    }
+    lrx::RsJob job;
+    job.length = n;
+    job.syndrome = lrx::rs_syndromes(received.data(), n);
+    const lrx::RsResult result = lrx::rs_decode(job);
+    if (errors <= lrx::RS_T && int(expected.size()) == errors) {
+      bool same = !result.failed && result.count == errors;
+      for (const auto& [position, value] : expected) {
+        bool found = false;
+        for (int c = 0; c < result.count; c++) found |= result.position[c] == position && result.value[c] == value;
+        same = same && found;
+      }
+      check(same, "vector line decodes to its listed errors: " + line.substr(0, 40));
+    } else if (!result.failed) {
+      // beyond t the decoder may only land on a codeword
+      std::vector<uint8_t> fixed = received;
+      for (int c = 0; c < result.count; c++) fixed[result.position[c]] ^= result.value[c];
+      const auto s = lrx::rs_syndromes(fixed.data(), n);
+      check(std::all_of(s.begin(), s.end(), [](uint8_t v) { return v == 0; }), "vector beyond t lands on a codeword");
+    }
+    count++;
+  }
+  std::printf("  %d vectors\n", count);
+  check(count > 0, "vector file has vectors");
+}
+
+// Burst detector log power example
+void test_log_power() {
+  std::printf("burst detector log power\n");
+  check(lrx::log_power(300, -400, 2) == 5608, "i = 300, q = -400, e = 2 gives 5608");
+  check(lrx::log_power(0, 0, 5) == 0, "zero power gives 0");
+  check(lrx::log_power(-32768, -32768, 7) == 256 * 45 + 0, "largest power 2**31 at e = 7");
+  std::mt19937 rng(3);
+  double worst = 0;
+  for (int trial = 0; trial < 20000; trial++) {
+    const int i = int(rng() % 65536) - 32768, q = int(rng() % 65536) - 32768, e = int(rng() % 8);
+    const double power = double(i) * i + double(q) * q;
+    if (power == 0) continue;
+    const double exact = 256.0 * (std::log2(power) + 2 * e);
+    const double error = (lrx::log_power(i, q, e) - exact) / 256.0;
+    // the 8-bit floor of the fraction adds up to 1/256 to the stated -0.086
+    check(error <= 1e-9 && error >= -0.0861 - 1.0 / 256, "log power within 0 and -0.090 of log2");
+    worst = std::min(worst, error);
+  }
+  std::printf("  worst error %.4f log2 units\n", worst);
+}
+
+// Timing unit arithmetic
+void test_timing_arithmetic() {
+  std::printf("timing unit arithmetic\n");
+  std::array<int64_t, 4> h;
+  lrx::lagrange_weights(0, h);
+  check(h[0] == 0 && h[1] == 65536 && h[2] == 0 && h[3] == 0, "weights at mu = 0 are 0, 65536, 0, 0");
+  for (int mu = 0; mu < 16384; mu += 37) {
+    lrx::lagrange_weights(mu, h);
+    const double m = mu / 16384.0;
+    const double exact[4] = {-m * (m - 1) * (m - 2) / 6, (m + 1) * (m - 1) * (m - 2) / 2, -(m + 1) * m * (m - 2) / 2,
+                             (m + 1) * m * (m - 1) / 6};
+    for (int k = 0; k < 4; k++) check(std::fabs(h[k] / 65536.0 - exact[k]) < 4.0 / 65536, "weights within 4 LSB of Lagrange");
+  }
+  // sums of the DFT at a known centre: the timing is the centre position in the grid
+  for (int c16 = 0; c16 < 64; c16++) {
+    const double centre = c16 / 16.0;
+    double re = 0, im = 0;
+    for (int n = 0; n < 96; n++) {
+      const double v = 1e9 * (1.0 + 0.5 * std::cos(2 * M_PI * (n - centre) / 4));
+      re += v * std::cos(-2 * M_PI * (n % 4) / 4);
+      im += v * std::sin(-2 * M_PI * (n % 4) / 4);
+    }
+    const int timing = lrx::timing_from_sums(int64_t(std::llround(re)), int64_t(std::llround(im)));
+    const int expected = int(std::lround(centre / 4 * 65536)) & 0xFFFF;
+    const int difference = ((timing - expected + 32768) & 0xFFFF) - 32768;
+    check(std::abs(difference) <= 8, "timing of a centre at " + std::to_string(centre) + " samples");
+  }
+}
+
+// CORDIC placeholder against atan2
+void test_cordic() {
+  std::printf("CORDIC angle\n");
+  std::mt19937 rng(17);
+  int worst = 0;
+  for (int trial = 0; trial < 100000; trial++) {
+    const int x = int(rng() % 262144) - 131072, y = int(rng() % 262144) - 131072;
+    if (std::hypot(double(x), double(y)) < 4096) continue;
+    const double exact = std::atan2(double(y), double(x)) / (2 * M_PI) * 65536;
+    const int angle = lrx::cordic_angle(x, y);
+    const int difference = int(std::lround(std::remainder(angle - exact, 65536.0)));
+    worst = std::max(worst, std::abs(difference));
+  }
+  std::printf("  worst error %d LSB\n", worst);
+  check(worst <= 1, "angle within 1 LSB of atan2");
+}
+
+// Detector and frame sync rules
+void test_detector_rules() {
+  std::printf("detector and frame sync rules\n");
+  check(lrx::unwrap_estimate(3900, -4000) == 4192, "3900 and raw -4000 unwrap to 4192");
+  check(lrx::unwrap_estimate(0, -4096) == -4096 && lrx::unwrap_estimate(0, 4095) == 4095, "first estimate is raw");
+  check(lrx::sector_error(3745, -4447) == 1, "600 Hz example gives k = 1");
+  check(int(lrx::wrap_signed(-4447 + 8192, 16)) == 3745, "and the record carries 3745");
+  check(lrx::rotor_cos(0) == 2047 && lrx::rotor_sin(16) == 2047 && lrx::rotor_cos(32) == -2047, "rotor table ends");
+  check(lrx::sync_cos(0) == 128 && lrx::sync_sin(16) == 128, "sync table ends");
+
+  // a clean burst of differential phases: the burst_start symbol, then 200 symbols
+  lrx::Detector detector;
+  std::mt19937 rng(5);
+  double phase = 0.3;
+  const double step = 2 * M_PI * 500.0 / 10500.0;
+  std::vector<int> sent;
+  int wrong = 0;
+  for (int k = 0; k < 200; k++) {
+    const int dphase = k == 0 ? 0 : int(rng() % 8);
+    phase += dphase * M_PI / 4 + (k ? step : 0);
+    lrx::Symbol symbol;
+    symbol.burst_start = k == 0;
+    symbol.i = int32_t(std::lround(20000 * std::cos(phase)));
+    symbol.q = int32_t(std::lround(20000 * std::sin(phase)));
+    const lrx::Decision d = detector.push(symbol);
+    if (k >= 40 && d.bits != lrx::SECTOR_TO_GRAY[dphase]) wrong++;
+    // without noise every rotor index is the same, so the estimate sits on the 128-unit rotor grid
+    if (k >= 40) check(std::abs(d.frequency - 3121) <= 64 + 2, "frequency estimate at 500 Hz within half a rotor step");
+  }
+  check(wrong == 0, "clean symbols at 500 Hz decide without error after the window fills");
+}
+
+// Worked example of the frame format through frame sync, payload and DMA
+void test_worked_example() {
+  std::printf("worked example through frame sync, payload and DMA\n");
+  const int data_dphases[32] = {0, 0, 0, 1, 1, 0, 4, 6, 4, 2, 4, 5, 6, 7, 6, 1, 1, 4, 5, 0, 5, 1, 1, 7, 5, 0, 1, 1, 6, 5, 4, 4};
+  std::vector<int> dphases = {0, 0, 0};  // ramp symbols 1 to 3
+  for (int i = 0; i < lrx::SYNC_LEN; i++) dphases.push_back(lrx::SYNC_WORD[i]);
+  for (int d : data_dphases) dphases.push_back(d);
+
+  lrx::BackendConfig config;
+  config.sync_threshold = 320;
+  lrx::Backend backend(config);
+  backend.frame_sync.station_time(17, 123456789);
+  backend.trace.keep = true;
+  lrx::Symbol start;
+  start.burst_start = true;
+  start.period = 1;
+  start.i = 16384;
+  (void)start;
+  // decisions straight into the frame sync
+  std::vector<lrx::FrameToken> tokens;
+  lrx::FrameSyncEvents events;
+  lrx::Decision first;
+  first.burst_start = true;
+  first.period = 1;
+  backend.frame_sync.push(first, tokens, events);
+  for (size_t k = 0; k < dphases.size(); k++) {
+    lrx::Decision d;
+    d.period = 17 + 0 * int(k);
+    d.bits = lrx::SECTOR_TO_GRAY[dphases[k]];
+    d.diff_phase = int(lrx::wrap_signed(dphases[k] * 8192, 16));
+    d.timing = 1000;
+    d.power = 2000;
+    backend.frame_sync.push(d, tokens, events);
+  }
+  int opens = 0, bits = 0, lasts = 0;
+  for (const auto& t : tokens) {
+    opens += t.kind == lrx::FrameKind::Open;
+    if (t.kind == lrx::FrameKind::Bits) bits += t.bit_count;
+    lasts += t.kind == lrx::FrameKind::Bits && t.last;
+    if (t.kind == lrx::FrameKind::Open) {
+      check(t.header.length == 1 && t.header.frame_type == 2 && t.header.frame_sequence == 0x35, "header fields 1, 2, 0x35");
+      check(t.header.time_stamp == 123456789, "time stamp from the ring entry of the candidate's period");
+      check(t.header.frequency == 0 && t.header.timing == 1000 && t.header.power == 2000, "estimates of the candidate");
+    }
+  }
+  check(opens == 1 && bits == 56 && lasts == 1, "one open, 56 payload bits, one last token");
+  for (const auto& t : tokens) backend.push_frame_token(t);
+  check(backend.records.size() == 1, "one record");
+  if (backend.records.empty()) return;
+  const lrx::Record& record = backend.records[0];
+  const lrx::RecordHeader h = lrx::parse_record_header(record.bytes);
+  check(record.bytes.size() == 33 && record.bytes[32] == 0xA5, "payload byte 0xA5");
+  check(h.length == 1 && h.frame_type == 2 && h.frame_sequence == 0x35 && h.channel == 0 && h.status == 0,
+        "record header fields");
+  check(h.corrected_bytes == 0 && h.failed_codewords == 0 && h.payload_bytes == 1 && h.reserved == 0 && h.sequence == 1,
+        "record counts and sequence 1");
+}
+
+// Beat layout of codeword 1 (payload section example)
+void test_beat_layout() {
+  std::printf("payload beat layout\n");
+  const int length = 300;
+  std::vector<uint8_t> payload(length);
+  for (int k = 0; k < length; k++) payload[k] = uint8_t(k * 7 + 3);
+  std::vector<uint8_t> coded;
+  for (int start = 0; start < length; start += lrx::RS_K) {
+    const int k = std::min(lrx::RS_K, length - start);
+    const auto cw = lrx::rs_encode(std::vector<uint8_t>(payload.begin() + start, payload.begin() + start + k));
+    coded.insert(coded.end(), cw.begin(), cw.end());
+  }
+  // scramble into frame tokens of three bits
+  int state = lrx::scrambler_seed(5, 9);
+  std::vector<int> bits;
+  for (uint8_t byte : coded) {
+    for (int b = 7; b >= 0; b--) {
+      const int feedback = ((state >> 14) ^ (state >> 13)) & 1;
+      state = ((state << 1) | feedback) & 0x7FFF;
+      bits.push_back(((byte >> b) & 1) ^ feedback);
+    }
+  }
+  lrx::Payload unit;
+  std::vector<lrx::RecordToken> out;
+  lrx::PayloadEvents events;
+  lrx::FrameToken open;
+  open.kind = lrx::FrameKind::Open;
+  open.header.length = length;
+  open.header.frame_type = 5;
+  open.header.frame_sequence = 9;
+  unit.push(open, out, events);
+  for (size_t k = 0; k < bits.size(); k += 3) {
+    lrx::FrameToken t;
+    t.kind = lrx::FrameKind::Bits;
+    t.bit_count = int(std::min<size_t>(3, bits.size() - k));
+    for (int b = 0; b < t.bit_count; b++) t.bits = (t.bits << 1) | bits[k + b];
+    t.last = k + 3 >= bits.size();
+    unit.push(t, out, events);
+  }
+  std::vector<lrx::RecordToken> beats;
+  for (const auto& t : out)
+    if (t.kind == lrx::RecordKind::Data) beats.push_back(t);
+  // codeword 0: base 32, 16 beats; codeword 1: base 281, s = 9, 51 bytes in 4 beats
+  check(beats.size() == 16 + 4, "20 beats");
+  if (beats.size() != 20) return;
+  check(beats[0].offset == 32 && beats[0].strobe == 0xFFFF && beats[0].burst_first, "codeword 0 starts at 32");
+  check(beats[15].offset == 272 && beats[15].strobe == 0x01FF && beats[15].burst_last, "codeword 0 ends at 280");
+  const auto& first = beats[16];
+  check(first.offset == 272 && first.strobe == 0xFE00 && first.burst_first && first.final_codeword, "codeword 1 begins in lane 9");
+  bool lanes = true;
+  for (int lane = 9; lane < 16; lane++) lanes = lanes && first.data[lane] == payload[249 + lane - 9];
+  for (int lane = 0; lane < 9; lane++) lanes = lanes && first.data[lane] == 0;
+  check(lanes, "lanes 9 to 15 carry codeword bytes 0 to 6, the rest zero");
+  check(out.back().kind == lrx::RecordKind::Close && out.back().status == lrx::STATUS_OK, "record closes OK");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  const std::string vectors = argc > 1 ? argv[1] : "dv/tests/cases/rs_vectors.txt";
+  test_frame_coding();
+  test_rs_random();
+  test_rs_collapsed_locator();
+  test_rs_vectors(vectors);
+  test_log_power();
+  test_timing_arithmetic();
+  test_cordic();
+  test_detector_rules();
+  test_worked_example();
+  test_beat_layout();
+  std::printf("%d checks, %d failed\n", checks, failures);
+  if (failures) {
+    std::printf("FAIL: %d model unit checks failed\n", failures);
+    return 1;
+  }
+  std::printf("PASS\n");
+  return 0;
+}
