@@ -27,6 +27,26 @@ const SyncTable sync_table;
 
 int correct_bits(int bits, int k) { return SECTOR_TO_GRAY[(GRAY_TO_SECTOR[bits] - k) & 7]; }
 
+struct HeaderRead {
+  bool good = false;
+  uint64_t bits = 0;
+  int newest = 0;  // corrected Gray bits of the newest symbol
+};
+
+// 14 corrected symbols read as the 40 header bits and checked
+HeaderRead read_header(const std::array<int, 14>& symbols, int k) {
+  HeaderRead read;
+  for (int s = 0; s < 13; s++) read.bits = (read.bits << 3) | correct_bits(symbols[s], k);
+  read.newest = correct_bits(symbols[13], k);
+  read.bits = (read.bits << 1) | (read.newest >> 2);
+  const int length = int(read.bits >> 28) & 0xFFF;
+  const uint8_t fields[3] = {uint8_t(read.bits >> 32), uint8_t(read.bits >> 24), uint8_t(read.bits >> 16)};
+  read.good = crc16(fields, 3) == (read.bits & 0xFFFF) && length >= 1 && length <= MAX_FRAME_BYTES;
+  return read;
+}
+
+int second_choice(int bits, bool up) { return SECTOR_TO_GRAY[(GRAY_TO_SECTOR[bits] + (up ? 1 : 7)) & 7]; }
+
 int payload_bits(int length) {
   int codewords = 0;
   for (int i = 0; i < 9; i++) codewords += length > RS_K * i;
@@ -68,8 +88,11 @@ void FrameSync::push(const Decision& decision, std::vector<FrameToken>& out, Fra
   const int channel = decision.channel;
   State& st = state_[channel];
 
-  // correlator
+  // correlator and the decision's reliability
   const int u = ((decision.diff_phase + 512) >> 10) & (SYNC_DIRECTIONS - 1);
+  const int offset = (decision.diff_phase - decision.frequency + 4096) & 8191;
+  const bool upper = offset >= 4096;
+  const int reliability = std::min((upper ? 8192 - offset : offset) >> 4, 255);
   if (decision.burst_start) {
     st.fill = 0;
     st.counter = 0;
@@ -132,15 +155,47 @@ void FrameSync::push(const Decision& decision, std::vector<FrameToken>& out, Fra
     if (!st.queue.empty() && st.queue.front().check == (st.counter & 15)) {
       const Candidate head = st.queue.front();
       st.queue.pop_front();
-      uint64_t header = 0;
-      for (int s = 0; s < HEADER_SYMBOLS - 1; s++) header = (header << 3) | correct_bits(st.history[s], head.k);
-      const int newest = correct_bits(decision.bits, head.k);
-      header = (header << 1) | (newest >> 2);
+      // the header as decided, then the retries with the two least reliable symbols at their second choice
+      std::array<int, 14> symbols{}, rel{};
+      std::array<bool, 14> up{};
+      for (int s = 0; s < 13; s++) {
+        symbols[s] = st.history[s];
+        rel[s] = st.reliability[s];
+        up[s] = st.up[s];
+      }
+      symbols[13] = decision.bits;
+      rel[13] = reliability;
+      up[13] = upper;
+      HeaderRead chosen = read_header(symbols, head.k);
+      if (!chosen.good) {
+        int weakest = 13, second = 12;
+        for (int s = 13; s >= 0; s--)
+          if (rel[s] < rel[weakest]) weakest = s;
+        second = weakest == 13 ? 12 : 13;
+        for (int s = 13; s >= 0; s--)
+          if (s != weakest && rel[s] < rel[second]) second = s;
+        HeaderRead retries[3];
+        for (int v = 0; v < 3; v++) {
+          std::array<int, 14> variant = symbols;
+          if (v != 1) variant[weakest] = second_choice(symbols[weakest], up[weakest]);
+          if (v != 0) variant[second] = second_choice(symbols[second], up[second]);
+          retries[v] = read_header(variant, head.k);
+        }
+        bool agree = true;
+        const HeaderRead* first = nullptr;
+        for (const HeaderRead& retry : retries) {
+          if (!retry.good) continue;
+          if (!first) first = &retry;
+          agree = agree && retry.bits == first->bits;
+        }
+        if (first && agree) chosen = *first;
+      }
+      const bool good = chosen.good;
+      const uint64_t header = chosen.bits;
+      const int newest = chosen.newest;
       const int length = int(header >> 28) & 0xFFF;
       const int frame_type = int(header >> 24) & 0xF;
       const int frame_sequence = int(header >> 16) & 0xFF;
-      const uint8_t fields[3] = {uint8_t(header >> 32), uint8_t(header >> 24), uint8_t(header >> 16)};
-      const bool good = crc16(fields, 3) == (header & 0xFFFF) && length >= 1 && length <= MAX_FRAME_BYTES;
       if (!good) {
         events.crc_failure = true;
       } else {
@@ -193,6 +248,10 @@ void FrameSync::push(const Decision& decision, std::vector<FrameToken>& out, Fra
 
   std::rotate(st.history.begin(), st.history.begin() + 1, st.history.end());
   st.history[HEADER_SYMBOLS - 2] = uint8_t(decision.bits);
+  std::rotate(st.reliability.begin(), st.reliability.begin() + 1, st.reliability.end());
+  st.reliability[HEADER_SYMBOLS - 2] = uint8_t(reliability);
+  std::rotate(st.up.begin(), st.up.begin() + 1, st.up.end());
+  st.up[HEADER_SYMBOLS - 2] = upper;
 }
 
 }  // namespace lrx

@@ -371,6 +371,10 @@ class Timing {
     int start_power = 0;
     int64_t start_abs = 0;
     bool run = false;
+    bool estimating = false;
+    int64_t acquired = 0;                  // P0 + 96, unwrapped
+    std::array<int, 256> estimate{};       // sliding estimates by unwrapped period mod 256
+    bool resolved = false;                 // the next symbol's position is final
     int64_t base = 0;
     int mu = 0;
     int timing = 0;
@@ -444,6 +448,8 @@ class FrameSync {
     std::array<uint8_t, 15> phase{};
     int fill = 0;
     std::array<uint8_t, 13> history{};
+    std::array<uint8_t, 13> reliability{};
+    std::array<bool, 13> up{};
     int counter = 0;
     std::deque<Candidate> queue;
     Mode mode = Mode::Idle;

@@ -1,4 +1,4 @@
-// Timing unit: Oerder-Meyr acquisition over 96 samples and cubic Lagrange interpolation
+// Timing unit: Oerder-Meyr acquisition, sliding estimates and cubic Lagrange interpolation
 #include <algorithm>
 
 #include "lrx_model.h"
@@ -56,6 +56,7 @@ void Timing::burst_start(const BurstStart& start) {
   st.start_abs = st.newest - ((st.newest - start.period) & 255);
   // end rule: every symbol with base + 2 <= P1 has already left, the old stream stops here
   st.run = false;
+  st.estimating = false;
 }
 
 Symbol Timing::interpolate(const State& st) const {
@@ -144,6 +145,7 @@ void Timing::push(const MfSample& sample, std::vector<Symbol>& out) {
       break;
   }
 
+  // acquisition, then a sliding estimate for every sample until the next burst start
   if (st.acquire && ++st.count == ACQUIRE_SAMPLES) {
     st.acquire = false;
     st.timing = timing_from_sums(st.re, st.im);
@@ -152,13 +154,36 @@ void Timing::push(const MfSample& sample, std::vector<Symbol>& out) {
     st.base = st.start_abs - PRE_TRIGGER + (((st.timing >> 14) - st.start_abs) & 3);
     st.power = st.start_power;
     st.first = true;
+    st.resolved = true;
     st.run = true;
+    st.estimating = true;
+    st.acquired = st.newest;
+    st.estimate[st.newest & 255] = st.timing;
+  } else if (st.estimating) {
+    st.estimate[st.newest & 255] = timing_from_sums(st.re, st.im);
   }
 
-  while (st.run && st.base + 2 <= st.newest) {
+  while (st.run) {
+    if (!st.resolved) {
+      const int64_t nominal = st.base + 4;
+      if (nominal <= st.acquired) {
+        st.base = nominal;
+      } else if (nominal <= st.newest) {
+        const int timing = st.estimate[nominal & 255];
+        const int step = int(wrap_signed(timing - st.timing, 16));
+        const int64_t position = nominal * 16384 + st.mu + step;
+        st.base = position >> 14;
+        st.mu = int(position & 16383);
+        st.timing = timing;
+      } else {
+        break;
+      }
+      st.resolved = true;
+    }
+    if (st.base + 2 > st.newest) break;
     out.push_back(interpolate(st));
     st.first = false;
-    st.base += 4;
+    st.resolved = false;
   }
 }
 

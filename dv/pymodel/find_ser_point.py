@@ -60,7 +60,7 @@ def burst_errors(es_n0_db, seed, index, ramp_delta=RAMP_DELTA):
     result = fm.receive(mf, fires[-1])
 
     # frame symbol index of every interpolated symbol
-    centre = result["bases"] + (4 * result["timing"]) % 1.0
+    centre = result["bases"] + result["mu"]
     sent = np.round((centre - 16) / 4 - fg.RRC_SPAN / 2 - delay - LEAD_SYMBOLS).astype(np.int64)
     sync_end = np.flatnonzero(sent == fg.RAMP_SYMBOLS + len(fg.SYNC_WORD) - 1)
     if sync_end.size == 0 or sync_end[0] < 16:

@@ -132,10 +132,8 @@ def burst_detect(mf, ramp_delta=6.0, noise_shift=8, squelch_open=None, squelch_c
 # Timing
 
 def om_timing(mf, start):
-    """Oerder-Meyr over samples start+1 .. start+96: timing in symbols, 0 <= t < 1."""
-    index = np.arange(start + 1, start + 1 + ACQUIRE_SAMPLES)
-    line = np.sum(np.abs(mf[index]) ** 2 * (-1j) ** (index % 4))
-    return (-np.angle(line) / (2 * np.pi)) % 1.0
+    """Oerder-Meyr acquisition over samples start+1 .. start+96: timing in symbols, 0 <= t < 1."""
+    return sliding_timing(timing_line(mf[:start + ACQUIRE_SAMPLES + 1]), start, start + ACQUIRE_SAMPLES)
 
 
 def lagrange_weights(mu):
@@ -146,13 +144,52 @@ def lagrange_weights(mu):
                      (mu + 1) * mu * (mu - 1) / 6])
 
 
-def symbol_positions(start, timing, end):
-    """Bases of the symbols of a burst that fired on `start`, with samples 0 .. end-1 available."""
+def timing_line(mf):
+    """Running sum of the Oerder-Meyr terms, so any window is one difference."""
+    index = np.arange(len(mf))
+    terms = np.abs(np.asarray(mf)) ** 2 * (-1j) ** (index % 4)
+    return np.concatenate([[0], np.cumsum(terms)])
+
+
+def sliding_timing(line, start, r):
+    """Estimate of the window of samples max(start+1, r-127) .. r, in symbols."""
+    low = max(start + 1, r - 127)
+    return (-np.angle(line[r + 1] - line[low]) / (2 * np.pi)) % 1.0
+
+
+def track(mf, start, end=None):
+    """Symbol positions of a burst that fired on `start`, with samples 0 .. end-1 available.
+
+    Symbol 0 uses the acquisition estimate. Every later symbol starts from its
+    nominal base four samples on and, past the acquisition point, moves by the
+    change of the sliding estimate of that nominal sample. Returns the bases,
+    the fractions (samples) and the timing of every symbol (symbols).
+    """
+    end = len(mf) if end is None else end
+    line = timing_line(mf[:end])
+    acquired = start + ACQUIRE_SAMPLES
+    timing = sliding_timing(line, start, acquired)
     centre = 4 * timing
-    whole = int(np.floor(centre)) % 4
-    base0 = start - PRE_TRIGGER + ((whole - start) % 4)
-    bases = np.arange(base0, end - 2, 4)
-    return bases, centre - np.floor(centre)
+    base = start - PRE_TRIGGER + ((int(np.floor(centre)) - start) % 4)
+    mu = centre - np.floor(centre)
+    bases, mus, timings = [], [], []
+    while base + 2 <= end - 1:
+        bases.append(base)
+        mus.append(mu)
+        timings.append(timing)
+        nominal = base + 4
+        if nominal <= acquired:
+            base = nominal
+        elif nominal <= end - 1:
+            estimate = sliding_timing(line, start, nominal)
+            step = (estimate - timing + 0.5) % 1.0 - 0.5
+            position = nominal + mu + 4 * step
+            base = int(np.floor(position))
+            mu = position - base
+            timing = estimate
+        else:
+            break
+    return np.array(bases, dtype=np.int64), np.array(mus), np.array(timings)
 
 
 def interpolate(mf, bases, mu):
@@ -269,6 +306,35 @@ def decode_payload(bits, length, frame_type, sequence):
     return bytes(payload), corrected, failed
 
 
+def header_with_retry(sectors, corrected):
+    """The 14 header sectors as decided or with the two least reliable at their second choice.
+
+    Returns the sectors that pass the header check, or None. A retry is taken
+    only when every passing retry reads the same 40 header bits.
+    """
+    def good(candidate):
+        return parse_header(sector_bits(candidate))[3]
+
+    if good(sectors):
+        return sectors
+    offset = (np.asarray(corrected) + np.pi / 8) % (np.pi / 4)
+    up = offset >= np.pi / 8
+    distance = np.where(up, np.pi / 4 - offset, offset)
+    order = sorted(range(14), key=lambda k: (distance[k], -k))
+    weakest, second = order[0], order[1]
+    passing = []
+    for replace in ([weakest], [second], [weakest, second]):
+        variant = np.array(sectors)
+        for k in replace:
+            variant[k] = (variant[k] + (1 if up[k] else -1)) % SECTORS
+        if good(variant):
+            passing.append(variant)
+    if passing and all(np.array_equal(sector_bits(v)[:HEADER_BITS], sector_bits(passing[0])[:HEADER_BITS])
+                       for v in passing):
+        return passing[0]
+    return None
+
+
 def frame_symbols(length):
     coded_bytes = length + RS_PARITY * len(codeword_lengths(length))
     return -(-(HEADER_BITS + 8 * coded_bytes) // 3)
@@ -280,11 +346,10 @@ def receive(mf, start, threshold=12.0):
     Returns a dict with the timing, the symbols, the detector outputs and, when a
     sync passes the threshold and its header the CRC, the decoded frame.
     """
-    timing = om_timing(mf, start)
-    bases, mu = symbol_positions(start, timing, len(mf))
+    bases, mu, timing = track(mf, start)
     symbols = interpolate(mf, bases, mu)
     theta, frequency, corrected, sector = detect(symbols)
-    result = {"timing": timing, "bases": bases, "symbols": symbols, "theta": theta,
+    result = {"timing": timing, "bases": bases, "mu": mu, "symbols": symbols, "theta": theta,
               "frequency": frequency, "corrected": corrected, "sector": sector, "frame": None}
     corr = sync_correlation(theta[1:])
     peaks = np.flatnonzero(np.abs(corr) >= threshold)
@@ -292,11 +357,16 @@ def receive(mf, start, threshold=12.0):
         end = peak + 1 + 15 + 1
         shift = sector_shift(corr[peak], frequency[end - 1])
         fixed = (sector[end:] - shift) % SECTORS
-        bits = sector_bits(fixed)
-        if len(bits) < HEADER_BITS:
+        if fixed.size < 14:
             continue
+        fixed = fixed.copy()
+        header = header_with_retry(fixed[:14], corrected[end:end + 14])
+        if header is None:
+            continue
+        fixed[:14] = header
+        bits = sector_bits(fixed)
         length, frame_type, sequence, good = parse_header(bits)
-        if not good or frame_symbols(length) > len(fixed):
+        if frame_symbols(length) > len(fixed):
             continue
         payload, cw_corrected, cw_failed = decode_payload(bits[HEADER_BITS:], length, frame_type, sequence)
         result["frame"] = {"sync_symbol": end - 1, "sector_shift": shift, "length": length,

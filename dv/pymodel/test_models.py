@@ -250,10 +250,27 @@ def test_backend_units(model):
         check(abs((float_timing - sent + 0.5) % 1 - 0.5) < TRUE_TIMING_TOLERANCE,
               f"{label}: timing {float_timing:.3f} near the sent phase {sent:.3f}")
 
-        # interpolated symbols
-        bases = start - (starts[-1, 1] - sym[0, 2]) % 256 + 4 * np.arange(sym.shape[0])
-        check(np.array_equal(bases % 256, sym[:, 2]), f"{label}: symbol periods step by 4")
-        mu = (timing & 0x3FFF) / 16384
+        # positions: acquisition, then the sliding estimate of each nominal sample
+        base0 = start - (starts[-1, 1] - sym[0, 2]) % 256
+        bases = base0 + np.concatenate([[0], np.cumsum((np.diff(sym[:, 2]) % 256))])
+        mu = (sym[:, 6] & 0x3FFF) / 16384
+        float_bases, float_mu, float_timing_track = fm.track(value, start, bases[-1] + 3)
+        line = fm.timing_line(value)
+        acquired = start + fm.ACQUIRE_SAMPLES
+        nominal = bases[:-1] + 4
+        later = nominal > acquired
+        sliding = np.array([fm.sliding_timing(line, start, r) for r in nominal[later]])
+        gaps = np.abs(wrap16(sym[1:, 6][later] - np.round(sliding * 65536)))
+        check(gaps.size == 0 or gaps.max() <= TIMING_TOLERANCE,
+              f"{label}: sliding estimates within {TIMING_TOLERANCE} LSB of the float window")
+        check(np.all(sym[1:, 6][~later] == timing), f"{label}: symbols before the acquisition point keep its estimate")
+        same = float_bases.size == bases.size and np.array_equal(float_bases, bases)
+        check(same, f"{label}: symbol positions follow the float tracking")
+        if same:
+            check(np.all(np.abs(float_mu - mu) * 16384 <= 2 * TIMING_TOLERANCE), f"{label}: fractions match")
+        steps = np.diff(bases)
+        print(f"  {label}: timing {timing}, float {round(float_timing * 65536)}, sliding within "
+              f"{gaps.max() if gaps.size else 0} LSB, base steps {sorted(set(steps.tolist()))}")
         exact = fm.interpolate(value, bases, mu)
         got = (sym[:, 4] + 1j * sym[:, 5]) * 2.0 ** sym[:, 3]
         scale = 2.0 ** sym[:, 3]
@@ -308,7 +325,7 @@ def test_backend_units(model):
         sent_frequency = info["offset"] / fg.SYMBOL_RATE * 65536
         check(abs(header["frequency"] - sent_frequency) <= TRUE_FREQUENCY_TOLERANCE,
               f"{label}: record frequency {header['frequency']} near the sent {sent_frequency:.0f}")
-        check(header["timing"] == timing, f"{label}: record timing is the stream's estimate")
+        check(header["timing"] in sym[:, 6], f"{label}: record timing is one of the stream's estimates")
         check(header["power"] == starts[-1, 2], f"{label}: record power is the burst start's power")
         float_power = np.mean(np.log2(np.abs(value[start - 3:start + 1]) ** 2 + 1e-9)) * 256
         check(abs(header["power"] - float_power) < 0.1 * 256, f"{label}: power near the float log power")

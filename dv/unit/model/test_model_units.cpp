@@ -354,6 +354,60 @@ void test_worked_example() {
         "record counts and sequence 1");
 }
 
+// Header retry: one header symbol decided a sector off
+void test_header_retry() {
+  std::printf("frame sync header retry\n");
+  const int data_dphases[32] = {0, 0, 0, 1, 1, 0, 4, 6, 4, 2, 4, 5, 6, 7, 6, 1, 1, 4, 5, 0, 5, 1, 1, 7, 5, 0, 1, 1, 6, 5, 4, 4};
+  for (int weak = 0; weak < 2; weak++) {
+    for (int wrong = 0; wrong < 14; wrong++) {
+      lrx::FrameSync sync;
+      sync.sync_threshold = 320;
+      std::vector<lrx::FrameToken> tokens;
+      lrx::FrameSyncEvents events, all;
+      lrx::Decision first;
+      first.burst_start = true;
+      sync.push(first, tokens, events);
+      std::vector<int> dphases = {0, 0, 0};
+      for (int i = 0; i < lrx::SYNC_LEN; i++) dphases.push_back(lrx::SYNC_WORD[i]);
+      for (int d : data_dphases) dphases.push_back(d);
+      const int header_start = 3 + lrx::SYNC_LEN;
+      for (size_t k = 0; k < dphases.size(); k++) {
+        lrx::Decision d;
+        int angle = dphases[k] * 8192;
+        int sector = dphases[k];
+        if (int(k) == header_start + wrong) {
+          // decided one sector up, 10 units past the edge (weak) or in the sector's middle (strong)
+          angle += weak ? 4096 + 10 : 8192;
+          sector = (sector + 1) & 7;
+        } else if (k >= size_t(header_start)) {
+          angle += 900 - int(k) * 37;  // every other symbol well inside its sector
+        }
+        d.bits = lrx::SECTOR_TO_GRAY[sector];
+        d.diff_phase = int(lrx::wrap_signed(angle, 16));
+        events = lrx::FrameSyncEvents{};
+        sync.push(d, tokens, events);
+        all.lock |= events.lock;
+        all.crc_failure |= events.crc_failure;
+      }
+      int bits = 0;
+      uint8_t first_bits = 0;
+      for (const auto& t : tokens)
+        if (t.kind == lrx::FrameKind::Bits) {
+          if (bits == 0) first_bits = uint8_t(t.bits);
+          bits += t.bit_count;
+        }
+      const std::string where = " (symbol " + std::to_string(wrong) + (weak ? ", weak)" : ", strong)");
+      if (weak) {
+        check(all.lock && !all.crc_failure && bits == 56, "a weak wrong symbol is repaired by the retry" + where);
+        // payload bits b1 b2 of the newest header symbol come from the repaired variant
+        if (wrong == 13) check(first_bits == (lrx::SECTOR_TO_GRAY[data_dphases[13]] & 3), "repaired payload bits" + where);
+      } else {
+        check(!all.lock && all.crc_failure, "a strong wrong symbol fails the header" + where);
+      }
+    }
+  }
+}
+
 // Beat layout of codeword 1 (payload section example)
 void test_beat_layout() {
   std::printf("payload beat layout\n");
@@ -423,6 +477,7 @@ int main(int argc, char** argv) {
   test_cordic();
   test_detector_rules();
   test_worked_example();
+  test_header_retry();
   test_beat_layout();
   std::printf("%d checks, %d failed\n", checks, failures);
   if (failures) {
