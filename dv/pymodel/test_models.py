@@ -20,7 +20,8 @@ SAMPLE_SPACING = 40
 TIMING_TOLERANCE = 8          # LSB, the timing unit's own test tolerance against atan2 of the exact sums
 DIFF_PHASE_TOLERANCE = 2      # LSB, CORDIC and the 18-bit scaling
 FREQUENCY_TOLERANCE = 40      # LSB, rotor error +-64 per term, 6.5 rms over 32 dithered terms, six times that
-TRUE_FREQUENCY_TOLERANCE = 100  # LSB (16 Hz) from the sent offset at 30 dB
+TRUE_FREQUENCY_TOLERANCE = 40  # LSB (6 Hz), mean estimate inside the frame against the sent offset at 30 dB
+LOCK_FREQUENCY_TOLERANCE = 400  # LSB (64 Hz), estimate at lock: its window starts at the pre-trigger noise
 TRUE_TIMING_TOLERANCE = 0.06  # symbols from the sent timing phase at 30 dB
 FRONTEND_NOISE_MARGIN = 1.1   # error power against the mantissa rounding the block exponent implies
 MF_NOISE_MARGIN = 1.1         # error power against the output rounding
@@ -201,7 +202,7 @@ def run_backend(model, name, streams, extra=()):
 def test_backend_units(model):
     print("back-end units against the float model at 0, +-500 and +-600 Hz")
     rng = np.random.default_rng(SEED + 1)
-    offsets = [0.0, 500.0, -500.0, 600.0, -600.0]
+    offsets = [0.0, 500.0, -500.0, 600.0, -600.0] * 3
     streams, truth = make_bursts(rng, offsets, 30.0, [120] * len(offsets))
     out, _ = run_backend(model, "units", streams)
     mf = parse_rows(out["mf"], 5)
@@ -322,9 +323,19 @@ def test_backend_units(model):
         _, _, header, payload = mine[0]
         frame = info["frame"]
         check(payload == frame.payload, f"{label}: payload as encoded")
+        # the record carries the estimate used by the last sync symbol, corrected by whole sectors
         sent_frequency = info["offset"] / fg.SYMBOL_RATE * 65536
-        check(abs(header["frequency"] - sent_frequency) <= TRUE_FREQUENCY_TOLERANCE,
+        last_sync = np.flatnonzero(index == fg.RAMP_SYMBOLS + len(fg.SYNC_WORD) - 1)
+        if check(last_sync.size == 1, f"{label}: the last sync symbol is in the stream"):
+            j = int(last_sync[0])
+            gap = abs(((header["frequency"] - float_frequency[j]) + 4096) % 8192 - 4096)
+            check(gap <= bound[j - 1], f"{label}: record frequency {header['frequency']} within the rotor "
+                  f"quantization of the float lock estimate ({gap} > {bound[j - 1]:.0f})")
+        check(abs(header["frequency"] - sent_frequency) <= LOCK_FREQUENCY_TOLERANCE,
               f"{label}: record frequency {header['frequency']} near the sent {sent_frequency:.0f}")
+        # the detector's own branch may be a sector off, which the frame sync corrects
+        mean = np.mean((dec[inside, 5] - np.round(sent_frequency) + 4096) % 8192 - 4096)
+        check(abs(mean) <= TRUE_FREQUENCY_TOLERANCE, f"{label}: estimate inside the frame {mean:+.1f} LSB off the sent")
         check(header["timing"] in sym[:, 6], f"{label}: record timing is one of the stream's estimates")
         check(header["power"] == starts[-1, 2], f"{label}: record power is the burst start's power")
         float_power = np.mean(np.log2(np.abs(value[start - 3:start + 1]) ** 2 + 1e-9)) * 256
@@ -395,6 +406,77 @@ def test_clean_frames(model):
               f"channel {c}: {wanted} locks and records")
         check(counters[("aborted", str(c))] == 0 and counters[("overrun", str(c))] == 0
               and counters[("ring_full", str(c))] == 0, f"channel {c}: no abort, overrun or drop")
+
+
+def test_chain(model):
+    print("ADC words to records through the whole chain")
+    rng = np.random.default_rng(SEED + 6)
+    frame = fg.Frame(40, 6, 99, payload_seed=11, first_phase=1, channel=5)
+    baseband = fg.burst(frame, delay=0.45, offset_hz=400.0, es_n0_db=35.0, rng=rng, carrier_phase=2.0,
+                        lead_symbols=LEAD_SYMBOLS, tail_symbols=20)
+    centre = 5 * fg.CHANNEL_RASTER
+    # about 600 LSB at the channel-filter output (front-end gain about 4.47)
+    adc = fg.quantize_adc(fg.to_adc_rate(baseband, centre), 32767 / 134)
+    path = model.work / "chain.adc.bin"
+    adc.astype("<i2").tofile(path)
+    increment = round(centre / fg.ADC_RATE * 2 ** 32) % 2 ** 32
+    other = round(-3 * fg.CHANNEL_RASTER / fg.ADC_RATE * 2 ** 32) % 2 ** 32
+    out, elapsed = model.run("chain", "chain", ["--adc-bin", path, "--enable", "0x24", "--phase-inc", f"5={increment}",
+                                                "--phase-inc", f"2={other}"], ["records", "counters"])
+    print(f"  {adc.shape[0]} ADC words in {elapsed:.2f} s")
+    records = parse_records(out["records"])
+    if check(len(records) == 1 and records[0][0] == 5, "one record, on channel 5"):
+        _, _, header, payload = records[0]
+        check(payload == frame.payload, "payload as encoded")
+        check(header["length"] == 40 and header["frame_type"] == 6 and header["sequence"] == 99
+              and header["status"] == 0 and header["record_sequence"] == 1, "header fields")
+        sent = 400.0 / fg.SYMBOL_RATE * 65536
+        check(abs(header["frequency"] - sent) <= LOCK_FREQUENCY_TOLERANCE,
+              f"frequency {header['frequency']} near the sent {sent:.0f}")
+
+
+def test_ring_and_abort(model):
+    print("ring full, DMA disabled and aborted frames")
+    rng = np.random.default_rng(SEED + 7)
+    frames = [fg.Frame(30 + 10 * k, 1, k, payload_seed=int(rng.integers(0, 2 ** 31))) for k in range(3)]
+    parts = []
+    for k, frame in enumerate(frames):
+        parts.append(fg.burst(frame, delay=float(rng.uniform(0, 1)), offset_hz=-200.0, es_n0_db=35.0, rng=rng,
+                              lead_symbols=LEAD_SYMBOLS if k == 0 else 150, tail_symbols=20))
+    stream = block_quantize(np.concatenate(parts) * 600.0)
+
+    out, _ = run_backend(model, "ring", {0: stream}, ["--ring-log2", "0=1", "--no-auto-free"])
+    records = parse_records(out["records"])
+    counters = {tuple(line.split()[:2]): int(line.split()[2]) for line in out["counters"]}
+    check([r[1] for r in records] == [0, 1], "a two-slot ring without frees takes two records")
+    check([r[3] for r in records] == [f.payload for f in frames[:2]], "and they are the first two frames")
+    check(counters[("locks", "0")] == 3 and counters[("ring_full", "0")] == 1, "the third frame is a ring-full drop")
+
+    out, _ = run_backend(model, "disabled", {0: stream}, ["--dma-disable"])
+    counters = {tuple(line.split()[:2]): int(line.split()[2]) for line in out["counters"]}
+    check(not out["records"] and counters[("ring_full", "0")] == 3, "with the DMA disabled every frame is dropped")
+
+    # a frame cut off in its second codeword, a gap longer than the bridge time, then a new burst
+    long_frame = fg.Frame(600, 2, 7, payload_seed=3)
+    cut = fg.RAMP_SYMBOLS + len(fg.SYNC_WORD) + 1100
+    head = fg.burst(long_frame, delay=0.2, offset_hz=100.0, es_n0_db=35.0, rng=rng, lead_symbols=LEAD_SYMBOLS)
+    head = head[:(LEAD_SYMBOLS + fg.RRC_SPAN // 2 + cut) * 4]
+    gap = fg.add_noise(np.zeros(100 * 4, dtype=complex), 35.0, 4, rng)
+    short = fg.Frame(20, 3, 8, payload_seed=4)
+    tail = fg.burst(short, delay=0.7, offset_hz=100.0, es_n0_db=35.0, rng=rng, tail_symbols=20)
+    stream = block_quantize(np.concatenate([head, gap, tail]) * 600.0)
+    out, _ = run_backend(model, "abort", {0: stream})
+    records = parse_records(out["records"])
+    counters = {tuple(line.split()[:2]): int(line.split()[2]) for line in out["counters"]}
+    if check(len(records) == 2, f"an aborted record and a complete one, got {len(records)}"):
+        _, _, first, data = records[0]
+        check(first["status"] == 1 and first["length"] == 600, "the cut frame closes as aborted")
+        check(first["payload_bytes"] == 249 and data == long_frame.payload[:249],
+              "with the codeword completed before the abort")
+        _, _, second, data = records[1]
+        check(second["status"] == 0 and data == short.payload and second["record_sequence"] == 2,
+              "the next burst is a complete record")
+    check(counters[("aborted", "0")] == 1, "one aborted frame counted")
 
 
 def test_float_receiver():
@@ -499,6 +581,8 @@ def main():
     test_frontend(model)
     test_backend_units(model)
     test_clean_frames(model)
+    test_chain(model)
+    test_ring_and_abort(model)
     test_float_receiver()
     test_payload_corrections(model)
     test_speed(model)
