@@ -66,6 +66,40 @@ Matched filter output       42 kS/s              40 cycles
 Symbols                     10.5 ksymbol/s       1 cycle (handshaked)
 ==========================  ===================  ============================
 
+Shared CORDIC
+=============
+
+The timing unit, the detector and the frame sync take angles with the same
+pipelined vectoring CORDIC, ``lrx_cordic``. Its arithmetic is exact and is
+given here once, so that every unit's estimates can be modelled bit for bit.
+Each unit section states the input width ``IN_W`` it uses. The angle width
+``ANGLE_W`` is 16 everywhere, so 16 micro-rotations are done.
+
+The inputs ``x`` and ``y`` are signed ``IN_W``-bit numbers. The vector is held
+in ``W = IN_W + 8`` bits with 6 guard bits and the angle in ``Z = 21`` bits
+(16 plus 5 guard bits), both wrapping modulo ``2**W`` and ``2**21``.
+
+#. Pre-rotation. ``X = 64 * x`` and ``Y = 64 * y``. If ``x`` is negative, both
+   are negated and the angle register starts at ``2**20`` (half a turn),
+   otherwise at 0.
+#. Micro-rotation ``i`` for ``i = 0 .. 15``. The step angle is
+   ``A[i] = floor((T[i] + 2**10) / 2**11)``, where ``T[i]`` is
+   ``round(atan(2**-i) / (2 * pi) * 2**32)`` (the table written by
+   ``scripts/gen_cordic_atan.py``, 536,870,912 for ``i = 0``). If ``Y >= 0``
+   then ``X += Y >>> i``, ``Y -= X >>> i`` and the angle adds ``A[i]``.
+   Otherwise ``X -= Y >>> i``, ``Y += X >>> i`` and the angle subtracts
+   ``A[i]``. Both updates use the values from before the step, and ``>>>`` is
+   an arithmetic shift that rounds toward minus infinity.
+#. Output. The angle is bits 20 to 5 of ``angle + 16``, read as a signed
+   16-bit number (65,536 per turn). The magnitude is bits ``IN_W + 6`` down to
+   6 of ``X + 32``, an unsigned ``IN_W + 1``-bit number that carries the CORDIC
+   gain of 1.6467602578654548.
+
+A zero vector returns the sum of every step angle, because ``Y >= 0`` counts
+as positive. The result appears 18 cycles after the input when ``i_hold`` is
+low. ``i_hold`` freezes every stage, and an input offered while it is high is
+not taken.
+
 Tokens between units
 ====================
 
