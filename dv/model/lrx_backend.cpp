@@ -88,10 +88,11 @@ void Backend::symbols_out(std::vector<Symbol>& symbols) {
 }
 
 void Backend::push(const CfSample& sample, uint64_t station_time) {
-  if (!((enable_ >> sample.channel) & 1)) return;
+  // the matched filter and the station-time ring take every sample, the later units only enabled channels
   const MfSample mf = matched_filter.push(sample);
-  if (trace.keep) trace.mf.push_back(mf);
   frame_sync.station_time(mf.period, station_time);
+  if (!((enable_ >> sample.channel) & 1)) return;
+  if (trace.keep) trace.mf.push_back(mf);
 
   // the burst detector sees the frame sync's state from before this sample's symbols
   BurstStart start;
