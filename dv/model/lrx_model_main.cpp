@@ -17,9 +17,10 @@ namespace {
 const char* const USAGE =
     "usage: lrx_model <frontend|backend|chain|payload> [options]\n"
     "inputs:\n"
-    "  --adc FILE             ADC words, text lines 'cycle i q'\n"
+    "  --adc FILE             ADC words, text lines 'cycle i q', and 'enable MASK' or 'phase-inc CH VALUE'\n"
     "  --adc-bin FILE         ADC words, little-endian int16 I and Q pairs, word n at cycle floor(100*n/7)\n"
-    "  --cf FILE              channel-filter samples, text lines 'cycle channel period exponent i q'\n"
+    "  --cf FILE              channel-filter samples, text lines 'cycle channel period exponent i q',\n"
+    "                         and 'enable MASK', 'dma 0|1' or 'free CH INDEX'\n"
     "  --frame-tokens FILE    frame tokens for the payload unit, lines as written by --out-frame-tokens\n"
     "configuration (register values):\n"
     "  --enable MASK --phase-inc CH=VALUE --ramp-delta V --squelch-open V --squelch-close V\n"
@@ -155,7 +156,8 @@ class AdcSource {
   ~AdcSource() {
     if (binary_) std::fclose(binary_);
   }
-  bool next(lrx::AdcWord& word) {
+  // Configuration lines between words ('enable MASK', 'phase-inc CH VALUE') apply from the next word
+  bool next(lrx::AdcWord& word, lrx::FrontendConfig& config) {
     if (binary_) {
       int16_t pair[2];
       if (std::fread(pair, sizeof(int16_t), 2, binary_) != 2) return false;
@@ -169,6 +171,18 @@ class AdcSource {
     while (std::getline(text_, line)) {
       if (line.empty() || line[0] == '#') continue;
       std::istringstream fields(line);
+      if (line[0] == 'e' || line[0] == 'p') {
+        std::string key, a, b;
+        fields >> key >> a >> b;
+        if (key == "enable") {
+          config.enable = uint16_t(number(a));
+        } else if (key == "phase-inc") {
+          config.phase_increment[number(a) & 15] = uint32_t(number(b));
+        } else {
+          fail("bad ADC line: " + line);
+        }
+        continue;
+      }
       long long cycle, i, q;
       if (!(fields >> cycle >> i >> q)) fail("bad ADC line: " + line);
       word.cycle = uint64_t(cycle);
@@ -308,7 +322,7 @@ int main(int argc, char** argv) {
     AdcSource source(options);
     lrx::AdcWord word;
     std::vector<lrx::CfSample> samples;
-    while (source.next(word)) {
+    while (source.next(word, frontend.config)) {
       samples.clear();
       frontend.push(word, samples);
       for (const lrx::CfSample& s : samples) {
@@ -324,6 +338,21 @@ int main(int argc, char** argv) {
     while (std::getline(input, line)) {
       if (line.empty() || line[0] == '#') continue;
       std::istringstream fields(line);
+      if (line[0] == 'e' || line[0] == 'd' || line[0] == 'f') {
+        // 'enable MASK', 'dma 0|1', 'free CH INDEX' apply from the next sample
+        std::string key, a, b;
+        fields >> key >> a >> b;
+        if (key == "enable") {
+          backend.set_enable(uint16_t(number(a)));
+        } else if (key == "dma") {
+          backend.set_dma_enable(number(a) != 0);
+        } else if (key == "free") {
+          backend.dma.set_free_index(int(number(a)) & 15, int(number(b)));
+        } else {
+          fail("bad sample line: " + line);
+        }
+        continue;
+      }
       long long cycle;
       lrx::CfSample s;
       if (!(fields >> cycle >> s.channel >> s.period >> s.exponent >> s.i >> s.q)) fail("bad sample line: " + line);

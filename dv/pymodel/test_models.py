@@ -81,13 +81,17 @@ def block_quantize(values, limit=2047, block=16):
     return mant, exps
 
 
-def write_boundary(path, streams):
-    """Interleave per-channel sample streams into one boundary file, channels in order within a period."""
+def write_boundary(path, streams, commands=None):
+    """Interleave per-channel sample streams into one boundary file, channels in order within a period.
+
+    `commands` maps a period number to configuration lines written before that period.
+    """
     channels = sorted(streams)
     length = max(streams[c][0].shape[0] for c in channels)
     period_cycles = SAMPLE_SPACING * len(channels)
     lines = []
     for n in range(length):
+        lines += (commands or {}).get(n, [])
         for slot, c in enumerate(channels):
             mant, exps = streams[c]
             if n >= mant.shape[0]:
@@ -190,9 +194,9 @@ def make_bursts(rng, offsets, es_n0_db, lengths, amplitude=400.0, lead=LEAD_SYMB
     return streams, truth
 
 
-def run_backend(model, name, streams, extra=()):
+def run_backend(model, name, streams, extra=(), commands=None):
     path = model.work / f"{name}.cf.txt"
-    write_boundary(path, streams)
+    write_boundary(path, streams, commands)
     mask = sum(1 << c for c in streams)
     options = ["--cf", path, "--enable", hex(mask), "--station-offset", MF_LATENCY] + list(extra)
     return model.run("backend", name, options,
@@ -477,6 +481,22 @@ def test_ring_and_abort(model):
         check(second["status"] == 0 and data == short.payload and second["record_sequence"] == 2,
               "the next burst is a complete record")
     check(counters[("aborted", "0")] == 1, "one aborted frame counted")
+
+    # channel disable and DMA disable in the third codeword of a long frame
+    sync_end = (LEAD_SYMBOLS + fg.RRC_SPAN // 2 + 0.2 + fg.RAMP_SYMBOLS + len(fg.SYNC_WORD)) * 4 + 16
+    middle = int(sync_end + (14 + 2 * 255 * 8 / 3 + 40) * 4)
+    whole = block_quantize(fg.burst(long_frame, delay=0.2, offset_hz=100.0, es_n0_db=35.0, rng=rng,
+                                    lead_symbols=LEAD_SYMBOLS, tail_symbols=20) * 600.0)
+    for command, name, counter in (("enable 0x0", "channel", "aborted"), ("dma 0", "DMA", "ring_full")):
+        out, _ = run_backend(model, f"{name.lower()}_off", {0: whole}, commands={middle: [command]})
+        records = parse_records(out["records"])
+        counters = {tuple(line.split()[:2]): int(line.split()[2]) for line in out["counters"]}
+        if check(len(records) == 1, f"{name} disable: one record"):
+            _, _, header, data = records[0]
+            check(header["status"] == 1 and header["payload_bytes"] == 2 * 249 and data == long_frame.payload[:498],
+                  f"{name} disable: aborted with the two codewords completed before it")
+            check(header["corrected"] == 0 and header["failed"] == 0, f"{name} disable: no corrections reported")
+        check(counters[(counter, "0")] == (1 if counter == "aborted" else 0), f"{name} disable: {counter} count")
 
 
 def test_float_receiver():

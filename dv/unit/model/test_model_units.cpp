@@ -197,6 +197,28 @@ void test_rs_vectors(const std::string& path) {
   check(count > 0, "vector file has vectors");
 }
 
+// Input check: a word fewer than 14 cycles after the last accepted one is dropped
+void test_input_check() {
+  std::printf("front-end input check\n");
+  lrx::Frontend frontend;
+  frontend.reset();
+  frontend.config.enable = 1;
+  std::vector<lrx::CfSample> out;
+  const uint64_t cycles[] = {5, 18, 19, 32, 33, 46, 47, 1000};
+  const bool kept[] = {true, false, true, false, true, false, true, true};
+  lrx::Tuner tuner;
+  tuner.reset();
+  for (int k = 0; k < 8; k++) {
+    lrx::AdcWord word;
+    word.cycle = cycles[k];
+    check(tuner.accept(word) == kept[k], "word at cycle " + std::to_string(cycles[k]));
+    frontend.push(word, out);
+  }
+  check(frontend.input_overruns == 3, "three overruns counted");
+  // the spacing of 100/7 cycles of the binary input is never below 14
+  for (uint64_t n = 1; n < 1000; n++) check(n * 100 / 7 - (n - 1) * 100 / 7 >= 14, "nominal spacing");
+}
+
 // Burst detector log power example
 void test_log_power() {
   std::printf("burst detector log power\n");
@@ -472,6 +494,7 @@ int main(int argc, char** argv) {
   test_rs_random();
   test_rs_collapsed_locator();
   test_rs_vectors(vectors);
+  test_input_check();
   test_log_power();
   test_timing_arithmetic();
   test_cordic();
