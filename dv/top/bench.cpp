@@ -76,6 +76,12 @@ void Bench::step(uint64_t count) {
     if (context_->gotFinish() || context_->gotError()) {
       abort_run("the RTL stopped the simulation (assertion or $stop/$fatal), see above");
     }
+    // With +verilator+error+limit+N above 1 the run goes on past a failed
+    // assertion, which still counts as an error here
+    if (context_->errorCount() > rtl_errors_) {
+      if (rtl_errors_ == 0) error("RTL assertion failed, see above");
+      rtl_errors_ = context_->errorCount();
+    }
     cycle_++;
   }
 }
@@ -128,8 +134,8 @@ int Bench::finish() {
 #if VM_COVERAGE
   context_->coveragep()->write();
 #endif
-  std::printf("%s: %llu cycles, %d errors, %zu checks not run\n", name_.c_str(),
-              (unsigned long long)cycle_, error_count_, not_run_.size());
+  std::printf("%s: %llu cycles, %d errors, %d RTL assertion failures, %zu checks not run\n", name_.c_str(),
+              (unsigned long long)cycle_, error_count_, rtl_errors_, not_run_.size());
   if (error_count_ == 0 && not_run_.empty()) {
     std::printf("PASS\n");
     std::fflush(stdout);

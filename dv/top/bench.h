@@ -85,6 +85,7 @@ class Bench {
   bool reset_prev_ = true;
   uint64_t reset_count_ = 0;
   int error_count_ = 0;
+  int rtl_errors_ = 0;
   std::string first_error_;
   std::vector<std::string> not_run_;
   bool finished_ = false;

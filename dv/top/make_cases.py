@@ -59,7 +59,7 @@ class Burst:
 CASES = {
     "basic": dict(
         seed=20417,
-        reset_period=720,
+        reset_period=800,
         reset_cycles=40,
         end_period=520,
         channels=[
@@ -74,10 +74,10 @@ CASES = {
             Burst(7, 1, 56, 17, corrupt=True),
             Burst(12, 1, 64, 23, offset_hz=-496.0),
             Burst(4, 1, 360, 6),
-            Burst(7, 1, 540, 12, expect="lost"),
+            Burst(7, 1, 540, 3, expect="lost"),
             Burst(1, 2, 40, 9, error="payload"),
             Burst(12, 2, 48, 14, offset_hz=499.0),
-            Burst(7, 2, 56, 4),
+            Burst(7, 2, 80, 4),
             Burst(4, 2, 64, 2, error="header"),
         ],
     ),

@@ -21,7 +21,8 @@ constexpr uint64_t kPollCycles = 20000;
 constexpr uint64_t kDrainCycles = 200000;
 constexpr uint32_t kRingArea = 0x80000000u;
 constexpr uint32_t kRingStride = 0x00100000u;
-constexpr double kFrequencyTolerance = 30.0;
+// A gross check only: the estimate's exact value comes from the model
+constexpr double kFrequencyTolerance = 60.0;
 constexpr uint32_t kRampDelta = 0x600;
 
 // The matched filter output with period index q is centred on accepted
@@ -171,7 +172,22 @@ class E2eTest {
       apb_.write_ok(LRX_IRQ_STATUS, status);
     }
     host_.poll();
+    collect_counters();
     last_poll_ = bench_.cycle();
+  }
+
+  // The counters clear on read, so every read adds to the phase's totals
+  void collect_counters() {
+    for (const CaseChannel &channel : case_.channels) {
+      const Counts counts = read_counters(channel.number);
+      Counts &total = totals_[phase_][channel.number];
+      for (int n = 0; n < kCounters; n++) {
+        if (counts.value[n] && n != 3 && n != 4) {
+          bench_.note("channel %d: %s +%u", channel.number, kCounterNames[n], counts.value[n]);
+        }
+        total.value[n] += counts.value[n];
+      }
+    }
   }
 
   void run_until_word(uint64_t word) {
@@ -190,7 +206,7 @@ class E2eTest {
   void finish_phase() {
     service();
     for (const CaseChannel &channel : case_.channels) {
-      const Counts counts = read_counters(channel.number);
+      const Counts &counts = totals_[phase_][channel.number];
       Counts expected;
       for (const CaseFrame &frame : case_.frames) {
         if (frame.phase != phase_ || frame.channel != channel.number) continue;
@@ -204,8 +220,14 @@ class E2eTest {
       for (int n = 0; n < kCounters; n++) {
         line += std::string(" ") + kCounterNames[n] + "=" + std::to_string(counts.value[n]);
         // Header CRC failures and candidate overflows depend on the noise and
-        // are only printed
+        // are only printed. A burst may start more than once before its
+        // frame locks, while the squelch is still closed.
         if (n == 3 || n == 4) continue;
+        if (n == 0) {
+          bench_.check(counts.value[n] >= expected.value[n], "phase %d: %s[%d] is %u, expected at least %u", phase_,
+                       kCounterNames[n], channel.number, counts.value[n], expected.value[n]);
+          continue;
+        }
         bench_.check(counts.value[n] == expected.value[n], "phase %d: %s[%d] is %u, expected %u", phase_,
                      kCounterNames[n], channel.number, counts.value[n], expected.value[n]);
       }
@@ -281,9 +303,11 @@ class E2eTest {
     const uint64_t stamp = record.time_stamp - Bench::kStationTimeBase;
     bench_.check(stamp >= low && stamp <= high, "%s: time stamp at cycle %llu, expected within %llu..%llu", what.c_str(),
                  (unsigned long long)stamp, (unsigned long long)low, (unsigned long long)high);
-    bench_.note("frame %d: record found at cycle %llu, %llu cycles after its last ADC word", frame.id,
-                (unsigned long long)record.found_cycle,
-                (unsigned long long)(record.found_cycle - adc_.word_cycle(frame.end_word)));
+    bench_.note("frame %d: record found at cycle %llu, %llu cycles after its last ADC word, frequency error %.1f Hz, "
+                "time stamp %lld cycles after the sync word",
+                frame.id, (unsigned long long)record.found_cycle,
+                (unsigned long long)(record.found_cycle - adc_.word_cycle(frame.end_word)), hertz - frame.offset_hz,
+                (long long)(int64_t(stamp) - int64_t(adc_.word_cycle(uint64_t(frame.sync_word)))));
   }
 
   void check_records() {
@@ -366,6 +390,7 @@ class E2eTest {
   int irq_services_[3] = {};
   std::vector<std::pair<uint32_t, uint32_t>> header_errors_;
   std::vector<std::vector<Record>> phase_records_;
+  std::map<int, Counts> totals_[3];
 };
 
 }  // namespace

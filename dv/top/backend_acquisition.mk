@@ -1,0 +1,6 @@
+# Burst acquisition at Es/N0 = 15 dB and noise bursts that must not give good records
+TESTS += backend_acquisition
+
+test-backend_acquisition: backend-sim
+	$(BACKEND_CASES) acquisition --out build/backend_acquisition
+	$(BACKEND_SIM) $(VL_RUN_ARGS) +case=build/backend_acquisition

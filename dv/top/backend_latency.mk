@@ -1,0 +1,26 @@
+# Frame end to record latency of one channel alone, of one channel while the
+# fifteen others complete codewords in the same symbol, and of sixteen channels
+# ending together. backend_latency_full measures more timing phases and rounds.
+TESTS += backend_latency backend_latency_loaded
+
+BACKEND_LATENCY_RUNS := latency_alone latency_all16
+BACKEND_LATENCY_FULL_RUNS := latency_alone latency_loaded_full latency_all16_full
+
+define backend_latency_runs
+	@status=0; \
+	for run in $(2); do \
+	  $(BACKEND_CASES) $$run --out build/$(1)/$$run && \
+	  $(BACKEND_SIM) $(VL_RUN_ARGS) +case=build/$(1)/$$run || status=1; \
+	done; \
+	exit $$status
+endef
+
+test-backend_latency: backend-sim
+	$(call backend_latency_runs,backend_latency,$(BACKEND_LATENCY_RUNS))
+
+test-backend_latency_loaded: backend-sim
+	$(BACKEND_CASES) latency_loaded --out build/backend_latency_loaded
+	$(BACKEND_SIM) $(VL_RUN_ARGS) +case=build/backend_latency_loaded
+
+test-backend_latency_full: backend-sim
+	$(call backend_latency_runs,backend_latency_full,$(BACKEND_LATENCY_FULL_RUNS))
