@@ -27,24 +27,20 @@ int64_t round_shift(int64_t value, int shift) {
   return (value + (int64_t(1) << (shift - 1))) >> shift;
 }
 
-// CORDIC placeholder
-// Spec question: the specification does not state the CORDIC arithmetic. This is a
-// plain vectoring CORDIC: a half-turn pre-rotation for x < 0, 16 iterations that
-// drive y to zero (y = 0 counts as positive, so (0, 0) returns the table sum),
-// 6 guard bits on x and y, a 21-bit angle register and a final round half up.
+// Shared CORDIC, vector in IN_W + 8 bits with 6 guard bits, angle in 21 bits
 namespace {
 
 constexpr int CORDIC_ITERATIONS = 16;
 constexpr int CORDIC_XY_GUARD = 6;
 constexpr int CORDIC_ANGLE_BITS = 21;
+constexpr int CORDIC_IN_W = 18;
 
 struct CordicTable {
   std::array<int64_t, CORDIC_ITERATIONS> step{};
   CordicTable() {
     for (int k = 0; k < CORDIC_ITERATIONS; k++) {
-      // the 32-bit table of the atan generator, rounded to the angle register
       const int64_t full = std::llround(std::atan(std::ldexp(1.0, -k)) / (2.0 * M_PI) * 4294967296.0);
-      step[k] = round_shift(full, 32 - CORDIC_ANGLE_BITS);
+      step[k] = (full + (int64_t(1) << 10)) >> 11;
     }
   }
 };
@@ -54,28 +50,29 @@ const CordicTable cordic_table;
 }  // namespace
 
 int cordic_angle(int64_t x, int64_t y) {
+  constexpr int width = CORDIC_IN_W + 8;
   int64_t xr = x * (int64_t(1) << CORDIC_XY_GUARD);
   int64_t yr = y * (int64_t(1) << CORDIC_XY_GUARD);
   int64_t z = 0;
   if (x < 0) {
-    xr = -xr;
-    yr = -yr;
+    xr = wrap_signed(-xr, width);
+    yr = wrap_signed(-yr, width);
     z = int64_t(1) << (CORDIC_ANGLE_BITS - 1);
   }
   for (int k = 0; k < CORDIC_ITERATIONS; k++) {
     const int64_t xs = xr >> k;
     const int64_t ys = yr >> k;
     if (yr >= 0) {
-      xr += ys;
-      yr -= xs;
-      z += cordic_table.step[k];
+      xr = wrap_signed(xr + ys, width);
+      yr = wrap_signed(yr - xs, width);
+      z = wrap_signed(z + cordic_table.step[k], CORDIC_ANGLE_BITS);
     } else {
-      xr -= ys;
-      yr += xs;
-      z -= cordic_table.step[k];
+      xr = wrap_signed(xr - ys, width);
+      yr = wrap_signed(yr + xs, width);
+      z = wrap_signed(z - cordic_table.step[k], CORDIC_ANGLE_BITS);
     }
   }
-  return int(wrap_signed(round_shift(z, CORDIC_ANGLE_BITS - 16), 16));
+  return int(wrap_signed((z + 16) >> 5, 16));
 }
 
 // GF(2^8), primitive polynomial 0x11D, alpha = 2

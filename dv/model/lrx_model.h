@@ -32,7 +32,7 @@ inline constexpr int RS_T = 3;
 inline constexpr int SLOT_BYTES = 2048;
 inline constexpr int RECORD_HEADER_BYTES = 32;
 
-// Spec question: CF_SHIFT is not given by the front-end section, 20 is floor(log2(CF_DC_GAIN))
+// Channel filter output shift
 inline constexpr int CF_SHIFT = 20;
 
 // Unit boundaries
@@ -185,7 +185,7 @@ int64_t wrap_signed(int64_t value, int width);
 int signed_width(int64_t value);
 int64_t round_shift(int64_t value, int shift);  // (value + 2**(shift-1)) >>> shift, plain for shift 0
 
-// CORDIC angle, full turn = 65536, range [-32768, 32768)
+// Angle of the shared CORDIC for 18-bit inputs, full turn = 65536, range [-32768, 32768)
 int cordic_angle(int64_t x, int64_t y);
 
 // Galois field and Reed-Solomon

@@ -37,7 +37,7 @@ SYNC_PHASORS = np.exp(1j * np.pi * SYNC_WORD / 4)
 # Gains of the bit-true chain, so the two can be compared sample for sample
 TUNER_GAIN = 32767.0 / 2 ** 17
 CIC_GAIN = float(CIC_DECIM) ** CIC_STAGES / 2 ** 32
-CF_SHIFT = 20  # spec question, see the bit-true model
+CF_SHIFT = 20
 
 _CODEC = reedsolo.RSCodec(RS_PARITY, nsize=255, fcr=0, prim=0x11D, generator=2, c_exp=8)
 

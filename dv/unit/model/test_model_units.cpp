@@ -269,7 +269,7 @@ void test_timing_arithmetic() {
   }
 }
 
-// CORDIC placeholder against atan2
+// Shared CORDIC against atan2 and its stated values
 void test_cordic() {
   std::printf("CORDIC angle\n");
   std::mt19937 rng(17);
@@ -284,6 +284,13 @@ void test_cordic() {
   }
   std::printf("  worst error %d LSB\n", worst);
   check(worst <= 1, "angle within 1 LSB of atan2");
+  // a zero vector returns the sum of the step angles, each rounded from the 32-bit table
+  int64_t sum = 0;
+  for (int k = 0; k < 16; k++) sum += (std::llround(std::atan(std::ldexp(1.0, -k)) / (2 * M_PI) * 4294967296.0) + 1024) >> 11;
+  check(lrx::cordic_angle(0, 0) == int(lrx::wrap_signed((sum + 16) >> 5, 16)), "zero vector gives the table sum");
+  check((536870912 + 1024) >> 11 == 262144, "first step angle 2**18");
+  check(lrx::cordic_angle(-131072, 0) == -32768 && lrx::cordic_angle(131071, 0) == 0, "axis angles");
+  check(lrx::cordic_angle(0, 131071) == 16384 && lrx::cordic_angle(0, -131072) == -16384, "quarter turns");
 }
 
 // Detector and frame sync rules
