@@ -26,6 +26,8 @@ TRUE_TIMING_TOLERANCE = 0.06  # symbols from the sent timing phase at 30 dB
 FRONTEND_NOISE_MARGIN = 1.1   # error power against the mantissa rounding the block exponent implies
 MF_NOISE_MARGIN = 1.1         # error power against the output rounding
 SPEED_LIMIT_S = 20.0
+SER_RUNS = 4                  # 16 bursts of 1000 bytes each
+SER_AGREEMENT = 0.25          # about 3% statistical per figure, the rest for the fixed-point loss
 
 # Levels at the boundary: the noise stays below SQUELCH_CLOSE and the burst opens the squelch.
 # The noise floor needs about 2,000 samples after enable before the ramp rule is quiet
@@ -566,6 +568,76 @@ def test_payload_corrections(model):
               and header["power"] == 3000, f"{label}: header estimates from the frame open")
 
 
+def read_ser_point():
+    values = {}
+    for line in (pathlib.Path(__file__).resolve().parents[2] / "dv/tests/cases/ser_point.txt").read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            key, value = line.split(None, 1)
+            values[key] = value
+    return values
+
+
+def test_ser_agreement(model):
+    print("bit-true symbol error rate at the float model's SER point")
+    point = read_ser_point()
+    es_n0_db = float(point["es_n0_db"])
+    float_ser = float(point["ser"])
+    errors = counted = missing = slipped = 0
+    for run in range(SER_RUNS):
+        rng = np.random.default_rng(SEED + 100 + run)
+        offsets = [500.0 if c % 2 else -500.0 for c in range(16)]
+        # 60 LSB keeps the noise under SQUELCH_CLOSE and lets the burst open the squelch
+        streams, truth = make_bursts(rng, offsets, es_n0_db, [int(point["frame_bytes"])] * 16, amplitude=60.0)
+        out, _ = run_backend(model, f"ser{run}", streams, ["--ramp-delta", point["ramp_delta"]])
+        bursts = parse_rows(out["bursts"], 4)
+        symbols = parse_rows(out["symbols"], 8)
+        decisions = parse_rows(out["decisions"], 8)
+        for channel, info in truth.items():
+            frame = info["frame"]
+            starts = bursts[bursts[:, 0] == channel]
+            first_sync = (fg.RAMP_SYMBOLS + fg.RRC_SPAN / 2 + info["delay"] + info["lead"]) * 4 + 16
+            before = np.flatnonzero(starts[:, 3] <= first_sync)
+            sym = symbols[symbols[:, 0] == channel]
+            dec = decisions[decisions[:, 0] == channel]
+            heads = np.flatnonzero(sym[:, 1] == 1)
+            # the stream of the latest start before the sync; its symbol 0 lies 13 to 16 periods before the start
+            match = [] if before.size == 0 else \
+                [n for n in range(heads.size) if 13 <= (starts[before[-1], 1] - sym[heads[n], 2]) % 256 <= 16]
+            if not match:
+                missing += 1
+                continue
+            start = starts[before[-1]]
+            low = heads[match[-1]]
+            high = heads[match[-1] + 1] if match[-1] + 1 < heads.size else sym.shape[0]
+            sym, dec = sym[low:high], dec[low:high]
+            bases = start[3] - (start[1] - sym[0, 2]) % 256 + np.concatenate([[0], np.cumsum(np.diff(sym[:, 2]) % 256)])
+            index = np.round((bases + (sym[:, 6] & 0x3FFF) / 16384 - 16) / 4 - fg.RRC_SPAN / 2 - info["delay"]
+                             - info["lead"]).astype(np.int64)
+            last_sync = np.flatnonzero(index == fg.RAMP_SYMBOLS + len(fg.SYNC_WORD) - 1)
+            if last_sync.size == 0 or last_sync[0] < 16:
+                missing += 1
+                continue
+            j = last_sync[0]
+            peak = np.sum(np.exp(2j * np.pi * dec[j - 15:j + 1, 4] / 65536) * np.conj(fm.SYNC_PHASORS))
+            shift = fm.sector_shift(peak, 2 * np.pi * dec[j, 5] / 65536)
+            sent = (frame.phases[1:] - frame.phases[:-1]) % 8
+            keep = (np.arange(index.size) >= 1) & (index >= fg.RAMP_SYMBOLS) & (index < frame.phases.size)
+            decided = (np.argsort(fm.SECTOR_TO_GRAY)[dec[keep, 3]] - shift) % 8
+            wrong = decided != sent[index[keep] - 1]
+            if np.convolve(wrong, np.ones(64), mode="valid").max() > 32:
+                slipped += 1
+                continue
+            errors += int(wrong.sum())
+            counted += int(wrong.size)
+    ser = errors / max(counted, 1)
+    print(f"  Es/N0 {es_n0_db} dB: bit-true SER {ser:.4e} ({errors}/{counted}), float {float_ser:.4e}, "
+          f"{missing} bursts not found, {slipped} slipped")
+    check(missing == 0, "every burst found")
+    check(counted >= 100000, "at least 10^5 symbols counted")
+    check(abs(ser / float_ser - 1) <= SER_AGREEMENT, f"bit-true SER within {SER_AGREEMENT:.0%} of the float figure")
+
+
 def test_speed(model):
     print("statistical run of 2x10^4 symbols")
     rng = np.random.default_rng(SEED + 4)
@@ -605,6 +677,7 @@ def main():
     test_ring_and_abort(model)
     test_float_receiver()
     test_payload_corrections(model)
+    test_ser_agreement(model)
     test_speed(model)
     if failures:
         print(f"FAIL: {len(failures)} checks of the models failed")
