@@ -113,7 +113,8 @@ def quantize(x):
 # Cases
 
 def case_channels():
-    words = 160 * WORDS_PER_PERIOD
+    # Past 256 periods, so the period index wraps
+    words = 272 * WORDS_PER_PERIOD
     scale = 1.45
     # raster, kind, amplitude, offset Hz, extra
     plan = [
