@@ -10,6 +10,8 @@ namespace {
 constexpr int CIC_STATE_W = 52;
 constexpr int CF_CLAMP_LOW = -262144;
 constexpr int CF_CLAMP_HIGH = 262079;
+constexpr int CF_FIRST_OUTPUT = 133;   // cycles from the decimation word to the first output
+constexpr int CF_JOB_CYCLES = 106;
 
 int sine_full(int m) {
   const int quadrant = (m >> 10) & 3;
@@ -197,7 +199,10 @@ void Frontend::push(const AdcWord& word, std::vector<CfSample>& out) {
   }
   tuner_.mix(word, config, tokens_);
   burst_.clear();
-  if (cic_.push(tokens_, burst_)) filter_.push_burst(burst_, out);
+  if (!cic_.push(tokens_, burst_)) return;
+  const size_t first = out.size();
+  filter_.push_burst(burst_, out);
+  for (size_t k = first; k < out.size(); k++) out[k].cycle = word.cycle + CF_FIRST_OUTPUT + CF_JOB_CYCLES * (k - first);
 }
 
 }  // namespace lrx

@@ -63,6 +63,7 @@ struct CfSample {
   int exponent = 0;
   int32_t i = 0;
   int32_t q = 0;
+  uint64_t cycle = 0;  // the cycle the front end emits it (set by Frontend)
 };
 
 struct MfSample {

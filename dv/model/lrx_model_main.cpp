@@ -26,7 +26,8 @@ const char* const USAGE =
     "  --enable MASK --phase-inc CH=VALUE --ramp-delta V --squelch-open V --squelch-close V\n"
     "  --squelch-hang V --bridge-time V --noise-shift V --sync-threshold V --search-length V\n"
     "  --ring-log2 CH=L|all=L --no-auto-free --dma-disable\n"
-    "  --station-offset N     station time of a sample = its cycle + N (default 41, the matched filter latency)\n"
+    "  --station-offset N     station time of a sample = its boundary cycle + N (default 41, the matched filter\n"
+    "                         latency); from ADC words the boundary cycle is the front end's output cycle\n"
     "outputs (text, one item a line, in production order):\n"
     "  --out-cf --out-mf --out-bursts --out-symbols --out-decisions --out-frame-tokens\n"
     "  --out-record-tokens --out-records --out-counters FILE\n"
@@ -326,8 +327,8 @@ int main(int argc, char** argv) {
       samples.clear();
       frontend.push(word, samples);
       for (const lrx::CfSample& s : samples) {
-        if (cf_out) std::fprintf(cf_out.get(), "%" PRIu64 " %d %d %d %d %d\n", word.cycle, s.channel, s.period, s.exponent, s.i, s.q);
-        if (run_backend) backend.push(s, word.cycle + uint64_t(options.station_offset));
+        if (cf_out) std::fprintf(cf_out.get(), "%" PRIu64 " %d %d %d %d %d\n", s.cycle, s.channel, s.period, s.exponent, s.i, s.q);
+        if (run_backend) backend.push(s, s.cycle + uint64_t(options.station_offset));
       }
     }
     backend.counters.input_overrun = frontend.input_overruns;

@@ -215,6 +215,22 @@ void test_input_check() {
     frontend.push(word, out);
   }
   check(frontend.input_overruns == 3, "three overruns counted");
+
+  // output cycles: the j-th output of a burst leaves 133 + 106 j cycles after its decimation word
+  lrx::Frontend timed;
+  timed.reset();
+  timed.config.enable = 0x8421;
+  std::vector<lrx::CfSample> samples;
+  for (uint64_t n = 0; n < 600; n++) {
+    lrx::AdcWord word;
+    word.cycle = 1000 + n * 15;
+    timed.push(word, samples);
+  }
+  const uint64_t decimation = 1000 + 599 * 15;
+  check(samples.size() == 4, "one output burst of four channels");
+  for (size_t k = 0; k < samples.size(); k++)
+    check(samples[k].cycle == decimation + 133 + 106 * k && samples[k].channel == 5 * int(k),
+          "output " + std::to_string(k) + " cycle and channel");
   // the spacing of 100/7 cycles of the binary input is never below 14
   for (uint64_t n = 1; n < 1000; n++) check(n * 100 / 7 - (n - 1) * 100 / 7 >= 14, "nominal spacing");
 }
