@@ -23,7 +23,7 @@ Part                What it does and checks
 Clock and reset     Steps one cycle at a time, drives ``i_station_time`` as
                     the cycle count plus a fixed base, checks that
                     ``o_pready``, ``o_awvalid``, ``o_wvalid``, ``o_bready`` and
-                    ``o_irq`` are low in every reset cycle after the first,
+                    ``o_irq`` are low in every cycle with ``i_rst_n`` low,
                     and stops on a watchdog or an RTL assertion.
 ADC source          Sends exactly 7 words in 100 cycles (spacing 14 or 15),
                     never stalls and keeps running through a reset. Words come
@@ -113,7 +113,9 @@ End-to-end test
 ===============
 
 ``test-e2e`` sends bursts built by the frame generator through the whole
-block and compares the records in host memory with what was sent. The input
+block and compares the records in host memory with what was sent and with
+the records of the bit-true model, which is fed with every ADC word the
+block accepts and configured at the same word boundaries. The input
 is described in ``dv/tests/cases/e2e_basic.txt``, written by
 ``dv/top/make_cases.py``. The ADC words are rebuilt from the case's fixed
 seed on every run and must match the SHA-256 recorded in the description.
@@ -132,6 +134,14 @@ on its header write.
 ==============================  ==============================================
 Check                           Expected value from
 ==============================  ==============================================
+Every header byte and the       The bit-true model's record (the data error
+payload                         bit and the header error slot excepted, since
+                                the model has no memory errors)
+Counters, summed over every     The model's counters, and from the frames:
+read                            locks, records, failed codewords and bus
+                                errors, no ring full, overrun or abort, at
+                                least one burst start per frame, all zero
+                                after the reset
 Header fields, channel,         The sent frame
 payload bytes, reserved zero
 Payload                         The sent payload, or for the failed codeword
@@ -150,19 +160,15 @@ Header write error              The slot is answered in ``RING_DONE`` without
                                 the sequence number, ``HDR_ERR`` and
                                 ``HDR_ERR_SEQ`` hold its channel, index and
                                 number, ``IRQ_STATUS.HEADER_ERROR`` is raised
-Counters                        Summed over every read: locks, records, failed
-                                codewords and bus errors per frame, no ring
-                                full, overrun or abort, bursts at least one
-                                per frame, all zero after the reset
 End state                       ``DMA_STATUS.IDLE`` set and ``RING_ALLOC``
                                 equal to ``RING_DONE`` on every ring
 ==============================  ==============================================
 
-The record fields that depend on the arithmetic of the chain (power, timing,
-frequency and time stamp to the cycle, corrected bytes, the burst count) are
-to be compared field by field with the bit-true model's records. The model
-does not cover the whole chain yet, so the test reports this comparison as
-not run and fails until it does.
+The model stamps a period with the station time of the cycle in which the
+period's decimation word was accepted plus 41 cycles. The specification does
+not yet say at which cycle of a period the station time is sampled, so the
+time stamp is the one field in which the model can differ from the block for
+a reason outside the design.
 
 Design review cases
 ===================

@@ -59,6 +59,7 @@ void AdcSource::drive(Bench &bench) {
 
   if (paced_now_) {
     const AdcWord word = next_word();
+    current_ = word;
     top.i_adc_valid = 1;
     top.i_adc_i = uint16_t(word.i);
     top.i_adc_q = uint16_t(word.q);
@@ -76,9 +77,11 @@ void AdcSource::drive(Bench &bench) {
     // took it would show a spike downstream
     early_now_ = true;
     early_countdown_ = -1;
+    current_.i = 20000;
+    current_.q = -20000;
     top.i_adc_valid = 1;
-    top.i_adc_i = uint16_t(int16_t(20000));
-    top.i_adc_q = uint16_t(int16_t(-20000));
+    top.i_adc_i = uint16_t(current_.i);
+    top.i_adc_q = uint16_t(current_.q);
     return;
   }
 
@@ -90,7 +93,11 @@ void AdcSource::drive(Bench &bench) {
 
 void AdcSource::sample(Bench &bench) {
   if (!paced_now_ && !early_now_) return;
-  if (bench.reset_low()) words_in_reset_++;
+  if (bench.reset_low()) {
+    words_in_reset_++;
+  } else if (observer_) {
+    observer_(bench.cycle(), current_);
+  }
   if (early_now_) {
     early_sent_++;
     early_cycles_.push_back(bench.cycle());

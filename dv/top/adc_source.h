@@ -25,6 +25,8 @@ class AdcSource : public Agent {
   bool load(const std::string &path);
   void set_words(std::vector<AdcWord> words) { words_ = std::move(words); }
   void set_generator(std::function<AdcWord(uint64_t)> generator) { generator_ = std::move(generator); }
+  // Called for every word sent outside reset, with its cycle
+  void set_observer(std::function<void(uint64_t, const AdcWord &)> observer) { observer_ = std::move(observer); }
 
   // The source runs from the first cycle after start() whatever the reset
   // does, as a real converter would. Words sent while i_rst_n is low are lost.
@@ -59,6 +61,8 @@ class AdcSource : public Agent {
 
   std::vector<AdcWord> words_;
   std::function<AdcWord(uint64_t)> generator_;
+  std::function<void(uint64_t, const AdcWord &)> observer_;
+  AdcWord current_;
   bool running_ = false;
   bool started_ = false;
   uint64_t first_cycle_ = 0;

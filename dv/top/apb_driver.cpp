@@ -114,7 +114,7 @@ void ApbDriver::sample(Bench &bench) {
   Vlrx_top &top = bench.top();
 
   if (bench.reset_low()) {
-    bench.check(!bench.reset_applied() || !top.o_pready, "o_pready is high during reset");
+    bench.check(!top.o_pready, "o_pready is high during reset");
     return;
   }
 

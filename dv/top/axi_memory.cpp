@@ -147,18 +147,14 @@ void AxiMemory::drive(Bench &bench) {
 void AxiMemory::sample(Bench &bench) {
   Vlrx_top &top = bench.top();
   if (bench.reset_low()) {
-    if (bench.reset_applied()) {
-      bench.check(!top.o_awvalid, "o_awvalid is high during reset");
-      bench.check(!top.o_wvalid, "o_wvalid is high during reset");
-      bench.check(!top.o_bready, "o_bready is high during reset");
-    }
+    bench.check(!top.o_awvalid, "o_awvalid is high during reset");
+    bench.check(!top.o_wvalid, "o_wvalid is high during reset");
+    bench.check(!top.o_bready, "o_bready is high during reset");
     aw_waiting_ = false;
     w_waiting_ = false;
     return;
   }
-  if (!bench.first_cycle_after_reset()) {
-    bench.check(top.o_bready, "o_bready is low while the block is out of reset");
-  }
+  bench.check(top.o_bready, "o_bready is low while the block is out of reset");
 
   // Data first, so a burst whose address is taken in this cycle is not yet
   // counted as issued

@@ -68,7 +68,7 @@ void Bench::step(uint64_t count) {
     top_->eval();
     context_->timeInc(1);
     for (Agent *agent : agents_) agent->sample(*this);
-    if (reset_applied()) check(!top_->o_irq, "o_irq is high during reset");
+    if (reset_low()) check(!top_->o_irq, "o_irq is high during reset");
 
     top_->i_clk = 1;
     top_->eval();

@@ -121,6 +121,7 @@ Record Host::parse(int channel, uint16_t index) {
   record.ring_index = index;
   record.found_cycle = bench_.cycle();
   auto u16 = [&](int offset) { return uint16_t(memory_.read8(slot + offset) | memory_.read8(slot + offset + 1) << 8); };
+  for (int n = 0; n < kHeaderBytes; n++) record.header[n] = memory_.read8(slot + n);
   record.time_stamp = memory_.read64(slot + 0);
   record.length = u16(8);
   record.frame_type = memory_.read8(slot + 10);

@@ -31,6 +31,7 @@ struct Record {
   uint16_t reserved = 0;
   uint32_t sequence = 0;
 
+  std::array<uint8_t, 32> header{};
   std::vector<uint8_t> payload;
 
   int close_status() const { return status & 3; }

@@ -2,6 +2,7 @@
 #include <cmath>
 #include <cstdio>
 #include <map>
+#include <memory>
 #include <string>
 
 #include "adc_source.h"
@@ -10,6 +11,7 @@
 #include "bench.h"
 #include "case_file.h"
 #include "host.h"
+#include "lrx_model.h"
 #include "lrx_regs.h"
 
 namespace {
@@ -38,6 +40,64 @@ struct Counts {
   uint32_t value[kCounters] = {};
 };
 
+// The model stamps a sample with the cycle of the ADC word that completed its
+// period plus the matched filter latency it assumes, as its own driver does
+constexpr uint64_t kModelStationOffset = 41;
+
+const char *header_field(int offset) {
+  static const struct {
+    int end;
+    const char *name;
+  } fields[] = {{8, "time stamp"},  {10, "length"},      {11, "frame type"},       {12, "frame sequence"},
+                {13, "channel"},    {14, "status"},      {16, "power"},            {18, "timing"},
+                {20, "frequency"},  {22, "corrected"},   {24, "failed codewords"}, {26, "payload bytes"},
+                {28, "reserved"},   {32, "sequence"}};
+  for (const auto &field : fields) {
+    if (offset < field.end) return field.name;
+  }
+  return "?";
+}
+
+// Bit-true model of the whole chain, fed with every ADC word the block takes
+// and configured at the same word boundaries as the block
+class ChainModel {
+ public:
+  void reset(const CaseFile &cases) {
+    frontend_.reset();
+    frontend_.config = lrx::FrontendConfig{};
+    lrx::BackendConfig config;
+    config.enable = 0;
+    config.dma.enable = false;
+    for (const CaseChannel &channel : cases.channels) config.dma.ring_log2_slots[channel.number] = channel.ring_log2;
+    backend_ = std::make_unique<lrx::Backend>(config);
+  }
+  void set_phase_increment(int channel, uint32_t value) { frontend_.config.phase_increment[channel] = value; }
+  void set_enable(uint16_t mask) {
+    frontend_.config.enable = mask;
+    backend_->set_enable(mask);
+  }
+  void set_dma(bool enable) { backend_->set_dma_enable(enable); }
+  void push(uint64_t cycle, const AdcWord &word) {
+    lrx::AdcWord input;
+    input.cycle = cycle;
+    input.i = word.i;
+    input.q = word.q;
+    samples_.clear();
+    frontend_.push(input, samples_);
+    for (const lrx::CfSample &sample : samples_) {
+      backend_->push(sample, Bench::kStationTimeBase + cycle + kModelStationOffset);
+    }
+  }
+  const std::vector<lrx::Record> &records() const { return backend_->records; }
+  const lrx::Counters &counters() const { return backend_->counters; }
+  uint64_t input_overruns() const { return frontend_.input_overruns; }
+
+ private:
+  lrx::Frontend frontend_;
+  std::unique_ptr<lrx::Backend> backend_;
+  std::vector<lrx::CfSample> samples_;
+};
+
 class E2eTest {
  public:
   E2eTest(int argc, char **argv, const CaseFile &cases, const std::string &adc_path)
@@ -62,6 +122,8 @@ class E2eTest {
     memory_.set_data_stalls(data);
     memory_.set_response_stalls(response);
     memory_.set_error_rule([this](const AxiBurst &burst) { return error_wanted(burst); });
+    adc_.set_observer([this](uint64_t cycle, const AdcWord &word) { model_.push(cycle, word); });
+    model_.reset(case_);
   }
 
   int run() {
@@ -79,7 +141,6 @@ class E2eTest {
     finish_phase();
 
     final_checks();
-    bench_.not_run("record comparison with the bit-true model: the model does not cover the whole chain yet");
     return bench_.finish();
   }
 
@@ -148,12 +209,20 @@ class E2eTest {
     for (const CaseChannel &channel : case_.channels) {
       host_.setup_ring(channel.number, ring_base(channel.number), channel.ring_log2);
       apb_.write_ok(LRX_PHASE_INC(channel.number), channel.phase_increment);
+      model_.set_phase_increment(channel.number, channel.phase_increment);
       enable |= 1u << channel.number;
     }
     apb_.write_ok(LRX_IRQ_ENABLE, LRX_IRQ_STATUS_RECORDS_MASK | LRX_IRQ_STATUS_HEADER_ERROR_MASK |
                                       LRX_IRQ_STATUS_BUS_ERROR_MASK | LRX_IRQ_STATUS_INPUT_OVERRUN_MASK);
     host_.enable_dma(true);
+    model_.set_dma(true);
+
+    // The tuner samples the enables in the eight cycles after a word, so the
+    // write lands between words and the model switches at the same word
+    while (adc_.cycles_to_next_word() != 3) bench_.step();
     apb_.write_ok(LRX_CHAN_ENABLE, enable);
+    bench_.check(adc_.cycles_to_next_word() == 1, "channel enable not placed between two ADC words");
+    model_.set_enable(uint16_t(enable));
   }
 
   void service() {
@@ -234,12 +303,93 @@ class E2eTest {
       bench_.note("phase %d channel %d:%s", phase_, channel.number, line.c_str());
     }
     check_records();
+    compare_with_model();
+  }
+
+  bool header_error_slot(int channel, int ring_index) const {
+    for (const CaseFrame &frame : case_.frames) {
+      if (frame.phase == phase_ && frame.error == "header" && frame.channel == channel &&
+          frame_ring_index(frame) == ring_index) {
+        return true;
+      }
+    }
+    return false;
+  }
+
+  // Every record and counter against the bit-true model. The model knows
+  // nothing of the memory's error responses: it has a record where a header
+  // write failed, and no data error bit.
+  void compare_with_model() {
+    const lrx::Counters &model = model_.counters();
+    const std::array<uint64_t, lrx::NUM_CHANNELS> *model_counts[kCounters] = {
+        &model.bursts,  &model.locks,   &model.records, &model.crc_fail,  &model.cand_overflow,
+        &model.ring_full, &model.overrun, &model.aborted, &model.failed_cw, &model.bus_error};
+    for (const CaseChannel &channel : case_.channels) {
+      for (int n = 0; n < kCounters - 1; n++) {
+        const uint64_t expected = (*model_counts[n])[channel.number];
+        const uint32_t value = totals_[phase_][channel.number].value[n];
+        bench_.check(value == expected, "phase %d: %s[%d] is %u, the model counts %llu", phase_, kCounterNames[n],
+                     channel.number, value, (unsigned long long)expected);
+      }
+    }
+    bench_.check(model_.input_overruns() == 0, "the model dropped %llu ADC words",
+                 (unsigned long long)model_.input_overruns());
+
+    int compared = 0;
+    for (const CaseChannel &channel : case_.channels) {
+      std::vector<const lrx::Record *> expected;
+      for (const lrx::Record &record : model_.records()) {
+        if (record.channel == channel.number && !header_error_slot(record.channel, record.ring_index)) {
+          expected.push_back(&record);
+        }
+      }
+      const std::vector<Record> &found = host_.records(channel.number);
+      bench_.check(found.size() == expected.size(), "phase %d channel %d: %zu records, the model has %zu", phase_,
+                   channel.number, found.size(), expected.size());
+      for (size_t n = 0; n < found.size() && n < expected.size(); n++) {
+        const Record &record = found[n];
+        const lrx::Record &reference = *expected[n];
+        bench_.check(int(record.ring_index) == reference.ring_index, "channel %d record %zu: ring index %u, model %d",
+                     channel.number, n, record.ring_index, reference.ring_index);
+        if (reference.bytes.size() < size_t(Host::kHeaderBytes)) {
+          bench_.error("channel %d record %zu: the model's record has no header", channel.number, n);
+          continue;
+        }
+        std::string differences;
+        for (int offset = 0; offset < Host::kHeaderBytes; offset++) {
+          uint8_t mask = 0xFF;
+          if (offset == 13 && record.data_error()) mask = 0xFB;
+          if ((record.header[offset] & mask) == (reference.bytes[offset] & mask)) continue;
+          const std::string name = header_field(offset);
+          if (differences.find(name) == std::string::npos) differences += " " + name;
+        }
+        if (!record.data_error()) {
+          const size_t payload = reference.bytes.size() - Host::kHeaderBytes;
+          bool same = record.payload.size() == payload;
+          for (size_t k = 0; same && k < payload; k++) same = record.payload[k] == reference.bytes[Host::kHeaderBytes + k];
+          if (!same) differences += " payload";
+        }
+        if (!differences.empty()) {
+          std::string model_header;
+          for (int offset = 0; offset < Host::kHeaderBytes; offset++) {
+            char byte[4];
+            std::snprintf(byte, sizeof byte, "%02x", reference.bytes[offset]);
+            model_header += byte;
+          }
+          bench_.error("channel %d record %zu differs from the model in:%s (%s; model header %s)", channel.number, n,
+                       differences.c_str(), record.describe().c_str(), model_header.c_str());
+        }
+        compared++;
+      }
+    }
+    bench_.note("phase %d: %d records compared with the model", phase_, compared);
   }
 
   void reset_in_traffic() {
     bench_.note("reset with %d bursts outstanding", memory_.outstanding());
     bench_.set_reset(true);
     bench_.step(uint64_t(case_.reset_cycles));
+    model_.reset(case_);
     host_.block_reset();
     phase_records_.push_back(host_.all_records());
     host_.forget_records();
@@ -382,6 +532,7 @@ class E2eTest {
   AxiMemory memory_;
   Host host_;
   const CaseFile &case_;
+  ChainModel model_;
   int phase_ = 0;
   uint64_t origin_word_ = 0;
   uint64_t phase_origin_[3] = {};
