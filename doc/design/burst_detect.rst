@@ -36,7 +36,7 @@ o_squelch_open           out        chan_mask_t      Squelch state per channel
 =======================  =========  ===============  ===========================================
 
 The configuration inputs are sampled when a sample uses them and may change at
-any time. The defaults of the register block are ``RAMP_DELTA`` 0x600 (18 dB),
+any time. The defaults of the register block are ``RAMP_DELTA`` 0x4C0 (14.3 dB),
 ``SQUELCH_OPEN`` 0x1000, ``SQUELCH_CLOSE`` 0xE00, ``SQUELCH_HANG`` 16,
 ``BRIDGE_TIME`` 256 and ``NOISE_SHIFT`` 8, and the tests use these values
 unless a test says otherwise.
@@ -71,26 +71,48 @@ four samples, the current one included::
 
 The noise floor ``N`` is kept as a 32-bit unsigned accumulator ``acc`` with 16
 fraction bits, ``N = acc >> 16``. Let ``n`` be the number of samples of the
-channel processed before the current one since the last enable (saturating at
-64, the warm-up). Then, with ``squelch`` the squelch state after this sample's
-update and ``above`` as defined below::
+channel processed before the current one since the last enable or reset
+(saturating at 128). Then, with ``squelch`` the squelch state after this
+sample's update and ``above`` as defined below::
 
-    if n < 3:                            acc unchanged (0 after enable)
-    elif n == 3:                         acc = s << 16            (seed)
+    if n < 64:                           acc unchanged (0 after enable)
+    elif n < 128:                        acc = acc + (p << 10)    (seed)
     elif squelch open:                   acc unchanged            (frozen)
     else:
         sh = noise_shift
-        if n < 64:  sh = min(sh, 4)      (fast settling during warm-up)
         if above:   sh = sh + 4          (slow rise under a signal)
         acc = acc + (((s << 16) - acc) >>> sh)
 
 The difference is a signed 33-bit value and ``>>>`` rounds toward minus
-infinity. The floor therefore follows the noise with the time constant
-``2**noise_shift`` samples while the squelch is closed, rises only 16 times
-more slowly while the short-term power is above the ramp threshold, and does
-not move at all while the squelch is open. A burst at enable time seeds the
-floor high, and the floor then decays with the normal time constant after the
-burst.
+infinity. The seed uses the log power ``p`` of the sample itself, not ``s``,
+so after the channel's 128th sample ``acc`` holds exactly 65,536 times the
+mean log power of its samples 65 to 128 (counting from 1), and ``N`` is that
+mean rounded down. The seed ignores the squelch. From then on the floor
+follows the noise with the time constant ``2**noise_shift`` samples while the
+squelch is closed, rises only 16 times more slowly while the short-term power
+is above the ramp threshold, and does not move at all while the squelch is
+open.
+
+We skip the first 64 samples because they do not hold the real input level.
+The matched filter starts with an empty history and needs 33 samples to fill
+it. After a channel enable the front end also emits 16 periods of zeros from
+its normalization delay line, and its FIR needs about 24 periods to fill, so
+the matched filter output reaches the noise level of the antenna input after
+about 50 samples. A floor seeded earlier lies far below the noise and rises
+only at the slow rate, because the noise is then above the threshold, and
+every noise peak during that climb can start a burst.
+
+On Gaussian noise the seed lies within about 0.36 log2 units (1.1 dB rms) of
+the floor that the tracking settles to later, close enough to start the normal
+tracking right away. We tried a shorter seed followed by fast tracking
+instead, but a fast floor chases the ramp of a burst that arrives just after
+the warm-up and misses about one in ten of them. A burst present during the
+seed window seeds the floor high, and the floor then decays with the normal
+time constant once the squelch has closed.
+
+While the seed is summed, ``N`` is only a partial mean, which does no harm
+because ``above`` is 0 then. The sum stays below ``64 * 11775 * 1024``, well
+inside 32 bits.
 
 Squelch
 -------
@@ -113,9 +135,10 @@ enabled channel.
 Ramp detection and arming
 -------------------------
 
-The ramp condition is ``above = s > N + ramp_delta`` (17-bit compare, ``N``
-before this sample's update). The detector fires on the sample where ``above``
-becomes true, so a burst that stays above the threshold can start only once::
+The ramp condition is ``above = warm and s > N + ramp_delta`` (17-bit compare,
+``N`` before this sample's update, ``warm`` as below), so ``above`` is 0 during
+the warm-up. The detector fires on the sample where ``above`` becomes true, so
+a burst that stays above the threshold can start only once::
 
     fire = armed and above and not above_prev
 
@@ -123,7 +146,7 @@ becomes true, so a burst that stays above the threshold can start only once::
 enable). A channel is armed by the first of its samples that meets the rule
 below, and ``armed`` is then held until the channel fires::
 
-    warm      = n >= 64
+    warm      = n >= 128
     arm_rule  = not frame_open ? (squelch closed after this sample) or release_pending
                                : quiet >= max(bridge_time, 1)
     armed     = fire ? 0 : armed or (warm and arm_rule)
@@ -139,9 +162,47 @@ the channel on every sample, and the release after a frame would restart the
 burst it just ended. With the rule, the channel needs the short-term power to
 cross the threshold from below.
 
-The warm-up is 64 samples (16 symbols) after reset or channel enable. The
-first sample that can arm the channel is its 65th, so the earliest burst start
-is on the channel's 66th sample.
+The warm-up is 128 samples (32 symbols, about 3 ms) after reset or channel
+enable. The first sample that can arm the channel is its 129th, so the
+earliest burst start is on the channel's 130th sample. A retune clears
+nothing here, and the floor follows the new noise level with its normal time
+constant.
+
+Threshold and false starts
+--------------------------
+
+The floor is the mean log power of the noise, which for complex Gaussian noise
+lies 2.5 dB below its mean power, and ``s`` scatters around it with a long
+upper tail. ``RAMP_DELTA`` therefore trades noise crossings against missed
+ramps. A burst at Es/N0 = 15 dB (the signal power 15 dB above the noise power
+in the symbol bandwidth) lifts ``s`` only about 17.5 dB (5.8 log2 units) above
+the floor, so with ``RAMP_DELTA`` 0x600 (18 dB) about half of such bursts
+start later than their sixth symbol or not at all.
+
+The unit's directed tests drive white noise through the matched filter
+coefficients from an empty history, and bursts with the frame's ramp, over 16
+channels. The noise runs count the burst starts in 321,500 channel samples,
+and the burst runs record the symbol on which each of 400 bursts at
+Es/N0 = 15 dB on 15 LSB rms noise starts.
+
+===========================  =======  =======  =======  =======
+Input                        0x400    0x4C0    0x500    0x600
+===========================  =======  =======  =======  =======
+Noise, 3 LSB rms             5        0        0        0
+Noise, 15 LSB rms            5        0        0        0
+Noise, 100 LSB rms           0        0        0        0
+Noise, 100 LSB rms, +0x800   6        0        0        0
+Bursts started by symbol 5            400      400      211
+===========================  =======  =======  =======  =======
+
+The levels are rms values of the complex noise at the channel-filter
+boundary with exponent 0. At 100 LSB rms the noise holds the default squelch
+open most of the time, which keeps the channel disarmed, so that level is also
+run with both squelch levels raised by 0x800. At 0x4C0 every burst started
+within its four ramp symbols, nearly all on symbol 1 or 2, where symbol ``k``
+counts from the matched filter output at the centre of ramp symbol ``k``. The
+default of ``RAMP_DELTA`` is 0x4C0 for these
+reasons.
 
 Burst start
 -----------
@@ -160,7 +221,7 @@ Register            Width  Meaning
 ==================  =====  ======================================================
 history             3x16   Log powers of the last three samples
 noise               32     Noise floor accumulator, 16.16
-count               7      Samples since enable, saturating at 64
+count               8      Samples since enable, saturating at 128
 squelch             1      Squelch open
 below               16     Consecutive samples below the close level
 quiet               16     Consecutive samples with the squelch closed
@@ -193,3 +254,4 @@ Assertions
 * No ``i_valid`` while a sample is still in the pipeline.
 * A channel fires only when it was armed, and it is disarmed after firing.
 * The log power and the noise floor never exceed the largest log power (11775).
+* The noise floor is 0 until the seed starts.

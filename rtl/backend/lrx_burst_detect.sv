@@ -36,10 +36,10 @@ module lrx_burst_detect
   localparam int DIFF_W = NOISE_W + 1;
   localparam int SHIFT_W = 5;
   localparam int COUNT_W = 16;
-  localparam int WARMUP = 64;
-  localparam int WARM_W = 7;
-  localparam int SEED_INDEX = 3;
-  localparam int WARMUP_SHIFT = 4;
+  localparam int SEED_START = 64;
+  localparam int WARMUP = 128;
+  localparam int WARM_W = 8;
+  localparam int SEED_SCALE = 10;
   localparam int SLOW_EXTRA_SHIFT = 4;
   localparam int PIPE_STAGES = 7;
   localparam logic [POWER_W-1:0] MAX_POWER = POWER_W'(256 * 45 + 255);
@@ -48,10 +48,9 @@ module lrx_burst_detect
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [NOISE_W-1:0] noise_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic {
     NOISE_HOLD,
-    NOISE_SEED,
-    NOISE_TRACK
+    NOISE_STEP
   } noise_mode_e;
 
   // Stage 1: input
@@ -110,7 +109,6 @@ module lrx_burst_detect
   noise_mode_e                      s7_mode_r;
   logic signed [        DIFF_W-1:0] s7_diff_r;
   logic        [       SHIFT_W-1:0] s7_shift_r;
-  noise_t                           s7_seed_r;
 
   // Per-channel state
   power_t                           history_r         [NUM_CHANNELS] [3];
@@ -125,6 +123,9 @@ module lrx_burst_detect
 
   // Stage 7 decisions for the channel in stage 6
   warm_count_t                      warm_now;
+  logic                             warm;
+  logic                             seeding;
+  logic                             floor_seeded;
   power_t                           floor_now;
   logic        [         POWER_W:0] threshold;
   logic                             above;
@@ -138,6 +139,7 @@ module lrx_burst_detect
   logic        [       SHIFT_W-1:0] shift_nxt;
   logic signed [        DIFF_W-1:0] diff_nxt;
   noise_t                           target;
+  noise_t                           seed_step;
   count_t                           hang_limit;
   count_t                           bridge_limit;
   logic                             s6_accept;
@@ -222,9 +224,11 @@ module lrx_burst_detect
   // Squelch, ramp and arming
   assign s6_accept = s6_valid_r && i_enable[s6_channel_r];
   assign warm_now = warm_r[s6_channel_r];
+  assign warm = warm_now == WARM_W'(WARMUP);
+  assign seeding = warm_now >= WARM_W'(SEED_START) && !warm;
   assign floor_now = noise_r[s6_channel_r][NOISE_W-1-:POWER_W];
   assign threshold = {1'b0, floor_now} + {1'b0, i_ramp_delta};
-  assign above = {1'b0, s6_short_r} > threshold;
+  assign above = warm && ({1'b0, s6_short_r} > threshold);
   assign hang_limit = (i_squelch_hang == '0) ? count_t'(1) : i_squelch_hang;
   assign bridge_limit = (i_bridge_time == '0) ? count_t'(1) : i_bridge_time;
 
@@ -264,25 +268,27 @@ module lrx_burst_detect
     end else begin
       arm_rule = quiet_nxt >= bridge_limit;
     end
-    armed_nxt = !fire && (armed_r[s6_channel_r] || (warm_now == WARM_W'(WARMUP) && arm_rule));
+    armed_nxt = !fire && (armed_r[s6_channel_r] || (warm && arm_rule));
   end
 
-  // Noise floor mode and shift
-  assign target   = {s6_short_r, NOISE_FRAC_W'(0)};
-  assign diff_nxt = $signed({1'b0, target}) - $signed({1'b0, noise_r[s6_channel_r]});
+  // Noise floor step
+  // The seed sums the log powers of samples 64 to 127 scaled by 2**10, so the
+  // floor holds their exact mean once they are in. Earlier samples still carry
+  // the empty matched filter history and the front end's start-up zeros.
+  assign target    = {s6_short_r, NOISE_FRAC_W'(0)};
+  assign seed_step = noise_t'({s6_log_r, SEED_SCALE'(0)});
+  assign floor_seeded = warm && !squelch_nxt;
 
   always_comb begin
-    mode_nxt  = NOISE_TRACK;
+    mode_nxt  = NOISE_HOLD;
+    diff_nxt  = $signed({1'b0, target}) - $signed({1'b0, noise_r[s6_channel_r]});
     shift_nxt = SHIFT_W'(i_noise_shift);
-    if (warm_now < WARM_W'(SEED_INDEX)) begin
-      mode_nxt = NOISE_HOLD;
-    end else if (warm_now == WARM_W'(SEED_INDEX)) begin
-      mode_nxt = NOISE_SEED;
-    end else if (squelch_nxt) begin
-      mode_nxt = NOISE_HOLD;
-    end
-    if (warm_now < WARM_W'(WARMUP) && i_noise_shift > 4'(WARMUP_SHIFT)) begin
-      shift_nxt = SHIFT_W'(WARMUP_SHIFT);
+    if (seeding) begin
+      mode_nxt  = NOISE_STEP;
+      diff_nxt  = $signed({1'b0, seed_step});
+      shift_nxt = '0;
+    end else if (floor_seeded) begin
+      mode_nxt = NOISE_STEP;
     end
     if (above) begin
       shift_nxt = shift_nxt + SHIFT_W'(SLOW_EXTRA_SHIFT);
@@ -294,7 +300,6 @@ module lrx_burst_detect
     s7_mode_r    <= mode_nxt;
     s7_diff_r    <= diff_nxt;
     s7_shift_r   <= shift_nxt;
-    s7_seed_r    <= target;
   end
 
   assign s7_accept = s7_valid_r && i_enable[s7_channel_r];
@@ -341,13 +346,8 @@ module lrx_burst_detect
           end else if (i_release.valid && i_release.channel == chan_t'(channel)) begin
             release_pending_r[channel] <= 1'b1;
           end
-          if (s7_accept && s7_channel_r == chan_t'(channel)) begin
-            unique case (s7_mode_r)
-              NOISE_SEED: noise_r[channel] <= s7_seed_r;
-              NOISE_TRACK:
-              noise_r[channel] <= noise_r[channel] + NOISE_W'(s7_diff_r >>> s7_shift_r);
-              default: noise_r[channel] <= noise_r[channel];
-            endcase
+          if (s7_accept && s7_channel_r == chan_t'(channel) && s7_mode_r == NOISE_STEP) begin
+            noise_r[channel] <= noise_r[channel] + NOISE_W'(s7_diff_r >>> s7_shift_r);
           end
         end
       end
@@ -396,6 +396,11 @@ module lrx_burst_detect
   floor_range_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s6_valid_r |-> floor_now <= MAX_POWER)
   else $error("lrx_burst_detect: noise floor out of range");
+
+  floor_unseeded_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   s6_accept && warm_now <= WARM_W'(SEED_START) |-> noise_r[s6_channel_r] == '0)
+  else $error("lrx_burst_detect: noise floor moved before its seed");
 
   log_range_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s5_valid_r |-> s5_log_r <= MAX_POWER)

@@ -13,6 +13,7 @@
 #include <string>
 #include <vector>
 
+#include "../../model/lrx_tables.h"
 #include "Vlrx_burst_detect.h"
 
 namespace {
@@ -22,6 +23,8 @@ constexpr int kSpacing = 40;
 constexpr int kEventLatency = 7;
 constexpr int kEvalCycle = 6;  // cycles after i_valid in which the state is written
 constexpr uint64_t kWatchdog = 50000000;
+constexpr int kSeedStart = 64;
+constexpr int kWarmUp = 128;
 
 int failures = 0;
 
@@ -31,7 +34,7 @@ void fail(const std::string &msg) {
 }
 
 struct Config {
-  int ramp_delta = 0x600;
+  int ramp_delta = 0x4C0;
   int squelch_open = 0x1000;
   int squelch_close = 0xE00;
   int squelch_hang = 16;
@@ -73,8 +76,9 @@ struct ChannelModel {
     history[1] = history[0];
     history[0] = p;
     int n = count;
+    bool warm = n >= kWarmUp;
     int floor_now = (int)(acc >> 16);
-    bool above = s > floor_now + cfg.ramp_delta;
+    bool above = warm && s > floor_now + cfg.ramp_delta;
 
     // Squelch
     if (!squelch) {
@@ -95,24 +99,22 @@ struct ChannelModel {
 
     // Ramp and arming
     bool fire = armed && above && !above_prev;
-    bool warm = n >= 64;
     bool rule = !frame_open ? (!squelch || release_pending) : quiet >= std::max(cfg.bridge_time, 1);
     armed = fire ? false : (armed || (warm && rule));
     above_prev = above;
     release_pending = false;
 
-    // Noise floor
-    if (n < 3) {
-    } else if (n == 3) {
-      acc = (uint32_t)s << 16;
+    // Noise floor: seeded from the mean log power of samples 64 to 127
+    if (n < kSeedStart) {
+    } else if (n < kWarmUp) {
+      acc += (uint32_t)p << 10;
     } else if (!squelch) {
       int sh = cfg.noise_shift;
-      if (n < 64) sh = std::min(sh, 4);
       if (above) sh += 4;
       int64_t diff = ((int64_t)s << 16) - (int64_t)acc;
       acc = (uint32_t)((int64_t)acc + (diff >> sh));
     }
-    count = std::min(count + 1, 64);
+    count = std::min(count + 1, kWarmUp);
     power = s;
     return fire;
   }
@@ -181,6 +183,76 @@ void add_burst(std::vector<std::pair<double, double>> &x, int64_t start, int64_t
     double ph = phase(rng);
     x[n].first += a * std::cos(ph);
     x[n].second += a * std::sin(ph);
+  }
+}
+
+// Matched filter of the Design specification for exponent-0 input, starting
+// from an empty history
+class MatchedFilter {
+ public:
+  Sample push(int i, int q) {
+    history_.push_back({i, q});
+    int64_t acc_i = 0;
+    int64_t acc_q = 0;
+    int filled = (int)history_.size();
+    for (int k = 0; k < (int)lrx::MF_COEF.size() && k < filled; k++) {
+      acc_i += (int64_t)lrx::MF_COEF[k] * history_[filled - 1 - k].first;
+      acc_q += (int64_t)lrx::MF_COEF[k] * history_[filled - 1 - k].second;
+    }
+    auto round = [](int64_t acc) { return (int)std::clamp<int64_t>((acc + 8192) >> 14, -32768, 32767); };
+    return {0, round(acc_i), round(acc_q)};
+  }
+
+ private:
+  std::vector<std::pair<int, int>> history_;
+};
+
+int cf_mantissa(double v) { return (int)std::clamp(std::nearbyint(v), -2048.0, 2047.0); }
+
+// Channel-filter samples through the matched filter. The filter restarts at
+// every index in restarts, and the front end's 16 zero periods follow a
+// restart when with_zeros is set.
+std::vector<Sample> through_matched_filter(const std::vector<std::pair<double, double>> &cf, double noise_rms,
+                                           const std::vector<int64_t> &restarts, bool with_zeros,
+                                           std::mt19937_64 &rng) {
+  std::normal_distribution<double> gauss(0.0, noise_rms / std::sqrt(2.0));
+  std::vector<Sample> out(cf.size());
+  MatchedFilter filter;
+  int64_t since_restart = 0;
+  for (size_t n = 0; n < cf.size(); n++) {
+    if (std::find(restarts.begin(), restarts.end(), (int64_t)n) != restarts.end()) {
+      filter = MatchedFilter();
+      since_restart = 0;
+    }
+    double re = cf[n].first + gauss(rng);
+    double im = cf[n].second + gauss(rng);
+    if (with_zeros && since_restart < 16) re = im = 0.0;
+    out[n] = filter.push(cf_mantissa(re), cf_mantissa(im));
+    since_restart++;
+  }
+  return out;
+}
+
+// A frame-like burst at the channel-filter boundary: the four ramp symbols of
+// the frame format, then random D8PSK symbols, shaped by the matched filter
+// pulse. Symbol k is centred on index start + 16 + 4k.
+void add_d8psk_burst(std::vector<std::pair<double, double>> &x, int64_t start, int symbols, double amplitude,
+                     std::mt19937_64 &rng) {
+  double norm = 0.0;
+  for (int32_t c : lrx::MF_COEF) norm += (double)c * c;
+  norm = std::sqrt(norm);
+  int phase = (int)(rng() % 8);
+  for (int k = 0; k < symbols; k++) {
+    double level = k < 4 ? std::pow(std::sin(M_PI * (k + 1) / 8.0), 2) : 1.0;
+    if (k >= 4) phase = (phase + (int)(rng() % 8)) % 8;
+    double re = amplitude * level * std::cos(M_PI * phase / 4.0);
+    double im = amplitude * level * std::sin(M_PI * phase / 4.0);
+    for (int j = 0; j < (int)lrx::MF_COEF.size(); j++) {
+      int64_t n = start + 4 * k + j;
+      if (n >= (int64_t)x.size()) break;
+      x[n].first += re * lrx::MF_COEF[j] / norm;
+      x[n].second += im * lrx::MF_COEF[j] / norm;
+    }
   }
 }
 
@@ -379,10 +451,16 @@ void expect_count(const Bench &bench, int channel, int64_t from, int64_t to, int
 int main(int argc, char **argv) {
   std::string scenario = "ramp";
   uint64_t seed = 1;
+  double level = 15.0;
+  int ramp = Config().ramp_delta;
+  int squelch_offset = 0;
   for (int a = 1; a < argc; a++) {
     std::string arg = argv[a];
     if (arg.rfind("+scenario=", 0) == 0) scenario = arg.substr(10);
     if (arg.rfind("+seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 6, nullptr, 10);
+    if (arg.rfind("+level=", 0) == 0) level = std::strtod(arg.c_str() + 7, nullptr);
+    if (arg.rfind("+ramp=", 0) == 0) ramp = (int)std::strtol(arg.c_str() + 6, nullptr, 0);
+    if (arg.rfind("+squelch_offset=", 0) == 0) squelch_offset = (int)std::strtol(arg.c_str() + 16, nullptr, 0);
   }
   Verilated::commandArgs(argc, argv);
   std::mt19937_64 rng(seed * 1000003 + 11);
@@ -475,6 +553,116 @@ int main(int argc, char **argv) {
     bench.run(length);
     std::printf("reset: %zu burst starts\n", bench.got.size());
     if (bench.got.size() < 8) fail("too few burst starts to be a test");
+  } else if (scenario == "false_start") {
+    // White noise at the channel-filter boundary through the matched filter from
+    // its empty history, 20,000 samples per channel. Odd channels start with the
+    // front end's 16 zero periods, and channel 5 is disabled and enabled again.
+    const int64_t length = 20100;
+    const int64_t off_from = 10000;
+    const int64_t off_to = 10100;
+    bench.enable = 0xFFFF;
+    bench.cfg.ramp_delta = ramp;
+    bench.cfg.squelch_open += squelch_offset;
+    bench.cfg.squelch_close += squelch_offset;
+    std::vector<double> seed_error;
+    for (int c = 0; c < kChannels; c++) {
+      std::vector<std::pair<double, double>> silence(length, {0.0, 0.0});
+      std::vector<int64_t> restarts = {0};
+      if (c == 5) restarts.push_back(off_to);
+      bench.signal[c] = through_matched_filter(silence, level, restarts, c % 2 == 1 || c == 5, rng);
+
+      // Seed against the settled floor, from the model
+      ChannelModel model;
+      double settled = 0.0;
+      int seeded = 0;
+      for (int64_t n = 0; n < off_from; n++) {
+        int power = 0;
+        model.step(bench.signal[c][n], bench.cfg, false, power);
+        if (n == kWarmUp - 1) seeded = (int)(model.acc >> 16);
+        if (n >= off_from / 2) settled += (double)(model.acc >> 16) / (off_from / 2);
+      }
+      seed_error.push_back((seeded - settled) / 256.0);
+    }
+    bench.enable_at = [=](int64_t n) -> uint32_t {
+      return (n >= off_from && n < off_to) ? 0xFFFF & ~(1u << 5) : 0xFFFF;
+    };
+    bench.run(length);
+    double mean = 0.0;
+    double square = 0.0;
+    for (double e : seed_error) {
+      mean += e / seed_error.size();
+      square += e * e / seed_error.size();
+    }
+    std::printf("false_start: %.0f LSB rms, RAMP_DELTA 0x%X, squelch +0x%X: %zu false burst starts in %lld "
+                "channel samples%s\n",
+                level, ramp, squelch_offset, bench.got.size(), (long long)(kChannels * length - (off_to - off_from)),
+                ramp >= Config().ramp_delta ? "" : " (count not checked below the default)");
+    std::printf("false_start: seeded floor minus settled floor %.2f mean, %.2f rms (log2 units)\n", mean,
+                std::sqrt(square));
+    if (ramp >= Config().ramp_delta && !bench.got.empty())
+      fail("false burst start on noise at or above the default threshold");
+  } else if (scenario == "detect") {
+    // 25 bursts per channel at the given Es/N0, the first right after the
+    // warm-up. Every burst must start within its first six symbols, and the
+    // noise between the bursts must start none.
+    const double es_n0 = 15.0;
+    const int symbols = 40;
+    const int bursts_per_channel = 25;
+    const int64_t length = 24000;
+    bench.enable = 0xFFFF;
+    bench.cfg.ramp_delta = ramp;
+    double amplitude = level * std::pow(10.0, es_n0 / 20.0);
+    std::vector<int64_t> centres[kChannels];
+    for (int c = 0; c < kChannels; c++) {
+      std::vector<std::pair<double, double>> x(length, {0.0, 0.0});
+      int64_t start = kWarmUp + 8 - 32 + (int64_t)(rng() % 64);
+      for (int b = 0; b < bursts_per_channel; b++) {
+        add_d8psk_burst(x, start, symbols, amplitude, rng);
+        centres[c].push_back(start + 32);
+        start += 4 * symbols + 33 + 300 + (int64_t)(rng() % 400);
+      }
+      if (start > length) fail("bursts do not fit the run");
+      bench.signal[c] = through_matched_filter(x, level, {0}, c % 2 == 1, rng);
+    }
+    bench.run(length);
+
+    int on_time = 0;
+    int late = 0;
+    int missed = 0;
+    int in_gaps = 0;
+    int histogram[12] = {};
+    for (int c = 0; c < kChannels; c++) {
+      int64_t quiet_from = 0;
+      for (int64_t centre : centres[c]) {
+        int64_t first = -1;
+        for (const Event &e : bench.got) {
+          if (e.channel != c) continue;
+          if (e.sample >= quiet_from && e.sample < centre - 16) in_gaps++;
+          if (first < 0 && e.sample >= centre - 16 && e.sample < centre + 4 * symbols) first = e.sample;
+        }
+        quiet_from = centre + 4 * symbols + 32;
+        if (first < 0) {
+          missed++;
+          continue;
+        }
+        int symbol = (int)((first - centre + 16) / 4) - 4;
+        histogram[std::clamp(symbol + 1, 0, 11)]++;
+        if (first < centre + 24) on_time++;
+        else late++;
+      }
+    }
+    int total = kChannels * bursts_per_channel;
+    std::printf("detect: %.0f LSB rms, Es/N0 %.0f dB, RAMP_DELTA 0x%X: %d of %d bursts start within six symbols, "
+                "%d later, %d missed, %d starts between bursts%s\n",
+                level, es_n0, ramp, on_time, total, late, missed, in_gaps,
+                ramp == Config().ramp_delta ? "" : " (counts checked only at the default)");
+    std::printf("detect: first start by symbol (-1 .. 10):");
+    for (int k = 0; k < 12; k++) std::printf(" %d", histogram[k]);
+    std::printf("\n");
+    if (ramp == Config().ramp_delta) {
+      if (on_time * 100 < total * 99) fail("fewer than 99% of the bursts start within six symbols");
+      if (in_gaps != 0) fail("burst start on the noise between bursts");
+    }
   } else {
     fail("unknown scenario " + scenario);
   }

@@ -2,6 +2,18 @@ TESTS += burst_detect
 
 BURST_DETECT_SOURCES := rtl/pkg/lrx_pkg.sv rtl/backend/lrx_burst_detect.sv
 BURST_DETECT_SCENARIOS := ramp bridge release noise reset
+# Noise and burst runs, one per line of arguments (commas stand for spaces)
+BURST_DETECT_RUNS := \
+  false_start,+level=3 \
+  false_start,+level=15 \
+  false_start,+level=100 \
+  false_start,+level=100,+squelch_offset=0x800 \
+  false_start,+level=3,+ramp=0x400 \
+  false_start,+level=15,+ramp=0x400 \
+  false_start,+level=100,+squelch_offset=0x800,+ramp=0x400 \
+  detect,+level=15 \
+  detect,+level=15,+seed=2 \
+  detect,+level=15,+ramp=0x600
 
 test-burst_detect:
 	@mkdir -p build/burst_detect
@@ -13,6 +25,11 @@ test-burst_detect:
 	    echo "burst_detect: $$scenario seed $$seed"; \
 	    build/burst_detect/sim $(VL_RUN_ARGS) +scenario=$$scenario +seed=$$seed || status=1; \
 	  done; \
+	done; \
+	for run in $(BURST_DETECT_RUNS); do \
+	  args=$$(echo $$run | tr ',' ' '); \
+	  echo "burst_detect: +scenario=$$args"; \
+	  build/burst_detect/sim $(VL_RUN_ARGS) +scenario=$$args || status=1; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "FAIL: burst_detect scenarios failed"; exit 1; fi; \
 	echo "PASS"
