@@ -22,7 +22,7 @@ REGISTERS = [
      "DMA control."),
     ("DMA_STATUS", 0x00C, "RO", 1, 0, [("IDLE", 0, 1, 1, "Nothing open, parked or outstanding")],
      "DMA status."),
-    ("RAMP_DELTA", 0x010, "RW", 1, 0, [("VALUE", 0, 16, 0x0600, "Ramp threshold above the noise floor, power units")],
+    ("RAMP_DELTA", 0x010, "RW", 1, 0, [("VALUE", 0, 16, 0x04C0, "Ramp threshold above the noise floor, power units")],
      "Burst detector ramp threshold."),
     ("SQUELCH_OPEN", 0x014, "RW", 1, 0, [("VALUE", 0, 16, 0x1000, "Squelch open level, power units")],
      "Squelch open level."),

@@ -26,7 +26,7 @@ inline const std::vector<RegisterSpec> &register_map() {
       {"CHAN_ENABLE", LRX_CHAN_ENABLE, 0, 1, Access::kReadWrite, LRX_CHAN_ENABLE_ENABLE_MASK, 0, 0},
       {"DMA_CTRL", LRX_DMA_CTRL, 0, 1, Access::kReadWrite, LRX_DMA_CTRL_ENABLE_MASK, 0, 0},
       {"DMA_STATUS", LRX_DMA_STATUS, 0, 1, Access::kReadOnly, LRX_DMA_STATUS_IDLE_MASK, 0x1u, 0},
-      {"RAMP_DELTA", LRX_RAMP_DELTA, 0, 1, Access::kReadWrite, LRX_RAMP_DELTA_VALUE_MASK, 0x600u, 0},
+      {"RAMP_DELTA", LRX_RAMP_DELTA, 0, 1, Access::kReadWrite, LRX_RAMP_DELTA_VALUE_MASK, 0x4C0u, 0},
       {"SQUELCH_OPEN", LRX_SQUELCH_OPEN, 0, 1, Access::kReadWrite, LRX_SQUELCH_OPEN_VALUE_MASK, 0x1000u, 0},
       {"SQUELCH_CLOSE", LRX_SQUELCH_CLOSE, 0, 1, Access::kReadWrite, LRX_SQUELCH_CLOSE_VALUE_MASK, 0xE00u, 0},
       {"SQUELCH_HANG", LRX_SQUELCH_HANG, 0, 1, Access::kReadWrite, LRX_SQUELCH_HANG_SAMPLES_MASK, 0x10u, 0},

@@ -24,7 +24,7 @@ package lrx_regs_pkg;
   localparam logic [11:0] ADDR_RAMP_DELTA = 12'h010;
   localparam int unsigned RAMP_DELTA_VALUE_LSB = 0;
   localparam int unsigned RAMP_DELTA_VALUE_WIDTH = 16;
-  localparam logic [15:0] RAMP_DELTA_VALUE_RESET = 16'h600;
+  localparam logic [15:0] RAMP_DELTA_VALUE_RESET = 16'h4C0;
 
   localparam logic [11:0] ADDR_SQUELCH_OPEN = 12'h014;
   localparam int unsigned SQUELCH_OPEN_VALUE_LSB = 0;
