@@ -260,6 +260,42 @@ def case_timestamp():
     return dict(words=x, channels=channels, increments=increments)
 
 
+# Top level: one burst per channel at consecutive periods, with the noise and
+# levels of the end-to-end case. The first ramp reaches the matched-filter
+# output after the burst detector's warm-up of 128 samples.
+RECORDS_FIRST_PERIOD = 80
+RECORDS_AMPLITUDE = 26.0
+RECORDS_ES_N0_DB = 46.0
+RECORDS_DELAY = 0.3
+LAST_SYNC_SYMBOL = fg.RAMP_SYMBOLS + len(fg.SYNC_WORD) - 1
+
+
+def case_timestamp_records():
+    rng = np.random.default_rng(7272)
+    length = 1
+    symbols = fg.frame_symbol_count(length)
+    last_start = (RECORDS_FIRST_PERIOD + NUM_CHANNELS - 1) * WORDS_PER_PERIOD
+    words = last_start + (symbols + fg.RRC_SPAN + 8) * fg.BACKEND_SPS * WORDS_PER_PERIOD
+    samples = words // WORDS_PER_PERIOD + 1
+    x = np.zeros(words, dtype=complex)
+    channels = []
+    increments = []
+    for ch in range(NUM_CHANNELS):
+        raster = -470 + 61 * ch
+        frame = fg.Frame(length, frame_type=5, sequence=ch, payload_seed=90 + ch)
+        baseband = fg.add_noise(np.zeros(samples, dtype=complex), RECORDS_ES_N0_DB, fg.BACKEND_SPS, rng)
+        start = RECORDS_FIRST_PERIOD + ch
+        signal = fg.burst(frame, fg.BACKEND_SPS, delay=RECORDS_DELAY, carrier_phase=rng.uniform(0, 2 * np.pi))
+        baseband[start:start + signal.size] += signal[:samples - start]
+        x += RECORDS_AMPLITUDE * fg.to_adc_rate(baseband, centre(raster))[:words]
+        sync_word = (start + (LAST_SYNC_SYMBOL + fg.RRC_SPAN / 2 + RECORDS_DELAY) * fg.BACKEND_SPS) * \
+            WORDS_PER_PERIOD + UPSAMPLER_LAG
+        channels.append(dict(channel=ch, raster=raster, start_word=start * WORDS_PER_PERIOD, sync_word=sync_word,
+                             length=length, frame_type=5, sequence=ch, payload=frame.payload.hex()))
+        increments.append(increment(centre(raster)))
+    return dict(words=x, channels=channels, increments=increments)
+
+
 def case_reset():
     words = 190 * WORDS_PER_PERIOD
     rng = np.random.default_rng(8181)
@@ -299,6 +335,7 @@ CASES = {
     "adjacent": case_adjacent,
     "power_step": case_power_step,
     "timestamp": case_timestamp,
+    "timestamp_records": case_timestamp_records,
     "reset": case_reset,
     "overrun": case_overrun,
 }
@@ -372,6 +409,13 @@ def generate(test, out):
             lines.append(f"early {word} {spacing}")
         plan["early"] = events
     lines.append(f"max_cycles {word_cycle(first, len(words)) + DRAIN_CYCLES + 100}")
+    # The top-level test reads its own description
+    if test == "timestamp_records":
+        lines = [f"case fe_{test}", f"words {len(words)}"]
+        for info, inc in zip(stim["channels"], stim["increments"]):
+            lines.append(f"channel {info['channel']} increment {inc:#010x} start_word {info['start_word']} "
+                         f"sync_word {info['sync_word']:.1f} length {info['length']} type {info['frame_type']} "
+                         f"sequence {info['sequence']} payload {info['payload']}")
     (out / "case.txt").write_text("\n".join(lines) + "\n")
     if "components" in stim:
         np.savez(out / "components.npz", **stim["components"])
@@ -755,6 +799,9 @@ def main():
     if args.command == "gen":
         generate(args.test, args.out)
         return 0
+    if args.test not in CHECKS:
+        print(f"FAIL: fe_{args.test} is checked by its own testbench")
+        return 1
     out = args.dir
     plan = json.loads((out / "plan.json").read_text())
     result = Result()
