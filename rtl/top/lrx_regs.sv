@@ -453,18 +453,28 @@ module lrx_regs
   else $error("APB ready during reset");
 
   // Ring registers never change while the DMA can use them
-  for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_ring_stable
-    logic [AXI_ADDR_W+RING_LOG2_W-1:0] ring_setting;
-    assign ring_setting = {ring_base_r[ch], ring_size_r[ch]};
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-        i_rst_n
-    ) && dma_enable_r && $past(
-        dma_enable_r
-    ) |-> $stable(
-        ring_setting
-    ))
-    else $error("ring register changed while the DMA was enabled");
+  logic dma_enable_prev_r;
+  logic [NUM_CHANNELS-1:0][AXI_ADDR_W+RING_LOG2_W-1:0] ring_setting;
+  logic [NUM_CHANNELS-1:0][AXI_ADDR_W+RING_LOG2_W-1:0] ring_setting_prev_r;
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      ring_setting[ch] = {ring_base_r[ch], ring_size_r[ch]};
+    end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dma_enable_prev_r <= 1'b0;
+    end else begin
+      dma_enable_prev_r <= dma_enable_r;
+    end
+    ring_setting_prev_r <= ring_setting;
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dma_enable_r && dma_enable_prev_r |-> ring_setting == ring_setting_prev_r)
+  else $error("ring register changed while the DMA was enabled");
 `endif
 
 endmodule
