@@ -32,15 +32,11 @@ MF_POWER_GAIN = float(np.sum((np.array(lrx_tables.MF_COEF, dtype=float) / 2 ** 1
 NOISE_VARIANCE = 2 ** NOISE_LOG2 / MF_POWER_GAIN
 LEVEL_OFFSET = 0x800
 
-# The cases run the noise floor fast (SETTLE_SHIFT) for SETTLE periods and
-# switch to the default before their first frame, so that what they check does
-# not depend on how the burst detector seeds its floor after reset. The
-# warm-up case keeps the default from reset on and checks the seeding itself.
-SETTLE = 1024
-SETTLE_SHIFT = 2
+# The first frames start after the burst detector's warm-up and its noise floor seed
+FIRST_SLOT = 48
 
 DEFAULTS = {
-    "ramp_delta": 0x600,
+    "ramp_delta": 0x4C0,
     "squelch_open": 0x1000 + LEVEL_OFFSET,
     "squelch_close": 0xE00 + LEVEL_OFFSET,
     "squelch_hang": 16,
@@ -77,14 +73,6 @@ class Plan:
         self.events = []
         self.expects = []
         self.tail = 120
-        self.first_slot = 40
-
-    def settle(self):
-        """Fast noise floor for SETTLE periods, then the default; returns the first free symbol slot."""
-        self.config["noise_shift"] = SETTLE_SHIFT
-        self.event(SETTLE, channels_of(self)[0], f"noise_shift {DEFAULTS['noise_shift']}")
-        self.first_slot = SETTLE // SPS + 40
-        return self.first_slot
 
     def add_frame(self, channel, slot, length, es_n0_db, delay=None, offset_hz=0.0, check_from=6,
                   check_until=None):
@@ -184,7 +172,7 @@ def case_clean(plan):
     plan.config.update(stall_rate=60, stall_max=24, min_replaying=1)
     rng = plan.rng
     offsets = [0.0, 500.0, -500.0]
-    first = plan.settle()
+    first = FIRST_SLOT
     for index, channel in enumerate(channels_of(plan)):
         slot = first + 23 * index + int(rng.integers(0, 12))
         for frame in range(3):
@@ -198,7 +186,7 @@ def case_offset(plan):
     plan.config.update(stall_rate=30, stall_max=16)
     rng = plan.rng
     offsets = [600.0, -600.0, 650.0, -650.0]
-    first = plan.settle()
+    first = FIRST_SLOT
     for index, channel in enumerate(channels_of(plan)):
         slot = first + 19 * index + int(rng.integers(0, 12))
         for frame in range(3):
@@ -228,7 +216,7 @@ def case_back_to_back(plan):
     plan.config.update(stall_rate=40, stall_max=20)
     rng = plan.rng
     gap = 4
-    start = plan.settle()
+    start = FIRST_SLOT
     for index, channel in enumerate(channels_of(plan)):
         slot = start + 29 * index
         for _ in range(2):
@@ -253,7 +241,7 @@ def case_reset(plan):
     plan.config.update(stall_rate=20, stall_max=16)
     rng = plan.rng
     strong = []
-    first = plan.settle()
+    first = FIRST_SLOT
     for index, channel in enumerate(channels_of(plan)):
         delay = float(rng.uniform(0.0, 1.0))
         burst = plan.add_frame(channel, first + 9 * index, 120, 45.0, delay=delay, check_until=0)
@@ -272,7 +260,7 @@ def case_reset(plan):
 def case_latency(plan):
     """Sixteen short frames on channel 7, their last symbols at every sixteenth of a symbol."""
     plan.config.update(latency=1)
-    slot = plan.settle()
+    slot = FIRST_SLOT
     for position in range(16):
         burst = plan.add_frame(7, slot, 8, 30.0, delay=position / 16.0)
         slot += burst["count"] + 60
@@ -289,7 +277,7 @@ def case_fade(plan):
     bridge = plan.config["bridge_time"]
     short_fade = bridge - 56
     long_fade = bridge + 144
-    first = plan.settle()
+    first = FIRST_SLOT
     for index, channel in enumerate(channels_of(plan)):
         slot = first + 17 * index
         frame_a = plan.add_frame(channel, slot, 60, 30.0, delay=float(plan.rng.uniform(0, 1)))
@@ -320,26 +308,22 @@ def case_fade(plan):
 def case_load(plan):
     """Every channel starts a frame in the same symbol slot, three rounds, with stalls.
 
-    The acquisitions of all sixteen channels fall within a few periods, and a
-    stall of STALL_CYCLES from the first of them holds every replay back until
-    all sixteen are waiting. With sixteen channels the Design specification,
-    section Timing unit, allows 400 * 16 cycles of stall in the 600 * 16 cycles
-    after an acquisition.
+    The acquisitions of all sixteen channels fall within a few periods. The
+    testbench holds the decision output for replay_stall cycles from the sample
+    before the first acquisition of a round, so every replay of the round
+    waits at once. With sixteen channels the Design specification, section
+    Timing unit, allows 400 * 16 cycles of stall in the 600 * 16 cycles after
+    an acquisition.
     """
-    stall_cycles = 4500
-    plan.config.update(stall_rate=80, stall_max=32, min_replaying=16)
+    plan.config.update(stall_rate=80, stall_max=32, min_replaying=16, replay_stall=4200)
     rng = plan.rng
-    slot = plan.settle()
+    slot = FIRST_SLOT
     for _ in range(3):
         longest = 0
-        first_centre = None
         for channel in channels_of(plan):
             burst = plan.add_frame(channel, slot, int(rng.integers(20, 41)), 30.0,
                                    offset_hz=float(rng.choice([0.0, 500.0, -500.0])))
             longest = max(longest, burst["count"])
-            centre = plan.centre(burst, 0)
-            first_centre = centre if first_centre is None else min(first_centre, centre)
-        plan.event(first_centre + 99, 0, f"stall {stall_cycles}")
         slot += longest + 50
 
 
@@ -352,7 +336,7 @@ def case_warmup(plan):
     """
     rng = plan.rng
     for index, channel in enumerate(channels_of(plan)):
-        slot = 48 + 5 * index
+        slot = FIRST_SLOT + 5 * index
         previous = None
         for _ in range(4):
             burst = plan.add_frame(channel, slot, 10, 30.0)

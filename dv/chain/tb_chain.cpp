@@ -43,6 +43,7 @@ constexpr int kMaxReports = 12;
 constexpr double kTimingTolerance = 0.25;  // samples
 constexpr int kHistory = 512;
 constexpr size_t kReplayWaiting = 5;
+constexpr int64_t kReplayStallRound = 400;  // periods
 
 std::string plusarg(VerilatedContext& context, const std::string& name, const std::string& fallback) {
   const std::string match = context.commandArgsPlusMatch((name + "=").c_str());
@@ -207,6 +208,7 @@ class Testbench {
         stalls_(uint64_t(plan.get("seed")), int(plan.get("stall_rate")), std::max(1, int(plan.get("stall_max")))) {
     top_ = std::make_unique<Vtb_lrx_chain_wrap>(&context_);
     latency_ = plan.get("latency") != 0;
+    replay_stall_ = plan.config.count("replay_stall") ? int(plan.config.at("replay_stall")) : 0;
     verbose_ = plusarg(context, "verbose", "0") != "0";
     for (auto& row : input_cycle_) row.fill(-1);
     for (auto& row : input_period_) row.fill(-1);
@@ -284,6 +286,10 @@ class Testbench {
   std::multimap<uint64_t, Control> control_;
   uint16_t frame_open_ = 0;
   uint64_t stall_until_ = 0;
+  int replay_stall_ = 0;
+  int64_t replay_stall_period_ = -(int64_t(1) << 40);
+  std::pair<int, int64_t> replay_stall_at_{-1, -1};
+  int replay_stalls_ = 0;
 
   // handshake state
   bool symbol_was_valid_ = false, symbol_taken_ = false;
@@ -336,8 +342,16 @@ void Testbench::tick() {
 // Reference output of the latest sample into the queues
 void Testbench::collect() {
   for (; mf_used_ < reference_.mf.size(); mf_used_++) expected_mf_.push_back({reference_.mf[mf_used_], now_});
-  for (; bursts_used_ < reference_.bursts.size(); bursts_used_++)
-    expected_bursts_.push_back(reference_.bursts[bursts_used_]);
+  for (; bursts_used_ < reference_.bursts.size(); bursts_used_++) {
+    const lrx::BurstStart& start = reference_.bursts[bursts_used_];
+    expected_bursts_.push_back(start);
+    // the first burst start of a round schedules a stall that holds every replay of the round
+    const int64_t period = newest_[start.channel];
+    if (replay_stall_ > 0 && period > replay_stall_period_ + kReplayStallRound) {
+      replay_stall_period_ = period;
+      replay_stall_at_ = {start.channel, period + kAcquire - 1};
+    }
+  }
   for (; symbols_used_ < reference_.symbols.size(); symbols_used_++) {
     const auto& s = reference_.symbols[symbols_used_];
     expected_symbols_[s.symbol.channel].push_back(s);
@@ -596,6 +610,11 @@ void Testbench::drive(uint32_t period_index, int slot) {
   input_cycle_[channel][period_index % kHistory] = int64_t(now_);
   input_period_[channel][period_index % kHistory] = period_index;
 
+  if (replay_stall_at_.first == channel && replay_stall_at_.second == int64_t(period_index)) {
+    stall_until_ = std::max(stall_until_, now_ + uint64_t(replay_stall_));
+    replay_stalls_++;
+  }
+
   top_->i_cf_valid = 1;
   top_->i_cf_channel = channel;
   top_->i_cf_period = sample.period;
@@ -696,10 +715,10 @@ int Testbench::finish() {
               " burst starts, %" PRIu64 " symbols, %" PRIu64 " decisions compared\n",
               name_.c_str(), now_, stim_.periods, stim_.enabled, mf_seen_, bursts_seen_, symbols_seen_,
               decisions_seen_);
-  std::printf("  decision ready low in %" PRIu64 " cycles, symbols held by the detector in %" PRIu64
+  std::printf("  decision ready low in %" PRIu64 " cycles (%d replay stalls), symbols held by the detector in %" PRIu64
               " cycles, up to %d channels replaying at once, %" PRIu64
               " real-time symbols taken while another channel was replaying\n",
-              stall_cycles_, held_cycles_, replaying_most_, overlapped_);
+              stall_cycles_, replay_stalls_, held_cycles_, replaying_most_, overlapped_);
   const long long want_replaying = plan_.config.count("min_replaying") ? plan_.config.at("min_replaying") : 0;
   if (replaying_most_ < want_replaying)
     error("stimulus", "at most %d channels replayed at once, the case needs %lld", replaying_most_, want_replaying);
