@@ -1,0 +1,166 @@
+// Scenario reader, host memory and stall generator of the back-end testbench
+
+#include "backend_bench.h"
+
+#include <cstdio>
+#include <cstring>
+#include <fstream>
+#include <sstream>
+
+namespace backend {
+
+const char *const kEventNames[kEventCount] = {
+    "sync_lock", "burst_start",  "record_done",    "bus_error",          "failed_codeword",
+    "aborted_frame", "overrun", "ring_full_drop", "candidate_overflow", "crc_failure"};
+
+namespace {
+
+std::vector<uint8_t> from_hex(const std::string &hex) {
+  std::vector<uint8_t> bytes(hex.size() / 2);
+  for (size_t k = 0; k < bytes.size(); k++) bytes[k] = uint8_t(std::stoul(hex.substr(2 * k, 2), nullptr, 16));
+  return bytes;
+}
+
+}  // namespace
+
+std::string Scenario::text(const std::string &key) const {
+  auto found = config.find(key);
+  if (found == config.end()) {
+    std::fprintf(stderr, "FAIL: scenario has no setting '%s'\n", key.c_str());
+    std::exit(1);
+  }
+  return found->second;
+}
+
+long long Scenario::integer(const std::string &key) const { return std::stoll(text(key), nullptr, 0); }
+
+double Scenario::real(const std::string &key) const { return std::stod(text(key)); }
+
+bool Scenario::load(const std::string &folder, std::string &error) {
+  // Frame list and settings
+  std::ifstream truth(folder + "/truth.txt");
+  if (!truth) {
+    error = "cannot read " + folder + "/truth.txt";
+    return false;
+  }
+  std::string line;
+  while (std::getline(truth, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    std::string kind;
+    fields >> kind;
+    if (kind == "config") {
+      std::string key;
+      fields >> key;
+      if (key == "ring_log2") {
+        int value;
+        while (fields >> value) ring_log2.push_back(value);
+      } else {
+        std::string value;
+        std::getline(fields, value);
+        value.erase(0, value.find_first_not_of(' '));
+        config[key] = value;
+      }
+    } else if (kind == "burst") {
+      Burst burst;
+      std::string burst_kind;
+      fields >> burst.id >> burst.channel >> burst_kind >> burst.length >> burst.frame_type >> burst.sequence >>
+          burst.centre0 >> burst.symbols >> burst.delay >> burst.offset_hz >> burst.injected >> burst.group >>
+          burst.es_n0;
+      burst.signal = burst_kind == "signal";
+      if (!fields || burst.id != int(bursts.size())) {
+        error = "bad burst line: " + line;
+        return false;
+      }
+      bursts.push_back(burst);
+    } else if (kind == "payload") {
+      int id;
+      std::string hex;
+      fields >> id >> hex;
+      if (id < 0 || id >= int(bursts.size())) {
+        error = "payload of an unknown burst: " + line;
+        return false;
+      }
+      bursts[id].payload = from_hex(hex);
+    }
+  }
+  for (const Burst &burst : bursts) {
+    by_channel[burst.channel].push_back(burst.id);
+    if (burst.signal && int(burst.payload.size()) != burst.length) {
+      error = "payload size differs from the length of burst " + std::to_string(burst.id);
+      return false;
+    }
+  }
+  if (ring_log2.size() != kChannels) {
+    error = "truth.txt needs 16 ring sizes";
+    return false;
+  }
+
+  // Boundary samples
+  std::ifstream stim(folder + "/stim.bin", std::ios::binary);
+  char magic[4];
+  uint32_t header[4];
+  if (!stim.read(magic, 4) || std::memcmp(magic, "LRXS", 4) != 0 ||
+      !stim.read(reinterpret_cast<char *>(header), sizeof header) || header[0] != 1) {
+    error = "cannot read " + folder + "/stim.bin";
+    return false;
+  }
+  periods = int(header[1]);
+  enable = header[3];
+  for (int channel = 0; channel < kChannels; channel++) {
+    if (enable >> channel & 1) enabled.push_back(channel);
+  }
+  if (int(header[2]) != int(enabled.size())) {
+    error = "stim.bin channel count differs from its enable mask";
+    return false;
+  }
+  samples.resize(size_t(periods) * enabled.size() * 3);
+  if (!stim.read(reinterpret_cast<char *>(samples.data()), std::streamsize(samples.size() * sizeof(int16_t)))) {
+    error = "stim.bin is shorter than its header says";
+    return false;
+  }
+  return true;
+}
+
+uint8_t *Memory::slot(uint32_t slot_address) {
+  auto found = slots_.find(slot_address);
+  if (found == slots_.end()) {
+    // Memory never written reads as a fixed pattern, never as a valid record
+    std::array<uint8_t, kSlotBytes> fill;
+    uint32_t state = slot_address ^ 0x9E3779B9u;
+    for (auto &byte : fill) {
+      state = state * 1664525u + 1013904223u;
+      byte = uint8_t(state >> 24);
+    }
+    found = slots_.emplace(slot_address, fill).first;
+  }
+  return found->second.data();
+}
+
+const uint8_t *Memory::find(uint32_t slot_address) const {
+  auto found = slots_.find(slot_address);
+  return found == slots_.end() ? nullptr : found->second.data();
+}
+
+bool Staller::stalled(std::mt19937_64 &rng) {
+  if (remaining > 0) {
+    remaining--;
+    stalled_cycles++;
+    return true;
+  }
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  const double draw = unit(rng);
+  int length = 0;
+  if (draw < long_probability) {
+    length = std::uniform_int_distribution<int>(1, long_max)(rng);
+  } else if (draw < long_probability + short_probability) {
+    length = std::uniform_int_distribution<int>(1, short_max)(rng);
+  }
+  if (length == 0) return false;
+  longest = std::max(longest, length);
+  remaining = length - 1;
+  stalled_cycles++;
+  return true;
+}
+
+}  // namespace backend

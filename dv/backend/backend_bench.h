@@ -1,0 +1,150 @@
+// Back-end testbench pieces: scenario, AXI memory, host rings
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <random>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+namespace backend {
+
+constexpr int kChannels = 16;
+constexpr int kSlotBytes = 2048;
+constexpr int kHeaderBytes = 32;
+constexpr int kBeatBytes = 16;
+constexpr int kMaxBeats = 17;
+constexpr int kMaxOutstanding = 4;
+constexpr int kCodewordData = 249;
+constexpr int kParity = 6;
+constexpr int kSamplesPerSymbol = 4;
+constexpr uint32_t kRingRegion = 0x80000000u;
+constexpr uint32_t kRingStride = 0x00080000u;
+constexpr uint64_t kStationTimeBase = 0x5A00000000000000ull;
+
+// Matched filter latency from an input valid to its output valid
+// (Design specification, section Matched filter)
+constexpr int kMatchedFilterLatency = 41;
+
+// Event slots of the wrapper
+enum Event {
+  kSyncLock,
+  kBurstStart,
+  kRecordDone,
+  kBusError,
+  kFailedCodeword,
+  kAbortedFrame,
+  kOverrun,
+  kRingFullDrop,
+  kCandidateOverflow,
+  kCrcFailure,
+  kEventCount
+};
+extern const char *const kEventNames[kEventCount];
+
+// One burst of the scenario, signal or noise
+struct Burst {
+  int id = 0;
+  int channel = 0;
+  bool signal = false;
+  int length = 0;
+  int frame_type = 0;
+  int sequence = 0;
+  double centre0 = 0;  // matched-filter period label of symbol 0's centre
+  int symbols = 0;
+  double delay = 0;
+  double offset_hz = 0;
+  int injected = 0;  // byte errors put into the codewords, -1 when the parity is random
+  std::string group;
+  double es_n0 = 0;
+  std::vector<uint8_t> payload;
+
+  int record = -1;
+  bool detected = false;
+
+  double centre(int symbol) const { return centre0 + kSamplesPerSymbol * symbol; }
+};
+
+struct Scenario {
+  std::map<std::string, std::string> config;
+  std::vector<int> ring_log2;
+  std::vector<Burst> bursts;
+  std::array<std::vector<int>, kChannels> by_channel;  // burst ids in air order
+
+  int periods = 0;
+  uint32_t enable = 0;
+  std::vector<int> enabled;                // enabled channels in increasing order
+  std::vector<int16_t> samples;            // periods x enabled x (i, q, exponent)
+
+  bool load(const std::string &folder, std::string &error);
+  bool has(const std::string &key) const { return config.count(key) != 0; }
+  std::string text(const std::string &key) const;
+  long long integer(const std::string &key) const;
+  double real(const std::string &key) const;
+};
+
+// A record as the host finds it in its ring
+struct Record {
+  int channel = 0;
+  uint16_t index = 0;
+  uint64_t header_cycle = 0;  // header write response handshake
+  uint64_t lock_cycle = 0;
+  uint64_t found_cycle = 0;
+
+  uint64_t time_stamp = 0;
+  int length = 0;
+  int frame_type = 0;
+  int frame_sequence = 0;
+  int channel_field = 0;
+  int status = 0;
+  int power = 0;
+  int timing = 0;
+  int frequency = 0;
+  int corrected_bytes = 0;
+  int failed_codewords = 0;
+  int payload_bytes = 0;
+  int reserved = 0;
+  uint32_t sequence = 0;
+  std::vector<uint8_t> payload;
+
+  int burst = -1;
+};
+
+// Sparse host memory holding the ring slots
+class Memory {
+ public:
+  uint8_t *slot(uint32_t slot_address);
+  const uint8_t *find(uint32_t slot_address) const;
+
+ private:
+  std::unordered_map<uint32_t, std::array<uint8_t, kSlotBytes>> slots_;
+};
+
+// Ready and valid stalls of the AXI slave
+struct Staller {
+  double short_probability = 0;
+  double long_probability = 0;
+  int short_max = 16;
+  int long_max = 1440;
+  int remaining = 0;
+  uint64_t stalled_cycles = 0;
+  int longest = 0;
+
+  bool stalled(std::mt19937_64 &rng);
+};
+
+struct AxiBurst {
+  uint32_t address = 0;
+  int beats = 0;
+  int received = 0;
+  int channel = 0;
+  bool header = false;
+  uint64_t address_cycle = 0;
+  uint64_t respond_at = 0;
+  bool complete = false;
+};
+
+}  // namespace backend

@@ -1,0 +1,495 @@
+#!/usr/bin/env python3
+"""Channel-filter boundary stimulus and frame lists for the back-end tests."""
+
+import argparse
+import pathlib
+import struct
+import sys
+
+import numpy as np
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "pymodel"))
+
+import framegen as fg  # noqa: E402
+import lrx_tables  # noqa: E402
+
+SCENARIOS = ROOT / "dv" / "tests" / "cases" / "backend_scenarios.txt"
+REGISTERS = ROOT / "doc" / "registers.rst"
+SER_POINT = ROOT / "dv" / "tests" / "cases" / "ser_point.txt"
+
+NUM_CHANNELS = 16
+SPS = fg.BACKEND_SPS
+SAMPLE_RATE = fg.BACKEND_RATE
+SHAPE_LEAD = fg.RRC_SPAN // 2
+MF_DELAY = 16
+BOUNDARY_SPACING = 40
+BLOCK = 16
+CF_MIN = -262144
+CF_MAX = 262079
+MANT_MAX = 2047
+MAX_EXPONENT = 7
+STIM_MAGIC = b"LRXS"
+STIM_VERSION = 1
+
+# Levels. The noise sits at 2**20 in matched-filter output units (mantissa
+# squared times 4**exponent), which puts signals at the boundary into the
+# block exponents 0 to 3. The short-term power of that noise averages about
+# 19.2 in log2 units (the mean of a log lies below the log of the mean). We
+# open the squelch 3.5 above it (10.5 dB) and close it 2 below the open level,
+# the hysteresis of the register defaults. A burst at 15 dB then opens the
+# squelch within its ramp, and noise opens it about once in 10,000 samples.
+NOISE_LOG2 = 20.0
+MF_POWER_GAIN = float(np.sum((np.array(lrx_tables.MF_COEF, dtype=float) / 2 ** 14) ** 2))
+NOISE_VARIANCE = 2 ** NOISE_LOG2 / MF_POWER_GAIN
+NOISE_SHORT_TERM_LOG2 = 19.2
+SQUELCH_OPEN = int(round(256 * (NOISE_SHORT_TERM_LOG2 + 3.5)))
+SQUELCH_CLOSE = SQUELCH_OPEN - 0x200
+
+# Latency budgets at 360 MHz: 2 us for one channel, 10 us for all sixteen
+BUDGET_ONE_CYCLES = 720
+BUDGET_ALL_CYCLES = 3600
+STALL_MAX_CYCLES = 1440
+
+# Register defaults, taken from the register description
+REGISTER_DEFAULTS = ("RAMP_DELTA", "SQUELCH_HANG", "BRIDGE_TIME", "NOISE_SHIFT", "SYNC_THRESHOLD", "SEARCH_LENGTH")
+
+
+def register_defaults(path=REGISTERS):
+    values = {}
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if len(fields) >= 6 and fields[1] in REGISTER_DEFAULTS:
+            values[fields[1].lower()] = int(fields[-1], 16)
+    missing = set(name.lower() for name in REGISTER_DEFAULTS) - set(values)
+    if missing:
+        raise SystemExit(f"FAIL: no reset value for {sorted(missing)} in {path.relative_to(ROOT)}")
+    return values
+
+
+DEFAULTS = dict(register_defaults())
+DEFAULTS.update({
+    "squelch_open": SQUELCH_OPEN,
+    "squelch_close": SQUELCH_CLOSE,
+    "response_latency": 180,
+    "host_poll": 400,
+    "host_free_delay": 2000,
+    "stalls": 0,
+    "latency": "none",
+    "payload_check": "strict",
+    "lock_bound": BUDGET_ALL_CYCLES,
+})
+
+
+
+def amplitude(es_n0_db):
+    """Boundary scale of a unit-power burst for Es/N0 against NOISE_VARIANCE."""
+    return np.sqrt(NOISE_VARIANCE * 10 ** (es_n0_db / 10) / SPS)
+
+
+def parse_range(text, kind=int):
+    if ":" in text:
+        low, high = text.split(":")
+        return kind(low), kind(high)
+    return kind(text), kind(text)
+
+
+def parse_list(text, kind=int):
+    return [kind(item) for item in text.split(",")]
+
+
+def read_scenarios(path=SCENARIOS):
+    scenarios = {}
+    for line in path.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        name, *fields = line.split()
+        scenarios[name] = dict(field.split("=", 1) for field in fields)
+    return scenarios
+
+
+def read_ser_point(path=SER_POINT):
+    if not path.exists():
+        return None
+    values = {}
+    for line in path.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            key, value = line.split(None, 1)
+            values[key] = value
+    return values
+
+
+# Frames
+
+def codeword_spans(length):
+    """(first coded byte, data bytes) of every codeword."""
+    spans = []
+    start = 0
+    for k in fg.codeword_lengths(length):
+        spans.append((start, k))
+        start += k + fg.RS_PARITY
+    return spans
+
+
+def inject_errors(coded, length, rng, low, high):
+    """Flip 'low' to 'high' bytes of every codeword, data or parity. Returns the count."""
+    total = 0
+    for start, k in codeword_spans(length):
+        n = k + fg.RS_PARITY
+        count = int(rng.integers(low, high + 1))
+        for position in rng.choice(n, size=count, replace=False):
+            coded[start + int(position)] ^= int(rng.integers(1, 256))
+        total += count
+    return total
+
+
+def randomize_parity(coded, length, rng):
+    """Replace the parity of every codeword by random bytes.
+
+    The syndromes of the received word are then uniform and independent of the
+    channel errors, so whether a codeword fails does not depend on them, and a
+    failed codeword's data is delivered exactly as decided.
+    """
+    for start, k in codeword_spans(length):
+        coded[start + k:start + k + fg.RS_PARITY] = bytes(rng.integers(0, 256, fg.RS_PARITY, dtype=np.uint8))
+
+
+def frame_symbols(frame, coded):
+    """Unit symbols of a frame whose coded bytes were altered after encoding."""
+    body = fg.scramble(fg.bytes_to_bits(bytes(coded)), frame.seed)
+    bits = np.concatenate([frame.header, body])
+    bits = np.concatenate([bits, np.zeros(fg.pad_bits(bits.size), dtype=np.int64)])
+    dphases = np.concatenate([fg.SYNC_WORD, fg.bits_to_dphases(bits)])
+    phases = fg.differential_encode(dphases, frame.first_phase)
+    amplitude_ramp = np.ones(phases.size)
+    amplitude_ramp[:fg.RAMP_SYMBOLS] = fg.ramp_amplitudes()
+    return amplitude_ramp * np.exp(1j * np.pi * phases / 4)
+
+
+def noise_symbols(count, rng):
+    symbols = (rng.normal(size=count) + 1j * rng.normal(size=count)) / np.sqrt(2)
+    symbols[:fg.RAMP_SYMBOLS] *= fg.ramp_amplitudes()
+    return symbols
+
+
+class Plan:
+    """Bursts of every channel on a common symbol-slot time line."""
+
+    def __init__(self, seed):
+        self.seed = seed
+        self.rng = np.random.default_rng(seed)
+        self.bursts = []
+        self.sequence = [int(self.rng.integers(0, 256)) for _ in range(NUM_CHANNELS)]
+        self.config = dict(DEFAULTS)
+        self.enable = (1 << NUM_CHANNELS) - 1
+        self.ring_log2 = [3] * NUM_CHANNELS
+        self.tail = 200
+
+    def next_sequence(self, channel):
+        value = self.sequence[channel]
+        self.sequence[channel] = (value + 1) % 256
+        return value
+
+    def add_frame(self, channel, slot, length, es_n0_db, delay=None, offset_hz=None, errors=None,
+                  parity=None, group="-", frame_type=None):
+        rng = self.rng
+        frame = fg.Frame(length, int(rng.integers(0, 16)) if frame_type is None else frame_type,
+                         self.next_sequence(channel), payload_seed=int(rng.integers(0, 2 ** 31)),
+                         first_phase=int(rng.integers(0, 8)))
+        coded = bytearray(frame.coded)
+        injected = 0
+        if errors is not None:
+            injected = inject_errors(coded, length, rng, *errors)
+        if parity == "random":
+            randomize_parity(coded, length, rng)
+            injected = -1
+        symbols = frame_symbols(frame, coded)
+        assert symbols.size == fg.frame_symbol_count(length)
+        burst = self._burst(channel, slot, symbols, es_n0_db, delay, offset_hz)
+        burst.update(kind="signal", length=length, frame_type=frame.frame_type, sequence=frame.sequence,
+                     payload=frame.payload, injected=injected, group=group)
+        self.bursts.append(burst)
+        return burst
+
+    def add_noise_burst(self, channel, slot, count, es_n0_db, group="-"):
+        burst = self._burst(channel, slot, noise_symbols(count, self.rng), es_n0_db, None, 0.0)
+        burst.update(kind="noise", length=0, frame_type=0, sequence=0, payload=b"", injected=0, group=group)
+        self.bursts.append(burst)
+        return burst
+
+    def _burst(self, channel, slot, symbols, es_n0_db, delay, offset_hz):
+        rng = self.rng
+        if delay is None:
+            delay = float(rng.uniform(0.0, 1.0))
+        if offset_hz is None:
+            offset_hz = float(rng.uniform(-500.0, 500.0))
+        if slot < SHAPE_LEAD:
+            raise ValueError("a burst needs eight symbol slots before it")
+        return {"channel": channel, "slot": slot, "symbols": symbols, "count": symbols.size,
+                "delay": delay, "offset_hz": offset_hz, "phase": float(rng.uniform(0, 2 * np.pi)),
+                "scale": amplitude(es_n0_db), "es_n0_db": es_n0_db,
+                # matched-filter period label of symbol 0's centre
+                "centre0": SPS * (slot + delay) + MF_DELAY}
+
+    def end_slot(self):
+        return max(b["slot"] + b["count"] for b in self.bursts) + self.tail
+
+    def render(self):
+        """Boundary samples (periods, channels, 3) of int16 mantissa I, Q and exponent."""
+        periods = SPS * self.end_slot()
+        periods += (-periods) % BLOCK
+        streams = np.zeros((NUM_CHANNELS, periods), dtype=complex)
+        for burst in self.bursts:
+            baseband = fg.shape(burst["symbols"], SPS, burst["delay"])
+            baseband = fg.frequency_shift(baseband, burst["offset_hz"], SAMPLE_RATE, burst["phase"])
+            start = SPS * (burst["slot"] - SHAPE_LEAD)
+            stop = min(start + baseband.size, periods)
+            streams[burst["channel"], start:stop] += burst["scale"] * baseband[:stop - start]
+        noise_rng = np.random.default_rng(self.rng.integers(0, 2 ** 63))
+        sigma = np.sqrt(NOISE_VARIANCE / 2)
+        streams += sigma * (noise_rng.normal(size=streams.shape) + 1j * noise_rng.normal(size=streams.shape))
+        samples = np.zeros((periods, NUM_CHANNELS, 3), dtype=np.int16)
+        for channel in range(NUM_CHANNELS):
+            if not self.enable >> channel & 1:
+                continue
+            mant_i, mant_q, exponent = normalize(streams[channel])
+            samples[:, channel, 0] = mant_i
+            samples[:, channel, 1] = mant_q
+            samples[:, channel, 2] = exponent
+        return samples
+
+
+def block_limits():
+    high = [MANT_MAX] + [2 ** (e + 11) - 2 ** (e - 1) - 1 for e in range(1, MAX_EXPONENT + 1)]
+    low = [-MANT_MAX - 1] + [-2 ** (e + 11) - 2 ** (e - 1) for e in range(1, MAX_EXPONENT + 1)]
+    return np.array(high), np.array(low)
+
+
+def normalize(values):
+    """Channel-filter output rounding, clamp and block normalization.
+
+    Blocks are the 16 periods with the same floor(p / 16), and every sample of
+    a block leaves with that block's exponent, the smallest one for which the
+    block's extremes fit 12 bits after the rounding shift.
+    """
+    values_i = np.clip(np.round(values.real), CF_MIN, CF_MAX).astype(np.int64).reshape(-1, BLOCK)
+    values_q = np.clip(np.round(values.imag), CF_MIN, CF_MAX).astype(np.int64).reshape(-1, BLOCK)
+    block_max = np.maximum(0, np.maximum(values_i.max(axis=1), values_q.max(axis=1)))
+    block_min = np.minimum(0, np.minimum(values_i.min(axis=1), values_q.min(axis=1)))
+    high, low = block_limits()
+    fits = (block_max[:, None] <= high[None, :]) & (block_min[:, None] >= low[None, :])
+    exponent = np.argmax(fits, axis=1)
+    assert fits[np.arange(fits.shape[0]), exponent].all()
+    shift = exponent[:, None]
+    half = np.where(shift > 0, 1 << np.maximum(shift - 1, 0), 0)
+    mant_i = (values_i + half) >> shift
+    mant_q = (values_q + half) >> shift
+    for mant in (mant_i, mant_q):
+        assert mant.max() <= MANT_MAX and mant.min() >= -MANT_MAX - 1
+    return mant_i.reshape(-1), mant_q.reshape(-1), np.repeat(exponent, BLOCK)
+
+
+# Scenarios
+
+def scenario_accuracy(fields, plan):
+    point = read_ser_point()
+    if point is None:
+        raise SystemExit(f"FAIL: {SER_POINT.relative_to(ROOT)} does not exist, so the accuracy "
+                         "test has no Es/N0 and no model symbol error rate to compare with")
+    es_n0 = float(point["es_n0_db"])
+    offset = float(point.get("offset_hz", 500))
+    plan.config["ramp_delta"] = int(point.get("ramp_delta", hex(DEFAULTS["ramp_delta"])), 0)
+    plan.config["payload_check"] = "accuracy"
+    plan.config["model_ser"] = float(point["ser"])
+    plan.config["es_n0"] = es_n0
+    lead = parse_range(fields["lead"])
+    gap = parse_range(fields["gap"])
+    length = int(fields["length"])
+    rng = plan.rng
+    sign = 1.0
+    for channel in range(NUM_CHANNELS):
+        slot = int(rng.integers(lead[0], lead[1] + 1))
+        for _ in range(int(fields["frames"])):
+            burst = plan.add_frame(channel, slot, length, es_n0, offset_hz=sign * offset, parity=fields["parity"])
+            sign = -sign
+            slot += burst["count"] + int(rng.integers(gap[0], gap[1] + 1))
+    plan.tail = int(fields["tail"])
+
+
+def scenario_acquisition(fields, plan):
+    es_n0 = float(fields["es_n0"])
+    plan.config["payload_check"] = "acquisition"
+    plan.config["es_n0"] = es_n0
+    lead = parse_range(fields["lead"])
+    gap = parse_range(fields["gap"])
+    length = parse_range(fields["length"])
+    noise = parse_range(fields["noise_burst"])
+    rng = plan.rng
+    for channel in range(NUM_CHANNELS):
+        slot = int(rng.integers(lead[0], lead[1] + 1))
+        for _ in range(int(fields["pairs"])):
+            burst = plan.add_frame(channel, slot, int(rng.integers(length[0], length[1] + 1)), es_n0)
+            slot += burst["count"] + int(rng.integers(gap[0], gap[1] + 1))
+            burst = plan.add_noise_burst(channel, slot, int(rng.integers(noise[0], noise[1] + 1)), es_n0)
+            slot += burst["count"] + int(rng.integers(gap[0], gap[1] + 1))
+    plan.tail = int(fields["tail"])
+
+
+def scenario_load(fields, plan):
+    es_n0 = float(fields["es_n0"])
+    plan.config["stalls"] = int(fields["stalls"])
+    if plan.config["stalls"]:
+        # a record can wait out one stall on each of AW, W and B for each of the four bursts ahead of it
+        plan.config["lock_bound"] = BUDGET_ALL_CYCLES + 4 * 3 * STALL_MAX_CYCLES
+    plan.config["es_n0"] = es_n0
+    # ring sizes of 1, 2, 4 and 8 slots
+    plan.ring_log2 = [channel % 4 for channel in range(NUM_CHANNELS)]
+    lead = parse_range(fields["lead"])
+    errors = parse_range(fields["errors"])
+    gap = int(fields["gap"])
+    length = int(fields["length"])
+    rng = plan.rng
+    for channel in range(NUM_CHANNELS):
+        slot = int(rng.integers(lead[0], lead[1] + 1))
+        for _ in range(int(fields["frames"])):
+            burst = plan.add_frame(channel, slot, length, es_n0, errors=errors)
+            slot += burst["count"] + gap
+    plan.tail = int(fields["tail"])
+
+
+def scenario_latency_alone(fields, plan):
+    es_n0 = float(fields["es_n0"])
+    plan.enable = 1
+    plan.config["latency"] = "alone"
+    plan.config["es_n0"] = es_n0
+    errors = parse_range(fields["errors"])
+    gap = int(fields["gap"])
+    slot = int(fields["lead"])
+    for length, phases in zip(parse_list(fields["lengths"]), parse_list(fields["phases"])):
+        for phase in range(phases):
+            burst = plan.add_frame(0, slot, length, es_n0, delay=phase / phases, errors=errors, group="one")
+            slot += burst["count"] + gap
+    plan.tail = int(fields["tail"])
+
+
+def scenario_latency_loaded(fields, plan):
+    """Channel 0 ends a 249-byte frame in the symbol where the 15 others end a mid-frame codeword.
+
+    The others send 2,000-byte frames every 6,120 slots, so their codeword ends
+    fall on a 680-slot grid (nine points a frame, the ninth one missing). A
+    249-byte frame on channel 0 ends 713 slots after it starts, like codeword 0,
+    so channel 0 starting on every second grid point ends with a mid-frame
+    codeword of every other channel, except where that point is missing.
+    """
+    es_n0 = float(fields["es_n0"])
+    plan.config["latency"] = "loaded"
+    plan.config["es_n0"] = es_n0
+    errors = parse_range(fields["errors"])
+    phases = int(fields["phases"])
+    base = int(fields["lead"])
+    spacing = 680
+    other_period = 9 * spacing
+    measured = []
+    step = 0
+    while len(measured) < phases:
+        if (2 * step) % 9 != 8:
+            measured.append(base + 2 * spacing * step)
+        step += 1
+    other_frames = (measured[-1] - base) // other_period + 1
+    for channel in range(1, NUM_CHANNELS):
+        for index in range(other_frames):
+            plan.add_frame(channel, base + other_period * index, fg.LENGTH_MAX, es_n0, errors=errors, group="other")
+    for index, slot in enumerate(measured):
+        burst = plan.add_frame(0, slot, fg.RS_K, es_n0, delay=index / phases, errors=errors, group="one")
+        assert burst["count"] == 714
+    plan.tail = int(fields["tail"])
+
+
+def scenario_latency_all16(fields, plan):
+    es_n0 = float(fields["es_n0"])
+    plan.config["latency"] = "all16"
+    plan.config["es_n0"] = es_n0
+    errors = parse_range(fields["errors"])
+    lengths = parse_list(fields["lengths"])
+    gap = int(fields["gap"])
+    slot = int(fields["lead"])
+    for round_index in range(int(fields["rounds"])):
+        length = lengths[round_index % len(lengths)]
+        for channel in range(NUM_CHANNELS):
+            burst = plan.add_frame(channel, slot, length, es_n0, errors=errors, group=f"round{round_index}")
+        slot += burst["count"] + gap
+    plan.tail = int(fields["tail"])
+
+
+SCENARIO_BUILDERS = {
+    "accuracy": scenario_accuracy,
+    "accuracy_full": scenario_accuracy,
+    "acquisition": scenario_acquisition,
+    "load": scenario_load,
+    "load_full": scenario_load,
+    "latency_alone": scenario_latency_alone,
+    "latency_loaded": scenario_latency_loaded,
+    "latency_loaded_full": scenario_latency_loaded,
+    "latency_all16": scenario_latency_all16,
+    "latency_all16_full": scenario_latency_all16,
+}
+
+
+# Output
+
+def write_stimulus(path, samples, plan):
+    periods = samples.shape[0]
+    enabled = [channel for channel in range(NUM_CHANNELS) if plan.enable >> channel & 1]
+    with open(path, "wb") as handle:
+        handle.write(STIM_MAGIC)
+        handle.write(struct.pack("<IIII", STIM_VERSION, periods, len(enabled), plan.enable))
+        handle.write(np.ascontiguousarray(samples[:, enabled, :]).astype("<i2").tobytes())
+
+
+def write_truth(path, name, plan, periods):
+    enabled = bin(plan.enable).count("1")
+    period_cycles = enabled * BOUNDARY_SPACING
+    lines = [f"# back-end scenario {name}, written by dv/backend/make_cases.py"]
+    config = dict(plan.config)
+    config.update(scenario=name, seed=plan.seed, enable=hex(plan.enable), spacing=BOUNDARY_SPACING, periods=periods,
+                  period_cycles=period_cycles, budget_one=BUDGET_ONE_CYCLES, budget_all=BUDGET_ALL_CYCLES,
+                  noise_log2=NOISE_LOG2)
+    for key, value in config.items():
+        lines.append(f"config {key} {value}")
+    lines.append("config ring_log2 " + " ".join(str(v) for v in plan.ring_log2))
+    bursts = sorted(plan.bursts, key=lambda b: (b["channel"], b["slot"]))
+    for index, burst in enumerate(bursts):
+        lines.append(
+            f"burst {index} {burst['channel']} {burst['kind']} {burst['length']} {burst['frame_type']} "
+            f"{burst['sequence']} {burst['centre0']:.6f} {burst['count']} {burst['delay']:.6f} "
+            f"{burst['offset_hz']:.3f} {burst['injected']} {burst['group']} {burst['es_n0_db']:.2f}")
+        if burst["kind"] == "signal":
+            lines.append(f"payload {index} {bytes(burst['payload']).hex()}")
+    path.write_text("\n".join(lines) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("scenario", choices=sorted(SCENARIO_BUILDERS))
+    parser.add_argument("--out", type=pathlib.Path, required=True, help="output folder")
+    args = parser.parse_args()
+
+    fields = read_scenarios()[args.scenario]
+    plan = Plan(int(fields["seed"]))
+    SCENARIO_BUILDERS[args.scenario](fields, plan)
+    samples = plan.render()
+    args.out.mkdir(parents=True, exist_ok=True)
+    write_stimulus(args.out / "stim.bin", samples, plan)
+    write_truth(args.out / "truth.txt", args.scenario, plan, samples.shape[0])
+    signal = sum(1 for b in plan.bursts if b["kind"] == "signal")
+    noise = len(plan.bursts) - signal
+    exponents = np.bincount(samples[:, :, 2].reshape(-1), minlength=8)
+    print(f"{args.scenario}: {samples.shape[0]} periods, {signal} frames, {noise} noise bursts, "
+          f"exponent use {exponents.tolist()}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,888 @@
+// Back-end testbench from the channel-filter boundary to the host rings
+
+#include <algorithm>
+#include <cinttypes>
+#include <cmath>
+#include <cstdarg>
+#include <cstdio>
+#include <cstring>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_lrx_backend_wrap.h"
+#include "backend_bench.h"
+#include "verilated.h"
+
+using namespace backend;
+
+namespace {
+
+constexpr int kResetCycles = 16;
+constexpr int kStartDelay = 64;
+constexpr int kQuietCycles = 2000;
+constexpr uint64_t kDrainLimit = 4000000;
+constexpr int kMaxErrors = 40;
+
+int frame_symbol_count(int length) {
+  const int codewords = (length + kCodewordData - 1) / kCodewordData;
+  const int coded = length + kParity * codewords;
+  return 20 + (40 + 8 * coded + 2) / 3;
+}
+
+uint64_t read_le(const uint8_t *bytes, int count) {
+  uint64_t value = 0;
+  for (int k = count - 1; k >= 0; k--) value = value << 8 | bytes[k];
+  return value;
+}
+
+std::string plusarg(VerilatedContext &context, const std::string &name, const std::string &fallback) {
+  const std::string match = context.commandArgsPlusMatch((name + "=").c_str());
+  if (match.empty()) return fallback;
+  return match.substr(name.size() + 2);
+}
+
+struct Latency {
+  int burst = 0;
+  int timing = 0;
+  int base = 0;
+  double centre = 0;
+  int channel = 0;
+  double delay = 0;
+  int length = 0;
+  long long lock = 0;  // sync lock after the last support sample of the header's last symbol
+  uint64_t start = 0;  // matched filter emits the last support sample of the last symbol
+  uint64_t end = 0;    // header write response handshake
+  long long cycles() const { return (long long)end - (long long)start; }
+};
+
+class Testbench {
+ public:
+  Testbench(VerilatedContext &context, const std::string &folder) : context_(context) {
+    std::string error;
+    if (!scenario_.load(folder, error)) {
+      std::printf("FAIL: %s\n", error.c_str());
+      std::exit(1);
+    }
+    top_ = std::make_unique<Vtb_lrx_backend_wrap>(&context_);
+    rng_.seed(uint64_t(scenario_.integer("seed")) * 7919 + 17);
+    name_ = scenario_.text("scenario");
+    spacing_ = int(scenario_.integer("spacing"));
+    enabled_count_ = int(scenario_.enabled.size());
+    period_cycles_ = uint64_t(spacing_) * enabled_count_;
+    payload_check_ = scenario_.text("payload_check");
+    latency_mode_ = scenario_.text("latency");
+    lock_bound_ = uint64_t(scenario_.integer("lock_bound"));
+    for (int channel = 0; channel < kChannels; channel++) {
+      rank_[channel] = -1;
+      rings_[channel].base = kRingRegion + uint32_t(channel) * kRingStride;
+      rings_[channel].log2 = scenario_.ring_log2[channel];
+    }
+    for (int k = 0; k < enabled_count_; k++) rank_[scenario_.enabled[k]] = k;
+    if (scenario_.integer("stalls")) {
+      for (Staller *staller : {&aw_stall_, &w_stall_, &b_stall_}) {
+        staller->short_probability = 0.02;
+        staller->long_probability = 1.0 / 4000;
+        staller->short_max = 16;
+        staller->long_max = 1440;
+      }
+    }
+    response_latency_ = int(scenario_.integer("response_latency"));
+    host_poll_ = uint64_t(scenario_.integer("host_poll"));
+    host_free_delay_ = int(scenario_.integer("host_free_delay"));
+  }
+
+  int run(const std::string &records_path, bool verdict);
+  void set_trace(bool trace) { trace_ = trace; }
+  void set_stop(uint64_t cycle) { stop_at_ = cycle; }
+
+ private:
+  struct Ring {
+    uint32_t base = 0;
+    int log2 = 0;
+    uint16_t free = 0;
+    uint16_t seen = 0;
+    uint32_t expected = 1;
+    uint16_t header_responses = 0;
+    std::deque<std::pair<uint64_t, uint16_t>> frees;
+    std::map<uint16_t, uint64_t> header_cycles;
+    uint32_t slots() const { return 1u << log2; }
+  };
+
+  void error(const char *format, ...) __attribute__((format(printf, 2, 3)));
+  void drive();
+  void sample();
+  void setup_memory();
+  void axi_drive();
+  void axi_sample();
+  void events_sample();
+  void host_poll();
+  void check_address(const AxiBurst &burst, int &channel);
+  void parse_record(int channel, uint16_t index);
+  void check_record(Record &record);
+  void check_payload(Record &record);
+  int match_burst(const Record &record);
+  int symbol_base(double centre, int timing) const;
+  uint64_t sample_cycle(int channel, int period) const {
+    return start_cycle_ + (uint64_t(period) * enabled_count_ + rank_[channel]) * spacing_;
+  }
+  uint64_t period_start(int period) const { return start_cycle_ + uint64_t(period) * period_cycles_; }
+  bool drained() const;
+  void report_acquisition();
+  void report_load();
+  void report_latency();
+  void write_records(const std::string &path);
+
+  VerilatedContext &context_;
+  std::unique_ptr<Vtb_lrx_backend_wrap> top_;
+  Scenario scenario_;
+  std::string name_;
+  bool trace_ = false;
+  uint64_t stop_at_ = 0;
+  std::mt19937_64 rng_;
+  uint64_t cycle_ = 0;
+  int errors_ = 0;
+  std::string first_error_;
+
+  // Boundary schedule
+  int spacing_ = 40;
+  int enabled_count_ = 16;
+  uint64_t period_cycles_ = 640;
+  uint64_t start_cycle_ = 0;
+  uint64_t next_sample_ = 0;
+  uint64_t samples_sent_ = 0;
+  uint64_t total_samples_ = 0;
+  std::array<int, kChannels> rank_{};
+
+  // AXI slave
+  Memory memory_;
+  Staller aw_stall_, w_stall_, b_stall_;
+  int response_latency_ = 180;
+  bool awready_ = false, wready_ = false, bvalid_ = false;
+  std::deque<AxiBurst> outstanding_;
+  size_t data_burst_ = 0;
+  uint64_t bursts_ = 0, beats_ = 0, header_bursts_ = 0;
+  int max_outstanding_ = 0;
+
+  // Host
+  std::array<Ring, kChannels> rings_;
+  uint64_t host_poll_ = 400;
+  int host_free_delay_ = 2000;
+  std::vector<Record> records_;
+
+  // Checks
+  std::string payload_check_;
+  std::string latency_mode_;
+  uint64_t lock_bound_ = 3600;
+  std::array<std::deque<uint64_t>, kChannels> locks_;
+  std::array<int, kChannels> last_match_{};
+  std::array<uint64_t, kEventCount> event_count_{};
+  uint64_t irq_pulses_ = 0;
+  uint64_t false_records_ = 0;
+  uint64_t bad_codewords_ = 0;
+  uint64_t longest_lock_wait_ = 0;
+  std::vector<Latency> latencies_;
+  std::vector<double> timing_errors_, frequency_errors_;
+};
+
+void Testbench::error(const char *format, ...) {
+  char text[512];
+  va_list args;
+  va_start(args, format);
+  std::vsnprintf(text, sizeof text, format, args);
+  va_end(args);
+  if (errors_ == 0) first_error_ = text;
+  if (errors_ < kMaxErrors) std::printf("ERROR at cycle %" PRIu64 ": %s\n", cycle_, text);
+  errors_++;
+}
+
+// Memory and rings
+
+void Testbench::setup_memory() {
+  // Software clears the sequence word of every slot before it enables a ring
+  for (int channel = 0; channel < kChannels; channel++) {
+    Ring &ring = rings_[channel];
+    for (uint32_t slot = 0; slot < ring.slots(); slot++) {
+      uint8_t *bytes = memory_.slot(ring.base + slot * kSlotBytes);
+      std::memset(bytes + 28, 0, 4);
+    }
+  }
+}
+
+void Testbench::check_address(const AxiBurst &burst, int &channel) {
+  channel = -1;
+  if (burst.address < kRingRegion) {
+    error("write to 0x%08x outside every ring", burst.address);
+    return;
+  }
+  channel = int((burst.address - kRingRegion) / kRingStride);
+  if (channel >= kChannels) {
+    error("write to 0x%08x outside every ring", burst.address);
+    channel = -1;
+    return;
+  }
+  const Ring &ring = rings_[channel];
+  const uint32_t position = (burst.address - ring.base) / kSlotBytes;
+  const uint32_t offset = burst.address % kSlotBytes;
+  if (position >= ring.slots()) {
+    error("channel %d: write to slot %u of a ring of %u slots", channel, position, ring.slots());
+    return;
+  }
+  if (burst.address % kBeatBytes) error("burst address 0x%08x not 16-byte aligned", burst.address);
+  if (offset + uint32_t(burst.beats) * kBeatBytes > kSlotBytes)
+    error("burst at 0x%08x of %d beats crosses its slot", burst.address, burst.beats);
+  if (burst.header && burst.beats != 2) error("header burst at 0x%08x has %d beats", burst.address, burst.beats);
+  if (!burst.header && offset < kHeaderBytes) error("data burst at slot offset %u", offset);
+
+  // Ownership: DMA slots are [done, alloc), host slots [free, done)
+  const uint16_t done = top_->o_done_index[channel];
+  const uint16_t alloc = top_->o_alloc_index[channel];
+  const uint16_t dma_slots = uint16_t(alloc - done);
+  const uint16_t host_slots = uint16_t(done - ring.free);
+  if (uint16_t(alloc - ring.free) > ring.slots())
+    error("channel %d: alloc %u free %u exceeds a ring of %u slots", channel, alloc, ring.free, ring.slots());
+  bool dma_owned = false;
+  for (uint32_t k = 0; k < dma_slots && k < ring.slots(); k++)
+    if (uint16_t(done + k) % ring.slots() == position) dma_owned = true;
+  for (uint32_t k = 0; k < host_slots && k < ring.slots(); k++) {
+    if (uint16_t(ring.free + k) % ring.slots() == position) {
+      error("channel %d: write to slot %u which the host owns (free %u, done %u)", channel, position, ring.free,
+            done);
+      return;
+    }
+  }
+  if (!dma_owned)
+    error("channel %d: write to slot %u outside [done %u, alloc %u)", channel, position, done, alloc);
+}
+
+// AXI slave
+
+void Testbench::axi_drive() {
+  awready_ = !aw_stall_.stalled(rng_);
+  wready_ = !w_stall_.stalled(rng_);
+  const bool hold = b_stall_.stalled(rng_);
+  if (!bvalid_ && !outstanding_.empty()) {
+    const AxiBurst &head = outstanding_.front();
+    if (head.complete && cycle_ >= head.respond_at && !hold) bvalid_ = true;
+  }
+  top_->i_awready = awready_;
+  top_->i_wready = wready_;
+  top_->i_bvalid = bvalid_;
+  top_->i_bresp = 0;
+  top_->i_bid = 0;
+}
+
+void Testbench::axi_sample() {
+  // Address
+  if (top_->o_awvalid && awready_) {
+    AxiBurst burst;
+    burst.address = top_->o_awaddr;
+    burst.beats = int(top_->o_awlen) + 1;
+    burst.address_cycle = cycle_;
+    burst.header = burst.address % kSlotBytes == 0;
+    if (burst.beats > kMaxBeats) error("burst of %d beats", burst.beats);
+    check_address(burst, burst.channel);
+    outstanding_.push_back(burst);
+    bursts_++;
+    if (burst.header) header_bursts_++;
+    max_outstanding_ = std::max(max_outstanding_, int(outstanding_.size()));
+    if (int(outstanding_.size()) > kMaxOutstanding) error("%zu bursts outstanding", outstanding_.size());
+  }
+
+  // Data
+  if (top_->o_wvalid) {
+    while (data_burst_ < outstanding_.size() && outstanding_[data_burst_].received == outstanding_[data_burst_].beats)
+      data_burst_++;
+    if (data_burst_ >= outstanding_.size() || outstanding_[data_burst_].address_cycle >= cycle_) {
+      error("write data valid before its burst address was taken");
+    } else if (wready_) {
+      AxiBurst &burst = outstanding_[data_burst_];
+      const bool last = burst.received == burst.beats - 1;
+      if (bool(top_->o_wlast) != last)
+        error("WLAST %d on beat %d of %d at 0x%08x", int(top_->o_wlast), burst.received, burst.beats, burst.address);
+      const uint32_t address = burst.address + uint32_t(burst.received) * kBeatBytes;
+      if (burst.channel >= 0) {
+        uint8_t *slot = memory_.slot(address & ~uint32_t(kSlotBytes - 1));
+        const uint32_t offset = address % kSlotBytes;
+        const uint32_t strobe = top_->o_wstrb;
+        for (int lane = 0; lane < kBeatBytes; lane++) {
+          if (strobe >> lane & 1) slot[offset + lane] = uint8_t(top_->o_wdata[lane / 4] >> (8 * (lane % 4)));
+        }
+      }
+      burst.received++;
+      beats_++;
+      if (burst.received == burst.beats) {
+        burst.complete = true;
+        burst.respond_at = cycle_ + uint64_t(response_latency_);
+      }
+    }
+  }
+
+  // Response
+  if (bvalid_ && top_->o_bready) {
+    const AxiBurst burst = outstanding_.front();
+    outstanding_.pop_front();
+    if (data_burst_ > 0) data_burst_--;
+    bvalid_ = false;
+    if (burst.header && burst.channel >= 0) {
+      Ring &ring = rings_[burst.channel];
+      const uint16_t index = ring.header_responses++;
+      const uint32_t position = (burst.address - ring.base) / kSlotBytes;
+      if (position != index % ring.slots())
+        error("channel %d: header response %u is for slot %u, expected slot %u", burst.channel, index, position,
+              index % ring.slots());
+      ring.header_cycles[index] = cycle_;
+    }
+  }
+}
+
+// Events
+
+void Testbench::events_sample() {
+  const uint32_t valid = top_->o_event_valid;
+  if (top_->o_irq_records) irq_pulses_++;
+  if (!valid) return;
+  for (int event = 0; event < kEventCount; event++) {
+    if (!(valid >> event & 1)) continue;
+    event_count_[event]++;
+    const int channel = top_->o_event_channel[event];
+    if (trace_) {
+      const uint64_t since = cycle_ > start_cycle_ ? cycle_ - start_cycle_ : 0;
+      std::printf("event %s channel %d cycle %" PRIu64 " period %.2f\n", kEventNames[event], channel, cycle_,
+                  double(since) / period_cycles_);
+    }
+    switch (event) {
+      case kSyncLock:
+        locks_[channel].push_back(cycle_);
+        break;
+      case kRingFullDrop:
+        // The drop comes at the frame's open, so it resolves the newest lock
+        if (locks_[channel].empty()) {
+          error("channel %d: ring-full drop without a sync lock", channel);
+        } else {
+          locks_[channel].pop_back();
+        }
+        break;
+      case kBurstStart: {
+        // Period of the matched-filter sample that fired the detector
+        const uint64_t fired = cycle_ > start_cycle_ + 48 ? cycle_ - 48 - start_cycle_ : 0;
+        const double period = double(fired / period_cycles_);
+        for (int id : scenario_.by_channel[channel]) {
+          Burst &burst = scenario_.bursts[id];
+          if (period >= burst.centre0 - 12 && period <= burst.centre(24)) burst.detected = true;
+        }
+        break;
+      }
+      case kOverrun:
+        error("channel %d: overrun", channel);
+        break;
+      case kBusError:
+        error("channel %d: bus error event without an error response", channel);
+        break;
+      default:
+        break;
+    }
+  }
+}
+
+// Host
+
+void Testbench::host_poll() {
+  for (int channel : scenario_.enabled) {
+    Ring &ring = rings_[channel];
+    const uint16_t done = top_->o_done_index[channel];
+    while (ring.seen != done) {
+      if (uint16_t(done - ring.seen) > ring.slots()) {
+        error("channel %d: done index %u runs %u ahead of the host", channel, done, uint16_t(done - ring.seen));
+        ring.seen = done;
+        break;
+      }
+      parse_record(channel, ring.seen);
+      ring.seen++;
+    }
+  }
+}
+
+void Testbench::parse_record(int channel, uint16_t index) {
+  Ring &ring = rings_[channel];
+  const uint32_t address = ring.base + (index % ring.slots()) * kSlotBytes;
+  uint8_t *slot = memory_.slot(address);
+  Record record;
+  record.channel = channel;
+  record.index = index;
+  record.found_cycle = cycle_;
+  record.time_stamp = read_le(slot, 8);
+  record.length = int(read_le(slot + 8, 2));
+  record.frame_type = slot[10];
+  record.frame_sequence = slot[11];
+  record.channel_field = slot[12];
+  record.status = slot[13];
+  record.power = int(read_le(slot + 14, 2));
+  record.timing = int(read_le(slot + 16, 2));
+  record.frequency = int(int16_t(read_le(slot + 18, 2)));
+  record.corrected_bytes = int(read_le(slot + 20, 2));
+  record.failed_codewords = int(read_le(slot + 22, 2));
+  record.payload_bytes = int(read_le(slot + 24, 2));
+  record.reserved = int(read_le(slot + 26, 2));
+  record.sequence = uint32_t(read_le(slot + 28, 4));
+  const int bytes = std::min(record.payload_bytes, kSlotBytes - kHeaderBytes);
+  record.payload.assign(slot + kHeaderBytes, slot + kHeaderBytes + bytes);
+
+  auto header = ring.header_cycles.find(index);
+  if (header == ring.header_cycles.end()) {
+    error("channel %d: done index passed slot %u before its header response", channel, index);
+  } else {
+    record.header_cycle = header->second;
+    ring.header_cycles.erase(header);
+  }
+
+  if (record.sequence != ring.expected) {
+    error("channel %d slot %u: record sequence %u, expected %u", channel, index, record.sequence, ring.expected);
+  }
+  ring.expected = ring.expected == 0xFFFFFFFFu ? 1 : ring.expected + 1;
+
+  // Consume: clear the sequence word and free the slot a little later
+  std::memset(slot + 28, 0, 4);
+  uint64_t when = cycle_ + std::uniform_int_distribution<int>(0, host_free_delay_)(rng_);
+  if (!ring.frees.empty()) when = std::max(when, ring.frees.back().first);
+  ring.frees.emplace_back(when, uint16_t(index + 1));
+
+  check_record(record);
+  records_.push_back(record);
+  if (record.burst >= 0) scenario_.bursts[record.burst].record = int(records_.size()) - 1;
+}
+
+int Testbench::match_burst(const Record &record) {
+  const auto &list = scenario_.by_channel[record.channel];
+  for (int position = 0; position < int(list.size()); position++) {
+    const Burst &burst = scenario_.bursts[list[position]];
+    if (!burst.signal || burst.length != record.length || burst.frame_type != record.frame_type ||
+        burst.sequence != record.frame_sequence)
+      continue;
+    if (position < last_match_[record.channel] || burst.record >= 0) {
+      error("channel %d: record for burst %d out of air order or duplicated", record.channel, burst.id);
+      return -1;
+    }
+    last_match_[record.channel] = position + 1;
+    return burst.id;
+  }
+  return -1;
+}
+
+int Testbench::symbol_base(double centre, int timing) const {
+  // Symbols sit at base + mu with base congruent to timing[15:14] modulo 4
+  const int residue = timing >> 14;
+  const double mu = (timing & 0x3FFF) / 16384.0;
+  return residue + 4 * int(std::lround((centre - mu - residue) / 4.0));
+}
+
+void Testbench::check_record(Record &record) {
+  const int channel = record.channel;
+  if (record.channel_field != channel) error("channel %d: record says channel %d", channel, record.channel_field);
+  if (record.reserved != 0) error("channel %d: reserved bytes 0x%04x", channel, record.reserved);
+  if (record.status & 0xF4) error("channel %d: status 0x%02x", channel, record.status);
+  if (bool(record.status & 8) != (record.failed_codewords != 0))
+    error("channel %d: status 0x%02x with failed codewords 0x%04x", channel, record.status, record.failed_codewords);
+  if (record.length < 1 || record.length > 2000) error("channel %d: length %d", channel, record.length);
+  const int codewords = (record.length + kCodewordData - 1) / kCodewordData;
+  if (record.failed_codewords >> codewords) error("channel %d: failed codewords 0x%04x", channel, record.failed_codewords);
+  if (record.payload_bytes > record.length)
+    error("channel %d: %d payload bytes for length %d", channel, record.payload_bytes, record.length);
+  if ((record.status & 3) == 0 && record.payload_bytes != record.length)
+    error("channel %d: complete record with %d of %d bytes", channel, record.payload_bytes, record.length);
+
+  record.burst = match_burst(record);
+  const Burst *burst = record.burst >= 0 ? &scenario_.bursts[record.burst] : nullptr;
+
+  // Frame accounting: the oldest open lock of the channel ends here
+  if (locks_[channel].empty()) {
+    error("channel %d: record without a sync lock", channel);
+  } else {
+    const uint64_t lock = locks_[channel].front();
+    locks_[channel].pop_front();
+    record.lock_cycle = lock;
+    const int symbols = burst ? burst->symbols : frame_symbol_count(record.length);
+    const uint64_t allowed = uint64_t(symbols) * kSamplesPerSymbol * period_cycles_ + lock_bound_;
+    const uint64_t waited = record.header_cycle - lock;
+    longest_lock_wait_ = std::max(longest_lock_wait_, waited);
+    if (record.header_cycle < lock || waited > allowed)
+      error("channel %d: record %" PRIu64 " cycles after its lock, allowed %" PRIu64, channel, waited, allowed);
+  }
+
+  check_payload(record);
+  if (!burst) return;
+
+  // Time stamp: the period in which the last sync symbol's centre sample left the matched filter
+  const int sync_base = symbol_base(burst->centre(19), record.timing);
+  if (sync_base >= 0 && sync_base + 1 < scenario_.periods) {
+    const uint64_t stamp = record.time_stamp - kStationTimeBase;
+    const uint64_t low = period_start(sync_base) + kMatchedFilterLatency;
+    const uint64_t high = period_start(sync_base + 1) + kMatchedFilterLatency;
+    if (stamp < low || stamp >= high)
+      error("channel %d burst %d: time stamp cycle %" PRIu64 " outside period %d [%" PRIu64 ", %" PRIu64 ")", channel,
+            burst->id, stamp, sync_base, low, high);
+  }
+  const double centre = sync_base + (record.timing & 0x3FFF) / 16384.0;
+  timing_errors_.push_back((centre - burst->centre(19)) / kSamplesPerSymbol);
+  frequency_errors_.push_back(record.frequency * 10500.0 / 65536.0 - burst->offset_hz);
+
+  // Latency from the matched filter's last support sample of the last symbol
+  if (burst->group == "one" || burst->group == "other" || burst->group.rfind("round", 0) == 0) {
+    const int last_base = symbol_base(burst->centre(burst->symbols - 1), record.timing);
+    Latency latency;
+    latency.burst = burst->id;
+    latency.channel = channel;
+    latency.delay = burst->delay;
+    latency.length = burst->length;
+    latency.timing = record.timing;
+    latency.base = last_base;
+    latency.centre = burst->centre(burst->symbols - 1);
+    latency.start = sample_cycle(channel, last_base + 2) + kMatchedFilterLatency;
+    const int header_base = symbol_base(burst->centre(33), record.timing);
+    latency.lock = (long long)record.lock_cycle -
+                   (long long)(sample_cycle(channel, header_base + 2) + kMatchedFilterLatency);
+    latency.end = record.header_cycle;
+    latencies_.push_back(latency);
+  }
+}
+
+void Testbench::check_payload(Record &record) {
+  const Burst *burst = record.burst >= 0 ? &scenario_.bursts[record.burst] : nullptr;
+  const int codewords = (record.length + kCodewordData - 1) / kCodewordData;
+
+  if (payload_check_ == "strict") {
+    if (!burst) {
+      error("channel %d: record of length %d type %d sequence %d matches no frame sent", record.channel,
+            record.length, record.frame_type, record.frame_sequence);
+      return;
+    }
+    if (record.status != 0 || record.failed_codewords != 0)
+      error("channel %d burst %d: status 0x%02x failed 0x%04x", record.channel, burst->id, record.status,
+            record.failed_codewords);
+    if (record.payload != burst->payload) error("channel %d burst %d: payload differs", record.channel, burst->id);
+    if (record.corrected_bytes != burst->injected)
+      error("channel %d burst %d: %d bytes corrected, %d were injected", record.channel, burst->id,
+            record.corrected_bytes, burst->injected);
+    return;
+  }
+  if (payload_check_ == "acquisition") {
+    // Every codeword not flagged failed must be data that was sent
+    if (!burst) false_records_++;
+    for (int codeword = 0; codeword < codewords; codeword++) {
+      const int start = codeword * kCodewordData;
+      const int end = std::min(record.length, start + kCodewordData);
+      if (end > record.payload_bytes) break;
+      if (record.failed_codewords >> codeword & 1) continue;
+      const bool same = burst && std::equal(record.payload.begin() + start, record.payload.begin() + end,
+                                            burst->payload.begin() + start);
+      if (!same) {
+        bad_codewords_++;
+        error("channel %d: codeword %d of a record (length %d type %d sequence %d, %s) delivered as good with "
+              "data that was not sent",
+              record.channel, codeword, record.length, record.frame_type, record.frame_sequence,
+              burst ? "matches a frame sent" : "matches no frame sent");
+      }
+    }
+  }
+}
+
+// Cycle loop
+
+void Testbench::drive() {
+  top_->i_rst_n = cycle_ >= kResetCycles;
+  top_->i_station_time = kStationTimeBase + cycle_;
+
+  // Boundary
+  top_->i_cf_valid = 0;
+  if (samples_sent_ < total_samples_ && cycle_ == next_sample_) {
+    const size_t row = size_t(samples_sent_);
+    const int channel = scenario_.enabled[row % enabled_count_];
+    const int period = int(row / enabled_count_);
+    const int16_t *value = &scenario_.samples[row * 3];
+    top_->i_cf_valid = 1;
+    top_->i_cf_channel = channel;
+    top_->i_cf_period = period & 0xFF;
+    top_->i_cf_exponent = value[2];
+    top_->i_cf_i = uint16_t(value[0]) & 0xFFF;
+    top_->i_cf_q = uint16_t(value[1]) & 0xFFF;
+    samples_sent_++;
+    next_sample_ += spacing_;
+  }
+
+  // Host writes of the free indices
+  for (int channel = 0; channel < kChannels; channel++) {
+    Ring &ring = rings_[channel];
+    while (!ring.frees.empty() && ring.frees.front().first <= cycle_) {
+      ring.free = ring.frees.front().second;
+      ring.frees.pop_front();
+    }
+    top_->i_free_index[channel] = ring.free;
+  }
+
+  axi_drive();
+}
+
+void Testbench::sample() {
+  if (!top_->i_rst_n) return;
+  axi_sample();
+  events_sample();
+  if (cycle_ % host_poll_ == 0) host_poll();
+}
+
+bool Testbench::drained() const {
+  if (!outstanding_.empty() || !top_->o_dma_idle) return false;
+  for (int channel = 0; channel < kChannels; channel++) {
+    if (!locks_[channel].empty()) return false;
+    if (rings_[channel].seen != top_->o_done_index[channel]) return false;
+  }
+  return true;
+}
+
+int Testbench::run(const std::string &records_path, bool verdict) {
+  // Settings that stay for the whole run
+  top_->i_enable = scenario_.enable;
+  top_->i_ramp_delta = uint32_t(scenario_.integer("ramp_delta"));
+  top_->i_squelch_open = uint32_t(scenario_.integer("squelch_open"));
+  top_->i_squelch_close = uint32_t(scenario_.integer("squelch_close"));
+  top_->i_squelch_hang = uint32_t(scenario_.integer("squelch_hang"));
+  top_->i_bridge_time = uint32_t(scenario_.integer("bridge_time"));
+  top_->i_noise_shift = uint32_t(scenario_.integer("noise_shift"));
+  top_->i_sync_threshold = uint32_t(scenario_.integer("sync_threshold"));
+  top_->i_search_length = uint32_t(scenario_.integer("search_length"));
+  top_->i_dma_enable = 1;
+  top_->i_irq_count = 1;
+  top_->i_irq_timeout = 0;
+  top_->i_header_error_clear = 0;
+  top_->i_ring_reset = 0;
+  for (int channel = 0; channel < kChannels; channel++) {
+    top_->i_ring_base[channel] = rings_[channel].base;
+    top_->i_ring_log2_slots[channel] = rings_[channel].log2;
+  }
+  setup_memory();
+
+  start_cycle_ = kResetCycles + kStartDelay;
+  next_sample_ = start_cycle_;
+  total_samples_ = uint64_t(scenario_.periods) * enabled_count_;
+  const uint64_t stimulus_end = start_cycle_ + total_samples_ * spacing_;
+  const uint64_t watchdog = stimulus_end + kDrainLimit;
+  std::printf("%s: %d periods of %d channels, %" PRIu64 " cycles of stimulus\n", name_.c_str(), scenario_.periods,
+              enabled_count_, stimulus_end);
+
+  uint64_t quiet = 0;
+  bool timed_out = false;
+  while (!context_.gotFinish()) {
+    drive();
+    top_->i_clk = 0;
+    top_->eval();
+    sample();
+    top_->i_clk = 1;
+    top_->eval();
+    cycle_++;
+    if (errors_ >= kMaxErrors) break;
+    if (cycle_ > stimulus_end) {
+      quiet = drained() ? quiet + 1 : 0;
+      if (quiet >= kQuietCycles) break;
+    }
+    if (cycle_ == stop_at_) {
+      std::printf("stopped at cycle %" PRIu64 " as asked\n", cycle_);
+      return 1;
+    }
+    if (cycle_ >= watchdog) {
+      timed_out = true;
+      break;
+    }
+    if (cycle_ % 20000000 == 0) {
+      std::fprintf(stderr, "%s: cycle %" PRIu64 " of %" PRIu64 ", %zu records\n", name_.c_str(), cycle_,
+                   stimulus_end, records_.size());
+    }
+  }
+  top_->final();
+  if (context_.gotFinish()) error("the simulation stopped early (an assertion or $finish)");
+  if (timed_out) {
+    error("watchdog: the back end did not drain within %" PRIu64 " cycles after the stimulus", kDrainLimit);
+    for (int channel = 0; channel < kChannels; channel++) {
+      if (!locks_[channel].empty())
+        std::printf("  channel %d: %zu locks without a record, oldest at cycle %" PRIu64 "\n", channel,
+                    locks_[channel].size(), locks_[channel].front());
+    }
+  } else {
+    for (int channel = 0; channel < kChannels; channel++) {
+      if (!locks_[channel].empty())
+        error("channel %d: %zu sync locks ended in no record and no drop", channel, locks_[channel].size());
+    }
+  }
+  if (event_count_[kRecordDone] != records_.size())
+    error("%" PRIu64 " record_done events for %zu records", event_count_[kRecordDone], records_.size());
+  if (irq_pulses_ != event_count_[kRecordDone])
+    error("%" PRIu64 " record interrupts for %" PRIu64 " completions with IRQ_COUNT 1", irq_pulses_,
+          event_count_[kRecordDone]);
+  if (top_->o_header_error) error("header error latched without an error response");
+
+  // Common figures
+  std::printf("cycles %" PRIu64 ", records %zu, AXI bursts %" PRIu64 " (%" PRIu64 " headers), beats %" PRIu64
+              ", most outstanding %d\n",
+              cycle_, records_.size(), bursts_, header_bursts_, beats_, max_outstanding_);
+  std::printf("events:");
+  for (int event = 0; event < kEventCount; event++) std::printf(" %s %" PRIu64, kEventNames[event], event_count_[event]);
+  std::printf("\n");
+  std::printf("longest lock to header response: %" PRIu64 " cycles\n", longest_lock_wait_);
+
+  if (payload_check_ == "acquisition") report_acquisition();
+  if (payload_check_ == "strict" && latency_mode_ == "none") report_load();
+  if (latency_mode_ != "none") report_latency();
+  if (payload_check_ == "strict") {
+    for (const Burst &burst : scenario_.bursts)
+      if (burst.signal && burst.record < 0)
+        error("channel %d burst %d (length %d, sequence %d) has no record", burst.channel, burst.id, burst.length,
+              burst.sequence);
+    if (event_count_[kRingFullDrop] || event_count_[kAbortedFrame])
+      error("%" PRIu64 " ring-full drops and %" PRIu64 " aborted frames", event_count_[kRingFullDrop],
+            event_count_[kAbortedFrame]);
+  }
+  if (!records_path.empty()) write_records(records_path);
+
+  if (errors_) {
+    std::printf("FAIL: %d errors, first: %s\n", errors_, first_error_.c_str());
+    return 1;
+  }
+  std::printf(verdict ? "PASS\n" : "harness checks passed\n");
+  return 0;
+}
+
+// Reports
+
+void Testbench::report_acquisition() {
+  int sent = 0, detected = 0, acquired = 0, clean = 0, flagged = 0, noise = 0;
+  for (const Burst &burst : scenario_.bursts) {
+    if (!burst.signal) {
+      noise++;
+      continue;
+    }
+    sent++;
+    if (burst.detected) detected++;
+    if (burst.record < 0) continue;
+    acquired++;
+    const Record &record = records_[burst.record];
+    if (record.failed_codewords) flagged++;
+    if (record.status == 0 && record.payload == burst.payload) clean++;
+  }
+  auto rms = [](const std::vector<double> &values) {
+    double sum = 0;
+    for (double v : values) sum += v * v;
+    return values.empty() ? 0.0 : std::sqrt(sum / values.size());
+  };
+  auto peak = [](const std::vector<double> &values) {
+    double top = 0;
+    for (double v : values) top = std::max(top, std::fabs(v));
+    return top;
+  };
+  const double share = sent ? double(acquired) / sent : 0.0;
+  std::printf("acquisition at Es/N0 %s dB: %d bursts sent, %d burst starts on them, %d acquired "
+              "(record with the sent header) = %.2f %%, %d with every byte right, %d with failed codewords\n",
+              scenario_.text("es_n0").c_str(), sent, detected, acquired, 100.0 * share, clean, flagged);
+  std::printf("noise bursts %d, records matching no frame %" PRIu64 ", codewords delivered as good with wrong data %" PRIu64
+              "\n",
+              noise, false_records_, bad_codewords_);
+  std::printf("timing error at the last sync symbol: rms %.4f, worst %.4f symbol; frequency error rms %.1f Hz, worst %.1f Hz\n",
+              rms(timing_errors_), peak(timing_errors_), rms(frequency_errors_), peak(frequency_errors_));
+  if (share < 0.98) error("acquired %d of %d bursts (%.2f %%), target 98 %%", acquired, sent, 100.0 * share);
+}
+
+void Testbench::report_load() {
+  int sent = 0, delivered = 0;
+  for (const Burst &burst : scenario_.bursts) {
+    if (!burst.signal) continue;
+    sent++;
+    if (burst.record >= 0) delivered++;
+  }
+  std::printf("load: %d frames sent, %d delivered complete, %" PRIu64 " overruns, %" PRIu64 " ring-full drops\n", sent,
+              delivered, event_count_[kOverrun], event_count_[kRingFullDrop]);
+  std::printf("AXI stalls: AWREADY %" PRIu64 " cycles (longest %d), WREADY %" PRIu64 " (longest %d), BVALID %" PRIu64
+              " (longest %d)\n",
+              aw_stall_.stalled_cycles, aw_stall_.longest, w_stall_.stalled_cycles, w_stall_.longest,
+              b_stall_.stalled_cycles, b_stall_.longest);
+}
+
+void Testbench::report_latency() {
+  const long long budget_one = scenario_.integer("budget_one");
+  const long long budget_all = scenario_.integer("budget_all");
+  std::printf("latency: matched filter's last support sample of the last symbol (boundary valid of period base+2 "
+              "plus %d cycles) to the header write response\n",
+              kMatchedFilterLatency);
+  if (latency_mode_ == "alone" || latency_mode_ == "loaded") {
+    long long worst = 0, worst_other = 0;
+    for (const Latency &latency : latencies_) {
+      if (scenario_.bursts[latency.burst].group == "other") {
+        worst_other = std::max(worst_other, latency.cycles());
+        continue;
+      }
+      std::printf("  channel %d length %4d timing phase %.4f symbol (last centre %.3f, estimate 0x%04x, base %d, "
+                  "lock %lld cycles after its header's last sample): %lld cycles\n",
+                  latency.channel, latency.length, latency.delay, latency.centre, latency.timing, latency.base,
+                  latency.lock, latency.cycles());
+      worst = std::max(worst, latency.cycles());
+      if (latency.cycles() > budget_one)
+        error("burst %d: latency %lld cycles, budget %lld", latency.burst, latency.cycles(), budget_one);
+    }
+    std::printf("worst single-channel latency (%s): %lld cycles, budget %lld\n", latency_mode_.c_str(), worst,
+                budget_one);
+    if (latency_mode_ == "loaded") std::printf("worst latency of the 15 loaded channels' records: %lld cycles\n", worst_other);
+  }
+  if (latency_mode_ == "all16") {
+    std::map<std::string, std::vector<const Latency *>> rounds;
+    for (const Latency &latency : latencies_) rounds[scenario_.bursts[latency.burst].group].push_back(&latency);
+    long long worst = 0;
+    for (const auto &[group, list] : rounds) {
+      uint64_t first = UINT64_MAX, last = 0;
+      long long own = 0;
+      for (const Latency *latency : list) {
+        first = std::min(first, latency->start);
+        last = std::max(last, latency->end);
+        own = std::max(own, latency->cycles());
+      }
+      const long long span = (long long)last - (long long)first;
+      std::printf("  %s: %zu records, last header response %lld cycles after the first channel's last sample "
+                  "(worst own latency %lld)\n",
+                  group.c_str(), list.size(), span, own);
+      if (list.size() != size_t(kChannels)) error("%s: %zu of 16 records", group.c_str(), list.size());
+      if (span > budget_all) error("%s: last record %lld cycles, budget %lld", group.c_str(), span, budget_all);
+      worst = std::max(worst, span);
+    }
+    std::printf("worst 16-channel latency: %lld cycles, budget %lld\n", worst, budget_all);
+  }
+  if (latencies_.empty()) error("no latency was measured");
+}
+
+void Testbench::write_records(const std::string &path) {
+  FILE *file = std::fopen(path.c_str(), "w");
+  if (!file) {
+    error("cannot write %s", path.c_str());
+    return;
+  }
+  for (const Record &record : records_) {
+    std::fprintf(file, "record %d %u %d %d %d %d %d %d %d %d %d %d %d %" PRIu64 " %" PRIu64 " ", record.channel,
+                 record.index, record.burst, record.length, record.frame_type, record.frame_sequence, record.status,
+                 record.failed_codewords, record.corrected_bytes, record.payload_bytes, record.timing,
+                 record.frequency, record.power, record.time_stamp - kStationTimeBase, record.header_cycle);
+    for (uint8_t byte : record.payload) std::fprintf(file, "%02x", byte);
+    std::fprintf(file, "\n");
+  }
+  std::fclose(file);
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  const std::string folder = plusarg(*context, "case", "");
+  if (folder.empty()) {
+    std::printf("FAIL: no +case=<folder>\n");
+    return 1;
+  }
+  Testbench bench(*context, folder);
+  bench.set_trace(plusarg(*context, "trace", "0") != "0");
+  bench.set_stop(std::stoull(plusarg(*context, "stop", "0")));
+  return bench.run(plusarg(*context, "records", ""), plusarg(*context, "verdict", "1") != "0");
+}
