@@ -10,8 +10,10 @@ enough becomes a candidate and waits in a small per-channel queue until its
 header is complete. The header is then read from the channel's symbol
 history, corrected by the whole number of sectors that the correlation angle
 reveals in the detector's frequency estimate, and checked. The first candidate
-that passes locks the channel, and the frame's payload bits follow with the
-same correction until the frame's bit count is reached.
+that passes locks the channel, and the frame's payload bits follow until the
+frame's bit count is reached. Each payload symbol is corrected against the
+frequency of the lock, so the correction follows the detector's estimate if it
+moves to another branch during the frame.
 
 Like the detector, the unit is one in-order pipeline that takes one decision
 per cycle, and every piece of per-channel state is read and written in one
@@ -20,30 +22,30 @@ stage. Decisions of one channel can therefore come back to back.
 Ports
 =====
 
-=====================  =====  ===============  ====================================
-Port                   Dir    Type             Meaning
-=====================  =====  ===============  ====================================
-``i_clk``              in     1                Clock
-``i_rst_n``            in     1                Synchronous reset, active low
-``i_enable``           in     chan_mask_t      Channel enables
-``i_sync_threshold``   in     9                Correlation threshold, see below
-``i_search_length``    in     8                Search length in symbols
-``i_valid``            in     1                Decision present
-``i_decision``         in     decision_t       Decision from the detector
-``o_ready``            out    1                Decision taken
-``i_mf_valid``         in     1                Matched filter output sample
-``i_mf_period``        in     period_t         Period index of that sample
-``i_station_time``     in     64               Station time
-``o_valid``            out    1                Token present
-``o_token``            out    frame_token_t    Token to the payload unit
-``i_ready``            in     1                Token taken
-``o_frame_open``       out    chan_mask_t      A frame is open on the channel
-``o_release``          out    chan_event_t     The burst has ended for the back end
-``o_sync_lock``        out    chan_event_t     A candidate passed and locked
-``o_crc_failure``      out    chan_event_t     A candidate failed its header check
-``o_candidate_overflow``  out  chan_event_t    A candidate was dropped, queue full
-``o_aborted_frame``    out    chan_event_t     An open frame was closed early
-=====================  =====  ===============  ====================================
+========================  =====  ===============  ====================================
+Port                      Dir    Type             Meaning
+========================  =====  ===============  ====================================
+``i_clk``                 in     1                Clock
+``i_rst_n``               in     1                Synchronous reset, active low
+``i_enable``              in     chan_mask_t      Channel enables
+``i_sync_threshold``      in     9                Correlation threshold, see below
+``i_search_length``       in     8                Search length in symbols
+``i_valid``               in     1                Decision present
+``i_decision``            in     decision_t       Decision from the detector
+``o_ready``               out    1                Decision taken
+``i_mf_valid``            in     1                Matched filter output sample
+``i_mf_period``           in     period_t         Period index of that sample
+``i_station_time``        in     64               Station time
+``o_valid``               out    1                Token present
+``o_token``               out    frame_token_t    Token to the payload unit
+``i_ready``               in     1                Token taken
+``o_frame_open``          out    chan_mask_t      A frame is open on the channel
+``o_release``             out    chan_event_t     The burst has ended for the back end
+``o_sync_lock``           out    chan_event_t     A candidate passed and locked
+``o_crc_failure``         out    chan_event_t     A candidate failed its header check
+``o_candidate_overflow``  out    chan_event_t     A candidate was dropped, queue full
+``o_aborted_frame``       out    chan_event_t     An open frame was closed early
+========================  =====  ===============  ====================================
 
 Events are one-cycle pulses. Several different events can be raised in the
 same cycle, and each port carries at most one event per cycle.
@@ -88,8 +90,8 @@ Sector correction
 =================
 
 The detector decided ``sector = round((phase - f) / 8192)``, while the right
-decision uses the corrected estimate. Every header and payload symbol of the
-candidate is therefore mapped through
+decision uses the corrected estimate. Every header symbol of the candidate is
+therefore mapped through
 
 ``bits' = SECTOR_TO_GRAY[(GRAY_TO_SECTOR[bits] - k) mod 8]``
 
@@ -97,6 +99,26 @@ which is exact, because ``8192 * k`` is a whole number of sectors. For
 example, at 600 Hz (3,745 units per symbol) an estimate of -4,447 on the wrong
 branch gives ``k`` = 1, so every decided sector is moved back by one and the
 record carries 3,745.
+
+The detector unwraps its estimate against its own previous value, and noise
+can still carry it to a neighbouring branch, 8,192 away, after the lock. If
+we kept the ``k`` of the lock, every later symbol of the frame would then be a
+sector off. The true offset moves by far less than a sector within a frame,
+so the channel keeps the corrected frequency of the locking candidate,
+``f_lock = (f + 8192 * k) mod 65536`` (the value of its ``FRAME_OPEN`` token),
+and every payload symbol after the lock decision gets its own correction from
+the ``frequency`` ``g`` of its decision::
+
+    k_sym = ((f_lock - g + 4096) mod 65536) >> 13        (0 to 7)
+
+The symbol is mapped with ``k_sym`` in place of ``k``. This is ``round((f_lock
+- g) / 8192) mod 8`` with a difference of exactly 4,096 rounded up. As long as
+the estimate stays on the branch of the candidate, ``k_sym`` equals ``k``. In
+the example above, if the estimate moves from -4,447 to 3,745 in the middle of
+the frame, the detector's decisions are right from then on and ``k_sym``
+becomes 0. The lock decision itself is the last header symbol, and its two
+payload bits are corrected with the candidate's ``k`` like the rest of the
+header.
 
 Candidates and the header check
 ===============================
@@ -174,9 +196,9 @@ coded bytes, where ``w`` is the number of codewords, ``w = ceil(L / 249)``,
 computed as the count of ``i`` in 0 to 8 with ``L > 249 * i``.
 
 The payload follows as ``FRAME_BITS`` tokens, one per decision, each corrected
-with the frame's ``k``. The decision that completes the header carries two
-payload bits (``b1`` and ``b2``), so the lock emits two tokens. Every later decision carries
-3 bits until fewer remain. The last token carries the 1 to 3 remaining bits
+with its own ``k_sym`` (see Sector correction). The decision that completes
+the header carries two payload bits (``b1`` and ``b2``), so the lock emits two
+tokens. Every later decision carries 3 bits until fewer remain. The last token carries the 1 to 3 remaining bits
 and ``last``. The pad bits after it are dropped.
 
 A ``FRAME_BITS`` token with ``bit_count`` = ``n`` holds its bits right-aligned
@@ -191,13 +213,20 @@ Search and release
 
 Each channel is idle, searching or open. It searches from a ``burst_start``
 decision (which closes an open frame, see below) and from the end of a frame.
+A ``burst_start`` decision clears the channel's candidate queue, its fill count
+and its symbol counter in every mode, because queued candidates belong to the
+old stream. The dropped candidates raise no event, and a candidate is
+possible again only once 16 decisions of the new stream have filled the
+correlation window.
 A search counter is cleared on these decisions and incremented on every other
 decision of the search, saturating at 255. A candidate is accepted only while
 the counter is at most ``i_search_length``. When, after a decision, the
 counter is at least ``i_search_length`` and the queue is empty, the search
 expires and the channel becomes idle. If the search began with a
 ``burst_start`` decision, ``o_release`` pulses then. After a frame end the
-channel was already released, so the expiry is silent.
+channel was already released, so the expiry is silent. A ``burst_start`` that
+arrives while an earlier search is still waiting for its release takes the
+release over, so the two bursts end with one ``o_release`` pulse.
 
 Decisions of an idle channel only update the correlator and the history.
 
@@ -228,7 +257,7 @@ release pending        1               The search began with a burst start      
 symbol counter         4               Decisions since the burst start, mod 16     0
 queue                  4 x 63          Candidates waiting for their check          none
 queue head, count      2, 3            Queue pointers                              0
-frame correction       3               ``k`` of the open frame                     none
+frame frequency        16              ``f_lock`` of the open frame                none
 remaining bits         15              Payload bits still to send                  none
 abort pending          1               Disabled with a frame open, abort not sent  0
 =====================  ==============  ==========================================  ===========
@@ -260,9 +289,24 @@ Timing
 ======
 
 The latency from a decision taken at the input to its token at ``o_valid`` is
-26 cycles when the output is not stalled (input register, phase history,
-term table, two adder stages, squares, threshold, 18 cycles of CORDIC and the
-control stage). The unit takes one decision per cycle.
+11 cycles when the output is not stalled: input register, phase history, term
+table, two adder stages, squares, threshold, three delay stages and the
+control stage, whose tokens are written to the output queue. This holds for
+every decision, the one that completes a frame's last payload symbol
+included. The unit takes one decision per cycle.
+
+The angle of the correlation is needed only at the candidate's check, which
+comes at least 14 cycles after the candidate has left the control stage (14
+more decisions of the channel, one per cycle at most). The CORDIC therefore
+starts from the correlation sum and runs beside the rest of the pipeline. A
+candidate is queued without ``k`` and the corrected frequency, and both are
+written into its entry 13 cycles later, when the CORDIC result arrives. The
+three delay stages set exactly this distance, so the write lands in the cycle
+before the earliest possible check. The CORDIC holds with the pipeline, so
+the distance is the same in cycles in which the pipeline moves. A push
+writes the other fields of the entry, and the angle writes come in the order
+of the pushes, so the last write to an entry before its check is always the
+candidate's own.
 
 Tokens leave through a 4-entry output queue. A decision pushes up to two
 tokens, so the pipeline (CORDIC included) holds while three or more entries
@@ -284,3 +328,6 @@ Assertions
 * A time stamp read is within 200 periods of the newest period written.
 * ``FRAME_BITS`` tokens carry 1 to 3 bits.
 * The two symbols picked for the retry are different.
+* The CORDIC result belongs to the decision that left the control stage 13
+  cycles before it.
+* The angle of a candidate has been written before its check.
