@@ -2,9 +2,12 @@
 // candidate's header when it is complete and streams the locked frame's
 // payload bits to the payload unit. Candidates wait in a 4-deep queue per
 // channel and are checked in order on the decision that completes their
-// header, which is always the newest 14 symbols, so checks never stall. All
-// per-channel state is read and written in the control stage, and a station
-// time ring gives each record its time stamp.
+// header, which is always the newest 14 symbols, so checks never stall. A
+// candidate's sector correction arrives from the correlator's CORDIC after it
+// is queued, but before its check. Payload symbols are corrected against the
+// frequency of the lock one by one, which undoes a branch move of the
+// detector's estimate. All per-channel state is read and written in the
+// control stage, and a station time ring gives each record its time stamp.
 
 module lrx_frame_sync
   import lrx_pkg::*;
@@ -80,14 +83,15 @@ module lrx_frame_sync
   decision_t decision;
   /* verilator lint_on UNUSEDSIGNAL */
   logic candidate;
-  angle_t correlation_angle;
-  // Only the sector bits of the rounded angle are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  angle_t sector_angle;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [2:0] sectors;
   chan_t channel;
   logic active;
+
+  // Sector correction of a queued candidate, from the correlator
+  logic angle_valid;
+  chan_t angle_channel;
+  logic [QUEUE_PTR_W-1:0] angle_slot;
+  logic [2:0] angle_sectors;
+  angle_t angle_frequency;
 
   // Per-channel state
   mode_e mode_r[NUM_CHANNELS];
@@ -98,7 +102,7 @@ module lrx_frame_sync
   candidate_t queue_r[NUM_CHANNELS][QUEUE_DEPTH];
   logic [QUEUE_PTR_W-1:0] head_r[NUM_CHANNELS];
   logic [QUEUE_COUNT_W-1:0] count_r[NUM_CHANNELS];
-  logic [2:0] frame_sectors_r[NUM_CHANNELS];
+  angle_t frame_reference_r[NUM_CHANNELS];
   logic [PAYLOAD_BITS_W-1:0] remaining_r[NUM_CHANNELS];
   chan_mask_t abort_pending_r;
 
@@ -121,7 +125,7 @@ module lrx_frame_sync
   logic [LENGTH_W-1:0] variant_length[HEADER_VARIANTS];
   logic [TYPE_W-1:0] variant_type[HEADER_VARIANTS];
   logic [SEQ_W-1:0] variant_sequence[HEADER_VARIANTS];
-  logic [PAYLOAD_BITS_W-1:0] variant_payload_bits[HEADER_VARIANTS];
+  logic [PAYLOAD_BITS_W-1:0] variant_remaining[HEADER_VARIANTS];
   logic [1:0] variant_first_bits[HEADER_VARIANTS];
   logic [HEADER_VARIANTS-2:0] retry_passes;
   logic retry_unique;
@@ -133,7 +137,7 @@ module lrx_frame_sync
   logic [LENGTH_W-1:0] header_length;
   logic [TYPE_W-1:0] header_type;
   logic [SEQ_W-1:0] header_sequence;
-  logic [PAYLOAD_BITS_W-1:0] payload_bits;
+  logic [PAYLOAD_BITS_W-1:0] remaining_after_lock;
   logic [1:0] first_bits;
   logic lock;
   logic check_fail;
@@ -143,6 +147,11 @@ module lrx_frame_sync
   logic push;
   logic [QUEUE_PTR_W-1:0] tail;
   logic payload;
+  // Only the sector bits of the difference are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  angle_t symbol_offset;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [2:0] symbol_sectors;
   logic [2:0] payload_symbol;
   logic frame_end;
   logic abort_on_start;
@@ -203,7 +212,9 @@ module lrx_frame_sync
     end
   end
 
-  lrx_frame_sync_correlator u_correlator (
+  lrx_frame_sync_correlator #(
+      .SLOT_W(QUEUE_PTR_W)
+  ) u_correlator (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_hold          (hold),
@@ -218,12 +229,14 @@ module lrx_frame_sync
       .o_weak_first_up (weak_first_up),
       .o_weak_second   (weak_second),
       .o_weak_second_up(weak_second_up),
-      .o_angle         (correlation_angle)
+      .i_angle_wanted  (active && push),
+      .i_angle_slot    (tail),
+      .o_angle_valid   (angle_valid),
+      .o_angle_channel (angle_channel),
+      .o_angle_slot    (angle_slot),
+      .o_sectors       (angle_sectors),
+      .o_frequency     (angle_frequency)
   );
-
-  // Sector error of the candidate's frequency estimate
-  assign sector_angle = correlation_angle - decision.frequency + HALF_SECTOR;
-  assign sectors = sector_angle[ANGLE_W-1-:3];
 
   assign channel = decision.channel;
   assign active = control_valid && !hold && i_enable[channel];
@@ -263,7 +276,7 @@ module lrx_frame_sync
         .o_length        (variant_length[variant]),
         .o_frame_type    (variant_type[variant]),
         .o_frame_sequence(variant_sequence[variant]),
-        .o_payload_bits  (variant_payload_bits[variant]),
+        .o_remaining_bits(variant_remaining[variant]),
         .o_first_bits    (variant_first_bits[variant])
     );
   end
@@ -289,11 +302,11 @@ module lrx_frame_sync
         end
       end
     end
-    header_length   = variant_length[chosen];
-    header_type     = variant_type[chosen];
-    header_sequence = variant_sequence[chosen];
-    payload_bits    = variant_payload_bits[chosen];
-    first_bits      = variant_first_bits[chosen];
+    header_length        = variant_length[chosen];
+    header_type          = variant_type[chosen];
+    header_sequence      = variant_sequence[chosen];
+    remaining_after_lock = variant_remaining[chosen];
+    first_bits           = variant_first_bits[chosen];
   end
 
   assign due = mode == MODE_SEARCH && !decision.burst_start && count_r[channel] != '0 &&
@@ -307,10 +320,14 @@ module lrx_frame_sync
   assign push = push_wanted && !overflow;
   assign tail = head_r[channel] + QUEUE_PTR_W'(count_r[channel]);
 
-  // Payload of the open frame
+  // Payload of the open frame, each symbol corrected by its own sector error
+  // against the frequency of the lock
+  assign symbol_offset = frame_reference_r[channel] - decision.frequency;
+  assign symbol_sectors = symbol_offset[ANGLE_W-1-:3];
+
   lrx_frame_sync_remap u_payload_remap (
       .i_bits   (decision.bits),
-      .i_sectors(frame_sectors_r[channel]),
+      .i_sectors(symbol_sectors),
       .o_bits   (payload_symbol)
   );
 
@@ -426,22 +443,24 @@ module lrx_frame_sync
     end
   end
 
+  // The sector fields of an entry are written when the angle arrives, the
+  // rest when the candidate is queued
   always_ff @(posedge i_clk) begin
+    if (angle_valid && !hold) begin
+      queue_r[angle_channel][angle_slot].sectors   <= angle_sectors;
+      queue_r[angle_channel][angle_slot].frequency <= angle_frequency;
+    end
     if (active) begin
       history_r[channel] <= {history_r[channel][HISTORY_W-4:0], decision.bits};
       if (push) begin
-        queue_r[channel][tail] <= '{
-            due: index_nxt + INDEX_W'(HEADER_SYMBOLS),
-            sectors: sectors,
-            period: decision.period,
-            frequency: decision.frequency + {sectors, (ANGLE_W - 3)'(0)},
-            timing: decision.timing,
-            power: decision.power
-        };
+        queue_r[channel][tail].due    <= index_nxt + INDEX_W'(HEADER_SYMBOLS);
+        queue_r[channel][tail].period <= decision.period;
+        queue_r[channel][tail].timing <= decision.timing;
+        queue_r[channel][tail].power  <= decision.power;
       end
       if (lock) begin
-        frame_sectors_r[channel] <= head.sectors;
-        remaining_r[channel]     <= payload_bits - PAYLOAD_BITS_W'(2);
+        frame_reference_r[channel] <= head.frequency + HALF_SECTOR;
+        remaining_r[channel]       <= remaining_after_lock;
       end else if (payload) begin
         remaining_r[channel] <= remaining_r[channel] - PAYLOAD_BITS_W'(3);
       end
@@ -620,6 +639,32 @@ module lrx_frame_sync
   weakest_distinct_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) active && due |-> weak_first != weak_second)
   else $error("lrx_frame_sync: the same symbol picked twice for the retry");
+
+  // Shadow of the angle writes: an entry is resolved once its sector fields
+  // are written after the push
+  logic resolved_r[NUM_CHANNELS][QUEUE_DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int index = 0; index < NUM_CHANNELS; index++) begin
+        for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+          resolved_r[index][slot] <= 1'b0;
+        end
+      end
+    end else begin
+      if (angle_valid && !hold) begin
+        resolved_r[angle_channel][angle_slot] <= 1'b1;
+      end
+      if (active && push) begin
+        resolved_r[channel][tail] <= 1'b0;
+      end
+    end
+  end
+
+  angle_before_check_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   active && due |-> resolved_r[channel][head_r[channel]])
+  else $error("lrx_frame_sync: a candidate was checked before its angle arrived");
 
   head_not_late_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

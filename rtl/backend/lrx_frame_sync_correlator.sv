@@ -1,13 +1,17 @@
 // Sync word correlator of the frame sync. Each decision's differential phase
 // is quantized to 64 directions and the channel's last 16 phases, rotated back
 // by the sync word, are summed as unit vectors. The squared magnitude of the
-// sum against the threshold marks a candidate, and a CORDIC gives the angle of
-// the sum for the sector correction. The phase history is read and written in
-// one stage, so same-channel decisions may come back to back.
+// sum against the threshold marks a candidate. A CORDIC gives the angle of the
+// sum for the sector correction, but it runs beside the main path and its
+// result comes out 13 cycles after the decision, together with the queue slot
+// that the control stage gave the candidate. The phase history is read and
+// written in one stage, so same-channel decisions may come back to back.
 
 module lrx_frame_sync_correlator
   import lrx_pkg::*;
-(
+#(
+    parameter int SLOT_W = 2
+) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
     input  logic                        i_hold,
@@ -22,7 +26,13 @@ module lrx_frame_sync_correlator
     output logic                        o_weak_first_up,
     output logic       [           3:0] o_weak_second,
     output logic                        o_weak_second_up,
-    output angle_t                      o_angle
+    input  logic                        i_angle_wanted,
+    input  logic       [    SLOT_W-1:0] i_angle_slot,
+    output logic                        o_angle_valid,
+    output chan_t                       o_angle_channel,
+    output logic       [    SLOT_W-1:0] o_angle_slot,
+    output logic       [           2:0] o_sectors,
+    output angle_t                      o_frequency
 );
 
   import lrx_tables_pkg::SYNC_WORD;
@@ -44,6 +54,16 @@ module lrx_frame_sync_correlator
   localparam int OFFSET_W = ANGLE_W - 3;
   localparam angle_t HALF_SECTOR = angle_t'(4096);
 
+  // Stages after the input register. The control stage sees the decision at
+  // OUTPUT_STAGE, and the CORDIC result must be written in time for a check
+  // HEADER_SYMBOLS decisions later.
+  localparam int CORDIC_LATENCY = ANGLE_W + 2;
+  localparam int SUM_STAGE = 4;
+  localparam int COMPARE_STAGE = 6;
+  localparam int OUTPUT_STAGE = SUM_STAGE + CORDIC_LATENCY + 1 - HEADER_SYMBOLS;
+  localparam int DELAY_STAGES = OUTPUT_STAGE - COMPARE_STAGE;
+  localparam int ANGLE_DELAY = SUM_STAGE + CORDIC_LATENCY - OUTPUT_STAGE;
+
   typedef struct packed {
     logic [3:0] first;
     logic       first_up;
@@ -57,7 +77,19 @@ module lrx_frame_sync_correlator
     pick_t     weakest;
   } tag_t;
 
-  localparam int TAG_W = $bits(tag_t);
+  typedef struct packed {
+    chan_t  channel;
+    angle_t frequency;
+  } angle_tag_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic              wanted;
+    chan_t             channel;
+    logic [SLOT_W-1:0] slot;
+  } mark_t;
+
+  localparam int TAG_W = $bits(angle_tag_t);
 
   // Phase history
   logic [DIRECTION_W-1:0] history_r[NUM_CHANNELS][SYNC_LEN-1];
@@ -107,18 +139,29 @@ module lrx_frame_sync_correlator
   logic square_valid_r;
   logic signed [SQUARE_W-1:0] square_x_r;
   logic signed [SQUARE_W-1:0] square_y_r;
-  logic signed [SUM_W-1:0] square_sum_x_r;
-  logic signed [SUM_W-1:0] square_sum_y_r;
   logic square_eligible_r;
   decision_t square_decision_r;
   logic [MAGNITUDE_W-1:0] magnitude;
   logic [MAGNITUDE_W-1:0] threshold_square_r;
   logic compare_valid_r;
-  logic signed [CORDIC_W-1:0] compare_x_r;
-  logic signed [CORDIC_W-1:0] compare_y_r;
   tag_t compare_tag_r;
-  logic [TAG_W-1:0] angle_tag;
+  logic delay_valid_r[DELAY_STAGES];
+  tag_t delay_tag_r[DELAY_STAGES];
   tag_t out_tag;
+
+  // Angle of the correlation
+  logic signed [CORDIC_W-1:0] cordic_x;
+  logic signed [CORDIC_W-1:0] cordic_y;
+  angle_tag_t cordic_tag;
+  logic [TAG_W-1:0] cordic_tag_out;
+  angle_tag_t angle_tag;
+  logic cordic_valid;
+  angle_t cordic_angle;
+  // Only the sector bits of the rounded angle are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  angle_t sector_angle;
+  /* verilator lint_on UNUSEDSIGNAL */
+  mark_t mark_r[ANGLE_DELAY];
   // Magnitude of the CORDIC is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic [CORDIC_W:0] cordic_magnitude;
@@ -285,8 +328,6 @@ module lrx_frame_sync_correlator
     if (!i_hold) begin
       square_x_r        <= sum_x_r * sum_x_r;
       square_y_r        <= sum_y_r * sum_y_r;
-      square_sum_x_r    <= sum_x_r;
-      square_sum_y_r    <= sum_y_r;
       square_eligible_r <= sum_eligible_r;
       square_decision_r <= sum_decision_r;
     end
@@ -312,8 +353,6 @@ module lrx_frame_sync_correlator
 
   always_ff @(posedge i_clk) begin
     if (!i_hold) begin
-      compare_x_r <= CORDIC_W'(square_sum_x_r) <<< CORDIC_SHIFT;
-      compare_y_r <= CORDIC_W'(square_sum_y_r) <<< CORDIC_SHIFT;
       compare_tag_r <= '{
           decision: square_decision_r,
           weakest: weakest,
@@ -322,7 +361,43 @@ module lrx_frame_sync_correlator
     end
   end
 
-  // Angle of the correlation
+  // Delay to the control stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 0; stage < DELAY_STAGES; stage++) begin
+        delay_valid_r[stage] <= 1'b0;
+      end
+    end else if (!i_hold) begin
+      delay_valid_r[0] <= compare_valid_r;
+      for (int stage = 1; stage < DELAY_STAGES; stage++) begin
+        delay_valid_r[stage] <= delay_valid_r[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_hold) begin
+      delay_tag_r[0] <= compare_tag_r;
+      for (int stage = 1; stage < DELAY_STAGES; stage++) begin
+        delay_tag_r[stage] <= delay_tag_r[stage-1];
+      end
+    end
+  end
+
+  assign o_valid          = delay_valid_r[DELAY_STAGES-1];
+  assign out_tag          = delay_tag_r[DELAY_STAGES-1];
+  assign o_decision       = out_tag.decision;
+  assign o_candidate      = out_tag.candidate;
+  assign o_weak_first     = out_tag.weakest.first;
+  assign o_weak_first_up  = out_tag.weakest.first_up;
+  assign o_weak_second    = out_tag.weakest.second;
+  assign o_weak_second_up = out_tag.weakest.second_up;
+
+  // Angle of the correlation, straight from the sum
+  assign cordic_x         = CORDIC_W'(sum_x_r) <<< CORDIC_SHIFT;
+  assign cordic_y         = CORDIC_W'(sum_y_r) <<< CORDIC_SHIFT;
+  assign cordic_tag       = '{channel: sum_decision_r.channel, frequency: sum_decision_r.frequency};
+
   lrx_cordic #(
       .IN_W   (CORDIC_W),
       .ANGLE_W(ANGLE_W),
@@ -331,23 +406,48 @@ module lrx_frame_sync_correlator
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_hold     (i_hold),
-      .i_valid    (compare_valid_r),
-      .i_x        (compare_x_r),
-      .i_y        (compare_y_r),
-      .i_tag      (compare_tag_r),
-      .o_valid    (o_valid),
-      .o_angle    (o_angle),
+      .i_valid    (sum_valid_r),
+      .i_x        (cordic_x),
+      .i_y        (cordic_y),
+      .i_tag      (cordic_tag),
+      .o_valid    (cordic_valid),
+      .o_angle    (cordic_angle),
       .o_magnitude(cordic_magnitude),
-      .o_tag      (angle_tag)
+      .o_tag      (cordic_tag_out)
   );
 
-  assign out_tag          = tag_t'(angle_tag);
-  assign o_decision       = out_tag.decision;
-  assign o_candidate      = out_tag.candidate;
-  assign o_weak_first     = out_tag.weakest.first;
-  assign o_weak_first_up  = out_tag.weakest.first_up;
-  assign o_weak_second    = out_tag.weakest.second;
-  assign o_weak_second_up = out_tag.weakest.second_up;
+  assign angle_tag = angle_tag_t'(cordic_tag_out);
+
+  // Queue slot of each decision that leaves, until its angle arrives
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 0; stage < ANGLE_DELAY; stage++) begin
+        mark_r[stage] <= '0;
+      end
+    end else if (!i_hold) begin
+      mark_r[0] <= '{
+          valid: o_valid,
+          wanted: o_valid && i_angle_wanted,
+          channel: o_decision.channel,
+          slot: i_angle_slot
+      };
+      for (int stage = 1; stage < ANGLE_DELAY; stage++) begin
+        mark_r[stage] <= mark_r[stage-1];
+      end
+    end
+  end
+
+  // Sector error of the candidate's frequency estimate
+  assign sector_angle    = cordic_angle - angle_tag.frequency + HALF_SECTOR;
+  assign o_sectors       = sector_angle[ANGLE_W-1-:3];
+  assign o_frequency     = angle_tag.frequency + {o_sectors, (ANGLE_W - 3)'(0)};
+  assign o_angle_valid   = mark_r[ANGLE_DELAY-1].wanted;
+  assign o_angle_channel = mark_r[ANGLE_DELAY-1].channel;
+  assign o_angle_slot    = mark_r[ANGLE_DELAY-1].slot;
+
+  if (DELAY_STAGES < 1 || ANGLE_DELAY > HEADER_SYMBOLS - 1) begin : gen_stage_error
+    $error("lrx_frame_sync_correlator: the angle cannot arrive before the check");
+  end
 
 `ifndef SYNTHESIS
   for (genvar index = 0; index < NUM_CHANNELS; index++) begin : gen_fill_checks
@@ -361,6 +461,12 @@ module lrx_frame_sync_correlator
                    sum_valid_r |-> sum_x_r <= 13'sd2048 && sum_x_r >= -13'sd2048 &&
                    sum_y_r <= 13'sd2048 && sum_y_r >= -13'sd2048)
   else $error("lrx_frame_sync_correlator: correlation out of range");
+
+  angle_aligned_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   cordic_valid == mark_r[ANGLE_DELAY-1].valid &&
+                   (!cordic_valid || angle_tag.channel == mark_r[ANGLE_DELAY-1].channel))
+  else $error("lrx_frame_sync_correlator: CORDIC result and queue slot out of step");
 `endif
 
 endmodule

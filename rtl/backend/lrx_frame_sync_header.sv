@@ -1,7 +1,7 @@
 // Header check of one candidate: the 14 newest symbols of the channel,
 // corrected by the candidate's sector error, read as the 40 header bits.
 // Passes on a matching CRC-16 and a length of 1 to 2,000, and gives the
-// payload bit count of the frame. Purely combinational.
+// payload bits that follow the lock decision's two. Purely combinational.
 
 module lrx_frame_sync_header
   import lrx_pkg::*;
@@ -16,7 +16,7 @@ module lrx_frame_sync_header
     output logic [      LENGTH_W-1:0]      o_length,
     output logic [        TYPE_W-1:0]      o_frame_type,
     output logic [         SEQ_W-1:0]      o_frame_sequence,
-    output logic [PAYLOAD_BITS_W-1:0]      o_payload_bits,
+    output logic [PAYLOAD_BITS_W-1:0]      o_remaining_bits,
     output logic [               1:0]      o_first_bits
 );
 
@@ -87,6 +87,7 @@ module lrx_frame_sync_header
   end
 
   assign coded_bytes = CODED_W'(o_length) + CODED_W'(codewords) * CODED_W'(RS_PARITY);
-  assign o_payload_bits = {coded_bytes, 3'b000};
+  // Computed beside the CRC to keep the subtraction off the lock path
+  assign o_remaining_bits = {coded_bytes, 3'b000} - PAYLOAD_BITS_W'(2);
 
 endmodule
