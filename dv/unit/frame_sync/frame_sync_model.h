@@ -110,6 +110,8 @@ class FrameSyncModel {
   }
 
   bool frame_open(int channel) const { return channels_[channel].mode == kModeOpen; }
+  int queued(int channel) const { return int(channels_[channel].queue.size()); }
+  int fill(int channel) const { return channels_[channel].fill; }
 
   // Channel disable: state to reset values, an open frame is aborted
   void disable(int channel) {
@@ -261,7 +263,7 @@ class FrameSyncModel {
           first.bits = (header[40] << 1) | header[41];
           tokens.push_back(first);
           events.push_back(kLock);
-          s.frame_sectors = head.sectors;
+          s.frame_frequency = head.frequency;
           s.remaining = payload_bits - 2;
           s.queue.clear();
           mode_next = kModeOpen;
@@ -285,7 +287,9 @@ class FrameSyncModel {
       }
       if (!lock) search_next = search_step;
     } else if (s.mode == kModeOpen) {
-      const int fixed = remap_bits(d.bits, s.frame_sectors);
+      // Each payload symbol has its own sector error against the lock
+      const int symbol_sectors = ((s.frame_frequency - d.frequency + 4096) & 0xFFFF) >> 13;
+      const int fixed = remap_bits(d.bits, symbol_sectors);
       Token token;
       token.kind = kBits;
       token.channel = d.channel;
@@ -351,7 +355,7 @@ class FrameSyncModel {
     int index = 0;
     int history[13] = {};
     std::deque<Entry> queue;
-    int frame_sectors = 0;
+    int frame_frequency = 0;
     int remaining = 0;
     // Position p holds the decision p + 1 back from the newest
     int reliability[13] = {};

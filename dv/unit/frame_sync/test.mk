@@ -6,9 +6,19 @@ FRAME_SYNC_SOURCES := rtl/pkg/lrx_pkg.sv rtl/pkg/lrx_tables_pkg.sv rtl/common/lr
   rtl/backend/lrx_frame_sync.sv
 
 test-frame_sync:
-	@mkdir -p build/frame_sync
+	@mkdir -p $(BUILD)/frame_sync
 	$(VERILATOR) $(VL_FLAGS) --cc --exe --build --top-module lrx_frame_sync \
 	  -CFLAGS -I$(CURDIR)/dv/unit/frame_sync -CFLAGS -I$(CURDIR)/dv/unit/detector \
 	  $(FRAME_SYNC_SOURCES) -F rtl/sim_macros.f \
-	  dv/unit/frame_sync/tb_frame_sync.cpp --Mdir build/frame_sync -o sim
-	build/frame_sync/sim $(VL_RUN_ARGS)
+	  dv/unit/frame_sync/tb_frame_sync.cpp --Mdir $(BUILD)/frame_sync -o sim
+	$(BUILD)/frame_sync/sim $(VL_RUN_ARGS)
+
+TESTS += frame_sync_directed
+
+test-frame_sync_directed:
+	@mkdir -p $(BUILD)/frame_sync_directed
+	$(VERILATOR) $(VL_FLAGS) --cc --exe --build --top-module lrx_frame_sync \
+	  -CFLAGS -I$(CURDIR)/dv/unit/frame_sync -CFLAGS -I$(CURDIR)/dv/unit/detector \
+	  $(FRAME_SYNC_SOURCES) -F rtl/sim_macros.f \
+	  dv/unit/frame_sync/tb_frame_sync_directed.cpp --Mdir $(BUILD)/frame_sync_directed -o sim
+	$(BUILD)/frame_sync_directed/sim $(VL_RUN_ARGS)

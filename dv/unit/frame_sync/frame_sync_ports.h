@@ -1,0 +1,92 @@
+// Packing of the frame sync's decision and token ports for the C++ benches
+#pragma once
+
+#include <cstdint>
+#include <cstdio>
+#include <string>
+
+#include "frame_sync_model.h"
+
+namespace lrx_model {
+
+template <typename Wide>
+void set_field(Wide &word, int lsb, int width, uint64_t value) {
+  for (int bit = 0; bit < width; bit++) {
+    const int index = lsb + bit;
+    const uint32_t mask = 1u << (index % 32);
+    if ((value >> bit) & 1) {
+      word[index / 32] |= mask;
+    } else {
+      word[index / 32] &= ~mask;
+    }
+  }
+}
+
+template <typename Wide>
+uint64_t get_field(const Wide &word, int lsb, int width) {
+  uint64_t value = 0;
+  for (int bit = 0; bit < width; bit++) {
+    const int index = lsb + bit;
+    value |= uint64_t((word[index / 32] >> (index % 32)) & 1) << bit;
+  }
+  return value;
+}
+
+// decision_t, LSB first: power 16, timing 16, frequency 16, diff_phase 16, bits 3, period 8, burst_start 1, channel 4
+template <typename Wide>
+void pack_decision(Wide &word, const FsDecision &d) {
+  set_field(word, 0, 16, uint16_t(d.power));
+  set_field(word, 16, 16, uint16_t(d.timing));
+  set_field(word, 32, 16, uint16_t(d.frequency));
+  set_field(word, 48, 16, uint16_t(d.diff_phase));
+  set_field(word, 64, 3, d.bits);
+  set_field(word, 67, 8, d.period);
+  set_field(word, 75, 1, d.burst_start);
+  set_field(word, 76, 4, d.channel);
+}
+
+// frame_token_t, LSB first: power 16, frequency 16, timing 16, sequence 8, type 4, length 12,
+// time stamp 64, last 1, bits 3, bit_count 2, channel 4, kind 2
+template <typename Wide>
+Token unpack_token(const Wide &word) {
+  Token t;
+  t.power = int(get_field(word, 0, 16));
+  t.frequency = int(wrap_signed(int64_t(get_field(word, 16, 16)), 16));
+  t.timing = int(get_field(word, 32, 16));
+  t.frame_sequence = int(get_field(word, 48, 8));
+  t.frame_type = int(get_field(word, 56, 4));
+  t.length = int(get_field(word, 60, 12));
+  t.time_stamp = get_field(word, 72, 64);
+  t.last = get_field(word, 136, 1);
+  t.bits = int(get_field(word, 137, 3));
+  t.bit_count = int(get_field(word, 140, 2));
+  t.channel = int(get_field(word, 142, 4));
+  t.kind = int(get_field(word, 146, 2));
+  return t;
+}
+
+// Bits tokens carry no header fields
+inline Token normalize(Token t) {
+  if (t.kind != kOpen) {
+    t.time_stamp = 0;
+    t.length = t.frame_type = t.frame_sequence = t.timing = t.frequency = t.power = 0;
+  }
+  if (t.kind != kBits) {
+    t.bit_count = 0;
+    t.bits = 0;
+    t.last = false;
+  }
+  return t;
+}
+
+inline std::string describe(const Token &t) {
+  char text[200];
+  std::snprintf(text, sizeof text,
+                "kind %d ch %d count %d bits %d last %d len %d type %d seq %d freq %d timing %d "
+                "power %d stamp %llu",
+                t.kind, t.channel, t.bit_count, t.bits, t.last, t.length, t.frame_type,
+                t.frame_sequence, t.frequency, t.timing, t.power, (unsigned long long)t.time_stamp);
+  return text;
+}
+
+}  // namespace lrx_model
