@@ -45,8 +45,9 @@ or run that covers it.
      - Corrupt record field
      - Normalization is a 16-sample delay line per channel, one sample in and
        one out each period, scaled by its own block's shift.
-     - Not yet written: bursts started at 16 consecutive sample offsets give
-       time stamps one period apart.
+     - ``fe_timestamp`` (matched-filter output) and ``fe_timestamp_records``
+       (record time stamps at the top level): bursts started in 16 consecutive
+       periods give peaks and time stamps exactly one period apart.
    * - 4
      - An error response to a header write leaves the slot without its
        completion mark, and software freeing in order waits on it forever.

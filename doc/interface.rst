@@ -400,5 +400,6 @@ The sample value is the mantissa times ``2**exponent``. Two valid cycles are
 never closer than 40 cycles. All samples of one period carry the same period
 index and come in increasing channel order, one per enabled channel. The
 period index increments by one from one period to the next and wraps at 256.
-In normal operation a period lasts 8,400 cycles. The statistical tests may
-shorten it to as little as the spacing of its samples allows.
+In normal operation a period is 600 ADC words, which is 8,571.4 cycles at the
+paced rate of 7 words in 100 cycles. The statistical tests may shorten it to
+as little as the spacing of its samples allows.
