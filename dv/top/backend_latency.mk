@@ -1,10 +1,12 @@
-# Frame end to record latency of one channel alone, of one channel while the
-# fifteen others complete codewords in the same symbol, and of sixteen channels
-# ending together. backend_latency_full measures more timing phases and rounds.
+# Frame end to record latency of one channel alone with the periods around its
+# frame ends at their real length, of one channel while the fifteen others
+# complete codewords in the same symbol, and of sixteen channels ending
+# together. backend_latency_full adds the one channel at the shortened period
+# and measures more timing phases and rounds.
 TESTS += backend_latency backend_latency_loaded
 
-BACKEND_LATENCY_RUNS := latency_alone latency_all16
-BACKEND_LATENCY_FULL_RUNS := latency_alone latency_loaded_full latency_all16_full
+BACKEND_LATENCY_RUNS := latency_realtime latency_all16
+BACKEND_LATENCY_FULL_RUNS := latency_alone latency_realtime latency_loaded_full latency_all16_full
 
 define backend_latency_runs
 	@status=0; \

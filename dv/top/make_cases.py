@@ -50,35 +50,34 @@ class Burst:
     offset_hz: float = None  # random in +-500 Hz when not given
 
 
-# Four channels on different raster frequencies. The noise must stay near
-# amplitude 4 at the matched filter output: the noise floor of a channel starts
-# from the zeros the front end emits after an enable, and noise much above the
-# ramp threshold would hold the ramp condition true until the floor catches up
-# with a time constant of thousands of samples. The signals are kept above
-# the squelch open level, so the squelch stays open for a whole frame.
+# Four channels on different raster frequencies. The signals stay above the
+# squelch open level, so the squelch is open for a whole frame, and the noise
+# below the squelch close level, so a channel is armed between bursts. Every
+# burst starts after the burst detector's warm-up of 128 samples, whose second
+# half seeds the noise floor and must hold noise only.
 CASES = {
     "basic": dict(
         seed=20417,
-        reset_period=800,
+        reset_period=860,
         reset_cycles=40,
-        end_period=520,
+        end_period=580,
         channels=[
-            Channel(1, -412, 2, 24.0, 45.0),
-            Channel(4, -37, 0, 26.0, 46.0),
-            Channel(7, 150, 2, 22.0, 44.0),
-            Channel(12, 389, 2, 30.0, 47.0),
+            Channel(1, -412, 2, 24.0, 26.0),
+            Channel(4, -37, 0, 26.0, 25.0),
+            Channel(7, 150, 2, 22.0, 24.0),
+            Channel(12, 389, 2, 30.0, 28.0),
         ],
         bursts=[
-            Burst(1, 1, 40, 30, offset_hz=487.5),
-            Burst(4, 1, 48, 1),
-            Burst(7, 1, 56, 17, corrupt=True),
-            Burst(12, 1, 64, 23, offset_hz=-496.0),
-            Burst(4, 1, 360, 6),
-            Burst(7, 1, 540, 3, expect="lost"),
-            Burst(1, 2, 40, 9, error="payload"),
-            Burst(12, 2, 48, 14, offset_hz=499.0),
-            Burst(7, 2, 80, 4),
-            Burst(4, 2, 64, 2, error="header"),
+            Burst(1, 1, 100, 30, offset_hz=487.5),
+            Burst(4, 1, 108, 1),
+            Burst(7, 1, 116, 17, corrupt=True),
+            Burst(12, 1, 124, 23, offset_hz=-496.0),
+            Burst(4, 1, 420, 6),
+            Burst(7, 1, 600, 3, expect="lost"),
+            Burst(1, 2, 100, 9, error="payload"),
+            Burst(12, 2, 108, 14, offset_hz=499.0),
+            Burst(7, 2, 116, 4),
+            Burst(4, 2, 124, 2, error="header"),
         ],
     ),
 }

@@ -25,7 +25,6 @@ constexpr uint32_t kRingArea = 0x80000000u;
 constexpr uint32_t kRingStride = 0x00100000u;
 // A gross check only: the estimate's exact value comes from the model
 constexpr double kFrequencyTolerance = 60.0;
-constexpr uint32_t kRampDelta = 0x600;
 
 // The matched filter output with period index q is centred on accepted
 // word 600*q - 26098.5 (Design specification, section Front end)
@@ -205,6 +204,7 @@ class E2eTest {
   }
 
   void configure() {
+    ramp_delta_ = apb_.read_ok(LRX_RAMP_DELTA);
     uint32_t enable = 0;
     for (const CaseChannel &channel : case_.channels) {
       host_.setup_ring(channel.number, ring_base(channel.number), channel.ring_log2);
@@ -424,7 +424,8 @@ class E2eTest {
     const int good = codewords - __builtin_popcount(frame.failed_mask);
     bench_.check(record.corrected_bytes <= 3 * good, "%s: %u corrected bytes in %d decodable codewords",
                  what.c_str(), record.corrected_bytes, good);
-    bench_.check(record.power > kRampDelta, "%s: power %u not above the ramp threshold", what.c_str(), record.power);
+    bench_.check(record.power > ramp_delta_, "%s: power %u not above the ramp threshold 0x%X", what.c_str(),
+                 record.power, ramp_delta_);
 
     if (!record.data_error()) {
       const std::vector<uint8_t> &expected = frame.failed_mask ? frame.received : frame.payload;
@@ -533,6 +534,7 @@ class E2eTest {
   Host host_;
   const CaseFile &case_;
   ChainModel model_;
+  uint32_t ramp_delta_ = 0;
   int phase_ = 0;
   uint64_t origin_word_ = 0;
   uint64_t phase_origin_[3] = {};
