@@ -28,16 +28,18 @@ or run that covers it.
        been written since reset or enable. Every RAM-backed history reads
        unwritten entries as zero. Integrators are cleared on reset and enable.
        RAM models power up random.
-     - Not yet written: a reset in the middle of a strong burst, then a weak
-       burst at another timing phase on the same channel.
+     - ``chain_reset``: a reset in the middle of strong frames, then weak
+       frames at half a symbol other timing on the same channels, decided
+       without error and matching the bit-true model.
    * - 2
      - A symbol emitted one symbol behind real time waits 2 to 4 more sample
        periods, about 17,000 cycles against a 720-cycle budget.
      - Missed target
      - Each symbol is interpolated as soon as the last sample of its cubic
        support is written, with the newest estimate.
-     - Not yet written: the latency measurement with the last symbol at every
-       position relative to the sample grid.
+     - ``chain_latency``: the last symbol at 16 positions on the sample grid,
+       107 cycles worst from the last support sample to the decision, against
+       a bound of 114.
    * - 3
      - Releasing a whole normalization block at once gives each sample a delay
        that depends on its place in the block, so time stamps of bursts one
@@ -70,7 +72,8 @@ or run that covers it.
      - Data loss, counted
      - A channel with an open frame is armed only after the squelch has stayed
        closed for the bridge time.
-     - Not yet written: fades shorter and longer than the bridge time.
+     - ``chain_fade``: a 200-sample fade in an open frame starts no burst, a
+       400-sample silence followed by a new frame starts exactly one.
    * - 7
      - A final codeword queues behind mid-frame work of 15 other channels at
        the decoder, the drain, the AXI slots and the timing replay, breaking
@@ -94,8 +97,10 @@ or run that covers it.
      - Data loss
      - A burst start clears the channel's window sum and fill count, so the
        window holds only the new burst.
-     - Not yet written: a 20 dB weaker burst 4 symbols after a strong one at
-       half a symbol different timing.
+     - ``chain_back_to_back`` and the timing unit's own test (``timing``,
+       scenario ``single``): the weak burst's symbols use its own timing and
+       are decided without error. The header check of such a burst at the top
+       level is not yet tested.
    * - 10
      - Two header write errors close together. One sticky register holds only
        one, and the other slot never gets its sequence number, so its ring
