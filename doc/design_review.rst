@@ -56,8 +56,9 @@ or run that covers it.
      - Hang of delivery
      - The failed header's channel, slot and sequence number are latched with
        an interrupt, and the slot is answered in ``RING_DONE``.
-     - Not yet written: error responses on payload and header writes, with
-       delivery continuing on every channel.
+     - ``dma`` (scenario ``errors``): error responses on payload bursts and
+       header writes, every slot answered in ``RING_DONE`` and delivery
+       continuing on every channel.
    * - 5
      - Near 600 Hz the eighth-power frequency estimate lands on the wrong
        branch, every symbol is rotated by a sector and the header CRC fails.
@@ -65,7 +66,10 @@ or run that covers it.
      - Successive estimates are unwrapped onto the nearest branch, the window
        restarts at the detection point, and the frame sync corrects the whole
        sectors from the angle of the sync correlation.
-     - Not yet written: maximum-length frames at 600 and 650 Hz at 15 dB.
+     - ``chain_offset`` (decisions at 600 and 650 Hz with a constant sector
+       offset per frame) and ``frame_sync`` (sector correction with the
+       estimate off by 1 and 3 sectors). Maximum-length frames at 15 dB at
+       the record level are not yet tested.
    * - 6
      - A fade long enough to close the squelch re-arms the channel, and the
        returning signal fires a ramp that aborts a frame that would decode.
@@ -87,8 +91,9 @@ or run that covers it.
        for 0.52 s and the ring fills behind it.
      - Data loss, counted
      - Every channel has its own ring.
-     - Not yet written: one long frame and 15 channels of short frames into
-       small rings, with no drop.
+     - ``dma`` (scenario ``long_short``): one maximum-length record while the
+       other channels write back-to-back short records into small rings, with
+       no drop.
    * - 9
      - A weak burst follows a strong one after a 4-symbol gap at another
        timing phase. From symbol 24 the sliding window still holds four
@@ -109,7 +114,8 @@ or run that covers it.
      - ``RING_DONE`` advances on every header response, good or bad, and the
        host treats a completed slot without its expected sequence number as
        failed and frees it.
-     - Not yet written: two header errors on different channels within 1 us.
+     - ``dma`` (scenario ``errors``): two header errors close together on
+       different channels, both slots answered and freed.
    * - 11
      - After a reset, records left in host memory carry sequence numbers that
        the restarted DMA will use again, so an old record looks complete.
@@ -117,8 +123,9 @@ or run that covers it.
      - Sequence numbers start at 1 and skip 0, and software clears the
        sequence word of every slot before it enables a ring after reset
        (Interface specification, section Reset).
-     - Not yet written: a reset with records in the ring, then new records
-       into the same ring.
+     - ``dma`` (scenario ``reset``): a reset with records in flight, the host
+       clearing the sequence words, and the first record after the reset
+       written with sequence number 1.
    * - 12
      - At Es/N0 = 15 dB the differential symbol error rate is about 2.9 %, so
        a 14-symbol header is clean in only about two thirds of bursts. Locking
@@ -135,4 +142,5 @@ or run that covers it.
      - Data corruption
      - The decoder also fails a codeword when the register length exceeds 3
        or differs from the degree of the locator.
-     - Not yet written: four-error patterns with S3 = S4 = S5 = 0.
+     - ``rs_decoder``: 201 four-error patterns with S3 = S4 = S5 = 0, all
+       flagged failed.
