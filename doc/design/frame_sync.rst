@@ -131,9 +131,9 @@ Candidates are found in increasing ``n`` and every check happens 14 symbols
 after its candidate, so the check order is the queue order and at most one
 check falls on any decision. The header is then exactly the 14 newest
 symbols of the channel. The symbol history therefore holds the Gray bits of
-the last 13 decisions per channel (39 bits), and the check runs in the same
-cycle as the decision that completes the header, so header checks never stall
-the input.
+the last 13 decisions per channel (39 bits), and the check is made on the
+decision that completes the header as it passes through the pipeline, so
+header checks never stall the input.
 
 The queue holds up to 4 candidates per channel. An entry contains the check
 counter value (mod 16), ``k``, the corrected frequency, and the ``period``,
@@ -289,24 +289,34 @@ Timing
 ======
 
 The latency from a decision taken at the input to its token at ``o_valid`` is
-11 cycles when the output is not stalled: input register, phase history, term
-table, two adder stages, squares, threshold, three delay stages and the
-control stage, whose tokens are written to the output queue. This holds for
-every decision, the one that completes a frame's last payload symbol
-included. The unit takes one decision per cycle.
+12 cycles when the output is not stalled: input register, phase history, term
+table, two adder stages, squares, threshold, three delay stages, the header
+check stage and the control stage, whose tokens are written to the output
+queue. This holds for every decision, the one that completes a frame's last
+payload symbol included. The unit takes one decision per cycle.
 
-The angle of the correlation is needed only at the candidate's check, which
-comes at least 14 cycles after the candidate has left the control stage (14
-more decisions of the channel, one per cycle at most). The CORDIC therefore
-starts from the correlation sum and runs beside the rest of the pipeline. A
-candidate is queued without ``k`` and the corrected frequency, and both are
-written into its entry 13 cycles later, when the CORDIC result arrives. The
-three delay stages set exactly this distance, so the write lands in the cycle
-before the earliest possible check. The CORDIC holds with the pipeline, so
-the distance is the same in cycles in which the pipeline moves. A push
-writes the other fields of the entry, and the angle writes come in the order
-of the pushes, so the last write to an entry before its check is always the
-candidate's own.
+The header of the candidate at the head of the channel's queue is checked in
+the stage before the control stage, on every decision, and the control stage
+uses the result only if the candidate is due. The check stage sees the
+history and the queue head as the decision in the control stage will leave
+them: when that decision is of the same channel, its bits are shifted into
+the history, and if its own candidate is due, the next queue entry is taken.
+This keeps the four CRC checks out of the control stage, which updates the
+channel state and computes the payload bit count of a lock from the length
+that the check stage has registered.
+
+The angle of the correlation is needed only at the candidate's header check,
+which comes at least 13 cycles after the candidate has left the control stage
+(14 more decisions of the channel, one per cycle at most, checked one stage
+early). The CORDIC therefore starts from the correlation sum and runs beside
+the rest of the pipeline. A candidate is queued without ``k`` and the
+corrected frequency, and both are written into its entry 12 cycles later,
+when the CORDIC result arrives. The three delay stages set exactly this
+distance, so the write lands in the cycle before the earliest possible check.
+The CORDIC holds with the pipeline, so the distance is the same in cycles in
+which the pipeline moves. A push writes the other fields of the entry, and
+the angle writes come in the order of the pushes, so the last write to an
+entry before its check is always the candidate's own.
 
 Tokens leave through a 4-entry output queue. A decision pushes up to two
 tokens, so the pipeline (CORDIC included) holds while three or more entries
@@ -328,6 +338,8 @@ Assertions
 * A time stamp read is within 200 periods of the newest period written.
 * ``FRAME_BITS`` tokens carry 1 to 3 bits.
 * The two symbols picked for the retry are different.
-* The CORDIC result belongs to the decision that left the control stage 13
+* The CORDIC result belongs to the decision that left the control stage 12
   cycles before it.
 * The angle of a candidate has been written before its check.
+* A header that is used was checked on the history and queue head that the
+  control stage sees.

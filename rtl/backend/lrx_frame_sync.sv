@@ -2,9 +2,11 @@
 // candidate's header when it is complete and streams the locked frame's
 // payload bits to the payload unit. Candidates wait in a 4-deep queue per
 // channel and are checked in order on the decision that completes their
-// header, which is always the newest 14 symbols, so checks never stall. A
-// candidate's sector correction arrives from the correlator's CORDIC after it
-// is queued, but before its check. Payload symbols are corrected against the
+// header, which is always the newest 14 symbols, so checks never stall. The
+// header is checked one stage ahead of the control stage, with the history and
+// queue head forwarded from the decision in the control stage. A candidate's
+// sector correction arrives from the correlator's CORDIC after it is queued,
+// but before its check. Payload symbols are corrected against the
 // frequency of the lock one by one, which undoes a branch move of the
 // detector's estimate. All per-channel state is read and written in the
 // control stage, and a station time ring gives each record its time stamp.
@@ -44,6 +46,8 @@ module lrx_frame_sync
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int INDEX_W = 4;
   localparam int PAYLOAD_BITS_W = 15;
+  localparam int CODED_W = PAYLOAD_BITS_W - 3;
+  localparam int CODEWORDS_W = 4;
   localparam int RING_DEPTH = 2 ** PERIOD_W;
   localparam int OUTPUT_DEPTH = 4;
   localparam int OUTPUT_PTR_W = $clog2(OUTPUT_DEPTH);
@@ -76,13 +80,28 @@ module lrx_frame_sync
   logic in_valid_r;
   decision_t in_decision_r;
 
-  // Correlator output, the control stage
-  logic control_valid;
+  // Correlator output, the header check stage
+  logic check_valid;
+  decision_t check_decision;
+  logic check_candidate;
+  chan_t check_channel;
+  logic check_follows;
+  logic [HISTORY_W-1:0] check_history;
+  logic [QUEUE_PTR_W-1:0] check_slot;
+  logic [2:0] check_sectors;
+
+  // Control stage registers
+  logic control_valid_r;
   // The differential phase is used up by the correlator
   /* verilator lint_off UNUSEDSIGNAL */
-  decision_t decision;
+  decision_t decision_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic candidate;
+  logic candidate_r;
+  logic header_pass_r;
+  logic [LENGTH_W-1:0] header_length_r;
+  logic [TYPE_W-1:0] header_type_r;
+  logic [SEQ_W-1:0] header_sequence_r;
+  logic [1:0] first_bits_r;
   chan_t channel;
   logic active;
 
@@ -106,9 +125,12 @@ module lrx_frame_sync
   logic [PAYLOAD_BITS_W-1:0] remaining_r[NUM_CHANNELS];
   chan_mask_t abort_pending_r;
 
-  // Control stage
+  // Header check and control stage
   mode_e mode;
+  // The sector field is read in the header check stage
+  /* verilator lint_off UNUSEDSIGNAL */
   candidate_t head;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [INDEX_W-1:0] index_nxt;
   logic [SEARCH_LEN_W-1:0] search_step;
   logic due;
@@ -125,7 +147,6 @@ module lrx_frame_sync
   logic [LENGTH_W-1:0] variant_length[HEADER_VARIANTS];
   logic [TYPE_W-1:0] variant_type[HEADER_VARIANTS];
   logic [SEQ_W-1:0] variant_sequence[HEADER_VARIANTS];
-  logic [PAYLOAD_BITS_W-1:0] variant_remaining[HEADER_VARIANTS];
   logic [1:0] variant_first_bits[HEADER_VARIANTS];
   logic [HEADER_VARIANTS-2:0] retry_passes;
   logic retry_unique;
@@ -137,6 +158,8 @@ module lrx_frame_sync
   logic [LENGTH_W-1:0] header_length;
   logic [TYPE_W-1:0] header_type;
   logic [SEQ_W-1:0] header_sequence;
+  logic [CODEWORDS_W-1:0] codewords;
+  logic [CODED_W-1:0] coded_bytes;
   logic [PAYLOAD_BITS_W-1:0] remaining_after_lock;
   logic [1:0] first_bits;
   logic lock;
@@ -222,13 +245,15 @@ module lrx_frame_sync
       .i_threshold     (i_sync_threshold),
       .i_valid         (in_valid_r),
       .i_decision      (in_decision_r),
-      .o_valid         (control_valid),
-      .o_decision      (decision),
-      .o_candidate     (candidate),
+      .o_valid         (check_valid),
+      .o_decision      (check_decision),
+      .o_candidate     (check_candidate),
       .o_weak_first    (weak_first),
       .o_weak_first_up (weak_first_up),
       .o_weak_second   (weak_second),
       .o_weak_second_up(weak_second_up),
+      .i_mark_valid    (control_valid_r),
+      .i_mark_channel  (channel),
       .i_angle_wanted  (active && push),
       .i_angle_slot    (tail),
       .o_angle_valid   (angle_valid),
@@ -238,18 +263,19 @@ module lrx_frame_sync
       .o_frequency     (angle_frequency)
   );
 
-  assign channel = decision.channel;
-  assign active = control_valid && !hold && i_enable[channel];
-  assign mode = mode_r[channel];
-  assign head = queue_r[channel][head_r[channel]];
-  assign index_nxt = decision.burst_start ? '0 : index_r[channel] + 1'b1;
-  assign search_step = (search_count_r[channel] == SEARCH_MAX) ? SEARCH_MAX :
-      search_count_r[channel] + 1'b1;
+  // Header check of the candidate at the head of the queue, as the decision
+  // in the control stage leaves the history and the queue. The result is used
+  // only if the candidate is due when the decision reaches the control stage.
+  assign check_channel = check_decision.channel;
+  assign check_follows = control_valid_r && channel == check_channel;
+  assign check_history = check_follows ?
+      {history_r[check_channel][HISTORY_W-4:0], decision_r.bits} : history_r[check_channel];
+  assign check_slot = head_r[check_channel] + QUEUE_PTR_W'(check_follows && due);
+  assign check_sectors = queue_r[check_channel][check_slot].sectors;
 
-  // Header check of the due candidate
   // Header variants: as decided, and with the weakest, the second weakest or
   // both symbols replaced by their second choice
-  assign symbols = {history_r[channel], decision.bits};
+  assign symbols = {check_history, check_decision.bits};
 
   assign first_sector = GRAY_TO_SECTOR[symbols[weak_first]] + (weak_first_up ? 3'd1 : 3'd7);
   assign second_sector = GRAY_TO_SECTOR[symbols[weak_second]] + (weak_second_up ? 3'd1 : 3'd7);
@@ -266,17 +292,15 @@ module lrx_frame_sync
 
   for (genvar variant = 0; variant < HEADER_VARIANTS; variant++) begin : gen_header
     lrx_frame_sync_header #(
-        .SYMBOLS       (HEADER_SYMBOLS),
-        .PAYLOAD_BITS_W(PAYLOAD_BITS_W)
+        .SYMBOLS(HEADER_SYMBOLS)
     ) u_header (
         .i_symbols       (variant_symbols[variant]),
-        .i_sectors       (head.sectors),
+        .i_sectors       (check_sectors),
         .o_pass          (variant_pass[variant]),
         .o_header        (variant_header[variant]),
         .o_length        (variant_length[variant]),
         .o_frame_type    (variant_type[variant]),
         .o_frame_sequence(variant_sequence[variant]),
-        .o_remaining_bits(variant_remaining[variant]),
         .o_first_bits    (variant_first_bits[variant])
     );
   end
@@ -302,19 +326,61 @@ module lrx_frame_sync
         end
       end
     end
-    header_length        = variant_length[chosen];
-    header_type          = variant_type[chosen];
-    header_sequence      = variant_sequence[chosen];
-    remaining_after_lock = variant_remaining[chosen];
-    first_bits           = variant_first_bits[chosen];
+    header_length   = variant_length[chosen];
+    header_type     = variant_type[chosen];
+    header_sequence = variant_sequence[chosen];
+    first_bits      = variant_first_bits[chosen];
   end
 
-  assign due = mode == MODE_SEARCH && !decision.burst_start && count_r[channel] != '0 &&
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      control_valid_r <= 1'b0;
+    end else if (!hold) begin
+      control_valid_r <= check_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!hold) begin
+      decision_r        <= check_decision;
+      candidate_r       <= check_candidate;
+      header_pass_r     <= header_pass;
+      header_length_r   <= header_length;
+      header_type_r     <= header_type;
+      header_sequence_r <= header_sequence;
+      first_bits_r      <= first_bits;
+    end
+  end
+
+  // Control stage
+  assign channel = decision_r.channel;
+  assign active = control_valid_r && !hold && i_enable[channel];
+  assign mode = mode_r[channel];
+  assign head = queue_r[channel][head_r[channel]];
+  assign index_nxt = decision_r.burst_start ? '0 : index_r[channel] + 1'b1;
+  assign search_step = (search_count_r[channel] == SEARCH_MAX) ? SEARCH_MAX :
+      search_count_r[channel] + 1'b1;
+
+  assign due = mode == MODE_SEARCH && !decision_r.burst_start && count_r[channel] != '0 &&
       head.due == index_nxt;
-  assign lock = due && header_pass;
-  assign check_fail = due && !header_pass;
+  assign lock = due && header_pass_r;
+
+  // Payload bits after the lock decision's two: 8 * (L + 6 * w) - 2, with w
+  // the number of multiples of 249 below the length
+  always_comb begin
+    codewords = '0;
+    for (int index = 0; index < MAX_CODEWORDS; index++) begin
+      if (header_length_r > LENGTH_W'(RS_K * index)) begin
+        codewords = codewords + 1'b1;
+      end
+    end
+  end
+
+  assign coded_bytes = CODED_W'(header_length_r) + CODED_W'(codewords) * CODED_W'(RS_PARITY);
+  assign remaining_after_lock = {coded_bytes, 3'b000} - PAYLOAD_BITS_W'(2);
+  assign check_fail = due && !header_pass_r;
   assign count_after_check = count_r[channel] - QUEUE_COUNT_W'(due);
-  assign push_wanted = mode == MODE_SEARCH && !decision.burst_start && !lock && candidate &&
+  assign push_wanted = mode == MODE_SEARCH && !decision_r.burst_start && !lock && candidate_r &&
       search_step <= i_search_length;
   assign overflow = push_wanted && count_after_check == QUEUE_FULL;
   assign push = push_wanted && !overflow;
@@ -322,25 +388,25 @@ module lrx_frame_sync
 
   // Payload of the open frame, each symbol corrected by its own sector error
   // against the frequency of the lock
-  assign symbol_offset = frame_reference_r[channel] - decision.frequency;
+  assign symbol_offset = frame_reference_r[channel] - decision_r.frequency;
   assign symbol_sectors = symbol_offset[ANGLE_W-1-:3];
 
   lrx_frame_sync_remap u_payload_remap (
-      .i_bits   (decision.bits),
+      .i_bits   (decision_r.bits),
       .i_sectors(symbol_sectors),
       .o_bits   (payload_symbol)
   );
 
-  assign payload = mode == MODE_OPEN && !decision.burst_start;
+  assign payload = mode == MODE_OPEN && !decision_r.burst_start;
   assign frame_end = payload && remaining_r[channel] <= PAYLOAD_BITS_W'(3);
-  assign abort_on_start = mode == MODE_OPEN && decision.burst_start;
+  assign abort_on_start = mode == MODE_OPEN && decision_r.burst_start;
 
   // Next mode and search
   always_comb begin
     mode_nxt   = mode;
     search_nxt = search_count_r[channel];
     count_nxt  = count_after_check + QUEUE_COUNT_W'(push);
-    if (decision.burst_start) begin
+    if (decision_r.burst_start) begin
       mode_nxt   = MODE_SEARCH;
       search_nxt = '0;
       count_nxt  = '0;
@@ -360,7 +426,7 @@ module lrx_frame_sync
   end
 
   assign release_now = frame_end ||
-      (expire && (decision.burst_start || release_pending_r[channel]));
+      (expire && (decision_r.burst_start || release_pending_r[channel]));
 
   // Tokens of this decision
   always_comb begin
@@ -375,16 +441,16 @@ module lrx_frame_sync
       token_first_valid = 1'b1;
     end else if (lock) begin
       token_first.kind                  = FRAME_OPEN;
-      token_first.header.length         = header_length;
-      token_first.header.frame_type     = header_type;
-      token_first.header.frame_sequence = header_sequence;
+      token_first.header.length         = header_length_r;
+      token_first.header.frame_type     = header_type_r;
+      token_first.header.frame_sequence = header_sequence_r;
       token_first.header.timing         = head.timing;
       token_first.header.frequency      = head.frequency;
       token_first.header.power          = head.power;
       token_first_valid                 = 1'b1;
       token_second.kind                 = FRAME_BITS;
       token_second.bit_count            = 2'd2;
-      token_second.bits                 = {1'b0, first_bits};
+      token_second.bits                 = {1'b0, first_bits_r};
       token_second_valid                = 1'b1;
     end else if (payload) begin
       token_first.kind  = FRAME_BITS;
@@ -430,7 +496,7 @@ module lrx_frame_sync
           index_r[index]        <= index_nxt;
           head_r[index]         <= head_r[index] + QUEUE_PTR_W'(due);
           count_r[index]        <= count_nxt;
-          if (decision.burst_start) begin
+          if (decision_r.burst_start) begin
             release_pending_r[index] <= !expire;
           end else if (release_now) begin
             release_pending_r[index] <= 1'b0;
@@ -451,12 +517,12 @@ module lrx_frame_sync
       queue_r[angle_channel][angle_slot].frequency <= angle_frequency;
     end
     if (active) begin
-      history_r[channel] <= {history_r[channel][HISTORY_W-4:0], decision.bits};
+      history_r[channel] <= {history_r[channel][HISTORY_W-4:0], decision_r.bits};
       if (push) begin
         queue_r[channel][tail].due    <= index_nxt + INDEX_W'(HEADER_SYMBOLS);
-        queue_r[channel][tail].period <= decision.period;
-        queue_r[channel][tail].timing <= decision.timing;
-        queue_r[channel][tail].power  <= decision.power;
+        queue_r[channel][tail].period <= decision_r.period;
+        queue_r[channel][tail].timing <= decision_r.timing;
+        queue_r[channel][tail].power  <= decision_r.power;
       end
       if (lock) begin
         frame_reference_r[channel] <= head.frequency + HALF_SECTOR;
@@ -636,10 +702,6 @@ module lrx_frame_sync
     else $error("lrx_frame_sync: candidate queue count above its depth");
   end
 
-  weakest_distinct_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) active && due |-> weak_first != weak_second)
-  else $error("lrx_frame_sync: the same symbol picked twice for the retry");
-
   // Shadow of the angle writes: an entry is resolved once its sector fields
   // are written after the push
   logic resolved_r[NUM_CHANNELS][QUEUE_DEPTH];
@@ -661,14 +723,37 @@ module lrx_frame_sync
     end
   end
 
-  angle_before_check_a :
+  weakest_distinct_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_valid |-> weak_first != weak_second)
+  else $error("lrx_frame_sync: the same symbol picked twice for the retry");
+
+  // The header was checked on the history and queue head that the control
+  // stage sees
+  logic [HISTORY_W-1:0] check_history_r;
+  logic [QUEUE_PTR_W-1:0] check_slot_r;
+  logic check_resolved_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!hold) begin
+      check_history_r  <= check_history;
+      check_slot_r     <= check_slot;
+      check_resolved_r <= resolved_r[check_channel][check_slot];
+    end
+  end
+
+  check_forwarded_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   active && due |-> resolved_r[channel][head_r[channel]])
+                   active && due |-> check_history_r == history_r[channel] &&
+                   check_slot_r == head_r[channel])
+  else $error("lrx_frame_sync: the header was checked on stale state");
+
+  angle_before_check_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) active && due |-> check_resolved_r)
   else $error("lrx_frame_sync: a candidate was checked before its angle arrived");
 
   head_not_late_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   active && mode == MODE_SEARCH && !decision.burst_start &&
+                   active && mode == MODE_SEARCH && !decision_r.burst_start &&
                    count_r[channel] != '0 |->
                    INDEX_W'(head.due - index_nxt) <= INDEX_W'(HEADER_SYMBOLS))
   else $error("lrx_frame_sync: a queued candidate was passed over");

@@ -3,8 +3,8 @@
 // by the sync word, are summed as unit vectors. The squared magnitude of the
 // sum against the threshold marks a candidate. A CORDIC gives the angle of the
 // sum for the sector correction, but it runs beside the main path and its
-// result comes out 13 cycles after the decision, together with the queue slot
-// that the control stage gave the candidate. The phase history is read and
+// result comes out 12 cycles after the decision has reached the control stage,
+// together with the queue slot that the control stage gave the candidate. The phase history is read and
 // written in one stage, so same-channel decisions may come back to back.
 
 module lrx_frame_sync_correlator
@@ -26,6 +26,8 @@ module lrx_frame_sync_correlator
     output logic                        o_weak_first_up,
     output logic       [           3:0] o_weak_second,
     output logic                        o_weak_second_up,
+    input  logic                        i_mark_valid,
+    input  chan_t                       i_mark_channel,
     input  logic                        i_angle_wanted,
     input  logic       [    SLOT_W-1:0] i_angle_slot,
     output logic                        o_angle_valid,
@@ -54,15 +56,17 @@ module lrx_frame_sync_correlator
   localparam int OFFSET_W = ANGLE_W - 3;
   localparam angle_t HALF_SECTOR = angle_t'(4096);
 
-  // Stages after the input register. The control stage sees the decision at
-  // OUTPUT_STAGE, and the CORDIC result must be written in time for a check
-  // HEADER_SYMBOLS decisions later.
+  // Stages after the input register. The header check stage sees the
+  // decision at OUTPUT_STAGE and the control stage one stage later. The
+  // CORDIC result must be written in time for a header check HEADER_SYMBOLS
+  // decisions after the candidate, so one stage ahead of its control stage.
   localparam int CORDIC_LATENCY = ANGLE_W + 2;
   localparam int SUM_STAGE = 4;
   localparam int COMPARE_STAGE = 6;
-  localparam int OUTPUT_STAGE = SUM_STAGE + CORDIC_LATENCY + 1 - HEADER_SYMBOLS;
+  localparam int CONTROL_STAGE = SUM_STAGE + CORDIC_LATENCY + 2 - HEADER_SYMBOLS;
+  localparam int OUTPUT_STAGE = CONTROL_STAGE - 1;
   localparam int DELAY_STAGES = OUTPUT_STAGE - COMPARE_STAGE;
-  localparam int ANGLE_DELAY = SUM_STAGE + CORDIC_LATENCY - OUTPUT_STAGE;
+  localparam int ANGLE_DELAY = SUM_STAGE + CORDIC_LATENCY - CONTROL_STAGE;
 
   typedef struct packed {
     logic [3:0] first;
@@ -418,7 +422,7 @@ module lrx_frame_sync_correlator
 
   assign angle_tag = angle_tag_t'(cordic_tag_out);
 
-  // Queue slot of each decision that leaves, until its angle arrives
+  // Queue slot of each decision in the control stage, until its angle arrives
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int stage = 0; stage < ANGLE_DELAY; stage++) begin
@@ -426,9 +430,9 @@ module lrx_frame_sync_correlator
       end
     end else if (!i_hold) begin
       mark_r[0] <= '{
-          valid: o_valid,
-          wanted: o_valid && i_angle_wanted,
-          channel: o_decision.channel,
+          valid: i_mark_valid,
+          wanted: i_mark_valid && i_angle_wanted,
+          channel: i_mark_channel,
           slot: i_angle_slot
       };
       for (int stage = 1; stage < ANGLE_DELAY; stage++) begin
@@ -445,7 +449,7 @@ module lrx_frame_sync_correlator
   assign o_angle_channel = mark_r[ANGLE_DELAY-1].channel;
   assign o_angle_slot    = mark_r[ANGLE_DELAY-1].slot;
 
-  if (DELAY_STAGES < 1 || ANGLE_DELAY > HEADER_SYMBOLS - 1) begin : gen_stage_error
+  if (DELAY_STAGES < 1 || ANGLE_DELAY > HEADER_SYMBOLS - 2) begin : gen_stage_error
     $error("lrx_frame_sync_correlator: the angle cannot arrive before the check");
   end
 

@@ -1,38 +1,32 @@
 // Header check of one candidate: the 14 newest symbols of the channel,
 // corrected by the candidate's sector error, read as the 40 header bits.
-// Passes on a matching CRC-16 and a length of 1 to 2,000, and gives the
-// payload bits that follow the lock decision's two. Purely combinational.
+// Passes on a matching CRC-16 and a length of 1 to 2,000. Purely
+// combinational.
 
 module lrx_frame_sync_header
   import lrx_pkg::*;
 #(
-    parameter int SYMBOLS = 14,
-    parameter int PAYLOAD_BITS_W = 15
+    parameter int SYMBOLS = 14
 ) (
-    input  logic [       SYMBOLS-1:0][2:0] i_symbols,
-    input  logic [               2:0]      i_sectors,
-    output logic                           o_pass,
-    output logic [   HEADER_BITS-1:0]      o_header,
-    output logic [      LENGTH_W-1:0]      o_length,
-    output logic [        TYPE_W-1:0]      o_frame_type,
-    output logic [         SEQ_W-1:0]      o_frame_sequence,
-    output logic [PAYLOAD_BITS_W-1:0]      o_remaining_bits,
-    output logic [               1:0]      o_first_bits
+    input  logic [    SYMBOLS-1:0][2:0] i_symbols,
+    input  logic [            2:0]      i_sectors,
+    output logic                        o_pass,
+    output logic [HEADER_BITS-1:0]      o_header,
+    output logic [   LENGTH_W-1:0]      o_length,
+    output logic [     TYPE_W-1:0]      o_frame_type,
+    output logic [      SEQ_W-1:0]      o_frame_sequence,
+    output logic [            1:0]      o_first_bits
 );
 
   localparam int PROTECTED_BITS = LENGTH_W + TYPE_W + SEQ_W;
   localparam logic [CRC_W-1:0] CRC_POLY = 16'h1021;
   localparam logic [CRC_W-1:0] CRC_PRESET = 16'hFFFF;
-  localparam int MAX_CODEWORDS_W = 4;
-  localparam int CODED_W = PAYLOAD_BITS_W - 3;
 
   logic [SYMBOLS-1:0][2:0] corrected;
   logic [3*SYMBOLS-1:0] stream;
   logic [HEADER_BITS-1:0] header;
   logic [CRC_W-1:0] crc;
   logic [CRC_W-1:0] received_crc;
-  logic [MAX_CODEWORDS_W-1:0] codewords;
-  logic [CODED_W-1:0] coded_bytes;
   logic length_ok;
   // The last two stream bits are payload, taken separately
   /* verilator lint_off UNUSEDSIGNAL */
@@ -75,19 +69,5 @@ module lrx_frame_sync_header
   assign length_ok = o_length >= LENGTH_W'(MIN_FRAME_BYTES) &&
       o_length <= LENGTH_W'(MAX_FRAME_BYTES);
   assign o_pass = length_ok && crc == received_crc;
-
-  // Codewords: how many multiples of 249 lie below the length
-  always_comb begin
-    codewords = '0;
-    for (int index = 0; index < MAX_CODEWORDS; index++) begin
-      if (o_length > LENGTH_W'(RS_K * index)) begin
-        codewords = codewords + 1'b1;
-      end
-    end
-  end
-
-  assign coded_bytes = CODED_W'(o_length) + CODED_W'(codewords) * CODED_W'(RS_PARITY);
-  // Computed beside the CRC to keep the subtraction off the lock path
-  assign o_remaining_bits = {coded_bytes, 3'b000} - PAYLOAD_BITS_W'(2);
 
 endmodule
