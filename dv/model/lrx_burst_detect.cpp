@@ -6,7 +6,8 @@
 namespace lrx {
 
 namespace {
-constexpr int WARM_UP = 64;
+constexpr int SEED_START = 64;
+constexpr int WARM_UP = 128;
 constexpr int COUNTER_MAX = 65535;
 }  // namespace
 
@@ -32,8 +33,9 @@ bool BurstDetect::push(const MfSample& sample, bool frame_open, BurstStart& star
   st.history[0] = p;
 
   const int n = st.count;
+  const bool warm = n >= WARM_UP;
   const int floor_before = int(st.noise >> 16);
-  const bool above = s > floor_before + config.ramp_delta;
+  const bool above = warm && s > floor_before + config.ramp_delta;
 
   // squelch
   if (!st.squelch) {
@@ -53,11 +55,10 @@ bool BurstDetect::push(const MfSample& sample, bool frame_open, BurstStart& star
   st.quiet = st.squelch ? 0 : std::min(st.quiet + 1, COUNTER_MAX);
 
   // noise floor
-  if (n == 3) {
-    st.noise = uint32_t(s) << 16;
-  } else if (n > 3 && !st.squelch) {
+  if (n >= SEED_START && n < WARM_UP) {
+    st.noise += uint32_t(p) << 10;
+  } else if (warm && !st.squelch) {
     int shift = config.noise_shift;
-    if (n < WARM_UP) shift = std::min(shift, 4);
     if (above) shift += 4;
     const int64_t difference = (int64_t(s) << 16) - int64_t(st.noise);
     st.noise = uint32_t(int64_t(st.noise) + (difference >> shift));
@@ -65,12 +66,20 @@ bool BurstDetect::push(const MfSample& sample, bool frame_open, BurstStart& star
 
   // ramp and arming
   const bool fire = st.armed && above && !st.above_prev;
-  const bool warm = n >= WARM_UP;
   const bool arm_rule = !frame_open ? (!st.squelch || st.release_pending) : st.quiet >= std::max(config.bridge_time, 1);
   st.armed = fire ? false : (st.armed || (warm && arm_rule));
   st.release_pending = false;
   st.above_prev = above;
   st.count = std::min(n + 1, WARM_UP);
+
+  last.channel = sample.channel;
+  last.power = p;
+  last.short_term = s;
+  last.floor = floor_before;
+  last.noise = st.noise;
+  last.above = above;
+  last.squelch = st.squelch;
+  last.armed = st.armed;
 
   if (fire) {
     start.channel = sample.channel;

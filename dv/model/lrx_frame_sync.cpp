@@ -114,8 +114,7 @@ void FrameSync::push(const Decision& decision, std::vector<FrameToken>& out, Fra
   const int64_t magnitude = int64_t(cx) * cx + int64_t(cy) * cy;
   const bool candidate = st.fill == SYNC_LEN && magnitude >= 16 * int64_t(sync_threshold) * sync_threshold;
 
-  // a burst start closes an open frame and starts a search
-  // Spec question: the section does not say whether a burst start clears queued candidates; we clear them
+  // a burst start closes an open frame, clears the queue in every mode and starts a search
   bool counted = !decision.burst_start;
   if (decision.burst_start) {
     if (st.mode == Mode::Open) {
@@ -135,7 +134,7 @@ void FrameSync::push(const Decision& decision, std::vector<FrameToken>& out, Fra
     token.kind = FrameKind::Bits;
     token.channel = channel;
     token.bit_count = count;
-    token.bits = correct_bits(decision.bits, st.k) >> (3 - count);
+    token.bits = correct_bits(decision.bits, sector_error(st.frame_frequency, decision.frequency)) >> (3 - count);
     st.remaining -= count;
     token.last = st.remaining == 0;
     out.push_back(token);
@@ -202,7 +201,7 @@ void FrameSync::push(const Decision& decision, std::vector<FrameToken>& out, Fra
         st.queue.clear();
         events.lock = true;
         st.mode = Mode::Open;
-        st.k = head.k;
+        st.frame_frequency = head.frequency;
         FrameToken open;
         open.kind = FrameKind::Open;
         open.channel = channel;

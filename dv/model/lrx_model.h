@@ -274,7 +274,7 @@ class Frontend {
 
 // Burst detector
 struct BurstDetectConfig {
-  int ramp_delta = 0x600;
+  int ramp_delta = 0x4C0;
   int squelch_open = 0x1000;
   int squelch_close = 0xE00;
   int squelch_hang = 16;
@@ -284,9 +284,22 @@ struct BurstDetectConfig {
 
 int log_power(int32_t i, int32_t q, int exponent);
 
+// The burst detector's figures of one sample, for the tests
+struct BurstObservation {
+  int channel = 0;
+  int power = 0;        // p
+  int short_term = 0;   // s
+  int floor = 0;        // N before the sample
+  uint32_t noise = 0;   // accumulator after the sample
+  bool above = false;
+  bool squelch = false;  // after the sample
+  bool armed = false;    // after the sample
+};
+
 class BurstDetect {
  public:
   BurstDetectConfig config;
+  BurstObservation last;
   BurstDetect() { reset(); }
   // frame_open is the frame sync's level for the sample's channel
   bool push(const MfSample& sample, bool frame_open, BurstStart& start);
@@ -456,7 +469,7 @@ class FrameSync {
     Mode mode = Mode::Idle;
     int search = 0;
     bool search_from_start = false;
-    int k = 0;
+    int frame_frequency = 0;  // f_lock of the open frame
     int remaining = 0;
   };
   std::array<State, NUM_CHANNELS> state_;
@@ -520,6 +533,8 @@ class Dma {
   // Returns true when a record completed, with it in `record`
   bool push(const RecordToken& token, Record& record, bool& ring_full_drop);
   void set_free_index(int channel, int index) { state_[channel].free = index & 0xFFFF; }
+  // The number of the channel's last record, for tests of the wrap
+  void set_last_sequence(int channel, uint32_t sequence) { state_[channel].sequence = sequence; }
   int alloc_index(int channel) const { return state_[channel].alloc; }
   int done_index(int channel) const { return state_[channel].done; }
   // DMA disable: open records close as aborted and complete
@@ -554,6 +569,7 @@ struct BackendConfig {
 struct Trace {
   bool keep = false;
   std::vector<MfSample> mf;
+  std::vector<BurstObservation> detector;
   std::vector<BurstStart> bursts;
   std::vector<uint64_t> burst_samples;  // the channel's sample count at each burst start
   std::vector<Symbol> symbols;

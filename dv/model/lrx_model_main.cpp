@@ -29,8 +29,10 @@ const char* const USAGE =
     "  --station-offset N     station time of a sample = its boundary cycle + N (default 41, the matched filter\n"
     "                         latency); from ADC words the boundary cycle is the front end's output cycle\n"
     "outputs (text, one item a line, in production order):\n"
-    "  --out-cf --out-mf --out-bursts --out-symbols --out-decisions --out-frame-tokens\n"
+    "  --out-cf --out-mf --out-detector --out-bursts --out-symbols --out-decisions --out-frame-tokens\n"
     "  --out-record-tokens --out-records --out-counters FILE\n"
+    "  detector: channel p s floor accumulator above squelch armed, one line per matched filter sample of an\n"
+    "            enabled channel, the floor before the sample and the rest after it\n"
     "  bursts: channel period power sample, the sample being the channel's sample count since the start\n";
 
 [[noreturn]] void fail(const std::string& message) {
@@ -227,6 +229,10 @@ void write_records(const Options& options, lrx::Backend& backend) {
   const lrx::Trace& trace = backend.trace;
   if (Writer f = trace_file("mf"))
     for (const auto& s : trace.mf) std::fprintf(f.get(), "%d %d %d %d %d\n", s.channel, s.period, s.exponent, s.i, s.q);
+  if (Writer f = trace_file("detector"))
+    for (const auto& d : trace.detector)
+      std::fprintf(f.get(), "%d %d %d %d %u %d %d %d\n", d.channel, d.power, d.short_term, d.floor, unsigned(d.noise),
+                   int(d.above), int(d.squelch), int(d.armed));
   if (Writer f = trace_file("bursts"))
     for (size_t k = 0; k < trace.bursts.size(); k++)
       std::fprintf(f.get(), "%d %d %d %" PRIu64 "\n", trace.bursts[k].channel, trace.bursts[k].period,
@@ -267,7 +273,7 @@ void write_records(const Options& options, lrx::Backend& backend) {
 }
 
 void keep_trace(const Options& options, lrx::Backend& backend) {
-  for (const char* key : {"mf", "bursts", "symbols", "decisions", "frame-tokens", "record-tokens"})
+  for (const char* key : {"mf", "detector", "bursts", "symbols", "decisions", "frame-tokens", "record-tokens"})
     if (options.out.count(key)) backend.trace.keep = true;
 }
 

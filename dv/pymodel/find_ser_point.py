@@ -23,7 +23,7 @@ OFFSET_HZ = 500.0
 FRAME_BYTES = 1000
 LEAD_SYMBOLS = 100
 TAIL_SYMBOLS = 10
-RAMP_DELTA = 0x400
+RAMP_DELTA = 0x4C0  # the register default
 SEARCH_SEED = 20417
 CHECK_SEED = 7919
 CHECK_DECADES = 0.1
@@ -37,8 +37,8 @@ def burst_errors(es_n0_db, seed, index, ramp_delta=RAMP_DELTA):
     offset alternates between +500 and -500 Hz with the burst index. The chain
     starts from the burst detector, and the stream is the one of the latest
     burst start before the sync word. A symbol is in error when its decided sector,
-    after the whole-sector correction of the sync correlation, differs from the
-    sent differential phase. The count runs from the first sync symbol to the end
+    after the frame sync's whole-sector correction, differs from the sent
+    differential phase. The count runs from the first sync symbol to the end
     of the frame.
     """
     rng = np.random.default_rng([seed, index])
@@ -69,9 +69,13 @@ def burst_errors(es_n0_db, seed, index, ramp_delta=RAMP_DELTA):
     peak = np.sum(np.exp(1j * result["theta"][end - 15:end + 1]) * np.conj(fm.SYNC_PHASORS))
     shift = fm.sector_shift(peak, result["frequency"][end])
 
+    # the sync and header symbols take the candidate's shift, every later one its own against the lock
+    lock_frequency = result["frequency"][end] + shift * np.pi / 4
+    shifts = np.full(sent.size, shift, dtype=np.int64)
+    shifts[end + 15:] = fm.symbol_shifts(lock_frequency, result["frequency"][end + 15:])
     dphases = (frame.phases[1:] - frame.phases[:-1]) % fm.SECTORS
     keep = (np.arange(sent.size) >= 1) & (sent >= fg.RAMP_SYMBOLS) & (sent < frame.phases.size)
-    decided = (result["sector"][keep] - shift) % fm.SECTORS
+    decided = (result["sector"][keep] - shifts[keep]) % fm.SECTORS
     wrong = decided != dphases[sent[keep] - 1]
     runs = np.convolve(wrong, np.ones(SLIP_RUN), mode="valid")
     slipped = bool(runs.size and runs.max() > SLIP_RUN / 2)
@@ -150,9 +154,10 @@ def main():
         f"# generator, {LEAD_SYMBOLS} noise symbols before each burst, RAMP_DELTA 0x{RAMP_DELTA:X}, the\n"
         "# stream of the latest burst start before the sync word.\n"
         "# Errors are counted from the first sync symbol to the end of the frame after the\n"
-        "# whole-sector correction of the sync correlation. A burst in which 64 consecutive\n"
-        "# symbols hold more than 32 errors has slipped a sector: it is left out of ser and\n"
-        "# counted in slipped_bursts, and ser_with_slips includes it.\n"
+        "# frame sync's whole-sector correction: the sync correlation's for the sync and header\n"
+        "# symbols, and for every later symbol its own against the corrected lock frequency.\n"
+        "# A burst in which 64 consecutive symbols hold more than 32 errors has slipped: it\n"
+        "# is left out of ser and counted in slipped_bursts, and ser_with_slips includes it.\n"
         f"es_n0_db {check.es_n0_db:.2f}\n"
         f"ser {check.ser:.4e}\n"
         f"errors {check.errors}\n"

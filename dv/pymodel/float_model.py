@@ -19,6 +19,9 @@ CF_DECIM = 4
 NUM_CHANNELS = 16
 ACQUIRE_SAMPLES = 96
 PRE_TRIGGER = 16
+SEED_START = 64
+WARM_UP = 128
+RAMP_DELTA = 0x4C0 / 256
 WINDOW = 32
 SECTORS = 8
 SYNC_LEN = 16
@@ -80,13 +83,14 @@ def matched_filter(x, gain=1.0):
 
 # Burst detector
 
-def burst_detect(mf, ramp_delta=6.0, noise_shift=8, squelch_open=None, squelch_close=None,
-                 squelch_hang=16, warm_up=64, start_index=0):
+def burst_detect(mf, ramp_delta=RAMP_DELTA, noise_shift=8, squelch_open=None, squelch_close=None,
+                 squelch_hang=16, start_index=0, trace=None):
     """Exact log2 powers, the four-sample mean and the noise floor of the burst detector.
 
     Levels are in log2 units of the sample's power. Returns the indices where the
     ramp condition rises while the channel is armed (the channel re-arms when the
-    squelch is closed, as with no frame open).
+    squelch is closed, as with no frame open). A dict passed as `trace` receives
+    the short-term power, the floor before each sample and the squelch state.
     """
     power = np.abs(np.asarray(mf)) ** 2
     logp = np.where(power > 0, np.log2(np.maximum(power, 1e-300)), 0.0)
@@ -97,12 +101,16 @@ def burst_detect(mf, ramp_delta=6.0, noise_shift=8, squelch_open=None, squelch_c
     below = 0
     armed = False
     above_prev = False
+    short, floor, open_ = [], [], []
     for n in range(start_index, len(logp)):
         count = n - start_index
+        warm = count >= WARM_UP
         p = logp[n]
         s = (p + sum(history)) / 4
         history = [p, history[0], history[1]]
-        above = s > noise + ramp_delta
+        short.append(s)
+        floor.append(noise)
+        above = warm and s > noise + ramp_delta
         if squelch_open is not None:
             if not squelch and s >= squelch_open:
                 squelch, below = True, 0
@@ -112,20 +120,21 @@ def burst_detect(mf, ramp_delta=6.0, noise_shift=8, squelch_open=None, squelch_c
                     squelch, below = False, 0
             elif squelch:
                 below = 0
-        if count == 3:
-            noise = s
-        elif count > 3 and not squelch:
-            shift = noise_shift
-            if count < warm_up:
-                shift = min(shift, 4)
-            if above:
-                shift += 4
+        open_.append(squelch)
+
+        # mean of the log powers of samples 65 to 128, then tracking while the squelch is closed
+        if SEED_START <= count < WARM_UP:
+            noise += p / (WARM_UP - SEED_START)
+        elif warm and not squelch:
+            shift = noise_shift + (4 if above else 0)
             noise += (s - noise) / 2 ** shift
         fire = armed and above and not above_prev
-        armed = False if fire else (armed or (count >= warm_up and not squelch))
+        armed = False if fire else (armed or (warm and not squelch))
         above_prev = above
         if fire:
             fires.append(n)
+    if trace is not None:
+        trace.update(short=np.array(short), floor=np.array(floor), squelch=np.array(open_))
     return fires
 
 
@@ -243,6 +252,25 @@ def sector_shift(peak, frequency):
     return int(np.round((np.angle(peak) - frequency) / (np.pi / 4))) % SECTORS
 
 
+def symbol_shifts(lock_frequency, frequency):
+    """Whole sectors between the frequency of the lock and each later symbol's estimate."""
+    return np.floor((lock_frequency - np.asarray(frequency)) / (np.pi / 4) + 0.5).astype(np.int64) % SECTORS
+
+
+def frame_sectors(sector, frequency, sync_end, shift):
+    """Sectors from the first header symbol on, as the frame sync corrects them.
+
+    The 14 header symbols take the candidate's shift. Every later symbol takes its
+    own shift against the corrected frequency of the candidate, so a branch move
+    of the estimate after the lock is undone.
+    """
+    lock_frequency = frequency[sync_end] + shift * np.pi / 4
+    fixed = (np.asarray(sector[sync_end + 1:]) - shift) % SECTORS
+    later = slice(sync_end + 15, None)
+    fixed[14:] = (np.asarray(sector[later]) - symbol_shifts(lock_frequency, frequency[later])) % SECTORS
+    return fixed, lock_frequency
+
+
 def crc16(data):
     crc = 0xFFFF
     for byte in bytes(data):
@@ -356,10 +384,9 @@ def receive(mf, start, threshold=12.0):
     for peak in peaks:
         end = peak + 1 + 15 + 1
         shift = sector_shift(corr[peak], frequency[end - 1])
-        fixed = (sector[end:] - shift) % SECTORS
+        fixed, lock_frequency = frame_sectors(sector, frequency, end - 1, shift)
         if fixed.size < 14:
             continue
-        fixed = fixed.copy()
         header = header_with_retry(fixed[:14], corrected[end:end + 14])
         if header is None:
             continue
@@ -372,6 +399,6 @@ def receive(mf, start, threshold=12.0):
         result["frame"] = {"sync_symbol": end - 1, "sector_shift": shift, "length": length,
                            "frame_type": frame_type, "sequence": sequence, "payload": payload,
                            "corrected": cw_corrected, "failed": cw_failed,
-                           "frequency": np.angle(np.exp(1j * (frequency[end - 1] + shift * np.pi / 4)))}
+                           "frequency": np.angle(np.exp(1j * lock_frequency))}
         break
     return result

@@ -3,6 +3,7 @@
 
 import argparse
 import pathlib
+import re
 import subprocess
 import sys
 import time
@@ -30,9 +31,8 @@ SER_RUNS = 4                  # 16 bursts of 1000 bytes each
 SER_AGREEMENT = 0.25          # about 3% statistical per figure, the rest for the fixed-point loss
 
 # Levels at the boundary: the noise stays below SQUELCH_CLOSE and the burst opens the squelch.
-# The noise floor needs about 2,000 samples after enable before the ramp rule is quiet
-# (see the burst detector's seed), hence the long lead.
-LEAD_SYMBOLS = 500
+# The lead of noise covers the burst detector's warm-up of 128 samples three times over.
+LEAD_SYMBOLS = 100
 
 failures = []
 
@@ -202,7 +202,7 @@ def run_backend(model, name, streams, extra=(), commands=None):
     mask = sum(1 << c for c in streams)
     options = ["--cf", path, "--enable", hex(mask), "--station-offset", MF_LATENCY] + list(extra)
     return model.run("backend", name, options,
-                     ["mf", "bursts", "symbols", "decisions", "frame-tokens", "records", "counters"])
+                     ["mf", "detector", "bursts", "symbols", "decisions", "frame-tokens", "records", "counters"])
 
 
 def test_backend_units(model):
@@ -271,10 +271,13 @@ def test_backend_units(model):
         check(gaps.size == 0 or gaps.max() <= TIMING_TOLERANCE,
               f"{label}: sliding estimates within {TIMING_TOLERANCE} LSB of the float window")
         check(np.all(sym[1:, 6][~later] == timing), f"{label}: symbols before the acquisition point keep its estimate")
-        same = float_bases.size == bases.size and np.array_equal(float_bases, bases)
-        check(same, f"{label}: symbol positions follow the float tracking")
+        # positions as base plus fraction, so a fraction next to its wrap may land on either base
+        same = float_bases.size == bases.size
+        check(same, f"{label}: as many symbols as the float tracking")
         if same:
-            check(np.all(np.abs(float_mu - mu) * 16384 <= 2 * TIMING_TOLERANCE), f"{label}: fractions match")
+            gap = np.abs((float_bases + float_mu) - (bases + mu)) * 16384
+            check(np.all(gap <= 2 * TIMING_TOLERANCE), f"{label}: symbol positions follow the float tracking "
+                  f"({gap.max():.0f} > {2 * TIMING_TOLERANCE} LSB)")
         steps = np.diff(bases)
         print(f"  {label}: timing {timing}, float {round(float_timing * 65536)}, sliding within "
               f"{gaps.max() if gaps.size else 0} LSB, base steps {sorted(set(steps.tolist()))}")
@@ -308,17 +311,21 @@ def test_backend_units(model):
         usable = bound[1:-1] < 2048
         check(np.all(gap[usable] <= bound[1:-1][usable]),
               f"{label}: frequency estimate within the rotor quantization of the float estimate")
-        same_branch = np.all(wrap16(dec[2:, 5] - float_frequency[2:])[usable] == (dec[2:, 5] - float_frequency[2:])[usable])
+        # the two estimates may settle on branches a whole sector apart when an early estimate lies near a
+        # half sector; the frame sync corrects whole sectors, so compare within a sector and shift the
+        # float decisions by the branch difference
+        branch = np.round((float_frequency - dec[:, 5]) / 8192).astype(np.int64)
         # inside the frame, once the window holds 32 full-amplitude symbols
         index = np.round((bases + mu - 16) / 4 - fg.RRC_SPAN / 2 - info["delay"] - info["lead"]).astype(np.int64)
         inside = (np.arange(index.size) >= 40) & (index < info["frame"].phases.size)
-        settled = np.abs(wrap16(dec[inside, 5] - float_frequency[inside]))
-        print(f"  {label}: frequency estimate within {settled.max()} LSB of the float estimate inside the frame")
+        settled = np.abs(((dec[inside, 5] - float_frequency[inside] + 4096) % 8192) - 4096)
+        moved = np.unique(branch[inside] % 8)
+        print(f"  {label}: frequency estimate within {settled.max()} LSB of the float estimate inside the frame"
+              + ("" if moved.tolist() == [0] else f", branches apart by {moved.tolist()} sectors"))
         check(settled.max() <= FREQUENCY_TOLERANCE, f"{label}: settled estimate within {FREQUENCY_TOLERANCE} LSB")
-        del same_branch
         margin = np.abs(((corrected / (np.pi / 4)) % 1) - 0.5) * 8192
         clear = margin > 2 * FREQUENCY_TOLERANCE
-        bits = fm.SECTOR_TO_GRAY[sector]
+        bits = fm.SECTOR_TO_GRAY[(sector + branch) % 8]
         check(np.array_equal(dec[clear, 3], bits[clear]),
               f"{label}: decisions agree with the float detector away from sector edges")
 
@@ -348,10 +355,11 @@ def test_backend_units(model):
         check(abs(header["power"] - float_power) < 0.1 * 256, f"{label}: power near the float log power")
 
         # sector-corrected decisions against the sent differential phases, 0 errors
-        k = int(round((header["frequency"] - dec[1:, 5].astype(float)).mean() / 8192)) % 8
+        # each symbol's whole-sector shift against the record frequency, as the frame sync takes it
+        k = ((header["frequency"] - dec[:, 5] + 4096) % 65536) >> 13
         sent_dphases = (frame.phases[1:] - frame.phases[:-1]) % 8
         keep = (np.arange(index.size) >= 1) & (index >= fg.RAMP_SYMBOLS) & (index < frame.phases.size)
-        decided = (fm.SECTOR_TO_GRAY.argsort()[dec[keep, 3]] - k) % 8
+        decided = (fm.SECTOR_TO_GRAY.argsort()[dec[keep, 3]] - k[keep]) % 8
         errors = int(np.sum(decided != sent_dphases[index[keep] - 1]))
         check(errors == 0, f"{label}: {errors} symbol errors on a clean burst")
 
@@ -501,6 +509,184 @@ def test_ring_and_abort(model):
         check(counters[(counter, "0")] == (1 if counter == "aborted" else 0), f"{name} disable: {counter} count")
 
 
+# Burst detector on noise
+
+BURST_REGISTERS = {"ramp_delta": "RAMP_DELTA_VALUE", "squelch_open": "SQUELCH_OPEN_VALUE",
+                   "squelch_close": "SQUELCH_CLOSE_VALUE", "squelch_hang": "SQUELCH_HANG_SAMPLES",
+                   "bridge_time": "BRIDGE_TIME_SAMPLES", "noise_shift": "NOISE_SHIFT_SHIFT"}
+NOISE_SAMPLES = 20000         # per channel and level
+NOISE_LEVELS = [(3.0, 0), (15.0, 0), (100.0, 0), (100.0, 0x800)]  # complex LSB rms, squelch levels raised by
+# the 8-bit floor of the log fraction adds up to 1/256 to the -0.086 of the linear interpolation, the floor's
+# own truncations one more LSB each way
+FLOAT_FLOOR_BELOW = 0.0900 + 2 / 256
+FLOAT_FLOOR_ABOVE = 2 / 256
+
+
+def register_defaults():
+    """Reset values of the burst detector's registers, from the generated register package."""
+    text = (pathlib.Path(__file__).resolve().parents[2] / "rtl/pkg/lrx_regs_pkg.sv").read_text()
+    values = {}
+    for key, name in BURST_REGISTERS.items():
+        match = re.search(rf"\b{name}_RESET\s*=\s*\d+'h([0-9A-Fa-f]+)", text)
+        if not match:
+            raise RuntimeError(f"no reset value of {name} in the register package")
+        values[key] = int(match.group(1), 16)
+    return values
+
+
+def log_power_reference(i, q, exponent):
+    """The burst detector's piecewise-linear log2 in power units, from the formula of its section."""
+    power = np.asarray(i, dtype=np.int64) ** 2 + np.asarray(q, dtype=np.int64) ** 2
+    k = np.zeros(power.shape, dtype=np.int64)
+    for bit in range(32):
+        k = np.where(power >> bit > 0, bit, k)
+    fraction = ((power << 8) >> k) & 255
+    return np.where(power > 0, 256 * (k + 2 * np.asarray(exponent)) + fraction, 0)
+
+
+def burst_detect_reference(p, frame_open, config):
+    """Integer burst detector of one channel, no frame open, written from its section.
+
+    Returns s, the floor before each sample, the accumulator after it, above, the
+    squelch and armed after each sample, and the fire indices.
+    """
+    size = p.size
+    out = {key: np.zeros(size, dtype=np.int64) for key in ("s", "floor", "noise", "above", "squelch", "armed")}
+    history = [0, 0, 0]
+    acc = 0
+    squelch = armed = above_prev = False
+    below = quiet = 0
+    fires = []
+    for n in range(size):
+        count = min(n, 128)
+        warm = count >= 128
+        s = (int(p[n]) + sum(history)) >> 2
+        history = [int(p[n])] + history[:2]
+        floor = acc >> 16
+        above = warm and s > floor + config["ramp_delta"]
+        if not squelch:
+            if s >= config["squelch_open"]:
+                squelch, below = True, 0
+        elif s < config["squelch_close"]:
+            below += 1
+            if below >= max(config["squelch_hang"], 1):
+                squelch, below = False, 0
+        else:
+            below = 0
+        quiet = 0 if squelch else min(quiet + 1, 65535)
+        if 64 <= count < 128:
+            acc += int(p[n]) << 10
+        elif warm and not squelch:
+            shift = config["noise_shift"] + (4 if above else 0)
+            acc += ((s << 16) - acc) >> shift
+        fire = armed and above and not above_prev
+        rule = (not squelch) if not frame_open else quiet >= max(config["bridge_time"], 1)
+        armed = False if fire else (armed or (warm and rule))
+        above_prev = above
+        if fire:
+            fires.append(n)
+        for key, value in (("s", s), ("floor", floor), ("noise", acc), ("above", above), ("squelch", squelch),
+                           ("armed", armed)):
+            out[key][n] = value
+    return out, fires
+
+
+def test_noise_floor(model):
+    print("burst detector on noise against an integer and a float version")
+    # the model runs on its own defaults, which must be the register reset values the integer version uses
+    config = register_defaults()
+    for level, raise_squelch in NOISE_LEVELS:
+        rng = np.random.default_rng(SEED + 8 + int(level) + raise_squelch)
+        streams = {}
+        for channel in range(16):
+            noise = rng.normal(0, level / np.sqrt(2), (NOISE_SAMPLES, 2))
+            # odd channels start with the front end's 16 zero periods after an enable
+            if channel % 2:
+                noise[:16] = 0
+            streams[channel] = (np.clip(np.round(noise), -2048, 2047).astype(np.int64),
+                                np.zeros(NOISE_SAMPLES, dtype=np.int64))
+        name = f"noise{int(level)}" + ("_squelch" if raise_squelch else "")
+        squelch = {"squelch_open": config["squelch_open"] + raise_squelch,
+                   "squelch_close": config["squelch_close"] + raise_squelch}
+        out, _ = run_backend(model, name, streams, ["--squelch-open", squelch["squelch_open"],
+                                                    "--squelch-close", squelch["squelch_close"]])
+        mf = parse_rows(out["mf"], 5)
+        trace = parse_rows(out["detector"], 8)
+        bursts = parse_rows(out["bursts"], 4)
+        reference = dict(config, **squelch)
+        label = f"{level:.0f} LSB rms" + (f", squelch levels +0x{raise_squelch:X}" if raise_squelch else "")
+        same = True
+        crossings = float_crossings = float_fires = open_samples = 0
+        below = above = 0.0
+        for channel in range(16):
+            rows = mf[:, 0] == channel
+            mine = trace[rows]
+            p = log_power_reference(mf[rows, 3], mf[rows, 4], mf[rows, 2])
+            expected, fires = burst_detect_reference(p, False, reference)
+            same = same and np.array_equal(mine[:, 1], p) and np.array_equal(mine[:, 2], expected["s"]) \
+                and np.array_equal(mine[:, 3], expected["floor"]) and np.array_equal(mine[:, 4], expected["noise"]) \
+                and np.array_equal(mine[:, 5], expected["above"]) and np.array_equal(mine[:, 6], expected["squelch"]) \
+                and np.array_equal(mine[:, 7], expected["armed"])
+            check(np.all(mine[:64, 4] == 0), f"{label}, channel {channel}: floor 0 until the seed starts")
+            check(mine[128, 3] == int(np.sum(p[64:128])) // 64,
+                  f"{label}, channel {channel}: seeded floor is the mean log power of samples 65 to 128")
+            check(not np.any(mine[:128, 5]), f"{label}, channel {channel}: no ramp condition in the warm-up")
+            crossings += int(np.sum(mine[129:, 5] & ~mine[128:-1, 5]))
+            open_samples += int(np.sum(mine[128:, 6]))
+
+            # float version on the same matched filter output, levels in log2 units
+            value = (mf[rows, 3] + 1j * mf[rows, 4]) * 2.0 ** mf[rows, 2]
+            floats = {}
+            float_fires += len(fm.burst_detect(value, ramp_delta=config["ramp_delta"] / 256,
+                                               noise_shift=config["noise_shift"],
+                                               squelch_open=squelch["squelch_open"] / 256,
+                                               squelch_close=squelch["squelch_close"] / 256,
+                                               squelch_hang=config["squelch_hang"], trace=floats))
+            float_above = floats["short"] > floats["floor"] + config["ramp_delta"] / 256
+            float_crossings += int(np.sum(float_above[129:] & ~float_above[128:-1]))
+            agree = (floats["squelch"] == mine[:, 6].astype(bool))[128:]
+            if np.all(agree):
+                gap = floats["floor"][128:] - mine[128:, 3] / 256
+                below = max(below, gap.max())
+                above = max(above, -gap.min())
+        samples = 16 * NOISE_SAMPLES
+        print(f"  {label}: {bursts.shape[0]} false starts and {crossings} ramp crossings in {samples} samples, "
+              f"squelch open in {open_samples / (16 * (NOISE_SAMPLES - 128)):.0%} after the warm-up, float version "
+              f"{float_fires} and {float_crossings}, bit-true floor from {below:.4f} below to {above:.4f} above it")
+        check(same, f"{label}: detector figures equal the integer version sample for sample")
+        check(bursts.shape[0] == 0, f"{label}: no false burst start after the warm-up")
+        check(float_fires == 0, f"{label}: none in the float version either")
+        # with the squelch open the floor is frozen at its seed and a crossing cannot fire, so crossings
+        # count only where the squelch stayed closed
+        if open_samples == 0:
+            check(crossings == 0 and float_crossings == 0, f"{label}: no ramp crossing after the warm-up")
+        check(below <= FLOAT_FLOOR_BELOW and above <= FLOAT_FLOOR_ABOVE,
+              f"{label}: bit-true floor within the log approximation of the float floor")
+
+
+def test_life_cycle(model):
+    print("burst life cycle: one burst start per burst at the default registers")
+    # 60 LSB keeps the noise under SQUELCH_CLOSE, and the bursts open the squelch
+    for es_n0_db in (17.0, 20.0, 25.0):
+        rng = np.random.default_rng(SEED + 9 + int(es_n0_db))
+        offsets = list(rng.uniform(-600, 600, 16))
+        streams, truth = make_bursts(rng, offsets, es_n0_db, [300] * 16, amplitude=60.0)
+        out, _ = run_backend(model, f"life{int(es_n0_db)}", streams)
+        bursts = parse_rows(out["bursts"], 4)
+        counters = {tuple(line.split()[:2]): int(line.split()[2]) for line in out["counters"]}
+        again = aborted = 0
+        for channel, info in truth.items():
+            first_sync = (fg.RAMP_SYMBOLS + fg.RRC_SPAN / 2 + info["delay"] + info["lead"]) * 4 + 16
+            end = first_sync + 4 * info["frame"].phases.size
+            starts = bursts[bursts[:, 0] == channel, 3]
+            again += int(np.any((starts > first_sync) & (starts < end)))
+            aborted += counters[("aborted", str(channel))]
+        print(f"  Es/N0 {es_n0_db:.0f} dB: {again} of 16 bursts started again inside the frame, {aborted} frames aborted, "
+              f"{bursts.shape[0]} burst starts in all")
+        check(again == 0, f"Es/N0 {es_n0_db:.0f} dB: a running burst never fires again")
+        check(aborted == 0, f"Es/N0 {es_n0_db:.0f} dB: no frame aborted without a gap of the bridge time")
+
+
 def test_float_receiver():
     print("float receiver on clean bursts")
     rng = np.random.default_rng(SEED + 5)
@@ -587,8 +773,10 @@ def test_ser_agreement(model):
     for run in range(SER_RUNS):
         rng = np.random.default_rng(SEED + 100 + run)
         offsets = [500.0 if c % 2 else -500.0 for c in range(16)]
-        # 60 LSB keeps the noise under SQUELCH_CLOSE and lets the burst open the squelch
-        streams, truth = make_bursts(rng, offsets, es_n0_db, [int(point["frame_bytes"])] * 16, amplitude=60.0)
+        # At 100 LSB the noise stays under SQUELCH_CLOSE, and the floor plus RAMP_DELTA lies above
+        # SQUELCH_OPEN, so the squelch opens before the ramp fires and the channel cannot re-arm inside
+        # the burst (see the life cycle check).
+        streams, truth = make_bursts(rng, offsets, es_n0_db, [int(point["frame_bytes"])] * 16, amplitude=100.0)
         out, _ = run_backend(model, f"ser{run}", streams, ["--ramp-delta", point["ramp_delta"]])
         bursts = parse_rows(out["bursts"], 4)
         symbols = parse_rows(out["symbols"], 8)
@@ -621,9 +809,14 @@ def test_ser_agreement(model):
             j = last_sync[0]
             peak = np.sum(np.exp(2j * np.pi * dec[j - 15:j + 1, 4] / 65536) * np.conj(fm.SYNC_PHASORS))
             shift = fm.sector_shift(peak, 2 * np.pi * dec[j, 5] / 65536)
+            # the frame sync's correction: the candidate's shift up to the lock decision, then each
+            # symbol's own against the corrected lock frequency
+            lock_frequency = (dec[j, 5] + 8192 * shift) % 65536
+            shifts = np.full(index.size, shift, dtype=np.int64)
+            shifts[j + 15:] = ((lock_frequency - dec[j + 15:, 5] + 4096) % 65536) >> 13
             sent = (frame.phases[1:] - frame.phases[:-1]) % 8
             keep = (np.arange(index.size) >= 1) & (index >= fg.RAMP_SYMBOLS) & (index < frame.phases.size)
-            decided = (np.argsort(fm.SECTOR_TO_GRAY)[dec[keep, 3]] - shift) % 8
+            decided = (np.argsort(fm.SECTOR_TO_GRAY)[dec[keep, 3]] - shifts[keep]) % 8
             wrong = decided != sent[index[keep] - 1]
             if np.convolve(wrong, np.ones(64), mode="valid").max() > 32:
                 slipped += 1
@@ -668,17 +861,26 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--model", type=pathlib.Path, required=True)
     parser.add_argument("--work", type=pathlib.Path, required=True)
+    parser.add_argument("--life-cycle", action="store_true", help="run only the burst life cycle check")
     args = parser.parse_args()
     model = Model(args.model, args.work)
+    if args.life_cycle:
+        test_life_cycle(model)
+        return report()
     test_frontend(model)
     test_backend_units(model)
     test_clean_frames(model)
     test_chain(model)
     test_ring_and_abort(model)
+    test_noise_floor(model)
     test_float_receiver()
     test_payload_corrections(model)
     test_ser_agreement(model)
     test_speed(model)
+    return report()
+
+
+def report():
     if failures:
         print(f"FAIL: {len(failures)} checks of the models failed")
         return 1

@@ -15,5 +15,12 @@ $(BUILD)/model/test_model_units: $(MODEL_LIB_SOURCES) dv/unit/model/test_model_u
 
 .PHONY: test-model
 test-model: $(BUILD)/model/lrx_model $(BUILD)/model/test_model_units
-	$(BUILD)/model/test_model_units dv/tests/cases/rs_vectors.txt
+	$(BUILD)/model/test_model_units dv/tests/cases/rs_vectors.txt rtl/pkg/lrx_regs_pkg.sv
 	$(PYTHON) dv/pymodel/test_models.py --model $(BUILD)/model/lrx_model --work $(BUILD)/model
+
+# The burst life cycle of the interface against the burst detector's arming rule, on the model
+TESTS += model_life_cycle
+
+.PHONY: test-model_life_cycle
+test-model_life_cycle: $(BUILD)/model/lrx_model
+	$(PYTHON) dv/pymodel/test_models.py --life-cycle --model $(BUILD)/model/lrx_model --work $(BUILD)/model/life_cycle

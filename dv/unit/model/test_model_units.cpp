@@ -509,10 +509,331 @@ void test_beat_layout() {
   check(out.back().kind == lrx::RecordKind::Close && out.back().status == lrx::STATUS_OK, "record closes OK");
 }
 
+// Register reset values the model's defaults must equal
+void test_register_defaults(const std::string& path) {
+  std::printf("model defaults against the register reset values\n");
+  std::ifstream file(path);
+  check(bool(file), "register package " + path + " opens");
+  std::stringstream text;
+  text << file.rdbuf();
+  const std::string package = text.str();
+  auto reset = [&](const std::string& name) {
+    const auto at = package.find(name + "_RESET");
+    if (at == std::string::npos) return -1;
+    const auto quote = package.find("'h", at);
+    return int(std::stol(package.substr(quote + 2), nullptr, 16));
+  };
+  const lrx::BurstDetectConfig burst;
+  const lrx::BackendConfig backend;
+  const lrx::FrameSync sync;
+  check(burst.ramp_delta == reset("RAMP_DELTA_VALUE"), "RAMP_DELTA default");
+  check(burst.squelch_open == reset("SQUELCH_OPEN_VALUE"), "SQUELCH_OPEN default");
+  check(burst.squelch_close == reset("SQUELCH_CLOSE_VALUE"), "SQUELCH_CLOSE default");
+  check(burst.squelch_hang == reset("SQUELCH_HANG_SAMPLES"), "SQUELCH_HANG default");
+  check(burst.bridge_time == reset("BRIDGE_TIME_SAMPLES"), "BRIDGE_TIME default");
+  check(burst.noise_shift == reset("NOISE_SHIFT_SHIFT"), "NOISE_SHIFT default");
+  check(backend.sync_threshold == reset("SYNC_THRESHOLD_VALUE") && sync.sync_threshold == backend.sync_threshold,
+        "SYNC_THRESHOLD default");
+  check(backend.search_length == reset("SEARCH_LENGTH_SYMBOLS") && sync.search_length == backend.search_length,
+        "SEARCH_LENGTH default");
+}
+
+// Burst detector warm-up: seed window, warm flag and the earliest start
+void test_burst_warm_up() {
+  std::printf("burst detector warm-up\n");
+  std::mt19937 rng(11);
+  // squelch levels out of reach, so only the ramp rule acts
+  lrx::BurstDetectConfig config;
+  config.squelch_open = 0x3000;
+  config.squelch_close = 0x2E00;
+  for (int step = 100; step <= 131; step++) {
+    lrx::BurstDetect detector;
+    detector.config = config;
+    std::vector<int> powers;
+    std::vector<int> fires;
+    bool above_in_warm_up = false, floor_early = false;
+    for (int n = 0; n < 400; n++) {
+      lrx::MfSample sample;
+      sample.channel = 2;
+      sample.period = n & 255;
+      if (n < step) {
+        sample.i = 6 + int(rng() % 9);
+        sample.q = int(rng() % 7) - 3;
+      } else {
+        sample.i = 3200;
+        sample.exponent = 4;
+      }
+      lrx::BurstStart start;
+      if (detector.push(sample, false, start)) fires.push_back(n);
+      powers.push_back(detector.last.power);
+      above_in_warm_up |= n < 128 && detector.last.above;
+      floor_early |= n < 64 && detector.last.noise != 0;
+      if (n == 127) {
+        int64_t sum = 0;
+        for (int k = 64; k < 128; k++) sum += powers[k];
+        check(detector.noise_floor(2) == int(sum / 64),
+              "floor after sample 128 is the mean log power of samples 65 to 128 (step " + std::to_string(step) + ")");
+        check(detector.last.noise == uint32_t(sum) << 10, "seed sum is exact");
+      }
+    }
+    check(!above_in_warm_up, "no ramp condition in the warm-up (step " + std::to_string(step) + ")");
+    check(!floor_early, "floor 0 until the seed starts");
+    // the step fires when it comes after the first arming sample (the 129th), never inside the warm-up
+    const std::string where = " (step on sample " + std::to_string(step + 1) + ")";
+    if (step >= 129) {
+      check(fires.size() == 1 && fires[0] == step, "a step from sample 130 on fires on its first sample" + where);
+    } else if (step == 128) {
+      check(fires.empty(), "a step on the first arming sample never fires (no rising edge after arming)" + where);
+    }
+  }
+
+  // a channel disable clears the count, so the warm-up starts again
+  lrx::BurstDetect detector;
+  detector.config = config;
+  lrx::BurstStart start;
+  lrx::MfSample quiet;
+  quiet.i = 10;
+  for (int n = 0; n < 300; n++) detector.push(quiet, false, start);
+  detector.clear_channel(0);
+  int fires = 0;
+  for (int n = 0; n < 140; n++) {
+    lrx::MfSample sample = quiet;
+    if (n >= 120) {
+      sample.i = 3200;
+      sample.exponent = 4;
+    }
+    fires += detector.push(sample, false, start);
+  }
+  check(fires == 0 && detector.noise_floor(0) > 0, "after a disable the warm-up runs again");
+}
+
+// Differential phases of a whole frame: three ramp symbols, the sync word, header and scrambled coded bits
+std::vector<int> frame_dphases(int length, int frame_type, int sequence, const std::vector<uint8_t>& payload) {
+  std::vector<int> bits;
+  const uint32_t fields = uint32_t(length) << 12 | uint32_t(frame_type) << 8 | uint32_t(sequence);
+  const uint8_t field_bytes[3] = {uint8_t(fields >> 16), uint8_t(fields >> 8), uint8_t(fields)};
+  const uint64_t header = uint64_t(fields) << 16 | lrx::crc16(field_bytes, 3);
+  for (int b = 39; b >= 0; b--) bits.push_back(int(header >> b) & 1);
+  int state = lrx::scrambler_seed(frame_type, sequence);
+  size_t start = 0;
+  for (int k : lrx::codeword_lengths(length)) {
+    const auto codeword = lrx::rs_encode(std::vector<uint8_t>(payload.begin() + start, payload.begin() + start + k));
+    start += k;
+    for (uint8_t byte : codeword) {
+      for (int b = 7; b >= 0; b--) {
+        const int feedback = ((state >> 14) ^ (state >> 13)) & 1;
+        state = ((state << 1) | feedback) & 0x7FFF;
+        bits.push_back(((byte >> b) & 1) ^ feedback);
+      }
+    }
+  }
+  while (bits.size() % 3) bits.push_back(0);
+  std::vector<int> dphases = {0, 0, 0};
+  for (int i = 0; i < lrx::SYNC_LEN; i++) dphases.push_back(lrx::SYNC_WORD[i]);
+  for (size_t k = 0; k < bits.size(); k += 3) dphases.push_back(lrx::GRAY_TO_SECTOR[bits[k] << 2 | bits[k + 1] << 1 | bits[k + 2]]);
+  return dphases;
+}
+
+// Decision of a symbol sent with `dphase` at `offset` units per symbol, decided against the estimate `estimate`
+lrx::Decision decide(int channel, int dphase, int offset, int estimate) {
+  lrx::Decision d;
+  d.channel = channel;
+  d.diff_phase = int(lrx::wrap_signed(dphase * 8192 + offset, 16));
+  d.frequency = int(lrx::wrap_signed(estimate, 16));
+  const int sector = int(std::floor((dphase * 8192.0 + offset - estimate) / 8192 + 0.5)) & 7;
+  d.bits = lrx::SECTOR_TO_GRAY[sector];
+  d.timing = 500;
+  d.power = 3000;
+  return d;
+}
+
+// Frame sync: every payload symbol after the lock gets its own correction against the lock frequency
+void test_branch_moves() {
+  std::printf("frame sync correction after the lock\n");
+  check(lrx::sector_error(3745, -4447) == 1 && lrx::sector_error(3745, 3745) == 0 && lrx::sector_error(3745, 11937) == 7,
+        "k_sym of the 600 Hz example on three branches");
+  check(lrx::sector_error(4096, 0) == 1 && lrx::sector_error(-4096, 0) == 0 && lrx::sector_error(4095, 0) == 0,
+        "a difference of exactly 4096 rounds up");
+
+  std::mt19937 rng(21);
+  const int length = 300;
+  std::vector<uint8_t> payload(length);
+  for (auto& byte : payload) byte = uint8_t(rng());
+  const std::vector<int> dphases = frame_dphases(length, 3, 0x44, payload);
+  const int offset = 3745;  // 600 Hz
+  const int header_end = 3 + lrx::SYNC_LEN + 14;
+  // the estimate starts a sector low, moves to the right branch, then a sector high, inside the payload
+  const int moves[][2] = {{header_end + 30, 3745}, {header_end + 200, 3745 + 8192}, {header_end + 400, 3745 - 8192}};
+  for (int variant = 0; variant < 2; variant++) {
+    lrx::BackendConfig config;
+    config.sync_threshold = 320;
+    lrx::Backend backend(config);
+    std::vector<lrx::FrameToken> tokens;
+    lrx::FrameSyncEvents events;
+    lrx::Decision first;
+    first.burst_start = true;
+    backend.frame_sync.push(first, tokens, events);
+    int estimate = -4447;
+    int locks = 0, k_sym_changes = 0, previous_k = -1;
+    for (size_t k = 0; k < dphases.size(); k++) {
+      if (variant == 1)
+        for (const auto& move : moves)
+          if (int(k) == move[0]) estimate = move[1];
+      const lrx::Decision d = decide(0, dphases[k], offset + int(rng() % 600) - 300, estimate);
+      events = lrx::FrameSyncEvents{};
+      backend.frame_sync.push(d, tokens, events);
+      locks += events.lock;
+      const int k_sym = lrx::sector_error(3745, d.frequency);
+      if (int(k) > header_end && k_sym != previous_k) k_sym_changes++;
+      previous_k = k_sym;
+    }
+    for (const auto& t : tokens) backend.push_frame_token(t);
+    const std::string label = variant ? " with three branch moves" : " on one branch";
+    check(locks == 1, "one lock" + label);
+    bool open_frequency = false;
+    for (const auto& t : tokens)
+      if (t.kind == lrx::FrameKind::Open) open_frequency = t.header.frequency == 3745;
+    check(open_frequency, "FRAME_OPEN carries the corrected 3745" + label);
+    check(variant == 0 || k_sym_changes == 3, "k_sym changes at every move" + label);
+    check(backend.records.size() == 1, "one record" + label);
+    if (backend.records.size() != 1) continue;
+    const auto& record = backend.records[0];
+    const lrx::RecordHeader h = lrx::parse_record_header(record.bytes);
+    check(h.status == 0 && h.failed_codewords == 0 && h.corrected_bytes == 0, "clean record" + label);
+    check(std::equal(payload.begin(), payload.end(), record.bytes.begin() + 32) && int(record.bytes.size()) == 32 + length,
+          "payload as sent" + label);
+  }
+}
+
+// A burst start drops queued candidates silently, and one release ends two overlapping searches
+void test_burst_start_rules() {
+  std::printf("frame sync burst start rules\n");
+  std::mt19937 rng(31);
+  std::vector<uint8_t> payload(40);
+  for (auto& byte : payload) byte = uint8_t(rng());
+  const std::vector<int> dphases = frame_dphases(40, 1, 2, payload);
+  const int last_sync = 3 + lrx::SYNC_LEN - 1;
+  for (int cut = 1; cut <= 14; cut++) {
+    lrx::FrameSync sync;
+    sync.sync_threshold = 320;
+    std::vector<lrx::FrameToken> tokens;
+    lrx::FrameSyncEvents all;
+    auto push = [&](const lrx::Decision& d) {
+      lrx::FrameSyncEvents events;
+      sync.push(d, tokens, events);
+      all.lock |= events.lock;
+      all.crc_failure |= events.crc_failure;
+      all.candidate_overflow |= events.candidate_overflow;
+      all.release |= events.release;
+    };
+    lrx::Decision start;
+    start.burst_start = true;
+    push(start);
+    for (int k = 0; k < int(dphases.size()); k++) {
+      // a burst start `cut` decisions after the candidate, then the rest of the frame goes on
+      if (k == last_sync + cut) push(start);
+      push(decide(0, dphases[k], 0, 0));
+    }
+    check(!all.lock && !all.crc_failure && !all.candidate_overflow && tokens.empty(),
+          "a candidate queued before a burst start is dropped without an event (cut " + std::to_string(cut) + ")");
+  }
+
+  // two burst starts, the second before the first search expires: one release
+  lrx::FrameSync sync;
+  sync.search_length = 20;
+  sync.sync_threshold = 511;
+  int releases = 0, release_at = -1;
+  std::vector<lrx::FrameToken> tokens;
+  for (int k = 0; k < 80; k++) {
+    lrx::Decision d = decide(0, int(rng() % 8), int(rng() % 65536), 0);
+    d.burst_start = k == 0 || k == 12;
+    lrx::FrameSyncEvents events;
+    sync.push(d, tokens, events);
+    if (events.release) {
+      releases++;
+      release_at = k;
+    }
+  }
+  check(releases == 1 && release_at == 32,
+        "one release, when the second search expires (" + std::to_string(releases) + " at " + std::to_string(release_at) + ")");
+
+  // search length: with threshold 0 every eligible decision is a candidate. With the counter compared
+  // after the decision's increment, decisions 16 to 20 of a search of 20 are candidates, and the fifth
+  // overflows the queue.
+  lrx::FrameSync every;
+  every.sync_threshold = 0;
+  every.search_length = 20;
+  int overflows = 0, crc_failures = 0;
+  releases = 0;
+  for (int k = 0; k < 60; k++) {
+    lrx::Decision d = decide(0, int(rng() % 8), 0, 0);
+    d.burst_start = k == 0;
+    lrx::FrameSyncEvents events;
+    every.push(d, tokens, events);
+    overflows += events.candidate_overflow;
+    crc_failures += events.crc_failure;
+    if (events.release) {
+      releases++;
+      release_at = k;
+    }
+  }
+  check(overflows == 1 && crc_failures == 4, "candidates up to the search length, four checked, one overflow");
+  check(releases == 1 && release_at == 33, "release after the last check empties the queue");
+}
+
+// Record sequence numbers: 1 after reset, in allocation order, 0 skipped on wrap
+void test_record_sequence() {
+  std::printf("record sequence numbers\n");
+  lrx::Dma dma;
+  dma.config.ring_log2_slots.fill(2);
+  auto record = [&](int channel, bool& completed, bool& dropped) {
+    lrx::RecordToken open;
+    open.kind = lrx::RecordKind::Open;
+    open.channel = channel;
+    open.header.length = 1;
+    lrx::Record out;
+    dma.push(open, out, dropped);
+    lrx::RecordToken close;
+    close.kind = lrx::RecordKind::Close;
+    close.channel = channel;
+    bool unused = false;
+    completed = dma.push(close, out, unused);
+    return completed ? lrx::parse_record_header(out.bytes).sequence : 0u;
+  };
+  bool completed = false, dropped = false;
+  check(record(4, completed, dropped) == 1 && record(4, completed, dropped) == 2, "first records after reset are 1 and 2");
+  dma.set_last_sequence(7, 0xFFFFFFFDu);
+  std::vector<uint32_t> got;
+  for (int k = 0; k < 4; k++) got.push_back(record(7, completed, dropped));
+  check(got == std::vector<uint32_t>{0xFFFFFFFEu, 0xFFFFFFFFu, 1, 2}, "0xFFFFFFFF is followed by 1");
+  check(record(4, completed, dropped) == 3, "each channel counts its own records");
+
+  // a frame dropped at OPEN takes no number, a record closed by a DMA disable keeps its own
+  dma.set_last_sequence(9, 0xFFFFFFFFu);
+  dma.config.enable = false;
+  const uint32_t none = record(9, completed, dropped);
+  check(none == 0 && !completed && dropped, "a drop at OPEN completes nothing");
+  dma.config.enable = true;
+  lrx::RecordToken open;
+  open.kind = lrx::RecordKind::Open;
+  open.channel = 9;
+  lrx::Record unused;
+  dma.push(open, unused, dropped);
+  std::vector<lrx::Record> closed;
+  dma.disable(closed);
+  check(closed.size() == 1 && lrx::parse_record_header(closed[0].bytes).sequence == 1 &&
+            lrx::parse_record_header(closed[0].bytes).status == lrx::STATUS_ABORTED,
+        "the aborted record after the drop is 1");
+  check(closed.size() == 1 && closed[0].bytes[28] == 1 && closed[0].bytes[31] == 0, "sequence word little-endian");
+  dma.config.enable = true;
+  check(record(9, completed, dropped) == 2, "numbering goes on after a DMA disable");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   const std::string vectors = argc > 1 ? argv[1] : "dv/tests/cases/rs_vectors.txt";
+  const std::string registers = argc > 2 ? argv[2] : "rtl/pkg/lrx_regs_pkg.sv";
   test_frame_coding();
   test_rs_random();
   test_rs_collapsed_locator();
@@ -525,6 +846,11 @@ int main(int argc, char** argv) {
   test_worked_example();
   test_header_retry();
   test_beat_layout();
+  test_register_defaults(registers);
+  test_burst_warm_up();
+  test_branch_moves();
+  test_burst_start_rules();
+  test_record_sequence();
   std::printf("%d checks, %d failed\n", checks, failures);
   if (failures) {
     std::printf("FAIL: %d model unit checks failed\n", failures);
