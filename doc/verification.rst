@@ -121,8 +121,9 @@ is described in ``dv/tests/cases/e2e_basic.txt``, written by
 seed on every run and must match the SHA-256 recorded in the description.
 
 The case has four channels on different raster frequencies (-10.3 MHz,
--925 kHz, 3.75 MHz and 9.725 MHz), with noise, a random timing phase, a random
-carrier phase and frequency offsets of up to 499 Hz. Ten bursts of 1 to 30
+-925 kHz, 3.75 MHz and 9.725 MHz), with noise at Es/N0 of 24 to 28 dB, a
+random timing phase, a random carrier phase and frequency offsets of up to
+499 Hz. Every burst starts after the burst detector's warm-up. Ten bursts of 1 to 30
 bytes overlap in time. One carries four byte errors in its codeword, which
 the Reed-Solomon code cannot correct. In the middle of the traffic, with a
 frame locked and still being received, the block is reset, and an APB read
@@ -150,7 +151,8 @@ Payload                         The sent payload, or for the failed codeword
 Status and failed codewords     Complete, bit 3 and bit 0 of the failed
                                 codewords for the corrupted frame, bit 2 for
                                 the payload write error
-Frequency                       The sent offset, within 60 Hz (a gross check)
+Frequency                       The sent offset, within 150 Hz (a gross check
+                                against a wrong sign or branch)
 Time stamp                      The period whose matched-filter output is
                                 centred on the last sync symbol, from the
                                 front-end delay, one period either side

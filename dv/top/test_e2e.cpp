@@ -23,8 +23,10 @@ constexpr uint64_t kPollCycles = 20000;
 constexpr uint64_t kDrainCycles = 200000;
 constexpr uint32_t kRingArea = 0x80000000u;
 constexpr uint32_t kRingStride = 0x00100000u;
-// A gross check only: the estimate's exact value comes from the model
-constexpr double kFrequencyTolerance = 60.0;
+// A gross check only, against a wrong sign, sector or unwrap branch (656 Hz).
+// The exact value comes from the model, and the estimate at the last sync
+// symbol of a short burst at 25 dB can be 60 Hz off.
+constexpr double kFrequencyTolerance = 150.0;
 
 // The matched filter output with period index q is centred on accepted
 // word 600*q - 26098.5 (Design specification, section Front end)
