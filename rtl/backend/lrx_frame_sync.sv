@@ -87,7 +87,9 @@ module lrx_frame_sync
   chan_t check_channel;
   logic check_follows;
   logic [HISTORY_W-1:0] check_history;
-  logic [QUEUE_PTR_W-1:0] check_slot;
+  logic [QUEUE_PTR_W-1:0] check_head_slot;
+  logic [QUEUE_PTR_W-1:0] check_next_slot;
+  logic check_pop;
   logic [2:0] check_sectors;
 
   // Control stage registers
@@ -270,8 +272,12 @@ module lrx_frame_sync
   assign check_follows = control_valid_r && channel == check_channel;
   assign check_history = check_follows ?
       {history_r[check_channel][HISTORY_W-4:0], decision_r.bits} : history_r[check_channel];
-  assign check_slot = head_r[check_channel] + QUEUE_PTR_W'(check_follows && due);
-  assign check_sectors = queue_r[check_channel][check_slot].sectors;
+  // Both entries are read ahead, so the control stage's due check only picks
+  assign check_head_slot = head_r[check_channel];
+  assign check_next_slot = check_head_slot + 1'b1;
+  assign check_pop = check_follows && due;
+  assign check_sectors = check_pop ? queue_r[check_channel][check_next_slot].sectors :
+      queue_r[check_channel][check_head_slot].sectors;
 
   // Header variants: as decided, and with the weakest, the second weakest or
   // both symbols replaced by their second choice
@@ -729,8 +735,11 @@ module lrx_frame_sync
 
   // The header was checked on the history and queue head that the control
   // stage sees
-  logic [HISTORY_W-1:0] check_history_r;
+  logic [  HISTORY_W-1:0] check_history_r;
+  logic [QUEUE_PTR_W-1:0] check_slot;
   logic [QUEUE_PTR_W-1:0] check_slot_r;
+
+  assign check_slot = check_pop ? check_next_slot : check_head_slot;
   logic check_resolved_r;
 
   always_ff @(posedge i_clk) begin
