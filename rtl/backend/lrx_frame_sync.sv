@@ -272,7 +272,8 @@ module lrx_frame_sync
   assign check_follows = control_valid_r && channel == check_channel;
   assign check_history = check_follows ?
       {history_r[check_channel][HISTORY_W-4:0], decision_r.bits} : history_r[check_channel];
-  // Both entries are read ahead, so the control stage's due check only picks
+  // Both entries are read ahead, and the control stage's due check only
+  // selects between them
   assign check_head_slot = head_r[check_channel];
   assign check_next_slot = check_head_slot + 1'b1;
   assign check_pop = check_follows && due;
@@ -370,6 +371,7 @@ module lrx_frame_sync
   assign due = mode == MODE_SEARCH && !decision_r.burst_start && count_r[channel] != '0 &&
       head.due == index_nxt;
   assign lock = due && header_pass_r;
+  assign check_fail = due && !header_pass_r;
 
   // Payload bits after the lock decision's two: 8 * (L + 6 * w) - 2, with w
   // the number of multiples of 249 below the length
@@ -384,7 +386,7 @@ module lrx_frame_sync
 
   assign coded_bytes = CODED_W'(header_length_r) + CODED_W'(codewords) * CODED_W'(RS_PARITY);
   assign remaining_after_lock = {coded_bytes, 3'b000} - PAYLOAD_BITS_W'(2);
-  assign check_fail = due && !header_pass_r;
+
   assign count_after_check = count_r[channel] - QUEUE_COUNT_W'(due);
   assign push_wanted = mode == MODE_SEARCH && !decision_r.burst_start && !lock && candidate_r &&
       search_step <= i_search_length;
