@@ -135,10 +135,10 @@ Stage                                                      Budget      Bound
 =========================================================  ==========  ========
 Timing unit, last symbol interpolated                      20          25
 Detector                                                   30          48
-Frame sync, last payload bits out                          20          26
+Frame sync, last payload bits out                          20          12
 Payload unit and decoder, one searched job ahead           200         186
 DMA, final burst and header with their responses           370         389
-Total                                                      640         674
+Total                                                      640         660
 =========================================================  ==========  ========
 
 The total stays inside the 720 cycles (2 us) of the one-channel target. When
