@@ -76,7 +76,12 @@ Station time
 
 ``i_station_time`` is a 64-bit count supplied by the station, in any unit. The
 block samples it once per channel-filter output period (42 kS/s) into a ring of
-256 entries. A record's time stamp is the entry of the period in which the
+256 entries, in the cycle in which the first matched-filter output of that
+period leaves the matched filter. With channel 0 enabled that is 174 cycles
+after the ADC word that completed the period (133 cycles through the front end
+and 41 through the matched filter). In general it is the front-end output
+cycle of the period's first enabled channel plus 41, as the Design
+specification gives in sections Front end and Matched filter. A record's time stamp is the entry of the period in which the
 centre sample of the last sync symbol left the matched filter. It is therefore
 exact to one output period (23.8 us), whatever the processing delay inside the
 block was. The fixed delay from the antenna to the matched filter output is
