@@ -61,7 +61,7 @@ formal-%: formal/%.sby
 MUTANT_UNITS ?=
 
 mutants:
-	$(PYTHON) scripts/mutants.py run $(addprefix --unit ,$(MUTANT_UNITS))
+	$(PYTHON) scripts/mutants.py run --jobs $(TEST_JOBS) $(addprefix --unit ,$(MUTANT_UNITS))
 
 help:
 	@echo "Targets:"

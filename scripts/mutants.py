@@ -12,6 +12,7 @@ cycle watchdog counts). A fault that does not build is reported as such and
 is not a kill. A surviving fault fails the run unless its row carries a waiver.
 """
 import argparse
+import concurrent.futures
 import os
 import re
 import shutil
@@ -64,8 +65,9 @@ OPERATORS = [
 ]
 
 CONTROL_WORDS = re.compile(
-    r"\b(if|case|valid|ready|state|enable|en|count|full|empty|last|first|busy|done|"
-    r"open|armed|pending|grant|req|push|pop|stall|hold|fill)\w*|==|!=|&&|\|\|")
+    r"\bif\b|\bcase\b|valid|ready|state|enable|_en\b|count|full|empty|last|first|busy|"
+    r"done|open|arm|pending|grant|request|push|pop|stall|hold|fill|free|write|read|bank|"
+    r"round_robin|rst|==|!=|&&|\|\||\?")
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|localparam|parameter|typedef|input|output|"
                   r"logic|wire|reg|genvar|end|begin|always|assign\s+unused|\)|\(|assert|cover|"
                   r"else \$error|\$error)")
@@ -90,6 +92,7 @@ def read_table():
 
 
 def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
     with open(TABLE, "w") as handle:
         handle.write("\t".join(COLUMNS) + "\n")
         for row in rows:
@@ -206,15 +209,16 @@ def run_row(row, timeout):
     return "survived" if passed else "killed"
 
 
-def run(units, ids, timeout):
+def run(units, ids, timeout, jobs):
     rows = read_table()
     selected = [r for r in rows if (not units or r["unit"] in units) and (not ids or r["id"] in ids)]
     if not selected:
         print("no mutant rows selected")
         return 1
     failures = 0
-    for row in selected:
-        outcome = run_row(row, timeout)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        outcomes = list(pool.map(lambda row: run_row(row, timeout), selected))
+    for row, outcome in zip(selected, outcomes):
         waived = outcome == "survived" and row["waiver"]
         print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{outcome}"
               + (f"\twaived: {row['waiver']}" if waived else ""))
@@ -240,11 +244,12 @@ def main():
     run_parser.add_argument("--unit", action="append", default=[])
     run_parser.add_argument("--id", action="append", default=[])
     run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count, args.seed)
         return 0
-    return run(args.unit, args.id, args.timeout)
+    return run(args.unit, args.id, args.timeout, args.jobs)
 
 
 if __name__ == "__main__":
