@@ -8,6 +8,7 @@ Backend::Backend(const BackendConfig& config) {
   frame_sync.sync_threshold = config.sync_threshold;
   frame_sync.search_length = config.search_length;
   dma.config = config.dma;
+  station_time_base_ = config.station_time_base;
   enable_ = 0;
   set_enable(config.enable);
 }
@@ -86,6 +87,8 @@ void Backend::symbols_out(std::vector<Symbol>& symbols) {
     frame_tokens_out(frame_tokens_, events, decision.channel);
   }
 }
+
+void Backend::push(const CfSample& sample) { push(sample, station_time_base_ + sample.cycle + MF_LATENCY); }
 
 void Backend::push(const CfSample& sample, uint64_t station_time) {
   // the matched filter and the station-time ring take every sample, the later units only enabled channels

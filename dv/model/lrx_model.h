@@ -20,6 +20,7 @@ inline constexpr int CF_TAPS = 96;
 inline constexpr int CF_DECIM = 4;
 inline constexpr int CF_BLOCK = 16;
 inline constexpr int MF_TAPS = 33;
+inline constexpr int MF_LATENCY = 41;
 inline constexpr int SAMPLES_PER_SYMBOL = 4;
 inline constexpr int SYNC_LEN = 16;
 inline constexpr int RAMP_LEN = 4;
@@ -440,6 +441,7 @@ class FrameSync {
   FrameSync() { reset(); }
   // Station time of each matched filter period, written when the period changes
   void station_time(int period, uint64_t time);
+  uint64_t ring_entry(int period) const { return ring_[period & 255]; }
   void push(const Decision& decision, std::vector<FrameToken>& out, FrameSyncEvents& events);
   // A channel disable: an open frame is aborted
   void disable_channel(int channel, std::vector<FrameToken>& out, FrameSyncEvents& events);
@@ -563,6 +565,8 @@ struct BackendConfig {
   int sync_threshold = 0xC0;
   int search_length = 0x40;
   DmaConfig dma;
+  // The station clock of the tests counts cycles: station time = cycle + station_time_base
+  uint64_t station_time_base = 0;
 };
 
 // Everything the chain produced, in production order
@@ -581,7 +585,9 @@ struct Trace {
 class Backend {
  public:
   explicit Backend(const BackendConfig& config = BackendConfig{});
-  // station_time: the station time when the sample's matched filter output leaves
+  // The ring samples the station clock when the sample leaves the matched filter, sample.cycle + MF_LATENCY
+  void push(const CfSample& sample);
+  // The same with the station time of that cycle given, for a station clock that is not a cycle count
   void push(const CfSample& sample, uint64_t station_time);
   void set_enable(uint16_t enable);
   void set_dma_enable(bool enable);
@@ -602,6 +608,7 @@ class Backend {
   void symbols_out(std::vector<Symbol>& symbols);
   void frame_tokens_out(std::vector<FrameToken>& tokens, const FrameSyncEvents& events, int channel);
   uint16_t enable_ = 0;
+  uint64_t station_time_base_ = 0;
   std::array<uint64_t, NUM_CHANNELS> samples_{};
   std::vector<Symbol> symbols_;
   std::vector<FrameToken> frame_tokens_;

@@ -26,8 +26,9 @@ const char* const USAGE =
     "  --enable MASK --phase-inc CH=VALUE --ramp-delta V --squelch-open V --squelch-close V\n"
     "  --squelch-hang V --bridge-time V --noise-shift V --sync-threshold V --search-length V\n"
     "  --ring-log2 CH=L|all=L --no-auto-free --dma-disable\n"
-    "  --station-offset N     station time of a sample = its boundary cycle + N (default 41, the matched filter\n"
-    "                         latency); from ADC words the boundary cycle is the front end's output cycle\n"
+    "  --station-offset N     ring entry of a period = the boundary cycle of its first sample + N (default 41,\n"
+    "                         the matched filter latency, with the cycle count as station time); from ADC words\n"
+    "                         the boundary cycle is the front end's output cycle, 133 + 106 j after the word\n"
     "outputs (text, one item a line, in production order):\n"
     "  --out-cf --out-mf --out-detector --out-bursts --out-symbols --out-decisions --out-frame-tokens\n"
     "  --out-record-tokens --out-records --out-counters FILE\n"
@@ -286,7 +287,9 @@ int main(int argc, char** argv) {
   const bool run_payload = options.command == "payload";
   if (!run_frontend && !run_backend && !run_payload) fail("unknown command " + options.command);
 
-  lrx::Backend backend(options.backend);
+  lrx::BackendConfig backend_config = options.backend;
+  backend_config.station_time_base = uint64_t(options.station_offset - lrx::MF_LATENCY);
+  lrx::Backend backend(backend_config);
   keep_trace(options, backend);
   if (options.dma_disable) backend.set_dma_enable(false);
   Writer cf_out(options.out.count("cf") ? options.out.at("cf") : "");
@@ -334,7 +337,7 @@ int main(int argc, char** argv) {
       frontend.push(word, samples);
       for (const lrx::CfSample& s : samples) {
         if (cf_out) std::fprintf(cf_out.get(), "%" PRIu64 " %d %d %d %d %d\n", s.cycle, s.channel, s.period, s.exponent, s.i, s.q);
-        if (run_backend) backend.push(s, s.cycle + uint64_t(options.station_offset));
+        if (run_backend) backend.push(s);
       }
     }
     backend.counters.input_overrun = frontend.input_overruns;
@@ -363,7 +366,8 @@ int main(int argc, char** argv) {
       long long cycle;
       lrx::CfSample s;
       if (!(fields >> cycle >> s.channel >> s.period >> s.exponent >> s.i >> s.q)) fail("bad sample line: " + line);
-      backend.push(s, uint64_t(cycle + options.station_offset));
+      s.cycle = uint64_t(cycle);
+      backend.push(s);
     }
   }
   if (run_backend) write_records(options, backend);

@@ -235,6 +235,56 @@ void test_input_check() {
   for (uint64_t n = 1; n < 1000; n++) check(n * 100 / 7 - (n - 1) * 100 / 7 >= 14, "nominal spacing");
 }
 
+// Station-time ring: the entry of a period is the station time when its first sample leaves the matched filter
+void test_station_time() {
+  std::printf("station-time ring\n");
+  const uint64_t base = 0x0123456700000000ull;
+  for (const uint16_t mask : {uint16_t(0x1092), uint16_t(0x0001), uint16_t(0x8000)}) {
+    lrx::Frontend frontend;
+    frontend.reset();
+    frontend.config.enable = mask;
+    lrx::BackendConfig config;
+    config.enable = mask;
+    config.station_time_base = base;
+    lrx::Backend backend(config);
+    std::vector<lrx::CfSample> samples;
+    int bursts = 0;
+    for (uint64_t n = 0; n < 1800; n++) {
+      lrx::AdcWord word;
+      word.cycle = 50 + n * 100 / 7;
+      samples.clear();
+      frontend.push(word, samples);
+      if (samples.empty()) continue;
+      for (const lrx::CfSample& sample : samples) backend.push(sample);
+      bursts++;
+      // the first enabled channel leaves the front end 133 cycles after the word, whichever it is
+      const uint64_t expected = base + word.cycle + 133 + 41;
+      check(backend.frame_sync.ring_entry(samples[0].period) == expected,
+            "mask " + std::to_string(mask) + ": ring entry of period " + std::to_string(samples[0].period) +
+                " is 174 cycles after the word that completed it");
+    }
+    check(bursts == 3, "three output periods in 1,800 words");
+  }
+
+  // at the back-end entry the samples bring their own cycles
+  lrx::BackendConfig config;
+  config.enable = 0x0208;
+  config.station_time_base = base;
+  lrx::Backend backend(config);
+  lrx::CfSample sample;
+  const int channels[] = {3, 9, 3, 9};
+  const int periods[] = {5, 5, 6, 6};
+  const uint64_t cycles[] = {10000, 10050, 12000, 12700};
+  for (int k = 0; k < 4; k++) {
+    sample.channel = channels[k];
+    sample.period = periods[k];
+    sample.cycle = cycles[k];
+    backend.push(sample);
+  }
+  check(backend.frame_sync.ring_entry(5) == base + 10041 && backend.frame_sync.ring_entry(6) == base + 12041,
+        "boundary samples: the period's first sample cycle plus 41, later samples of the period write nothing");
+}
+
 // Burst detector log power example
 void test_log_power() {
   std::printf("burst detector log power\n");
@@ -839,6 +889,7 @@ int main(int argc, char** argv) {
   test_rs_collapsed_locator();
   test_rs_vectors(vectors);
   test_input_check();
+  test_station_time();
   test_log_power();
   test_timing_arithmetic();
   test_cordic();
