@@ -27,6 +27,8 @@ module lrx_ram_1r1w #(
   localparam int SHAPE_DEPTH[NUM_SHAPES] = '{0, 32, 64, 128};
   localparam int SHAPE_WIDTH[NUM_SHAPES] = '{0, 46, 64, 64};
 
+  // Runs only at elaboration, so simulation coverage never sees it
+  /* verilator coverage_off */
   function automatic int select_shape();
     int best = SHAPE_NONE;
     int best_bits = 0;
@@ -50,6 +52,7 @@ module lrx_ram_1r1w #(
     end
     return best;
   endfunction
+  /* verilator coverage_on */
 
   localparam int SHAPE = select_shape();
 

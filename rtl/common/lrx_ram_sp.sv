@@ -31,6 +31,8 @@ module lrx_ram_sp #(
   localparam int SHAPE_DEPTH[NUM_SHAPES] = '{0, 2048, 256, 256, 256, 256, 128, 64};
   localparam int SHAPE_WIDTH[NUM_SHAPES] = '{0, 39, 256, 64, 32, 34, 64, 256};
 
+  // Runs only at elaboration, so simulation coverage never sees it
+  /* verilator coverage_off */
   function automatic int select_shape();
     int best = SHAPE_NONE;
     int best_bits = 0;
@@ -54,6 +56,7 @@ module lrx_ram_sp #(
     end
     return best;
   endfunction
+  /* verilator coverage_on */
 
   localparam int SHAPE = select_shape();
 
