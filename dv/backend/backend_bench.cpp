@@ -73,6 +73,14 @@ bool Scenario::load(const std::string &folder, std::string &error) {
         return false;
       }
       bursts.push_back(burst);
+    } else if (kind == "stretch") {
+      Stretch stretch;
+      fields >> stretch.first >> stretch.last >> stretch.cycles;
+      if (!fields) {
+        error = "bad stretch line: " + line;
+        return false;
+      }
+      stretches.push_back(stretch);
     } else if (kind == "payload") {
       int id;
       std::string hex;

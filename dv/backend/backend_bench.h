@@ -68,9 +68,17 @@ struct Burst {
   double centre(int symbol) const { return centre0 + kSamplesPerSymbol * symbol; }
 };
 
+// Periods driven at a longer period than their samples need
+struct Stretch {
+  int first = 0;
+  int last = 0;
+  uint64_t cycles = 0;
+};
+
 struct Scenario {
   std::map<std::string, std::string> config;
   std::vector<int> ring_log2;
+  std::vector<Stretch> stretches;
   std::vector<Burst> bursts;
   std::array<std::vector<int>, kChannels> by_channel;  // burst ids in air order
 

@@ -24,6 +24,7 @@ SAMPLE_RATE = fg.BACKEND_RATE
 SHAPE_LEAD = fg.RRC_SPAN // 2
 MF_DELAY = 16
 BOUNDARY_SPACING = 40
+REAL_PERIOD_CYCLES = 8400
 BLOCK = 16
 CF_MIN = -262144
 CF_MAX = 262079
@@ -186,6 +187,7 @@ class Plan:
         self.enable = (1 << NUM_CHANNELS) - 1
         self.ring_log2 = [3] * NUM_CHANNELS
         self.tail = 200
+        self.stretches = []
 
     def next_sequence(self, channel):
         value = self.sequence[channel]
@@ -374,6 +376,17 @@ def scenario_latency_alone(fields, plan):
     plan.tail = int(fields["tail"])
 
 
+def stretch_frame_ends(fields, plan):
+    """Give the periods around every measured frame end their real length."""
+    if "stretch" not in fields:
+        return
+    margin = int(fields["stretch"])
+    for burst in plan.bursts:
+        if burst["group"] == "one" or burst["group"].startswith("round"):
+            last = int(np.floor(burst["centre0"] + SPS * (burst["count"] - 1)))
+            plan.stretches.append((last - margin, last + margin, REAL_PERIOD_CYCLES))
+
+
 def scenario_latency_loaded(fields, plan):
     """Channel 0 ends a 249-byte frame in the symbol where the 15 others end a mid-frame codeword.
 
@@ -430,6 +443,7 @@ SCENARIO_BUILDERS = {
     "load": scenario_load,
     "load_full": scenario_load,
     "latency_alone": scenario_latency_alone,
+    "latency_realtime": scenario_latency_alone,
     "latency_loaded": scenario_latency_loaded,
     "latency_loaded_full": scenario_latency_loaded,
     "latency_all16": scenario_latency_all16,
@@ -459,6 +473,8 @@ def write_truth(path, name, plan, periods):
     for key, value in config.items():
         lines.append(f"config {key} {value}")
     lines.append("config ring_log2 " + " ".join(str(v) for v in plan.ring_log2))
+    for first, last, cycles in plan.stretches:
+        lines.append(f"stretch {first} {last} {cycles}")
     bursts = sorted(plan.bursts, key=lambda b: (b["channel"], b["slot"]))
     for index, burst in enumerate(bursts):
         lines.append(
@@ -479,6 +495,7 @@ def main():
     fields = read_scenarios()[args.scenario]
     plan = Plan(int(fields["seed"]))
     SCENARIO_BUILDERS[args.scenario](fields, plan)
+    stretch_frame_ends(fields, plan)
     samples = plan.render()
     args.out.mkdir(parents=True, exist_ok=True)
     write_stimulus(args.out / "stim.bin", samples, plan)

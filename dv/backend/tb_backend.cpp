@@ -125,9 +125,14 @@ class Testbench {
   int match_burst(const Record &record);
   int symbol_base(double centre, int timing) const;
   uint64_t sample_cycle(int channel, int period) const {
-    return start_cycle_ + (uint64_t(period) * enabled_count_ + rank_[channel]) * spacing_;
+    return period_start(period) + uint64_t(rank_[channel]) * spacing_;
   }
-  uint64_t period_start(int period) const { return start_cycle_ + uint64_t(period) * period_cycles_; }
+  uint64_t period_start(int period) const {
+    if (period < 0) return start_cycle_;
+    if (period > scenario_.periods) period = scenario_.periods;
+    return start_cycle_ + period_offset_[period];
+  }
+  int period_at(uint64_t cycle) const;
   bool drained() const;
   void report_acquisition();
   void report_load();
@@ -151,6 +156,7 @@ class Testbench {
   uint64_t period_cycles_ = 640;
   uint64_t start_cycle_ = 0;
   uint64_t next_sample_ = 0;
+  std::vector<uint64_t> period_offset_;  // start of every period after the first
   uint64_t samples_sent_ = 0;
   uint64_t total_samples_ = 0;
   std::array<int, kChannels> rank_{};
@@ -348,9 +354,8 @@ void Testbench::events_sample() {
     event_count_[event]++;
     const int channel = top_->o_event_channel[event];
     if (trace_) {
-      const uint64_t since = cycle_ > start_cycle_ ? cycle_ - start_cycle_ : 0;
-      std::printf("event %s channel %d cycle %" PRIu64 " period %.2f\n", kEventNames[event], channel, cycle_,
-                  double(since) / period_cycles_);
+      std::printf("event %s channel %d cycle %" PRIu64 " period %d\n", kEventNames[event], channel, cycle_,
+                  period_at(cycle_));
     }
     switch (event) {
       case kSyncLock:
@@ -366,8 +371,7 @@ void Testbench::events_sample() {
         break;
       case kBurstStart: {
         // Period of the matched-filter sample that fired the detector
-        const uint64_t fired = cycle_ > start_cycle_ + 48 ? cycle_ - 48 - start_cycle_ : 0;
-        const double period = double(fired / period_cycles_);
+        const double period = period_at(cycle_ > 48 ? cycle_ - 48 : 0);
         for (int id : scenario_.by_channel[channel]) {
           Burst &burst = scenario_.bursts[id];
           if (period >= burst.centre0 - 12 && period <= burst.centre(24)) burst.detected = true;
@@ -503,7 +507,9 @@ void Testbench::check_record(Record &record) {
     locks_[channel].pop_front();
     record.lock_cycle = lock;
     const int symbols = burst ? burst->symbols : frame_symbol_count(record.length);
-    const uint64_t allowed = uint64_t(symbols) * kSamplesPerSymbol * period_cycles_ + lock_bound_;
+    const int lock_period = period_at(lock);
+    const uint64_t allowed = period_start(lock_period + symbols * kSamplesPerSymbol) - period_start(lock_period) +
+                             lock_bound_;
     const uint64_t waited = record.header_cycle - lock;
     longest_lock_wait_ = std::max(longest_lock_wait_, waited);
     if (record.header_cycle < lock || waited > allowed)
@@ -607,7 +613,8 @@ void Testbench::drive() {
     top_->i_cf_i = uint16_t(value[0]) & 0xFFF;
     top_->i_cf_q = uint16_t(value[1]) & 0xFFF;
     samples_sent_++;
-    next_sample_ += spacing_;
+    const int next_period = int(samples_sent_ / enabled_count_);
+    next_sample_ = period_start(next_period) + uint64_t(samples_sent_ % enabled_count_) * spacing_;
   }
 
   // Host writes of the free indices
@@ -628,6 +635,12 @@ void Testbench::sample() {
   axi_sample();
   events_sample();
   if (cycle_ % host_poll_ == 0) host_poll();
+}
+
+int Testbench::period_at(uint64_t cycle) const {
+  if (cycle < start_cycle_) return 0;
+  auto after = std::upper_bound(period_offset_.begin(), period_offset_.end(), cycle - start_cycle_);
+  return int(after - period_offset_.begin()) - 1;
 }
 
 bool Testbench::drained() const {
@@ -661,10 +674,18 @@ int Testbench::run(const std::string &records_path, bool verdict) {
   }
   setup_memory();
 
+  // Periods last as long as their samples need, some are stretched to real time
   start_cycle_ = kResetCycles + kStartDelay;
+  period_offset_.assign(size_t(scenario_.periods) + 1, 0);
+  for (int period = 0; period < scenario_.periods; period++) {
+    uint64_t length = period_cycles_;
+    for (const Stretch &stretch : scenario_.stretches)
+      if (period >= stretch.first && period <= stretch.last) length = std::max(length, stretch.cycles);
+    period_offset_[period + 1] = period_offset_[period] + length;
+  }
   next_sample_ = start_cycle_;
   total_samples_ = uint64_t(scenario_.periods) * enabled_count_;
-  const uint64_t stimulus_end = start_cycle_ + total_samples_ * spacing_;
+  const uint64_t stimulus_end = period_start(scenario_.periods);
   const uint64_t watchdog = stimulus_end + kDrainLimit;
   std::printf("%s: %d periods of %d channels, %" PRIu64 " cycles of stimulus\n", name_.c_str(), scenario_.periods,
               enabled_count_, stimulus_end);
@@ -830,26 +851,29 @@ void Testbench::report_latency() {
     if (latency_mode_ == "loaded") std::printf("worst latency of the 15 loaded channels' records: %lld cycles\n", worst_other);
   }
   if (latency_mode_ == "all16") {
+    // Each record counts from its own channel's last sample. The channels end in
+    // the same symbol but at their own timing phases, up to four samples apart.
     std::map<std::string, std::vector<const Latency *>> rounds;
     for (const Latency &latency : latencies_) rounds[scenario_.bursts[latency.burst].group].push_back(&latency);
     long long worst = 0;
     for (const auto &[group, list] : rounds) {
-      uint64_t first = UINT64_MAX, last = 0;
+      const Latency *last = nullptr;
+      uint64_t first_start = UINT64_MAX;
       long long own = 0;
       for (const Latency *latency : list) {
-        first = std::min(first, latency->start);
-        last = std::max(last, latency->end);
+        if (!last || latency->end > last->end) last = latency;
+        first_start = std::min(first_start, latency->start);
         own = std::max(own, latency->cycles());
       }
-      const long long span = (long long)last - (long long)first;
-      std::printf("  %s: %zu records, last header response %lld cycles after the first channel's last sample "
-                  "(worst own latency %lld)\n",
-                  group.c_str(), list.size(), span, own);
+      std::printf("  %s: %zu records, worst %lld cycles; the last record (channel %d) %lld cycles after its own "
+                  "channel's last sample, %lld after the first channel's\n",
+                  group.c_str(), list.size(), own, last->channel, last->cycles(),
+                  (long long)last->end - (long long)first_start);
       if (list.size() != size_t(kChannels)) error("%s: %zu of 16 records", group.c_str(), list.size());
-      if (span > budget_all) error("%s: last record %lld cycles, budget %lld", group.c_str(), span, budget_all);
-      worst = std::max(worst, span);
+      if (own > budget_all) error("%s: a record took %lld cycles, budget %lld", group.c_str(), own, budget_all);
+      worst = std::max(worst, own);
     }
-    std::printf("worst 16-channel latency: %lld cycles, budget %lld\n", worst, budget_all);
+    std::printf("worst latency with 16 channels ending together: %lld cycles, budget %lld\n", worst, budget_all);
   }
   if (latencies_.empty()) error("no latency was measured");
 }
