@@ -29,7 +29,7 @@ VL_RUN_ARGS ?= +verilator+rand+reset+2 +verilator+seed+$(VL_SEED)
 
 # Coverage builds add this to VL_FLAGS. Line coverage also counts each arm of
 # an if or case as a branch point, which the summary reports as branches.
-VL_COVERAGE_FLAGS := --coverage-line
+VL_COVERAGE_FLAGS := --coverage-line --coverage-user
 
 # Test runner settings
 TEST_JOBS ?= $(shell echo $$(( $(NPROC) / $(VL_BUILD_JOBS) > 0 ? $(NPROC) / $(VL_BUILD_JOBS) : 1 )))
@@ -44,7 +44,7 @@ include $(TEST_FRAGMENTS)
 # Synthesis and other vendor tool rules
 include tools/tools.mk
 
-.PHONY: help lint test coverage formal mutants clean $(addprefix lint-,$(BUILDS))
+.PHONY: help lint test coverage coverage-check formal mutants clean $(addprefix lint-,$(BUILDS))
 
 # Proofs: one SymbiYosys job per formal/*.sby, run from formal/ into build/formal/
 FORMAL_JOBS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
@@ -69,6 +69,7 @@ help:
 	@echo "  test       run every registered test, pass/fail table, known issues from $(KNOWN_ISSUES)"
 	@echo "  test-NAME  run one test (output on the terminal, build in $(BUILD)/NAME)"
 	@echo "  coverage   line and branch coverage of the tests, summary in $(BUILD)/coverage"
+	@echo "  coverage-check  thresholds and cover points on the data of make test COVERAGE=1"
 	@echo "  formal     SymbiYosys proofs of formal/*.sby"
 	@echo "  mutants    one-line faults of dv/mutants/mutants.tsv for MUTANT_UNITS"
 	@printf '  %s\n' $(TOOLS_HELP)
@@ -105,8 +106,26 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 RUN_TESTS = $(PYTHON) scripts/run_tests.py --make "$(MAKE)" --jobs $(TEST_JOBS) \
             --timeout $(TEST_TIMEOUT) --known $(KNOWN_ISSUES)
 
+# COVERAGE=1 builds every test with coverage and keeps its data for coverage-check
+COVERAGE ?= 0
+ifeq ($(COVERAGE),1)
+TEST_COVERAGE_ARGS = --coverage-dir $(BUILD)/coverage/data --run-args "$(VL_RUN_ARGS)" \
+                     --set "VL_FLAGS=$(VL_FLAGS) $(VL_COVERAGE_FLAGS)"
+endif
+
 test:
-	@$(RUN_TESTS) --build $(BUILD) $(sort $(TESTS))
+	@if [ "$(COVERAGE)" = 1 ]; then rm -rf $(BUILD)/coverage; mkdir -p $(BUILD)/coverage/data; fi
+	@$(RUN_TESTS) --build $(BUILD) $(TEST_COVERAGE_ARGS) $(sort $(TESTS))
+
+# Thresholds on the data of the last coverage run. The macro models are the
+# project's simulation stand-ins for the RAM macros, not design RTL.
+COVERAGE_MIN := 90
+
+coverage-check:
+	@$(PYTHON) scripts/coverage_summary.py --verilator-coverage $(VERILATOR_COVERAGE) \
+	  --out $(BUILD)/coverage --rtl $(RTL) --exclude $(RTL)/macros \
+	  --min-line $(COVERAGE_MIN) --min-branch $(COVERAGE_MIN) --cover-points \
+	  $(BUILD)/coverage/data
 
 # Coverage: the tests rebuilt with coverage, merged, summarized per RTL file
 coverage:

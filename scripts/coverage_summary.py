@@ -42,6 +42,12 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--rtl", default="rtl")
     parser.add_argument("--verilator-coverage", default="verilator_coverage")
+    parser.add_argument("--exclude", action="append", default=[],
+                        help="a folder under --rtl whose files are not design RTL")
+    parser.add_argument("--min-line", type=float, default=None)
+    parser.add_argument("--min-branch", type=float, default=None)
+    parser.add_argument("--cover-points", action="store_true",
+                        help="require every cover property to be hit at least once")
     args = parser.parse_args()
 
     data = sorted(glob.glob(os.path.join(args.data_dir, "*.dat")))
@@ -60,6 +66,8 @@ def main():
     for name, record in parse_info(info).items():
         path = os.path.realpath(name)
         if not path.startswith(rtl_root + os.sep):
+            continue
+        if any(path.startswith(os.path.realpath(folder) + os.sep) for folder in args.exclude):
             continue
         lines = record["lines"].values()
         branches = record["branches"].values()
@@ -83,7 +91,45 @@ def main():
         handle.write("\n".join(text) + "\n")
     print("\n".join(text))
     print(f"coverage: summary in {summary}, merged data in {merged}")
-    return 0
+
+    status = 0
+    line_percent = 100.0 * totals[0] / totals[1] if totals[1] else 0.0
+    branch_percent = 100.0 * totals[2] / totals[3] if totals[3] else 0.0
+    if args.min_line is not None and line_percent < args.min_line:
+        print(f"coverage: FAIL: lines {line_percent:.1f}% below {args.min_line}%")
+        status = 1
+    if args.min_branch is not None and branch_percent < args.min_branch:
+        print(f"coverage: FAIL: branches {branch_percent:.1f}% below {args.min_branch}%")
+        status = 1
+
+    if args.cover_points:
+        points = cover_points(merged)
+        if not points:
+            print("coverage: FAIL: the data holds no cover point")
+            return 1
+        print(f"{'cover point':<40} hits")
+        for name in sorted(points):
+            print(f"{name:<40} {points[name]}")
+            if points[name] == 0:
+                print(f"coverage: FAIL: cover point {name} never hit")
+                status = 1
+    if status == 0 and (args.min_line is not None or args.min_branch is not None):
+        print(f"coverage: PASS: lines {line_percent:.1f}%, branches {branch_percent:.1f}%")
+    return status
+
+
+def cover_points(merged):
+    """Sums the hits of every cover property over all instances, by its name."""
+    points = {}
+    with open(merged, encoding="utf-8", errors="replace") as handle:
+        for line in handle:
+            if not line.startswith("C '") or "\x01t\x02user" not in line:
+                continue
+            key, count = line.rsplit(" ", 1)
+            fields = dict(item.split("\x02", 1) for item in key[3:-1].split("\x01") if "\x02" in item)
+            name = f"{os.path.basename(fields.get('f', '?'))}:{fields.get('o', '?')}"
+            points[name] = points.get(name, 0) + int(count)
+    return points
 
 
 if __name__ == "__main__":

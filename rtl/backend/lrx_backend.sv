@@ -298,6 +298,59 @@ module lrx_backend
   // The matched filter output is never closer than the boundary spacing
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mf_valid |=> !mf_valid)
   else $error("matched filter outputs in consecutive cycles");
+
+  // Cover points of the test plan
+  logic  symbol_taken_r;
+  chan_t symbol_channel_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      symbol_taken_r <= 1'b0;
+    end else begin
+      symbol_taken_r <= symbol_valid && symbol_ready;
+    end
+    symbol_channel_r <= symbol.channel;
+  end
+
+  cover_same_channel_symbols :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    symbol_valid && symbol_ready && symbol_taken_r && symbol.channel == symbol_channel_r);
+
+  cover_symbol_stall :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) symbol_valid && !symbol_ready);
+
+  cover_burst_start_in_frame :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    burst_start_valid && frame_open[burst_start.channel]);
+
+  cover_frame_abort :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_valid && frame_ready && frame.kind == FRAME_ABORT);
+
+  cover_decoder_corrects_three :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    result_valid && result_ready && !result.failed && result.count == 2'd3);
+
+  cover_decoder_fails :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    result_valid && result_ready && result.failed);
+
+  cover_overrun_close :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    record_valid && record_ready && record.kind == RECORD_CLOSE
+      && record.status == STATUS_OVERRUN);
+
+  cover_record_stall :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) record_valid && !record_ready);
+
+  cover_ring_full_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_events.ring_full_drop.valid);
+
+  cover_error_response :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_bvalid && o_bready && i_bresp[1]);
+
+  cover_address_stall :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_awvalid && !i_awready);
 `endif
 
 endmodule
