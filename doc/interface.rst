@@ -347,9 +347,12 @@ when its squelch is closed, or when the frame sync has released its last
 burst. A channel with a frame open is armed only after its squelch has stayed
 closed for ``BRIDGE_TIME`` samples, so a short fade does not abort a frame
 that would still decode. The ramp detector fires when the short-term power
-rises across the noise floor plus ``RAMP_DELTA``, not while it stays above it,
-so a burst that is already running never fires again. An armed channel whose
-ramp detector fires starts a burst and is disarmed.
+rises across the noise floor plus ``RAMP_DELTA`` after a calm spell near the
+noise floor or after the release of a complete frame, not while it stays
+above the threshold and not when it recovers from a dip, so a burst that is
+already running never fires again. The calm spell is given in the Design
+specification, section Burst detector. An armed channel whose ramp detector
+fires starts a burst and is disarmed.
 
 After a burst start the timing unit acquires over 24 symbols, replays the
 buffered samples from before the detection point and then streams that

@@ -137,14 +137,45 @@ Ramp detection and arming
 
 The ramp condition is ``above = warm and s > N + ramp_delta`` (17-bit compare,
 ``N`` before this sample's update, ``warm`` as below), so ``above`` is 0 during
-the warm-up. The detector fires on the sample where ``above`` becomes true, so
-a burst that stays above the threshold can start only once::
+the warm-up. A rise across the threshold counts as a ramp only after a calm
+spell, which is 16 consecutive samples (four symbols) whose short-term power
+lies at or below the floor plus half the ramp delta. The counter ``calm``
+(0 to 16) tracks the spell::
 
-    fire = armed and above and not above_prev
+    low     = s <= N + (ramp_delta >> 1)     (17-bit compare, N before the update)
+    ended   = after_frame or (release_pending and release_frame)
 
-``above_prev`` is the ``above`` of the channel's previous sample (0 after
-enable). A channel is armed by the first of its samples that meets the rule
-below, and ``armed`` is then held until the channel fires::
+    not warm:                    calm = 16
+    above:                       calm = 0
+    ended:                       calm = 16
+    low:                         calm = min(calm + 1, 16)
+    otherwise, calm < 16:        calm = 0
+    otherwise, calm = 16:        calm = 16 (held)
+
+    fire        = armed and above and calm == 16      (calm before this sample)
+    after_frame = ended and above and not fire
+
+So a sample between the two levels breaks a spell that has not yet reached 16
+samples, but it does not undo a completed one, because the ramp of a burst
+passes through that band on its way up. Every sample above the threshold
+clears ``calm``, so a burst that stays above the threshold can start only
+once. Reset and enable clear ``calm``, and every sample of the warm-up sets
+it to 16, so a burst that arrives right after the warm-up needs no spell.
+
+The release of a complete frame is the one exception. The frame ran to the
+symbol count of its length field, so its burst is over, and the first sample
+after the release that is not above the threshold completes the spell at
+once. ``after_frame`` carries this over the samples of the fading frame that
+are still above the threshold. A release ends a frame when ``i_frame_open`` of
+its channel was high in some cycle from the evaluation of the channel's last
+sample evaluated before the pulse cycle, up to and including the pulse cycle.
+The frame sync drops ``i_frame_open`` in the cycle in which it sends the release
+of a frame, while the release after an expired search comes with
+``i_frame_open`` low. ``release_frame`` holds this for the pending release,
+and it is cleared with ``release_pending`` by the sample that uses it.
+
+A channel is armed by the first of its samples that meets the rule below, and
+``armed`` is then held until the channel fires::
 
     warm      = n >= 128
     arm_rule  = not frame_open ? (squelch closed after this sample) or release_pending
@@ -156,11 +187,29 @@ An ``i_release`` pulse sets ``release_pending`` for its channel, and every
 sample of that channel clears it after use. A pulse in the same cycle in which
 a sample of that channel is evaluated is kept for the next sample.
 
-The edge rule is our addition to the arming rule of the life cycle. Without it
-a burst weaker than ``SQUELCH_OPEN`` would leave the squelch closed and re-arm
-the channel on every sample, and the release after a frame would restart the
-burst it just ended. With the rule, the channel needs the short-term power to
-cross the threshold from below.
+The calm spell is our addition to the arming rule of the life cycle, and it
+keeps a running burst from firing again. The arming rule alone does arm a
+channel inside a running burst in three cases. When ``N + ramp_delta``
+lies below ``squelch_open`` the ramp fires a few samples before the squelch
+opens, and the channel re-arms on those samples because its squelch is still
+closed. A burst weaker than ``SQUELCH_OPEN`` never opens the squelch at all.
+A release after a search that expired without a lock arms the channel while
+the burst goes on. In each case the short-term power dips under the threshold
+inside the burst, because a sample near an envelope null of D8PSK pulls the
+four-sample log mean down (one sample at ``p`` = 1876 among samples at 4400
+pulls it down by 631, about 2.5 log2 units), and a plain edge rule would fire
+on the recovery. The dips last a few samples, while a real gap between bursts
+brings the power back to the floor for longer. As an example, at the default
+registers with bursts of 60 LSB rms per sample in noise of 17 dB Es/N0, the
+power rose across the threshold 1,763 times on an armed channel inside 64
+bursts, and the longest run of samples at or below the calm level inside them
+was 4.
+
+A burst that follows a complete frame after a gap of a few symbols still
+fires on its own ramp, because the release of the frame ends the spell. After
+a search that expired, a burst that follows within four symbols of noise
+cannot complete a spell, and the frame sync finds its frame in the continuing
+stream, as the Interface specification describes for back-to-back bursts.
 
 The warm-up is 128 samples (32 symbols, about 3 ms) after reset or channel
 enable. The first sample that can arm the channel is its 129th, so the
@@ -226,7 +275,10 @@ squelch             1      Squelch open
 below               16     Consecutive samples below the close level
 quiet               16     Consecutive samples with the squelch closed
 armed               1      Channel armed
-above_prev          1      Ramp condition of the previous sample
+calm                5      Length of the calm spell, saturating at 16
+after_frame         1      Frame released, power not yet under the threshold
+frame_seen          1      ``i_frame_open`` high since the channel's last sample
+release_frame       1      The pending release ends a frame
 release_pending     1      Release pulse not yet used
 ==================  =====  ======================================================
 
@@ -253,5 +305,8 @@ Assertions
 
 * No ``i_valid`` while a sample is still in the pipeline.
 * A channel fires only when it was armed, and it is disarmed after firing.
+* The calm count never exceeds 16, and a channel fires only after a complete
+  calm spell, which the firing sample clears.
+* A release is marked as the end of a frame only while it is pending.
 * The log power and the noise floor never exceed the largest log power (11775).
 * The noise floor is 0 until the seed starts.

@@ -1,9 +1,10 @@
 // Burst detector. Every matched filter sample goes through a short pipeline
 // that forms its log2 power, the one-symbol average and the noise floor of its
 // channel, runs the squelch, and fires a burst start on an armed channel whose
-// short-term power crosses the ramp threshold. Channel state lives in register
-// arrays; samples are at least 40 cycles apart, which is longer than the
-// pipeline, so every sample sees the state of the previous one written back.
+// short-term power crosses the ramp threshold after a calm spell near the
+// floor. Channel state lives in register arrays; samples are at least 40
+// cycles apart, which is longer than the pipeline, so every sample sees the
+// state of the previous one written back.
 
 module lrx_burst_detect
   import lrx_pkg::*;
@@ -41,12 +42,15 @@ module lrx_burst_detect
   localparam int WARM_W = 8;
   localparam int SEED_SCALE = 10;
   localparam int SLOW_EXTRA_SHIFT = 4;
+  localparam int CALM_SAMPLES = 16;
+  localparam int CALM_W = $clog2(CALM_SAMPLES + 1);
   localparam int PIPE_STAGES = 7;
   localparam logic [POWER_W-1:0] MAX_POWER = POWER_W'(256 * 45 + 255);
 
   typedef logic [WARM_W-1:0] warm_count_t;
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [NOISE_W-1:0] noise_t;
+  typedef logic [CALM_W-1:0] calm_t;
 
   typedef enum logic {
     NOISE_HOLD,
@@ -118,8 +122,11 @@ module lrx_burst_detect
   count_t                           below_r           [NUM_CHANNELS];
   count_t                           quiet_r           [NUM_CHANNELS];
   chan_mask_t                       armed_r;
-  chan_mask_t                       above_prev_r;
+  calm_t                            calm_r            [NUM_CHANNELS];
   chan_mask_t                       release_pending_r;
+  chan_mask_t                       release_frame_r;
+  chan_mask_t                       frame_seen_r;
+  chan_mask_t                       after_frame_r;
 
   // Stage 7 decisions for the channel in stage 6
   warm_count_t                      warm_now;
@@ -129,6 +136,10 @@ module lrx_burst_detect
   power_t                           floor_now;
   logic        [         POWER_W:0] threshold;
   logic                             above;
+  logic        [         POWER_W:0] calm_level;
+  logic                             low;
+  logic                             primed;
+  calm_t                            calm_nxt;
   logic                             squelch_nxt;
   count_t                           below_nxt;
   count_t                           quiet_nxt;
@@ -145,6 +156,11 @@ module lrx_burst_detect
   logic                             s6_accept;
   logic                             s7_accept;
   logic                             release_used;
+  logic                             frame_release;
+  chan_mask_t                       release_hit;
+  chan_mask_t                       frame_seen;
+  logic                             after_frame_now;
+  logic                             after_frame_nxt;
 
   // Input and squares
   always_ff @(posedge i_clk) begin
@@ -229,6 +245,8 @@ module lrx_burst_detect
   assign floor_now = noise_r[s6_channel_r][NOISE_W-1-:POWER_W];
   assign threshold = {1'b0, floor_now} + {1'b0, i_ramp_delta};
   assign above = warm && ({1'b0, s6_short_r} > threshold);
+  assign calm_level = {1'b0, floor_now} + {2'b0, i_ramp_delta[POWER_W-1:1]};
+  assign low = {1'b0, s6_short_r} <= calm_level;
   assign hang_limit = (i_squelch_hang == '0) ? count_t'(1) : i_squelch_hang;
   assign bridge_limit = (i_bridge_time == '0) ? count_t'(1) : i_bridge_time;
 
@@ -260,7 +278,35 @@ module lrx_burst_detect
   end
 
   assign release_used = release_pending_r[s6_channel_r];
-  assign fire = armed_r[s6_channel_r] && above && !above_prev_r[s6_channel_r];
+  assign frame_release = release_used && release_frame_r[s6_channel_r];
+  assign after_frame_now = after_frame_r[s6_channel_r] || frame_release;
+  assign after_frame_nxt = after_frame_now && above && !fire;
+  assign primed = calm_r[s6_channel_r] == calm_t'(CALM_SAMPLES);
+  assign fire = armed_r[s6_channel_r] && above && primed;
+
+  // Calm spell before a ramp
+  // A rise counts only after 16 samples in a row at or below half the ramp
+  // delta. The envelope nulls of D8PSK pull the log average under the
+  // threshold for a few samples inside a burst, and a plain edge would fire on
+  // the recovery whenever the channel has been armed inside the burst. After
+  // the release of a complete frame the burst is over, so the first sample
+  // under the threshold completes the spell and a burst a few symbols later
+  // still fires on its own ramp. The frame sync drops frame_open in the cycle
+  // of that release, so we remember frame_open since the channel's last sample.
+  always_comb begin
+    calm_nxt = calm_r[s6_channel_r];
+    if (!warm) begin
+      calm_nxt = calm_t'(CALM_SAMPLES);
+    end else if (above) begin
+      calm_nxt = '0;
+    end else if (after_frame_now) begin
+      calm_nxt = calm_t'(CALM_SAMPLES);
+    end else if (low) begin
+      calm_nxt = primed ? calm_r[s6_channel_r] : calm_r[s6_channel_r] + 1'b1;
+    end else if (!primed) begin
+      calm_nxt = '0;
+    end
+  end
 
   always_comb begin
     if (!i_frame_open[s6_channel_r]) begin
@@ -304,32 +350,46 @@ module lrx_burst_detect
 
   assign s7_accept = s7_valid_r && i_enable[s7_channel_r];
 
+  // Release pulses and frame activity per channel
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      release_hit[channel] = i_release.valid && i_release.channel == chan_t'(channel);
+      frame_seen[channel]  = frame_seen_r[channel] || i_frame_open[channel];
+    end
+  end
+
   // Channel state write-back
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       squelch_r         <= '0;
       armed_r           <= '0;
-      above_prev_r      <= '0;
       release_pending_r <= '0;
+      release_frame_r   <= '0;
+      frame_seen_r      <= '0;
+      after_frame_r     <= '0;
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
         history_r[channel] <= '{default: '0};
         noise_r[channel]   <= '0;
         warm_r[channel]    <= '0;
         below_r[channel]   <= '0;
         quiet_r[channel]   <= '0;
+        calm_r[channel]    <= '0;
       end
     end else begin
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
         if (!i_enable[channel]) begin
           squelch_r[channel]         <= 1'b0;
           armed_r[channel]           <= 1'b0;
-          above_prev_r[channel]      <= 1'b0;
           release_pending_r[channel] <= 1'b0;
+          release_frame_r[channel]   <= 1'b0;
+          frame_seen_r[channel]      <= 1'b0;
+          after_frame_r[channel]     <= 1'b0;
           history_r[channel]         <= '{default: '0};
           noise_r[channel]           <= '0;
           warm_r[channel]            <= '0;
           below_r[channel]           <= '0;
           quiet_r[channel]           <= '0;
+          calm_r[channel]            <= '0;
         end else begin
           if (s6_accept && s6_channel_r == chan_t'(channel)) begin
             history_r[channel][0] <= s6_log_r;
@@ -341,10 +401,17 @@ module lrx_burst_detect
             below_r[channel] <= below_nxt;
             quiet_r[channel] <= quiet_nxt;
             armed_r[channel] <= armed_nxt;
-            above_prev_r[channel] <= above;
-            release_pending_r[channel] <= i_release.valid && i_release.channel == chan_t'(channel);
-          end else if (i_release.valid && i_release.channel == chan_t'(channel)) begin
-            release_pending_r[channel] <= 1'b1;
+            calm_r[channel] <= calm_nxt;
+            after_frame_r[channel] <= after_frame_nxt;
+            frame_seen_r[channel] <= i_frame_open[channel];
+            release_pending_r[channel] <= release_hit[channel];
+            release_frame_r[channel] <= release_hit[channel] && frame_seen[channel];
+          end else begin
+            frame_seen_r[channel] <= frame_seen[channel];
+            if (release_hit[channel]) begin
+              release_pending_r[channel] <= 1'b1;
+              release_frame_r[channel]   <= release_frame_r[channel] || frame_seen[channel];
+            end
           end
           if (s7_accept && s7_channel_r == chan_t'(channel) && s7_mode_r == NOISE_STEP) begin
             noise_r[channel] <= noise_r[channel] + NOISE_W'(s7_diff_r >>> s7_shift_r);
@@ -382,6 +449,20 @@ module lrx_burst_detect
   spacing_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> in_flight == '0)
   else $error("lrx_burst_detect: sample arrived while another is in the pipeline");
+
+  calm_range_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   s6_valid_r |-> calm_r[s6_channel_r] <= calm_t'(CALM_SAMPLES))
+  else $error("lrx_burst_detect: calm count out of range");
+
+  fire_after_calm_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s6_accept && fire |-> primed && calm_nxt == '0)
+  else $error("lrx_burst_detect: fired without a calm spell");
+
+  frame_release_pending_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   s6_accept && release_frame_r[s6_channel_r] |-> release_used)
+  else $error("lrx_burst_detect: frame release flag without a pending release");
 
   fire_armed_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -25,6 +25,7 @@ constexpr int kEvalCycle = 6;  // cycles after i_valid in which the state is wri
 constexpr uint64_t kWatchdog = 50000000;
 constexpr int kSeedStart = 64;
 constexpr int kWarmUp = 128;
+constexpr int kCalmSamples = 16;
 
 int failures = 0;
 
@@ -57,8 +58,15 @@ struct ChannelModel {
   int below = 0;
   int quiet = 0;
   bool armed = false;
-  bool above_prev = false;
+  int calm = 0;
   bool release_pending = false;
+  bool release_frame = false;  // the pending release ends a frame
+  bool frame_seen = false;     // frame_open of the previous sample
+  bool after_frame = false;
+  // Figures of the last sample, for the scenario statistics
+  int last_floor = 0;
+  bool last_above = false;
+  bool last_low = false;
 
   static int log_power(const Sample &s) {
     uint64_t p = (uint64_t)((int64_t)s.i * s.i + (int64_t)s.q * s.q);
@@ -66,6 +74,13 @@ struct ChannelModel {
     int k = 63 - __builtin_clzll(p);
     int f = (int)(((p << 8) >> k) & 0xFF);
     return 256 * (k + 2 * s.exponent) + f;
+  }
+
+  // A release pulse; seen tells whether the channel's frame was open between
+  // its previous sample and the pulse
+  void release(bool seen) {
+    release_pending = true;
+    release_frame = release_frame || seen;
   }
 
   // Returns true when the sample fires; power receives s
@@ -79,6 +94,7 @@ struct ChannelModel {
     bool warm = n >= kWarmUp;
     int floor_now = (int)(acc >> 16);
     bool above = warm && s > floor_now + cfg.ramp_delta;
+    bool low = s <= floor_now + (cfg.ramp_delta >> 1);
 
     // Squelch
     if (!squelch) {
@@ -98,11 +114,29 @@ struct ChannelModel {
     quiet = squelch ? 0 : std::min(quiet + 1, 65535);
 
     // Ramp and arming
-    bool fire = armed && above && !above_prev;
+    bool primed = calm == kCalmSamples;
+    bool fire = armed && above && primed;
+    bool after_now = after_frame || (release_pending && release_frame);
+    if (!warm) {
+      calm = kCalmSamples;
+    } else if (above) {
+      calm = 0;
+    } else if (after_now) {
+      calm = kCalmSamples;
+    } else if (low) {
+      calm = std::min(calm + 1, kCalmSamples);
+    } else if (!primed) {
+      calm = 0;
+    }
     bool rule = !frame_open ? (!squelch || release_pending) : quiet >= std::max(cfg.bridge_time, 1);
     armed = fire ? false : (armed || (warm && rule));
-    above_prev = above;
+    after_frame = after_now && above && !fire;
     release_pending = false;
+    release_frame = false;
+    frame_seen = frame_open;
+    last_floor = floor_now;
+    last_above = above;
+    last_low = low;
 
     // Noise floor: seeded from the mean log power of samples 64 to 127
     if (n < kSeedStart) {
@@ -272,6 +306,10 @@ class Bench {
   std::function<bool(int, int64_t)> frame_open = [](int, int64_t) { return false; };
   std::function<int(int, int64_t)> release_gap = [](int, int64_t) { return -1; };
   std::function<uint32_t(int64_t)> enable_at = nullptr;
+  // Samples inside the body of a burst, and the rises across the threshold
+  // there that found the channel armed
+  std::function<bool(int, int64_t)> body = nullptr;
+  int armed_rises = 0;
   std::vector<int64_t> resets;
   std::vector<Event> got;
   std::vector<Event> want;
@@ -363,11 +401,18 @@ class Bench {
         tick();
         top_->i_valid = 0;
 
+        // A pulse up to 4 cycles after i_valid is used by this sample, one in
+        // the cycle of its evaluation is kept for the next
         int release = release_gap(c, n);
-        if (release >= 0 && release <= 4) model_[c].release_pending = true;
+        bool seen_before = model_[c].frame_seen || open;
+        if (release >= 0 && release <= 4) model_[c].release(seen_before);
         int power = 0;
+        bool was_armed = model_[c].armed;
+        bool was_above = model_[c].last_above;
         if (model_[c].step(s, cfg, open, power)) want.push_back({c, (int)(n & 255), power, n});
-        if (release > 4) model_[c].release_pending = true;
+        if (body && body(c, n) && was_armed && model_[c].last_above && !was_above) armed_rises++;
+        if (release == 5) model_[c].release(seen_before);
+        if (release > 5) model_[c].release(open);
 
         int gap = after_reset ? kSpacing - 1 : kSpacing - 1 + (int)(rng() % 5);
         after_reset = false;
@@ -454,6 +499,7 @@ int main(int argc, char **argv) {
   double level = 15.0;
   int ramp = Config().ramp_delta;
   int squelch_offset = 0;
+  double es_n0 = 20.0;
   for (int a = 1; a < argc; a++) {
     std::string arg = argv[a];
     if (arg.rfind("+scenario=", 0) == 0) scenario = arg.substr(10);
@@ -461,6 +507,7 @@ int main(int argc, char **argv) {
     if (arg.rfind("+level=", 0) == 0) level = std::strtod(arg.c_str() + 7, nullptr);
     if (arg.rfind("+ramp=", 0) == 0) ramp = (int)std::strtol(arg.c_str() + 6, nullptr, 0);
     if (arg.rfind("+squelch_offset=", 0) == 0) squelch_offset = (int)std::strtol(arg.c_str() + 16, nullptr, 0);
+    if (arg.rfind("+es_n0=", 0) == 0) es_n0 = std::strtod(arg.c_str() + 7, nullptr);
   }
   Verilated::commandArgs(argc, argv);
   std::mt19937_64 rng(seed * 1000003 + 11);
@@ -663,6 +710,172 @@ int main(int argc, char **argv) {
       if (on_time * 100 < total * 99) fail("fewer than 99% of the bursts start within six symbols");
       if (in_gaps != 0) fail("burst start on the noise between bursts");
     }
+  } else if (scenario == "weak") {
+    // Long D8PSK bursts of +level LSB rms per sample (a symbol amplitude of
+    // twice that) in noise of the given Es/N0. The floor lies so low that the
+    // ramp crosses the threshold before the squelch opens, and the arming rule
+    // arms the channel again inside the burst. Per channel c: c % 4 == 0 has
+    // no frame sync, 1 opens a frame from symbol 40 to the end of the burst
+    // and releases it there, 2 never locks and releases every 64 symbols from
+    // symbol 68 on, and 3 is like 1 with a second burst 4 symbols after each
+    // frame. Every burst, the second ones included, must start exactly once,
+    // within its first six symbols.
+    const int symbols = 850;
+    const int lock_symbol = 40;
+    const int search_symbols = 64;
+    const int64_t length = 16500;
+    bench.enable = 0xFFFF;
+    const double amplitude = 2.0 * level;
+    const double noise_rms = amplitude / std::pow(10.0, es_n0 / 20.0);
+    struct Burst {
+      int64_t start;
+      int64_t end;  // one past the last matched filter output with signal
+      bool follows;  // 4 symbols after the previous burst
+      int release_cycle;
+    };
+    std::vector<Burst> bursts[kChannels];
+    for (int c = 0; c < kChannels; c++) {
+      std::vector<std::pair<double, double>> x(length, {0.0, 0.0});
+      int64_t start = 600 + (int64_t)(rng() % 200);
+      while (true) {
+        int count = c % 4 == 3 ? 2 : 1;
+        int64_t need = count * 4 * symbols + (count - 1) * 16 + 33;
+        if (start + need > length - 200) break;
+        for (int k = 0; k < count; k++) {
+          add_d8psk_burst(x, start, symbols, amplitude, rng);
+          bursts[c].push_back({start, start + 4 * symbols + 64, k > 0, (int)(rng() % 31)});
+          start += 4 * symbols + 16;
+        }
+        start += 300 + (int64_t)(rng() % 400);
+      }
+      bench.signal[c] = through_matched_filter(x, noise_rms, {0}, c % 2 == 1, rng);
+    }
+    // Matched filter output at the centre of a symbol
+    auto centre = [](const Burst &b, int symbol) { return b.start + 32 + 4 * (int64_t)symbol; };
+    // The frame sync drops frame_open in the cycle of the frame's release. The
+    // bench changes it with a sample, so a release within 5 cycles of a sample
+    // follows the sample that sees the frame closed, and a later one follows
+    // the last sample that sees it open.
+    bench.frame_open = [&](int c, int64_t n) {
+      if (c % 4 != 1 && c % 4 != 3) return false;
+      for (const Burst &b : bursts[c]) {
+        int64_t end = centre(b, symbols) + (b.release_cycle > 5 ? 1 : 0);
+        if (n >= centre(b, lock_symbol) && n < end) return true;
+      }
+      return false;
+    };
+    bench.release_gap = [&](int c, int64_t n) {
+      for (const Burst &b : bursts[c]) {
+        if ((c % 4 == 1 || c % 4 == 3) && n == centre(b, symbols)) return b.release_cycle;
+        if (c % 4 == 2) {
+          for (int k = 4 + search_symbols; k < symbols; k += search_symbols)
+            if (n == centre(b, k)) return (b.release_cycle + k) % 31;
+        }
+      }
+      return -1;
+    };
+
+    // Statistics from a model pass: the floor at each ramp, whether the squelch
+    // opened, the rises across the threshold inside the bodies of the bursts
+    // (where a plain edge would fire again) and the longest calm run there
+    int weak = 0;
+    int opened = 0;
+    int rises = 0;
+    int longest_low = 0;
+    int64_t total_bursts = 0;
+    for (int c = 0; c < kChannels; c++) {
+      ChannelModel model;
+      bool above_prev = false;
+      size_t next = 0;
+      int low_run = 0;
+      bool open_in_burst = false;
+      int floor_at_start = 0;
+      for (int64_t n = 0; n < length; n++) {
+        int power = 0;
+        model.step(bench.signal[c][n], bench.cfg, false, power);
+        if (next < bursts[c].size()) {
+          const Burst &b = bursts[c][next];
+          if (n == b.start) {
+            floor_at_start = model.last_floor;
+            open_in_burst = false;
+          }
+          if (n >= b.start && n < b.end) {
+            open_in_burst = open_in_burst || model.squelch;
+            if (n >= centre(b, 6) && n <= centre(b, symbols - 1)) {
+              rises += model.last_above && !above_prev;
+              low_run = model.last_low ? low_run + 1 : 0;
+              longest_low = std::max(longest_low, low_run);
+            }
+          }
+          if (n == b.end - 1) {
+            if (!b.follows) weak += floor_at_start + bench.cfg.ramp_delta < bench.cfg.squelch_open;
+            opened += open_in_burst;
+            total_bursts++;
+            low_run = 0;
+            next++;
+          }
+        }
+        above_prev = model.last_above;
+      }
+    }
+    int leading = 0;
+    for (int c = 0; c < kChannels; c++)
+      for (const Burst &b : bursts[c]) leading += !b.follows;
+    bench.body = [&](int c, int64_t n) {
+      for (const Burst &b : bursts[c])
+        if (n >= centre(b, 6) && n <= centre(b, symbols - 1)) return true;
+      return false;
+    };
+
+    bench.run(length);
+
+    int single = 0;
+    int again = 0;
+    int missed = 0;
+    int in_noise = 0;
+    int followers_started = 0;
+    for (int c = 0; c < kChannels; c++) {
+      in_noise += bench.count_starts(c, 0, bursts[c].front().start);
+      for (size_t k = 0; k < bursts[c].size(); k++) {
+        const Burst &b = bursts[c][k];
+        int64_t until = k + 1 < bursts[c].size() ? bursts[c][k + 1].start : length;
+        int at_ramp = bench.count_starts(c, b.start, centre(b, 6));
+        int later = bench.count_starts(c, centre(b, 6), until);
+        if ((!b.follows && at_ramp != 1) || later != 0) {
+          std::printf("  ch %d burst %zu from sample %lld, starts at offsets:", c, k, (long long)b.start);
+          for (const Event &e : bench.got)
+            if (e.channel == c && e.sample >= b.start - 100 && e.sample < until)
+              std::printf(" %lld (power %d)", (long long)(e.sample - b.start), e.power);
+          std::printf("\n");
+        }
+        again += later;
+        if (b.follows) {
+          followers_started += at_ramp;
+        } else if (at_ramp == 1) {
+          single++;
+        } else {
+          missed++;
+        }
+      }
+    }
+    std::printf("weak: signal %.0f LSB rms, noise %.1f LSB rms, Es/N0 %.0f dB: %lld bursts (%d after a 4-symbol "
+                "gap), %d of %d leading bursts started once by symbol 6, %d missed, %d starts inside a running burst "
+                "or its tail, %d at the ramp of a second burst, %d in the noise before the first, %zu burst starts "
+                "in all\n",
+                level, noise_rms, es_n0, (long long)total_bursts, (int)total_bursts - leading, single, leading, missed,
+                again, followers_started, in_noise, bench.got.size());
+    std::printf("weak: floor + RAMP_DELTA below SQUELCH_OPEN at %d of %d leading bursts, squelch opened in %d of "
+                "%lld, %d rises across the threshold inside the bursts (%d on an armed channel), longest calm run "
+                "there %d samples\n",
+                weak, leading, opened, (long long)total_bursts, rises, bench.armed_rises, longest_low);
+    if (weak != leading) fail("a leading burst did not start from a floor with floor + RAMP_DELTA below SQUELCH_OPEN");
+    if (opened != total_bursts) fail("a burst did not open the squelch");
+    if (bench.armed_rises == 0) fail("no rise across the threshold on an armed channel inside a burst");
+    if (single != leading) fail("a leading burst did not start exactly once at its ramp");
+    if (again != 0) fail("a running burst fired again");
+    if (followers_started != (int)total_bursts - leading)
+      fail("a second burst after the release of a frame did not start exactly once at its ramp");
+    if (in_noise != 0) fail("burst start on the noise before the first burst");
   } else {
     fail("unknown scenario " + scenario);
   }

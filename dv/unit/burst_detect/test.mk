@@ -2,7 +2,8 @@ TESTS += burst_detect
 
 BURST_DETECT_SOURCES := rtl/pkg/lrx_pkg.sv rtl/backend/lrx_burst_detect.sv
 BURST_DETECT_SCENARIOS := ramp bridge release noise reset
-# Noise and burst runs, one per line of arguments (commas stand for spaces)
+# Noise and burst runs, one per line of arguments (commas stand for spaces).
+# The weak runs give the signal level per sample, and the noise follows from Es/N0.
 BURST_DETECT_RUNS := \
   false_start,+level=3 \
   false_start,+level=15 \
@@ -13,7 +14,10 @@ BURST_DETECT_RUNS := \
   false_start,+level=100,+squelch_offset=0x800,+ramp=0x400 \
   detect,+level=15 \
   detect,+level=15,+seed=2 \
-  detect,+level=15,+ramp=0x600
+  detect,+level=15,+ramp=0x600 \
+  weak,+level=60,+es_n0=17 \
+  weak,+level=60,+es_n0=20 \
+  weak,+level=60,+es_n0=25
 
 test-burst_detect:
 	@mkdir -p build/burst_detect
