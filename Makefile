@@ -44,7 +44,7 @@ include $(TEST_FRAGMENTS)
 # Synthesis and other vendor tool rules
 include tools/tools.mk
 
-.PHONY: help lint test coverage coverage-check formal mutants clean $(addprefix lint-,$(BUILDS))
+.PHONY: help ci lint test coverage coverage-check formal mutants clean $(addprefix lint-,$(BUILDS))
 
 # Proofs: one SymbiYosys job per formal/*.sby, run from formal/ into build/formal/
 FORMAL_JOBS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
@@ -57,7 +57,17 @@ formal-%: formal/%.sby
 	@rm -rf $(BUILD)/formal/$*
 	cd formal && TMPDIR=/tmp sby -f $*.sby -d ../$(BUILD)/formal/$*
 
-# One-line RTL faults of the units whose own tests pass, from dv/mutants/mutants.tsv
+# The checks CI runs on every landing, in order
+ci:
+	$(MAKE) --no-print-directory lint
+	$(MAKE) --no-print-directory elab
+	$(MAKE) --no-print-directory formal
+	$(MAKE) --no-print-directory test COVERAGE=1
+	$(MAKE) --no-print-directory coverage-check
+	$(MAKE) --no-print-directory mutants
+
+# One-line RTL faults of the units whose own tests pass, from dv/mutants/mutants.tsv.
+# Empty means every row of the table.
 MUTANT_UNITS ?=
 
 mutants:
@@ -65,6 +75,7 @@ mutants:
 
 help:
 	@echo "Targets:"
+	@echo "  ci         lint, elab, formal, test with coverage, coverage-check and mutants"
 	@echo "  lint       Verilator -Wall and slang on each shipped build ($(BUILDS))"
 	@echo "  test       run every registered test, pass/fail table, known issues from $(KNOWN_ISSUES)"
 	@echo "  test-NAME  run one test (output on the terminal, build in $(BUILD)/NAME)"

@@ -51,8 +51,9 @@ host memory over AXI4. Software configures it over APB.
 
 The CI command is
 
-    make lint test elab
+    make ci
 
-`make help` lists every target. `make coverage`, `make formal` and
-`make mutants` run outside the per-landing CI. The tool-specific commands live
-in tools/ (see tools/README.rst).
+It runs `make lint`, `make elab`, `make formal`, `make test COVERAGE=1`,
+`make coverage-check` and `make mutants` in that order. `make help` lists
+every target. `make synth` and the layout flow run outside CI. The
+tool-specific commands live in tools/ (see tools/README.rst).
