@@ -84,6 +84,7 @@ void Backend::symbols_out(std::vector<Symbol>& symbols) {
     frame_tokens_.clear();
     FrameSyncEvents events;
     frame_sync.push(decision, frame_tokens_, events);
+    if (frame_sync.frame_open(decision.channel)) burst_detect.frame_open_seen(decision.channel);
     frame_tokens_out(frame_tokens_, events, decision.channel);
   }
 }

@@ -9,6 +9,7 @@ namespace {
 constexpr int SEED_START = 64;
 constexpr int WARM_UP = 128;
 constexpr int COUNTER_MAX = 65535;
+constexpr int CALM_SPELL = 16;
 }  // namespace
 
 int log_power(int32_t i, int32_t q, int exponent) {
@@ -36,6 +37,7 @@ bool BurstDetect::push(const MfSample& sample, bool frame_open, BurstStart& star
   const bool warm = n >= WARM_UP;
   const int floor_before = int(st.noise >> 16);
   const bool above = warm && s > floor_before + config.ramp_delta;
+  const bool low = s <= floor_before + (config.ramp_delta >> 1);
 
   // squelch
   if (!st.squelch) {
@@ -64,12 +66,26 @@ bool BurstDetect::push(const MfSample& sample, bool frame_open, BurstStart& star
     st.noise = uint32_t(int64_t(st.noise) + (difference >> shift));
   }
 
-  // ramp and arming
-  const bool fire = st.armed && above && !st.above_prev;
+  // ramp after a calm spell or a frame's release, and arming
+  const bool ended = st.after_frame || (st.release_pending && st.release_frame);
+  const bool fire = st.armed && above && st.calm == CALM_SPELL;
+  if (!warm) {
+    st.calm = CALM_SPELL;
+  } else if (above) {
+    st.calm = 0;
+  } else if (ended) {
+    st.calm = CALM_SPELL;
+  } else if (low) {
+    st.calm = std::min(st.calm + 1, CALM_SPELL);
+  } else if (st.calm < CALM_SPELL) {
+    st.calm = 0;
+  }
   const bool arm_rule = !frame_open ? (!st.squelch || st.release_pending) : st.quiet >= std::max(config.bridge_time, 1);
   st.armed = fire ? false : (st.armed || (warm && arm_rule));
+  st.after_frame = ended && above && !fire;
   st.release_pending = false;
-  st.above_prev = above;
+  st.release_frame = false;
+  st.frame_seen = frame_open;
   st.count = std::min(n + 1, WARM_UP);
 
   last.channel = sample.channel;
@@ -80,6 +96,7 @@ bool BurstDetect::push(const MfSample& sample, bool frame_open, BurstStart& star
   last.above = above;
   last.squelch = st.squelch;
   last.armed = st.armed;
+  last.calm = st.calm;
 
   if (fire) {
     start.channel = sample.channel;

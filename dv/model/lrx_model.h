@@ -295,6 +295,7 @@ struct BurstObservation {
   bool above = false;
   bool squelch = false;  // after the sample
   bool armed = false;    // after the sample
+  int calm = 0;          // after the sample
 };
 
 class BurstDetect {
@@ -304,7 +305,13 @@ class BurstDetect {
   BurstDetect() { reset(); }
   // frame_open is the frame sync's level for the sample's channel
   bool push(const MfSample& sample, bool frame_open, BurstStart& start);
-  void release(int channel) { state_[channel].release_pending = true; }
+  // The frame sync's level went high between two samples of the channel
+  void frame_open_seen(int channel) { state_[channel].frame_seen = true; }
+  // A release ends a frame when the channel's frame was open at its last sample or since
+  void release(int channel) {
+    state_[channel].release_frame = state_[channel].release_frame || state_[channel].frame_seen;
+    state_[channel].release_pending = true;
+  }
   void clear_channel(int channel) { state_[channel] = State{}; }
   bool squelch_open(int channel) const { return state_[channel].squelch; }
   int noise_floor(int channel) const { return int(state_[channel].noise >> 16); }
@@ -319,7 +326,10 @@ class BurstDetect {
     int below = 0;
     int quiet = 0;
     bool armed = false;
-    bool above_prev = false;
+    int calm = 0;
+    bool after_frame = false;
+    bool frame_seen = false;
+    bool release_frame = false;
     bool release_pending = false;
   };
   std::array<State, NUM_CHANNELS> state_;

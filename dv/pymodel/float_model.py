@@ -21,6 +21,7 @@ ACQUIRE_SAMPLES = 96
 PRE_TRIGGER = 16
 SEED_START = 64
 WARM_UP = 128
+CALM_SPELL = 16
 RAMP_DELTA = 0x4C0 / 256
 WINDOW = 32
 SECTORS = 8
@@ -88,9 +89,10 @@ def burst_detect(mf, ramp_delta=RAMP_DELTA, noise_shift=8, squelch_open=None, sq
     """Exact log2 powers, the four-sample mean and the noise floor of the burst detector.
 
     Levels are in log2 units of the sample's power. Returns the indices where the
-    ramp condition rises while the channel is armed (the channel re-arms when the
-    squelch is closed, as with no frame open). A dict passed as `trace` receives
-    the short-term power, the floor before each sample and the squelch state.
+    ramp condition rises after a calm spell while the channel is armed (the channel
+    re-arms when the squelch is closed, as with no frame open and no release). A dict passed as
+    `trace` receives the short-term power, the floor before each sample and the
+    squelch state.
     """
     power = np.abs(np.asarray(mf)) ** 2
     logp = np.where(power > 0, np.log2(np.maximum(power, 1e-300)), 0.0)
@@ -100,7 +102,7 @@ def burst_detect(mf, ramp_delta=RAMP_DELTA, noise_shift=8, squelch_open=None, sq
     squelch = False
     below = 0
     armed = False
-    above_prev = False
+    calm = 0
     short, floor, open_ = [], [], []
     for n in range(start_index, len(logp)):
         count = n - start_index
@@ -111,6 +113,7 @@ def burst_detect(mf, ramp_delta=RAMP_DELTA, noise_shift=8, squelch_open=None, sq
         short.append(s)
         floor.append(noise)
         above = warm and s > noise + ramp_delta
+        low = s <= noise + ramp_delta / 2
         if squelch_open is not None:
             if not squelch and s >= squelch_open:
                 squelch, below = True, 0
@@ -128,9 +131,16 @@ def burst_detect(mf, ramp_delta=RAMP_DELTA, noise_shift=8, squelch_open=None, sq
         elif warm and not squelch:
             shift = noise_shift + (4 if above else 0)
             noise += (s - noise) / 2 ** shift
-        fire = armed and above and not above_prev
+        fire = armed and above and calm == CALM_SPELL
+        if not warm:
+            calm = CALM_SPELL
+        elif above:
+            calm = 0
+        elif low:
+            calm = min(calm + 1, CALM_SPELL)
+        elif calm < CALM_SPELL:
+            calm = 0
         armed = False if fire else (armed or (warm and not squelch))
-        above_prev = above
         if fire:
             fires.append(n)
     if trace is not None:

@@ -633,7 +633,7 @@ void test_burst_warm_up() {
     if (step >= 129) {
       check(fires.size() == 1 && fires[0] == step, "a step from sample 130 on fires on its first sample" + where);
     } else if (step == 128) {
-      check(fires.empty(), "a step on the first arming sample never fires (no rising edge after arming)" + where);
+      check(fires.empty(), "a step on the first arming sample never fires (the channel is armed only after it)" + where);
     }
   }
 
@@ -655,6 +655,98 @@ void test_burst_warm_up() {
     fires += detector.push(sample, false, start);
   }
   check(fires == 0 && detector.noise_floor(0) > 0, "after a disable the warm-up runs again");
+}
+
+// Burst detector calm spell: a rise across the threshold fires only after 16 samples at or below half the ramp delta
+enum class Release { None, Pulse, FrameThenPulse };
+
+struct CalmRun {
+  int count;
+  int level;  // i of the sample, q = 0, exponent 0
+  bool frame_open = false;
+  Release release = Release::None;  // a release pulse before the run
+};
+
+std::vector<int> calm_fires(const std::vector<CalmRun>& runs) {
+  lrx::BurstDetect detector;
+  // squelch out of reach and a floor that hardly moves, so the levels stay put
+  detector.config.squelch_open = 0x3000;
+  detector.config.squelch_close = 0x2E00;
+  detector.config.noise_shift = 15;
+  std::vector<int> fires;
+  int n = 0;
+  for (const CalmRun& run : runs) {
+    if (run.release == Release::FrameThenPulse) detector.frame_open_seen(6);
+    if (run.release != Release::None) detector.release(6);
+    for (int k = 0; k < run.count; k++, n++) {
+      lrx::MfSample sample;
+      sample.channel = 6;
+      sample.period = n & 255;
+      sample.i = run.level;
+      lrx::BurstStart start;
+      if (detector.push(sample, run.frame_open, start)) fires.push_back(n);
+    }
+  }
+  return fires;
+}
+
+void test_burst_calm_spell() {
+  std::printf("burst detector calm spell\n");
+  // p is 1536 for noise (i = 8), 2560 between the levels (i = 32) and 4096 above the threshold (i = 256), so
+  // against the floor 1536 the threshold is 2752 and the calm level 2144
+  const int noise = 8, middle = 32, high = 256;
+  const int lead = 128 + 50;
+
+  // one start per burst, on the burst's second sample, where s first exceeds the threshold
+  std::vector<int> fires = calm_fires({{lead, noise}, {60, high}, {40, noise}, {60, high}});
+  check(fires.size() == 2 && fires[0] == lead + 1 && fires[1] == lead + 60 + 40 + 1,
+        "two bursts with a long gap: one start each, on their second sample");
+
+  // a gap of g noise samples holds g - 3 calm samples, so the rise after it fires only for g >= 19
+  for (int gap = 1; gap <= 30; gap++) {
+    fires = calm_fires({{lead, noise}, {40, high}, {gap, noise}, {40, high}});
+    const bool again = fires.size() == 2 && fires[1] == lead + 40 + gap + 1;
+    check(fires.size() >= 1 && fires[0] == lead + 1 && (gap >= 19 ? again : fires.size() == 1),
+          "noise gap of " + std::to_string(gap) + " samples inside a burst: " +
+              (gap >= 19 ? "starts again" : "no second start"));
+  }
+
+  // a dip between the two levels never completes a spell, however long
+  int refired = 0;
+  for (int dip = 1; dip <= 40; dip++) {
+    fires = calm_fires({{lead, noise}, {40, high}, {dip, middle}, {40, high}});
+    refired += fires.size() != 1;
+  }
+  check(refired == 0, "dips between the calm level and the threshold never start a burst again");
+
+  // samples between the levels after a completed spell do not undo it, after a short one they do
+  fires = calm_fires({{lead, noise}, {40, high}, {30, noise}, {5, middle}, {40, high}});
+  check(fires.size() == 2 && fires[1] == lead + 40 + 30 + 5, "a completed spell survives the band below the threshold");
+  fires = calm_fires({{lead, noise}, {40, high}, {10, noise}, {5, middle}, {40, high}});
+  check(fires.size() == 1, "a spell cut by the band does not count");
+
+  // the release of a complete frame ends the spell on the first sample not above the threshold, which a gap of
+  // three noise samples reaches, while the release after an expired search needs the full spell
+  for (int gap = 1; gap <= 24; gap++) {
+    const std::string label = " (gap " + std::to_string(gap) + ")";
+    const int second = lead + 40 + 10 + gap + 1;
+    fires = calm_fires({{lead, noise}, {40, high, true}, {10, high, false, Release::Pulse}, {gap, noise}, {40, high}});
+    check(fires.size() == (gap >= 3 ? 2u : 1u) && (gap < 3 || fires[1] == second),
+          "release of a frame open at the last sample, then the fading frame and a gap" + label);
+    fires = calm_fires(
+        {{lead, noise}, {40, high}, {10, high, false, Release::FrameThenPulse}, {gap, noise}, {40, high}});
+    check(fires.size() == (gap >= 3 ? 2u : 1u) && (gap < 3 || fires[1] == second),
+          "release of a frame open only between two samples" + label);
+    fires = calm_fires({{lead, noise}, {40, high}, {10, high, false, Release::Pulse}, {gap, noise}, {40, high}});
+    check(fires.size() == (gap >= 19 ? 2u : 1u) && (gap < 19 || fires[1] == second),
+          "release after an expired search" + label);
+  }
+
+  // a frame release that finds the power already down completes the spell at once
+  fires = calm_fires({{lead, noise}, {40, high, true}, {6, noise, true}, {1, noise, false, Release::Pulse}, {40, high}});
+  check(fires.size() == 2 && fires[1] == lead + 40 + 6 + 1 + 1, "frame release after the power fell: the next rise fires");
+  fires = calm_fires({{lead, noise}, {40, high}, {6, noise}, {1, noise, false, Release::Pulse}, {40, high}});
+  check(fires.size() == 1, "search release after the power fell: the spell is still short");
 }
 
 // Differential phases of a whole frame: three ramp symbols, the sync word, header and scrambled coded bits
@@ -899,6 +991,7 @@ int main(int argc, char** argv) {
   test_beat_layout();
   test_register_defaults(registers);
   test_burst_warm_up();
+  test_burst_calm_spell();
   test_branch_moves();
   test_burst_start_rules();
   test_record_sequence();
