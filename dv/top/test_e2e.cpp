@@ -41,10 +41,6 @@ struct Counts {
   uint32_t value[kCounters] = {};
 };
 
-// The model stamps a sample with the cycle of the ADC word that completed its
-// period plus the matched filter latency it assumes, as its own driver does
-constexpr uint64_t kModelStationOffset = 41;
-
 const char *header_field(int offset) {
   static const struct {
     int end;
@@ -69,6 +65,7 @@ class ChainModel {
     lrx::BackendConfig config;
     config.enable = 0;
     config.dma.enable = false;
+    config.station_time_base = Bench::kStationTimeBase;
     for (const CaseChannel &channel : cases.channels) config.dma.ring_log2_slots[channel.number] = channel.ring_log2;
     backend_ = std::make_unique<lrx::Backend>(config);
   }
@@ -86,7 +83,7 @@ class ChainModel {
     samples_.clear();
     frontend_.push(input, samples_);
     for (const lrx::CfSample &sample : samples_) {
-      backend_->push(sample, Bench::kStationTimeBase + cycle + kModelStationOffset);
+      backend_->push(sample);
     }
   }
   const std::vector<lrx::Record> &records() const { return backend_->records; }
