@@ -1,0 +1,273 @@
+=============
+Formal proofs
+=============
+
+Simulation rarely finds a job that leaves out of order, a burst that goes to a
+slot the host already owns, or an index that slips by one after a wrap. We
+prove these properties with SymbiYosys on Yosys, which reads the RTL with its
+built-in SystemVerilog frontend. Each proof has a harness in ``formal/`` that
+instantiates the unit, drives every input from free variables, keeps a small
+reference (counters, a few watched items, the AXI transactions in flight) and
+checks the unit against it with immediate assertions. The harness lets an input
+through only when the surrounding units could legally produce it, so the proof
+and the simulation see the same environment without a separate set of
+assumptions.
+
+The same properties are also written as concurrent assertions in the ``else``
+branch of each harness. A random testbench per harness runs them in Verilator
+as a unit test and in the four-state simulator under ``make formal-sva``, so a
+property that holds in the proof can also be watched in a long simulation, and
+an assertion that never triggers in simulation is at least known to be
+reachable.
+
+``make formal`` runs every ``formal/*.sby`` into ``build/formal/<name>``. A
+proof is full (k-induction, valid for every reachable state) or bounded (every
+trace of the stated number of cycles from reset). A bounded proof says nothing
+about later cycles, and a proof that ends undecided counts as a failure.
+
+Results
+=======
+
+Every job uses the ``smtbmc`` engine with Bitwuzla. The times are wall-clock
+times of one ``make -k formal`` on the eight-core build machine, about 8 minutes
+in total.
+
+========================  ===========================  =============  =====  ========  ======
+Job                       Unit and size                Kind           Depth  Result    Time
+========================  ===========================  =============  =====  ========  ======
+``lrx_fifo``              ``lrx_fifo``, 4 bits x 3     full           12     pass      2 s
+``lrx_job_queue``         ``lrx_job_queue``, full      full           2      pass      160 s
+``lrx_job_queue_cover``   same                         cover          18     reached   10 s
+``lrx_dma_axi``           DMA issue, write, response   full           2      pass      5 s
+``lrx_dma_axi_cover``     same                         cover          23     reached   13 s
+``lrx_dma``               ``lrx_dma``, channels 0, 1   bounded        20     pass      162 s
+``lrx_dma_reuse``         ``lrx_dma``, channel 0       bounded        28     pass      108 s
+``lrx_dma_cover``         same as ``lrx_dma_reuse``    cover          20     reached   31 s
+``lrx_dma_ring_reset``    ``lrx_dma``, register host   bounded        12     **fail**  15 s
+========================  ===========================  =============  =====  ========  ======
+
+``lrx_dma_ring_reset`` fails because of the RTL, not the harness. It is a
+known issue, described below. It stops a plain ``make formal``, so ``make -k
+formal`` is needed to run the jobs after it until the RTL is fixed. The
+counterexample is kept in ``build/formal/lrx_dma_ring_reset/engine_0/``.
+
+Job queue
+=========
+
+The harness drives ``lrx_job_queue`` at its full size (16 channels, 16 jobs,
+the full ``rs_job_t``). It lets a push through only when the queue is not full,
+the channel has fewer than two jobs queued (a channel has two codeword halves)
+and the channel has no final job queued (the next frame of a channel starts
+only after its record has been closed, which is after the final codeword has
+been decoded). These are the rules of the payload unit, see the payload unit
+section Halves and jobs.
+
+Any two pushed jobs can be watched. The queue looks only at the channel and the
+final flag, so the harness marks a watched job in the two low bits of
+``syndrome[0]`` (1 for the first, 2 for the second, 0 for every other job) and
+follows it by that mark. Every other bit of every job is free. Because the
+watched jobs are chosen freely, a property of the watched pair holds for every
+pair of jobs.
+
+============================  ========================================================
+Property                      Check
+============================  ========================================================
+Capacity                      ``o_full`` exactly when 16 jobs are queued
+Offer                         ``o_valid`` exactly when a job is queued
+Held offer                    After ``o_valid`` without ``i_ready``, the same job is
+                              offered again
+Nothing lost or duplicated    A watched job leaves once, unchanged, and only as the
+                              oldest queued job of its kind (final or mid-frame)
+Head of its kind              When a watched job is the oldest of its kind, any job
+                              of that kind on offer is that job
+Channel order                 A watched job never leaves while an older job of its
+                              channel is queued
+Priority                      On a new offer, the oldest final job is taken if its
+                              channel has no mid-frame job queued, and otherwise the
+                              oldest mid-frame job is taken
+============================  ========================================================
+
+The induction holds with depth 2 once the harness states where everything sits
+in the two internal FIFOs: the reference counts equal the FIFO counts, each
+watched job is stored at its place in its FIFO, the per-channel mid-frame
+counter of the queue equals the number of mid-frame entries of that channel,
+and no unwatched entry carries a mark. The cover job shows a full queue, a held
+offer taken, a final job passing an older mid-frame job of another channel and
+a final job waiting behind a mid-frame job of its own channel.
+
+The proof leaves out how long a mid-frame job can wait. Final jobs of other
+channels pass it, and that is bounded only by the rate at which frames end,
+which the queue does not see.
+
+DMA address, data and response path
+====================================
+
+This proof takes ``lrx_dma_issue``, ``lrx_dma_write`` and ``lrx_dma_response``
+together, without the token decisions and the record banks. Their inputs are
+free: bursts of 1 to 17 beats that end inside the slot, pushed into either
+queue when it is not full, header-ready flags, head banks, slot addresses and
+indices, and the contents of the write-data buffer and the header fields. The
+AXI slave is free too, except that it answers a burst only after its address and
+its last beat have both been taken in an earlier cycle.
+
+==========================  ==========================================================
+Property                    Check
+==========================  ==========================================================
+Outstanding bursts          Bursts issued and not answered, the one on AW included,
+                            never exceed 4
+Burst shape                 ``o_awlen`` at most 16, ``o_awsize`` 4, INCR, 16-byte
+                            aligned, and the burst ends inside its 2 KB slot
+Data after address          ``o_wvalid`` only for a burst whose address was taken
+                            in an earlier cycle
+WLAST                       ``o_wlast`` exactly on beat ``o_awlen`` + 1 of each burst
+Stable payloads             AW and W payloads hold while valid and not ready
+BREADY                      High whenever the block is out of reset
+==========================  ==========================================================
+
+The induction needs the harness to tie its transaction list to the RTL: the
+response list and the write queue hold the same jobs at the same places as the
+list, the issue stage's outstanding count is the list length plus the pending
+address, every queued burst has a legal shape, and each beat between the write
+queue and W (in the read stage or the two-entry output queue) carries WLAST
+exactly where its burst ends. The cover job reaches four bursts outstanding, a
+17-beat burst and a stalled last beat.
+
+The proof does not check the order of bursts between the queues or the
+contents of the beats.
+
+DMA ring ownership
+==================
+
+This proof runs the whole ``lrx_dma`` from reset. It is bounded, because the
+unit holds about 3,000 bits of control state and a bounded search grows
+quickly with depth (about a minute per cycle beyond 20 with two channels).
+
+The environment is legal but otherwise free:
+
+* The token source follows the payload unit's record format: RECORD_OPEN only
+  on a channel with no record, data beats only inside a record, bursts from
+  ``burst_first`` to ``burst_last`` with consecutive offsets, at most 17 beats,
+  inside the slot and with no data of another channel inside, at most nine
+  bursts per record, nothing but RECORD_CLOSE after the final burst, and no
+  RECORD_CLOSE inside a burst.
+* The host toggles ``dma_enable`` freely, advances ``free_index`` by any amount
+  up to ``done_index``, and writes a ring (``ring_reset`` with a new base and
+  size) only after the enable has been low for the three cycles before and the
+  DMA was idle in the cycle before.
+* The AXI slave stalls AW and W freely and answers a burst in any cycle after
+  its address and last beat, with any response code.
+* Every channel's ring lies in its own 512 KB region (address bits 22:19 are
+  the channel, bits 18:11 the slot position), starting at a multiple of its own
+  size, so each write address names one channel and one ring position.
+
+The write-data buffer is replaced by ``formal/lrx_dma_buffer_free.sv``, whose
+outputs are free in every cycle. The free list may then run dry at any time and
+entries and links may be anything, which only widens what the DMA can do. The
+data and header RAMs drop out because no property reads the write data.
+
+=========================  ===========================================================
+Property                   Check
+=========================  ===========================================================
+Room                       ``(alloc_index - free_index) mod 2**16`` never exceeds
+                           the ring size, for every channel
+Done behind alloc          ``done_index`` lies between ``free_index`` and
+                           ``alloc_index``, for every channel
+Owned at issue             Every address on AW lies in its channel's ring, at the
+                           position of a slot with index in
+                           ``[done_index, alloc_index)``
+Owned until answered       The same holds for every burst from its address
+                           handshake to its response
+AXI rules                  The checks of the previous section, on the whole unit
+                           (W payload stability is checked on WLAST only)
+=========================  ===========================================================
+
+``make formal`` runs two configurations, because the depth that fits in the
+time budget depends on how much of the environment is free.
+
+=================  ==============================  =====================================
+Job                Configuration                   What the depth covers
+=================  ==============================  =====================================
+``lrx_dma``        Tokens on channels 0 and 1,     A full record with a data burst and
+                   rings of 1 and 2 slots, slave   its header answered, records of two
+                   free                            channels interleaved
+``lrx_dma_reuse``  Tokens on channel 0, one-slot   A record completed, its slot freed
+                   ring, slave always ready and    by the host and written again by the
+                   answering at once               next record (reached by cycle 18)
+=================  ==============================  =====================================
+
+The cover job ``lrx_dma_cover`` shows the reuse configuration reaching a
+completed record at cycle 12, a write into a slot on the second pass around the
+ring at cycle 18 and a frame dropped for a full ring at cycle 3. The other 14 or
+15 channels stay at their reset state in both jobs. A run with free ring bases
+and sizes reached only 13 cycles in three minutes, so random bases and sizes are
+left to the simulation twin, which drives all 16 channels.
+
+An unbounded proof was tried with the ABC PDR engine on the two-channel model
+and had not finished after five minutes, so it is not part of ``make
+formal``.
+
+Known issue: ring write right after a disable
+---------------------------------------------
+
+``lrx_dma_ring_reset`` uses the host that the register block allows: a ring
+write is taken when, in the cycle before, ``DMA_CTRL.ENABLE`` was low and
+``DMA_STATUS.IDLE`` was high. That is the lock check of the register block, so
+two back-to-back APB writes (``DMA_CTRL`` then ``RING_BASE``) can produce it.
+The proof fails at cycle 6.
+
+=========  ===============================================================================
+Cycle      Event
+=========  ===============================================================================
+1          ``dma_enable`` high, a RECORD_OPEN for channel 0 is taken
+2          The OPEN is decided with the registered enable high, so slot 0 is allocated
+3          ``dma_enable`` low, ``o_dma_idle`` still high because it is registered from
+           the bank states of cycle 2
+4          Ring write of channel 0 taken (enable low and idle high in cycle 3), and the
+           new record is closed
+5          ``alloc_index`` and ``done_index`` of channel 0 are 0, the record's header is
+           issued
+6          The header address (slot 0 of channel 0) is on AW while channel 0 owns no slot
+=========  ===============================================================================
+
+Expected: a record allocated in the last enabled cycle keeps ``o_dma_idle`` low
+(or keeps the ring locked) until its header has been answered, and no write
+lies outside ``[done_index, alloc_index)``. Seen: the header goes out while
+channel 0 owns no slot, and when it is answered ``done_index`` becomes 1 with
+``alloc_index`` 0, so the host would take a record that the new ring never
+received. The proof with the stricter host of the previous section passes,
+which points at the one-cycle lag of ``o_dma_idle`` behind a decision and the
+two-cycle lag of the registered enable.
+
+Simulation twins
+================
+
+=====================  ============================  ==============================================
+Test                   Harness                       Random stimulus and its coverage check
+=====================  ============================  ==============================================
+``fifo_props``         ``lrx_fifo_formal``           Pushes, pops and resets
+``job_queue_props``    ``lrx_job_queue_formal``      200,000 cycles, jobs mostly on three channels;
+                                                     fails below 1,000 watched jobs or 100 finals
+                                                     passing a mid-frame job
+``dma_axi_props``      ``lrx_dma_axi_formal``        300,000 cycles with stall phases; fails below
+                                                     20,000 bursts or 1,000 cycles with four
+                                                     outstanding
+``dma_props``          ``lrx_dma_formal`` (strict    400,000 cycles, 16 channels, random ring bases
+                       host, full buffer)            and sizes, disables with ring writes; fails
+                                                     below 2,000 records, 10 ring writes or 50
+                                                     writes past the first pass of a ring
+=====================  ============================  ==============================================
+
+The tests are registered under ``dv/unit/<name>/test.mk`` and run with ``make
+test``. ``make formal-sva`` runs the same four testbenches in the four-state
+simulator with seed 1.
+
+Not covered
+===========
+
+The payload unit's per-channel record order (RECORD_OPEN, data, RECORD_CLOSE)
+and the frame sync's single lock per channel have no proof yet. Both need a
+few dozen input tokens before the property becomes interesting, which is
+beyond what a bounded search of these units reaches in minutes, and neither
+has an inductive harness. The DMA ring properties are bounded, use two
+channels at most and fixed ring settings, and the buffer contents, the header
+fields and the order rules between final and mid-frame bursts are not proved.

@@ -1,0 +1,25 @@
+// Stand-in for lrx_dma_buffer in the DMA proofs. Its outputs are left
+// undriven, so the proof takes them as free inputs in every cycle: the free
+// list may run dry at any time and entries and links may be any value. The
+// ring and AXI properties hold for every such buffer, and the solver no
+// longer carries the free list and link arrays.
+module lrx_dma_buffer
+  import lrx_pkg::*;
+  import lrx_dma_pkg::*;
+(
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    output logic                    o_free_available,
+    output entry_t                  o_free_entry,
+    input  logic                    i_write,
+    input  logic   [AXI_DATA_W-1:0] i_write_data,
+    input  logic   [AXI_STRB_W-1:0] i_write_strobe,
+    input  logic                    i_link,
+    input  entry_t                  i_link_from,
+    input  logic                    i_read,
+    input  entry_t                  i_read_entry,
+    output logic   [AXI_DATA_W-1:0] o_read_data,
+    output logic   [AXI_STRB_W-1:0] o_read_strobe,
+    output entry_t                  o_read_next
+);
+endmodule
