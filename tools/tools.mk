@@ -77,9 +77,34 @@ POPPY ?= poppy
 
 .PHONY: formal-sva
 
+# Each harness runs from its sources and must end in PASS with no error report
+FORMAL_SVA_PKG := $(abspath rtl/pkg/lrx_pkg.sv)
+FORMAL_SVA_DMA_PATH := $(abspath rtl/backend/lrx_dma_pkg.sv rtl/common/lrx_fifo.sv \
+                         rtl/backend/lrx_dma_issue.sv rtl/backend/lrx_dma_write.sv \
+                         rtl/backend/lrx_dma_response.sv)
+FORMAL_SVA_JOB_QUEUE := $(FORMAL_SVA_PKG) $(abspath rtl/common/lrx_fifo.sv \
+                          rtl/backend/lrx_job_queue.sv formal/lrx_job_queue_formal.sv \
+                          formal/tb_lrx_job_queue_formal.sv)
+FORMAL_SVA_DMA_AXI := $(FORMAL_SVA_PKG) $(FORMAL_SVA_DMA_PATH) \
+                        $(abspath formal/lrx_dma_axi_formal.sv formal/tb_lrx_dma_axi_formal.sv)
+FORMAL_SVA_DMA := $(FORMAL_SVA_PKG) $(FORMAL_SVA_DMA_PATH) \
+                    $(abspath rtl/common/lrx_ram_1r1w.sv rtl/backend/lrx_dma_buffer.sv \
+                    rtl/backend/lrx_dma.sv) -F $(abspath $(SIM_MACROS_F)) \
+                    $(abspath formal/lrx_dma_formal.sv formal/tb_lrx_dma_formal.sv)
+
+define formal_sva_run
+	cd $(FORMAL_SVA_DIR) && $(POPPY) sim $(2) --top $(3) --seed 1 > $(1).log 2>&1; status=$$?; \
+	  cat $(1).log; \
+	  if [ $$status -ne 0 ] || ! grep -q '^PASS' $(1).log || grep -q '^ERROR' $(1).log; then \
+	    echo "formal-sva: $(1) FAILED" >&2; exit 1; fi
+endef
+
 formal-sva:
 	@mkdir -p $(FORMAL_SVA_DIR)
 	cd $(FORMAL_SVA_DIR) && $(POPPY) sim $(abspath rtl/common/lrx_fifo.sv) \
 	  $(abspath formal/lrx_fifo_formal.sv) $(abspath formal/tb_lrx_fifo_formal.sv) \
 	  --top tb_lrx_fifo_formal --seed 1 > fifo.log 2>&1; status=$$?; cat fifo.log; \
 	  if [ $$status -ne 0 ] || ! grep -q '^PASS' fifo.log; then echo "formal-sva: FAILED" >&2; exit 1; fi
+	$(call formal_sva_run,job_queue,$(FORMAL_SVA_JOB_QUEUE),tb_lrx_job_queue_formal)
+	$(call formal_sva_run,dma_axi,$(FORMAL_SVA_DMA_AXI),tb_lrx_dma_axi_formal)
+	$(call formal_sva_run,dma,$(FORMAL_SVA_DMA),tb_lrx_dma_formal)
