@@ -29,7 +29,7 @@ Results
 =======
 
 Every job uses the ``smtbmc`` engine with Bitwuzla. The times are wall-clock
-times of one ``make -k formal`` on the eight-core build machine, about 8 minutes
+times of one ``make -k formal`` on the eight-core build machine, about 9 minutes
 in total.
 
 ========================  ===========================  =============  =====  ========  ======
@@ -41,7 +41,8 @@ Job                       Unit and size                Kind           Depth  Res
 ``lrx_dma_axi``           DMA issue, write, response   full           2      pass      5 s
 ``lrx_dma_axi_cover``     same                         cover          23     reached   13 s
 ``lrx_dma``               ``lrx_dma``, channels 0, 1   bounded        20     pass      162 s
-``lrx_dma_reuse``         ``lrx_dma``, channel 0       bounded        28     pass      108 s
+``lrx_dma_reuse``         ``lrx_dma``, channel 0       bounded        26     pass      76 s
+``lrx_dma_rings``         ``lrx_dma``, channel 0       bounded        22     pass      108 s
 ``lrx_dma_cover``         same as ``lrx_dma_reuse``    cover          20     reached   31 s
 ``lrx_dma_ring_reset``    ``lrx_dma``, register host   bounded        12     **fail**  15 s
 ========================  ===========================  =============  =====  ========  ======
@@ -181,7 +182,7 @@ AXI rules                  The checks of the previous section, on the whole unit
                            (W payload stability is checked on WLAST only)
 =========================  ===========================================================
 
-``make formal`` runs two configurations, because the depth that fits in the
+``make formal`` runs three configurations, because the depth that fits in the
 time budget depends on how much of the environment is free.
 
 =================  ==============================  =====================================
@@ -193,14 +194,17 @@ Job                Configuration                   What the depth covers
 ``lrx_dma_reuse``  Tokens on channel 0, one-slot   A record completed, its slot freed
                    ring, slave always ready and    by the host and written again by the
                    answering at once               next record (reached by cycle 18)
+``lrx_dma_rings``  As ``lrx_dma_reuse``, with      The same, for every ring base and
+                   free ring bases and sizes       size, and ring writes with new
+                                                   settings between records
 =================  ==============================  =====================================
 
 The cover job ``lrx_dma_cover`` shows the reuse configuration reaching a
 completed record at cycle 12, a write into a slot on the second pass around the
 ring at cycle 18 and a frame dropped for a full ring at cycle 3. The other 14 or
-15 channels stay at their reset state in both jobs. A run with free ring bases
-and sizes reached only 13 cycles in three minutes, so random bases and sizes are
-left to the simulation twin, which drives all 16 channels.
+15 channels stay at their reset state in these jobs. Free ring settings with two
+channels reached only 13 cycles in three minutes, so that mix is left to the
+simulation twin, which drives all 16 channels with random bases and sizes.
 
 An unbounded proof was tried with the ABC PDR engine on the two-channel model
 and had not finished after five minutes, so it is not part of ``make

@@ -4,7 +4,7 @@ bmc
 [options]
 vcd_sim on
 bmc: mode bmc
-bmc: depth 28
+bmc: depth 26
 
 [engines]
 smtbmc bitwuzla
