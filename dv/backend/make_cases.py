@@ -361,6 +361,20 @@ def scenario_load(fields, plan):
     plan.tail = int(fields["tail"])
 
 
+# The timing unit tracks its estimate from symbol to symbol, so a symbol
+# centred near a sample can move to either neighbouring base. The latency
+# measurement needs to know which sample completes the last symbol's support,
+# so measured frames keep their symbol centres 0.2 sample or more off the grid.
+GRID_MARGIN = 0.2
+
+
+def swept_delay(index, count):
+    """Timing phase 'index' of 'count' (a multiple of 4), spread over the four samples of a symbol."""
+    per_sample = max(count // SPS, 1)
+    sample, step = divmod(index, per_sample)
+    return (sample + GRID_MARGIN + (1 - 2 * GRID_MARGIN) * (step + 0.5) / per_sample) / SPS
+
+
 def scenario_latency_alone(fields, plan):
     es_n0 = float(fields["es_n0"])
     plan.enable = 1
@@ -371,7 +385,8 @@ def scenario_latency_alone(fields, plan):
     slot = int(fields["lead"])
     for length, phases in zip(parse_list(fields["lengths"]), parse_list(fields["phases"])):
         for phase in range(phases):
-            burst = plan.add_frame(0, slot, length, es_n0, delay=phase / phases, errors=errors, group="one")
+            burst = plan.add_frame(0, slot, length, es_n0, delay=swept_delay(phase, phases), errors=errors,
+                                   group="one")
             slot += burst["count"] + gap
     plan.tail = int(fields["tail"])
 
@@ -415,7 +430,7 @@ def scenario_latency_loaded(fields, plan):
         for index in range(other_frames):
             plan.add_frame(channel, base + other_period * index, fg.LENGTH_MAX, es_n0, errors=errors, group="other")
     for index, slot in enumerate(measured):
-        burst = plan.add_frame(0, slot, fg.RS_K, es_n0, delay=index / phases, errors=errors, group="one")
+        burst = plan.add_frame(0, slot, fg.RS_K, es_n0, delay=swept_delay(index, phases), errors=errors, group="one")
         assert burst["count"] == 714
     plan.tail = int(fields["tail"])
 
@@ -429,9 +444,13 @@ def scenario_latency_all16(fields, plan):
     gap = int(fields["gap"])
     slot = int(fields["lead"])
     for round_index in range(int(fields["rounds"])):
+        # every channel's last symbol completes its support with the same sample
         length = lengths[round_index % len(lengths)]
+        sample = int(plan.rng.integers(0, SPS))
         for channel in range(NUM_CHANNELS):
-            burst = plan.add_frame(channel, slot, length, es_n0, errors=errors, group=f"round{round_index}")
+            delay = (sample + float(plan.rng.uniform(GRID_MARGIN, 1 - GRID_MARGIN))) / SPS
+            burst = plan.add_frame(channel, slot, length, es_n0, delay=delay, errors=errors,
+                                   group=f"round{round_index}")
         slot += burst["count"] + gap
     plan.tail = int(fields["tail"])
 

@@ -533,23 +533,37 @@ void Testbench::check_record(Record &record) {
   timing_errors_.push_back((centre - burst->centre(19)) / kSamplesPerSymbol);
   frequency_errors_.push_back(record.frequency * 10500.0 / 65536.0 - burst->offset_hz);
 
-  // Latency from the matched filter's last support sample of the last symbol
-  if (burst->group == "one" || burst->group == "other" || burst->group.rfind("round", 0) == 0) {
-    const int last_base = symbol_base(burst->centre(burst->symbols - 1), record.timing);
-    Latency latency;
-    latency.burst = burst->id;
-    latency.channel = channel;
-    latency.delay = burst->delay;
-    latency.length = burst->length;
-    latency.timing = record.timing;
-    latency.base = last_base;
-    latency.centre = burst->centre(burst->symbols - 1);
-    latency.start = sample_cycle(channel, last_base + 2) + kMatchedFilterLatency;
-    const int header_base = symbol_base(burst->centre(33), record.timing);
-    latency.lock = (long long)record.lock_cycle -
-                   (long long)(sample_cycle(channel, header_base + 2) + kMatchedFilterLatency);
-    latency.end = record.header_cycle;
-    latencies_.push_back(latency);
+  // Latency from the matched filter's last support sample of the last symbol.
+  // The estimate is tracked from symbol to symbol, so we place the last symbol
+  // by its true centre, which the scenario keeps 0.2 sample or more off the
+  // sample grid, and check that the record's estimate does not cross the grid.
+  const bool measured = burst->group == "one" || burst->group.rfind("round", 0) == 0;
+  if (measured || burst->group == "other") {
+    const double last_centre = burst->centre(burst->symbols - 1);
+    const double fraction = last_centre - std::floor(last_centre);
+    const double estimate_error = centre - burst->centre(19);
+    const bool placed = fraction >= 0.1 && fraction <= 0.9 &&
+                        std::floor(last_centre + estimate_error) == std::floor(last_centre);
+    if (measured && !placed)
+      error("channel %d burst %d: last symbol at sample fraction %.3f, estimate %.3f samples off, cannot place it",
+            channel, burst->id, fraction, estimate_error);
+    if (placed) {
+      const int last_base = int(std::floor(last_centre));
+      const int header_base = int(std::floor(burst->centre(33)));
+      Latency latency;
+      latency.burst = burst->id;
+      latency.channel = channel;
+      latency.delay = burst->delay;
+      latency.length = burst->length;
+      latency.timing = record.timing;
+      latency.base = last_base;
+      latency.centre = last_centre;
+      latency.start = sample_cycle(channel, last_base + 2) + kMatchedFilterLatency;
+      latency.end = record.header_cycle;
+      latency.lock = (long long)record.lock_cycle -
+                     (long long)(sample_cycle(channel, header_base + 2) + kMatchedFilterLatency);
+      latencies_.push_back(latency);
+    }
   }
 }
 
@@ -828,8 +842,8 @@ void Testbench::report_load() {
 void Testbench::report_latency() {
   const long long budget_one = scenario_.integer("budget_one");
   const long long budget_all = scenario_.integer("budget_all");
-  std::printf("latency: matched filter's last support sample of the last symbol (boundary valid of period base+2 "
-              "plus %d cycles) to the header write response\n",
+  std::printf("latency: matched filter's last support sample of the last symbol (boundary valid of period "
+              "floor(centre)+2 plus %d cycles) to the header write response\n",
               kMatchedFilterLatency);
   if (latency_mode_ == "alone" || latency_mode_ == "loaded") {
     long long worst = 0, worst_other = 0;
@@ -839,7 +853,7 @@ void Testbench::report_latency() {
         continue;
       }
       std::printf("  channel %d length %4d timing phase %.4f symbol (last centre %.3f, estimate 0x%04x, base %d, "
-                  "lock %lld cycles after its header's last sample): %lld cycles\n",
+                  "lock %lld cycles after the header's last support sample): %lld cycles\n",
                   latency.channel, latency.length, latency.delay, latency.centre, latency.timing, latency.base,
                   latency.lock, latency.cycles());
       worst = std::max(worst, latency.cycles());
