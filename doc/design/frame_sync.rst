@@ -168,22 +168,46 @@ and ``- 1`` otherwise. Both are invariant under the sector correction, so
 they are taken from the decisions as they arrive. Each channel keeps the
 reliability and ``up`` of its last 13 decisions next to the phase history.
 
-A tree picks the two least reliable of the 14 header symbols, ordered by
-reliability and then by position (the newer symbol first on a tie), over
-five pipeline stages that run beside the correlator. At the check four header
-variants are evaluated in parallel: as decided, with the weakest symbol
-replaced, with the second weakest replaced, and with both replaced. The
-header passes when the first variant passes. Otherwise it passes when at
-least one of the three retries passes and every passing retry reads the same
-40 header bits (the second choice of the newest symbol may change only its
-payload bits). The lock then uses the first passing retry in the order
-weakest, second weakest, both, including its two payload bits.
+The four least reliable of the 14 header symbols are picked by the key
+(reliability, position), smallest first, where position 0 is the newest
+symbol (the decision that completes the header) and position 13 the oldest.
+A tie in reliability therefore goes to the newer symbol. Pick 0 is the
+weakest, pick 3 the fourth weakest. For example, with reliabilities 6, 6, 6,
+6, 6 at positions 0, 2, 5, 8 and 11 and every other symbol above 6, the picks
+are positions 0, 2, 5 and 8, and position 11 is left as decided.
 
-The retry costs false locks. A false candidate passes one CRC check with a
+The picks are found by a merge tree over five pipeline stages that run beside
+the correlator. The first stage registers the 14 keys as 16 lists of four,
+with the absent leaves 14 and 15 and the unused places holding a key above
+every reliability. Each of the four following stages merges pairs of lists,
+the left list always holding the lower positions. In a merge, entry ``i`` of
+the left list takes place ``i`` plus the number of right entries with a key
+strictly below its own, and entry ``j`` of the right list takes place ``j``
+plus the number of left entries with a key at or below its own. Places 0 to
+3 are kept. This is one row of 16 key comparisons and a one-hot select per
+merge.
+
+At the check the header is read in 16 variants in parallel. Variant ``v``
+(0 to 15) has pick ``j`` replaced by its second choice when bit ``j`` of
+``v`` is set, so variant 0 is the header as decided, variant 1 changes the
+weakest symbol and variant 15 all four. Each variant is corrected with the
+candidate's ``k`` and checked like the decided header. The header passes
+when variant 0 passes. Otherwise it passes when at least one of variants 1
+to 15 passes and every passing one reads the same 40 header bits. Two
+variants can read the same header only when they differ in the newest symbol
+alone and its second choice changes only its two payload bits. The lock then
+uses the passing variant with the lowest index, including its two payload
+bits. In that case the newest symbol keeps its decided payload bits, which
+is the likelier choice, and a wrong one is left to the Reed-Solomon decoder.
+
+The retry costs false locks. A false candidate passes one check with a
 probability of ``2**-16`` times the share of valid lengths (2,000 of 4,096),
-about 7.5e-6. With up to three more headers checked, this rises to about
-3e-5 per false candidate, four times as much. The record of a false lock is
-still checked by the Reed-Solomon decoder.
+about 7.5e-6. With 16 headers checked in place of one, this rises to about
+``16 * 2**-16 * 2000 / 4096``, or 1.2e-4 per false candidate. A frame that
+locks falsely is bounded by its length field like any other. Its payload is
+random symbols, so the Reed-Solomon decoder fails its codewords, which the
+payload unit marks in the record's failed codeword map, and the channel searches again after the
+frame's last bit.
 
 Lock and payload
 ================
@@ -301,7 +325,7 @@ uses the result only if the candidate is due. The check stage sees the
 history and the queue head as the decision in the control stage will leave
 them: when that decision is of the same channel, its bits are shifted into
 the history, and if its own candidate is due, the next queue entry is taken.
-This keeps the four CRC checks out of the control stage, which updates the
+This keeps the 16 header checks out of the control stage, which updates the
 channel state and computes the payload bit count of a lock from the length
 that the check stage has registered.
 
@@ -337,7 +361,7 @@ Assertions
 * A ring write never waits while a second period arrives.
 * A time stamp read is within 200 periods of the newest period written.
 * ``FRAME_BITS`` tokens carry 1 to 3 bits.
-* The two symbols picked for the retry are different.
+* The four symbols picked for the retry are different header symbols.
 * The CORDIC result belongs to the decision that left the control stage 12
   cycles before it.
 * The angle of a candidate has been written before its check.

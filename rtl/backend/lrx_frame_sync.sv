@@ -41,10 +41,12 @@ module lrx_frame_sync
   localparam int HEADER_SYMBOLS = (HEADER_BITS + 2) / 3;
   localparam int HISTORY_W = 3 * (HEADER_SYMBOLS - 1);
   localparam int QUEUE_DEPTH = 4;
-  localparam int HEADER_VARIANTS = 4;
+  localparam int RETRY_SYMBOLS = 4;
+  localparam int HEADER_VARIANTS = 2 ** RETRY_SYMBOLS;
   localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int INDEX_W = 4;
+  localparam int POSITIONS = 2 ** INDEX_W;
   localparam int PAYLOAD_BITS_W = 15;
   localparam int CODED_W = PAYLOAD_BITS_W - 3;
   localparam int CODEWORDS_W = 4;
@@ -136,13 +138,11 @@ module lrx_frame_sync
   logic [INDEX_W-1:0] index_nxt;
   logic [SEARCH_LEN_W-1:0] search_step;
   logic due;
-  logic [3:0] weak_first;
-  logic weak_first_up;
-  logic [3:0] weak_second;
-  logic weak_second_up;
+  logic [RETRY_SYMBOLS-1:0][3:0] weak_position;
+  logic [RETRY_SYMBOLS-1:0] weak_up;
   logic [HEADER_SYMBOLS-1:0][2:0] symbols;
-  logic [2:0] first_sector;
-  logic [2:0] second_sector;
+  logic [POSITIONS-1:0][2:0] symbols_padded;
+  logic [RETRY_SYMBOLS-1:0][2:0] second_choice;
   logic [HEADER_SYMBOLS-1:0][2:0] variant_symbols[HEADER_VARIANTS];
   logic [HEADER_VARIANTS-1:0] variant_pass;
   logic [HEADER_BITS-1:0] variant_header[HEADER_VARIANTS];
@@ -150,12 +150,10 @@ module lrx_frame_sync
   logic [TYPE_W-1:0] variant_type[HEADER_VARIANTS];
   logic [SEQ_W-1:0] variant_sequence[HEADER_VARIANTS];
   logic [1:0] variant_first_bits[HEADER_VARIANTS];
-  logic [HEADER_VARIANTS-2:0] retry_passes;
+  logic [RETRY_SYMBOLS-1:0] header_change;
+  logic retry_conflict;
   logic retry_unique;
-  logic header_equal_12;
-  logic header_equal_13;
-  logic header_equal_23;
-  logic [1:0] chosen;
+  logic [RETRY_SYMBOLS-1:0] chosen;
   logic header_pass;
   logic [LENGTH_W-1:0] header_length;
   logic [TYPE_W-1:0] header_type;
@@ -238,31 +236,30 @@ module lrx_frame_sync
   end
 
   lrx_frame_sync_correlator #(
-      .SLOT_W(QUEUE_PTR_W)
+      .SLOT_W       (QUEUE_PTR_W),
+      .RETRY_SYMBOLS(RETRY_SYMBOLS)
   ) u_correlator (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_hold          (hold),
-      .i_enable        (i_enable),
-      .i_threshold     (i_sync_threshold),
-      .i_valid         (in_valid_r),
-      .i_decision      (in_decision_r),
-      .o_valid         (check_valid),
-      .o_decision      (check_decision),
-      .o_candidate     (check_candidate),
-      .o_weak_first    (weak_first),
-      .o_weak_first_up (weak_first_up),
-      .o_weak_second   (weak_second),
-      .o_weak_second_up(weak_second_up),
-      .i_mark_valid    (control_valid_r),
-      .i_mark_channel  (channel),
-      .i_angle_wanted  (active && push),
-      .i_angle_slot    (tail),
-      .o_angle_valid   (angle_valid),
-      .o_angle_channel (angle_channel),
-      .o_angle_slot    (angle_slot),
-      .o_sectors       (angle_sectors),
-      .o_frequency     (angle_frequency)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_hold         (hold),
+      .i_enable       (i_enable),
+      .i_threshold    (i_sync_threshold),
+      .i_valid        (in_valid_r),
+      .i_decision     (in_decision_r),
+      .o_valid        (check_valid),
+      .o_decision     (check_decision),
+      .o_candidate    (check_candidate),
+      .o_weak_position(weak_position),
+      .o_weak_up      (weak_up),
+      .i_mark_valid   (control_valid_r),
+      .i_mark_channel (channel),
+      .i_angle_wanted (active && push),
+      .i_angle_slot   (tail),
+      .o_angle_valid  (angle_valid),
+      .o_angle_channel(angle_channel),
+      .o_angle_slot   (angle_slot),
+      .o_sectors      (angle_sectors),
+      .o_frequency    (angle_frequency)
   );
 
   // Header check of the candidate at the head of the queue, as the decision
@@ -280,21 +277,28 @@ module lrx_frame_sync
   assign check_sectors = check_pop ? queue_r[check_channel][check_next_slot].sectors :
       queue_r[check_channel][check_head_slot].sectors;
 
-  // Header variants: as decided, and with the weakest, the second weakest or
-  // both symbols replaced by their second choice
+  // Header variants: variant v has weak symbol j at its second choice when
+  // bit j of v is set, so variant 0 is the header as decided
   assign symbols = {check_history, check_decision.bits};
 
-  assign first_sector = GRAY_TO_SECTOR[symbols[weak_first]] + (weak_first_up ? 3'd1 : 3'd7);
-  assign second_sector = GRAY_TO_SECTOR[symbols[weak_second]] + (weak_second_up ? 3'd1 : 3'd7);
+  // The picks index a padded copy, so the read stays in range for every
+  // position code
+  assign symbols_padded = {{(POSITIONS - HEADER_SYMBOLS) {3'b000}}, symbols};
+
+  for (genvar pick = 0; pick < RETRY_SYMBOLS; pick++) begin : gen_second_choice
+    assign second_choice[pick] = SECTOR_TO_GRAY[GRAY_TO_SECTOR[symbols_padded[weak_position[pick]]] +
+        (weak_up[pick] ? 3'd1 : 3'd7)];
+  end
 
   always_comb begin
     for (int variant = 0; variant < HEADER_VARIANTS; variant++) begin
       variant_symbols[variant] = symbols;
+      for (int pick = 0; pick < RETRY_SYMBOLS; pick++) begin
+        if (variant[pick]) begin
+          variant_symbols[variant][weak_position[pick]] = second_choice[pick];
+        end
+      end
     end
-    variant_symbols[1][weak_first]  = SECTOR_TO_GRAY[first_sector];
-    variant_symbols[2][weak_second] = SECTOR_TO_GRAY[second_sector];
-    variant_symbols[3][weak_first]  = SECTOR_TO_GRAY[first_sector];
-    variant_symbols[3][weak_second] = SECTOR_TO_GRAY[second_sector];
   end
 
   for (genvar variant = 0; variant < HEADER_VARIANTS; variant++) begin : gen_header
@@ -312,24 +316,37 @@ module lrx_frame_sync
     );
   end
 
-  // A retry is taken only when every passing variant reads the same header,
-  // because a second choice may change only payload bits of the newest symbol
-  assign retry_passes = variant_pass[HEADER_VARIANTS-1:1];
-  assign header_equal_12 = variant_header[1] == variant_header[2];
-  assign header_equal_13 = variant_header[1] == variant_header[3];
-  assign header_equal_23 = variant_header[2] == variant_header[3];
-  assign retry_unique = |retry_passes &&
-      (!retry_passes[0] || !retry_passes[1] || header_equal_12) &&
-      (!retry_passes[0] || !retry_passes[2] || header_equal_13) &&
-      (!retry_passes[1] || !retry_passes[2] || header_equal_23);
-  assign header_pass = variant_pass[0] || retry_unique;
+  // A retry is taken only when every passing retry reads the same 40 header
+  // bits. The picks are different symbols, so two variants read the same
+  // header exactly when every pick in which they differ leaves the header
+  // alone on its own, which only a pick of the newest symbol can do. This
+  // stands in for comparing every pair of headers.
+  for (genvar pick = 0; pick < RETRY_SYMBOLS; pick++) begin : gen_header_change
+    assign header_change[pick] = variant_header[2**pick] != variant_header[0];
+  end
 
+  always_comb begin
+    retry_conflict = 1'b0;
+    for (int first = 1; first < HEADER_VARIANTS; first++) begin
+      for (int other = first + 1; other < HEADER_VARIANTS; other++) begin
+        if (variant_pass[first] && variant_pass[other] &&
+            |(RETRY_SYMBOLS'(first ^ other) & header_change)) begin
+          retry_conflict = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign retry_unique = |variant_pass[HEADER_VARIANTS-1:1] && !retry_conflict;
+  assign header_pass  = variant_pass[0] || retry_unique;
+
+  // The first passing variant in index order supplies the fields
   always_comb begin
     chosen = '0;
     if (!variant_pass[0]) begin
       for (int variant = HEADER_VARIANTS - 1; variant > 0; variant--) begin
         if (variant_pass[variant]) begin
-          chosen = 2'(variant);
+          chosen = RETRY_SYMBOLS'(variant);
         end
       end
     end
@@ -731,9 +748,28 @@ module lrx_frame_sync
     end
   end
 
+  logic weak_distinct;
+  logic weak_in_header;
+
+  always_comb begin
+    weak_distinct  = 1'b1;
+    weak_in_header = 1'b1;
+    for (int pick = 0; pick < RETRY_SYMBOLS; pick++) begin
+      if (weak_position[pick] >= 4'(HEADER_SYMBOLS)) begin
+        weak_in_header = 1'b0;
+      end
+      for (int other = pick + 1; other < RETRY_SYMBOLS; other++) begin
+        if (weak_position[pick] == weak_position[other]) begin
+          weak_distinct = 1'b0;
+        end
+      end
+    end
+  end
+
   weakest_distinct_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_valid |-> weak_first != weak_second)
-  else $error("lrx_frame_sync: the same symbol picked twice for the retry");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   check_valid |-> weak_distinct && weak_in_header)
+  else $error("lrx_frame_sync: a symbol outside the header or picked twice for the retry");
 
   // The header was checked on the history and queue head that the control
   // stage sees

@@ -10,31 +10,30 @@
 module lrx_frame_sync_correlator
   import lrx_pkg::*;
 #(
-    parameter int SLOT_W = 2
+    parameter int SLOT_W = 2,
+    parameter int RETRY_SYMBOLS = 4
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_hold,
-    input  chan_mask_t                  i_enable,
-    input  logic       [SYNC_MAG_W-1:0] i_threshold,
-    input  logic                        i_valid,
-    input  decision_t                   i_decision,
-    output logic                        o_valid,
-    output decision_t                   o_decision,
-    output logic                        o_candidate,
-    output logic       [           3:0] o_weak_first,
-    output logic                        o_weak_first_up,
-    output logic       [           3:0] o_weak_second,
-    output logic                        o_weak_second_up,
-    input  logic                        i_mark_valid,
-    input  chan_t                       i_mark_channel,
-    input  logic                        i_angle_wanted,
-    input  logic       [    SLOT_W-1:0] i_angle_slot,
-    output logic                        o_angle_valid,
-    output chan_t                       o_angle_channel,
-    output logic       [    SLOT_W-1:0] o_angle_slot,
-    output logic       [           2:0] o_sectors,
-    output angle_t                      o_frequency
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic                                i_hold,
+    input  chan_mask_t                          i_enable,
+    input  logic       [   SYNC_MAG_W-1:0]      i_threshold,
+    input  logic                                i_valid,
+    input  decision_t                           i_decision,
+    output logic                                o_valid,
+    output decision_t                           o_decision,
+    output logic                                o_candidate,
+    output logic       [RETRY_SYMBOLS-1:0][3:0] o_weak_position,
+    output logic       [RETRY_SYMBOLS-1:0]      o_weak_up,
+    input  logic                                i_mark_valid,
+    input  chan_t                               i_mark_channel,
+    input  logic                                i_angle_wanted,
+    input  logic       [       SLOT_W-1:0]      i_angle_slot,
+    output logic                                o_angle_valid,
+    output chan_t                               o_angle_channel,
+    output logic       [       SLOT_W-1:0]      o_angle_slot,
+    output logic       [              2:0]      o_sectors,
+    output angle_t                              o_frequency
 );
 
   import lrx_tables_pkg::SYNC_WORD;
@@ -69,10 +68,8 @@ module lrx_frame_sync_correlator
   localparam int ANGLE_DELAY = SUM_STAGE + CORDIC_LATENCY - CONTROL_STAGE;
 
   typedef struct packed {
-    logic [3:0] first;
-    logic       first_up;
-    logic [3:0] second;
-    logic       second_up;
+    logic [RETRY_SYMBOLS-1:0][3:0] position;
+    logic [RETRY_SYMBOLS-1:0]      up;
   } pick_t;
 
   typedef struct packed {
@@ -243,16 +240,15 @@ module lrx_frame_sync_correlator
 
   lrx_frame_sync_weakest #(
       .SYMBOLS      (HEADER_SYMBOLS),
+      .PICKS        (RETRY_SYMBOLS),
       .RELIABILITY_W(RELIABILITY_W)
   ) u_weakest (
       .i_clk        (i_clk),
       .i_hold       (i_hold),
       .i_reliability(window_reliability),
       .i_up         (window_up),
-      .o_first      (weakest.first),
-      .o_first_up   (weakest.first_up),
-      .o_second     (weakest.second),
-      .o_second_up  (weakest.second_up)
+      .o_position   (weakest.position),
+      .o_up         (weakest.up)
   );
 
   // Terms: phases rotated back by the sync word
@@ -388,19 +384,17 @@ module lrx_frame_sync_correlator
     end
   end
 
-  assign o_valid          = delay_valid_r[DELAY_STAGES-1];
-  assign out_tag          = delay_tag_r[DELAY_STAGES-1];
-  assign o_decision       = out_tag.decision;
-  assign o_candidate      = out_tag.candidate;
-  assign o_weak_first     = out_tag.weakest.first;
-  assign o_weak_first_up  = out_tag.weakest.first_up;
-  assign o_weak_second    = out_tag.weakest.second;
-  assign o_weak_second_up = out_tag.weakest.second_up;
+  assign o_valid         = delay_valid_r[DELAY_STAGES-1];
+  assign out_tag         = delay_tag_r[DELAY_STAGES-1];
+  assign o_decision      = out_tag.decision;
+  assign o_candidate     = out_tag.candidate;
+  assign o_weak_position = out_tag.weakest.position;
+  assign o_weak_up       = out_tag.weakest.up;
 
   // Angle of the correlation, straight from the sum
-  assign cordic_x         = CORDIC_W'(sum_x_r) <<< CORDIC_SHIFT;
-  assign cordic_y         = CORDIC_W'(sum_y_r) <<< CORDIC_SHIFT;
-  assign cordic_tag       = '{channel: sum_decision_r.channel, frequency: sum_decision_r.frequency};
+  assign cordic_x        = CORDIC_W'(sum_x_r) <<< CORDIC_SHIFT;
+  assign cordic_y        = CORDIC_W'(sum_y_r) <<< CORDIC_SHIFT;
+  assign cordic_tag      = '{channel: sum_decision_r.channel, frequency: sum_decision_r.frequency};
 
   lrx_cordic #(
       .IN_W   (CORDIC_W),

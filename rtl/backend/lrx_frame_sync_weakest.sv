@@ -1,23 +1,26 @@
-// Finds the two least reliable of the 14 newest symbols for the header retry.
-// A tree of merges keeps the two smallest (reliability, position) pairs, one
-// tree level per stage. Ties go to the lower position, the newer symbol.
+// Finds the PICKS least reliable of the newest symbols for the header retry.
+// A tree of merges keeps the PICKS smallest (reliability, position) pairs in
+// order, one tree level per stage. Each merge places every entry by its rank
+// among both lists, so it is one row of comparators and a one-hot select. On
+// a tie the left list wins, which holds the lower positions, so ties go to
+// the newer symbol.
 
 module lrx_frame_sync_weakest #(
     parameter int SYMBOLS = 14,
+    parameter int PICKS = 4,
     parameter int RELIABILITY_W = 8
 ) (
     input  logic                                  i_clk,
     input  logic                                  i_hold,
     input  logic [SYMBOLS-1:0][RELIABILITY_W-1:0] i_reliability,
     input  logic [SYMBOLS-1:0]                    i_up,
-    output logic [        3:0]                    o_first,
-    output logic                                  o_first_up,
-    output logic [        3:0]                    o_second,
-    output logic                                  o_second_up
+    output logic [  PICKS-1:0][              3:0] o_position,
+    output logic [  PICKS-1:0]                    o_up
 );
 
   localparam int KEY_W = RELIABILITY_W + 1;
   localparam int POSITION_W = 4;
+  localparam int RANK_W = $clog2(2 * PICKS);
   localparam int LEVELS = $clog2(SYMBOLS);
   localparam int LEAVES = 2 ** LEVELS;
   localparam logic [KEY_W-1:0] NONE = '1;
@@ -28,40 +31,59 @@ module lrx_frame_sync_weakest #(
     logic                  up;
   } pick_t;
 
-  typedef struct packed {
-    pick_t first;
-    pick_t second;
-  } node_t;
+  typedef pick_t [PICKS-1:0] node_t;
 
   node_t level_r[LEVELS+1][LEAVES];
 
+  // Entry i of the left list has rank i plus the right entries strictly
+  // below it, entry j of the right list j plus the left entries at or below
   function automatic node_t merge(node_t left, node_t right);
     node_t result;
-    if (left.first.key <= right.first.key) begin
-      result.first  = left.first;
-      result.second = (left.second.key <= right.first.key) ? left.second : right.first;
-    end else begin
-      result.first  = right.first;
-      result.second = (left.first.key <= right.second.key) ? left.first : right.second;
+    logic [PICKS-1:0][PICKS-1:0] left_wins;
+    logic [RANK_W-1:0] left_rank[PICKS];
+    logic [RANK_W-1:0] right_rank[PICKS];
+    for (int i = 0; i < PICKS; i++) begin
+      for (int j = 0; j < PICKS; j++) begin
+        left_wins[i][j] = left[i].key <= right[j].key;
+      end
+    end
+    for (int i = 0; i < PICKS; i++) begin
+      left_rank[i]  = RANK_W'(i);
+      right_rank[i] = RANK_W'(i);
+      for (int j = 0; j < PICKS; j++) begin
+        left_rank[i]  = left_rank[i] + RANK_W'(!left_wins[i][j]);
+        right_rank[i] = right_rank[i] + RANK_W'(left_wins[j][i]);
+      end
+    end
+    result = '0;
+    for (int rank = 0; rank < PICKS; rank++) begin
+      for (int i = 0; i < PICKS; i++) begin
+        if (left_rank[i] == RANK_W'(rank)) begin
+          result[rank] = result[rank] | left[i];
+        end
+        if (right_rank[i] == RANK_W'(rank)) begin
+          result[rank] = result[rank] | right[i];
+        end
+      end
     end
     return result;
   endfunction
 
-  // Leaves, absent ones never win
+  // Leaves, absent symbols never win
   always_ff @(posedge i_clk) begin
     if (!i_hold) begin
       for (int leaf = 0; leaf < LEAVES; leaf++) begin
-        level_r[0][leaf].second.key <= NONE;
-        level_r[0][leaf].second.position <= '0;
-        level_r[0][leaf].second.up <= 1'b0;
+        for (int pick = 1; pick < PICKS; pick++) begin
+          level_r[0][leaf][pick] <= '{key: NONE, position: '0, up: 1'b0};
+        end
         if (leaf < SYMBOLS) begin
-          level_r[0][leaf].first.key <= KEY_W'(i_reliability[leaf]);
-          level_r[0][leaf].first.position <= POSITION_W'(leaf);
-          level_r[0][leaf].first.up <= i_up[leaf];
+          level_r[0][leaf][0] <= '{
+              key: KEY_W'(i_reliability[leaf]),
+              position: POSITION_W'(leaf),
+              up: i_up[leaf]
+          };
         end else begin
-          level_r[0][leaf].first.key <= NONE;
-          level_r[0][leaf].first.position <= '0;
-          level_r[0][leaf].first.up <= 1'b0;
+          level_r[0][leaf][0] <= '{key: NONE, position: '0, up: 1'b0};
         end
       end
     end
@@ -78,10 +100,13 @@ module lrx_frame_sync_weakest #(
     end
   end
 
-  assign o_first     = level_r[LEVELS][0].first.position;
-  assign o_first_up  = level_r[LEVELS][0].first.up;
-  assign o_second    = level_r[LEVELS][0].second.position;
-  assign o_second_up = level_r[LEVELS][0].second.up;
+  for (genvar pick = 0; pick < PICKS; pick++) begin : gen_pick
+    assign o_position[pick] = level_r[LEVELS][0][pick].position;
+    assign o_up[pick]       = level_r[LEVELS][0][pick].up;
+  end
 
+  if (PICKS > SYMBOLS || SYMBOLS > 2 ** POSITION_W) begin : gen_size_error
+    $error("lrx_frame_sync_weakest: PICKS or SYMBOLS out of range");
+  end
 
 endmodule

@@ -73,6 +73,9 @@ inline uint16_t crc16_bits(const int *bits, int count) {
 class FrameSyncModel {
  public:
   static constexpr int kChannels = 16;
+  // The weakest header symbols tried at their second choice, in every subset
+  static constexpr int kRetrySymbols = 4;
+  static constexpr int kVariants = 1 << kRetrySymbols;
 
   FrameSyncModel() {
     for (int t = 0; t < 64; t++) {
@@ -128,6 +131,8 @@ class FrameSyncModel {
   }
 
   int retries_taken = 0;
+  // Headers rejected because two passing retries read different bits
+  int retries_ambiguous = 0;
   bool debug = false;
 
   void process(const FsDecision &d) {
@@ -190,14 +195,14 @@ class FrameSyncModel {
         std::stable_sort(order, order + 14, [&](int a, int b) {
           return reliability_at(s, d, a) < reliability_at(s, d, b);
         });
-        const int weakest[2] = {order[0], order[1]};
-        HeaderView variants[4];
-        for (int v = 0; v < 4; v++) {
+        int weakest[kRetrySymbols];
+        for (int w = 0; w < kRetrySymbols; w++) weakest[w] = order[w];
+        HeaderView variants[kVariants];
+        for (int v = 0; v < kVariants; v++) {
           int symbols[14];
           for (int m = 0; m < 14; m++) symbols[m] = raw[m];
-          for (int w = 0; w < 2; w++) {
-            const bool replace = (v == 1 && w == 0) || (v == 2 && w == 1) || v == 3;
-            if (!replace) continue;
+          for (int w = 0; w < kRetrySymbols; w++) {
+            if (!((v >> w) & 1)) continue;
             const int position = weakest[w];
             const int m = 13 - position;
             const int step = up_at(s, d, position) ? 1 : 7;
@@ -209,7 +214,7 @@ class FrameSyncModel {
         bool retry_pass = false;
         bool retry_same = true;
         int first_pass = 0;
-        for (int v = 1; v < 4; v++) {
+        for (int v = 1; v < kVariants; v++) {
           if (!variants[v].pass) continue;
           if (!retry_pass) {
             retry_pass = true;
@@ -219,17 +224,14 @@ class FrameSyncModel {
           }
         }
         const bool pass = variants[0].pass || (retry_pass && retry_same);
-        int chosen = 0;
-        if (!variants[0].pass) {
-          for (int v = 3; v >= 1; v--)
-            if (variants[v].pass) chosen = v;
-        }
+        if (retry_pass && !retry_same) retries_ambiguous++;
+        const int chosen = variants[0].pass ? 0 : first_pass;
         if (pass && chosen != 0) retries_taken++;
         if (debug && !pass) {
-          std::printf("model check fail ch %d: passes %d %d %d %d weakest %d(%d) %d(%d) rel", d.channel,
-                      variants[0].pass, variants[1].pass, variants[2].pass, variants[3].pass,
-                      weakest[0], reliability_at(s, d, weakest[0]), weakest[1],
-                      reliability_at(s, d, weakest[1]));
+          std::printf("model check fail ch %d: pass %d weakest", d.channel, variants[0].pass);
+          for (int w = 0; w < kRetrySymbols; w++)
+            std::printf(" %d(%d)", weakest[w], reliability_at(s, d, weakest[w]));
+          std::printf(" rel");
           for (int p = 0; p < 14; p++) std::printf(" %d", reliability_at(s, d, p));
           std::printf("\n");
         }

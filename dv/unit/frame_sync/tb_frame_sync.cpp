@@ -243,8 +243,8 @@ int main(int argc, char **argv) {
           case 6:  // no frame at all: search expiry and release
             add_noise_symbols(c, 80, offset, error, noise);
             break;
-          case 8:  // one or two weak header symbols on the wrong side of the edge
-            add_frame(c, pick_length(), false, offset, error, noise, -1, true, nullptr, uniform(1, 2));
+          case 8:  // one to four weak header symbols on the wrong side of the edge
+            add_frame(c, pick_length(), false, offset, error, noise, -1, true, nullptr, uniform(1, 4));
             add_noise_symbols(c, uniform(0, 90), offset, error, noise);
             break;
           case 7:  // maximum length frame at 600 Hz, estimate off by one sector

@@ -1,4 +1,5 @@
-// Frame sync directed tests: branch moves of the frequency estimate after the lock, burst starts during a search
+// Frame sync directed tests: branch moves of the frequency estimate after the lock, burst starts during a search,
+// header retries on the weakest symbols
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
@@ -120,6 +121,18 @@ class Bench {
     d.channel = channel;
     d.diff_phase = int(wrap_signed(sector * kSector + offset + uniform(-600, 600), 16));
     d.frequency = int(wrap_signed(estimate + uniform(-200, 200), 16));
+    d.bits = kSectorToGray[((d.diff_phase - d.frequency + 4096) & 0xFFFF) >> 13];
+    d.timing = uniform(0, 65535);
+    d.power = uniform(0, 65535);
+    return d;
+  }
+
+  // A decision whose corrected angle is exactly the true sector plus deviation
+  FsDecision detect_exact(int channel, int sector, int offset, int deviation) {
+    FsDecision d;
+    d.channel = channel;
+    d.diff_phase = int(wrap_signed(sector * kSector + offset + deviation, 16));
+    d.frequency = int(wrap_signed(offset, 16));
     d.bits = kSectorToGray[((d.diff_phase - d.frequency + 4096) & 0xFFFF) >> 13];
     d.timing = uniform(0, 65535);
     d.power = uniform(0, 65535);
@@ -504,6 +517,197 @@ void test_burst_start_full_queue(Bench &bench) {
   }
 }
 
+// Header symbols pushed close to a sector edge: decided one sector off when
+// error is set, else on the right side. Equal margins give equal reliabilities.
+struct WeakSymbol {
+  int symbol;  // header symbol, 0 sent first
+  int margin;  // distance from the edge, angle units
+  int side;    // +1 or -1
+  bool error;
+};
+
+int weak_deviation(const WeakSymbol &w) {
+  return w.error ? w.side * (4096 + w.margin) : w.side * (4096 - w.margin);
+}
+
+// Header bits of the decided header symbols with the given weak symbols moved
+// to the neighbour behind their nearer edge, straight from the frame format
+struct HeaderRead {
+  int bits[42];
+  bool pass;
+};
+
+HeaderRead read_weak_header(const Frame &f, const std::vector<WeakSymbol> &weak, unsigned moved) {
+  int sectors[14];
+  for (int m = 0; m < 14; m++) sectors[m] = f.sectors[kSyncEnd + m];
+  for (size_t j = 0; j < weak.size(); j++) {
+    const WeakSymbol &w = weak[j];
+    // Decided sector, then the second choice across the nearer edge
+    int decided = w.error ? sectors[w.symbol] + w.side : sectors[w.symbol];
+    if ((moved >> j) & 1) decided = w.error ? decided - w.side : decided + w.side;
+    sectors[w.symbol] = decided & 7;
+  }
+  HeaderRead r;
+  for (int m = 0; m < 14; m++) {
+    const int g = kSectorToGray[sectors[m]];
+    for (int b = 0; b < 3; b++) r.bits[3 * m + b] = (g >> (2 - b)) & 1;
+  }
+  int length = 0;
+  for (int b = 0; b < 12; b++) length = (length << 1) | r.bits[b];
+  int received = 0;
+  for (int b = 24; b < 40; b++) received = (received << 1) | r.bits[b];
+  r.pass = crc16_bits(r.bits, 24) == received && length >= 1 && length <= 2000;
+  return r;
+}
+
+struct RetryCase {
+  std::string name;
+  Frame frame;
+  std::vector<WeakSymbol> weak;
+  bool lock;
+};
+
+// Three and four wrong symbols among the four weakest, reliability ties, and a
+// header where two retries pass with different header bits
+void test_weak_retry(Bench &bench) {
+  std::vector<RetryCase> cases;
+  auto add = [&](const std::string &name, std::vector<WeakSymbol> weak, bool lock) {
+    RetryCase c;
+    c.name = name;
+    c.frame = bench.make_frame(bench.uniform(20, 120));
+    c.weak = weak;
+    c.lock = lock;
+    cases.push_back(c);
+  };
+  // Reliabilities 2, 5, 8, 11, a right symbol weakest
+  add("three errors behind a right symbol", {{3, 40, 1, false}, {0, 90, -1, true}, {9, 130, 1, true},
+      {13, 180, -1, true}}, true);
+  add("three errors, the fourth weakest right", {{12, 40, -1, true}, {5, 90, 1, true}, {1, 130, -1, true},
+      {7, 180, 1, false}}, true);
+  add("four errors", {{2, 40, 1, true}, {6, 90, -1, true}, {10, 130, 1, true}, {11, 180, -1, true}}, true);
+  add("four errors with the newest symbol", {{13, 60, 1, true}, {4, 100, -1, true}, {8, 150, 1, true},
+      {0, 200, -1, true}}, true);
+  // A fifth wrong symbol is out of reach
+  add("five errors", {{1, 40, 1, true}, {3, 90, -1, true}, {5, 130, 1, true}, {7, 180, -1, true},
+      {9, 220, 1, true}}, false);
+  // Five equal reliabilities, newest first: the four newest are taken
+  add("tie, errors on the four newest", {{13, 100, 1, true}, {11, 100, -1, true}, {8, 100, 1, true},
+      {5, 100, -1, true}, {2, 100, 1, false}}, true);
+  add("tie, errors on the four oldest", {{13, 100, 1, false}, {11, 100, -1, true}, {8, 100, 1, true},
+      {5, 100, -1, true}, {2, 100, 1, true}}, false);
+
+  // Two passing retries with different header bits, found by search
+  int trials = 0;
+  bool found = false;
+  while (!found && trials < 400000) {
+    RetryCase c;
+    c.name = "two retries with different headers";
+    c.frame = bench.make_frame(bench.uniform(20, 40));
+    for (int attempt = 0; attempt < 2000 && !found; attempt++, trials++) {
+      c.weak.clear();
+      bool used[14] = {};
+      for (int j = 0; j < 4; j++) {
+        int m;
+        do {
+          m = bench.uniform(0, 13);
+        } while (used[m]);
+        used[m] = true;
+        c.weak.push_back({m, 40 + 50 * j, bench.uniform(0, 1) ? 1 : -1, bench.uniform(0, 1) == 1});
+      }
+      if (read_weak_header(c.frame, c.weak, 0).pass) continue;
+      int first = -1;
+      bool differ = false;
+      for (unsigned v = 1; v < 16; v++) {
+        const HeaderRead r = read_weak_header(c.frame, c.weak, v);
+        if (!r.pass) continue;
+        if (first < 0) {
+          first = int(v);
+        } else {
+          const HeaderRead f = read_weak_header(c.frame, c.weak, unsigned(first));
+          if (!std::equal(r.bits, r.bits + 40, f.bits)) differ = true;
+        }
+      }
+      if (differ) {
+        c.lock = false;
+        cases.push_back(c);
+        found = true;
+      }
+    }
+  }
+  if (!found) bench.fail("no header with two different passing retries found");
+
+  // Every case must read as intended before the run
+  for (const RetryCase &c : cases) {
+    unsigned wrong = 0;
+    for (size_t j = 0; j < c.weak.size() && j < 4; j++)
+      if (c.weak[j].error) wrong |= 1u << j;
+    bool all_reachable = true;
+    for (size_t j = 4; j < c.weak.size(); j++)
+      if (c.weak[j].error) all_reachable = false;
+    if (c.lock && !(all_reachable && read_weak_header(c.frame, c.weak, wrong).pass))
+      bench.fail(c.name + ": the intended retry does not pass");
+  }
+
+  std::deque<Item> script[kChannels];
+  const int offset = 2000;
+  for (size_t n = 0; n < cases.size(); n++) {
+    const int c = int(n);
+    const RetryCase &r = cases[n];
+    script[c].push_back({bench.burst_start(c, bench.uniform(-32768, 32767))});
+    bench.noise(script[c], c, bench.uniform(3, 8), offset, offset);
+    for (size_t j = 0; j < r.frame.sectors.size(); j++) {
+      const int m = int(j) - kSyncEnd;
+      const WeakSymbol *weak = nullptr;
+      for (const WeakSymbol &w : r.weak)
+        if (w.symbol == m) weak = &w;
+      if (weak) {
+        script[c].push_back({bench.detect_exact(c, r.frame.sectors[j], offset, weak_deviation(*weak))});
+      } else {
+        script[c].push_back({bench.detect(c, r.frame.sectors[j], offset, offset)});
+      }
+    }
+    bench.noise(script[c], c, 70, offset, offset);
+  }
+
+  Outcome out;
+  int payload_only = 0;
+  bench.run("weak_retry", script, 320, 60, out);
+  if (out.tokens_checked == 0) bench.fail("no token checked");
+  for (size_t n = 0; n < cases.size(); n++) {
+    const int c = int(n);
+    const RetryCase &r = cases[n];
+    const std::vector<Assembled> got = assemble(out.tokens[c]);
+    if (r.lock) {
+      if (got.size() != 1) {
+        bench.fail(r.name + ": delivered " + std::to_string(got.size()) + " frames");
+        continue;
+      }
+      // A wrong newest symbol that differs only in its payload bits reads the
+      // same header either way, and the lock keeps the decided bits
+      Frame want = r.frame;
+      for (const WeakSymbol &w : r.weak) {
+        if (w.symbol != 13 || !w.error) continue;
+        const int sent = kSectorToGray[r.frame.sectors[kSyncEnd + 13]];
+        const int decided = kSectorToGray[(r.frame.sectors[kSyncEnd + 13] + w.side) & 7];
+        if (((sent ^ decided) & 4) == 0) {
+          want.payload[0] = (decided >> 1) & 1;
+          want.payload[1] = decided & 1;
+          payload_only++;
+        }
+      }
+      bench.check_frame(c, got[0], want, offset);
+      bench.check_events(c, out.events[c], {kLock, kRelease});
+    } else {
+      if (!got.empty()) bench.fail(r.name + ": locked");
+      if (std::find(out.events[c].begin(), out.events[c].end(), kCrcFailure) == out.events[c].end())
+        bench.fail(r.name + ": no failed header check");
+    }
+  }
+  std::printf("weak_retry: %zu cases, %d with a wrong newest symbol outside the header, ambiguous header found "
+              "after %d trials\n",
+              cases.size(), payload_only, trials);
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -521,6 +725,7 @@ int main(int argc, char **argv) {
   test_branch_moves(bench);
   test_burst_start_in_search(bench);
   test_burst_start_full_queue(bench);
+  test_weak_retry(bench);
   dut->final();
   if (bench.failures) {
     std::printf("FAIL: %d errors\n", bench.failures);
