@@ -141,7 +141,10 @@ byte by byte to writable fields.
 
 * an address that is not in the register map (reads and writes),
 * a write to ``RING_BASE`` or ``RING_SIZE`` while ``DMA_CTRL.ENABLE`` is set or
-  ``DMA_STATUS.IDLE`` is clear,
+  ``DMA_STATUS.IDLE`` is clear. ``DMA_STATUS.IDLE`` reads as clear for the first
+  four cycles after ``DMA_CTRL.ENABLE`` is cleared, because a record opened in
+  the last enabled cycles reaches the idle flag only then. A ring write in the
+  transfer right after the one that clears the enable is therefore refused,
 * a write to ``RING_BASE`` whose bits 10 to 0 are not zero, or to ``RING_SIZE``
   with a value above 8,
 * a write to ``RING_FREE`` that would free a slot whose header has not been

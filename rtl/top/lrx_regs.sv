@@ -117,6 +117,11 @@ module lrx_regs
 
   // Address map check and write refusal
   logic address_ok;
+  localparam int DMA_SETTLE = 4;
+  localparam int SETTLE_W = 3;
+  logic [SETTLE_W-1:0] settle_count_r;
+  logic dma_settled;
+  logic dma_quiet;
   logic ring_locked;
   logic write_refused;
   ring_index_t free_ahead;
@@ -141,8 +146,24 @@ module lrx_regs
     end
   end
 
-  assign ring_locked = dma_enable_r || !i_status.dma_idle;
-  assign free_ahead  = i_pwdata[RING_INDEX_W-1:0] - i_status.done_index[ring_channel];
+  // The DMA decides a record open on its registered enable and reports idle a
+  // cycle after the decision, so an open taken just before the disable shows
+  // up in the idle flag only a few cycles later. We hold the rings locked and
+  // report busy until the disable has settled for DMA_SETTLE cycles.
+  assign dma_settled = settle_count_r == SETTLE_W'(DMA_SETTLE);
+  assign dma_quiet   = !dma_enable_r && dma_settled && i_status.dma_idle;
+  assign ring_locked = !dma_quiet;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_count_r <= SETTLE_W'(DMA_SETTLE);
+    end else if (dma_enable_r) begin
+      settle_count_r <= '0;
+    end else if (!dma_settled) begin
+      settle_count_r <= settle_count_r + 1'b1;
+    end
+  end
+  assign free_ahead = i_pwdata[RING_INDEX_W-1:0] - i_status.done_index[ring_channel];
 
   always_comb begin
     write_refused = 1'b0;
@@ -350,7 +371,7 @@ module lrx_regs
           ADDR_ID: read_value = ID_VALUE_RESET;
           ADDR_CHAN_ENABLE: read_value = 32'(chan_enable_r);
           ADDR_DMA_CTRL: read_value = 32'(dma_enable_r);
-          ADDR_DMA_STATUS: read_value = 32'(i_status.dma_idle);
+          ADDR_DMA_STATUS: read_value = 32'(i_status.dma_idle && (dma_enable_r || dma_settled));
           ADDR_RAMP_DELTA: read_value = 32'(ramp_delta_r);
           ADDR_SQUELCH_OPEN: read_value = 32'(squelch_open_r);
           ADDR_SQUELCH_CLOSE: read_value = 32'(squelch_close_r);
