@@ -44,7 +44,7 @@ include $(TEST_FRAGMENTS)
 # Synthesis and other vendor tool rules
 include tools/tools.mk
 
-.PHONY: help ci lint test coverage coverage-check formal mutants clean $(addprefix lint-,$(BUILDS))
+.PHONY: help ci ci-formal ci-test lint test coverage coverage-check formal mutants clean $(addprefix lint-,$(BUILDS))
 
 # Proofs: one SymbiYosys job per formal/*.sby, run from formal/ into build/formal/
 FORMAL_JOBS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
@@ -61,10 +61,19 @@ formal-%: formal/%.sby
 ci:
 	$(MAKE) --no-print-directory lint
 	$(MAKE) --no-print-directory elab
-	$(MAKE) --no-print-directory formal
-	$(MAKE) --no-print-directory test COVERAGE=1
+	$(MAKE) --no-print-directory -j2 ci-formal ci-test
 	$(MAKE) --no-print-directory coverage-check
 	$(MAKE) --no-print-directory mutants
+
+# The proofs and the tests share nothing, so CI runs them side by side
+ci-formal:
+	@mkdir -p $(BUILD)
+	@$(MAKE) --no-print-directory formal > $(BUILD)/ci_formal.log 2>&1 \
+	  || { cat $(BUILD)/ci_formal.log; echo "ci: formal FAILED"; exit 1; }
+	@tail -3 $(BUILD)/ci_formal.log
+
+ci-test:
+	@$(MAKE) --no-print-directory test COVERAGE=1
 
 # One-line RTL faults of the units whose own tests pass, from dv/mutants/mutants.tsv.
 # Empty means every row of the table.
