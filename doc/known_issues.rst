@@ -1,0 +1,88 @@
+============
+Known issues
+============
+
+This list holds every missed target, failing test, unbuilt feature and known
+weakness of the block as it stands, one line and a reason each. Tests named
+here are listed in ``dv/known_issues.txt`` and run in every ``make test``, so
+their state is visible on each run.
+
+Missed targets and failing tests
+================================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Item
+     - State and reason
+   * - Acquisition at 15 dB (``backend_acquisition``)
+     - 470 of 512 bursts (91.8 %) end in a record with the sent header against
+       the 98 % target. Every burst starts and the sync correlator finds it,
+       but the 14-symbol header carries no code beyond its CRC. Its symbols
+       are corrected with the detector's eighth-power frequency estimate,
+       which at 15 dB is about 114 Hz rms at the sync and wanders across the
+       header. The retry over every subset of the four least reliable header
+       symbols raised the figure from 84.4 %. The next step we see is to
+       re-decide the header symbols against the angle of the sync correlation,
+       which averages the frequency over all 16 sync symbols. It is not built.
+   * - Frame-end latency measurement (``backend_latency``)
+     - The test takes the last symbol's sample position from the timing
+       estimate at the sync, which the sliding estimate has moved by the end
+       of the frame, so some frames are measured one sample period (8,400
+       cycles at the test's rate) early. The other frames measure 583 cycles
+       against the 720-cycle target. The all-channel case measures 664 cycles
+       against 3,600. The test, not the design, needs the fix.
+
+Weaknesses found by tests, reviews and reasoning
+================================================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Item
+     - State and reason
+   * - Record frequency field
+     - The frequency at lock is taken from a window that starts with the
+       pre-trigger samples of the replay, so it can be off by about 40 Hz even
+       at 30 dB.
+   * - Frequency drift after lock
+     - The per-symbol sector correction undoes whole-branch moves of the
+       estimate, but at 13 to 14.5 dB the estimate can drift by half a sector
+       for dozens of symbols, which no whole-sector correction undoes. The
+       float model loses 1 of 199 frames at 14.5 dB and 12 of 87 at 13 dB this
+       way.
+   * - Tuner spurs
+     - The 12-bit phase table leaves spurs at about -88 dBc, so a channel 35 dB
+       weaker than a full-scale neighbour sees about 51 dB signal to noise. No
+       requirement states a figure.
+   * - Default squelch levels
+     - The register defaults suit noise below about 60 LSB rms at the
+       channel-filter boundary. Above that the squelch stays open and the
+       channel cannot arm until software raises the levels.
+   * - Header branch move
+     - A branch move of the frequency estimate inside the 14 header symbols
+       still fails that header, because the header uses the candidate's single
+       sector correction.
+   * - End-to-end record pairing
+     - The end-to-end test pairs each channel's records with its sent frames
+       in order, so a lost frame shows up as field mismatches of the next
+       record rather than as a missing frame.
+   * - Bit-true model timing
+     - The transaction model delivers frame-open and release to the burst
+       detector at once, not after the back-end latency, and does not model
+       overruns, AXI errors or the DMA's cycle timing. Those are checked by the
+       unit tests and the top-level tests against the specification instead.
+   * - Out-of-range reads flagged by the elaboration check
+     - The synthesis tool warns that guarded reads in the payload unit and the
+       RS decoder can index past their arrays. The guards keep them in range,
+       but the warning is not yet removed.
+
+Not run
+=======
+
+The layout flow (``make pnr``) with its corner timing and routed-netlist
+equivalence, the gate-level test of the synthesized netlist and its start
+from X have not been run. ``make synth`` has been run on the full design and
+meets the clock by its estimate (see the README).
