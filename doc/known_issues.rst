@@ -82,7 +82,9 @@ Weaknesses found by tests, reviews and reasoning
 Not run
 =======
 
-The layout flow (``make pnr``) with its corner timing and routed-netlist
-equivalence, the gate-level test of the synthesized netlist and its start
-from X have not been run. ``make synth`` has been run on the full design and
-meets the clock by its estimate (see the README).
+The release checks have no make target yet and have not been run: the
+layout flow with its slow- and fast-corner timing, the equivalence check of
+the routed netlist, and the top-level test of the synthesized netlist started
+from X. ``syn/config.mk`` holds the flow settings but has never been run.
+``make synth`` has been run on the full design and meets the clock by its
+estimate (see the README).
