@@ -56,9 +56,9 @@ or run that covers it.
      - Hang of delivery
      - The failed header's channel, slot and sequence number are latched with
        an interrupt, and the slot is answered in ``RING_DONE``.
-     - ``dma`` (scenario ``errors``): error responses on payload bursts and
-       header writes, every slot answered in ``RING_DONE`` and delivery
-       continuing on every channel.
+     - ``dma`` (scenario ``errors``) and ``e2e``: error responses on payload
+       bursts and header writes, every slot answered in ``RING_DONE`` and
+       delivery continuing on every channel.
    * - 5
      - Near 600 Hz the eighth-power frequency estimate lands on the wrong
        branch, every symbol is rotated by a sector and the header CRC fails.
@@ -131,9 +131,13 @@ or run that covers it.
        a 14-symbol header is clean in only about two thirds of bursts. Locking
        only on a clean header cannot acquire 98 % of bursts.
      - Missed target
-     - Open. The Design specification, section Frame sync, gives the
-       acquisition measure and the header retry it uses.
-     - Not yet written: the acquisition run at 15 dB.
+     - Partly fixed. A burst counts as acquired when it ends in a record with
+       the sent header. A failed header is retried with every subset of its
+       four least reliable symbols at their second choice (Design
+       specification, section Frame sync). The target is still missed and is
+       listed in the known issues.
+     - ``backend_acquisition``: 470 of 512 bursts (91.8 %) at 15 dB, against
+       98 %.
    * - 13
      - A four-error codeword whose values make S3 = S4 = S5 = 0 gives a
        Berlekamp-Massey register length of 3 with a locator of degree 0. The
