@@ -43,6 +43,13 @@ Weaknesses found by tests, reviews and reasoning
 
    * - Item
      - State and reason
+   * - Undetected decoder errors
+     - A codeword with more than three byte errors lies within three bytes of
+       another codeword about 16 % of the time, and the decoder then corrects
+       it to that codeword without a failure flag. At the 1e-2 symbol error
+       point the accuracy test saw 25 of 128 full codewords decoded to other
+       data. No decoder of RS(255,249) can detect these, and the frame format
+       carries no payload check that would.
    * - Record frequency field
      - The frequency at lock is taken from a window that starts with the
        pre-trigger samples of the replay, so it can be off by about 40 Hz even
