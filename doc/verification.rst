@@ -10,6 +10,72 @@ assertions on, has a cycle watchdog, and ends with ``PASS`` or
 bit-true model in ``dv/model`` or from the frame generator in
 ``dv/pymodel``, never from the RTL's own output.
 
+Test plan
+=========
+
+The tests are arranged from the units up. Only the hardest units (timing
+unit, frame sync, RS decoder and DMA) have full testbenches of their own, and
+every unit test compares against a reference written from its section of the
+Design specification. The chain tests and the top-level tests compare against
+the bit-true model in ``dv/model``, which was written from the specification
+without reading the RTL and is itself checked against the NumPy and SciPy
+float model by ``test-model``.
+
+=========================  =================================================================
+Test                       What it drives and checks
+=========================  =================================================================
+``ram``, ``fifo``,         The RAM wrappers at register and macro shapes (never-written
+``cordic``                 entries, 1R1W collisions), the FIFO (full, empty, push and pop
+                           together, reset mid-traffic) and the CORDIC against ``atan2``
+                           over the whole circle
+``fifo_props``,            The concurrent forms of the formal properties under random
+``job_queue_props``,       traffic (see the Formal proofs document)
+``dma_props``,
+``dma_axi_props``
+``framegen``               Frame generator: CRC, scrambler period, Gray round trip, RS
+                           against reedsolo, the worked example, and the generated tables
+``model``,                 Bit-true model against the float model unit by unit, clean frames
+``model_life_cycle``       end to end, RS against reedsolo, burst life cycle on long bursts
+``frontend``,              Each unit against its own reference: every sample, event or token
+``matched_filter``,        exactly, random traffic on fixed seeds, reset mid-traffic, an
+``burst_detect``,          input in the first cycle after reset, back-to-back same-channel
+``timing``,                tokens and backpressure
+``timing_replay``,
+``detector``,
+``frame_sync``,
+``frame_sync_directed``,
+``payload``,
+``rs_decoder``, ``dma``,
+``dma_issue``,
+``chan_filter_ram``
+``fe_*``                   Front end and matched filter against the bit-true model from ADC
+                           words paced at 7 in 100 cycles: all 16 channels, adjacent channel,
+                           power step, time-stamp steps, reset, spacing violations
+``chain_*``                Matched filter to detector against the bit-true model at the full
+                           boundary rate: offsets to 650 Hz, back-to-back bursts, reset
+                           mid-burst, latency at every grid position, fades, all replays
+``backend_*``              The back end at the full boundary rate: symbol error rate,
+                           acquisition and noise-only windows, latency alone, loaded and with
+                           all channels ending together, load with AXI stalls
+``regs``, ``e2e``          ``lrx_top``: registers, and bursts from ADC words to records
+                           compared with the model and with what was sent
+=========================  =================================================================
+
+Coverage, proofs and mutants
+============================
+
+``make test COVERAGE=1`` builds every test with line and branch coverage and
+the cover properties, and ``make coverage-check`` requires 90 % of lines and
+of branches over the RTL and every cover property hit. The macro models are
+excluded because they are simulation stand-ins, not design RTL, and the RAM
+wrappers' shape functions are excluded because they run only at elaboration.
+A run of ``make coverage`` on the tree of this release measured 95.0 % of
+lines and 86.7 % of branches before those two exclusions (the RAM wrappers
+held 416 of the 4,662 branch points). ``make formal`` runs the proofs of the
+Formal proofs document. ``make mutants`` applies every row of
+``dv/mutants/mutants.tsv`` to its own copy of the tree and runs the row's
+test, as the Mutation table document describes.
+
 Top-level testbench
 ===================
 
@@ -166,24 +232,10 @@ End state                       ``DMA_STATUS.IDLE`` set and ``RING_ALLOC``
                                 equal to ``RING_DONE`` on every ring
 ==============================  ==============================================
 
-The model stamps a period with the station time of the cycle in which the
-period's decimation word was accepted plus 41 cycles. The specification does
-not yet say at which cycle of a period the station time is sampled, so the
-time stamp is the one field in which the model can differ from the block for
-a reason outside the design.
-
 Design review cases
 ===================
 
-============  ===============================================================
-Review case   Covered by
-============  ===============================================================
-4             Partly by ``test-e2e``: one payload and one header error
-              response on different channels, delivery continuing on every
-              channel. Not yet written: errors on several channels at once.
-11            ``test-e2e``: a reset with records in four rings, then new
-              records into the same rings, numbered from 1.
-1, 2, 3,      Not yet written at the top level.
-5 to 10,
-12, 13
-============  ===============================================================
+The Design review document names, for every review case, the test that covers
+it. At the top level ``test-e2e`` covers case 4 in part (one payload and one
+header error response on different channels) and case 11 (a reset with
+records in four rings, then new records into the same rings, numbered from 1).
