@@ -208,7 +208,8 @@ simulation twin, which drives all 16 channels with random bases and sizes.
 
 An unbounded proof was tried with the ABC PDR engine on the two-channel model
 and had not finished after five minutes, so it is not part of ``make
-formal``.
+formal``. A k-induction with hand-written invariants (bank order, unanswered
+burst counts, the chain of header indices) was started and not finished.
 
 Known issue: ring write right after a disable
 ---------------------------------------------
