@@ -29,7 +29,7 @@ Results
 =======
 
 Every job uses the ``smtbmc`` engine with Bitwuzla. The times are wall-clock
-times of one ``make -k formal`` on the eight-core build machine, about 9 minutes
+times of one ``make formal`` on the eight-core build machine, about 10 minutes
 in total.
 
 ========================  ===========================  =============  =====  ========  ======
@@ -44,13 +44,8 @@ Job                       Unit and size                Kind           Depth  Res
 ``lrx_dma_reuse``         ``lrx_dma``, channel 0       bounded        26     pass      76 s
 ``lrx_dma_rings``         ``lrx_dma``, channel 0       bounded        22     pass      108 s
 ``lrx_dma_cover``         same as ``lrx_dma_reuse``    cover          20     reached   31 s
-``lrx_dma_ring_reset``    ``lrx_dma``, register host   bounded        12     **fail**  15 s
+``lrx_dma_ring_reset``    ``lrx_dma``, channel 0       bounded        18     pass      60 s
 ========================  ===========================  =============  =====  ========  ======
-
-``lrx_dma_ring_reset`` fails because of the RTL, not the harness. It is a
-known issue, described below. It stops a plain ``make formal``, so ``make -k
-formal`` is needed to run the jobs after it until the RTL is fixed. The
-counterexample is kept in ``build/formal/lrx_dma_ring_reset/engine_0/``.
 
 Job queue
 =========
@@ -200,8 +195,9 @@ Job                Configuration                   What the depth covers
 =================  ==============================  =====================================
 
 The cover job ``lrx_dma_cover`` shows the reuse configuration reaching a
-completed record at cycle 12, a write into a slot on the second pass around the
-ring at cycle 18 and a frame dropped for a full ring at cycle 3. The other 14 or
+frame dropped for a full ring at cycle 3, a completed record at cycle 12, a ring
+written again after it was used at cycle 14 and a write into a slot on the
+second pass around the ring at cycle 18. The other 14 or
 15 channels stay at their reset state in these jobs. Free ring settings with two
 channels reached only 13 cycles in three minutes, so that mix is left to the
 simulation twin, which drives all 16 channels with random bases and sizes.
@@ -211,14 +207,21 @@ and had not finished after five minutes, so it is not part of ``make
 formal``. A k-induction with hand-written invariants (bank order, unanswered
 burst counts, the chain of header indices) was started and not finished.
 
-Known issue: ring write right after a disable
----------------------------------------------
+Ring writes after a disable
+---------------------------
 
-``lrx_dma_ring_reset`` uses the host that the register block allows: a ring
-write is taken when, in the cycle before, ``DMA_CTRL.ENABLE`` was low and
-``DMA_STATUS.IDLE`` was high. That is the lock check of the register block, so
-two back-to-back APB writes (``DMA_CTRL`` then ``RING_BASE``) can produce it.
-The proof fails at cycle 6.
+A ring write resets the channel's indices, so it is safe only when no record
+of the channel can still be written. The DMA decides a RECORD_OPEN on its
+registered enable and reports idle one cycle after the decision, so a record
+opened in the last enabled cycle is not yet visible in ``o_dma_idle`` in the
+two cycles after the enable falls. The jobs above use a host that keeps the
+enable low for the three cycles before a ring write.
+
+``lrx_dma_ring_reset`` checks the DMA against the ring lock of the register
+block. The first version of that lock took a ring write when, in the cycle
+before, ``DMA_CTRL.ENABLE`` was low and ``DMA_STATUS.IDLE`` was high, which two
+back-to-back APB writes (``DMA_CTRL``, then ``RING_BASE``) can produce. With that
+host the job failed at cycle 6.
 
 =========  ===============================================================================
 Cycle      Event
@@ -234,14 +237,13 @@ Cycle      Event
 6          The header address (slot 0 of channel 0) is on AW while channel 0 owns no slot
 =========  ===============================================================================
 
-Expected: a record allocated in the last enabled cycle keeps ``o_dma_idle`` low
-(or keeps the ring locked) until its header has been answered, and no write
-lies outside ``[done_index, alloc_index)``. Seen: the header goes out while
-channel 0 owns no slot, and when it is answered ``done_index`` becomes 1 with
-``alloc_index`` 0, so the host would take a record that the new ring never
-received. The proof with the stricter host of the previous section passes,
-which points at the one-cycle lag of ``o_dma_idle`` behind a decision and the
-two-cycle lag of the registered enable.
+Once answered, that header would have moved ``done_index`` to 1 with
+``alloc_index`` at 0. The register block now keeps the rings locked and
+``DMA_STATUS.IDLE`` clear until the enable has been low for four cycles, so a
+ring write reaches the DMA at least five cycles after the enable falls
+(see the interface specification, section APB completer). The
+job models that lock with free ring bases and sizes, channel 0 and a free
+slave, and passes to depth 18.
 
 Simulation twins
 ================

@@ -445,10 +445,12 @@ module lrx_dma_formal
   end
 
   // Reachability: a record completed, a slot written on the second pass
-  // around its ring, a frame dropped for a full ring
+  // around its ring, a frame dropped for a full ring, a ring written again
+  // after it was used
   always_comb begin
     if (past_valid_r && i_rst_n) begin
       cover (record_done.valid);
+      cover (ring_write && alloc_index[ring_channel] != '0);
       cover (awvalid && alloc_index[awaddr[22:19]] > ring_index_t'(ring_slots(
           size_r[awaddr[22:19]]
       )));

@@ -4,13 +4,13 @@ bmc
 [options]
 vcd_sim on
 bmc: mode bmc
-bmc: depth 12
+bmc: depth 18
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL lrx_pkg.sv lrx_dma_pkg.sv lrx_fifo.sv lrx_ram_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv lrx_dma_buffer_free.sv lrx_dma_issue.sv lrx_dma_write.sv lrx_dma_response.sv lrx_dma.sv lrx_dma_formal.sv --top lrx_dma_formal -G CHANNEL_BITS=0 -G FIXED_RINGS=1 -G HOST_SETTLE=1
+read_slang -DFORMAL lrx_pkg.sv lrx_dma_pkg.sv lrx_fifo.sv lrx_ram_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv lrx_dma_buffer_free.sv lrx_dma_issue.sv lrx_dma_write.sv lrx_dma_response.sv lrx_dma.sv lrx_dma_formal.sv --top lrx_dma_formal -G CHANNEL_BITS=0 -G HOST_SETTLE=5
 prep -top lrx_dma_formal
 memory_map
 opt -fast
