@@ -55,6 +55,17 @@ int payload_bits(int length) {
 
 }  // namespace
 
+std::array<int, RETRY_PICKS> retry_picks(const std::array<int, 14>& reliability) {
+  std::array<int, 14> order{};
+  for (int position = 0; position < HEADER_SYMBOLS; position++) order[position] = position;
+  std::sort(order.begin(), order.end(), [&](int a, int b) {
+    return reliability[a] != reliability[b] ? reliability[a] < reliability[b] : a < b;
+  });
+  std::array<int, RETRY_PICKS> picks{};
+  std::copy(order.begin(), order.begin() + RETRY_PICKS, picks.begin());
+  return picks;
+}
+
 int sector_error(int angle, int frequency) { return ((angle - frequency + 4096) & 0xFFFF) >> 13; }
 
 int sync_cos(int index) { return sync_table.cosine[index]; }
@@ -154,7 +165,7 @@ void FrameSync::push(const Decision& decision, std::vector<FrameToken>& out, Fra
     if (!st.queue.empty() && st.queue.front().check == (st.counter & 15)) {
       const Candidate head = st.queue.front();
       st.queue.pop_front();
-      // the header as decided, then the retries with the two least reliable symbols at their second choice
+      // the header as decided, then the 15 retries over the four least reliable symbols
       std::array<int, 14> symbols{}, rel{};
       std::array<bool, 14> up{};
       for (int s = 0; s < 13; s++) {
@@ -167,27 +178,23 @@ void FrameSync::push(const Decision& decision, std::vector<FrameToken>& out, Fra
       up[13] = upper;
       HeaderRead chosen = read_header(symbols, head.k);
       if (!chosen.good) {
-        int weakest = 13, second = 12;
-        for (int s = 13; s >= 0; s--)
-          if (rel[s] < rel[weakest]) weakest = s;
-        second = weakest == 13 ? 12 : 13;
-        for (int s = 13; s >= 0; s--)
-          if (s != weakest && rel[s] < rel[second]) second = s;
-        HeaderRead retries[3];
-        for (int v = 0; v < 3; v++) {
-          std::array<int, 14> variant = symbols;
-          if (v != 1) variant[weakest] = second_choice(symbols[weakest], up[weakest]);
-          if (v != 0) variant[second] = second_choice(symbols[second], up[second]);
-          retries[v] = read_header(variant, head.k);
-        }
+        std::array<int, 14> by_position{};
+        for (int position = 0; position < HEADER_SYMBOLS; position++) by_position[position] = rel[13 - position];
+        const std::array<int, RETRY_PICKS> picks = retry_picks(by_position);
         bool agree = true;
-        const HeaderRead* first = nullptr;
-        for (const HeaderRead& retry : retries) {
+        HeaderRead first;
+        for (int v = 1; v < 1 << RETRY_PICKS; v++) {
+          std::array<int, 14> variant = symbols;
+          for (int j = 0; j < RETRY_PICKS; j++) {
+            const int s = 13 - picks[j];
+            if ((v >> j) & 1) variant[s] = second_choice(symbols[s], up[s]);
+          }
+          const HeaderRead retry = read_header(variant, head.k);
           if (!retry.good) continue;
-          if (!first) first = &retry;
-          agree = agree && retry.bits == first->bits;
+          if (!first.good) first = retry;
+          agree = agree && retry.bits == first.bits;
         }
-        if (first && agree) chosen = *first;
+        if (first.good && agree) chosen = first;
       }
       const bool good = chosen.good;
       const uint64_t header = chosen.bits;

@@ -492,6 +492,10 @@ class FrameSync {
 int sync_cos(int index);
 int sector_error(int angle, int frequency);
 int sync_sin(int index);
+// Header retry: positions (0 the newest header symbol) of the four least reliable header symbols, weakest
+// first, from the reliabilities by position
+inline constexpr int RETRY_PICKS = 4;
+std::array<int, RETRY_PICKS> retry_picks(const std::array<int, 14>& reliability);
 
 // Payload unit with its RS decoder, transaction level: every codeword is decoded and
 // drained as soon as its last byte is written

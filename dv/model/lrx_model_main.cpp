@@ -32,7 +32,7 @@ const char* const USAGE =
     "outputs (text, one item a line, in production order):\n"
     "  --out-cf --out-mf --out-detector --out-bursts --out-symbols --out-decisions --out-frame-tokens\n"
     "  --out-record-tokens --out-records --out-counters FILE\n"
-    "  detector: channel p s floor accumulator above squelch armed, one line per matched filter sample of an\n"
+    "  detector: channel p s floor accumulator above squelch armed calm, one line per matched filter sample of an\n"
     "            enabled channel, the floor before the sample and the rest after it\n"
     "  bursts: channel period power sample, the sample being the channel's sample count since the start\n";
 
@@ -232,8 +232,8 @@ void write_records(const Options& options, lrx::Backend& backend) {
     for (const auto& s : trace.mf) std::fprintf(f.get(), "%d %d %d %d %d\n", s.channel, s.period, s.exponent, s.i, s.q);
   if (Writer f = trace_file("detector"))
     for (const auto& d : trace.detector)
-      std::fprintf(f.get(), "%d %d %d %d %u %d %d %d\n", d.channel, d.power, d.short_term, d.floor, unsigned(d.noise),
-                   int(d.above), int(d.squelch), int(d.armed));
+      std::fprintf(f.get(), "%d %d %d %d %u %d %d %d %d\n", d.channel, d.power, d.short_term, d.floor, unsigned(d.noise),
+                   int(d.above), int(d.squelch), int(d.armed), d.calm);
   if (Writer f = trace_file("bursts"))
     for (size_t k = 0; k < trace.bursts.size(); k++)
       std::fprintf(f.get(), "%d %d %d %" PRIu64 "\n", trace.bursts[k].channel, trace.bursts[k].period,

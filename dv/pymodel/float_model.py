@@ -344,11 +344,23 @@ def decode_payload(bits, length, frame_type, sequence):
     return bytes(payload), corrected, failed
 
 
-def header_with_retry(sectors, corrected):
-    """The 14 header sectors as decided or with the two least reliable at their second choice.
+RETRY_PICKS = 4
 
-    Returns the sectors that pass the header check, or None. A retry is taken
-    only when every passing retry reads the same 40 header bits.
+
+def retry_picks(distance):
+    """Indices (0 the oldest) of the four header symbols nearest a sector edge, weakest first.
+
+    The key is the distance, then the position counted from the newest symbol, so a tie goes to the newer one.
+    """
+    return sorted(range(14), key=lambda k: (distance[k], 13 - k))[:RETRY_PICKS]
+
+
+def header_with_retry(sectors, corrected):
+    """The 14 header sectors as decided or in the first passing variant over the four least reliable.
+
+    Variant v moves pick j to its second choice when bit j of v is set. Returns the
+    sectors that pass the header check, or None. The retries are taken only when
+    every passing one reads the same 40 header bits.
     """
     def good(candidate):
         return parse_header(sector_bits(candidate))[3]
@@ -358,13 +370,13 @@ def header_with_retry(sectors, corrected):
     offset = (np.asarray(corrected) + np.pi / 8) % (np.pi / 4)
     up = offset >= np.pi / 8
     distance = np.where(up, np.pi / 4 - offset, offset)
-    order = sorted(range(14), key=lambda k: (distance[k], -k))
-    weakest, second = order[0], order[1]
+    picks = retry_picks(distance)
     passing = []
-    for replace in ([weakest], [second], [weakest, second]):
+    for v in range(1, 1 << RETRY_PICKS):
         variant = np.array(sectors)
-        for k in replace:
-            variant[k] = (variant[k] + (1 if up[k] else -1)) % SECTORS
+        for j, k in enumerate(picks):
+            if v >> j & 1:
+                variant[k] = (variant[k] + (1 if up[k] else -1)) % SECTORS
         if good(variant):
             passing.append(variant)
     if passing and all(np.array_equal(sector_bits(v)[:HEADER_BITS], sector_bits(passing[0])[:HEADER_BITS])

@@ -515,6 +515,8 @@ BURST_REGISTERS = {"ramp_delta": "RAMP_DELTA_VALUE", "squelch_open": "SQUELCH_OP
                    "squelch_close": "SQUELCH_CLOSE_VALUE", "squelch_hang": "SQUELCH_HANG_SAMPLES",
                    "bridge_time": "BRIDGE_TIME_SAMPLES", "noise_shift": "NOISE_SHIFT_SHIFT"}
 NOISE_SAMPLES = 20000         # per channel and level
+FIRING_SAMPLES = 8000         # per channel
+FIRING_CHANNELS = 8
 NOISE_LEVELS = [(3.0, 0), (15.0, 0), (100.0, 0), (100.0, 0x800)]  # complex LSB rms, squelch levels raised by
 # the 8-bit floor of the log fraction adds up to 1/256 to the -0.086 of the linear interpolation, the floor's
 # own truncations one more LSB each way
@@ -544,26 +546,38 @@ def log_power_reference(i, q, exponent):
     return np.where(power > 0, 256 * (k + 2 * np.asarray(exponent)) + fraction, 0)
 
 
-def burst_detect_reference(p, frame_open, config):
-    """Integer burst detector of one channel, no frame open, written from its section.
+CALM_SPELL = 16
 
-    Returns s, the floor before each sample, the accumulator after it, above, the
-    squelch and armed after each sample, and the fire indices.
+
+def burst_detect_reference(p, frame_open, config, releases=None):
+    """Integer burst detector of one channel, written from its section.
+
+    `frame_open` is the channel's frame level, one value or one a sample, and
+    `releases` maps a sample index to the release_frame of a release pending at
+    that sample. Returns s, the floor before each sample, the accumulator after
+    it, above, and the squelch, armed and calm after each sample, and the fire
+    indices.
     """
     size = p.size
-    out = {key: np.zeros(size, dtype=np.int64) for key in ("s", "floor", "noise", "above", "squelch", "armed")}
+    open_level = np.broadcast_to(np.asarray(frame_open, dtype=bool), (size,))
+    out = {key: np.zeros(size, dtype=np.int64)
+           for key in ("s", "floor", "noise", "above", "squelch", "armed", "calm")}
     history = [0, 0, 0]
     acc = 0
-    squelch = armed = above_prev = False
-    below = quiet = 0
+    squelch = armed = after_frame = release_pending = release_frame = False
+    below = quiet = calm = 0
     fires = []
     for n in range(size):
+        if releases and n in releases:
+            release_pending = True
+            release_frame = release_frame or releases[n]
         count = min(n, 128)
         warm = count >= 128
         s = (int(p[n]) + sum(history)) >> 2
         history = [int(p[n])] + history[:2]
         floor = acc >> 16
         above = warm and s > floor + config["ramp_delta"]
+        low = s <= floor + (config["ramp_delta"] >> 1)
         if not squelch:
             if s >= config["squelch_open"]:
                 squelch, below = True, 0
@@ -579,14 +593,30 @@ def burst_detect_reference(p, frame_open, config):
         elif warm and not squelch:
             shift = config["noise_shift"] + (4 if above else 0)
             acc += ((s << 16) - acc) >> shift
-        fire = armed and above and not above_prev
-        rule = (not squelch) if not frame_open else quiet >= max(config["bridge_time"], 1)
+
+        ended = after_frame or (release_pending and release_frame)
+        fire = armed and above and calm == CALM_SPELL
+        if not warm:
+            calm = CALM_SPELL
+        elif above:
+            calm = 0
+        elif ended:
+            calm = CALM_SPELL
+        elif low:
+            calm = min(calm + 1, CALM_SPELL)
+        elif calm < CALM_SPELL:
+            calm = 0
+        if not open_level[n]:
+            rule = (not squelch) or release_pending
+        else:
+            rule = quiet >= max(config["bridge_time"], 1)
         armed = False if fire else (armed or (warm and rule))
-        above_prev = above
+        after_frame = ended and above and not fire
+        release_pending = release_frame = False
         if fire:
             fires.append(n)
         for key, value in (("s", s), ("floor", floor), ("noise", acc), ("above", above), ("squelch", squelch),
-                           ("armed", armed)):
+                           ("armed", armed), ("calm", calm)):
             out[key][n] = value
     return out, fires
 
@@ -611,7 +641,7 @@ def test_noise_floor(model):
         out, _ = run_backend(model, name, streams, ["--squelch-open", squelch["squelch_open"],
                                                     "--squelch-close", squelch["squelch_close"]])
         mf = parse_rows(out["mf"], 5)
-        trace = parse_rows(out["detector"], 8)
+        trace = parse_rows(out["detector"], 9)
         bursts = parse_rows(out["bursts"], 4)
         reference = dict(config, **squelch)
         label = f"{level:.0f} LSB rms" + (f", squelch levels +0x{raise_squelch:X}" if raise_squelch else "")
@@ -626,7 +656,7 @@ def test_noise_floor(model):
             same = same and np.array_equal(mine[:, 1], p) and np.array_equal(mine[:, 2], expected["s"]) \
                 and np.array_equal(mine[:, 3], expected["floor"]) and np.array_equal(mine[:, 4], expected["noise"]) \
                 and np.array_equal(mine[:, 5], expected["above"]) and np.array_equal(mine[:, 6], expected["squelch"]) \
-                and np.array_equal(mine[:, 7], expected["armed"])
+                and np.array_equal(mine[:, 7], expected["armed"]) and np.array_equal(mine[:, 8], expected["calm"])
             check(np.all(mine[:64, 4] == 0), f"{label}, channel {channel}: floor 0 until the seed starts")
             check(mine[128, 3] == int(np.sum(p[64:128])) // 64,
                   f"{label}, channel {channel}: seeded floor is the mean log power of samples 65 to 128")
@@ -662,6 +692,70 @@ def test_noise_floor(model):
             check(crossings == 0 and float_crossings == 0, f"{label}: no ramp crossing after the warm-up")
         check(below <= FLOAT_FLOOR_BELOW and above <= FLOAT_FLOOR_ABOVE,
               f"{label}: bit-true floor within the log approximation of the float floor")
+
+
+def test_burst_firing(model):
+    print("burst detector firing rule on noise steps against the integer version")
+    # The squelch never opens and no candidate can pass the largest sync threshold, so every sample arms the
+    # channel and no release reaches the detector: the calm spell alone decides which rise fires.
+    config = register_defaults()
+    squelch = {"squelch_open": 0xFFFF, "squelch_close": 0xFFFF}
+    rng = np.random.default_rng(SEED + 10)
+    base = 2.0
+    # a step of 54 dB, so that a rise can follow a part spell without a sample in the band
+    levels = {"burst": base * 10 ** (20 / 20), "step": base * 10 ** (54 / 20), "band": base * 10 ** (10 / 20),
+              "gap": base}
+    streams = {}
+    for channel in range(FIRING_CHANNELS):
+        parts = [rng.normal(0, base / np.sqrt(2), (400, 2))]
+        cycle = 0
+        while sum(part.shape[0] for part in parts) < FIRING_SAMPLES:
+            # a rise after gaps of 20 to 80 samples, every third gap split by the band
+            segments = [("burst" if cycle % 4 == 0 else "step", int(rng.integers(60, 200)))]
+            gap = 20 + (7 * cycle + 11 * channel) % 61
+            if cycle % 3 == 2:
+                segments += [("gap", gap), ("band", int(rng.integers(5, 40))), ("gap", int(rng.integers(5, 40)))]
+            else:
+                segments.append(("gap", gap))
+            parts += [rng.normal(0, levels[kind] / np.sqrt(2), (length, 2)) for kind, length in segments]
+            cycle += 1
+        noise = np.concatenate(parts)[:FIRING_SAMPLES]
+        streams[channel] = (np.clip(np.round(noise), -2048, 2047).astype(np.int64),
+                            np.zeros(FIRING_SAMPLES, dtype=np.int64))
+    out, _ = run_backend(model, "firing", streams, ["--squelch-open", squelch["squelch_open"],
+                                                   "--squelch-close", squelch["squelch_close"],
+                                                   "--sync-threshold", 511])
+    mf = parse_rows(out["mf"], 5)
+    trace = parse_rows(out["detector"], 9)
+    bursts = parse_rows(out["bursts"], 4)
+    counters = {tuple(line.split()[:2]): int(line.split()[2]) for line in out["counters"]}
+    reference = dict(config, **squelch)
+    same = True
+    fired = held = partial = 0
+    for channel in range(FIRING_CHANNELS):
+        rows = mf[:, 0] == channel
+        mine = trace[rows]
+        p = log_power_reference(mf[rows, 3], mf[rows, 4], mf[rows, 2])
+        expected, fires = burst_detect_reference(p, False, reference)
+        columns = ("s", "floor", "noise", "above", "squelch", "armed", "calm")
+        same = same and all(np.array_equal(mine[:, 2 + k], expected[key]) for k, key in enumerate(columns))
+        starts = bursts[bursts[:, 0] == channel, 3]
+        check(np.array_equal(starts, fires), f"channel {channel}: burst starts at the samples the rule fires "
+                                             f"({starts.size} against {len(fires)})")
+        check(counters[("locks", str(channel))] == 0, f"channel {channel}: no lock, so no release")
+        fired += len(fires)
+        # rises of an armed channel that the calm spell holds back
+        above = expected["above"].astype(bool)
+        rise = above[1:] & ~above[:-1]
+        armed_before = expected["armed"][:-1].astype(bool)
+        calm_before = expected["calm"][:-1]
+        held += int(np.sum(rise & armed_before & (calm_before < CALM_SPELL)))
+        partial += int(np.sum(rise & armed_before & (calm_before > 0) & (calm_before < CALM_SPELL)))
+    print(f"  {fired} burst starts, {held} rises of an armed channel held back by the calm spell, {partial} of "
+          f"them after a spell of 1 to 15 samples")
+    check(same, "detector figures, calm included, equal the integer version sample for sample")
+    check(fired >= 20, "the noise steps fire the detector at least 20 times")
+    check(held >= 20, "the calm spell holds back at least 20 rises")
 
 
 def test_life_cycle(model):
@@ -710,6 +804,96 @@ def test_float_receiver():
         check(got["payload"] == frame.payload and not any(got["failed"]), f"float: {label} payload")
         hz = got["frequency"] * fg.SYMBOL_RATE / (2 * np.pi)
         check(abs(hz - offset) < 20, f"float: {label} frequency {hz:.1f} Hz")
+
+
+def header_sectors(length, frame_type, sequence, payload_bits=(1, 0)):
+    return fg.bits_to_dphases(np.concatenate([fg.header_bits(length, frame_type, sequence), payload_bits]))
+
+
+def near_edge(toward, distance):
+    """Corrected angle `distance` inside the sector edge towards `toward` (+1 or -1)."""
+    return toward * (np.pi / 8 - distance)
+
+
+def test_float_retry():
+    print("float header retry on every subset of the four weakest")
+    truth = header_sectors(1, 2, 0x35)
+    sent = fm.sector_bits(truth)
+    strong = np.array([0.05 + 0.005 * k for k in range(14)])
+    check(fm.header_with_retry(truth, strong) is truth, "float retry: a clean header passes as decided")
+
+    # three and four weak errors among the four weakest, both edges
+    weak, distance = [1, 4, 9, 13], [0.01, 0.02, 0.03, 0.04]
+    for toward in (1, -1):
+        for right in (None, 0, 1, 2, 3):
+            sectors, corrected = truth.copy(), strong.copy()
+            newest = sent[40:42]
+            for j, k in enumerate(weak):
+                corrected[k] = near_edge(toward, distance[j])
+                if j == right:
+                    continue
+                sectors[k] = (truth[k] - toward) % fm.SECTORS
+                # a newest symbol wrong in its payload bits only keeps them (lowest passing variant)
+                decided = fm.sector_bits(sectors[k:k + 1])
+                if k == 13 and decided[0] == sent[39]:
+                    newest = decided[1:]
+            label = f"float retry: {'four' if right is None else 'three'} wrong at edge {toward:+d}, right {right}"
+            got = fm.header_with_retry(sectors, corrected)
+            if check(got is not None, f"{label} passes"):
+                bits = fm.sector_bits(got)
+                check(np.array_equal(bits[:40], sent[:40]), f"{label}: header bits repaired")
+                check(np.array_equal(bits[40:42], newest), f"{label}: payload bits of the lowest passing variant")
+
+    # five-way tie at positions 0, 2, 5, 8 and 11 (indices 13, 11, 8, 5 and 2): the newer four
+    tie = strong.copy()
+    tie[[13, 11, 8, 5, 2]] = 0.02
+    check(fm.retry_picks(tie) == [13, 11, 8, 5], "float retry: five-way tie picks positions 0, 2, 5 and 8")
+    for wrong, passes in (([5], True), ([2], False), ([13, 11, 8, 5], True), ([11, 8, 5, 2], False)):
+        sectors, corrected = truth.copy(), strong.copy()
+        corrected[[13, 11, 8, 5, 2]] = near_edge(1, 0.02)
+        sectors[wrong] = (truth[wrong] - 1) % fm.SECTORS
+        got = fm.header_with_retry(sectors, corrected)
+        ok = got is not None and np.array_equal(fm.sector_bits(got)[:40], sent[:40])
+        check(ok if passes else got is None, f"float retry: five-way tie, wrong at indices {wrong}, "
+                                             f"{'repaired' if passes else 'rejected'}")
+
+    # two passing retries with different header bits, four neighbouring moves apart
+    found = False
+    for sequence in range(256):
+        h1 = fm.bits_value(fg.header_bits(1, 2, sequence))
+        for shift in range(1, 12):
+            error = 0x11021 << shift
+            flips = [bit for bit in range(40) if error >> bit & 1]
+            symbols = [(39 - bit) // 3 for bit in flips]
+            if len(set(symbols)) != 4:
+                continue
+            one = header_sectors(1, 2, sequence)
+            h2_bits = fg.int_to_bits(h1 ^ error, 40)
+            two = fg.bits_to_dphases(np.concatenate([h2_bits, [1, 0]]))
+            steps = [(two[s] - one[s]) % fm.SECTORS for s in symbols]
+            if any(step not in (1, 7) for step in steps):
+                continue
+            found = True
+            check(fm.parse_header(h2_bits)[3] and fm.parse_header(fg.header_bits(1, 2, sequence))[3],
+                  "float retry: two valid headers four moves apart")
+            sectors, corrected = one.copy(), strong.copy()
+            for j, s in enumerate(symbols):
+                toward = 1 if steps[j] == 1 else -1
+                if j < 2:
+                    sectors[s] = two[s]
+                    corrected[s] = near_edge(-toward, 0.01 + 0.005 * j)
+                else:
+                    corrected[s] = near_edge(toward, 0.01 + 0.005 * j)
+            check(fm.header_with_retry(sectors, corrected) is None,
+                  "float retry: two passing retries with different header bits are rejected")
+            control = corrected.copy()
+            control[symbols[2:]] = strong[symbols[2:]]
+            got = fm.header_with_retry(sectors, control)
+            check(got is not None and np.array_equal(got, one), "float retry: with one of them passing it is taken")
+            break
+        if found:
+            break
+    check(found, "float retry: a header pair four neighbouring moves apart exists")
 
 
 def test_payload_corrections(model):
@@ -873,7 +1057,9 @@ def main():
     test_chain(model)
     test_ring_and_abort(model)
     test_noise_floor(model)
+    test_burst_firing(model)
     test_float_receiver()
+    test_float_retry()
     test_payload_corrections(model)
     test_ser_agreement(model)
     test_speed(model)

@@ -847,6 +847,210 @@ void test_branch_moves() {
   }
 }
 
+// Header retry over the four weakest symbols: a header symbol at the check, decided sector and corrected angle
+struct HeaderSymbol {
+  int sector = 0;
+  int angle = 0;
+};
+
+// Decided in `decided`, `distance` units inside the edge towards `toward` (+1 or -1), so its second choice is
+// decided + toward and its reliability distance >> 4
+HeaderSymbol near_edge(int decided, int toward, int distance) {
+  return {decided & 7, decided * 8192 + toward * (4096 - distance)};
+}
+
+HeaderSymbol strong(int sector, int h) { return {sector, sector * 8192 + 900 - 37 * h}; }
+
+struct RetryOutcome {
+  bool lock = false;
+  bool crc_failure = false;
+  int length = 0, frame_type = 0, sequence = 0;
+  int bits = 0;
+  int first_bits = -1;
+};
+
+// A frame through the frame sync with its 14 header symbols (oldest first) replaced, every other symbol strong
+RetryOutcome run_header(const std::vector<int>& dphases, const std::array<HeaderSymbol, 14>& header) {
+  lrx::FrameSync sync;
+  sync.sync_threshold = 320;
+  std::vector<lrx::FrameToken> tokens;
+  lrx::FrameSyncEvents events;
+  lrx::Decision first;
+  first.burst_start = true;
+  sync.push(first, tokens, events);
+  RetryOutcome out;
+  const int header_start = 3 + lrx::SYNC_LEN;
+  for (size_t k = 0; k < dphases.size(); k++) {
+    const int h = int(k) - header_start;
+    HeaderSymbol symbol{dphases[k], dphases[k] * 8192 + 300};
+    if (h >= 0 && h < 14) symbol = header[h];
+    lrx::Decision d;
+    d.bits = lrx::SECTOR_TO_GRAY[symbol.sector & 7];
+    d.diff_phase = int(lrx::wrap_signed(symbol.angle, 16));
+    events = lrx::FrameSyncEvents{};
+    sync.push(d, tokens, events);
+    out.lock |= events.lock;
+    out.crc_failure |= events.crc_failure;
+  }
+  for (const auto& t : tokens) {
+    if (t.kind == lrx::FrameKind::Open) {
+      out.length = t.header.length;
+      out.frame_type = t.header.frame_type;
+      out.sequence = t.header.frame_sequence;
+    }
+    if (t.kind != lrx::FrameKind::Bits) continue;
+    if (out.first_bits < 0) out.first_bits = int(t.bits);
+    out.bits += t.bit_count;
+  }
+  return out;
+}
+
+// Header bits as read: symbol s (0 the oldest) holds bits 39 - 3 s down to 37 - 3 s, the newest only its b0
+uint64_t header_value(int length, int frame_type, int sequence) {
+  const uint32_t fields = uint32_t(length) << 12 | uint32_t(frame_type) << 8 | uint32_t(sequence);
+  const uint8_t bytes[3] = {uint8_t(fields >> 16), uint8_t(fields >> 8), uint8_t(fields)};
+  return uint64_t(fields) << 16 | lrx::crc16(bytes, 3);
+}
+
+bool header_passes(uint64_t bits) {
+  const int length = int(bits >> 28) & 0xFFF;
+  const uint8_t bytes[3] = {uint8_t(bits >> 32), uint8_t(bits >> 24), uint8_t(bits >> 16)};
+  return lrx::crc16(bytes, 3) == (bits & 0xFFFF) && length >= 1 && length <= lrx::MAX_FRAME_BYTES;
+}
+
+void test_header_retry_subsets() {
+  std::printf("frame sync header retry on every subset of the four weakest\n");
+  const std::vector<int> dphases = frame_dphases(1, 2, 0x35, {0xA5});
+  const int header_start = 3 + lrx::SYNC_LEN;
+  std::array<int, 14> truth{};
+  std::array<HeaderSymbol, 14> clean{};
+  for (int h = 0; h < 14; h++) {
+    truth[h] = dphases[header_start + h];
+    clean[h] = strong(truth[h], h);
+  }
+  auto locked_right = [&](const RetryOutcome& r) {
+    return r.lock && !r.crc_failure && r.length == 1 && r.frame_type == 2 && r.sequence == 0x35 && r.bits == 56;
+  };
+  check(locked_right(run_header(dphases, clean)), "the clean header locks");
+
+  // three and four weak errors among the four weakest, both edges
+  const int weak[4] = {1, 4, 9, 13};
+  const int distance[4] = {40, 60, 80, 100};
+  for (int toward : {1, -1}) {
+    for (int right = -1; right < 4; right++) {
+      std::array<HeaderSymbol, 14> header = clean;
+      int newest_payload = lrx::SECTOR_TO_GRAY[truth[13]] & 3;
+      for (int j = 0; j < 4; j++) {
+        const int h = weak[j];
+        if (j == right) {
+          header[h] = near_edge(truth[h], toward, distance[j]);
+          continue;
+        }
+        const int decided = (truth[h] - toward) & 7;
+        header[h] = near_edge(decided, toward, distance[j]);
+        // a newest symbol wrong in its payload bits only leaves two passing variants with one header, and the
+        // lower one keeps the decided payload bits
+        const int changed = lrx::SECTOR_TO_GRAY[decided] ^ lrx::SECTOR_TO_GRAY[truth[h]];
+        if (h == 13 && !(changed & 4)) newest_payload = lrx::SECTOR_TO_GRAY[decided] & 3;
+      }
+      const RetryOutcome r = run_header(dphases, header);
+      const std::string where = " (" + std::string(right < 0 ? "four" : "three") + " wrong, edge " +
+                                std::to_string(toward) + ", right " + std::to_string(right) + ")";
+      check(locked_right(r), "weak errors among the four weakest are repaired" + where);
+      check(r.first_bits == newest_payload, "payload bits of the newest symbol from the lowest passing variant" + where);
+    }
+  }
+
+  // a wrong fifth weakest symbol is left as decided
+  {
+    std::array<HeaderSymbol, 14> header = clean;
+    for (int j = 0; j < 4; j++) header[weak[j]] = near_edge(truth[weak[j]], 1, distance[j]);
+    header[6] = near_edge((truth[6] - 1) & 7, 1, 120);
+    const RetryOutcome r = run_header(dphases, header);
+    check(!r.lock && r.crc_failure, "a wrong fifth weakest symbol fails the header");
+  }
+
+  // five-way tie at positions 0, 2, 5, 8 and 11: the newer four are picked
+  {
+    std::array<int, 14> by_position{};
+    for (int position = 0; position < 14; position++) by_position[position] = 200 + position;
+    for (int position : {0, 2, 5, 8, 11}) by_position[position] = 6;
+    const std::array<int, 4> picks = lrx::retry_picks(by_position);
+    check(picks == std::array<int, 4>{0, 2, 5, 8}, "five-way tie picks positions 0, 2, 5 and 8");
+    const int tie_positions[5] = {0, 2, 5, 8, 11};
+    const int tie_distance[5] = {111, 108, 104, 100, 96};  // all reliability 6, the oldest nearest its edge
+    const std::vector<std::vector<int>> wrong_sets = {{8}, {11}, {0, 2, 5, 8}, {2, 5, 8, 11}};
+    for (const auto& wrong : wrong_sets) {
+      std::array<HeaderSymbol, 14> header = clean;
+      std::string where = " (wrong at";
+      for (int t = 0; t < 5; t++) {
+        const int h = 13 - tie_positions[t];
+        const bool is_wrong = std::find(wrong.begin(), wrong.end(), tie_positions[t]) != wrong.end();
+        header[h] = near_edge(is_wrong ? (truth[h] - 1) & 7 : truth[h], 1, tie_distance[t]);
+        if (is_wrong) where += " " + std::to_string(tie_positions[t]);
+      }
+      where += ")";
+      const bool picked = std::find(wrong.begin(), wrong.end(), 11) == wrong.end();
+      const RetryOutcome r = run_header(dphases, header);
+      if (picked)
+        check(locked_right(r), "five-way tie: errors at the picked positions are repaired" + where);
+      else
+        check(!r.lock && r.crc_failure, "five-way tie: an error at position 11 is not retried" + where);
+    }
+  }
+
+  // two passing retries with different header bits: H2 = H1 + x^i g(x), four single-bit moves to a
+  // neighbouring sector in four symbols, the decided header two moves from each
+  bool found = false;
+  for (int sequence = 0; sequence < 256 && !found; sequence++) {
+    for (int shift = 1; shift <= 11 && !found; shift++) {
+      const uint64_t h1 = header_value(1, 2, sequence);
+      const uint64_t error = uint64_t(0x11021) << shift;
+      const uint64_t h2 = h1 ^ error;
+      std::array<int, 4> symbol{}, moved{};
+      int count = 0;
+      bool usable = true;
+      for (int bit = 0; bit < 40 && usable; bit++) {
+        if (!((error >> bit) & 1)) continue;
+        const int s = 12 - (bit - 1) / 3;
+        if (count > 0 && symbol[count - 1] == s) usable = false;
+        symbol[count] = s;
+        const int gray = int(h1 >> (37 - 3 * s)) & 7;
+        const int other = gray ^ (1 << ((bit - 1) % 3));
+        moved[count] = lrx::GRAY_TO_SECTOR[other];
+        const int step = (moved[count] - lrx::GRAY_TO_SECTOR[gray]) & 7;
+        usable = usable && (step == 1 || step == 7);
+        count++;
+      }
+      if (!usable || count != 4) continue;
+      found = true;
+      check(header_passes(h1) && header_passes(h2) && h1 != h2, "two different valid headers four moves apart");
+      const std::vector<int> frame = frame_dphases(1, 2, sequence, {0xA5});
+      std::array<HeaderSymbol, 14> header{}, control{};
+      for (int h = 0; h < 14; h++) header[h] = strong(frame[header_start + h], h);
+      control = header;
+      for (int j = 0; j < 4; j++) {
+        const int s = symbol[j];
+        const int right = frame[header_start + s];
+        const int toward = ((moved[j] - right) & 7) == 1 ? 1 : -1;
+        // symbols 0 and 1 decided as in H2 (second choice back to H1), 2 and 3 as in H1 (second choice to H2)
+        if (j < 2) {
+          header[s] = near_edge(moved[j], -toward, 40 + 10 * j);
+          control[s] = header[s];
+        } else {
+          header[s] = near_edge(right, toward, 40 + 10 * j);
+        }
+      }
+      const RetryOutcome r = run_header(frame, header);
+      check(!r.lock && r.crc_failure, "two passing retries with different header bits are rejected");
+      const RetryOutcome c = run_header(frame, control);
+      check(c.lock && !c.crc_failure && c.length == 1 && c.frame_type == 2 && c.sequence == sequence,
+            "with one of them passing the header locks on it");
+    }
+  }
+  check(found, "a header pair four neighbouring moves apart exists");
+}
+
 // A burst start drops queued candidates silently, and one release ends two overlapping searches
 void test_burst_start_rules() {
   std::printf("frame sync burst start rules\n");
@@ -993,6 +1197,7 @@ int main(int argc, char** argv) {
   test_burst_warm_up();
   test_burst_calm_spell();
   test_branch_moves();
+  test_header_retry_subsets();
   test_burst_start_rules();
   test_record_sequence();
   std::printf("%d checks, %d failed\n", checks, failures);
