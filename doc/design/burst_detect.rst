@@ -57,7 +57,7 @@ exact at every power of two::
 For example ``i = 300``, ``q = -400``, ``e = 2`` gives ``P = 250000``,
 ``k = 17``, ``f = 232`` and ``p = 256 * 21 + 232 = 5608``, while the exact
 value of ``256 * log2(250000 * 16)`` is 5609.4. The error of this
-approximation is between 0 and -0.086 in log2 units (about -0.26 dB), and the
+approximation is between 0 and -0.090 in log2 units (about -0.26 dB), and the
 largest value is ``256 * 45 + 255 = 11775``.
 
 Averages

@@ -244,7 +244,8 @@ possible again only once 16 decisions of the new stream have filled the
 correlation window.
 A search counter is cleared on these decisions and incremented on every other
 decision of the search, saturating at 255. A candidate is accepted only while
-the counter is at most ``i_search_length``. When, after a decision, the
+the counter, after the increment of the decision that finds it, is at most
+``i_search_length``. When, after a decision, the
 counter is at least ``i_search_length`` and the queue is empty, the search
 expires and the channel becomes idle. If the search began with a
 ``burst_start`` decision, ``o_release`` pulses then. After a frame end the
