@@ -1,0 +1,15 @@
+# Root slot loop running one index past the three slots
+
+[gold]
+read_slang --top lrx_rs_chien rtl/pkg/lrx_pkg.sv rtl/pkg/lrx_tables_pkg.sv rtl/backend/lrx_rs_decoder_pkg.sv rtl/backend/lrx_rs_chien.sv
+prep -top lrx_rs_chien
+memory_map
+
+[gate]
+read_slang --top lrx_rs_chien rtl/pkg/lrx_pkg.sv rtl/pkg/lrx_tables_pkg.sv rtl/backend/lrx_rs_decoder_pkg.sv build/mutants_equiv/src/M30/lrx_rs_chien.sv
+prep -top lrx_rs_chien
+memory_map
+
+[strategy sat]
+use sat
+depth 5
