@@ -36,15 +36,15 @@ in total.
 Job                       Unit and size                Kind           Depth  Result    Time
 ========================  ===========================  =============  =====  ========  ======
 ``lrx_fifo``              ``lrx_fifo``, 4 bits x 3     full           12     pass      2 s
-``lrx_job_queue``         ``lrx_job_queue``, full      full           2      pass      160 s
-``lrx_job_queue_cover``   same                         cover          18     reached   10 s
+``lrx_job_queue``         ``lrx_job_queue``, full      full           2      pass      138 s
+``lrx_job_queue_cover``   same                         cover          18     reached   8 s
 ``lrx_dma_axi``           DMA issue, write, response   full           2      pass      5 s
-``lrx_dma_axi_cover``     same                         cover          23     reached   13 s
-``lrx_dma``               ``lrx_dma``, channels 0, 1   bounded        20     pass      162 s
-``lrx_dma_reuse``         ``lrx_dma``, channel 0       bounded        26     pass      76 s
-``lrx_dma_rings``         ``lrx_dma``, channel 0       bounded        22     pass      108 s
-``lrx_dma_cover``         same as ``lrx_dma_reuse``    cover          20     reached   31 s
-``lrx_dma_ring_reset``    ``lrx_dma``, channel 0       bounded        18     pass      60 s
+``lrx_dma_axi_cover``     same                         cover          23     reached   15 s
+``lrx_dma``               ``lrx_dma``, channels 0, 1   bounded        20     pass      150 s
+``lrx_dma_reuse``         ``lrx_dma``, channel 0       bounded        26     pass      113 s
+``lrx_dma_rings``         ``lrx_dma``, channel 0       bounded        22     pass      96 s
+``lrx_dma_cover``         same as ``lrx_dma_reuse``    cover          20     reached   36 s
+``lrx_dma_ring_reset``    ``lrx_dma``, channel 0       bounded        18     pass      65 s
 ========================  ===========================  =============  =====  ========  ======
 
 Job queue
