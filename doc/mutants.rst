@@ -1,0 +1,220 @@
+==============
+Mutation table
+==============
+
+A test that passes says little until we know it would fail on a broken
+design. We measure this by planting one-line faults in the RTL and checking
+that the tests catch them. The faults are deliberate test faults: each one is
+applied to a copy of the tree in ``build/mutants/<id>``, the copy is tested
+and thrown away, and the RTL in the repository is never changed.
+
+Method
+======
+
+``scripts/mutants.py draw`` picks lines of the unit RTL in a fixed random
+order, half of them control lines, applies the first operator of a fixed list
+that fits each line (``==`` to ``!=``, ``&&`` to ``||``, ``<`` to ``<=``,
+``+`` to ``-``, ``1'b0`` to ``1'b1`` and so on), and appends the rows to
+``dv/mutants/mutants.tsv``. The table was committed before any run. A row
+leaves the table only if its fault does not build or its line is gone, and
+later draws only add rows.
+
+==========  ==============================================================
+Column      Content
+==========  ==============================================================
+id          Row name, ``M01`` onwards
+unit        Unit of the file
+file, line  The line the fault replaces
+kind        ``control`` or ``data``
+old, new    The line before and after, without indentation
+test        The test that must catch the fault (``make test-<test>``)
+waiver      Empty, or the reason a surviving fault is accepted
+==========  ==============================================================
+
+``make mutants`` (or ``python3 scripts/mutants.py run``, with ``--id`` for
+single rows) copies the tree for each row, replaces the line and runs the
+row's test there. The fault is killed when the test fails, whether by a
+``FAIL``, an assertion or the cycle watchdog. A build error or a wall-clock
+time-out is not a kill. A surviving fault fails the run unless its row is
+waived, and at most two rows may carry a waiver.
+
+A survivor is closed in one of two ways. Either a new test catches it, with
+expected values taken from the specification and never from the RTL, and the
+row's test column then names that test. Or the fault is proved equivalent to
+the original, so no test can catch it.
+
+Equivalence proofs
+------------------
+
+The proofs are in ``formal/mutants``, one file per row. ``mutate.py`` applies
+the row exactly as the fault runner does and writes the mutated file into
+``build/mutants_equiv/src/<id>``, so no mutated RTL is ever committed. An
+``<id>.eqy`` job reads the packages, the unit and its submodules twice with
+the built-in SystemVerilog frontend, once from ``rtl/`` (gold) and once with
+the mutated file (gate), keeps the RAM macros as black boxes, and proves every
+matched signal equal with the SAT strategy. ``make mutant-equiv`` runs every
+proof into ``build/mutants_equiv`` and fails on anything but a proof. A row
+whose line is gone is reported and skipped, as in the fault runner. The make
+fragment is ``formal/mutants/equiv.mk``.
+
+A fault in a reset value cannot be matched signal by signal, because the two
+designs really do differ in the cycle after reset. For such a row we use a
+SymbiYosys miter instead (``<id>.sby``). Both copies are read, every flip-flop
+is turned into a current-state input and a next-state output, and the two
+copies share the current state of every register except the few the fault can
+disturb. The miter assumes an invariant on the current state and asserts it,
+the equality of every shared register's next state and the equality of the
+outputs, on the next state. Since two equal states meet the invariant, this
+one induction step proves that the copies, started from the same power-up
+state, can never be told apart at their ports. It is a full proof, not a
+bounded one.
+
+Results
+=======
+
+The first run of all 30 rows left 11 survivors. Each of them was then closed
+by a new test or a proof, except M09, whose line was rewritten by its
+designer before we got to it. No row carries a waiver.
+
+=====  ====================================================  ====================================================
+Row    Fault                                                 Resolution
+=====  ====================================================  ====================================================
+M08    Channel filter RAM enabled in the idle and drain      Killed by ``chan_filter_ram``
+       cycles of a job
+M09    Burst detector bridge time ``>=`` to ``>``            Line gone, the arming rule moved when the calm
+                                                             spell was added
+M13    DMA header round robin ``+`` to ``-``                 Killed by ``dma_issue``
+M14    DMA AW register free only when empty and ready        Killed by ``dma_issue``
+M15    Timing estimator minimum ``<`` to ``<=``              Proved equivalent (eqy)
+M18    DMA free-list reset loop one index past the end       Proved equivalent (eqy)
+M23    Channel filter accumulator loop one part past the     Proved equivalent (eqy)
+       end
+M25    Timing replay round robin ``+`` to ``-``              Killed by ``timing_replay``
+M26    Farrow ``>>>`` to ``>>`` ahead of a narrowing cast    Proved equivalent (eqy)
+M29    Frame sync ``stamp_fresh_r`` reset value 0 to 1       Proved equivalent (SymbiYosys miter), then line gone
+M30    Chien root slot loop one index past the end           Proved equivalent (eqy)
+=====  ====================================================  ====================================================
+
+Survivors
+---------
+
+M08
+   The RAM port table of the channel filter (Front end section of the Design
+   specification) gives the port as idle in the cycle that picks the next
+   channel and in the six drain cycles, and the fault reads the RAM there.
+   The outputs stay the same, because every word read is used only in the
+   cycle after its own read, so only the port schedule shows the fault.
+   ``chan_filter_ram`` drives the front end with ADC words and checks the
+   RAM port in every cycle (idle, read or write, and the address) against the
+   job schedule of that table, built from the accepted word times, together
+   with the output sample times, for all 16 channels and for five channels.
+
+M13
+   The Interface specification lets the writes of different channels
+   interleave freely, but the DMA section fixes the header choice: round robin
+   over the channels, starting after the channel of the previous header. The
+   fault searches downwards and serves the same channel again.
+   ``dma_issue`` holds AWREADY low with the header of channel 5 waiting while
+   the records of channels 3, 12 and 9 are answered (in that order), then
+   checks that the headers go to channels 9, 12 and 3, the order worked out
+   from the rule, and checks every slot's header and payload against the
+   record layout.
+
+M14
+   The fault issues a write address only when the register is empty and
+   AWREADY is high. The DMA section does not promise an address rate beyond
+   one per cycle at most, and its exactly measured latency is for one channel
+   alone, where the register is empty when the final burst is loaded, so
+   neither figure changes. The fault does break the AXI4 handshake rule that
+   a master must not wait for AWREADY before it asserts AWVALID (AMBA AXI
+   Protocol Specification, Dependencies between channel handshake signals).
+   ``dma_issue`` runs 32 records against a slave that raises AWREADY only in
+   the cycle after it has seen AWVALID, which the rule allows, and the faulty
+   design never raises AWVALID.
+
+M25
+   The Timing unit section serves the replays round robin over the channels,
+   and the fault serves the channel it has just served again.
+   ``timing_replay`` starts bursts on channels 2, 6 and 11 in the same period,
+   so their replays run together, and checks that while all three still have
+   replay symbols each symbol goes to the next channel after the previous one
+   (43 turns). A symbol counts as replay when its last support sample is older
+   than the four newest samples at the start of the replay.
+
+M15, M18, M23, M26 and M30
+   Equal operands give the same minimum (M15). The loops of M18, M23 and M30
+   run one index past their arrays, and a write to an index out of range does
+   nothing. In M26 the cast keeps only bits below the ones where a logical and
+   an arithmetic shift differ. eqy proves each of them equivalent over the
+   whole unit.
+
+M29
+   The fault sets ``stamp_fresh_r`` in the first cycle after reset. Its only
+   effects are a time-stamp write into an output queue entry that is not live
+   and a bypass onto ``o_token`` while ``o_valid`` is low. The miter shares
+   every register except ``stamp_fresh_r`` and the four output queue entries,
+   and uses the invariant: the write pointer is the read pointer plus the
+   count, ``stamp_fresh_r`` is equal or the queue is empty, and every live
+   entry is equal. It compares ``o_token`` while ``o_valid`` is high, as the
+   valid/ready protocol reads it, and everything else always. The station-time
+   RAM is cut out, and its read data is a free input shared by both copies,
+   while its port inputs are compared. The proof passed on the frame sync as
+   drawn, in about six minutes with the preparation. A variant that sets ``stamp_fresh_r`` in every
+   cycle fails it, which shows that the invariant does not assume the answer.
+   A later change to the frame sync moved the line, so the row now leaves the
+   table, and ``make mutant-equiv`` reports it as line gone.
+
+M09
+   The burst detector's arming rule moved from line 269 when its designer
+   added the calm spell, so the row leaves the table. The same comparison now
+   sits further down the file, where a later draw can pick it up.
+
+Final run
+---------
+
+The whole table was run again with ``python3 scripts/mutants.py run --jobs 4``
+in a clean clone once every survivor above was closed. Seven rows have lost
+their lines to later RTL changes since the table was drawn, two of them
+survivors of the first run (M09 and M29) and five that were not (M03, M10
+and M17 in the register block, M21 and M22 in the frame sync). The five survivors of the final run are the five rows proved
+equivalent above.
+
+=====  ==============  ==================  ==============================
+Row    Unit            Test                Outcome
+=====  ==============  ==================  ==============================
+M01    chan_filter     frontend            Killed
+M02    payload         payload             Killed
+M03    regs            regs                Line gone
+M04    dma             dma                 Killed
+M05    timing          timing              Killed
+M06    chan_filter     frontend            Killed
+M07    fifo            fifo                Killed
+M08    chan_filter     chan_filter_ram     Killed
+M09    burst_detect    burst_detect        Line gone
+M10    regs            regs                Line gone
+M11    cordic          cordic              Killed
+M12    rs_decoder      rs_decoder          Killed
+M13    dma             dma_issue           Killed
+M14    dma             dma_issue           Killed
+M15    timing          timing              Survived, proved equivalent
+M16    matched_filter  matched_filter      Killed
+M17    regs            regs                Line gone
+M18    dma             dma                 Survived, proved equivalent
+M19    detector        detector            Killed
+M20    detector        detector            Killed
+M21    frame_sync      frame_sync          Line gone
+M22    frame_sync      frame_sync          Line gone
+M23    chan_filter     frontend            Survived, proved equivalent
+M24    chan_filter     frontend            Killed
+M25    timing          timing_replay       Killed
+M26    timing          timing              Survived, proved equivalent
+M27    chan_filter     frontend            Killed
+M28    tuner           frontend            Killed
+M29    frame_sync      frame_sync          Line gone
+M30    rs_decoder      rs_decoder          Survived, proved equivalent
+=====  ==============  ==================  ==============================
+
+In total 18 rows are killed, 5 are proved equivalent and 7 have left the
+table. Note that the fault runner does not read the proofs, so it still
+counts the five proved rows as not killed and ``make mutants`` fails on them
+until it does.
