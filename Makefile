@@ -44,6 +44,9 @@ include $(TEST_FRAGMENTS)
 # Synthesis and other vendor tool rules
 include tools/tools.mk
 
+# Equivalence proofs of one-line faults that survived their tests
+include formal/mutants/equiv.mk
+
 .PHONY: help ci ci-formal ci-test lint test coverage coverage-check formal mutants clean $(addprefix lint-,$(BUILDS))
 
 # Proofs: one SymbiYosys job per formal/*.sby, run from formal/ into build/formal/

@@ -180,7 +180,28 @@ def copy_tree(destination):
         shutil.copy2(os.path.join(ROOT, path), target)
 
 
+def equivalence_proof(row):
+    for suffix in (".eqy", ".sby"):
+        path = os.path.join(ROOT, "formal", "mutants", row["id"] + suffix)
+        if os.path.exists(path):
+            return path
+    return None
+
+
+def prove_row(row, timeout):
+    try:
+        result = subprocess.run([sys.executable, os.path.join(ROOT, "formal", "mutants", "equiv.py"),
+                                 "--jobs", "2", row["id"]], cwd=ROOT, capture_output=True,
+                                text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "wall time-out"
+    return "proved equivalent" if result.returncode == 0 else "equivalence not proved"
+
+
 def run_row(row, timeout):
+    # A fault whose survival was answered by an equivalence proof runs that proof
+    if equivalence_proof(row):
+        return prove_row(row, timeout)
     workdir = os.path.join(ROOT, "build", "mutants", row["id"])
     copy_tree(workdir)
     path = os.path.join(workdir, row["file"])
@@ -224,7 +245,7 @@ def run(units, ids, timeout, jobs):
               + (f"\twaived: {row['waiver']}" if waived else ""))
         if outcome in ("does not build", "line gone"):
             print(f"{row['id']}: the row leaves the table ({outcome})")
-        elif outcome in ("survived", "wall time-out") and not waived:
+        elif outcome in ("survived", "wall time-out", "equivalence not proved") and not waived:
             failures += 1
     waivers = sum(1 for r in rows if r["waiver"])
     if waivers > 2:
