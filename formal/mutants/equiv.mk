@@ -1,5 +1,6 @@
 # Equivalence proofs of surviving one-line faults, one per formal/mutants/M*.eqy
-# or M*.sby, run into build/mutants_equiv/
+# or M*.sby, run into build/mutants_equiv/. Rows whose lines are gone are
+# reported and leave the table, as in the fault runner.
 
 MUTANT_EQUIV_IDS := $(sort $(basename $(notdir $(wildcard formal/mutants/M*.eqy formal/mutants/M*.sby))))
 
@@ -7,4 +8,4 @@ MUTANT_EQUIV_IDS := $(sort $(basename $(notdir $(wildcard formal/mutants/M*.eqy 
 
 mutant-equiv:
 	@mkdir -p build/mutants_equiv
-	TMPDIR=/tmp $(PYTHON) formal/mutants/equiv.py --jobs $(NPROC) $(MUTANT_EQUIV_IDS)
+	TMPDIR=/tmp $(PYTHON) formal/mutants/equiv.py --jobs $(NPROC) $(MUTANT_EQUIV_IDS) || [ $$? -eq 3 ]

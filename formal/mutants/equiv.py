@@ -4,8 +4,11 @@
 Each row with a proof has formal/mutants/<id>.eqy (eqy, gold against the
 mutated copy) or formal/mutants/<id>.sby (SymbiYosys miter, prepared by
 <id>_prepare.ys and <id>_miter.py when those exist). The mutated copy is
-written into build/mutants_equiv/src first, where the proof scripts read it. Anything but a proof fails the run,
-except a row whose line is gone, which leaves the table as in the fault runner.
+written into build/mutants_equiv/src first, where the proof scripts read it.
+
+Exit status: 0 when every row is proved, 1 when any row is not proved, and 3
+when nothing failed but some rows have lost their lines (they leave the table,
+as in the fault runner).
 """
 import argparse
 import os
@@ -80,15 +83,19 @@ def main():
 
     build = os.path.join(ROOT, "build", "mutants_equiv")
     failures = 0
+    gone = 0
     for mutant in args.ids:
         outcome = prove(mutant, build, args.jobs)
         print(f"{mutant}\t{outcome}", flush=True)
         if outcome == "line gone":
+            gone += 1
             print(f"{mutant}: the row leaves the table (line gone)")
         elif not outcome.startswith("proved"):
             failures += 1
-    print(f"{len(args.ids)} proofs run, {failures} not proved")
-    return 1 if failures else 0
+    print(f"{len(args.ids)} proofs run, {failures} not proved, {gone} lines gone")
+    if failures:
+        return 1
+    return 3 if gone else 0
 
 
 if __name__ == "__main__":
