@@ -215,6 +215,6 @@ M30    rs_decoder      rs_decoder          Survived, proved equivalent
 =====  ==============  ==================  ==============================
 
 In total 18 rows are killed, 5 are proved equivalent and 7 have left the
-table. Note that the fault runner does not read the proofs, so it still
-counts the five proved rows as not killed and ``make mutants`` fails on them
-until it does.
+table. The run above still applied the five proved faults and ran their tests,
+which they survive as expected. The fault runner now answers a row that has a
+proof in ``formal/mutants`` by running that proof instead.
