@@ -195,6 +195,8 @@ def prove_row(row, timeout):
                                 text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return "wall time-out"
+    if result.returncode == 3:
+        return "line gone"
     return "proved equivalent" if result.returncode == 0 else "equivalence not proved"
 
 
