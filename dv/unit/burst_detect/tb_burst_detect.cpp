@@ -26,6 +26,7 @@ constexpr uint64_t kWatchdog = 50000000;
 constexpr int kSeedStart = 64;
 constexpr int kWarmUp = 128;
 constexpr int kCalmSamples = 16;
+constexpr int kBridgeEdgeFade = 130;  // first fade of the bridge_edge sweep, in samples
 
 int failures = 0;
 
@@ -559,6 +560,29 @@ int main(int argc, char **argv) {
     expect_count(bench, c, 150, 260, 1, "ramp of the first burst");
     expect_count(bench, c, 600, 720, 0, "re-rise after a fade shorter than the bridge time");
     expect_count(bench, c, 1250, 1360, 1, "re-rise after a fade longer than the bridge time");
+  } else if (scenario == "bridge_edge") {
+    // Fades one sample apart across the bridge time, one channel each, so that
+    // one channel re-rises with its squelch closed for exactly the bridge time.
+    // Every burst start is compared with the model, which holds the edge.
+    int64_t length = 2400;
+    bench.enable = 0xFFFF;
+    bench.cfg.bridge_time = 120;
+    for (int c = 0; c < kChannels; c++) {
+      auto x = shaped_noise(length, noise, rng);
+      add_burst(x, 200, 400, strong * 4, rng);
+      add_burst(x, 600 + kBridgeEdgeFade + c, 500, strong * 4, rng);
+      bench.signal[c] = quantize(x);
+    }
+    bench.frame_open = [](int, int64_t n) { return n >= 230 && n < 2000; };
+    bench.run(length);
+    int restarts = 0;
+    for (int c = 0; c < kChannels; c++) {
+      for (const auto &event : bench.got) {
+        if (event.channel == c && event.sample >= 700 && event.sample < 1100) restarts++;
+      }
+    }
+    std::printf("bridge_edge: %d of %d channels restarted\n", restarts, kChannels);
+    if (restarts == 0 || restarts == kChannels) fail("the fades do not straddle the bridge time");
   } else if (scenario == "release") {
     // No frame opens. A long burst with a dip that crosses the ramp threshold but
     // keeps the squelch open: only the release re-arms the channel.
