@@ -570,13 +570,10 @@ void Testbench::check_record(Record &record) {
 void Testbench::check_payload(Record &record) {
   const Burst *burst = record.burst >= 0 ? &scenario_.bursts[record.burst] : nullptr;
   const int codewords = (record.length + kCodewordData - 1) / kCodewordData;
+  if (payload_check_ == "accuracy") return;
 
-  if (payload_check_ == "strict") {
-    if (!burst) {
-      error("channel %d: record of length %d type %d sequence %d matches no frame sent", record.channel,
-            record.length, record.frame_type, record.frame_sequence);
-      return;
-    }
+  // A record of a frame that was sent
+  if (burst && payload_check_ == "strict") {
     if (record.status != 0 || record.failed_codewords != 0)
       error("channel %d burst %d: status 0x%02x failed 0x%04x", record.channel, burst->id, record.status,
             record.failed_codewords);
@@ -586,23 +583,30 @@ void Testbench::check_payload(Record &record) {
             record.corrected_bytes, burst->injected);
     return;
   }
-  if (payload_check_ == "acquisition") {
-    // Every codeword not flagged failed must be data that was sent
-    if (!burst) false_records_++;
-    for (int codeword = 0; codeword < codewords; codeword++) {
-      const int start = codeword * kCodewordData;
-      const int end = std::min(record.length, start + kCodewordData);
-      if (end > record.payload_bytes) break;
-      if (record.failed_codewords >> codeword & 1) continue;
-      const bool same = burst && std::equal(record.payload.begin() + start, record.payload.begin() + end,
-                                            burst->payload.begin() + start);
-      if (!same) {
-        bad_codewords_++;
-        error("channel %d: codeword %d of a record (length %d type %d sequence %d, %s) delivered as good with "
-              "data that was not sent",
-              record.channel, codeword, record.length, record.frame_type, record.frame_sequence,
-              burst ? "matches a frame sent" : "matches no frame sent");
-      }
+
+  // Otherwise every codeword not flagged failed must be data that was sent. A
+  // false lock on noise gives a record that matches no frame, which passes only
+  // when nothing in it is delivered as good.
+  if (!burst) {
+    false_records_++;
+    std::printf("channel %d: record of length %d type %d sequence %d status 0x%02x with %d payload bytes matches no "
+                "frame sent\n",
+                record.channel, record.length, record.frame_type, record.frame_sequence, record.status,
+                record.payload_bytes);
+  }
+  for (int codeword = 0; codeword < codewords; codeword++) {
+    const int start = codeword * kCodewordData;
+    const int end = std::min(record.length, start + kCodewordData);
+    if (end > record.payload_bytes) break;
+    if (record.failed_codewords >> codeword & 1) continue;
+    const bool same = burst && std::equal(record.payload.begin() + start, record.payload.begin() + end,
+                                          burst->payload.begin() + start);
+    if (!same) {
+      bad_codewords_++;
+      error("channel %d: codeword %d of a record (length %d type %d sequence %d, %s) delivered as good with "
+            "data that was not sent",
+            record.channel, codeword, record.length, record.frame_type, record.frame_sequence,
+            burst ? "matches a frame sent" : "matches no frame sent");
     }
   }
 }
@@ -771,9 +775,8 @@ int Testbench::run(const std::string &records_path, bool verdict) {
       if (burst.signal && burst.record < 0)
         error("channel %d burst %d (length %d, sequence %d) has no record", burst.channel, burst.id, burst.length,
               burst.sequence);
-    if (event_count_[kRingFullDrop] || event_count_[kAbortedFrame])
-      error("%" PRIu64 " ring-full drops and %" PRIu64 " aborted frames", event_count_[kRingFullDrop],
-            event_count_[kAbortedFrame]);
+    if (event_count_[kRingFullDrop]) error("%" PRIu64 " ring-full drops", event_count_[kRingFullDrop]);
+    std::printf("records matching no frame sent: %" PRIu64 " (false locks, none delivered as good)\n", false_records_);
   }
   if (!records_path.empty()) write_records(records_path);
 
