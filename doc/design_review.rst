@@ -86,10 +86,9 @@ or run that covers it.
      - Final codewords and headers go first at every shared resource, one AXI
        slot is kept for them, and real-time symbols go ahead of replays.
      - ``backend_latency_loaded``: 581 cycles worst for one channel's record
-       while the other 15 channels are in mid-frame, against 720. The
-       measurement takes the last symbol's position from the timing estimate
-       at the sync and can misplace a frame end by one sample period, which
-       the known issues list.
+       while the other 15 channels are in mid-frame, against 720.
+       ``backend_latency``: 583 cycles alone, and the last of 16 records
+       2,002 cycles after the first channel's end, against 3,600.
    * - 8
      - With one shared ring freed in order, one 2,000-byte frame holds its slot
        for 0.52 s and the ring fills behind it.

@@ -26,13 +26,6 @@ Missed targets and failing tests
        symbols raised the figure from 84.4 %. The next step we see is to
        re-decide the header symbols against the angle of the sync correlation,
        which averages the frequency over all 16 sync symbols. It is not built.
-   * - Frame-end latency measurement (``backend_latency``)
-     - The test takes the last symbol's sample position from the timing
-       estimate at the sync, which the sliding estimate has moved by the end
-       of the frame, so some frames are measured one sample period (8,400
-       cycles at the test's rate) early. The other frames measure 583 cycles
-       against the 720-cycle target. The all-channel case measures 664 cycles
-       against 3,600. The test, not the design, needs the fix.
 
 Weaknesses found by tests, reviews and reasoning
 ================================================
@@ -50,6 +43,17 @@ Weaknesses found by tests, reviews and reasoning
        point the accuracy test saw 25 of 128 full codewords decoded to other
        data. No decoder of RS(255,249) can detect these, and the frame format
        carries no payload check that would.
+   * - False locks on noise
+     - During the search after a frame end a channel can lock on noise at the
+       rate the Design specification states for the header check (about 1.2e-4
+       per false candidate). The back-end latency run saw one such lock, which
+       ended in an aborted record with no payload and was flagged, never
+       delivered as good data.
+   * - Latency near the sample grid
+     - The latency tests place frame ends at least 0.2 sample off the sample
+       grid, because the ports do not show which sample completed a symbol
+       centred on a sample instant. Those positions are measured only by
+       ``chain_latency``, which sees the timing unit's output.
    * - Record frequency field
      - The frequency at lock is taken from a window that starts with the
        pre-trigger samples of the replay, so it can be off by about 40 Hz even

@@ -47,10 +47,11 @@ doc/known_issues.rst.
 | Symbol error rate at the float model's 1e-2 point (16.74 dB, ±500 Hz, random timing), 68,609 symbols | at most 1.2 x the model's | 9.56e-3 against 1.02e-2 (0.94 x) | yes | `make test-backend_accuracy` |
 | Bursts acquired at Es/N0 = 15 dB (record with the sent header) | at least 98 % | 91.8 % (470 of 512) | **no** | `make test-backend_acquisition` |
 | Noise-only windows: records delivered as good with wrong data | none in 500 | none in 512 | yes | `make test-backend_acquisition` |
-| Latency, one channel alone, last symbol to header response | at most 720 cycles (2 us) | 583 cycles, some frames mismeasured (known issue) | not shown | `make test-backend_latency` |
+| Latency, one channel alone, last symbol to header response, 16 timing phases | at most 720 cycles (2 us) | 583 cycles | yes | `make test-backend_latency` |
 | Latency, one channel with 15 channels in mid-frame | at most 720 cycles | 581 cycles | yes | `make test-backend_latency_loaded` |
-| Latency, all 16 channels ending in the same symbol | at most 3,600 cycles (10 us) | 664 cycles | yes | `make test-backend_latency` |
-| Load: 16 channels of back-to-back frames with AXI stalls up to 4 us | no overflow, no lost frame | 128 of 128 frames, no overrun, no drop | yes (see doc/verification.rst for the frame sizes run) | `make test-backend_load` |
+| Latency, all 16 channels ending on the same sample, last record | at most 3,600 cycles (10 us) | 2,002 cycles from the first channel's end | yes | `make test-backend_latency` |
+| Load: 16 channels of back-to-back 250-byte frames, AXI stalls up to 4 us | no overflow, no lost frame | 128 of 128 frames, no overrun, no drop | yes | `make test-backend_load` |
+| Load: as above with 2,000-byte frames (outside CI) | no overflow, no lost frame | 32 of 32 frames | yes | `make test-backend_load_full` |
 | Adjacent-channel rejection at the matched filter output | at least the filter's 70.2 dB less 3 dB | 90.4 to 97.5 dB | yes | `make test-fe_adjacent` |
 | Slow-corner timing at 2,778 ps, full design, before layout | no negative slack | 62 ps to spare (358,863 cells, area 66,488 um2) | yes, by estimate | `make synth` |
 
