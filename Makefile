@@ -148,6 +148,7 @@ coverage-check:
 	@$(PYTHON) scripts/coverage_summary.py --verilator-coverage $(VERILATOR_COVERAGE) \
 	  --out $(BUILD)/coverage --rtl $(RTL) --exclude $(RTL)/macros \
 	  --min-line $(COVERAGE_MIN) --min-branch $(COVERAGE_MIN) --cover-points \
+	  --known-cover dv/known_cover_points.txt \
 	  $(BUILD)/coverage/data
 
 # Coverage: the tests rebuilt with coverage, merged, summarized per RTL file

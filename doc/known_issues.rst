@@ -30,6 +30,12 @@ Missed targets and failing tests
 Weaknesses found by tests, reviews and reasoning
 ================================================
 
+Eight of the eleven cover points of ``lrx_backend`` are not reached by the
+back-end and top-level tests. Each is listed with its reason in
+``dv/known_cover_points.txt``, and ``make coverage-check`` reports them as
+known rather than failing. The cases behind them are driven by the unit tests,
+but not yet at the level where the cover points sit.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 78

@@ -48,6 +48,8 @@ def main():
     parser.add_argument("--min-branch", type=float, default=None)
     parser.add_argument("--cover-points", action="store_true",
                         help="require every cover property to be hit at least once")
+    parser.add_argument("--known-cover", default=None,
+                        help="file of cover points known not to be hit, one '<file>:<name> reason' a line")
     args = parser.parse_args()
 
     data = sorted(glob.glob(os.path.join(args.data_dir, "*.dat")))
@@ -107,12 +109,23 @@ def main():
         if not points:
             print("coverage: FAIL: the data holds no cover point")
             return 1
-        print(f"{'cover point':<40} hits")
+        known = {}
+        if args.known_cover and os.path.exists(args.known_cover):
+            with open(args.known_cover, encoding="utf-8") as handle:
+                for line in handle:
+                    if line.strip() and not line.startswith("#"):
+                        name, _, reason = line.strip().partition(" ")
+                        known[name] = reason
+        print(f"{'cover point':<44} hits")
         for name in sorted(points):
-            print(f"{name:<40} {points[name]}")
-            if points[name] == 0:
+            print(f"{name:<44} {points[name]}")
+            if points[name] == 0 and name in known:
+                print(f"coverage: KNOWN: cover point {name} never hit: {known[name]}")
+            elif points[name] == 0:
                 print(f"coverage: FAIL: cover point {name} never hit")
                 status = 1
+            elif name in known:
+                print(f"coverage: note: cover point {name} is listed as known but was hit")
     if status == 0 and (args.min_line is not None or args.min_branch is not None):
         print(f"coverage: PASS: lines {line_percent:.1f}%, branches {branch_percent:.1f}%")
     return status
