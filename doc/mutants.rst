@@ -72,17 +72,17 @@ bounded one.
 Results
 =======
 
-The first run of all 30 rows left 11 survivors. Each of them was then closed
-by a new test or a proof, except M09, whose line was rewritten by its
-designer before we got to it. No row carries a waiver.
+The first run of all 30 rows left 11 survivors, and each of them was closed
+by a new test or a proof. No row carries a waiver.
 
 =====  ====================================================  ====================================================
 Row    Fault                                                 Resolution
 =====  ====================================================  ====================================================
 M08    Channel filter RAM enabled in the idle and drain      Killed by ``chan_filter_ram``
        cycles of a job
-M09    Burst detector bridge time ``>=`` to ``>``            Line gone, the arming rule moved when the calm
-                                                             spell was added
+M09    Burst detector bridge time ``>=`` to ``>``            Killed by ``burst_detect`` (scenario
+                                                             ``bridge_edge``, fades one sample apart across
+                                                             the bridge time)
 M13    DMA header round robin ``+`` to ``-``                 Killed by ``dma_issue``
 M14    DMA AW register free only when empty and ready        Killed by ``dma_issue``
 M15    Timing estimator minimum ``<`` to ``<=``              Proved equivalent (eqy)
@@ -91,7 +91,7 @@ M23    Channel filter accumulator loop one part past the     Proved equivalent (
        end
 M25    Timing replay round robin ``+`` to ``-``              Killed by ``timing_replay``
 M26    Farrow ``>>>`` to ``>>`` ahead of a narrowing cast    Proved equivalent (eqy)
-M29    Frame sync ``stamp_fresh_r`` reset value 0 to 1       Proved equivalent (SymbiYosys miter), then line gone
+M29    Frame sync ``stamp_fresh_r`` reset value 0 to 1       Proved equivalent (SymbiYosys miter)
 M30    Chien root slot loop one index past the end           Proved equivalent (eqy)
 =====  ====================================================  ====================================================
 
@@ -165,56 +165,52 @@ M29
    table, and ``make mutant-equiv`` reports it as line gone.
 
 M09
-   The burst detector's arming rule moved from line 269 when its designer
-   added the calm spell, so the row leaves the table. The same comparison now
-   sits further down the file, where a later draw can pick it up.
+   A sweep of fades one sample apart across the bridge time puts one channel
+   exactly on the edge, where the model arms and the fault does not.
 
 Final run
 ---------
 
-The whole table was run again with ``python3 scripts/mutants.py run --jobs 4``
-in a clean clone once every survivor above was closed. Seven rows have lost
-their lines to later RTL changes since the table was drawn, two of them
-survivors of the first run (M09 and M29) and five that were not (M03, M10
-and M17 in the register block, M21 and M22 in the frame sync). The five survivors of the final run are the five rows proved
-equivalent above.
+Several rows had moved to other line numbers when their files were edited
+after the draw. Their text was unchanged, so the runner's table now names the
+new line of each (M03, M09, M10, M17, M21, M22 and M29), and no row has left
+the table. The whole table was run again with ``python3 scripts/mutants.py
+run --jobs 4`` in a clean clone of the tree of this release, in about 14
+minutes. The runner answers each row that has a proof by running the proof.
 
 =====  ==============  ==================  ==============================
 Row    Unit            Test                Outcome
 =====  ==============  ==================  ==============================
 M01    chan_filter     frontend            Killed
 M02    payload         payload             Killed
-M03    regs            regs                Line gone
+M03    regs            regs                Killed
 M04    dma             dma                 Killed
 M05    timing          timing              Killed
 M06    chan_filter     frontend            Killed
 M07    fifo            fifo                Killed
 M08    chan_filter     chan_filter_ram     Killed
-M09    burst_detect    burst_detect        Line gone
-M10    regs            regs                Line gone
+M09    burst_detect    burst_detect        Killed
+M10    regs            regs                Killed
 M11    cordic          cordic              Killed
 M12    rs_decoder      rs_decoder          Killed
 M13    dma             dma_issue           Killed
 M14    dma             dma_issue           Killed
-M15    timing          timing              Survived, proved equivalent
+M15    timing          timing              Proved equivalent
 M16    matched_filter  matched_filter      Killed
-M17    regs            regs                Line gone
-M18    dma             dma                 Survived, proved equivalent
+M17    regs            regs                Killed
+M18    dma             dma                 Proved equivalent
 M19    detector        detector            Killed
 M20    detector        detector            Killed
-M21    frame_sync      frame_sync          Line gone
-M22    frame_sync      frame_sync          Line gone
-M23    chan_filter     frontend            Survived, proved equivalent
+M21    frame_sync      frame_sync          Killed
+M22    frame_sync      frame_sync          Killed
+M23    chan_filter     frontend            Proved equivalent
 M24    chan_filter     frontend            Killed
 M25    timing          timing_replay       Killed
-M26    timing          timing              Survived, proved equivalent
+M26    timing          timing              Proved equivalent
 M27    chan_filter     frontend            Killed
 M28    tuner           frontend            Killed
-M29    frame_sync      frame_sync          Line gone
-M30    rs_decoder      rs_decoder          Survived, proved equivalent
+M29    frame_sync      frame_sync          Proved equivalent
+M30    rs_decoder      rs_decoder          Proved equivalent
 =====  ==============  ==================  ==============================
 
-In total 18 rows are killed, 5 are proved equivalent and 7 have left the
-table. The run above still applied the five proved faults and ran their tests,
-which they survive as expected. The fault runner now answers a row that has a
-proof in ``formal/mutants`` by running that proof instead.
+In total 24 rows are killed, 6 are proved equivalent and none is waived.
