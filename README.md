@@ -54,7 +54,7 @@ doc/known_issues.rst.
 | Load: as above with 2,000-byte frames (outside CI) | no overflow, no lost frame | 32 of 32 frames | yes | `make test-backend_load_full` |
 | Adjacent-channel rejection at the matched filter output | at least the filter's 70.2 dB less 3 dB | 90.4 to 97.5 dB | yes | `make test-fe_adjacent` |
 | Line and branch coverage of the RTL (macro models excluded) | at least 90 % each | 96.8 % lines, 95.1 % branches; 3 of 11 cover points hit, 8 listed as known | lines and branches yes, cover points no | `make test COVERAGE=1` then `make coverage-check` |
-| One-line faults (30 rows) | every fault killed or proved equivalent, at most 2 waived | see doc/mutants.rst | see doc/mutants.rst | `make mutants` |
+| One-line faults (30 rows) | every fault killed or proved equivalent, at most 2 waived | 24 killed, 6 proved equivalent, none waived | yes | `make mutants` |
 | Slow-corner timing at 2,778 ps, full design, before layout | no negative slack | 62 ps to spare (358,863 cells, area 66,488 um2) | yes, by estimate | `make synth` |
 
 ## Documents
