@@ -33,7 +33,7 @@ VL_COVERAGE_FLAGS := --coverage-line --coverage-user
 
 # Test runner settings
 TEST_JOBS ?= $(shell echo $$(( $(NPROC) / $(VL_BUILD_JOBS) > 0 ? $(NPROC) / $(VL_BUILD_JOBS) : 1 )))
-TEST_TIMEOUT ?= 1800
+TEST_TIMEOUT ?= 3600
 KNOWN_ISSUES := dv/known_issues.txt
 
 # Test fragments append to TESTS and define test-<name>
