@@ -300,21 +300,30 @@ module lrx_backend
   else $error("matched filter outputs in consecutive cycles");
 
   // Cover points of the test plan
-  logic  symbol_taken_r;
-  chan_t symbol_channel_r;
+  localparam int unsigned SYMBOL_SPACING = 5;
 
+  logic [2:0] symbol_since_r;
+  chan_t      symbol_channel_r;
+
+  // The timing unit starts a symbol at most every five cycles, so a channel's
+  // tokens are closest when two of them leave at exactly that spacing.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      symbol_taken_r <= 1'b0;
-    end else begin
-      symbol_taken_r <= symbol_valid && symbol_ready;
+      symbol_since_r <= '1;
+    end else if (symbol_valid && symbol_ready) begin
+      symbol_since_r <= 3'd1;
+    end else if (symbol_since_r != '1) begin
+      symbol_since_r <= symbol_since_r + 3'd1;
     end
-    symbol_channel_r <= symbol.channel;
+    if (symbol_valid && symbol_ready) begin
+      symbol_channel_r <= symbol.channel;
+    end
   end
 
   cover_same_channel_symbols :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    symbol_valid && symbol_ready && symbol_taken_r && symbol.channel == symbol_channel_r);
+    symbol_valid && symbol_ready && symbol_since_r <= 3'(SYMBOL_SPACING)
+      && symbol.channel == symbol_channel_r);
 
   cover_symbol_stall :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) symbol_valid && !symbol_ready);
