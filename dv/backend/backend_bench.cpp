@@ -72,6 +72,8 @@ bool Scenario::load(const std::string &folder, std::string &error) {
         error = "bad burst line: " + line;
         return false;
       }
+      std::string check;
+      if (fields >> burst.drift_ppm >> burst.expect_failed >> burst.expect_status >> check) burst.check = check;
       bursts.push_back(burst);
     } else if (kind == "stretch") {
       Stretch stretch;
@@ -81,21 +83,33 @@ bool Scenario::load(const std::string &folder, std::string &error) {
         return false;
       }
       stretches.push_back(stretch);
-    } else if (kind == "payload") {
+    } else if (kind == "hold") {
+      Hold hold;
+      fields >> hold.first >> hold.last;
+      if (!fields) {
+        error = "bad hold line: " + line;
+        return false;
+      }
+      holds.push_back(hold);
+    } else if (kind == "payload" || kind == "delivered") {
       int id;
       std::string hex;
       fields >> id >> hex;
       if (id < 0 || id >= int(bursts.size())) {
-        error = "payload of an unknown burst: " + line;
+        error = kind + " of an unknown burst: " + line;
         return false;
       }
-      bursts[id].payload = from_hex(hex);
+      (kind == "payload" ? bursts[id].payload : bursts[id].delivered) = from_hex(hex);
     }
   }
   for (const Burst &burst : bursts) {
     by_channel[burst.channel].push_back(burst.id);
     if (burst.signal && int(burst.payload.size()) != burst.length) {
       error = "payload size differs from the length of burst " + std::to_string(burst.id);
+      return false;
+    }
+    if (!burst.delivered.empty() && burst.delivered.size() != burst.payload.size()) {
+      error = "delivered data size differs from the length of burst " + std::to_string(burst.id);
       return false;
     }
   }

@@ -60,12 +60,28 @@ struct Burst {
   int injected = 0;  // byte errors put into the codewords, -1 when the parity is random
   std::string group;
   double es_n0 = 0;
+  double drift_ppm = 0;     // symbol clock offset of the transmitter
+  int expect_failed = 0;    // failed codeword mask the record must carry
+  int expect_status = 0;    // 0 complete, 1 aborted, 2 overrun
+  std::string check = "strict";
   std::vector<uint8_t> payload;
+  std::vector<uint8_t> delivered;  // data the record must hold, where it differs from the payload
+
+  // Timing steps of the model's symbols inside the frame after its header
+  int slips = 0;
+  int stuffs = 0;
+  int wraps = 0;  // the timing estimate crossed the symbol boundary
 
   int record = -1;
   bool detected = false;
 
-  double centre(int symbol) const { return centre0 + kSamplesPerSymbol * symbol; }
+  double centre(int symbol) const { return centre0 + kSamplesPerSymbol * symbol * (1.0 + drift_ppm * 1e-6); }
+};
+
+// Periods in which the AXI slave holds AWREADY, WREADY and BVALID low
+struct Hold {
+  int first = 0;  // periods
+  int last = 0;
 };
 
 // Periods driven at a longer period than their samples need
@@ -79,6 +95,7 @@ struct Scenario {
   std::map<std::string, std::string> config;
   std::vector<int> ring_log2;
   std::vector<Stretch> stretches;
+  std::vector<Hold> holds;
   std::vector<Burst> bursts;
   std::array<std::vector<int>, kChannels> by_channel;  // burst ids in air order
 
@@ -116,6 +133,7 @@ struct Record {
   int payload_bytes = 0;
   int reserved = 0;
   uint32_t sequence = 0;
+  std::array<uint8_t, kHeaderBytes> header{};
   std::vector<uint8_t> payload;
 
   int burst = -1;

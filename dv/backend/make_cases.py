@@ -50,6 +50,11 @@ SQUELCH_CLOSE = SQUELCH_OPEN - 0x200
 # Latency budgets at 360 MHz: 2 us for one channel, 10 us for all sixteen
 BUDGET_ONE_CYCLES = 720
 BUDGET_ALL_CYCLES = 3600
+# Every accepted sync ends in a record or a drop within the frame's symbol
+# count plus the back-end latency bound. We take the bound for all channels
+# ending together from the Design specification (section DMA) and add the AXI
+# stalls a scenario drives.
+END_BOUND_CYCLES = 2200
 STALL_MAX_CYCLES = 1440
 
 # Register defaults, taken from the register description
@@ -79,6 +84,7 @@ DEFAULTS.update({
     "latency": "none",
     "payload_check": "strict",
     "lock_bound": BUDGET_ALL_CYCLES,
+    "end_bound": END_BOUND_CYCLES,
 })
 
 
@@ -157,16 +163,96 @@ def randomize_parity(coded, length, rng):
         coded[start + k:start + k + fg.RS_PARITY] = bytes(rng.integers(0, 256, fg.RS_PARITY, dtype=np.uint8))
 
 
-def frame_symbols(frame, coded):
-    """Unit symbols of a frame whose coded bytes were altered after encoding."""
+def frame_symbols(frame, coded, lead_dphases=()):
+    """Unit symbols of a frame whose coded bytes were altered after encoding.
+
+    lead_dphases go between the ramp and the sync word.
+    """
     body = fg.scramble(fg.bytes_to_bits(bytes(coded)), frame.seed)
     bits = np.concatenate([frame.header, body])
     bits = np.concatenate([bits, np.zeros(fg.pad_bits(bits.size), dtype=np.int64)])
-    dphases = np.concatenate([fg.SYNC_WORD, fg.bits_to_dphases(bits)])
+    dphases = np.concatenate([np.asarray(lead_dphases, dtype=np.int64), fg.SYNC_WORD, fg.bits_to_dphases(bits)])
     phases = fg.differential_encode(dphases, frame.first_phase)
     amplitude_ramp = np.ones(phases.size)
     amplitude_ramp[:fg.RAMP_SYMBOLS] = fg.ramp_amplitudes()
     return amplitude_ramp * np.exp(1j * np.pi * phases / 4)
+
+
+# Reed-Solomon error patterns
+
+GF_PRIMITIVE = 0x11D
+
+
+def gf_tables():
+    exp = [0] * 512
+    log = [0] * 256
+    value = 1
+    for power in range(255):
+        exp[power] = value
+        log[value] = power
+        value <<= 1
+        if value & 0x100:
+            value ^= GF_PRIMITIVE
+    for power in range(255, 512):
+        exp[power] = exp[power - 255]
+    return exp, log
+
+
+GF_EXP, GF_LOG = gf_tables()
+
+
+def gf_mul(a, b):
+    return 0 if a == 0 or b == 0 else GF_EXP[GF_LOG[a] + GF_LOG[b]]
+
+
+def gf_div(a, b):
+    return 0 if a == 0 else GF_EXP[(GF_LOG[a] - GF_LOG[b]) % 255]
+
+
+def gf_pow(power):
+    return GF_EXP[power % 255]
+
+
+def syndromes(word):
+    """S0 to S5 of a (shortened) codeword, byte 0 being the highest power."""
+    values = []
+    for j in range(fg.RS_PARITY):
+        total = 0
+        for byte in word:
+            total = gf_mul(total, gf_pow(j)) ^ byte
+        values.append(total)
+    return values
+
+
+def quiet_high_syndromes(size, rng):
+    """Four byte errors in a codeword of 'size' bytes whose S3, S4 and S5 are zero.
+
+    With X = alpha**degree, the values w = v * X**3 must satisfy
+    sum(w * X**m) = 0 for m = 0, 1, 2. We fix w = 1 at the fourth position and
+    solve the 3 x 3 Vandermonde system for the other three.
+    """
+    positions = sorted(int(p) for p in rng.choice(size, 4, replace=False))
+    locators = [gf_pow(size - 1 - p) for p in positions]
+    rows = [[gf_pow(m * (size - 1 - p)) for p in positions[:3]] + [gf_pow(m * (size - 1 - positions[3]))]
+            for m in range(3)]
+    for column in range(3):
+        pivot = next(r for r in range(column, 3) if rows[r][column])
+        rows[column], rows[pivot] = rows[pivot], rows[column]
+        scale = rows[column][column]
+        rows[column] = [gf_div(v, scale) for v in rows[column]]
+        for r in range(3):
+            if r != column and rows[r][column]:
+                factor = rows[r][column]
+                rows[r] = [a ^ gf_mul(factor, b) for a, b in zip(rows[r], rows[column])]
+    weights = [rows[m][3] for m in range(3)] + [1]
+    values = [gf_div(w, gf_mul(x, gf_mul(x, x))) for w, x in zip(weights, locators)]
+    assert all(values)
+    pattern = [0] * size
+    for p, v in zip(positions, values):
+        pattern[p] = v
+    s = syndromes(pattern)
+    assert s[3] == s[4] == s[5] == 0 and any(s[:3])
+    return list(zip(positions, values))
 
 
 def noise_symbols(count, rng):
@@ -188,6 +274,7 @@ class Plan:
         self.ring_log2 = [3] * NUM_CHANNELS
         self.tail = 200
         self.stretches = []
+        self.holds = []
 
     def next_sequence(self, channel):
         value = self.sequence[channel]
@@ -195,23 +282,41 @@ class Plan:
         return value
 
     def add_frame(self, channel, slot, length, es_n0_db, delay=None, offset_hz=None, errors=None,
-                  parity=None, group="-", frame_type=None):
+                  parity=None, group="-", frame_type=None, coded_errors=None, lead_dphases=(), keep=None,
+                  drift_ppm=0.0, status=0, check="strict"):
+        """One frame. coded_errors are (coded byte, XOR value) pairs, keep cuts the burst after that many
+        symbols, and lead_dphases go between the ramp and the sync word."""
         rng = self.rng
         frame = fg.Frame(length, int(rng.integers(0, 16)) if frame_type is None else frame_type,
                          self.next_sequence(channel), payload_seed=int(rng.integers(0, 2 ** 31)),
                          first_phase=int(rng.integers(0, 8)))
         coded = bytearray(frame.coded)
         injected = 0
+        failed_mask = 0
+        delivered = None
         if errors is not None:
             injected = inject_errors(coded, length, rng, *errors)
+        if coded_errors is not None:
+            for index, value in coded_errors:
+                coded[index] ^= value
+            # What every codeword must decode to, from an independent decoder
+            data, corrected, failed = fg.rs_decode_payload(bytes(coded), length)
+            injected = sum(c for c, f in zip(corrected, failed) if not f)
+            failed_mask = sum(1 << n for n, f in enumerate(failed) if f)
+            if data != frame.payload:
+                delivered = data
         if parity == "random":
             randomize_parity(coded, length, rng)
             injected = -1
-        symbols = frame_symbols(frame, coded)
-        assert symbols.size == fg.frame_symbol_count(length)
-        burst = self._burst(channel, slot, symbols, es_n0_db, delay, offset_hz)
+        symbols = frame_symbols(frame, coded, lead_dphases)
+        count = fg.frame_symbol_count(length)
+        assert symbols.size == count + len(lead_dphases)
+        if keep is not None:
+            symbols = symbols[:keep]
+        burst = self._burst(channel, slot, symbols, es_n0_db, delay, offset_hz, drift_ppm, len(lead_dphases))
         burst.update(kind="signal", length=length, frame_type=frame.frame_type, sequence=frame.sequence,
-                     payload=frame.payload, injected=injected, group=group)
+                     payload=frame.payload, injected=injected, group=group, count=count, failed=failed_mask,
+                     delivered=delivered, status=status, check=check)
         self.bursts.append(burst)
         return burst
 
@@ -221,7 +326,7 @@ class Plan:
         self.bursts.append(burst)
         return burst
 
-    def _burst(self, channel, slot, symbols, es_n0_db, delay, offset_hz):
+    def _burst(self, channel, slot, symbols, es_n0_db, delay, offset_hz, drift_ppm=0.0, lead=0):
         rng = self.rng
         if delay is None:
             delay = float(rng.uniform(0.0, 1.0))
@@ -229,14 +334,17 @@ class Plan:
             offset_hz = float(rng.uniform(-500.0, 500.0))
         if slot < SHAPE_LEAD:
             raise ValueError("a burst needs eight symbol slots before it")
+        stretch = 1.0 + drift_ppm * 1e-6
         return {"channel": channel, "slot": slot, "symbols": symbols, "count": symbols.size,
                 "delay": delay, "offset_hz": offset_hz, "phase": float(rng.uniform(0, 2 * np.pi)),
-                "scale": amplitude(es_n0_db), "es_n0_db": es_n0_db,
-                # matched-filter period label of symbol 0's centre
-                "centre0": SPS * (slot + delay) + MF_DELAY}
+                "scale": amplitude(es_n0_db), "es_n0_db": es_n0_db, "drift": drift_ppm,
+                "failed": 0, "delivered": None, "status": 0, "check": "strict",
+                # matched-filter period label of the frame's symbol 0 (after any lead symbols)
+                "centre0": SPS * (slot + delay + (lead * stretch)) + MF_DELAY}
 
     def end_slot(self):
-        return max(b["slot"] + b["count"] for b in self.bursts) + self.tail
+        return max(b["slot"] + int(np.ceil(b["symbols"].size * (1 + abs(b["drift"]) * 1e-6))) + 1
+                   for b in self.bursts) + self.tail
 
     def render(self):
         """Boundary samples (periods, channels, 3) of int16 mantissa I, Q and exponent."""
@@ -244,7 +352,10 @@ class Plan:
         periods += (-periods) % BLOCK
         streams = np.zeros((NUM_CHANNELS, periods), dtype=complex)
         for burst in self.bursts:
-            baseband = fg.shape(burst["symbols"], SPS, burst["delay"])
+            if burst["drift"]:
+                baseband = shape_drift(burst["symbols"], burst["delay"], burst["drift"])
+            else:
+                baseband = fg.shape(burst["symbols"], SPS, burst["delay"])
             baseband = fg.frequency_shift(baseband, burst["offset_hz"], SAMPLE_RATE, burst["phase"])
             start = SPS * (burst["slot"] - SHAPE_LEAD)
             stop = min(start + baseband.size, periods)
@@ -261,6 +372,25 @@ class Plan:
             samples[:, channel, 1] = mant_q
             samples[:, channel, 2] = exponent
         return samples
+
+
+def shape_drift(symbols, delay, drift_ppm, span=fg.RRC_SPAN):
+    """fg.shape with the symbol clock off by drift_ppm: symbol k peaks at sample
+    (k * (1 + drift) + span / 2 + delay) * SPS."""
+    stretch = 1.0 + drift_ppm * 1e-6
+    half = span / 2
+    total = int(np.ceil(((symbols.size - 1) * stretch + span + delay) * SPS)) + 1
+    out = np.zeros(total, dtype=complex)
+    offsets = np.arange(-int(np.ceil(half * SPS)) - 1, int(np.ceil(half * SPS)) + 2)
+    for k, value in enumerate(symbols):
+        peak = (k * stretch + half + delay) * SPS
+        index = int(np.floor(peak)) + offsets
+        index = index[(index >= 0) & (index < total)]
+        t = index / SPS - (k * stretch + half + delay)
+        inside = np.abs(t) <= half
+        window = 0.5 + 0.5 * np.cos(np.pi * t[inside] / half)
+        out[index[inside]] += value * fg.rrc_pulse(t[inside], fg.RRC_ALPHA) * window
+    return out
 
 
 def block_limits():
@@ -345,6 +475,7 @@ def scenario_load(fields, plan):
     if plan.config["stalls"]:
         # a record can wait out one stall on each of AW, W and B for each of the four bursts ahead of it
         plan.config["lock_bound"] = BUDGET_ALL_CYCLES + 4 * 3 * STALL_MAX_CYCLES
+        plan.config["stall_bound"] = 4 * 3 * STALL_MAX_CYCLES
     plan.config["es_n0"] = es_n0
     # ring sizes of 1, 2, 4 and 8 slots
     plan.ring_log2 = [channel % 4 for channel in range(NUM_CHANNELS)]
@@ -455,7 +586,173 @@ def scenario_latency_all16(fields, plan):
     plan.tail = int(fields["tail"])
 
 
+# Record-level scenarios. They enable only the channels they use, so a period
+# takes 40 cycles a channel and the runs stay short.
+
+def enable_channels(plan, count):
+    plan.enable = (1 << count) - 1
+
+
+def scenario_drift(fields, plan):
+    es_n0 = float(fields["es_n0"])
+    plan.config["es_n0"] = es_n0
+    ppm = float(fields["ppm"])
+    length = int(fields["length"])
+    enable_channels(plan, 2)
+    for channel, sign in enumerate((1, -1)):
+        plan.add_frame(channel, int(fields["lead"]), length, es_n0, offset_hz=0.0, drift_ppm=sign * ppm)
+    plan.tail = int(fields["tail"])
+
+
+def false_sync_lead(rng):
+    """The sync word and three symbols that give a false header failing its CRC."""
+    while True:
+        filler = rng.integers(0, 8, 3)
+        header = fg.dphases_to_bits(np.concatenate([filler, fg.SYNC_WORD[:11]]))[:fg.HEADER_BITS]
+        if not fg.parse_header(header)[3]:
+            return np.concatenate([fg.SYNC_WORD, filler])
+
+
+def scenario_false_sync(fields, plan):
+    es_n0 = float(fields["es_n0"])
+    plan.config["es_n0"] = es_n0
+    plan.config["expect_crc_failure"] = fields["crc_failures"]
+    # the false header's last symbol, counted from the true frame's first ramp symbol
+    plan.config["false_header_symbol"] = fg.RAMP_SYMBOLS + len(fg.SYNC_WORD) + 14 - 1 - (len(fg.SYNC_WORD) + 3)
+    length = parse_range(fields["length"])
+    channels = int(fields["channels"])
+    enable_channels(plan, channels)
+    rng = plan.rng
+    for channel in range(channels):
+        slot = int(fields["lead"])
+        for _ in range(int(fields["frames"])):
+            burst = plan.add_frame(channel, slot, int(rng.integers(length[0], length[1] + 1)), es_n0,
+                                   lead_dphases=false_sync_lead(rng))
+            slot += burst["symbols"].size + int(fields["gap"])
+    plan.tail = int(fields["tail"])
+
+
+def scenario_back_to_back(fields, plan):
+    strong = float(fields["es_n0"])
+    weak = strong - float(fields["step_db"])
+    plan.config["es_n0"] = strong
+    gap = int(fields["gap"])
+    enable_channels(plan, 2)
+    rng = plan.rng
+    for channel in range(2):
+        delay = float(rng.uniform(0.0, 0.5))
+        first = plan.add_frame(channel, int(fields["lead"]), int(fields["length"]), strong, delay=delay)
+        # half a symbol later, and 4 symbols after the first burst's last symbol
+        plan.add_frame(channel, first["slot"] + first["count"] + gap, int(fields["length"]), weak, delay=delay + 0.5)
+    plan.tail = int(fields["tail"])
+
+
+def scenario_rs_errors(fields, plan):
+    """Three and four byte errors in the shortened final codeword of every frame."""
+    es_n0 = float(fields["es_n0"])
+    plan.config["es_n0"] = es_n0
+    length = int(fields["length"])
+    spans = codeword_spans(length)
+    start, k = spans[-1]
+    size = k + fg.RS_PARITY
+    assert k < fg.RS_K
+    enable_channels(plan, 3)
+    rng = plan.rng
+    for channel, kind in enumerate(("three", "four", "quiet")):
+        slot = int(fields["lead"])
+        for _ in range(int(fields["frames"])):
+            if kind == "quiet":
+                pattern = quiet_high_syndromes(size, rng)
+            else:
+                count = 3 if kind == "three" else 4
+                pattern = [(int(p), int(rng.integers(1, 256))) for p in rng.choice(size, count, replace=False)]
+            burst = plan.add_frame(channel, slot, length, es_n0,
+                                   coded_errors=[(start + p, v) for p, v in pattern])
+            expect = 0 if kind == "three" else 1 << (len(spans) - 1)
+            if burst["failed"] != expect:
+                raise SystemExit(f"FAIL: the reference decoder gives failed mask {burst['failed']} for {kind}")
+            slot += burst["count"] + int(fields["gap"])
+    plan.tail = int(fields["tail"])
+
+
+def scenario_offset(fields, plan):
+    """Frames at each offset, at a high Es/N0 and at a low one."""
+    offsets = parse_list(fields["offsets"], float)
+    levels = parse_list(fields["es_n0"], float)
+    plan.config["es_n0"] = fields["es_n0"]
+    enable_channels(plan, len(offsets) * len(levels))
+    length = int(fields["length"])
+    channel = 0
+    for level in levels:
+        for offset in offsets:
+            slot = int(plan.rng.integers(*parse_range(fields["lead"])))
+            for _ in range(int(fields["frames"])):
+                # below 20 dB a codeword may fail, and then it must match the model
+                burst = plan.add_frame(channel, slot, length, level, offset_hz=offset,
+                                       check="strict" if level >= 20 else "decoded")
+                slot += burst["count"] + int(fields["gap"])
+            channel += 1
+    plan.tail = int(fields["tail"])
+
+
+def scenario_abort(fields, plan):
+    """A frame cut off in its payload, and the next burst while it is still open."""
+    es_n0 = float(fields["es_n0"])
+    plan.config["es_n0"] = es_n0
+    plan.config["expect_aborted_frame"] = 2
+    enable_channels(plan, 2)
+    keep = int(fields["keep"])
+    for channel in range(2):
+        slot = int(fields["lead"])
+        first = plan.add_frame(channel, slot, int(fields["length"]), es_n0, keep=keep, status=1)
+        assert first["count"] > keep + int(fields["gap"]) + 40
+        plan.add_frame(channel, slot + keep + int(fields["gap"]), int(fields["next_length"]), es_n0)
+    plan.tail = int(fields["tail"])
+
+
+def scenario_overrun(fields, plan):
+    """AXI held while one long frame fills the write buffer and both codeword halves."""
+    es_n0 = float(fields["es_n0"])
+    plan.config["es_n0"] = es_n0
+    plan.config["expect_overrun"] = fields["overruns"]
+    enable_channels(plan, 1)
+    slot = int(fields["lead"])
+    first = plan.add_frame(0, slot, int(fields["length"]), es_n0, status=2)
+    hold = parse_range(fields["hold"])
+    plan.holds.append((SPS * (slot + hold[0]), SPS * (slot + hold[1])))
+    plan.config["stall_bound"] = SPS * (hold[1] - hold[0] + 1) * BOUNDARY_SPACING
+    plan.config["lock_bound"] = BUDGET_ALL_CYCLES + plan.config["stall_bound"]
+    plan.add_frame(0, slot + first["count"] + int(fields["gap"]), int(fields["next_length"]), es_n0)
+    plan.tail = int(fields["tail"])
+
+
+def scenario_ring_full(fields, plan):
+    """Rings of one and two slots that the host frees late."""
+    es_n0 = float(fields["es_n0"])
+    plan.config["es_n0"] = es_n0
+    plan.config["expect_ring_full_drop"] = fields["drops"]
+    plan.config["host_free_least"] = int(fields["free_after"])
+    enable_channels(plan, 2)
+    plan.ring_log2 = [0, 1] + [3] * (NUM_CHANNELS - 2)
+    length = parse_range(fields["length"])
+    for channel in range(2):
+        slot = int(fields["lead"])
+        for _ in range(int(fields["frames"])):
+            burst = plan.add_frame(channel, slot, int(plan.rng.integers(length[0], length[1] + 1)), es_n0)
+            slot += burst["count"] + int(fields["gap"])
+    plan.tail = int(fields["tail"])
+
+
 SCENARIO_BUILDERS = {
+    "drift": scenario_drift,
+    "false_sync": scenario_false_sync,
+    "back_to_back": scenario_back_to_back,
+    "rs_errors": scenario_rs_errors,
+    "offset": scenario_offset,
+    "offset_full": scenario_offset,
+    "abort": scenario_abort,
+    "overrun": scenario_overrun,
+    "ring_full": scenario_ring_full,
     "accuracy": scenario_accuracy,
     "accuracy_full": scenario_accuracy,
     "acquisition": scenario_acquisition,
@@ -499,9 +796,14 @@ def write_truth(path, name, plan, periods):
         lines.append(
             f"burst {index} {burst['channel']} {burst['kind']} {burst['length']} {burst['frame_type']} "
             f"{burst['sequence']} {burst['centre0']:.6f} {burst['count']} {burst['delay']:.6f} "
-            f"{burst['offset_hz']:.3f} {burst['injected']} {burst['group']} {burst['es_n0_db']:.2f}")
+            f"{burst['offset_hz']:.3f} {burst['injected']} {burst['group']} {burst['es_n0_db']:.2f} "
+            f"{burst['drift']:.1f} {burst['failed']} {burst['status']} {burst['check']}")
         if burst["kind"] == "signal":
             lines.append(f"payload {index} {bytes(burst['payload']).hex()}")
+        if burst["delivered"] is not None:
+            lines.append(f"delivered {index} {bytes(burst['delivered']).hex()}")
+    for first, last in plan.holds:
+        lines.append(f"hold {first} {last}")
     path.write_text("\n".join(lines) + "\n")
 
 

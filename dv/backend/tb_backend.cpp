@@ -15,6 +15,8 @@
 #include "backend_bench.h"
 #include "verilated.h"
 
+#include "../model/lrx_model.h"
+
 using namespace backend;
 
 namespace {
@@ -24,6 +26,7 @@ constexpr int kStartDelay = 64;
 constexpr int kQuietCycles = 2000;
 constexpr uint64_t kDrainLimit = 4000000;
 constexpr int kMaxErrors = 40;
+constexpr uint64_t kRefusalWindow = 64;
 
 int frame_symbol_count(int length) {
   const int codewords = (length + kCodewordData - 1) / kCodewordData;
@@ -91,6 +94,26 @@ class Testbench {
     response_latency_ = int(scenario_.integer("response_latency"));
     host_poll_ = uint64_t(scenario_.integer("host_poll"));
     host_free_delay_ = int(scenario_.integer("host_free_delay"));
+    if (scenario_.has("host_free_least")) host_free_least_ = int(scenario_.integer("host_free_least"));
+    end_bound_ = uint64_t(scenario_.integer("end_bound"));
+    if (scenario_.has("stall_bound")) end_bound_ += uint64_t(scenario_.integer("stall_bound"));
+    overrun_allowed_ = scenario_.has("expect_overrun");
+
+    // Bit-true model with the same settings, fed every boundary sample in the cycle the RTL takes it
+    lrx::BackendConfig config;
+    config.enable = uint16_t(scenario_.enable);
+    config.burst.ramp_delta = int(scenario_.integer("ramp_delta"));
+    config.burst.squelch_open = int(scenario_.integer("squelch_open"));
+    config.burst.squelch_close = int(scenario_.integer("squelch_close"));
+    config.burst.squelch_hang = int(scenario_.integer("squelch_hang"));
+    config.burst.bridge_time = int(scenario_.integer("bridge_time"));
+    config.burst.noise_shift = int(scenario_.integer("noise_shift"));
+    config.sync_threshold = int(scenario_.integer("sync_threshold"));
+    config.search_length = int(scenario_.integer("search_length"));
+    for (int channel = 0; channel < kChannels; channel++) config.dma.ring_log2_slots[channel] = rings_[channel].log2;
+    config.station_time_base = kStationTimeBase;
+    model_ = std::make_unique<lrx::Backend>(config);
+    model_->trace.keep = true;
   }
 
   int run(const std::string &records_path, bool verdict);
@@ -138,6 +161,11 @@ class Testbench {
   void report_load();
   void report_latency();
   void write_records(const std::string &path);
+  void model_push(int channel, int period, const int16_t *value);
+  void model_symbol(const lrx::Symbol &symbol);
+  void compare_with_model();
+  void check_counts();
+  bool held(uint64_t cycle) const;
 
   VerilatedContext &context_;
   std::unique_ptr<Vtb_lrx_backend_wrap> top_;
@@ -184,6 +212,23 @@ class Testbench {
   std::array<std::deque<uint64_t>, kChannels> locks_;
   std::array<int, kChannels> last_match_{};
   std::array<uint64_t, kEventCount> event_count_{};
+  std::array<std::array<uint64_t, kChannels>, kEventCount> channel_events_{};
+  std::array<std::deque<uint64_t>, kChannels> refusals_;
+  std::array<uint64_t, kChannels> last_free_write_{};
+  uint64_t end_bound_ = 2200;
+  uint64_t longest_end_wait_ = 0;
+  bool overrun_allowed_ = false;
+  int host_free_least_ = 0;
+
+  // Model
+  std::unique_ptr<lrx::Backend> model_;
+  size_t model_seen_ = 0;
+  std::array<std::vector<size_t>, kChannels> model_records_;
+  std::array<long long, kChannels> model_last_base_{};
+  std::array<bool, kChannels> model_streaming_{};
+  std::array<int, kChannels> model_last_timing_{};
+  std::array<std::vector<uint64_t>, kChannels> crc_failures_;
+  uint64_t compared_ = 0;
   uint64_t irq_pulses_ = 0;
   uint64_t false_records_ = 0;
   uint64_t bad_codewords_ = 0;
@@ -264,10 +309,19 @@ void Testbench::check_address(const AxiBurst &burst, int &channel) {
 
 // AXI slave
 
+bool Testbench::held(uint64_t cycle) const {
+  if (scenario_.holds.empty()) return false;
+  const int period = period_at(cycle);
+  for (const Hold &hold : scenario_.holds)
+    if (period >= hold.first && period <= hold.last) return true;
+  return false;
+}
+
 void Testbench::axi_drive() {
-  awready_ = !aw_stall_.stalled(rng_);
-  wready_ = !w_stall_.stalled(rng_);
-  const bool hold = b_stall_.stalled(rng_);
+  const bool slave_held = held(cycle_);
+  awready_ = !aw_stall_.stalled(rng_) && !slave_held;
+  wready_ = !w_stall_.stalled(rng_) && !slave_held;
+  const bool hold = b_stall_.stalled(rng_) || slave_held;
   if (!bvalid_ && !outstanding_.empty()) {
     const AxiBurst &head = outstanding_.front();
     if (head.complete && cycle_ >= head.respond_at && !hold) bvalid_ = true;
@@ -353,6 +407,8 @@ void Testbench::events_sample() {
     if (!(valid >> event & 1)) continue;
     event_count_[event]++;
     const int channel = top_->o_event_channel[event];
+    channel_events_[event][channel]++;
+    if (event == kCrcFailure) crc_failures_[channel].push_back(cycle_);
     if (trace_) {
       std::printf("event %s channel %d cycle %" PRIu64 " period %d\n", kEventNames[event], channel, cycle_,
                   period_at(cycle_));
@@ -361,14 +417,20 @@ void Testbench::events_sample() {
       case kSyncLock:
         locks_[channel].push_back(cycle_);
         break;
-      case kRingFullDrop:
+      case kRingFullDrop: {
         // The drop comes at the frame's open, so it resolves the newest lock
         if (locks_[channel].empty()) {
           error("channel %d: ring-full drop without a sync lock", channel);
         } else {
           locks_[channel].pop_back();
         }
+        // The room check sees the free index of a cycle or two before
+        const Ring &ring = rings_[channel];
+        const uint16_t used = uint16_t(top_->o_alloc_index[channel] - ring.free);
+        if (used < ring.slots() && cycle_ - last_free_write_[channel] > 4)
+          error("channel %d: ring-full drop with %u of %u slots in use", channel, used, ring.slots());
         break;
+      }
       case kBurstStart: {
         // Period of the matched-filter sample that fired the detector
         const double period = period_at(cycle_ > 48 ? cycle_ - 48 : 0);
@@ -379,7 +441,14 @@ void Testbench::events_sample() {
         break;
       }
       case kOverrun:
-        error("channel %d: overrun", channel);
+        // A refused open comes right after its lock and ends that frame with
+        // nothing written. An overrun later in a frame closes its record.
+        if (!overrun_allowed_) {
+          error("channel %d: overrun", channel);
+        } else if (!locks_[channel].empty() && cycle_ - locks_[channel].back() <= kRefusalWindow) {
+          refusals_[channel].push_back(locks_[channel].back());
+          locks_[channel].pop_back();
+        }
         break;
       case kBusError:
         error("channel %d: bus error event without an error response", channel);
@@ -430,6 +499,7 @@ void Testbench::parse_record(int channel, uint16_t index) {
   record.payload_bytes = int(read_le(slot + 24, 2));
   record.reserved = int(read_le(slot + 26, 2));
   record.sequence = uint32_t(read_le(slot + 28, 4));
+  std::copy(slot, slot + kHeaderBytes, record.header.begin());
   const int bytes = std::min(record.payload_bytes, kSlotBytes - kHeaderBytes);
   record.payload.assign(slot + kHeaderBytes, slot + kHeaderBytes + bytes);
 
@@ -448,7 +518,7 @@ void Testbench::parse_record(int channel, uint16_t index) {
 
   // Consume: clear the sequence word and free the slot a little later
   std::memset(slot + 28, 0, 4);
-  uint64_t when = cycle_ + std::uniform_int_distribution<int>(0, host_free_delay_)(rng_);
+  uint64_t when = cycle_ + host_free_least_ + std::uniform_int_distribution<int>(0, host_free_delay_)(rng_);
   if (!ring.frees.empty()) when = std::max(when, ring.frees.back().first);
   ring.frees.emplace_back(when, uint16_t(index + 1));
 
@@ -519,6 +589,18 @@ void Testbench::check_record(Record &record) {
   check_payload(record);
   if (!burst) return;
 
+  // Sync to record: the frame's symbol count plus the back-end latency bound,
+  // counted from the matched filter's last support sample of the last symbol
+  const int last_base = int(std::floor(burst->centre(burst->symbols - 1)));
+  const uint64_t frame_end = sample_cycle(channel, last_base + 2) + kMatchedFilterLatency;
+  if (record.header_cycle > frame_end) {
+    const uint64_t waited = record.header_cycle - frame_end;
+    longest_end_wait_ = std::max(longest_end_wait_, waited);
+    if (waited > end_bound_)
+      error("channel %d burst %d: record %" PRIu64 " cycles after the frame's end, bound %" PRIu64, channel,
+            burst->id, waited, end_bound_);
+  }
+
   // Time stamp: the period in which the last sync symbol's centre sample left the matched filter
   const int sync_base = symbol_base(burst->centre(19), record.timing);
   if (sync_base >= 0 && sync_base + 1 < scenario_.periods) {
@@ -572,16 +654,22 @@ void Testbench::check_payload(Record &record) {
   const int codewords = (record.length + kCodewordData - 1) / kCodewordData;
   if (payload_check_ == "accuracy") return;
 
-  // A record of a frame that was sent
+  // A record of a frame that was sent, against what the frame generator expects
   if (burst && payload_check_ == "strict") {
-    if (record.status != 0 || record.failed_codewords != 0)
-      error("channel %d burst %d: status 0x%02x failed 0x%04x", record.channel, burst->id, record.status,
-            record.failed_codewords);
-    if (record.payload != burst->payload) error("channel %d burst %d: payload differs", record.channel, burst->id);
-    if (record.corrected_bytes != burst->injected)
-      error("channel %d burst %d: %d bytes corrected, %d were injected", record.channel, burst->id,
-            record.corrected_bytes, burst->injected);
-    return;
+    const std::vector<uint8_t> &data = burst->delivered.empty() ? burst->payload : burst->delivered;
+    if ((record.status & 3) != burst->expect_status)
+      error("channel %d burst %d: status 0x%02x, expected close %d", record.channel, burst->id, record.status,
+            burst->expect_status);
+    if (burst->check == "strict" && burst->expect_status == 0) {
+      if (record.failed_codewords != burst->expect_failed)
+        error("channel %d burst %d: failed codewords 0x%04x, expected 0x%04x", record.channel, burst->id,
+              record.failed_codewords, burst->expect_failed);
+      if (record.payload != data) error("channel %d burst %d: payload differs", record.channel, burst->id);
+      if (record.corrected_bytes != burst->injected)
+        error("channel %d burst %d: %d bytes corrected, %d were injected into the codewords that decode",
+              record.channel, burst->id, record.corrected_bytes, burst->injected);
+      return;
+    }
   }
 
   // Otherwise every codeword not flagged failed must be data that was sent. A
@@ -611,6 +699,176 @@ void Testbench::check_payload(Record &record) {
   }
 }
 
+// Model
+
+void Testbench::model_push(int channel, int period, const int16_t *value) {
+  lrx::CfSample sample;
+  sample.channel = channel;
+  sample.period = period & 0xFF;
+  sample.exponent = value[2];
+  sample.i = value[0];
+  sample.q = value[1];
+  sample.cycle = cycle_;
+  model_->push(sample);
+
+  lrx::Trace &trace = model_->trace;
+  for (const lrx::Symbol &symbol : trace.symbols) model_symbol(symbol);
+  trace.mf.clear();
+  trace.detector.clear();
+  trace.bursts.clear();
+  trace.burst_samples.clear();
+  trace.symbols.clear();
+  trace.decisions.clear();
+  trace.frame_tokens.clear();
+  trace.record_tokens.clear();
+  for (; model_seen_ < model_->records.size(); model_seen_++)
+    model_records_[model_->records[model_seen_].channel].push_back(model_seen_);
+}
+
+// A symbol's base moves by 4 samples, by 5 where a sample is stuffed (the
+// sender's symbol clock is slow) and by 3 where one slips (it is fast).
+void Testbench::model_symbol(const lrx::Symbol &symbol) {
+  const int channel = symbol.channel;
+  const long long now = period_at(cycle_);
+  const long long base = now - ((now - symbol.period) & 255);
+  const long long step = base - model_last_base_[channel];
+  const int previous = model_last_timing_[channel];
+  model_last_base_[channel] = base;
+  model_last_timing_[channel] = symbol.timing;
+  if (symbol.burst_start) {
+    model_streaming_[channel] = true;
+    return;
+  }
+  if (!model_streaming_[channel]) return;
+  for (int id : scenario_.by_channel[channel]) {
+    Burst &burst = scenario_.bursts[id];
+    if (!burst.signal || burst.drift_ppm == 0 || base < burst.centre(34) || base > burst.centre(burst.symbols - 1) + 2)
+      continue;
+    // A small step across the 16-bit boundary, either way
+    if ((previous >= 0xC000 && symbol.timing < 0x4000) || (previous < 0x4000 && symbol.timing >= 0xC000)) burst.wraps++;
+    if (step == 3) burst.slips++;
+    if (step == 5) burst.stuffs++;
+    if (step < 3 || step > 5) error("channel %d: model symbol base moved by %lld in burst %d", channel, step, id);
+  }
+}
+
+// Every record against the model's record with the same time stamp. The model
+// frees every slot at once and knows no AXI stalls, so it has records where
+// the RTL dropped a frame for a full ring or refused an open, and it never
+// closes a record as an overrun.
+void Testbench::compare_with_model() {
+  for (int channel : scenario_.enabled) {
+    const std::vector<size_t> &expected = model_records_[channel];
+    size_t next = 0;
+    uint64_t skipped = 0;
+    for (const Record &record : records_) {
+      if (record.channel != channel) continue;
+      size_t found = next;
+      while (found < expected.size()) {
+        const lrx::Record &reference = model_->records[expected[found]];
+        if (reference.bytes.size() >= size_t(kHeaderBytes) &&
+            std::equal(record.header.begin(), record.header.begin() + 12, reference.bytes.begin()))
+          break;
+        found++;
+      }
+      if (found == expected.size()) {
+        error("channel %d: record %u (time stamp 0x%016" PRIx64 ", length %d) is not among the model's records "
+              "after its previous match",
+              channel, record.index, record.time_stamp, record.length);
+        continue;
+      }
+      skipped += found - next;
+      next = found + 1;
+      compared_++;
+
+      const std::vector<uint8_t> &bytes = model_->records[expected[found]].bytes;
+      const bool overrun = (record.status & 3) == 2;
+      std::string differences;
+      for (int offset = 0; offset < 28; offset++) {
+        if (overrun && (offset == 13 || (offset >= 20 && offset < 26))) continue;
+        if (record.header[offset] != bytes[offset]) differences += " byte" + std::to_string(offset);
+      }
+      const size_t model_payload = bytes.size() - kHeaderBytes;
+      const size_t length = record.payload.size();
+      if (overrun ? length > model_payload : length != model_payload) {
+        differences += " payload size " + std::to_string(length) + " (model " + std::to_string(model_payload) + ")";
+      } else if (!std::equal(record.payload.begin(), record.payload.end(), bytes.begin() + kHeaderBytes)) {
+        differences += " payload";
+      }
+      if (!differences.empty())
+        error("channel %d record %u (length %d status 0x%02x) differs from the model in%s", channel, record.index,
+              record.length, record.status, differences.c_str());
+    }
+    skipped += expected.size() - next;
+    const uint64_t dropped = channel_events_[kRingFullDrop][channel] + refusals_[channel].size();
+    if (skipped != dropped)
+      error("channel %d: %" PRIu64 " model records have no RTL record, and %" PRIu64
+            " frames were dropped for a full ring or refused",
+            channel, skipped, dropped);
+  }
+  std::printf("records compared with the bit-true model: %" PRIu64 " of %zu\n", compared_, records_.size());
+}
+
+// Event counts per channel against the model, and the totals the scenario asks for
+void Testbench::check_counts() {
+  const lrx::Counters &model = model_->counters;
+  struct Pair {
+    Event event;
+    const std::array<uint64_t, lrx::NUM_CHANNELS> *count;
+  };
+  const Pair pairs[] = {{kBurstStart, &model.bursts},         {kSyncLock, &model.locks},
+                        {kCrcFailure, &model.crc_fail},       {kCandidateOverflow, &model.cand_overflow},
+                        {kAbortedFrame, &model.aborted},      {kFailedCodeword, &model.failed_cw}};
+  for (int channel : scenario_.enabled) {
+    for (const Pair &pair : pairs) {
+      // An overrun or a refused open leaves codewords undecoded that the model decodes
+      if (pair.event == kFailedCodeword && channel_events_[kOverrun][channel]) continue;
+      const uint64_t seen = channel_events_[pair.event][channel];
+      if (seen != (*pair.count)[channel])
+        error("channel %d: %" PRIu64 " %s events, the model counts %" PRIu64, channel, seen, kEventNames[pair.event],
+              (*pair.count)[channel]);
+    }
+  }
+  for (int event = 0; event < kEventCount; event++) {
+    const std::string key = std::string("expect_") + kEventNames[event];
+    if (!scenario_.has(key)) continue;
+    const std::string wanted = scenario_.text(key);
+    const bool at_least = !wanted.empty() && wanted.back() == '+';
+    const uint64_t count = std::stoull(wanted);
+    const bool good = at_least ? event_count_[event] >= count : event_count_[event] == count;
+    std::printf("%s events: %" PRIu64 ", expected %s\n", kEventNames[event], event_count_[event], wanted.c_str());
+    if (!good) error("%" PRIu64 " %s events, expected %s", event_count_[event], kEventNames[event], wanted.c_str());
+  }
+  // The symbols after the header drift by (symbols - 35) * 4 * drift samples, so
+  // stuffed less slipped samples must come within a sample and a half of that
+  for (const Burst &burst : scenario_.bursts) {
+    if (!burst.signal || burst.drift_ppm == 0) continue;
+    const double drift = (burst.symbols - 35) * kSamplesPerSymbol * burst.drift_ppm * 1e-6;
+    const int net = burst.stuffs - burst.slips;
+    std::printf("channel %d burst %d at %+.0f ppm: %d stuffed and %d slipped samples and %d timing wraps after the "
+                "header, net %+d for a drift of %+.2f samples\n",
+                burst.channel, burst.id, burst.drift_ppm, burst.stuffs, burst.slips, burst.wraps, net, drift);
+    if (burst.stuffs == 0 || burst.slips == 0 || burst.wraps == 0)
+      error("burst %d: the payload needs a stuffed sample, a slipped one and a timing wrap", burst.id);
+    if (std::fabs(net - drift) > 1.5) error("burst %d: net %+d samples for a drift of %+.2f", burst.id, net, drift);
+  }
+
+  // A false sync word's header fails its CRC on the decision of its last header symbol
+  if (scenario_.has("false_header_symbol")) {
+    const int symbol = int(scenario_.integer("false_header_symbol"));
+    for (const Burst &burst : scenario_.bursts) {
+      if (!burst.signal) continue;
+      const uint64_t from = sample_cycle(burst.channel, int(std::floor(burst.centre(symbol))) + 2);
+      const uint64_t to = from + kSamplesPerSymbol * period_cycles_;
+      bool seen = false;
+      for (uint64_t cycle : crc_failures_[burst.channel]) seen = seen || (cycle >= from && cycle < to);
+      std::printf("channel %d burst %d: %s CRC failure within a symbol of the false header's end\n", burst.channel,
+                  burst.id, seen ? "a" : "no");
+      if (!seen) error("channel %d burst %d: no CRC failure for the false sync word", burst.channel, burst.id);
+    }
+  }
+}
+
 // Cycle loop
 
 void Testbench::drive() {
@@ -630,6 +888,7 @@ void Testbench::drive() {
     top_->i_cf_exponent = value[2];
     top_->i_cf_i = uint16_t(value[0]) & 0xFFF;
     top_->i_cf_q = uint16_t(value[1]) & 0xFFF;
+    model_push(channel, period, value);
     samples_sent_++;
     const int next_period = int(samples_sent_ / enabled_count_);
     next_sample_ = period_start(next_period) + uint64_t(samples_sent_ % enabled_count_) * spacing_;
@@ -639,6 +898,7 @@ void Testbench::drive() {
   for (int channel = 0; channel < kChannels; channel++) {
     Ring &ring = rings_[channel];
     while (!ring.frees.empty() && ring.frees.front().first <= cycle_) {
+      if (ring.free != ring.frees.front().second) last_free_write_[channel] = cycle_;
       ring.free = ring.frees.front().second;
       ring.frees.pop_front();
     }
@@ -738,6 +998,8 @@ int Testbench::run(const std::string &records_path, bool verdict) {
   }
   top_->final();
   if (context_.gotFinish()) error("the simulation stopped early (an assertion or $finish)");
+  compare_with_model();
+  check_counts();
   if (timed_out) {
     error("watchdog: the back end did not drain within %" PRIu64 " cycles after the stimulus", kDrainLimit);
     for (int channel = 0; channel < kChannels; channel++) {
@@ -765,17 +1027,26 @@ int Testbench::run(const std::string &records_path, bool verdict) {
   std::printf("events:");
   for (int event = 0; event < kEventCount; event++) std::printf(" %s %" PRIu64, kEventNames[event], event_count_[event]);
   std::printf("\n");
-  std::printf("longest lock to header response: %" PRIu64 " cycles\n", longest_lock_wait_);
+  std::printf("longest lock to header response: %" PRIu64 " cycles, longest frame end to header response: %" PRIu64
+              " cycles (bound %" PRIu64 ")\n",
+              longest_lock_wait_, longest_end_wait_, end_bound_);
 
   if (payload_check_ == "acquisition") report_acquisition();
   if (payload_check_ == "strict" && latency_mode_ == "none") report_load();
   if (latency_mode_ != "none") report_latency();
   if (payload_check_ == "strict") {
-    for (const Burst &burst : scenario_.bursts)
-      if (burst.signal && burst.record < 0)
+    // Frames without a record must be the ones dropped for a full ring or refused
+    std::array<uint64_t, kChannels> missing{};
+    for (const Burst &burst : scenario_.bursts) {
+      if (!burst.signal || burst.record >= 0) continue;
+      missing[burst.channel]++;
+      const uint64_t dropped = channel_events_[kRingFullDrop][burst.channel] + refusals_[burst.channel].size();
+      if (missing[burst.channel] > dropped)
         error("channel %d burst %d (length %d, sequence %d) has no record", burst.channel, burst.id, burst.length,
               burst.sequence);
-    if (event_count_[kRingFullDrop]) error("%" PRIu64 " ring-full drops", event_count_[kRingFullDrop]);
+    }
+    if (event_count_[kRingFullDrop] && !scenario_.has("expect_ring_full_drop"))
+      error("%" PRIu64 " ring-full drops", event_count_[kRingFullDrop]);
     std::printf("records matching no frame sent: %" PRIu64 " (false locks, none delivered as good)\n", false_records_);
   }
   if (!records_path.empty()) write_records(records_path);
