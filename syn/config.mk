@@ -34,3 +34,19 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# The reset port drives every register of the design on one net, which is buffered
+# only by the electrical repair after global placement. Before that, its single
+# driver has the load of tens of thousands of pins, so its paths show delays that no
+# layout will have, and the setup repair of the floorplan and the timing-driven
+# global placement would size and move cells for them. These two steps therefore
+# time the data inputs only: the hooks take the reset port out of timing while they
+# run and put it back before the step writes its constraints, so every later step
+# and every report times the reset with the delays of syn/lrx_top.sdc.
+export PRE_FLOORPLAN_TCL = $(SYN_DIR)/reset_untimed.tcl
+export POST_FLOORPLAN_TCL = $(SYN_DIR)/reset_timed.tcl
+export PRE_GLOBAL_PLACE_TCL = $(SYN_DIR)/reset_untimed.tcl
+export POST_GLOBAL_PLACE_TCL = $(SYN_DIR)/reset_timed.tcl
+
+# Sign-off figures per corner, port delays and routing state for the layout check
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff_report.tcl

@@ -1,0 +1,190 @@
+#!/usr/bin/env python3
+"""Pass criteria of the layout, read from the reports of the OpenROAD flow.
+
+Fails (exit 1) unless every signal net is routed, the router left no DRC
+violation, the worst setup and hold slack is not negative at any corner, the
+constraints give every data port a minimum and a maximum delay, and the timer
+finds no untimed endpoint. Prints the figures for the README either way.
+"""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+
+def read_metrics(log_dir):
+    """All metrics of the flow's steps, later steps over earlier ones."""
+    metrics = {}
+    for path in sorted(log_dir.glob("*.json")):
+        try:
+            data = json.loads(path.read_text())
+        except (OSError, ValueError):
+            continue
+        if isinstance(data, dict):
+            metrics.update(data)
+    return metrics
+
+
+def module_ports(netlist, top):
+    """Input and output port names of the top module, bits expanded."""
+    text = netlist.read_text(errors="replace")
+    start = re.search(r"^module\s+%s\b" % re.escape(top), text, re.M)
+    if not start:
+        raise SystemExit("check_pnr: no module %s in %s" % (top, netlist))
+    end = text.find("endmodule", start.end())
+    body = text[start.end():end]
+    ports = {"input": [], "output": []}
+    for direction, msb, lsb, names in re.findall(
+            r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s*)?([^;]+);", body, re.M):
+        for name in (n.strip() for n in names.split(",")):
+            if not name:
+                continue
+            if msb == "":
+                ports[direction].append(name)
+            else:
+                low, high = sorted((int(msb), int(lsb)))
+                ports[direction].extend("%s[%d]" % (name, bit) for bit in range(low, high + 1))
+    return ports
+
+
+def port_delays(sdc):
+    """Map (kind, port) to the set of min/max sides given in a written SDC."""
+    given = {}
+    pattern = re.compile(
+        r"^set_(input|output)_delay\s+(\S+)\s+.*?-(min|max)\b.*\[get_ports\s+\{([^}]*)\}\]")
+    for line in sdc.read_text().splitlines():
+        match = pattern.match(line.strip())
+        if not match:
+            continue
+        kind, _, side, names = match.groups()
+        for name in names.split():
+            given.setdefault((kind, name.replace("\\", "")), set()).add(side)
+    return given
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--flow", required=True, help="the flow's work folder (WORK_HOME)")
+    parser.add_argument("--design", required=True)
+    parser.add_argument("--platform", required=True)
+    parser.add_argument("--variant", default="base")
+    parser.add_argument("--sdc", required=True, help="the design's SDC, for the clock port")
+    parser.add_argument("--period", type=float, required=True, help="clock period in ps")
+    parser.add_argument("--corners", nargs="+", required=True)
+    args = parser.parse_args()
+
+    flow = Path(args.flow)
+    sub = Path(args.platform) / args.design / args.variant
+    results, reports, logs = flow / "results" / sub, flow / "reports" / sub, flow / "logs" / sub
+    misses = []
+
+    def miss(text):
+        misses.append(text)
+        print("check_pnr: MISS: " + text)
+
+    needed = {
+        "sign-off figures": reports / "lrx_signoff.rpt",
+        "routed netlist": results / "6_final.v",
+        "final constraints": results / "6_final.sdc",
+        "router DRC report": reports / "5_route_drc.rpt",
+    }
+    for what, path in needed.items():
+        if not path.is_file():
+            miss("%s %s does not exist (did the flow finish?)" % (what, path))
+    if misses:
+        return 1
+
+    # Slack per corner and side, and routing state, from the sign-off hook
+    signoff = reports.joinpath("lrx_signoff.rpt").read_text().splitlines()
+    slack = {}
+    unrouted = None
+    setup_lines = []
+    inside = False
+    for line in signoff:
+        words = line.split()
+        if line.startswith("check_setup begin"):
+            inside = True
+        elif line.startswith("check_setup end"):
+            inside = False
+        elif inside:
+            if line.strip():
+                setup_lines.append(line.strip())
+        elif words[:1] == ["slack"] and len(words) == 4:
+            slack[(words[1], words[2])] = None if words[3] == "none" else float(words[3])
+        elif words[:1] == ["unrouted_nets"]:
+            unrouted = int(words[1])
+        elif words[:1] == ["unrouted_net"]:
+            print("check_pnr: unrouted net %s" % words[1])
+    for corner in args.corners:
+        for side in ("setup", "hold"):
+            value = slack.get((corner, side))
+            if value is None:
+                miss("no %s slack at corner %s" % (side, corner))
+            elif value < 0:
+                miss("%s slack %.1f ps at corner %s" % (side, value, corner))
+    if unrouted is None:
+        miss("no count of unrouted nets")
+    elif unrouted:
+        miss("%d signal nets have no wire" % unrouted)
+    for line in setup_lines:
+        miss("constraint check: " + line)
+
+    # Router DRC: the report of the last detailed-route pass lists each violation
+    drc_text = reports.joinpath("5_route_drc.rpt").read_text(errors="replace")
+    drc = len(re.findall(r"^\s*violation type", drc_text, re.M | re.I))
+    if drc:
+        miss("%d router DRC violations in %s" % (drc, reports / "5_route_drc.rpt"))
+
+    # Every data port carries both a min and a max delay in the final constraints
+    clock_port = None
+    for line in Path(args.sdc).read_text().splitlines():
+        found = re.match(r"\s*set\s+clock_port_name\s+(\S+)", line)
+        if found:
+            clock_port = found.group(1)
+    ports = module_ports(results / "6_final.v", args.design)
+    delays = port_delays(results / "6_final.sdc")
+    lacking = []
+    for direction, kind in (("input", "input"), ("output", "output")):
+        for port in ports[direction]:
+            if port == clock_port:
+                continue
+            sides = delays.get((kind, port), set())
+            for side in ("min", "max"):
+                if side not in sides:
+                    lacking.append("%s %s lacks a %s delay" % (direction, port, side))
+    for text in lacking[:20]:
+        miss(text)
+    if len(lacking) > 20:
+        miss("%d more port delays lacking" % (len(lacking) - 20))
+    if not ports["input"] or not ports["output"]:
+        miss("no ports read from %s" % (results / "6_final.v"))
+
+    # Figures for the README
+    metrics = read_metrics(logs)
+    def figure(key, form="%s"):
+        value = metrics.get(key)
+        return "?" if value is None else form % value
+    print("check_pnr: %s at %.0f ps, %d inputs and %d outputs with min and max delays checked"
+          % (args.design, args.period, len(ports["input"]) - (clock_port in ports["input"]),
+             len(ports["output"])))
+    print("check_pnr: cells %s, area %s um2 (std cells %s, macros %s), utilization %s"
+          % (figure("finish__design__instance__count"),
+             figure("finish__design__instance__area", "%.0f"),
+             figure("finish__design__instance__area__stdcell", "%.0f"),
+             figure("finish__design__instance__area__macros", "%.0f"),
+             figure("finish__design__instance__utilization", "%.3f")))
+    for corner in args.corners:
+        print("check_pnr: corner %s worst setup slack %s ps, worst hold slack %s ps"
+              % (corner, slack.get((corner, "setup")), slack.get((corner, "hold"))))
+    print("check_pnr: router DRC violations %d, unrouted signal nets %s" % (drc, unrouted))
+    if misses:
+        print("check_pnr: FAILED, %d misses" % len(misses))
+        return 1
+    print("check_pnr: passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
