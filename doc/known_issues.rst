@@ -82,19 +82,11 @@ but not yet at the level where the cover points sit.
      - A branch move of the frequency estimate inside the 14 header symbols
        still fails that header, because the header uses the candidate's single
        sector correction.
-   * - End-to-end record pairing
-     - The end-to-end test pairs each channel's records with its sent frames
-       in order, so a lost frame shows up as field mismatches of the next
-       record rather than as a missing frame.
    * - Bit-true model timing
      - The transaction model delivers frame-open and release to the burst
        detector at once, not after the back-end latency, and does not model
        overruns, AXI errors or the DMA's cycle timing. Those are checked by the
        unit tests and the top-level tests against the specification instead.
-   * - Out-of-range reads flagged by the elaboration check
-     - The synthesis tool warns that guarded reads in the payload unit and the
-       RS decoder can index past their arrays. The guards keep them in range,
-       but the warning is not yet removed.
 
 Not run
 =======

@@ -232,7 +232,7 @@ module lrx_payload
     for (int step = 0; step < 3; step++) begin
       if (step < int'(token_r.bit_count)) begin
         feedback = scrambler[SCRAMBLER_W-1] ^ scrambler[SCRAMBLER_W-2];
-        shifter = {shifter[6:0], token_r.bits[int'(token_r.bit_count)-1-step] ^ feedback};
+        shifter = {shifter[6:0], 1'(token_r.bits >> (token_r.bit_count - 2'(step) - 2'd1)) ^ feedback};
         scrambler = {scrambler[SCRAMBLER_W-2:0], feedback};
         count = count + 1'b1;
         if (count == 4'd8) begin

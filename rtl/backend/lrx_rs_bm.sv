@@ -20,6 +20,7 @@ module lrx_rs_bm
 
   localparam int ITERATION_W = $clog2(RS_PARITY);
   localparam int LAST_ITERATION = RS_PARITY - 1;
+  localparam int WINDOW = 1 << ITERATION_W;
 
   typedef enum logic [2:0] {
     BM_IDLE,
@@ -55,6 +56,7 @@ module lrx_rs_bm
   logic        [LOCATOR_TERMS-1:0][GF_W-1:0] delta_terms;
   logic        [         RS_T-1:0][GF_W-1:0] evaluator;
   logic        [     DEGREE_W-1:0]           locator_degree;
+  logic        [       WINDOW-1:0][GF_W-1:0] syndrome_window;
 
   assign o_job_ready = (state_r == BM_IDLE);
   assign job_take = i_job_valid && o_job_ready;
@@ -62,11 +64,14 @@ module lrx_rs_bm
   assign o_valid = (state_r == BM_DONE);
   assign o_locator = out_r;
 
-  // Discrepancy terms
+  // Discrepancy terms. The syndromes are zero-padded to the range of the
+  // iteration counter so that no index can pass the end of the array.
   always_comb begin
+    syndrome_window = '0;
+    syndrome_window[RS_PARITY-1:0] = syndrome_r;
     for (int j = 0; j < LOCATOR_TERMS; j++) begin
       if (int'(iteration_r) >= j) begin
-        delta_terms[j] = gf_mul(locator_r[j], syndrome_r[int'(iteration_r)-j]);
+        delta_terms[j] = gf_mul(locator_r[j], syndrome_window[iteration_r-ITERATION_W'(j)]);
       end else begin
         delta_terms[j] = '0;
       end

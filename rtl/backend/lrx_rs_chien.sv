@@ -152,6 +152,13 @@ module lrx_rs_chien
 
   // Next state
   always_comb begin
+    // Roots padded to the range of the Forney step, so no index passes the end
+    logic [FORNEY_STEPS-1:0][GF_W-1:0] forney_odd;
+    logic [FORNEY_STEPS-1:0][GF_W-1:0] forney_value;
+    forney_odd = '0;
+    forney_value = '0;
+    forney_odd[RS_T-1:0] = root_odd_r;
+    forney_value[RS_T-1:0] = root_value_r;
     state_nxt = state_r;
     job_nxt = job_r;
     base_nxt = base_r;
@@ -196,10 +203,10 @@ module lrx_rs_chien
       // One inverse a cycle, each product one cycle later
       CHIEN_FORNEY: begin
         if (int'(forney_step_r) < RS_T) begin
-          inverse_nxt = GF_INVERSE[root_odd_r[forney_step_r]];
+          inverse_nxt = GF_INVERSE[forney_odd[forney_step_r]];
         end
         if (forney_step_r != '0) begin
-          error_value_nxt[forney_step_r-1'b1] = gf_mul(root_value_r[forney_step_r-1'b1], inverse_r);
+          error_value_nxt[forney_step_r-1'b1] = gf_mul(forney_value[forney_step_r-1'b1], inverse_r);
         end
         forney_step_nxt = forney_step_r + 1'b1;
         if (forney_step_r == FORNEY_W'(FORNEY_STEPS - 1)) begin
