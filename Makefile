@@ -31,13 +31,23 @@ VL_RUN_ARGS ?= +verilator+rand+reset+2 +verilator+seed+$(VL_SEED)
 # an if or case as a branch point, which the summary reports as branches.
 VL_COVERAGE_FLAGS := --coverage-line --coverage-user
 
-# Test runner settings
-TEST_JOBS ?= $(shell echo $$(( $(NPROC) / $(VL_BUILD_JOBS) > 0 ? $(NPROC) / $(VL_BUILD_JOBS) : 1 )))
+# Test runner settings. A simulation runs on one core, so the runner keeps one
+# test per core; builds (VL_BUILD_JOBS each) overlap only at the start.
+TEST_JOBS ?= $(NPROC)
 TEST_TIMEOUT ?= 3600
 KNOWN_ISSUES := dv/known_issues.txt
+# Expected seconds of each test in make test COVERAGE=1, longest started first
+TEST_DURATIONS := scripts/test_durations.txt
 
-# Test fragments append to TESTS and define test-<name>
+# Test fragments append to TESTS and define test-<name>. A fragment may also
+# append a test to UNINSTRUMENTED_TESTS: make test COVERAGE=1 then measures it
+# in a build without coverage instrumentation. If the fragment also defines
+# cover-<name>, a shorter instance of the same test, and appends the test to
+# COVER_INSTANCES, that target runs in the coverage build, gives the test's
+# coverage data and must pass too (doc/verification.rst, CI time).
 TESTS :=
+UNINSTRUMENTED_TESTS :=
+COVER_INSTANCES :=
 TEST_FRAGMENTS := $(sort $(wildcard dv/unit/*/test.mk)) $(sort $(wildcard dv/top/*.mk))
 include $(TEST_FRAGMENTS)
 
@@ -47,7 +57,7 @@ include tools/tools.mk
 # Equivalence proofs of one-line faults that survived their tests
 include formal/mutants/equiv.mk
 
-.PHONY: help ci ci-formal ci-test lint test coverage coverage-check formal mutants clean $(addprefix lint-,$(BUILDS))
+.PHONY: help ci lint test coverage coverage-check formal mutants clean $(addprefix lint-,$(BUILDS))
 
 # Proofs: one SymbiYosys job per formal/*.sby, run from formal/ into build/formal/
 FORMAL_JOBS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
@@ -60,30 +70,68 @@ formal-%: formal/%.sby
 	@rm -rf $(BUILD)/formal/$*
 	cd formal && TMPDIR=/tmp sby -f $*.sby -d ../$(BUILD)/formal/$*
 
-# The checks CI runs on every landing, in order
-ci:
-	$(MAKE) --no-print-directory lint
-	$(MAKE) --no-print-directory elab
-	$(MAKE) --no-print-directory -j2 ci-formal ci-test
-	$(MAKE) --no-print-directory coverage-check
-	$(MAKE) --no-print-directory mutants
+# The checks CI runs on every landing. Lint, elab, the proofs, the tests (then
+# coverage-check on their data) and the fault table share nothing, so they run
+# side by side, each into build/ci_<step>.log. The tests and the fault rows
+# share TEST_JOBS processor slots (scripts/cpu_slots.py): a freed slot goes to
+# the next test first, and the fault rows fill the cores the tests leave idle.
+CI_STEPS := lint elab formal test mutants
 
-# The proofs and the tests share nothing, so CI runs them side by side
-ci-formal:
+ci:
+	@rm -rf $(CI_SLOTS)
+	@mkdir -p $(CI_SLOTS)
+	@touch $(CI_SLOTS)/tests_queued
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -k -j$(words $(CI_STEPS)) $(addprefix ci-,$(CI_STEPS)) || status=1; \
+	echo "ci: make ci took $$(( $$(date +%s) - start )) s"; \
+	if [ $$status -ne 0 ]; then echo "ci: FAILED"; exit 1; fi; \
+	echo "ci: passed"
+
+# $(call ci_step,<step>,<make targets>,<lines of the log to show when it passes>)
+define ci_step
 	@mkdir -p $(BUILD)
-	@$(MAKE) --no-print-directory formal > $(BUILD)/ci_formal.log 2>&1 \
-	  || { cat $(BUILD)/ci_formal.log; echo "ci: formal FAILED"; exit 1; }
-	@tail -3 $(BUILD)/ci_formal.log
+	@start=$$(date +%s); \
+	if { $(2); } > $(BUILD)/ci_$(1).log 2>&1; then \
+	  tail -n $(3) $(BUILD)/ci_$(1).log; \
+	  echo "ci: $(1) passed in $$(( $$(date +%s) - start )) s"; \
+	else \
+	  cat $(BUILD)/ci_$(1).log; \
+	  echo "ci: $(1) FAILED after $$(( $$(date +%s) - start )) s"; exit 1; \
+	fi
+endef
+
+.PHONY: $(addprefix ci-,$(CI_STEPS))
+
+ci-lint:
+	$(call ci_step,lint,$(MAKE) --no-print-directory lint,1)
+
+ci-elab:
+	$(call ci_step,elab,$(MAKE) --no-print-directory elab,3)
+
+ci-formal:
+	$(call ci_step,formal,$(MAKE) --no-print-directory formal,3)
+
+# A test run that ends early must not leave the fault rows waiting for it
+CI_TEST = { $(MAKE) --no-print-directory test COVERAGE=1 CPU_SLOTS=$(CI_SLOTS) \
+  || { rm -f $(CI_SLOTS)/tests_queued; false; }; } && $(MAKE) --no-print-directory coverage-check
 
 ci-test:
-	@$(MAKE) --no-print-directory test COVERAGE=1
+	$(call ci_step,test,$(CI_TEST),1000)
+
+ci-mutants:
+	$(call ci_step,mutants,$(MAKE) --no-print-directory mutants CPU_SLOTS=$(CI_SLOTS),100)
+
+# The processor slots of make ci
+CI_SLOTS = $(BUILD)/ci_slots
 
 # One-line RTL faults of the units whose own tests pass, from dv/mutants/mutants.tsv.
 # Empty means every row of the table.
 MUTANT_UNITS ?=
 
+# Rows start longest first and each has TEST_TIMEOUT; CPU_SLOTS as for the tests.
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs $(TEST_JOBS) $(addprefix --unit ,$(MUTANT_UNITS))
+	$(PYTHON) scripts/mutants.py run --jobs $(TEST_JOBS) --timeout $(TEST_TIMEOUT) \
+	  --durations $(TEST_DURATIONS) $(if $(CPU_SLOTS),--slots $(CPU_SLOTS)) $(addprefix --unit ,$(MUTANT_UNITS))
 
 help:
 	@echo "Targets:"
@@ -98,7 +146,9 @@ help:
 	@printf '  %s\n' $(TOOLS_HELP)
 	@echo "  clean      remove $(BUILD)/"
 	@echo "Registered tests: $(if $(strip $(TESTS)),$(sort $(TESTS)),(none))"
+	@echo "Measured without coverage in make test COVERAGE=1: $(if $(strip $(UNINSTRUMENTED_TESTS)),$(sort $(UNINSTRUMENTED_TESTS)),(none))"
 	@echo "Variables: VERILATOR VL_FLAGS VL_RUN_ARGS VL_SEED VL_BUILD_JOBS TEST_JOBS TEST_TIMEOUT TESTS"
+	@echo "           UNINSTRUMENTED_TESTS COVER_INSTANCES CPU_SLOTS"
 
 # Lint
 lint:
@@ -126,14 +176,18 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	echo "lint $*: clean"
 
 # Tests
+# CPU_SLOTS: a folder of processor slots shared with the fault runner (make ci sets it)
+CPU_SLOTS ?=
 RUN_TESTS = $(PYTHON) scripts/run_tests.py --make "$(MAKE)" --jobs $(TEST_JOBS) \
-            --timeout $(TEST_TIMEOUT) --known $(KNOWN_ISSUES)
+            --timeout $(TEST_TIMEOUT) --known $(KNOWN_ISSUES) --durations $(TEST_DURATIONS) \
+            $(if $(CPU_SLOTS),--slots $(CPU_SLOTS))
 
 # COVERAGE=1 builds every test with coverage and keeps its data for coverage-check
 COVERAGE ?= 0
 ifeq ($(COVERAGE),1)
 TEST_COVERAGE_ARGS = --coverage-dir $(BUILD)/coverage/data --run-args "$(VL_RUN_ARGS)" \
-                     --set "VL_FLAGS=$(VL_FLAGS) $(VL_COVERAGE_FLAGS)"
+                     --set "VL_FLAGS=$(VL_FLAGS) $(VL_COVERAGE_FLAGS)" \
+                     --uninstrumented "$(sort $(UNINSTRUMENTED_TESTS))" --cover-instances "$(sort $(COVER_INSTANCES))"
 endif
 
 test:

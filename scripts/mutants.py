@@ -18,6 +18,10 @@ import re
 import shutil
 import subprocess
 import sys
+import time
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import cpu_slots  # noqa: E402
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -200,6 +204,42 @@ def prove_row(row, timeout):
     return "proved equivalent" if result.returncode == 0 else "equivalence not proved"
 
 
+def child_env():
+    # Each row's make is its own build: drop a parent make's job server and -j,
+    # so that the rows run at the parallelism of --jobs and no more
+    env = dict(os.environ)
+    flags = env.get("MAKEFLAGS", "")
+    head, separator, variables = flags.partition(" -- ")
+    if not separator and flags.startswith("-- "):
+        head, variables, separator = "", flags[3:], " -- "
+    head = re.sub(r"(^|\s)(-j\d*|--jobserver-(auth|fds)=\S+)(?=\s|$)", " ", head).strip()
+    env["MAKEFLAGS"] = f"{head}{separator}{variables}" if separator else head
+    env.pop("MFLAGS", None)
+    return env
+
+
+def read_durations(path):
+    """Expected seconds per test, '<test> <seconds>' a line (scripts/test_durations.txt)."""
+    durations = {}
+    if path and os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split("#", 1)[0].split()
+                if len(fields) >= 2:
+                    try:
+                        durations[fields[0]] = float(fields[1])
+                    except ValueError:
+                        pass
+    return durations
+
+
+def run_row_in_slot(row, timeout, slots, jobs):
+    # The tests of make ci take free slots first: the rows wait until every test
+    # has started, and then ask for a slot five times less often than the tests
+    with cpu_slots.slot(slots, jobs, poll=1.0, after_tests=True):
+        return run_row(row, timeout)
+
+
 def run_row(row, timeout):
     # A fault whose survival was answered by an equivalence proof runs that proof
     if equivalence_proof(row):
@@ -218,7 +258,8 @@ def run_row(row, timeout):
         handle.write("\n".join(lines))
     try:
         result = subprocess.run(["make", "-C", workdir, f"test-{row['test']}"],
-                                capture_output=True, text=True, timeout=timeout)
+                                capture_output=True, text=True, timeout=timeout, env=child_env(),
+                                start_new_session=True)
     except subprocess.TimeoutExpired:
         return "wall time-out"
     log = result.stdout + result.stderr
@@ -232,15 +273,22 @@ def run_row(row, timeout):
     return "survived" if passed else "killed"
 
 
-def run(units, ids, timeout, jobs):
+def run(units, ids, timeout, jobs, durations_path=None, slots=None):
     rows = read_table()
     selected = [r for r in rows if (not units or r["unit"] in units) and (not ids or r["id"] in ids)]
     if not selected:
         print("no mutant rows selected")
         return 1
     failures = 0
+    # Longest rows first, from the expected time of each row's test; the
+    # equivalence proofs and unknown tests count as long. Results print in table order.
+    durations = read_durations(durations_path)
+    order = sorted(range(len(selected)), key=lambda index: (
+        -(600 if equivalence_proof(selected[index]) else durations.get(selected[index]["test"], 600)), index))
+    started = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_row(row, timeout), selected))
+        futures = {index: pool.submit(run_row_in_slot, selected[index], timeout, slots, jobs) for index in order}
+        outcomes = [futures[index].result() for index in range(len(selected))]
     for row, outcome in zip(selected, outcomes):
         waived = outcome == "survived" and row["waiver"]
         print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{outcome}"
@@ -253,6 +301,7 @@ def run(units, ids, timeout, jobs):
     if waivers > 2:
         print(f"{waivers} waivers in the table, at most 2 are allowed")
         failures += 1
+    print(f"mutants: {len(selected)} rows in {time.monotonic() - started:.0f} s on {jobs} slots")
     print(f"{len(selected)} run, {failures} not killed")
     return 1 if failures else 0
 
@@ -268,11 +317,15 @@ def main():
     run_parser.add_argument("--id", action="append", default=[])
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--durations", default=os.path.join(ROOT, "scripts", "test_durations.txt"),
+                            help="expected seconds per test, for the start order of the rows")
+    run_parser.add_argument("--slots", default=None,
+                            help="folder of processor slots shared with scripts/run_tests.py (at most --jobs)")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count, args.seed)
         return 0
-    return run(args.unit, args.id, args.timeout, args.jobs)
+    return run(args.unit, args.id, args.timeout, args.jobs, args.durations, args.slots)
 
 
 if __name__ == "__main__":

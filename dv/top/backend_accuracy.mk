@@ -1,6 +1,8 @@
 # Symbol error rate of the back end at the float model's SER point. The CI run
 # sends one 2,000-byte frame per channel, backend_accuracy_full two.
 TESTS += backend_accuracy
+# Measured without coverage instrumentation (see dv/top/backend_common.mk)
+UNINSTRUMENTED_TESTS += backend_accuracy
 
 test-backend_accuracy test-backend_accuracy_full: test-backend_%: backend-sim
 	$(BACKEND_CASES) $* --out build/backend_$*

@@ -1,5 +1,7 @@
 # Burst acquisition at Es/N0 = 15 dB and noise bursts that must not give good records
 TESTS += backend_acquisition
+# Measured without coverage instrumentation (see dv/top/backend_common.mk)
+UNINSTRUMENTED_TESTS += backend_acquisition
 
 test-backend_acquisition: backend-sim
 	$(BACKEND_CASES) acquisition --out build/backend_acquisition

@@ -1,6 +1,15 @@
 # Shared simulation model of the back-end tests (dv/backend), built once under a lock
+#
+# The back-end tests are measurements at their stated sizes, so make test
+# COVERAGE=1 runs them in the plain build (UNINSTRUMENTED_TESTS in each
+# fragment). They have no coverage instance (COVER_INSTANCES, cover-<name>):
+# the harness dv/backend/tb_backend.cpp does not write coverage data, so an
+# instrumented run of them adds nothing to the coverage. Once it does, a
+# fragment can add a cover-<name> target with a shorter instance of its test.
 
-BACKEND_SIM_DIR := build/backend_sim
+# One model per set of simulator flags, so that a coverage build never reuses a
+# plain one and the plain and coverage builds of one make ci run side by side
+BACKEND_SIM_DIR := build/backend_sim/$(shell echo '$(VL_FLAGS)' | md5sum | cut -c1-8)
 BACKEND_SIM := $(BACKEND_SIM_DIR)/sim
 BACKEND_HARNESS := dv/backend/tb_backend.cpp dv/backend/backend_bench.cpp
 BACKEND_DEPS := $(BACKEND_HARNESS) dv/backend/backend_bench.h dv/backend/tb_lrx_backend_wrap.sv \

@@ -4,6 +4,8 @@
 # together. backend_latency_full adds the one channel at the shortened period
 # and measures more timing phases and rounds.
 TESTS += backend_latency backend_latency_loaded
+# Measured without coverage instrumentation (see dv/top/backend_common.mk)
+UNINSTRUMENTED_TESTS += backend_latency backend_latency_loaded
 
 BACKEND_LATENCY_RUNS := latency_realtime latency_all16
 BACKEND_LATENCY_FULL_RUNS := latency_alone latency_realtime latency_loaded_full latency_all16_full
