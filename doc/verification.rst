@@ -57,8 +57,11 @@ Test                       What it drives and checks
 ``backend_*``              The back end at the full boundary rate: symbol error rate,
                            acquisition and noise-only windows, latency alone, loaded and with
                            all channels ending together, load with AXI stalls
-``regs``, ``e2e``          ``lrx_top``: registers, and bursts from ADC words to records
-                           compared with the model and with what was sent
+``regs``, ``e2e``,         ``lrx_top``: registers, and bursts from ADC words to records
+``e2e_channels``,          compared with the model and with what was sent, on four
+``e2e_faults``,            channels with a reset, on all sixteen channels, through the
+``e2e_stall``              error paths of the frame accounting and through a long stall
+                           of the write responses
 =========================  =================================================================
 
 Coverage, proofs and mutants
@@ -175,28 +178,60 @@ Interrupts and W1C              An early ADC word sets only
                                 cycle earlier or later behaves as usual.
 ==============================  ==============================================
 
-End-to-end test
-===============
+End-to-end tests
+================
 
-``test-e2e`` sends bursts built by the frame generator through the whole
-block and compares the records in host memory with what was sent and with
-the records of the bit-true model, which is fed with every ADC word the
-block accepts and configured at the same word boundaries. The input
-is described in ``dv/tests/cases/e2e_basic.txt``, written by
-``dv/top/make_cases.py``. The ADC words are rebuilt from the case's fixed
-seed on every run and must match the SHA-256 recorded in the description.
+The end-to-end tests send bursts built by the frame generator through the
+whole block and compare the records in host memory with what was sent and
+with the records of the bit-true model. The model is fed with every ADC word
+the block accepts and configured at the same word boundaries, including the
+writes a case makes in mid-traffic. Each test runs one case, described in
+``dv/tests/cases/e2e_<case>.txt`` and written by ``dv/top/make_cases.py``. The
+ADC words are rebuilt from the case's fixed seed on every run and must match
+the SHA-256 recorded in the description. All cases share one simulation model.
 
-The case has four channels on different raster frequencies (-10.3 MHz,
--925 kHz, 3.75 MHz and 9.725 MHz), with noise at Es/N0 of 24 to 28 dB, a
-random timing phase, a random carrier phase and frequency offsets of up to
-499 Hz. Every burst starts after the burst detector's warm-up. Ten bursts of 1 to 30
-bytes overlap in time. One carries four byte errors in its codeword, which
-the Reed-Solomon code cannot correct. In the middle of the traffic, with a
-frame locked and still being received, the block is reset, and an APB read
-and an ADC word come in the first cycle after the reset. The software then
-clears the sequence words, programs the same rings again and receives four
-more bursts, one of them with SLVERR on its payload write and one with SLVERR
-on its header write.
+===================  ==============================================================
+Test                 Case
+===================  ==============================================================
+``e2e``              Four channels, ten bursts before and four after a reset in
+                     mid-traffic, a codeword with four byte errors, SLVERR on a
+                     payload write and on a header write
+``e2e_channels``     All sixteen channels, each on its own raster centre, two
+                     bursts of 1 to 8 bytes each, the first ones overlapping in time
+``e2e_faults``       Four channels at once: a channel disabled in its payload and
+                     enabled again, a channel retuned in its payload, a frame
+                     that fades after its header and is aborted by the next burst
+                     start, and a one-slot ring that the host keeps, so that the
+                     next frame is dropped
+``e2e_stall``        One channel, three bursts of 1 byte while the memory holds
+                     back every write response, so that the third frame's open
+                     finds the channel's two record banks taken and the DMA stops
+                     taking record tokens until the responses come
+===================  ==============================================================
+
+The signals lie 24 to 28 dB Es/N0 above noise with a random timing phase,
+a random carrier phase and frequency offsets of up to 500 Hz. The first burst
+of a channel starts 100 periods after the enable, which puts its ramp at the
+matched filter just after the burst detector's warm-up of 128 samples, and the
+frames are short (1 to 30 bytes), so a case runs for 7 to 13 million cycles.
+
+In ``e2e`` the block is reset with a frame locked and still being received,
+and an APB read and an ADC word come in the first cycle after the reset. The
+software then clears the sequence words, programs the same rings again and
+receives four more bursts. In ``e2e_faults`` the bridge time is cut to 64
+samples so that a burst can start inside a short frame. The disable, the
+retune and the enable are written between two ADC words, as the model applies
+them there. The channel that was disabled is enabled again after its burst
+and receives a new burst after its warm-up, and the retuned channel receives a
+burst on its new raster centre.
+
+Records are paired with the sent frames of their channel by the header fields
+(length, type and sequence), and among frames with the same fields by the
+payload. A sent frame with no record is reported as lost, a record that
+matches an already paired frame as a duplicate, and one that matches no frame
+as unexpected, so one missing record does not show up as differences in the
+records after it. The records of the model are paired with the block's records
+by the time stamp and the header fields in the same way.
 
 ==============================  ==============================================
 Check                           Expected value from
@@ -204,33 +239,65 @@ Check                           Expected value from
 Every header byte and the       The bit-true model's record (the data error
 payload                         bit and the header error slot excepted, since
                                 the model has no memory errors)
-Counters, summed over every     The model's counters, and from the frames:
-read                            locks, records, failed codewords and bus
-                                errors, no ring full, overrun or abort, at
-                                least one burst start per frame, all zero
-                                after the reset
+Counters, summed over every     The model's counters, and from the frames as
+read                            the frame accounting table gives them: locks,
+                                records, ring-full drops, aborts, failed
+                                codewords and bus errors, no overrun, at least
+                                one burst start per frame, all zero after the
+                                reset
 Header fields, channel,         The sent frame
-payload bytes, reserved zero
+reserved zero
 Payload                         The sent payload, or for the failed codeword
                                 the received bytes uncorrected, and never the
-                                sent data
-Status and failed codewords     Complete, bit 3 and bit 0 of the failed
-                                codewords for the corrupted frame, bit 2 for
-                                the payload write error
+                                sent data. An aborted record holds only whole
+                                sent codewords (none for these frames).
+Status and failed codewords     Complete with bit 3 and the failed codeword
+                                map for the corrupted and the retuned frame,
+                                aborted for the disabled and the faded frame,
+                                bit 2 for the payload write error
 Frequency                       The sent offset, within 150 Hz (a gross check
                                 against a wrong sign or branch)
 Time stamp                      The period whose matched-filter output is
                                 centred on the last sync symbol, from the
                                 front-end delay, one period either side
 Record sequence and order       Numbers from 1 per channel after each reset,
-                                records in ring order
+                                records in ring order and in the order the
+                                frames were sent, none twice
+Accounting bound                Every frame ends in a record (header answered)
+                                or a counted drop (seen in a ``CNT_RING_FULL``
+                                read, one poll later at most) by the cycle
+                                given below
 Header write error              The slot is answered in ``RING_DONE`` without
                                 the sequence number, ``HDR_ERR`` and
                                 ``HDR_ERR_SEQ`` hold its channel, index and
                                 number, ``IRQ_STATUS.HEADER_ERROR`` is raised
+Slot ownership                  No beat in a slot the host holds. The host
+                                frees consumed slots 30,000 cycles late, and
+                                keeps the one-slot ring of ``e2e_faults`` for
+                                the whole frame that is dropped.
 End state                       ``DMA_STATUS.IDLE`` set and ``RING_ALLOC``
                                 equal to ``RING_DONE`` on every ring
 ==============================  ==============================================
+
+The Interface specification bounds the time to a record or a drop by the
+frame's symbol count plus the back-end latency bound, but the bound is given
+for a slave that answers 180 cycles after the last beat and never stalls. The
+tests take the cycle in which the matched filter emits the last sample of the
+support of the frame's last symbol, add the 2,200 cycles of the Design
+specification for all channels ending together, and allow 25,920 cycles for
+the memory's stalls (one stall of 1,440 cycles on each AXI channel for the
+record's final burst, its header and the four bursts that can be ahead of
+them). Aborted and dropped frames end before their symbol count, so the bound
+is loose for them. In ``e2e_stall`` the time the responses are held back is
+added to the bound of every frame whose bound falls after the hold begins.
+
+A payload overrun close is not driven at the top level. With frames of one
+codeword a channel's next frame is refused until its last record has been
+closed, so neither a busy half nor a full job queue can occur. The job queue
+fills only with frames of two codewords (250 bytes or more, 25 million
+cycles) on at least nine channels, and a busy half needs three codewords in
+one frame. Both run far beyond a few minutes at the top level and are left to
+the payload unit test.
 
 Design review cases
 ===================

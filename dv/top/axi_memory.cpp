@@ -119,7 +119,7 @@ void AxiMemory::drive(Bench &bench) {
   awready_ = address_stall_.ready(rng);
   wready_ = data_stall_.ready(rng);
 
-  if (!bvalid_ && !outstanding_.empty()) {
+  if (!bvalid_ && !frozen_ && !outstanding_.empty()) {
     const AxiBurst &front = outstanding_.front();
     if (front.beats == front.length && bench.cycle() >= front.respond_at) {
       if (!response_stalled_) {

@@ -58,6 +58,8 @@ class AxiMemory : public Agent {
   void set_address_stalls(const StallPattern &pattern) { address_stall_.set(pattern); }
   void set_data_stalls(const StallPattern &pattern) { data_stall_.set(pattern); }
   void set_response_stalls(const StallPattern &pattern) { response_stall_.set(pattern); }
+  // While frozen no response is raised, however long the bursts wait
+  void freeze_responses(bool frozen) { frozen_ = frozen; }
   // Chosen bursts get SLVERR and their data is not stored
   void set_error_rule(std::function<bool(const AxiBurst &)> rule) { error_rule_ = std::move(rule); }
 
@@ -120,6 +122,7 @@ class AxiMemory : public Agent {
   bool bvalid_ = false;
   bool response_stalled_ = false;
   uint64_t response_ready_at_ = 0;
+  bool frozen_ = false;
 
   // Held payloads for the stability checks
   bool aw_waiting_ = false;

@@ -65,10 +65,22 @@ std::string CaseFile::load(const std::string &path) {
         frame.frame_type = std::stoi(values.at("type"));
         frame.sequence = std::stoi(values.at("sequence"));
         frame.offset_hz = std::stod(values.at("offset_hz"));
-        frame.expect_delivered = values.at("expect") == "delivered";
+        frame.expect = values.at("expect");
+        frame.expect_delivered = frame.expect == "delivered" || frame.expect == "aborted" || frame.expect == "garbled";
         frame.error = values.at("error");
         frame.failed_mask = uint16_t(std::stoul(values.at("failed_mask")));
         frames.push_back(frame);
+      } else if (key == "register") {
+        std::string register_name;
+        std::string value;
+        line >> register_name >> value;
+        registers.emplace_back(register_name, uint32_t(std::stoul(value, nullptr, 0)));
+      } else if (key == "event") {
+        CaseEvent event;
+        line >> event.word >> event.action >> event.channel;
+        auto values = pairs(line);
+        if (values.count("phase_inc")) event.phase_increment = uint32_t(std::stoul(values.at("phase_inc"), nullptr, 16));
+        events.push_back(event);
       } else if (key == "payload" || key == "received") {
         int id = 0;
         std::string hex;

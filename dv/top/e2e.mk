@@ -1,12 +1,32 @@
+# End-to-end tests of lrx_top from the case files of dv/top/make_cases.py. The
+# cases share one simulation model, built once under a lock.
 TESTS += e2e
 
-E2E_CASE ?= basic
-E2E_CASE_FILE := dv/tests/cases/e2e_$(E2E_CASE).txt
-E2E_MODEL := $(filter-out %_main.cpp,$(wildcard $(CURDIR)/dv/model/*.cpp))
+# One model per set of simulator flags, so a coverage build never reuses a plain one
+E2E_SIM_DIR := build/e2e_sim/$(shell echo '$(VL_FLAGS)' | md5sum | cut -c1-8)
+E2E_SIM := $(E2E_SIM_DIR)/sim
+E2E_DEPS := $(wildcard dv/top/*.cpp dv/top/*.h dv/model/*.cpp dv/model/*.h sw/*.h) rtl/lrx_top.f \
+  rtl/sim_macros.f $(wildcard rtl/*/*.sv)
 
-test-e2e:
-	@mkdir -p build/e2e
-	$(PYTHON) dv/top/make_cases.py --case $(E2E_CASE) --check $(E2E_CASE_FILE) --adc build/e2e/e2e_$(E2E_CASE).adc
+.PHONY: e2e-sim
+
+e2e-sim:
+	@mkdir -p $(E2E_SIM_DIR)
+	@flock $(E2E_SIM_DIR)/.lock $(MAKE) --no-print-directory $(E2E_SIM)
+
+$(E2E_SIM): $(E2E_DEPS)
 	$(VERILATOR) $(VL_FLAGS) $(TOP_HARNESS_FLAGS) -CFLAGS -I$(CURDIR)/dv/model $(TOP_HARNESS_SOURCES) \
-	  $(E2E_MODEL) $(CURDIR)/dv/top/case_file.cpp $(CURDIR)/dv/top/test_e2e.cpp --Mdir build/e2e -o sim
-	build/e2e/sim $(VL_RUN_ARGS) +case+$(E2E_CASE_FILE) +adc+build/e2e/e2e_$(E2E_CASE).adc
+	  $(filter-out %_main.cpp,$(wildcard $(CURDIR)/dv/model/*.cpp)) $(CURDIR)/dv/top/case_file.cpp \
+	  $(CURDIR)/dv/top/test_e2e.cpp --Mdir $(E2E_SIM_DIR) -o sim
+
+# Runs one case: $(call e2e_run,<test>,<case>). The ADC words are rebuilt and
+# checked against the committed description first.
+e2e_run = mkdir -p build/$(1) && \
+  $(PYTHON) dv/top/make_cases.py --case $(2) --check dv/tests/cases/e2e_$(2).txt --adc build/$(1)/e2e_$(2).adc && \
+  $(E2E_SIM) $(VL_RUN_ARGS) +case+dv/tests/cases/e2e_$(2).txt +adc+build/$(1)/e2e_$(2).adc
+
+# Four channels, a reset in mid-traffic, and error responses on a payload and a header
+E2E_CASE ?= basic
+
+test-e2e: e2e-sim
+	$(call e2e_run,e2e,$(E2E_CASE))

@@ -19,6 +19,7 @@ Host::Host(Bench &bench, ApbDriver &apb, AxiMemory &memory) : bench_(bench), apb
   memory_.set_beat_observer([this](uint32_t address, const uint8_t *, uint16_t strobe, const AxiBurst &) {
     observe_beat(address, strobe);
   });
+  memory_.set_response_observer([this](const AxiBurst &burst, int) { observe_response(burst); });
 }
 
 void Host::setup_ring(int channel, uint32_t base, int log2_slots) {
@@ -29,6 +30,7 @@ void Host::setup_ring(int channel, uint32_t base, int log2_slots) {
   ring.free_index = 0;
   ring.done_seen = 0;
   ring.sealed.assign(ring.slots(), false);
+  ring.answered.assign(ring.slots(), 0);
   for (uint32_t slot = 0; slot < ring.slots(); slot++) {
     memory_.write32(ring.slot_address(slot) + kSequenceOffset, 0);
   }
@@ -48,6 +50,7 @@ void Host::block_reset() {
     ring.free_index = 0;
     ring.done_seen = 0;
     ring.expected_sequence = 1;
+    ring.held = false;
     ring.sealed.assign(ring.sealed.size(), false);
   }
 }
@@ -105,12 +108,31 @@ int Host::poll_channel(int channel) {
     consumed++;
   }
 
-  if (consumed) {
-    apb_.write_ok(LRX_RING_FREE(channel), done);
-    for (uint16_t index = ring.free_index; index != done; index++) ring.sealed[index % ring.slots()] = false;
-    ring.free_index = done;
-  }
+  if (consumed && ring.free_index == uint16_t(done - consumed)) ring.consumed_cycle = bench_.cycle();
+  free_slots(channel);
   return consumed;
+}
+
+void Host::free_slots(int channel) {
+  Ring &ring = rings_[channel];
+  if (ring.free_index == ring.done_seen || ring.held || bench_.cycle() - ring.consumed_cycle < free_delay_) return;
+  apb_.write_ok(LRX_RING_FREE(channel), ring.done_seen);
+  if (free_observer_) free_observer_(channel, ring.done_seen);
+  for (uint16_t index = ring.free_index; index != ring.done_seen; index++) ring.sealed[index % ring.slots()] = false;
+  ring.free_index = ring.done_seen;
+}
+
+void Host::observe_response(const AxiBurst &burst) {
+  if (burst.length != 2) return;
+  for (Ring &ring : rings_) {
+    if (!ring.configured || burst.address < ring.base ||
+        uint64_t(burst.address) >= uint64_t(ring.base) + uint64_t(ring.slots()) * kSlotBytes) {
+      continue;
+    }
+    const uint32_t offset = (burst.address - ring.base) % kSlotBytes;
+    if (offset == 0) ring.answered[(burst.address - ring.base) / kSlotBytes] = bench_.cycle();
+    return;
+  }
 }
 
 Record Host::parse(int channel, uint16_t index) {
@@ -120,6 +142,7 @@ Record Host::parse(int channel, uint16_t index) {
   record.channel = channel;
   record.ring_index = index;
   record.found_cycle = bench_.cycle();
+  record.answered_cycle = ring.answered[index % ring.slots()];
   auto u16 = [&](int offset) { return uint16_t(memory_.read8(slot + offset) | memory_.read8(slot + offset + 1) << 8); };
   for (int n = 0; n < kHeaderBytes; n++) record.header[n] = memory_.read8(slot + n);
   record.time_stamp = memory_.read64(slot + 0);

@@ -3,6 +3,7 @@
 
 #include <array>
 #include <cstdint>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -14,6 +15,7 @@ struct Record {
   int channel = 0;  // ring the record was found in
   uint16_t ring_index = 0;
   uint64_t found_cycle = 0;
+  uint64_t answered_cycle = 0;  // header write response
 
   // Header fields, in layout order
   uint64_t time_stamp = 0;
@@ -73,6 +75,13 @@ class Host {
   int poll();
   int poll_channel(int channel);
 
+  // Slow software. Consumed slots are handed back with RING_FREE only once
+  // they have been held for the delay, and not at all while a channel is held.
+  void set_free_delay(uint64_t cycles) { free_delay_ = cycles; }
+  void hold(int channel, bool held) { rings_[channel].held = held; }
+  // Every RING_FREE write, for a model that tracks the ring room
+  void set_free_observer(std::function<void(int, uint16_t)> observer) { free_observer_ = std::move(observer); }
+
   // Check of every beat the memory stores: inside a ring, never in a slot the
   // host owns, never in a slot whose record is already complete
   void observe_beat(uint32_t address, uint16_t strobe);
@@ -91,13 +100,18 @@ class Host {
     uint16_t free_index = 0;  // last value written to RING_FREE
     uint16_t done_seen = 0;   // last RING_DONE read
     uint32_t expected_sequence = 1;
-    std::vector<bool> sealed;  // record complete in memory, not yet freed
+    bool held = false;
+    uint64_t consumed_cycle = 0;  // oldest consumed slot not yet freed
+    std::vector<bool> sealed;
+    std::vector<uint64_t> answered;  // header response cycle per slot  // record complete in memory, not yet freed
     std::vector<Record> records;
     uint32_t slots() const { return 1u << log2_slots; }
     uint64_t slot_address(uint32_t index) const { return base + uint64_t(index % slots()) * kSlotBytes; }
   };
 
   Record parse(int channel, uint16_t index);
+  void free_slots(int channel);
+  void observe_response(const AxiBurst &burst);
   static uint32_t next_sequence(uint32_t sequence) { return sequence == 0xFFFFFFFFu ? 1 : sequence + 1; }
 
   Bench &bench_;
@@ -105,4 +119,6 @@ class Host {
   AxiMemory &memory_;
   std::array<Ring, kChannels> rings_;
   std::vector<FailedSlot> failed_slots_;
+  uint64_t free_delay_ = 0;
+  std::function<void(int, uint16_t)> free_observer_;
 };

@@ -1,5 +1,7 @@
-// End-to-end test: bursts on four channels from ADC words to records in host memory
+// End-to-end tests: bursts from ADC words to records in host memory, one case file each
+#include <algorithm>
 #include <cmath>
+#include <cstring>
 #include <cstdio>
 #include <map>
 #include <memory>
@@ -31,6 +33,21 @@ constexpr double kFrequencyTolerance = 150.0;
 // The matched filter output with period index q is centred on accepted
 // word 600*q - 26098.5 (Design specification, section Front end)
 constexpr double kMatchedFilterWord = 26098.5;
+constexpr uint64_t kMatchedFilterCycles = 174;
+constexpr int kSamplesPerSymbol = 4;
+constexpr int kMatchedFilterHalfSpan = 16;  // samples either side of a symbol
+
+// Latency bound of the back end with all sixteen channels ending together
+// (Design specification, section Latency budget). The bound assumes a slave
+// that answers 180 cycles after the last beat. Our memory also stalls each
+// AXI channel for up to 1,440 cycles, so we allow one long stall on the
+// address, data and response channel of the record's final burst, its header
+// and the four bursts that can be outstanding ahead of them.
+constexpr uint64_t kLatencyBound = 2200;
+constexpr uint64_t kStallAllowance = 6 * 3 * 1440;
+
+// Slow host: consumed slots are freed this long after they were read
+constexpr uint64_t kFreeDelay = 30000;
 
 const char *kCounterNames[] = {"CNT_BURSTS",  "CNT_LOCKS",   "CNT_RECORDS",   "CNT_CRC_FAIL",
                                "CNT_CAND_OVERFLOW", "CNT_RING_FULL", "CNT_OVERRUN", "CNT_ABORTED",
@@ -67,8 +84,24 @@ class ChainModel {
     config.dma.enable = false;
     config.station_time_base = Bench::kStationTimeBase;
     for (const CaseChannel &channel : cases.channels) config.dma.ring_log2_slots[channel.number] = channel.ring_log2;
+    // The host frees slots late, and the model follows its RING_FREE writes
+    config.dma.auto_free = false;
     backend_ = std::make_unique<lrx::Backend>(config);
   }
+  bool set_register(const std::string &name, uint32_t value) {
+    lrx::BurstDetectConfig &burst = backend_->burst_detect.config;
+    if (name == "RAMP_DELTA") burst.ramp_delta = int(value);
+    else if (name == "SQUELCH_OPEN") burst.squelch_open = int(value);
+    else if (name == "SQUELCH_CLOSE") burst.squelch_close = int(value);
+    else if (name == "SQUELCH_HANG") burst.squelch_hang = int(value);
+    else if (name == "BRIDGE_TIME") burst.bridge_time = int(value);
+    else if (name == "NOISE_SHIFT") burst.noise_shift = int(value);
+    else if (name == "SYNC_THRESHOLD") backend_->frame_sync.sync_threshold = int(value);
+    else if (name == "SEARCH_LENGTH") backend_->frame_sync.search_length = int(value);
+    else return false;
+    return true;
+  }
+  void set_free(int channel, uint16_t index) { backend_->dma.set_free_index(channel, index); }
   void set_phase_increment(int channel, uint32_t value) { frontend_.config.phase_increment[channel] = value; }
   void set_enable(uint16_t mask) {
     frontend_.config.enable = mask;
@@ -96,11 +129,27 @@ class ChainModel {
   std::vector<lrx::CfSample> samples_;
 };
 
+uint32_t register_address(const std::string &name) {
+  static const std::map<std::string, uint32_t> addresses = {
+      {"RAMP_DELTA", LRX_RAMP_DELTA},     {"SQUELCH_OPEN", LRX_SQUELCH_OPEN}, {"SQUELCH_CLOSE", LRX_SQUELCH_CLOSE},
+      {"SQUELCH_HANG", LRX_SQUELCH_HANG}, {"BRIDGE_TIME", LRX_BRIDGE_TIME},   {"NOISE_SHIFT", LRX_NOISE_SHIFT},
+      {"SYNC_THRESHOLD", LRX_SYNC_THRESHOLD}, {"SEARCH_LENGTH", LRX_SEARCH_LENGTH}};
+  auto found = addresses.find(name);
+  return found == addresses.end() ? 0 : found->second;
+}
+
+// Symbols of a frame with this length field (Interface specification,
+// section Padding and frame length)
+int frame_symbols(int length) {
+  const int coded = length + 6 * ((length + 248) / 249);
+  return 20 + (40 + 8 * coded + 2) / 3;
+}
+
 class E2eTest {
  public:
   E2eTest(int argc, char **argv, const CaseFile &cases, const std::string &adc_path)
-      : bench_(argc, argv, "e2e", watchdog(cases)), apb_(bench_), memory_(bench_),
-        host_(bench_, apb_, memory_), case_(cases) {
+      : bench_(argc, argv, cases.name == "basic" ? "e2e" : "e2e_" + cases.name, watchdog(cases)), apb_(bench_),
+        memory_(bench_), host_(bench_, apb_, memory_), case_(cases) {
     bench_.add_agent(&adc_);
     bench_.add_agent(&apb_);
     bench_.add_agent(&memory_);
@@ -121,21 +170,38 @@ class E2eTest {
     memory_.set_response_stalls(response);
     memory_.set_error_rule([this](const AxiBurst &burst) { return error_wanted(burst); });
     adc_.set_observer([this](uint64_t cycle, const AdcWord &word) { model_.push(cycle, word); });
+    host_.set_free_delay(kFreeDelay);
+    host_.set_free_observer([this](int channel, uint16_t index) { model_.set_free(channel, index); });
     model_.reset(case_);
+    for (const auto &entry : case_.registers) {
+      if (!register_address(entry.first)) bench_.abort_run("case sets unknown register " + entry.first);
+    }
+    for (const CaseEvent &event : case_.events) {
+      const std::string &action = event.action;
+      if (action != "disable" && action != "enable" && action != "retune" && action != "hold" && action != "free" &&
+          action != "freeze" && action != "thaw") {
+        bench_.abort_run("case has unknown event " + action);
+      }
+    }
   }
 
   int run() {
     start();
     phase_ = 1;
     configure();
-    run_until_word(case_.reset_word);
-    finish_phase();
-
-    reset_in_traffic();
-    phase_ = 2;
-    configure();
+    if (case_.reset_word) {
+      run_until_word(case_.reset_word);
+      finish_phase();
+      reset_in_traffic();
+      phase_ = 2;
+      configure();
+    }
     run_until_word(case_.adc_words);
-    bench_.step(kDrainCycles);
+    const uint64_t drain_end = bench_.cycle() + kDrainCycles;
+    while (bench_.cycle() < drain_end) {
+      bench_.step();
+      if (bench_.top().o_irq || bench_.cycle() - last_poll_ >= kPollCycles) service();
+    }
     finish_phase();
 
     final_checks();
@@ -167,12 +233,12 @@ class E2eTest {
   }
 
   // Ring index the frame's record gets: its position among the frames of its
-  // channel in its phase
+  // channel in its phase that take a slot
   int frame_ring_index(const CaseFrame &frame) const {
     int index = 0;
     for (const CaseFrame &other : case_.frames) {
       if (other.id == frame.id) break;
-      if (other.phase == frame.phase && other.channel == frame.channel) index++;
+      if (other.phase == frame.phase && other.channel == frame.channel && other.expect != "dropped") index++;
     }
     return index;
   }
@@ -202,7 +268,20 @@ class E2eTest {
     release_reset();
   }
 
+  // The tuner samples its settings in the eight cycles after a word, so a
+  // write that must reach the block and the model at the same word lands in
+  // the last cycles before the next one
+  void write_between_words(uint32_t address, uint32_t value) {
+    while (adc_.cycles_to_next_word() != 3) bench_.step();
+    apb_.write_ok(address, value);
+    bench_.check(adc_.cycles_to_next_word() == 1, "write to 0x%03X not placed between two ADC words", address);
+  }
+
   void configure() {
+    for (const auto &entry : case_.registers) {
+      apb_.write_ok(register_address(entry.first), entry.second);
+      model_.set_register(entry.first, entry.second);
+    }
     ramp_delta_ = apb_.read_ok(LRX_RAMP_DELTA);
     uint32_t enable = 0;
     for (const CaseChannel &channel : case_.channels) {
@@ -216,12 +295,37 @@ class E2eTest {
     host_.enable_dma(true);
     model_.set_dma(true);
 
-    // The tuner samples the enables in the eight cycles after a word, so the
-    // write lands between words and the model switches at the same word
-    while (adc_.cycles_to_next_word() != 3) bench_.step();
-    apb_.write_ok(LRX_CHAN_ENABLE, enable);
-    bench_.check(adc_.cycles_to_next_word() == 1, "channel enable not placed between two ADC words");
+    write_between_words(LRX_CHAN_ENABLE, enable);
     model_.set_enable(uint16_t(enable));
+    enable_ = enable;
+  }
+
+  void apply(const CaseEvent &event) {
+    bench_.note("event at word %llu: %s channel %d", (unsigned long long)adc_.words_sent(), event.action.c_str(),
+                event.channel);
+    if (event.action == "freeze") {
+      memory_.freeze_responses(true);
+      freezes_.push_back({bench_.cycle(), 0});
+      return;
+    }
+    if (event.action == "thaw") {
+      memory_.freeze_responses(false);
+      if (!freezes_.empty() && freezes_.back().second == 0) freezes_.back().second = bench_.cycle();
+      return;
+    }
+    if (event.action == "hold" || event.action == "free") {
+      host_.hold(event.channel, event.action == "hold");
+      return;
+    }
+    if (event.action == "retune") {
+      write_between_words(LRX_PHASE_INC(event.channel), event.phase_increment);
+      model_.set_phase_increment(event.channel, event.phase_increment);
+      return;
+    }
+    if (event.action == "enable") enable_ |= 1u << event.channel;
+    if (event.action == "disable") enable_ &= ~(1u << event.channel);
+    write_between_words(LRX_CHAN_ENABLE, enable_);
+    model_.set_enable(uint16_t(enable_));
   }
 
   void service() {
@@ -247,6 +351,7 @@ class E2eTest {
   // The counters clear on read, so every read adds to the phase's totals
   void collect_counters() {
     for (const CaseChannel &channel : case_.channels) {
+      const uint64_t cycle = bench_.cycle();
       const Counts counts = read_counters(channel.number);
       Counts &total = totals_[phase_][channel.number];
       for (int n = 0; n < kCounters; n++) {
@@ -255,11 +360,15 @@ class E2eTest {
         }
         total.value[n] += counts.value[n];
       }
+      if (counts.value[kRingFull]) drop_log_[phase_][channel.number].push_back({cycle, total.value[kRingFull]});
     }
   }
 
   void run_until_word(uint64_t word) {
     while (adc_.words_sent() < word) {
+      while (next_event_ < case_.events.size() && case_.events[next_event_].word <= adc_.words_sent()) {
+        apply(case_.events[next_event_++]);
+      }
       bench_.step();
       if (bench_.top().o_irq || bench_.cycle() - last_poll_ >= kPollCycles) service();
     }
@@ -271,8 +380,9 @@ class E2eTest {
     return counts;
   }
 
-  void finish_phase() {
-    service();
+  // Counters from the frames sent (Interface specification, section Frame
+  // accounting)
+  void check_counters() {
     for (const CaseChannel &channel : case_.channels) {
       const Counts &counts = totals_[phase_][channel.number];
       Counts expected;
@@ -281,6 +391,8 @@ class E2eTest {
         expected.value[0]++;
         expected.value[1]++;
         if (frame.expect_delivered) expected.value[2]++;
+        if (frame.expect == "dropped") expected.value[kRingFull]++;
+        if (frame.expect == "aborted") expected.value[7]++;
         if (frame.failed_mask) expected.value[8] += uint32_t(__builtin_popcount(frame.failed_mask));
         if (frame.error != "none") expected.value[9]++;
       }
@@ -288,8 +400,8 @@ class E2eTest {
       for (int n = 0; n < kCounters; n++) {
         line += std::string(" ") + kCounterNames[n] + "=" + std::to_string(counts.value[n]);
         // Header CRC failures and candidate overflows depend on the noise and
-        // are only printed. A burst may start more than once before its
-        // frame locks, while the squelch is still closed.
+        // are only compared with the model. A burst may start more than once
+        // before its frame locks, while the squelch is still closed.
         if (n == 3 || n == 4) continue;
         if (n == 0) {
           bench_.check(counts.value[n] >= expected.value[n], "phase %d: %s[%d] is %u, expected at least %u", phase_,
@@ -301,6 +413,11 @@ class E2eTest {
       }
       bench_.note("phase %d channel %d:%s", phase_, channel.number, line.c_str());
     }
+  }
+
+  void finish_phase() {
+    service();
+    check_counters();
     check_records();
     compare_with_model();
   }
@@ -315,9 +432,18 @@ class E2eTest {
     return false;
   }
 
-  // Every record and counter against the bit-true model. The model knows
-  // nothing of the memory's error responses: it has a record where a header
-  // write failed, and no data error bit.
+  static bool same_fields(const Record &record, const std::vector<uint8_t> &bytes) {
+    for (int offset = 8; offset < 13; offset++) {
+      if (record.header[offset] != bytes[offset]) return false;
+    }
+    return true;
+  }
+
+  // Every record and counter against the bit-true model. Records are paired
+  // by their header, so a record that one side lacks is reported as missing
+  // and not as differences in the records after it. The model knows nothing
+  // of the memory's error responses: it has a record where a header write
+  // failed, and no data error bit.
   void compare_with_model() {
     const lrx::Counters &model = model_.counters();
     const std::array<uint64_t, lrx::NUM_CHANNELS> *model_counts[kCounters] = {
@@ -339,21 +465,35 @@ class E2eTest {
       std::vector<const lrx::Record *> expected;
       for (const lrx::Record &record : model_.records()) {
         if (record.channel == channel.number && !header_error_slot(record.channel, record.ring_index)) {
+          if (record.bytes.size() < size_t(Host::kHeaderBytes)) {
+            bench_.error("channel %d: a record of the model has no header", channel.number);
+            continue;
+          }
           expected.push_back(&record);
         }
       }
       const std::vector<Record> &found = host_.records(channel.number);
-      bench_.check(found.size() == expected.size(), "phase %d channel %d: %zu records, the model has %zu", phase_,
-                   channel.number, found.size(), expected.size());
-      for (size_t n = 0; n < found.size() && n < expected.size(); n++) {
+      std::vector<bool> taken(expected.size(), false);
+      for (size_t n = 0; n < found.size(); n++) {
         const Record &record = found[n];
-        const lrx::Record &reference = *expected[n];
-        bench_.check(int(record.ring_index) == reference.ring_index, "channel %d record %zu: ring index %u, model %d",
-                     channel.number, n, record.ring_index, reference.ring_index);
-        if (reference.bytes.size() < size_t(Host::kHeaderBytes)) {
-          bench_.error("channel %d record %zu: the model's record has no header", channel.number, n);
+        // The same time stamp and header fields first, then the same fields
+        int pick = -1;
+        for (int pass = 0; pass < 2 && pick < 0; pass++) {
+          for (size_t m = 0; m < expected.size() && pick < 0; m++) {
+            if (taken[m] || !same_fields(record, expected[m]->bytes)) continue;
+            if (pass == 0 && std::memcmp(record.header.data(), expected[m]->bytes.data(), 8) != 0) continue;
+            pick = int(m);
+          }
+        }
+        if (pick < 0) {
+          bench_.error("channel %d: record at ring index %u is not in the model (%s)", channel.number,
+                       record.ring_index, record.describe().c_str());
           continue;
         }
+        taken[size_t(pick)] = true;
+        const lrx::Record &reference = *expected[size_t(pick)];
+        bench_.check(int(record.ring_index) == reference.ring_index, "channel %d record %zu: ring index %u, model %d",
+                     channel.number, n, record.ring_index, reference.ring_index);
         std::string differences;
         for (int offset = 0; offset < Host::kHeaderBytes; offset++) {
           uint8_t mask = 0xFF;
@@ -380,6 +520,14 @@ class E2eTest {
         }
         compared++;
       }
+      for (size_t m = 0; m < expected.size(); m++) {
+        if (taken[m]) continue;
+        const lrx::RecordHeader header = lrx::parse_record_header(expected[m]->bytes);
+        bench_.error("channel %d: the model's record at ring index %d (length %d type %d sequence %d status %d) "
+                     "was not delivered",
+                     channel.number, expected[m]->ring_index, header.length, header.frame_type,
+                     header.frame_sequence, header.status);
+      }
     }
     bench_.note("phase %d: %d records compared with the model", phase_, compared);
   }
@@ -390,7 +538,6 @@ class E2eTest {
     bench_.step(uint64_t(case_.reset_cycles));
     model_.reset(case_);
     host_.block_reset();
-    phase_records_.push_back(host_.all_records());
     host_.forget_records();
     release_reset();
     bench_.check(apb_.read_ok(LRX_DMA_STATUS) == 1, "DMA_STATUS.IDLE clear after reset");
@@ -405,28 +552,67 @@ class E2eTest {
     }
   }
 
+  uint64_t phase_origin(const CaseFrame &frame) const { return frame.phase == 1 ? phase_origin_[1] : phase_origin_[2]; }
+
+  // Latest cycle by which the frame must have ended in a record or a counted
+  // drop: the last sample of its last symbol's support leaves the matched
+  // filter, then the latency bound and the stall allowance
+  uint64_t frame_deadline(const CaseFrame &frame) const {
+    const double last_symbol = frame.sync_word + double((frame_symbols(frame.length) - 20) * kSamplesPerSymbol *
+                                                        kWordsPerPeriod);
+    const double support = last_symbol + kMatchedFilterHalfSpan * kWordsPerPeriod + kMatchedFilterWord +
+                           kWordsPerPeriod;
+    uint64_t deadline = adc_.word_cycle(phase_origin(frame) + uint64_t(std::ceil(support))) + kMatchedFilterCycles +
+                        kLatencyBound + kStallAllowance;
+    // Responses withheld by the case move the bound by as long
+    for (const auto &freeze : freezes_) {
+      if (freeze.first < deadline) deadline += (freeze.second ? freeze.second : bench_.cycle()) - freeze.first;
+    }
+    return deadline;
+  }
+
   void check_frame(const CaseFrame &frame, const Record &record) {
     const std::string what = "frame " + std::to_string(frame.id) + " (" + record.describe() + ")";
+    const bool aborted = frame.expect == "aborted";
+    const bool garbled = frame.expect == "garbled";
     bench_.check(record.channel_field == frame.channel, "%s: channel field", what.c_str());
     bench_.check(record.length == frame.length && record.frame_type == frame.frame_type &&
                      record.frame_sequence == frame.sequence,
                  "%s: header fields, sent length %d type %d sequence %d", what.c_str(), frame.length,
                  frame.frame_type, frame.sequence);
-    bench_.check(record.close_status() == 0, "%s: not closed as complete", what.c_str());
+    bench_.check(record.close_status() == (aborted ? 1 : 0), "%s: closed with status %d, expected %d", what.c_str(),
+                 record.close_status(), aborted ? 1 : 0);
     bench_.check(record.data_error() == (frame.error == "payload"), "%s: status bit 2, expected %d", what.c_str(),
                  int(frame.error == "payload"));
-    bench_.check(record.failed_codeword() == (frame.failed_mask != 0) && record.failed_codewords == frame.failed_mask,
-                 "%s: failed codewords, expected 0x%X", what.c_str(), frame.failed_mask);
-    bench_.check(record.payload_bytes == frame.length, "%s: payload bytes", what.c_str());
     bench_.check(record.reserved == 0 && (record.status & 0xF0) == 0, "%s: reserved bits", what.c_str());
-    const int codewords = (frame.length + 248) / 249;
-    const int good = codewords - __builtin_popcount(frame.failed_mask);
-    bench_.check(record.corrected_bytes <= 3 * good, "%s: %u corrected bytes in %d decodable codewords",
-                 what.c_str(), record.corrected_bytes, good);
     bench_.check(record.power > ramp_delta_, "%s: power %u not above the ramp threshold 0x%X", what.c_str(),
                  record.power, ramp_delta_);
+    bench_.check(record.answered_cycle != 0 && record.answered_cycle <= frame_deadline(frame),
+                 "%s: header answered at cycle %llu, after the accounting bound %llu", what.c_str(),
+                 (unsigned long long)record.answered_cycle, (unsigned long long)frame_deadline(frame));
 
-    if (!record.data_error()) {
+    if (aborted) {
+      // Only whole codewords drained before the close are written
+      const size_t written = record.payload_bytes;
+      bool prefix = written < size_t(frame.length) && written % 249 == 0 && record.payload.size() == written;
+      for (size_t n = 0; prefix && n < written; n++) prefix = record.payload[n] == frame.payload[n];
+      bench_.check(prefix, "%s: an aborted record must hold only whole sent codewords", what.c_str());
+      bench_.check(record.failed_codewords == 0 && !record.failed_codeword(),
+                   "%s: failed codewords flagged in an aborted record with no failed codeword written", what.c_str());
+    } else {
+      bench_.check(record.failed_codeword() == (frame.failed_mask != 0) && record.failed_codewords == frame.failed_mask,
+                   "%s: failed codewords, expected 0x%X", what.c_str(), frame.failed_mask);
+      bench_.check(record.payload_bytes == frame.length, "%s: payload bytes", what.c_str());
+      const int codewords = (frame.length + 248) / 249;
+      const int good = codewords - __builtin_popcount(frame.failed_mask);
+      bench_.check(record.corrected_bytes <= 3 * good, "%s: %u corrected bytes in %d decodable codewords",
+                   what.c_str(), record.corrected_bytes, good);
+    }
+
+    if (!record.data_error() && garbled) {
+      bench_.check(record.payload != frame.payload, "%s: payload received after the retune delivered as the sent data",
+                   what.c_str());
+    } else if (!record.data_error() && !aborted) {
       const std::vector<uint8_t> &expected = frame.failed_mask ? frame.received : frame.payload;
       int wrong = 0;
       for (size_t n = 0; n < expected.size() && n < record.payload.size(); n++) wrong += record.payload[n] != expected[n];
@@ -445,7 +631,7 @@ class E2eTest {
     // once per output period. The period of the last sync symbol's centre
     // at the matched filter output is known to a sample, the sampling point
     // inside a period is not, so the window is one period either side.
-    const uint64_t origin = frame.phase == 1 ? phase_origin_[1] : phase_origin_[2];
+    const uint64_t origin = phase_origin(frame);
     const double relative = frame.sync_word - double(origin);
     const int64_t period = std::llround((relative + kMatchedFilterWord) / kWordsPerPeriod);
     const uint64_t low = adc_.word_cycle(origin + uint64_t(std::max<int64_t>(0, period - 1) * kWordsPerPeriod));
@@ -453,11 +639,21 @@ class E2eTest {
     const uint64_t stamp = record.time_stamp - Bench::kStationTimeBase;
     bench_.check(stamp >= low && stamp <= high, "%s: time stamp at cycle %llu, expected within %llu..%llu", what.c_str(),
                  (unsigned long long)stamp, (unsigned long long)low, (unsigned long long)high);
-    bench_.note("frame %d: record found at cycle %llu, %llu cycles after its last ADC word, frequency error %.1f Hz, "
-                "time stamp %lld cycles after the sync word",
-                frame.id, (unsigned long long)record.found_cycle,
-                (unsigned long long)(record.found_cycle - adc_.word_cycle(frame.end_word)), hertz - frame.offset_hz,
+    bench_.note("frame %d: record answered at cycle %llu, %lld cycles after its last ADC word, frequency error "
+                "%.1f Hz, time stamp %lld cycles after the sync word",
+                frame.id, (unsigned long long)record.answered_cycle,
+                (long long)(int64_t(record.answered_cycle) - int64_t(adc_.word_cycle(frame.end_word))),
+                hertz - frame.offset_hz,
                 (long long)(int64_t(stamp) - int64_t(adc_.word_cycle(uint64_t(frame.sync_word)))));
+  }
+
+  // A record belongs to the sent frame with its header fields. Among several
+  // such frames, one whose payload the record holds comes first, then the
+  // earliest on the air.
+  static bool holds_content(const CaseFrame &frame, const Record &record) {
+    const std::vector<uint8_t> &expected = frame.failed_mask ? frame.received : frame.payload;
+    if (record.payload.size() > expected.size()) return false;
+    return std::equal(record.payload.begin(), record.payload.end(), expected.begin());
   }
 
   void check_records() {
@@ -466,17 +662,66 @@ class E2eTest {
     for (const Record &record : records) by_channel[record.channel].push_back(&record);
 
     for (const CaseChannel &channel : case_.channels) {
-      std::vector<const CaseFrame *> expected;
+      std::vector<const CaseFrame *> sent;
       for (const CaseFrame &frame : case_.frames) {
-        if (frame.phase == phase_ && frame.channel == channel.number && frame.expect_delivered &&
-            frame.error != "header") {
-          expected.push_back(&frame);
-        }
+        if (frame.phase == phase_ && frame.channel == channel.number && frame.error != "header") sent.push_back(&frame);
       }
-      const auto &found = by_channel[channel.number];
-      bench_.check(found.size() == expected.size(), "phase %d channel %d: %zu records, expected %zu", phase_,
-                   channel.number, found.size(), expected.size());
-      for (size_t n = 0; n < found.size() && n < expected.size(); n++) check_frame(*expected[n], *found[n]);
+      std::sort(sent.begin(), sent.end(),
+                [](const CaseFrame *a, const CaseFrame *b) { return a->start_word < b->start_word; });
+      std::vector<const Record *> paired(sent.size(), nullptr);
+      int last_paired = -1;
+      const CaseFrame *last_frame = nullptr;
+      for (const Record *record : by_channel[channel.number]) {
+        int pick = -1;
+        for (int pass = 0; pass < 2 && pick < 0; pass++) {
+          for (size_t n = 0; n < sent.size() && pick < 0; n++) {
+            const CaseFrame &frame = *sent[n];
+            if (paired[n] || record->length != frame.length || record->frame_type != frame.frame_type ||
+                record->frame_sequence != frame.sequence) {
+              continue;
+            }
+            if (pass == 0 && !holds_content(frame, *record)) continue;
+            pick = int(n);
+          }
+        }
+        if (pick < 0) {
+          bool again = false;
+          for (size_t n = 0; n < sent.size(); n++) {
+            again |= paired[n] && record->length == sent[n]->length && record->frame_type == sent[n]->frame_type &&
+                     record->frame_sequence == sent[n]->sequence;
+          }
+          bench_.error("phase %d channel %d: record at ring index %u %s (%s)", phase_, channel.number,
+                       record->ring_index, again ? "duplicates a frame already delivered" : "matches no sent frame",
+                       record->describe().c_str());
+          continue;
+        }
+        paired[size_t(pick)] = record;
+        const CaseFrame &frame = *sent[size_t(pick)];
+        if (pick < last_paired) {
+          bench_.error("phase %d channel %d: frame %d (ring index %u) was sent before frame %d, which has an earlier "
+                       "record",
+                       phase_, channel.number, frame.id, record->ring_index, last_frame->id);
+        }
+        last_paired = pick;
+        last_frame = &frame;
+        if (!frame.expect_delivered) {
+          bench_.error("frame %d: expected %s, but delivered at ring index %u (%s)", frame.id, frame.expect.c_str(),
+                       record->ring_index, record->describe().c_str());
+          continue;
+        }
+        check_frame(frame, *record);
+      }
+
+      int drops = 0;
+      for (size_t n = 0; n < sent.size(); n++) {
+        const CaseFrame &frame = *sent[n];
+        if (frame.expect == "dropped") check_drop(frame, ++drops);
+        if (paired[n] || !frame.expect_delivered) continue;
+        bench_.error("phase %d channel %d: frame %d (length %d type %d sequence %d, sent from word %llu) is lost, "
+                     "no record holds it",
+                     phase_, channel.number, frame.id, frame.length, frame.frame_type, frame.sequence,
+                     (unsigned long long)frame.start_word);
+      }
     }
 
     // Header errors: the slot is answered but holds no record
@@ -512,6 +757,21 @@ class E2eTest {
                 host_.failed_slots().size(), irq_services_[phase_]);
   }
 
+  // The count-th drop of a channel must show in a CNT_RING_FULL read no later
+  // than one poll after the frame's deadline
+  void check_drop(const CaseFrame &frame, int count) {
+    uint64_t seen = 0;
+    for (const auto &entry : drop_log_[phase_][frame.channel]) {
+      if (entry.second >= uint32_t(count)) {
+        seen = entry.first;
+        break;
+      }
+    }
+    const uint64_t bound = frame_deadline(frame) + kPollCycles;
+    bench_.check(seen != 0 && seen <= bound, "frame %d: ring-full drop counted at cycle %llu, bound %llu", frame.id,
+                 (unsigned long long)seen, (unsigned long long)bound);
+  }
+
   void final_checks() {
     bench_.check(apb_.read_ok(LRX_DMA_STATUS) == 1, "DMA_STATUS.IDLE clear at the end");
     for (const CaseChannel &channel : case_.channels) {
@@ -526,6 +786,8 @@ class E2eTest {
                 (unsigned long long)memory_.max_response_wait());
   }
 
+  static constexpr int kRingFull = 5;
+
   Bench bench_;
   AdcSource adc_;
   ApbDriver apb_;
@@ -534,6 +796,8 @@ class E2eTest {
   const CaseFile &case_;
   ChainModel model_;
   uint32_t ramp_delta_ = 0;
+  uint32_t enable_ = 0;
+  size_t next_event_ = 0;
   int phase_ = 0;
   uint64_t origin_word_ = 0;
   uint64_t phase_origin_[3] = {};
@@ -541,8 +805,9 @@ class E2eTest {
   uint32_t irq_seen_[3] = {};
   int irq_services_[3] = {};
   std::vector<std::pair<uint32_t, uint32_t>> header_errors_;
-  std::vector<std::vector<Record>> phase_records_;
   std::map<int, Counts> totals_[3];
+  std::map<int, std::vector<std::pair<uint64_t, uint32_t>>> drop_log_[3];
+  std::vector<std::pair<uint64_t, uint64_t>> freezes_;
 };
 
 }  // namespace
