@@ -26,6 +26,13 @@ Missed targets and failing tests
        symbols raised the figure from 84.4 %. The next step we see is to
        re-decide the header symbols against the angle of the sync correlation,
        which averages the frequency over all 16 sync symbols. It is not built.
+   * - Offsets of 600 and 650 Hz at 15 dB (``backend_offset``)
+     - At 15 dB two of the eight 120-byte frames (600 Hz and -650 Hz) never
+       lock and give no record, and in ``backend_offset_full`` one of the
+       four 2,000-byte frames at 15 dB (600 Hz) does not. The bit-true model
+       misses the same frames, so the cause is the header decision of the item
+       above, not a difference between the RTL and the model. At 30 dB every
+       frame is delivered as sent.
 
 Weaknesses found by tests, reviews and reasoning
 ================================================
@@ -48,7 +55,9 @@ but not yet at the level where the cover points sit.
        it to that codeword without a failure flag. At the 1e-2 symbol error
        point the accuracy test saw 25 of 128 full codewords decoded to other
        data. No decoder of RS(255,249) can detect these, and the frame format
-       carries no payload check that would.
+       carries no payload check that would. ``backend_offset_full`` saw three
+       such codewords in the 2,000-byte frames at 15 dB, exactly as the model
+       decoded them.
    * - False locks on noise
      - During the search after a frame end a channel can lock on noise at the
        rate the Design specification states for the header check (about 1.2e-4
