@@ -30,7 +30,7 @@ Results
 
 Every job uses the ``smtbmc`` engine with Bitwuzla. The times are wall-clock
 times of one ``make formal`` on the eight-core build machine, about 10 minutes
-in total.
+in total before the payload jobs were added.
 
 ========================  ===========================  =============  =====  ========  ======
 Job                       Unit and size                Kind           Depth  Result    Time
@@ -45,7 +45,16 @@ Job                       Unit and size                Kind           Depth  Res
 ``lrx_dma_rings``         ``lrx_dma``, channel 0       bounded        22     pass      96 s
 ``lrx_dma_cover``         same as ``lrx_dma_reuse``    cover          20     reached   36 s
 ``lrx_dma_ring_reset``    ``lrx_dma``, channel 0       bounded        18     pass      65 s
+``lrx_payload``           ``lrx_payload``, channels    bounded        18     pass      306 s
+                          0, 1, 1- or 2-byte frames
+``lrx_payload_record``    same, fixed opening          bounded        36     pass      164 s
+``lrx_payload_cover``     same as                      cover          36     reached   159 s
+                          ``lrx_payload_record``
 ========================  ===========================  =============  =====  ========  ======
+
+The three payload jobs were timed one at a time with ``make formal-<job>``
+while the machine was shared with other builds (load average about 30). They
+used 112 s, 99 s and 45 s of processor time.
 
 Job queue
 =========
@@ -245,6 +254,115 @@ ring write reaches the DMA at least five cycles after the enable falls
 job models that lock with free ring bases and sizes, channel 0 and a free
 slave, and passes to depth 18.
 
+Payload record stream
+=====================
+
+These proofs run the payload unit (``lrx_payload`` with its drain, job queue
+and open queue) and check the record stream the DMA sees. The package fixes the
+unit at 16 channels, so the harness keeps the frame tokens to channels 0 and 1
+and every frame to 1 or 2 payload bytes, which is one codeword of 7 or 8 bytes.
+The codeword buffer is replaced by ``formal/lrx_payload_ram_free.sv``, whose
+read word is free in every cycle, because no property looks at the bytes. The
+script flattens the design and splits its registers by use, so the syndromes,
+the scrambler, the data path and the header fields other than the length drop
+out. About 2,200 of the 8,300 register bits remain.
+
+The environment is legal but otherwise free:
+
+* The frame source sends FRAME_OPEN only outside a frame, FRAME_BITS of 1 to 3
+  bits only inside one and FRAME_ABORT at any time. A FRAME_BITS token with
+  ``last`` ends the frame wherever it falls, before or after the frame's last
+  byte. A token that is not taken is offered again unchanged.
+* The decoder holds up to two jobs. It takes a job in any cycle it has room
+  and gives the oldest back in any later cycle, with any ``failed``,
+  ``count``, positions and values. A result on offer stays until it is taken.
+* The DMA takes record tokens in any cycle.
+
+The harness follows each channel's record on the output (open or closed, the
+number of codewords its RECORD_OPEN announces, the next codeword due) and
+counts each channel's jobs from the push into the job queue to the result taken
+by the drain.
+
+====================  ===========================================================
+Property              Check
+====================  ===========================================================
+Open order            RECORD_OPEN only on a channel with no open record
+Inside a record       Data and RECORD_CLOSE only on a channel with an open record
+Codeword order        A burst starts only outside a burst, at the first-beat
+                      offset of the record's next codeword, and only for a
+                      codeword the frame has
+Burst beats           Every further beat continues the burst of the same channel
+                      at the next 16-byte offset
+Final flag            ``final_codeword`` exactly on the beats of the frame's last
+                      codeword
+Jobs returned         When a RECORD_CLOSE is first offered, no job of its channel
+                      is in the job queue, the decoder or the drain, and no burst
+                      of the channel is unfinished
+Nothing lost          A RECORD_CLOSE with STATUS_OK comes after every codeword of
+                      the frame
+Jobs per channel      At most two jobs of a channel between push and result
+Results               Every result taken answers a job that was pushed and not
+                      yet answered
+Open length           Every RECORD_OPEN carries a length the source can send
+====================  ===========================================================
+
+Together these say that each channel sees RECORD_OPEN, then its codewords in
+order and each exactly once, then one RECORD_CLOSE, whatever the decoder and
+the DMA stall. Note that jobs are counted when the RECORD_CLOSE is first
+offered, not when the DMA takes it. The channel is free for its next frame as
+soon as the close is in the output register, so under a long DMA stall the
+next frame can push a job before the close is taken. The simulation twin hit
+that case when the harness still counted at the handshake.
+
+A record with data needs 19 FRAME_BITS tokens for the 56 bits of its codeword
+and closes with STATUS_OK at cycle 31 at the earliest, which a search from
+reset does not reach in minutes. Two of the jobs therefore start from a fixed
+opening: the first 19 tokens are a FRAME_OPEN of a one-byte frame on channel 0
+and 18 FRAME_BITS tokens of three bits (54 of the 56 bits). The decoder and
+the DMA stay free during the opening, and every input is free after it.
+
+=======================  ====================  =====  ==================================
+Job                      Start                 Depth  What the depth covers
+=======================  ====================  =====  ==================================
+``lrx_payload``          reset, then channels  18     Opens, early closes and refused
+                         0 and 1 free                 frames of both channels
+                                                      interleaved
+``lrx_payload_record``   fixed opening, then   36     The end of the channel 0 record
+                         channels 0 and 1             under any stalls, with a last
+                         free                         token or an abort anywhere,
+                                                      channel 1 opening in between and
+                                                      the next frame of channel 0
+``lrx_payload_cover``    as                    36     The cover points below
+                         ``lrx_payload_record``
+=======================  ====================  =====  ==================================
+
+==========================================================  =====
+Cover point                                                 Cycle
+==========================================================  =====
+RECORD_CLOSE with STATUS_ABORTED                            24
+FRAME_OPEN refused because the channel's record is open     24
+Data beat while both channels have a record open            30
+RECORD_CLOSE with STATUS_OK after the record's codeword     31
+Data beat taken after the DMA held it                       31
+==========================================================  =====
+
+At this size every frame has one codeword, so the codeword order, final flag
+and nothing-lost checks only ever see codeword 0. Overrun closes need a third
+codeword and dropped results need a frame aborted after its first codeword, so
+neither is reachable in these jobs. The simulation twin drives frames of up to
+1,024 bytes and reaches all of them.
+
+The proofs are bounded. A k-induction would need the harness to state, for
+each of the 32 halves, where its codeword is (being written, in one of the job
+FIFOs, in the decoder, in the drain or in the output register), in the manner of
+the job queue proof, and it was not attempted. The jobs hold reset high after
+the first cycle, and the unit's own concurrent assertions are not part of them
+because the Yosys frontend does not read them. The simulation twin covers both,
+with a reset in the middle of the run. That every record is closed in the end
+is a liveness property, and only the twin checks it, in a wind-down that aborts
+every frame, keeps the decoder and the DMA ready and then requires every record
+to be closed and every job to be answered.
+
 Simulation twins
 ================
 
@@ -262,19 +380,28 @@ Test                   Harness                       Random stimulus and its cov
                        host, full buffer)            and sizes, disables with ring writes; fails
                                                      below 2,000 records, 10 ring writes or 50
                                                      writes past the first pass of a ring
+``payload_props``      ``lrx_payload_formal``        400,000 cycles, channels 0 to 3, frames of 1 to
+                       (channels 0 to 3, frames of   1,024 bytes, DMA and decoder stalls of 8,000
+                       1 to 1,024 bytes)             cycles and a reset, then every frame aborted
+                                                     and the unit drained; fails if a record is
+                                                     still open or a job unanswered after that, or
+                                                     below 100 OK closes (20 of two or more
+                                                     codewords), 20 aborted, 8 overrun closes or 4
+                                                     dropped results
 =====================  ============================  ==============================================
 
 The tests are registered under ``dv/unit/<name>/test.mk`` and run with ``make
-test``. ``make formal-sva`` runs the same four testbenches in the four-state
+test``. ``make formal-sva`` runs the same five testbenches in the four-state
 simulator with seed 1.
 
 Not covered
 ===========
 
-The payload unit's per-channel record order (RECORD_OPEN, data, RECORD_CLOSE)
-and the frame sync's single lock per channel have no proof yet. Both need a
-few dozen input tokens before the property becomes interesting, which is
-beyond what a bounded search of these units reaches in minutes, and neither
-has an inductive harness. The DMA ring properties are bounded, use two
-channels at most and fixed ring settings, and the buffer contents, the header
-fields and the order rules between final and mid-frame bursts are not proved.
+The frame sync's single lock per channel has no proof yet. It needs a few
+dozen input tokens before the property becomes interesting, which is beyond
+what a bounded search of the unit reaches in minutes, and it has no inductive
+harness. The payload record proofs are bounded, see only one-codeword frames
+and leave overrun closes and dropped results to the simulation twin. The DMA
+ring properties are bounded, use two channels at most and fixed ring settings,
+and the buffer contents, the header fields and the order rules between final
+and mid-frame bursts are not proved.

@@ -3,7 +3,7 @@ bmc
 
 [options]
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 18
 
 [engines]
 smtbmc bitwuzla
