@@ -67,9 +67,13 @@ or run that covers it.
        restarts at the detection point, and the frame sync corrects the whole
        sectors from the angle of the sync correlation.
      - ``chain_offset`` (decisions at 600 and 650 Hz with a constant sector
-       offset per frame) and ``frame_sync`` (sector correction with the
-       estimate off by 1 and 3 sectors). Maximum-length frames at 15 dB at
-       the record level are not yet tested.
+       offset per frame), ``frame_sync`` (sector correction with the
+       estimate off by 1 and 3 sectors), and at the record level
+       ``backend_offset`` (120-byte frames) and ``backend_offset_full``
+       (2,000-byte frames) at 600, -600, 650 and -650 Hz at 30 dB and 15 dB,
+       every record equal to the bit-true model's. At 30 dB every frame is
+       delivered as sent. At 15 dB some frames give no record, as in the
+       known issue of acquisition at 15 dB.
    * - 6
      - A fade long enough to close the squelch re-arms the channel, and the
        returning signal fires a ramp that aborts a frame that would decode.
@@ -107,8 +111,9 @@ or run that covers it.
        window holds only the new burst.
      - ``chain_back_to_back`` and the timing unit's own test (``timing``,
        scenario ``single``): the weak burst's symbols use its own timing and
-       are decided without error. The header check of such a burst at the top
-       level is not yet tested.
+       are decided without error. ``backend_back_to_back``: a 20 dB burst 4
+       symbols after a 40 dB one and half a symbol later gives its record with
+       the sent header and payload, on two channels.
    * - 10
      - Two header write errors close together. One sticky register holds only
        one, and the other slot never gets its sequence number, so its ring

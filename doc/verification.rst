@@ -54,9 +54,13 @@ Test                       What it drives and checks
 ``chain_*``                Matched filter to detector against the bit-true model at the full
                            boundary rate: offsets to 650 Hz, back-to-back bursts, reset
                            mid-burst, latency at every grid position, fades, all replays
-``backend_*``              The back end at the full boundary rate: symbol error rate,
-                           acquisition and noise-only windows, latency alone, loaded and with
-                           all channels ending together, load with AXI stalls
+``backend_*``              The back end at the full boundary rate, every record against the
+                           bit-true model and what was sent: symbol error rate, acquisition
+                           and noise-only windows, latency alone, loaded and with all
+                           channels ending together, load with AXI stalls, symbol clock
+                           drift, a false sync word, back-to-back bursts, three and four byte
+                           errors, offsets to 650 Hz, an aborted frame, an overrun and
+                           ring-full drops
 ``regs``, ``e2e``,         ``lrx_top``: registers, and bursts from ADC words to records
 ``e2e_channels``,          compared with the model and with what was sent, on four
 ``e2e_faults``,            channels with a reset, on all sixteen channels, through the
@@ -78,6 +82,137 @@ other eight are listed with their reasons in ``dv/known_cover_points.txt``. ``ma
 Formal proofs document. ``make mutants`` applies every row of
 ``dv/mutants/mutants.tsv`` to its own copy of the tree and runs the row's
 test, as the Mutation table document describes.
+
+Back-end tests
+==============
+
+The back-end tests drive ``lrx_backend`` at the channel-filter boundary from
+a C++ testbench in ``dv/backend``. ``dv/backend/make_cases.py`` builds each
+scenario of ``dv/tests/cases/backend_scenarios.txt`` with the frame generator
+and writes the boundary samples and a list of the frames it sent. The
+testbench hands every sample to the RTL and, in the same cycle, to the
+bit-true model. It answers the AXI writes from a host memory that can stall
+or hold each channel, and it plays the host software, which reads each
+completed record, clears its sequence word and frees the slot some time
+later. Most record-level scenarios enable only the channels they use. A
+period then takes 40 cycles per enabled channel, so the runs stay short while
+the samples still come at the full boundary rate.
+
+Every back-end test makes these checks:
+
+==============================  ==============================================
+Check                           Expected value from
+==============================  ==============================================
+Every header byte and the       The model's record with the same time stamp,
+payload                         length, type and sequence (the ring sequence
+                                word excepted, which the host clears). An
+                                overrun record must match in everything but
+                                its status, counts and size, and its payload
+                                must be the start of the model's.
+Records the RTL does not have   The model frees every slot at once and has no
+                                AXI stalls, so the model's records without an
+                                RTL record must be exactly the frames dropped
+                                for a full ring or refused at their open
+Events per channel              The model's counters for burst starts, locks,
+                                CRC failures, candidate overflows, aborted
+                                frames and failed codewords (failed codewords
+                                not on a channel that overran), and the totals
+                                a scenario states
+Header fields, status and       The sent frame, with the failed codeword map,
+payload                         the corrected-byte count and the delivered
+                                data of injected errors taken from the
+                                reedsolo decoder. In an early close every
+                                codeword not flagged failed must be the sent
+                                data. Below 20 dB a codeword decoded to other
+                                data without a flag is counted instead,
+                                because no decoder of the code can detect it.
+Time stamp                      The period whose matched-filter output is
+                                centred on the last sync symbol
+Order                           Each channel's records in air order and none
+                                twice: every record pairs with a later model
+                                record and a later sent frame than the one
+                                before it
+Accounting bound                Every sync lock ends in a record or a counted
+                                drop, and the record's header is answered by
+                                the cycle given below
+Slot ownership                  No beat in a slot the host owns (freed index
+                                up to the done index), and every beat inside
+                                the slots the DMA has allocated
+Ring-full drop                  A drop resolves the channel's newest lock and
+                                comes while every slot is in use, as the DMA
+                                saw the free index
+==============================  ==============================================
+
+The Interface specification bounds the time from an accepted sync to its
+record or drop by the frame's symbol count plus the back-end latency bound.
+The Design specification gives that bound only for an AXI slave that never
+stalls: 660 cycles for one channel, and 2,200 cycles from the first final
+token when all channels end together. No bound is stated with AXI stalls. The
+testbench counts from the cycle in which the matched filter emits the last
+support sample of the frame's last symbol and allows 2,200 cycles, plus
+17,280 cycles in ``backend_load`` (a 1,440-cycle stall on each AXI channel
+for each of the four bursts ahead of a record) and the length of the
+hold in ``backend_overrun``. The record-level runs measured at most 804
+cycles without a hold (``backend_offset_full``, eight channels). A refused open pulses the overrun event right after
+its lock, so an overrun within 64 cycles of the channel's newest lock is taken
+as a refusal and ends that frame.
+
+The record-level tests:
+
+=========================  =================================================================
+Test                       Scenario
+=========================  =================================================================
+``backend_drift``          Two 400-byte frames at 30 dB whose symbol clocks run 1,500 ppm
+                           slow and fast, about 6.6 samples over the payload. The model's
+                           symbols after the header must step by 5 samples (a stuffed
+                           sample) and by 3 (a slipped one) and the timing estimate must
+                           wrap, and the stuffed less the slipped samples must come within
+                           1.5 of the drift (+6 and -7 measured)
+``backend_false_sync``     A burst with the sync word, three symbols and then the true
+                           frame, two frames on each of two channels. The false header
+                           (the three symbols and the first 11 of the true sync word) fails
+                           its CRC, which the generator checks. A CRC failure must come
+                           within a symbol of the false header's last symbol, and the true
+                           frame must give its record
+``backend_back_to_back``   On two channels a 60-byte frame at 40 dB and, 4 symbols after
+                           its last symbol, a 60-byte frame at 20 dB half a symbol later
+``backend_rs_errors``      300-byte frames (a full codeword and a 51-byte one) with byte
+                           errors in the final codeword: 3, 4 at random, and 4 whose values
+                           make S3 = S4 = S5 = 0, solved from the code's equations in the
+                           generator. The first is corrected with a count of 3, the others
+                           are flagged
+``backend_offset``         600, -600, 650 and -650 Hz at 30 dB and at 15 dB, one channel
+                           each, two 120-byte frames per channel. ``backend_offset_full``
+                           sends one 2,000-byte frame per channel (7.7 million cycles) and
+                           is not part of ``make test``
+``backend_abort``          A 600-byte frame cut off after 900 symbols and, 120 symbols
+                           later, a new burst on the same channel while the first frame is
+                           still open. The first record is aborted and holds its first
+                           codeword as sent, and one aborted frame is counted per channel
+``backend_overrun``        One 2,000-byte frame with the AXI slave holding its ready and
+                           valid signals from 40 to 4,500 symbols after the frame's start.
+                           The 64-beat write buffer fills, a codeword half stays busy, and
+                           the frame is closed as an overrun record. The next frame must
+                           give a complete record
+``backend_ring_full``      Rings of one and two slots, freed 150,000 cycles or more after
+                           the host reads a record, with six short frames 30 symbols apart
+                           on each channel. At least one frame must be dropped
+=========================  =================================================================
+
+A coverage build of the record-level tests hits these cover points of
+``lrx_backend``: ``cover_burst_start_in_frame`` and ``cover_frame_abort``
+(``backend_abort``), ``cover_decoder_corrects_three`` (``backend_rs_errors``),
+``cover_overrun_close`` and ``cover_record_stall`` (``backend_overrun``),
+``cover_ring_full_drop`` (``backend_ring_full``) and
+``cover_same_channel_symbols``. The last one counts exactly the pairs of
+same-channel symbols that the detector takes five cycles apart, the closest
+the timing unit can emit them, which happens in every replay and where a
+slipped sample completes two symbols. ``cover_symbol_stall`` is not reached.
+The frame sync holds its input only while three of its four output entries
+are full, but it pushes two tokens only at a lock, a decision comes at most
+every five cycles, and the payload unit takes a token at least every third
+cycle. The testbench reports the closest symbols and the stalled cycles of
+the symbol and record streams, read from the back end's internal handshakes.
 
 Top-level testbench
 ===================

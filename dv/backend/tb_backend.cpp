@@ -143,6 +143,7 @@ class Testbench {
   void axi_drive();
   void axi_sample();
   void events_sample();
+  void streams_sample();
   void host_poll();
   void check_address(const AxiBurst &burst, int &channel);
   void parse_record(int channel, uint16_t index);
@@ -232,6 +233,13 @@ class Testbench {
   std::array<int, kChannels> model_last_timing_{};
   std::array<std::vector<uint64_t>, kChannels> crc_failures_;
   uint64_t compared_ = 0;
+
+  // Streams inside the back end
+  std::array<uint64_t, kChannels> symbol_cycle_{};
+  std::array<bool, kChannels> symbol_seen_{};
+  uint64_t last_symbol_cycle_ = 0;
+  uint64_t symbols_taken_ = 0, symbol_stalls_ = 0, record_stalls_ = 0;
+  uint64_t closest_any_ = UINT64_MAX, closest_same_ = UINT64_MAX, closest_same_count_ = 0;
   uint64_t irq_pulses_ = 0;
   uint64_t false_records_ = 0;
   uint64_t bad_codewords_ = 0;
@@ -461,6 +469,28 @@ void Testbench::events_sample() {
         break;
     }
   }
+}
+
+// Symbols the detector takes: the closest two of any channel and of one channel
+
+void Testbench::streams_sample() {
+  if (top_->o_symbol_stalled) symbol_stalls_++;
+  if (top_->o_record_stalled) record_stalls_++;
+  if (!top_->o_symbol_taken) return;
+  const int channel = top_->o_symbol_channel;
+  if (symbols_taken_) closest_any_ = std::min(closest_any_, cycle_ - last_symbol_cycle_);
+  if (symbol_seen_[channel]) {
+    const uint64_t gap = cycle_ - symbol_cycle_[channel];
+    if (gap < closest_same_) {
+      closest_same_ = gap;
+      closest_same_count_ = 0;
+    }
+    if (gap == closest_same_) closest_same_count_++;
+  }
+  symbol_seen_[channel] = true;
+  symbol_cycle_[channel] = cycle_;
+  last_symbol_cycle_ = cycle_;
+  symbols_taken_++;
 }
 
 // Host
@@ -922,6 +952,7 @@ void Testbench::drive() {
 
 void Testbench::sample() {
   if (!top_->i_rst_n) return;
+  streams_sample();
   axi_sample();
   events_sample();
   if (cycle_ % host_poll_ == 0) host_poll();
@@ -1039,6 +1070,10 @@ int Testbench::run(const std::string &records_path, bool verdict) {
   std::printf("events:");
   for (int event = 0; event < kEventCount; event++) std::printf(" %s %" PRIu64, kEventNames[event], event_count_[event]);
   std::printf("\n");
+  std::printf("symbols taken %" PRIu64 ", closest two %" PRIu64 " cycles apart, closest two of one channel %" PRIu64
+              " cycles apart (%" PRIu64 " times); cycles with the symbol stream stalled %" PRIu64
+              ", with the record stream stalled %" PRIu64 "\n",
+              symbols_taken_, closest_any_, closest_same_, closest_same_count_, symbol_stalls_, record_stalls_);
   std::printf("longest lock to header response: %" PRIu64 " cycles, longest frame end to header response: %" PRIu64
               " cycles (bound %" PRIu64 ")\n",
               longest_lock_wait_, longest_end_wait_, end_bound_);

@@ -70,7 +70,13 @@ module tb_lrx_backend_wrap
     output logic [      CHAN_W-1:0] o_header_error_channel,
     output logic [RING_INDEX_W-1:0] o_header_error_index,
     output logic [RECORD_SEQ_W-1:0] o_header_error_sequence,
-    output logic                    o_irq_records
+    output logic                    o_irq_records,
+
+    // Internal streams, for the harness's reports only
+    output logic              o_symbol_taken,
+    output logic              o_symbol_stalled,
+    output logic [CHAN_W-1:0] o_symbol_channel,
+    output logic              o_record_stalled
 );
 
   // Event slots in o_event_valid and o_event_channel
@@ -185,6 +191,12 @@ module tb_lrx_backend_wrap
   assign o_header_error_index    = status.header_error_index;
   assign o_header_error_sequence = status.header_error_sequence;
   assign o_irq_records           = status.irq_records;
+
+  // The symbol and record streams inside the back end, by the names its cover properties use
+  assign o_symbol_taken   = u_backend.symbol_valid && u_backend.symbol_ready;
+  assign o_symbol_stalled = u_backend.symbol_valid && !u_backend.symbol_ready;
+  assign o_symbol_channel = u_backend.symbol.channel;
+  assign o_record_stalled = u_backend.record_valid && !u_backend.record_ready;
 
 `ifndef SYNTHESIS
   // Our own driver keeps the boundary contract
