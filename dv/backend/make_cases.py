@@ -685,7 +685,8 @@ def scenario_offset(fields, plan):
     channel = 0
     for level in levels:
         for offset in offsets:
-            slot = int(plan.rng.integers(*parse_range(fields["lead"])))
+            lead = parse_range(fields["lead"])
+            slot = int(plan.rng.integers(lead[0], lead[1] + 1))
             for _ in range(int(fields["frames"])):
                 # below 20 dB a codeword may fail, and then it must match the model
                 burst = plan.add_frame(channel, slot, length, level, offset_hz=offset,
