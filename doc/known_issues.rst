@@ -27,12 +27,12 @@ Missed targets and failing tests
        re-decide the header symbols against the angle of the sync correlation,
        which averages the frequency over all 16 sync symbols. It is not built.
    * - Offsets of 600 and 650 Hz at 15 dB (``backend_offset``)
-     - At 15 dB two of the eight 120-byte frames (600 Hz and -650 Hz) never
-       lock and give no record, and in ``backend_offset_full`` one of the
-       four 2,000-byte frames at 15 dB (600 Hz) does not. The bit-true model
-       misses the same frames, so the cause is the header decision of the item
-       above, not a difference between the RTL and the model. At 30 dB every
-       frame is delivered as sent.
+     - At 15 dB one of the eight 120-byte frames (600 Hz) never locks and
+       gives no record, and in ``backend_offset_full`` two of the four
+       2,000-byte frames at 15 dB (-600 Hz and 650 Hz) do not. The bit-true
+       model misses the same frames, so the cause is the header decision of
+       the item above, not a difference between the RTL and the model. At
+       30 dB every frame is delivered as sent.
 
 Weaknesses found by tests, reviews and reasoning
 ================================================
@@ -55,8 +55,8 @@ enough at this level, and the stall is driven by the chain tests.
        it to that codeword without a failure flag. At the 1e-2 symbol error
        point the accuracy test saw 25 of 128 full codewords decoded to other
        data. No decoder of RS(255,249) can detect these, and the frame format
-       carries no payload check that would. ``backend_offset_full`` saw three
-       such codewords in the 2,000-byte frames at 15 dB, exactly as the model
+       carries no payload check that would. ``backend_offset_full`` saw two such
+       codewords in the 2,000-byte frames at 15 dB, exactly as the model
        decoded them.
    * - False locks on noise
      - During the search after a frame end a channel can lock on noise at the

@@ -92,7 +92,7 @@ scenario of ``dv/tests/cases/backend_scenarios.txt`` with the frame generator
 and writes the boundary samples and a list of the frames it sent. The
 testbench hands every sample to the RTL and, in the same cycle, to the
 bit-true model. It answers the AXI writes from a host memory that can stall
-or hold each channel, and it plays the host software, which reads each
+each AXI channel at random or hold all three for a stretch, and it plays the host software, which reads each
 completed record, clears its sequence word and frees the slot some time
 later. Most record-level scenarios enable only the channels they use. A
 period then takes 40 cycles per enabled channel, so the runs stay short while
@@ -152,10 +152,10 @@ testbench counts from the cycle in which the matched filter emits the last
 support sample of the frame's last symbol and allows 2,200 cycles, plus
 17,280 cycles in ``backend_load`` (a 1,440-cycle stall on each AXI channel
 for each of the four bursts ahead of a record) and the length of the
-hold in ``backend_overrun``. The record-level runs measured at most 804
-cycles without a hold (``backend_offset_full``, eight channels). A refused open pulses the overrun event right after
-its lock, so an overrun within 64 cycles of the channel's newest lock is taken
-as a refusal and ends that frame.
+hold in ``backend_overrun``. The record-level runs measured at most 849
+cycles without a hold (``backend_offset``, eight channels). A refused open
+pulses the overrun event right after its lock, so an overrun within 64 cycles
+of the channel's newest lock is taken as a refusal and ends that frame.
 
 The record-level tests:
 
