@@ -355,13 +355,16 @@ neither is reachable in these jobs. The simulation twin drives frames of up to
 The proofs are bounded. A k-induction would need the harness to state, for
 each of the 32 halves, where its codeword is (being written, in one of the job
 FIFOs, in the decoder, in the drain or in the output register), in the manner of
-the job queue proof, and it was not attempted. The jobs hold reset high after
-the first cycle, and the unit's own concurrent assertions are not part of them
-because the Yosys frontend does not read them. The simulation twin covers both,
-with a reset in the middle of the run. That every record is closed in the end
-is a liveness property, and only the twin checks it, in a wind-down that aborts
-every frame, keeps the decoder and the DMA ready and then requires every record
-to be closed and every job to be answered.
+the job queue proof, and it was not attempted. An unbounded proof of the
+``lrx_payload`` configuration was tried with the ABC PDR engine and had not
+finished after 25 minutes, so it is not part of ``make formal``. The jobs
+hold reset high after the first cycle, and the unit's own concurrent
+assertions are not part of them because the Yosys frontend does not read them.
+The simulation twin covers both, with a reset in the middle of the run. That
+every record is closed in the end is a liveness property, and only the twin
+checks it, in a wind-down that aborts every frame, keeps the decoder and the
+DMA ready and then requires every record to be closed and every job to be
+answered.
 
 Simulation twins
 ================
