@@ -61,8 +61,15 @@ include formal/mutants/equiv.mk
 
 # Proofs: one SymbiYosys job per formal/*.sby, run from formal/ into build/formal/
 FORMAL_JOBS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
+# With -j the proofs start longest first, from the 'formal:<job> <seconds>'
+# lines of TEST_DURATIONS; a proof not listed there starts last
+FORMAL_ORDER := $(shell awk '$$1 ~ /^formal:/ { print $$2, substr($$1, 8) }' $(TEST_DURATIONS) 2>/dev/null \
+  | sort -rn | cut -d' ' -f2)
+FORMAL_RUN := $(filter $(FORMAL_JOBS),$(FORMAL_ORDER)) $(filter-out $(FORMAL_ORDER),$(FORMAL_JOBS))
+# Proofs that make ci runs at once, beside the tests
+FORMAL_CI_JOBS ?= 4
 
-formal: $(addprefix formal-,$(FORMAL_JOBS))
+formal: $(addprefix formal-,$(FORMAL_RUN))
 	@echo "formal: $(words $(FORMAL_JOBS)) jobs passed"
 
 formal-%: formal/%.sby
@@ -109,7 +116,7 @@ ci-elab:
 	$(call ci_step,elab,$(MAKE) --no-print-directory elab,3)
 
 ci-formal:
-	$(call ci_step,formal,$(MAKE) --no-print-directory formal,3)
+	$(call ci_step,formal,$(MAKE) --no-print-directory -j$(FORMAL_CI_JOBS) formal,3)
 
 # A test run that ends early must not leave the fault rows waiting for it
 CI_TEST = { $(MAKE) --no-print-directory test COVERAGE=1 CPU_SLOTS=$(CI_SLOTS) \

@@ -1,11 +1,13 @@
 # Shared simulation model of the back-end tests (dv/backend), built once under a lock
 #
-# The back-end tests are measurements at their stated sizes, so make test
-# COVERAGE=1 runs them in the plain build (UNINSTRUMENTED_TESTS in each
-# fragment). They have no coverage instance (COVER_INSTANCES, cover-<name>):
-# the harness dv/backend/tb_backend.cpp does not write coverage data, so an
-# instrumented run of them adds nothing to the coverage. Once it does, a
-# fragment can add a cover-<name> target with a shorter instance of its test.
+# The back-end measurements (accuracy, acquisition, latency, load) run at their
+# stated sizes, so make test COVERAGE=1 measures them in the plain build
+# (UNINSTRUMENTED_TESTS in each fragment). Their coverage comes from a shorter
+# instance of the same test in the coverage build, cover-<name> (COVER_INSTANCES):
+# the same scenario, ended after its first BACKEND_COVER_CYCLES cycles with the
+# harness's +stop knob. The harness writes the coverage data also when it stops
+# there. The instance passes when no check of the harness and no assertion
+# failed up to that cycle (the figures are checked by the full-size run).
 
 # One model per set of simulator flags, so that a coverage build never reuses a
 # plain one and the plain and coverage builds of one make ci run side by side
@@ -27,3 +29,24 @@ $(BACKEND_SIM): $(BACKEND_DEPS)
 	$(VERILATOR) $(VL_FLAGS) --cc --exe --build --top-module tb_lrx_backend_wrap \
 	  -F rtl/lrx_backend.f -F rtl/sim_macros.f dv/backend/tb_lrx_backend_wrap.sv \
 	  $(BACKEND_HARNESS) -CFLAGS -I$(CURDIR)/dv/backend --Mdir $(BACKEND_SIM_DIR) -o sim
+
+# Cycles of a coverage instance: some frames of every scenario past its lead
+BACKEND_COVER_CYCLES ?= 4000000
+
+# $(call backend_cover_run,<case folder>[,<name>]) runs the first
+# BACKEND_COVER_CYCLES cycles of a case. A case shorter than that runs to its end
+# and its own verdict. A test with several cases names each, so that each writes
+# its own coverage file (<test>_<name>.dat) instead of overwriting the last one.
+backend_cover_args = $(if $(1),$(patsubst +verilator+coverage+file+%.dat,+verilator+coverage+file+%_$(1).dat,$(VL_RUN_ARGS)),$(VL_RUN_ARGS))
+
+define backend_cover_run
+	$(BACKEND_SIM) $(call backend_cover_args,$(2)) +stop=$(BACKEND_COVER_CYCLES) +case=$(1) > $(1)/cover.log 2>&1 || true
+	@cat $(1)/cover.log
+	@if grep -q -E "ERROR|^ *FAIL|%Error|%Fatal|Assertion failed" $(1)/cover.log; then \
+	  echo "FAIL: coverage instance $(1): a check failed in its first $(BACKEND_COVER_CYCLES) cycles"; exit 1; \
+	elif grep -q -E "^stopped at cycle $(BACKEND_COVER_CYCLES) as asked|^PASS|^harness checks passed" $(1)/cover.log; then \
+	  echo "PASS"; \
+	else \
+	  echo "FAIL: coverage instance $(1) ended without a verdict"; exit 1; \
+	fi
+endef

@@ -4,8 +4,9 @@
 # together. backend_latency_full adds the one channel at the shortened period
 # and measures more timing phases and rounds.
 TESTS += backend_latency backend_latency_loaded
-# Measured without coverage instrumentation (see dv/top/backend_common.mk)
+# Measured without coverage instrumentation, coverage from cover-<name> (see dv/top/backend_common.mk)
 UNINSTRUMENTED_TESTS += backend_latency backend_latency_loaded
+COVER_INSTANCES += backend_latency backend_latency_loaded
 
 BACKEND_LATENCY_RUNS := latency_realtime latency_all16
 BACKEND_LATENCY_FULL_RUNS := latency_alone latency_realtime latency_loaded_full latency_all16_full
@@ -28,3 +29,13 @@ test-backend_latency_loaded: backend-sim
 
 test-backend_latency_full: backend-sim
 	$(call backend_latency_runs,backend_latency_full,$(BACKEND_LATENCY_FULL_RUNS))
+
+cover-backend_latency: backend-sim
+	$(BACKEND_CASES) latency_realtime --out build/backend_latency_cover/latency_realtime
+	$(call backend_cover_run,build/backend_latency_cover/latency_realtime,latency_realtime)
+	$(BACKEND_CASES) latency_all16 --out build/backend_latency_cover/latency_all16
+	$(call backend_cover_run,build/backend_latency_cover/latency_all16,latency_all16)
+
+cover-backend_latency_loaded: backend-sim
+	$(BACKEND_CASES) latency_loaded --out build/backend_latency_loaded_cover
+	$(call backend_cover_run,build/backend_latency_loaded_cover)

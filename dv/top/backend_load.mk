@@ -1,9 +1,14 @@
 # Sixteen channels of back-to-back bursts against a stalling AXI slave. The CI
 # run uses 250-byte frames, backend_load_full the 2,000-byte ones.
 TESTS += backend_load
-# Measured without coverage instrumentation (see dv/top/backend_common.mk)
+# Measured without coverage instrumentation, coverage from cover-backend_load (see dv/top/backend_common.mk)
 UNINSTRUMENTED_TESTS += backend_load
+COVER_INSTANCES += backend_load
 
 test-backend_load test-backend_load_full: test-backend_%: backend-sim
 	$(BACKEND_CASES) $* --out build/backend_$*
 	$(BACKEND_SIM) $(VL_RUN_ARGS) +case=build/backend_$*
+
+cover-backend_load: backend-sim
+	$(BACKEND_CASES) load --out build/backend_load_cover
+	$(call backend_cover_run,build/backend_load_cover)
