@@ -373,8 +373,16 @@ after the bridge time, closes that frame as an aborted record.
 Frame accounting
 ----------------
 
-Every accepted sync ends in a record or a counted drop within the frame's
-symbol count plus the back-end latency bound.
+Every accepted sync ends in a record or a counted drop within a fixed bound.
+The record's header response (or the drop) comes at most 3,600 cycles after
+the matched filter emits the last sample of the frame's last symbol, plus 12
+times the longest time the AXI slave holds a ready or a write response. The
+3,600 cycles are the bound for all 16 channels ending together (Design
+specification, section Latency budget), and the 12 stall times allow each of
+the four bursts that can be ahead of the header to wait out one stall on each
+of AW, W and B. For example, with stalls of up to 4 us (1,440 cycles) the
+bound is 20,880 cycles after the frame's last symbol. An aborted frame ends
+within the same bound after its abort.
 
 =======================================================  ===========================================  ==================
 Event                                                    Action                                       Counter
