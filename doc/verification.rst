@@ -426,6 +426,11 @@ them). Aborted and dropped frames end before their symbol count, so the bound
 is loose for them. In ``e2e_stall`` the time the responses are held back is
 added to the bound of every frame whose bound falls after the hold begins.
 
+A coverage build of ``e2e_faults`` hits the cover points
+``cover_burst_start_in_frame``, ``cover_frame_abort`` and
+``cover_ring_full_drop`` of ``lrx_backend``, and one of ``e2e_stall`` hits
+``cover_record_stall`` (the DMA holds its ready low for 175,457 cycles).
+
 A payload overrun close is not driven at the top level. With frames of one
 codeword a channel's next frame is refused until its last record has been
 closed, so neither a busy half nor a full job queue can occur. The job queue

@@ -168,7 +168,9 @@ CASES = {
     ),
     # Write responses withheld for three frames of one channel. The third
     # frame's open finds the channel's first record bank still waiting for its
-    # data response, so the DMA stops taking record tokens until the thaw.
+    # data response, so the DMA stops taking record tokens until the thaw. The
+    # thaw comes after the third frame's data beat, which is the token that
+    # finds the DMA not ready.
     "stall": dict(
         seed=8191,
         end_period=0,
@@ -180,7 +182,7 @@ CASES = {
         ],
         events=[
             Event(150, "freeze"),
-            Event(900, "thaw"),
+            Event(960, "thaw"),
         ],
     ),
 }
