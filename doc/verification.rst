@@ -83,6 +83,140 @@ Formal proofs document. ``make mutants`` applies every row of
 ``dv/mutants/mutants.tsv`` to its own copy of the tree and runs the row's
 test, as the Mutation table document describes.
 
+CI time
+=======
+
+The requirements aim ``make ci`` at half an hour on the 8-core build machine.
+``make ci`` runs its steps side by side, each into ``build/ci_<step>.log``,
+and prints each step's wall time and the total (``ci: make ci took N s``):
+``lint``, ``elab``, ``formal``, ``test`` (``make test COVERAGE=1``, then
+``coverage-check`` on its data) and ``mutants``. The steps share nothing but
+the processor.
+
+Scheduling
+----------
+
+* ``scripts/run_tests.py`` keeps ``TEST_JOBS`` tests running (one per core,
+  ``nproc`` by default; each build uses ``VL_BUILD_JOBS`` = 2 jobs). It starts
+  them longest first from ``scripts/test_durations.txt`` (``<test> <seconds>``
+  a line). A test the table does not list is started with the long ones (as
+  600 s), so a new test needs no line. Every run writes its measured times to
+  ``build/test_durations.txt`` in the same format; copy the lines of a CI run
+  into the table when the order has drifted.
+* The fault rows (``scripts/mutants.py``) take their slots from the same
+  ``TEST_JOBS`` processor slots (``scripts/cpu_slots.py``, the folder
+  ``build/ci_slots``). They wait until every test has started and then take
+  the slots that the tests free, so they fill the cores that the long tests
+  leave idle instead of running after them. Rows start longest first, by their
+  test's time in the same table, and print in table order. Each row has
+  ``TEST_TIMEOUT`` (one hour), as a test has.
+* The back-end tests share one model per set of simulator flags
+  (``build/backend_sim/<hash>``), as the chain tests already did, so the plain
+  and the coverage model of one run are built side by side and neither is
+  taken for the other. The six ``fe_*`` tests now share one model
+  (``build/fe_sim/<hash>``) instead of building the same model six times.
+
+Tests measured without coverage instrumentation
+-----------------------------------------------
+
+A fragment may append its test to ``UNINSTRUMENTED_TESTS``. ``make test
+COVERAGE=1`` then runs ``test-<name>`` in the plain build, and that run gives
+the test's verdict at its full size. If the fragment also defines a target
+``cover-<name>``, a shorter instance of the same test (for example fewer seeds
+of the same scenario), and appends the test to ``COVER_INSTANCES``, the runner
+runs ``cover-<name>`` in the coverage build at the same time; it writes the
+test's coverage data and must pass as well. ``cover-<name>`` must not share a
+build folder with ``test-<name>``, since both run at once. A test that uses
+neither variable is built with coverage and runs once, as before, so new
+fragments need nothing.
+
+The back-end measurements are in ``UNINSTRUMENTED_TESTS``:
+``backend_accuracy`` (one 2,000-byte frame per channel, well over the
+2 x 10^4 symbols that ``check_accuracy.py`` requires), ``backend_acquisition``
+(512 bursts and 512 noise windows), ``backend_latency``,
+``backend_latency_loaded`` and ``backend_load``, each at the size the
+specification states. Each has a coverage instance, ``cover-<name>`` in its
+fragment: the same scenarios in the coverage build, ended after their first
+``BACKEND_COVER_CYCLES`` (4,000,000) cycles with the harness's ``+stop`` knob,
+which still writes the coverage data. An instance passes when no check of the
+harness and no assertion failed up to that cycle; the figures themselves are
+checked only by the full-size run. The instances build their cases in
+``build/<test>_cover``.
+
+The runner lists, after its table, every coverage run that wrote no coverage
+data (a test without a Verilator model, or a harness that does not write it).
+
+Measured times
+--------------
+
+All figures are wall times on the 8-core machine that the developers share.
+Other work (place and route, equivalence checks, proofs and test runs of
+other branches) kept the load average between 10 and 37, mostly near 30,
+during every measurement here, so each simulation got about half a core and
+every wall time is about twice what an idle machine gives: the simulations'
+processor time was about half of their wall time.
+
+The last ``make ci`` before this scheme (coverage build for every test, four
+tests at a time, the steps one after another) spent 42 minutes in its test
+step alone, led by ``backend_latency_loaded`` (29 minutes with coverage),
+``backend_latency`` (22), ``e2e`` (18), ``backend_acquisition`` (18),
+``backend_load`` (15), ``backend_accuracy`` (14) and ``fe_timestamp_records``
+(9.5), and the fault table ran after it.
+
+Processor time of single tests (``time make test-<name>``, user and system
+seconds, at the commit before the back-end testbench ran the bit-true model):
+
+============================  ==========  ============================
+Test                          Plain       With coverage instrumentation
+============================  ==========  ============================
+``backend_latency_loaded``    686         1,331 (its simulation alone)
+``backend_latency``           490
+``backend_acquisition``       402
+``backend_load``              325
+``backend_accuracy``          323
+``e2e``                       475
+``fe_timestamp_records``      252
+============================  ==========  ============================
+
+Coverage instrumentation makes the back-end simulation 2.1 times slower. The
+coverage instances (``make cover-<name>`` in the coverage build, current
+testbench) took 167 to 234 s of processor time each (``backend_latency``, two
+cases, 315 s), a quarter to a third of the full plain run.
+
+The full run of ``make ci`` (target ``make ci``, through ``.ci/run`` in a fresh
+clone, at the commit that introduced the scheme, with the back-end tests
+measured plain and not yet with coverage instances):
+
+============================  =======  ==========================================
+Step                          Wall     Note
+============================  =======  ==========================================
+``lint``                      138 s
+``elab``                      8 s
+``formal``                    2,894 s  13 proofs, three at a time in name order
+``test``                      2,272 s  54 runs on 8 slots; ``e2e`` (coverage
+                                       build, 2,270 s) was the last to end
+``coverage-check``            1 s      on the run's data: 97.8 % of lines,
+                                       95.0 % of branches, passed
+``mutants``                   3,396 s  rows waited 36 minutes for the last test
+                                       to start; the test rows then took 9
+                                       minutes and the proof of M29 17
+``make ci``                   3,397 s  56.6 minutes; ``.ci/run`` 3,424 s
+============================  =======  ==========================================
+
+In that run the back-end measurements took 1,003 s (``backend_accuracy``),
+1,004 s (``backend_load``), 1,220 s (``backend_acquisition``), 1,362 s
+(``backend_latency``) and 1,702 s (``backend_latency_loaded``), each
+including up to four minutes spent waiting for the shared model build. The
+run failed in its test step on ``backend_offset``, a test that was added while
+it ran and was listed as a known issue in a later commit; ``coverage-check``
+was run by hand on the run's data. On an idle machine the same run would take
+about half as long, about 28 minutes; that is an estimate from the load, not a
+measurement. The proofs set the length of that run. Since then ``make ci``
+runs four proofs at a time, longest first (``formal:<job>`` lines of the
+durations table), and the fault rows start their equivalence proofs first
+(``mutant:<id>`` lines), which shortens the longest step; the coverage
+instances add about 1,100 s of processor time spread over the free cores.
+
 Back-end tests
 ==============
 

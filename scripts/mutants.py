@@ -280,11 +280,16 @@ def run(units, ids, timeout, jobs, durations_path=None, slots=None):
         print("no mutant rows selected")
         return 1
     failures = 0
-    # Longest rows first, from the expected time of each row's test; the
-    # equivalence proofs and unknown tests count as long. Results print in table order.
+    # Longest rows first: a 'mutant:<id>' line of the durations table, else the
+    # expected time of the row's test; equivalence proofs and unknown tests count
+    # as long (600 s). Results print in table order.
     durations = read_durations(durations_path)
-    order = sorted(range(len(selected)), key=lambda index: (
-        -(600 if equivalence_proof(selected[index]) else durations.get(selected[index]["test"], 600)), index))
+    def expected(row):
+        if "mutant:" + row["id"] in durations:
+            return durations["mutant:" + row["id"]]
+        return 600 if equivalence_proof(row) else durations.get(row["test"], 600)
+
+    order = sorted(range(len(selected)), key=lambda index: (-expected(selected[index]), index))
     started = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = {index: pool.submit(run_row_in_slot, selected[index], timeout, slots, jobs) for index in order}
