@@ -534,7 +534,7 @@ Record sequence and order       Numbers from 1 per channel after each reset,
                                 frames were sent, none twice
 Accounting bound                Every frame ends in a record (header answered)
                                 or a counted drop (seen in a ``CNT_RING_FULL``
-                                read, one poll later at most) by the cycle
+                                read, one poll later at most) within the bound
                                 given below
 Header write error              The slot is answered in ``RING_DONE`` without
                                 the sequence number, ``HDR_ERR`` and
@@ -548,17 +548,17 @@ End state                       ``DMA_STATUS.IDLE`` set and ``RING_ALLOC``
                                 equal to ``RING_DONE`` on every ring
 ==============================  ==============================================
 
-The Interface specification bounds the time to a record or a drop by the
-frame's symbol count plus the back-end latency bound, but the bound is given
-for a slave that answers 180 cycles after the last beat and never stalls. The
-tests take the cycle in which the matched filter emits the last sample of the
-support of the frame's last symbol, add the 2,200 cycles of the Design
-specification for all channels ending together, and allow 25,920 cycles for
-the memory's stalls (one stall of 1,440 cycles on each AXI channel for the
-record's final burst, its header and the four bursts that can be ahead of
-them). Aborted and dropped frames end before their symbol count, so the bound
-is loose for them. In ``e2e_stall`` the time the responses are held back is
-added to the bound of every frame whose bound falls after the hold begins.
+The Interface specification bounds the time to a record or a drop by 3,600
+cycles after the matched filter emits the last sample of the frame's last
+symbol, plus 12 times the longest stall of the AXI slave. The tests take that
+sample as the matched-filter output two samples after the centre of the last
+symbol, rounded up to the sample grid, which is the sample that lets the
+timing unit interpolate the symbol. With the memory's stalls of up to 1,440
+cycles the bound is 20,880 cycles after it, and the records of ``e2e`` and
+``e2e_channels`` were answered 552 to 3,205 cycles after that sample. Aborted
+and dropped frames end before their symbol count, so the bound is loose for
+them. In ``e2e_stall`` the time the responses are held back is added to the
+bound of every frame whose bound falls after the hold begins.
 
 A coverage build of ``e2e_faults`` hits the cover points
 ``cover_burst_start_in_frame``, ``cover_frame_abort`` and

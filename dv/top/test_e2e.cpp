@@ -35,16 +35,16 @@ constexpr double kFrequencyTolerance = 150.0;
 constexpr double kMatchedFilterWord = 26098.5;
 constexpr uint64_t kMatchedFilterCycles = 174;
 constexpr int kSamplesPerSymbol = 4;
-constexpr int kMatchedFilterHalfSpan = 16;  // samples either side of a symbol
 
-// Latency bound of the back end with all sixteen channels ending together
-// (Design specification, section Latency budget). The bound assumes a slave
-// that answers 180 cycles after the last beat. Our memory also stalls each
-// AXI channel for up to 1,440 cycles, so we allow one long stall on the
-// address, data and response channel of the record's final burst, its header
-// and the four bursts that can be outstanding ahead of them.
-constexpr uint64_t kLatencyBound = 2200;
-constexpr uint64_t kStallAllowance = 6 * 3 * 1440;
+// Frame accounting bound (Interface specification, section Frame
+// accounting): 3,600 cycles after the matched filter emits the last sample
+// of the frame's last symbol, plus 12 times the longest AXI stall of the
+// memory. We take that sample as the one two samples after the symbol's
+// centre, rounded up to the sample grid, which is the sample that lets the
+// timing unit interpolate the symbol.
+constexpr double kLastSampleOffset = 2.0;
+constexpr uint64_t kAccountingBound = 3600;
+constexpr uint64_t kStallTimes = 12;
 
 // Slow host: consumed slots are freed this long after they were read
 constexpr uint64_t kFreeDelay = 30000;
@@ -555,15 +555,15 @@ class E2eTest {
   uint64_t phase_origin(const CaseFrame &frame) const { return frame.phase == 1 ? phase_origin_[1] : phase_origin_[2]; }
 
   // Latest cycle by which the frame must have ended in a record or a counted
-  // drop: the last sample of its last symbol's support leaves the matched
-  // filter, then the latency bound and the stall allowance
+  // drop
   uint64_t frame_deadline(const CaseFrame &frame) const {
-    const double last_symbol = frame.sync_word + double((frame_symbols(frame.length) - 20) * kSamplesPerSymbol *
-                                                        kWordsPerPeriod);
-    const double support = last_symbol + kMatchedFilterHalfSpan * kWordsPerPeriod + kMatchedFilterWord +
-                           kWordsPerPeriod;
-    uint64_t deadline = adc_.word_cycle(phase_origin(frame) + uint64_t(std::ceil(support))) + kMatchedFilterCycles +
-                        kLatencyBound + kStallAllowance;
+    const uint64_t origin = phase_origin(frame);
+    const double last_symbol = frame.sync_word - double(origin) +
+                               double((frame_symbols(frame.length) - 20) * kSamplesPerSymbol * kWordsPerPeriod);
+    const double period =
+        std::ceil((last_symbol + kLastSampleOffset * kWordsPerPeriod + kMatchedFilterWord) / kWordsPerPeriod);
+    uint64_t deadline = adc_.word_cycle(origin + uint64_t(period) * kWordsPerPeriod) + kMatchedFilterCycles +
+                        kAccountingBound + kStallTimes * uint64_t(StallPattern{}.long_max);
     // Responses withheld by the case move the bound by as long
     for (const auto &freeze : freezes_) {
       if (freeze.first < deadline) deadline += (freeze.second ? freeze.second : bench_.cycle()) - freeze.first;
@@ -639,10 +639,10 @@ class E2eTest {
     const uint64_t stamp = record.time_stamp - Bench::kStationTimeBase;
     bench_.check(stamp >= low && stamp <= high, "%s: time stamp at cycle %llu, expected within %llu..%llu", what.c_str(),
                  (unsigned long long)stamp, (unsigned long long)low, (unsigned long long)high);
-    bench_.note("frame %d: record answered at cycle %llu, %lld cycles after its last ADC word, frequency error "
+    const int64_t slack = int64_t(frame_deadline(frame)) - int64_t(record.answered_cycle);
+    bench_.note("frame %d: record answered at cycle %llu, %lld cycles inside the accounting bound, frequency error "
                 "%.1f Hz, time stamp %lld cycles after the sync word",
-                frame.id, (unsigned long long)record.answered_cycle,
-                (long long)(int64_t(record.answered_cycle) - int64_t(adc_.word_cycle(frame.end_word))),
+                frame.id, (unsigned long long)record.answered_cycle, (long long)slack,
                 hertz - frame.offset_hz,
                 (long long)(int64_t(stamp) - int64_t(adc_.word_cycle(uint64_t(frame.sync_word)))));
   }
