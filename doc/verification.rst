@@ -480,7 +480,7 @@ Test                 Case
 
 The signals lie 24 to 28 dB Es/N0 above noise with a random timing phase,
 a random carrier phase and frequency offsets of up to 500 Hz. The first burst
-of a channel starts 100 periods after the enable, which puts its ramp at the
+of a channel starts 100 to 130 periods after the enable, which puts its ramp at the
 matched filter just after the burst detector's warm-up of 128 samples, and the
 frames are short (1 to 30 bytes), so a case runs for 7 to 13 million cycles.
 
@@ -492,7 +492,10 @@ samples so that a burst can start inside a short frame. The disable, the
 retune and the enable are written between two ADC words, as the model applies
 them there. The channel that was disabled is enabled again after its burst
 and receives a new burst after its warm-up, and the retuned channel receives a
-burst on its new raster centre.
+burst on its new raster centre. The retune comes early in the payload on the
+air, because only the symbols sent after it are lost. A first placement near
+the end of the payload garbled only two parity bytes, which the decoder
+corrected, so the record was complete and good.
 
 Records are paired with the sent frames of their channel by the header fields
 (length, type and sequence), and among frames with the same fields by the
