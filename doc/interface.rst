@@ -375,7 +375,8 @@ Frame accounting
 
 Every accepted sync ends in a record or a counted drop within a fixed bound.
 The record's header response (or the drop) comes at most 3,600 cycles after
-the matched filter emits the last sample of the frame's last symbol, plus 12
+the matched filter emits the last sample of the interpolator support of the
+frame's last symbol, plus 12
 times the longest time the AXI slave holds a ready or a write response. The
 3,600 cycles are the bound for all 16 channels ending together (Design
 specification, section Latency budget), and the 12 stall times allow each of
@@ -391,6 +392,7 @@ Header CRC or length check fails                         Candidate dropped, next
 Candidate queue full                                     Newest candidate dropped                     CNT_CAND_OVERFLOW
 Ring full or DMA disabled at lock                        Frame dropped, nothing written               CNT_RING_FULL
 Codeword half still draining, or job queue full          Frame closed as an overrun record            CNT_OVERRUN
+Frame opens while the channel's previous record is open  Frame refused, nothing written               CNT_OVERRUN
 Burst start or channel disable while a frame is open     Frame closed as an aborted record            CNT_ABORTED
 Decoder failure                                          Codeword written uncorrected and flagged     CNT_FAILED_CW
 Error response to a payload write                        Record status bit 2, interrupt               CNT_BUS_ERROR
