@@ -130,7 +130,7 @@ PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKEOVERRIDES -u MAKELEVEL \
   make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
   WORK_HOME=$(abspath $(PNR_DIR)) FLOW_HOME=$(FLOW_HOME) \
   OPENROAD_EXE=$$(command -v $(LAYPNR)) SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) \
-  NUM_CORES=$(PNR_CORES)
+  POST_DETAIL_ROUTE_TCL=$(abspath tools/pnr_post_route.tcl) NUM_CORES=$(PNR_CORES)
 PNR_CHECK = $(PYTHON) scripts/check_pnr.py --flow $(PNR_DIR) --design $(SYNTH_TOP) --platform asap7 \
   --sdc syn/$(SYNTH_TOP).sdc --period 2778 --corners WC BC
 
@@ -157,10 +157,12 @@ pnr-check:
 # golden_x dont_care: the reference holds x where the RTL reads past the end of an
 # array (the guarded reads of the payload unit and the RS decoder, SV-276, listed in
 # doc/known_issues.rst), and the findings of the reference name them (kind x).
+# The netlist of make synth took 1,051 s with 3 threads on a busy machine (a run with
+# 3,600 s and 2 threads under heavier load ended undecided), hence the budget.
 EQCHECK ?= eqcheck
 EQ_DIR := $(BUILD)/eqcheck
-EQ_BUDGET_S ?= 3000
-EQ_THREADS ?= 3
+EQ_BUDGET_S ?= 5400
+EQ_THREADS ?= 4
 EQ_ROUTED_NETLIST = $(PNR_DIR)/results/asap7/$(SYNTH_TOP)/base/6_final.v
 EQ_LIBS = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
 
@@ -224,6 +226,10 @@ GL_CELLS = $(addprefix $(GL_CELL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5
              asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
 GL_MACROS = $(abspath $(sort $(wildcard $(RTL)/macros/*.sv)))
 GL_THREADS ?= 2
+# The register test that gatelevel-regs builds: the short form by default, or
+# GL_REGS_TEST=dv/top/test_regs.cpp for the whole test (some 1.6 million cycles)
+GL_REGS_TEST ?= tools/gatelevel/test_regs_gate.cpp
+GL_REGS_DIR = $(GL_DIR)/$(basename $(notdir $(GL_REGS_TEST)))
 
 .PHONY: gatelevel gatelevel-reset gatelevel-regs
 
@@ -242,18 +248,19 @@ gatelevel-reset:
 	  echo "gatelevel-reset: FAILED, see $(GL_DIR)/reset/sim.log" >&2; exit 1; fi
 
 # The register test of make test-regs (dv/top/test_regs.cpp and its harness) on the
-# netlist in place of the RTL, without its counter phase (tools/gatelevel/test_regs_gate.cpp
-# tells why), built by poppy verilate with the simulator flags of the Makefile.
+# netlist in place of the RTL, by default without its counter phase (GL_REGS_TEST above;
+# tools/gatelevel/test_regs_gate.cpp tells why), built by poppy verilate with the
+# simulator flags of the Makefile.
 gatelevel-regs:
 	@if [ ! -f $(GL_NETLIST) ]; then echo "gatelevel-regs: ERROR: $(GL_NETLIST) does not exist" >&2; exit 1; fi
-	@mkdir -p $(GL_DIR)/regs
-	@echo "gatelevel-regs: $(POPPY) verilate of the register test on $(GL_NETLIST)"
+	@mkdir -p $(GL_REGS_DIR)
+	@echo "gatelevel-regs: $(POPPY) verilate of $(GL_REGS_TEST) on $(GL_NETLIST)"
 	@$(POPPY) verilate $(VL_FLAGS) --cc --exe --build --top-module $(SYNTH_TOP) \
 	  $(GL_CELLS) $(GL_MACROS) $(abspath $(GL_NETLIST)) \
-	  -CFLAGS -I$(CURDIR)/dv/top -CFLAGS -I$(CURDIR)/sw $(TOP_HARNESS_SOURCES) $(CURDIR)/tools/gatelevel/test_regs_gate.cpp \
-	  --Mdir $(GL_DIR)/regs -o sim > $(GL_DIR)/regs/build.log 2>&1 \
-	  || { tail -40 $(GL_DIR)/regs/build.log; echo "gatelevel-regs: FAILED to build" >&2; exit 1; }
-	$(GL_DIR)/regs/sim $(VL_RUN_ARGS)
+	  -CFLAGS -I$(CURDIR)/dv/top -CFLAGS -I$(CURDIR)/sw $(TOP_HARNESS_SOURCES) $(abspath $(GL_REGS_TEST)) \
+	  --Mdir $(GL_REGS_DIR) -o sim > $(GL_REGS_DIR)/build.log 2>&1 \
+	  || { tail -40 $(GL_REGS_DIR)/build.log; echo "gatelevel-regs: FAILED to build" >&2; exit 1; }
+	$(GL_REGS_DIR)/sim $(VL_RUN_ARGS)
 
 TOOLS_HELP += 'pnr        place and route of $(SYNTH_TOP) in the OpenROAD flow ($(PNR_CORES) cores), then pnr-check; flow folders in $(PNR_DIR)' \
               'pnr-check  pass criteria of the last layout: routed, no DRC, no negative slack at WC and BC, port delays' \
