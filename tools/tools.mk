@@ -206,14 +206,14 @@ define eqcheck_run
 	    *) echo "eqcheck $(1): FAILED, exit $$status" >&2; exit 1 ;; esac
 endef
 
-.PHONY: eqcheck eqcheck-synth
+.PHONY: lec lec-synth
 
 # The routed netlist of make pnr against the RTL
-eqcheck:
+lec:
 	$(call eqcheck_run,routed,$(EQ_ROUTED_NETLIST))
 
 # The netlist of make synth against the RTL
-eqcheck-synth:
+lec-synth:
 	$(call eqcheck_run,synth,$(SYNTH_DIR)/$(SYNTH_TOP).v)
 
 # Gate-level simulation of a netlist with the ASAP7 cell models of the flow and the
@@ -264,8 +264,8 @@ gatelevel-regs:
 
 TOOLS_HELP += 'pnr        place and route of $(SYNTH_TOP) in the OpenROAD flow ($(PNR_CORES) cores), then pnr-check; flow folders in $(PNR_DIR)' \
               'pnr-check  pass criteria of the last layout: routed, no DRC, no negative slack at WC and BC, port delays' \
-              'eqcheck    proof that the routed netlist of make pnr equals the RTL (macros at their pins), in $(EQ_DIR)/routed' \
-              'eqcheck-synth  the same proof for the netlist of make synth, in $(EQ_DIR)/synth' \
+              'lec        eqcheck proves the routed netlist of make pnr equal to the RTL (macros at their pins), in $(EQ_DIR)/routed' \
+              'lec-synth  the same proof for the netlist of make synth, in $(EQ_DIR)/synth' \
               'gatelevel  gatelevel-reset and gatelevel-regs on GL_NETLIST (default: the netlist of make synth)' \
               'gatelevel-reset  four-state run from X: control outputs known in and after reset' \
               'gatelevel-regs   the register test (test_regs.cpp without its counter phase) on the netlist'
