@@ -100,9 +100,34 @@ enough at this level, and the stall is driven by the chain tests.
 Not run
 =======
 
-The release checks have no make target yet and have not been run: the
-layout flow with its slow- and fast-corner timing, the equivalence check of
-the routed netlist, and the top-level test of the synthesized netlist started
-from X. ``syn/config.mk`` holds the flow settings but has never been run.
-``make synth`` has been run on the full design and meets the clock by its
-estimate (see the README).
+The layout, equivalence and gate-level targets run outside CI. They have been
+run once, on the RTL of commit d5f393c, and pass there (figures in the README).
+Commits d71927d and a62dc05 have changed the RTL since, and none of these
+targets has been run on it: ``make synth``, ``make pnr``, ``make lec``,
+``make lec-synth`` and ``make gatelevel`` are to be run again.
+
+- ``make pnr`` has not been run from synthesis to the end in one call with its
+  final settings. The passing layout is the first full run up to the clock tree
+  and a second run from global routing on, with the repair after detailed
+  routing that is now part of the flow. The steps up to global routing repeat
+  exactly (the same 58,858 hold buffers there). The first full run missed
+  fast-corner hold by 7.8 ps at 99 endpoints (all else passed); a try with a
+  15 ps hold margin before routing reached the repair's buffer limit during
+  global routing (-3.1 ps there) and was stopped. The GDS merge at the end of
+  the flow was not run to its end, and the layout has no DRC check beyond the
+  router's.
+- Hold needs many buffers: about 145,000 of the 537,254 standard cells are
+  hold buffers. The 50 ps clock uncertainty applies to hold as well, and the
+  port minimum delays (139 ps) are measured from the clock at the port, while
+  the clock tree reaches the registers some 500 ps later at the slow corner,
+  so each input path carries about 400 ps of hold buffers. The fast-corner
+  hold slack is +2.3 ps, the margin that the repair after routing aims at.
+- The equivalence proofs hold under these terms: the netlist may power up in
+  any state (mode replace, registers matched freely), and an x in the RTL may
+  take any value. The x came from the reads past the end of arrays in the
+  payload unit and the RS decoder, which a62dc05 removed. The first proof of
+  the synthesized netlist, with a 3,600 s budget on a heavily loaded machine,
+  ended undecided; the one in the README is the second run.
+- At gate level, the register test runs without its counter phase, which
+  needs some 1.6 million cycles. Only the reset from an unknown state runs in
+  four states. No end-to-end case runs at gate level.

@@ -169,9 +169,13 @@ def main():
     print("check_pnr: %s at %.0f ps, %d inputs and %d outputs with min and max delays checked"
           % (args.design, args.period, len(ports["input"]) - (clock_port in ports["input"]),
              len(ports["output"])))
-    print("check_pnr: cells %s, area %s um2 (std cells %s, macros %s), utilization %s"
-          % (figure("finish__design__instance__count"),
-             figure("finish__design__instance__area", "%.0f"),
+    print("check_pnr: %s standard cells (%s of them taps) and %s macros, %s fill cells besides"
+          % (figure("finish__design__instance__count__stdcell"),
+             figure("finish__design__instance__count__class:tap_cell"),
+             figure("finish__design__instance__count__macros"),
+             figure("finish__design__instance__count__class:fill_cell")))
+    print("check_pnr: area %s um2 (standard cells %s, macros %s), utilization %s"
+          % (figure("finish__design__instance__area", "%.0f"),
              figure("finish__design__instance__area__stdcell", "%.0f"),
              figure("finish__design__instance__area__macros", "%.0f"),
              figure("finish__design__instance__utilization", "%.3f")))
