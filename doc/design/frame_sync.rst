@@ -7,13 +7,13 @@ passes each frame's header and payload bits on to the payload unit. A
 correlator compares the last 16 uncorrected differential phases of the channel
 with the sync word on every symbol. A symbol where the correlation is strong
 enough becomes a candidate and waits in a small per-channel queue until its
-header is complete. The header is then read from the channel's symbol
-history, corrected by the whole number of sectors that the correlation angle
-reveals in the detector's frequency estimate, and checked. The first candidate
-that passes locks the channel, and the frame's payload bits follow until the
-frame's bit count is reached. Each payload symbol is corrected against the
-frequency of the lock, so the correction follows the detector's estimate if it
-moves to another branch during the frame.
+header is complete. The 16 sync symbols give the candidate a frame
+frequency, and the 14 header symbols are decided again against it from their
+stored phases and checked, with a retry over the second choices of one or two
+symbols. The first candidate that passes locks the channel, and the frame's
+payload bits follow until the frame's bit count is reached. Each payload
+symbol is corrected against the frame frequency, so the correction follows
+the detector's estimate if it moves to another branch during the frame.
 
 Like the detector, the unit is one in-order pipeline that takes one decision
 per cycle, and every piece of per-channel state is read and written in one
@@ -54,8 +54,9 @@ Correlator
 ==========
 
 Every decision's ``diff_phase`` (16-bit angle, full turn 65,536) is quantized
-to 64 directions, ``u = ((diff_phase + 512) >>> 10) mod 64``. Each channel
-keeps the last 15 quantized phases and a fill count. The fill count is set to
+to 64 directions ``u`` (see Frame frequency for the exact rule, which goes
+through a 10-bit phase). Each channel keeps the last 15 phases and a fill
+count. The fill count is set to
 0 by a decision with ``burst_start`` and by reset and channel disable, and
 every other decision increments it up to 16. For the newest decision ``n`` and
 the 15 before it, the terms are
@@ -78,47 +79,42 @@ gives 512 and a useful setting is about 320 (``|C|`` = 10 of 16). A value of
 at the ``burst_start`` decision, a sync word never includes that decision's
 phase.
 
-The angle of the correlation is ``a = cordic(32 * cx, 32 * cy)`` with the
-shared CORDIC (``IN_W`` = 18, ``ANGLE_W`` = 16). With ``f`` the ``frequency``
-of the candidate's decision, the sector error of the estimate and the
-corrected estimate are::
+Frame frequency
+===============
 
-    k = ((a - f + 4096) mod 65536) >> 13         (0 to 7)
-    corrected frequency = (f + 8192 * k) mod 65536
+The correlator also keeps each phase at a finer step. Every decision's
+``diff_phase`` is rounded to 10 bits, ``p = ((diff_phase + 32) >> 6) mod
+1024`` (64 units a step), and the correlator direction is derived from it,
+``u = ((p + 8) >> 4) mod 64``. Each channel keeps the last 15 values of ``p``
+in place of ``u``.
 
-Sector correction
-=================
+The sync word is known, so at a candidate each sync phase minus its sent
+phase is the frequency offset per symbol plus noise. Offsets up to 656 Hz are
+22.5 degrees and the noise at 15 dB is about 14 degrees rms, so these
+residuals never come near half a turn and need no unwrapping. For the
+candidate on decision ``n`` we form the residuals and their sum::
 
-The detector decided ``sector = round((phase - f) / 8192)``, while the right
-decision uses the corrected estimate. Every header symbol of the candidate is
-therefore mapped through
+    r[i] = ((p[n - 15 + i] - 128 * SYNC_WORD[i] + 512) mod 1024) - 512    (i = 0 to 15)
+    f_sync = 4 * sum r[i]                                                  (16-bit signed)
 
-``bits' = SECTOR_TO_GRAY[(GRAY_TO_SECTOR[bits] - k) mod 8]``
+``f_sync`` is the mean residual in frequency units (65,536 a turn). It is
+unambiguous, while the detector's eighth-power estimate ``f`` of the
+candidate's decision is known only up to whole sectors of 8,192 but averages
+over 32 symbols. The frame frequency uses both. ``f`` is moved to its branch
+nearest ``f_sync`` and the two are averaged::
 
-which is exact, because ``8192 * k`` is a whole number of sectors. For
-example, at 600 Hz (3,745 units per symbol) an estimate of -4,447 on the wrong
-branch gives ``k`` = 1, so every decided sector is moved back by one and the
-record carries 3,745.
+    d = (f_sync - f) mod 65536
+    e = ((d + 4096) mod 8192) - 4096                  (-4096 to 4095)
+    f_frame = (f_sync - (e >>> 1)) mod 65536
 
-The detector unwraps its estimate against its own previous value, and noise
-can still carry it to a neighbouring branch, 8,192 away, after the lock. If
-we kept the ``k`` of the lock, every later symbol of the frame would then be a
-sector off. The true offset moves by far less than a sector within a frame,
-so the channel keeps the corrected frequency of the locking candidate,
-``f_lock = (f + 8192 * k) mod 65536`` (the value of its ``FRAME_OPEN`` token),
-and every payload symbol after the lock decision gets its own correction from
-the ``frequency`` ``g`` of its decision::
+Here ``f_sync - e`` is ``f`` on the branch nearest ``f_sync``, and ``e >>> 1``
+is an arithmetic shift, rounding toward minus infinity. For example, at
+600 Hz (3,745 units a symbol) with ``f_sync`` = 3,700 and an estimate on the
+wrong branch, ``f`` = -4,447, we get ``d`` = 8,147, ``e`` = -45 and
+``f_frame`` = 3,723.
 
-    k_sym = ((f_lock - g + 4096) mod 65536) >> 13        (0 to 7)
-
-The symbol is mapped with ``k_sym`` in place of ``k``. This is ``round((f_lock
-- g) / 8192) mod 8`` with a difference of exactly 4,096 rounded up. As long as
-the estimate stays on the branch of the candidate, ``k_sym`` equals ``k``. In
-the example above, if the estimate moves from -4,447 to 3,745 in the middle of
-the frame, the detector's decisions are right from then on and ``k_sym``
-becomes 0. The lock decision itself is the last header symbol, and its two
-payload bits are corrected with the candidate's ``k`` like the rest of the
-header.
+``f_frame`` is stored with the candidate, re-decides the candidate's header symbols, corrects
+the payload after a lock and goes into the record as its frequency.
 
 Candidates and the header check
 ===============================
@@ -130,97 +126,124 @@ decision with counter value ``n + 14``, which carries the last header bit.
 Candidates are found in increasing ``n`` and every check happens 14 symbols
 after its candidate, so the check order is the queue order and at most one
 check falls on any decision. The header is then exactly the 14 newest
-symbols of the channel. The symbol history therefore holds the Gray bits of
-the last 13 decisions per channel (39 bits), and the check is made on the
-decision that completes the header as it passes through the pipeline, so
-header checks never stall the input.
+symbols of the channel, the checking decision and the 13 before it, whose
+``p`` are the newest 13 entries of the phase history.
 
 The queue holds up to 4 candidates per channel. An entry contains the check
-counter value (mod 16), ``k``, the corrected frequency, and the ``period``,
-``timing`` and ``power`` of the candidate's decision. A candidate that arrives
-when the queue holds 4 entries (after this decision's own check) is dropped
-and raises ``o_candidate_overflow``.
+counter value (mod 16), ``f_frame``, and the ``period``, ``timing`` and
+``power`` of the candidate's decision. A candidate that arrives when the
+queue holds 4 entries (after this decision's own check) is dropped and raises
+``o_candidate_overflow``.
 
-At the check the 14 symbols are corrected with the entry's ``k`` and read as
-the 40 header bits (``b0`` of the newest symbol is header bit 39). The header
-passes when the CRC-16 of bits 0 to 23 (polynomial 0x1021, preset 0xFFFF, no
-reflection, no final XOR) equals bits 24 to 39 and the length is 1 to 2,000.
-A failing candidate raises ``o_crc_failure`` and is dropped. Later candidates
-stay queued and are checked in their turn, so a false sync three symbols ahead
-of the true one costs nothing.
+Header decision
+===============
 
-Header retry
-============
+At the check the 14 header symbols are decided again against ``f_frame``,
+from their stored phases. Header symbol ``j`` runs from 0 (the oldest, first
+on the air) to 13 (the checking decision)::
 
-At an Es/N0 of 15 dB about a third of the headers carry a wrong symbol, and
-nearly always it is a symbol whose angle lay close to a sector edge. When the
-header as decided fails, we therefore try again with the least reliable
-symbols replaced by their second choice.
+    c[j] = (64 * p[j] - f_frame) mod 65536
+    sector[j] = ((c[j] + 4096) mod 65536) >> 13
+    o[j] = (c[j] + 4096) mod 8192                      (0 to 8191)
+    up[j] = o[j] >= 4096
 
-For every decision the correlator stage forms the detector's corrected angle
-``c = diff_phase - frequency`` and its position in the decided sector,
-``o = (c + 4096) mod 8192`` (0 to 8191). The nearer edge is the upper one
-when ``o >= 4096`` (``up``), and the distance to it is ``e = 8192 - o`` when
-``up`` and ``e = o`` otherwise (0 to 4,096). The reliability is
-``min(e >> 4, 255)``. The second choice is the neighbouring sector behind the
-nearer edge, ``SECTOR_TO_GRAY[(GRAY_TO_SECTOR[bits] + 1) mod 8]`` when ``up``
-and ``- 1`` otherwise. Both are invariant under the sector correction, so
-they are taken from the decisions as they arrive. Each channel keeps the
-reliability and ``up`` of its last 13 decisions next to the phase history.
+Symbol ``j`` gives the bits ``b0 b1 b2`` of ``SECTOR_TO_GRAY[sector[j]]``,
+which are header bits ``3j``, ``3j + 1`` and ``3j + 2``. Header bit 0 is the
+first on the air, and bits 40 and 41 (``b1`` and ``b2`` of symbol 13) are the
+frame's first two payload bits. These 40 bits form the decided header ``H``.
 
-The four least reliable of the 14 header symbols are picked by the key
-(reliability, position), smallest first, where position 0 is the newest
-symbol (the decision that completes the header) and position 13 the oldest.
-A tie in reliability therefore goes to the newer symbol. Pick 0 is the
-weakest, pick 3 the fourth weakest. For example, with reliabilities 6, 6, 6,
-6, 6 at positions 0, 2, 5, 8 and 11 and every other symbol above 6, the picks
-are positions 0, 2, 5 and 8, and position 11 is left as decided.
+The decided header fails its CRC in about a third of the bursts at 15 dB, and
+nearly always because of one or two symbols that lay close to a sector edge.
+The second choice of symbol ``j`` is its neighbour behind the nearer edge,
+``sector[j] + 1`` when ``up[j]`` and ``sector[j] - 1`` otherwise (mod 8).
+Neighbouring sectors differ in one Gray bit, so the second choice flips
+exactly one bit, the bit ``m[j]`` (0 to 2) in which
+``SECTOR_TO_GRAY[sector[j]]`` and the Gray value of the second choice differ,
+which is header bit ``x[j] = 3j + m[j]``. A symbol is eligible when ``x[j]``
+is below 40. Only symbol 13 can be ineligible, when its second choice changes
+a payload bit.
 
-The picks are found by a merge tree over five pipeline stages that run beside
-the correlator. The first stage registers the 14 keys as 16 lists of four,
-with the absent leaves 14 and 15 and the unused places holding a key above
-every reliability. Each of the four following stages merges pairs of lists,
-the left list always holding the lower positions. In a merge, entry ``i`` of
-the left list takes place ``i`` plus the number of right entries with a key
-strictly below its own, and entry ``j`` of the right list takes place ``j``
-plus the number of left entries with a key at or below its own. Places 0 to
-3 are kept. This is one row of 16 key comparisons and a one-hot select per
-merge.
+The check works on syndromes. For a 40-bit word ``W`` let ``S(W)`` be the
+CRC-16 of its bits 0 to 23 (polynomial 0x1021, preset 0xFFFF, no reflection,
+no final XOR) XOR its bits 24 to 39 read as a 16-bit number with bit 24 the
+most significant. ``S(W) = 0`` is exactly the CRC check of the frame format.
+``S`` is affine, so flipping header bit ``b`` changes the syndrome by a
+constant ``COLUMN[b]``, the syndrome of the single bit ``b`` with a zero
+preset. The 40 constants are a generated table.
 
-At the check the header is read in 16 variants in parallel. Variant ``v``
-(0 to 15) has pick ``j`` replaced by its second choice when bit ``j`` of
-``v`` is set, so variant 0 is the header as decided, variant 1 changes the
-weakest symbol and variant 15 all four. Each variant is corrected with the
-candidate's ``k`` and checked like the decided header. The header passes
-when variant 0 passes. Otherwise it passes when at least one of variants 1
-to 15 passes and every passing one reads the same 40 header bits. Two
-variants can read the same header only when they differ in the newest symbol
-alone and its second choice changes only its two payload bits. The lock then
-uses the passing variant with the lowest index, including its two payload
-bits. In that case the newest symbol keeps its decided payload bits, which
-is the likelier choice, and a wrong one is left to the Reed-Solomon decoder.
+The patterns are the empty pattern, every eligible single symbol ``{j}`` and
+every pair of eligible symbols ``{i, j}``, at most 1 + 14 + 91 = 106. A
+pattern passes when ``S(H)`` XOR the ``COLUMN[x]`` of its symbols is zero, and
+its header is ``H`` with the bits ``x`` of its symbols flipped. The check
+result is:
 
-The retry costs false locks. A false candidate passes one check with a
-probability of ``2**-16`` times the share of valid lengths (2,000 of 4,096),
-about 7.5e-6. With 16 headers checked in place of one, this rises to about
-``16 * 2**-16 * 2000 / 4096``, or 1.2e-4 per false candidate. A frame that
-locks falsely is bounded by its length field like any other. Its payload is
-random symbols, so the Reed-Solomon decoder fails its codewords, which the
-payload unit marks in the record's failed codeword map, and the channel searches again after the
-frame's last bit.
+* ``H`` when the empty pattern passes (``S(H) = 0``),
+* otherwise the header of the passing pattern when exactly one pattern
+  passes,
+* otherwise a failure.
+
+The header then passes when its length field is 1 to 2,000. A failing
+candidate raises ``o_crc_failure`` and is dropped. Later candidates stay
+queued and are checked in their turn, so a false sync three symbols ahead of
+the true one costs nothing.
+
+CRC-16 with polynomial 0x1021 has a minimum distance of 4 at this length, so
+when the empty pattern passes no other pattern can, and a single and a pair
+never pass together. Two pairs can pass together, and then the header is
+refused because we cannot tell which is right. A flip of an eligible symbol
+never touches bits 40 and 41, so the lock takes the two payload bits of symbol
+13 as decided against ``f_frame``.
+
+For example, with ``S(H)`` = 0x3A5C, suppose symbols 4 and 9 are eligible
+with ``x[4]`` = 13 and ``x[9]`` = 29, and ``COLUMN[13]`` XOR ``COLUMN[29]`` =
+0x3A5C while no other single or pair matches. The header is ``H`` with bits
+13 and 29 flipped, and the lock uses it if its length is valid.
+
+Widening the retry costs false locks. A false candidate's header is random,
+and any one pattern passes it with a probability of ``2**-16``, and its length
+is valid with a probability of 2,000 of 4,096. With 106 patterns a false
+candidate passes with a probability of at most ``106 * 2**-16 * 2000 / 4096``,
+about 7.9e-4. A frame that locks falsely is bounded by its length field like
+any other. Its payload is random, and a random 255-byte word lies within
+three bytes of some codeword about 16 % of the time (the volume of a radius-3
+ball, ``C(255, 3) * 255**3``, over ``256**6``), so such a codeword decodes
+without a failure flag. A shorter word of ``n`` bytes does so with a
+probability of about ``C(n, 3) * 255**3 / 256**6``. False locks therefore do
+deliver records whose payload passed the decoder, and software must not read
+a record as proof of a frame.
+
+Payload correction
+==================
+
+The detector unwraps its estimate against its own previous value, and noise
+can carry it to a neighbouring branch, 8,192 away, after the lock. The true
+offset moves by far less than a sector within a frame, so the channel keeps
+the ``f_frame`` of the locking candidate, and every payload symbol after the
+lock decision gets its own correction from the ``frequency`` ``g`` of its
+decision::
+
+    k_sym = ((f_frame - g + 4096) mod 65536) >> 13        (0 to 7)
+    bits' = SECTOR_TO_GRAY[(GRAY_TO_SECTOR[bits] - k_sym) mod 8]
+
+This is ``round((f_frame - g) / 8192) mod 8`` with a difference of exactly
+4,096 rounded up. As long as the estimate stays on the branch of ``f_frame``,
+``k_sym`` is 0. If the estimate moves to another branch in the middle of the
+frame, ``k_sym`` moves the decided sectors back by that many sectors. The lock
+decision itself is the last header symbol, and its two payload bits come from
+the header decision.
 
 Lock and payload
 ================
 
 A passing candidate locks the channel. The queue is cleared, ``o_sync_lock``
 pulses, ``o_frame_open`` rises and the unit emits a ``FRAME_OPEN`` token with
-the header fields, the time stamp, the corrected frequency and the candidate's
+the header fields, the time stamp, ``f_frame`` as the frequency and the candidate's
 timing and power. The payload bit count is ``8 * C`` with ``C = L + 6 * w``
 coded bytes, where ``w`` is the number of codewords, ``w = ceil(L / 249)``,
 computed as the count of ``i`` in 0 to 8 with ``L > 249 * i``.
 
 The payload follows as ``FRAME_BITS`` tokens, one per decision, each corrected
-with its own ``k_sym`` (see Sector correction). The decision that completes
+with its own ``k_sym`` (see Payload correction). The decision that completes
 the header carries two payload bits (``b1`` and ``b2``), so the lock emits two
 tokens. Every later decision carries 3 bits until fewer remain. The last token carries the 1 to 3 remaining bits
 and ``last``. The pad bits after it are dropped.
