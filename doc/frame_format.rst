@@ -245,6 +245,7 @@ Table               Entries  Entry                  Content
 ``SYNC_WORD``       16       3 bits                 sync word, index 0 sent first
 ``GRAY_TO_SECTOR``  8        3 bits                 Gray value to differential phase
 ``SECTOR_TO_GRAY``  8        3 bits                 differential phase to Gray value
+``HEADER_COLUMN``   40       16 bits                syndrome of header bit ``b`` alone, zero preset
 ==================  =======  =====================  ==================================
 
 Tuner sine

@@ -49,6 +49,11 @@ SYNC_WORD = (2, 6, 3, 6, 5, 1, 0, 7, 3, 4, 0, 2, 2, 2, 0, 1)
 SYNC_SIDELOBE_BOUND = 2.0
 SECTORS = 8
 GRAY_W = 3
+HEADER_BITS = 40
+HEADER_PROTECTED_BITS = 24
+CRC_W = 16
+CRC_POLY = 0x1021
+CRC_PRESET = 0xFFFF
 
 
 def tuner_sine():
@@ -158,11 +163,52 @@ def gray_tables():
     return gray_to_sector, sector_to_gray
 
 
+def crc_bits(bits, preset):
+    """CRC-16 of a bit list in stream order, MSB first, no reflection, no final XOR."""
+    crc = preset
+    for bit in bits:
+        feedback = ((crc >> (CRC_W - 1)) & 1) ^ bit
+        crc = (crc << 1) & 0xFFFF
+        if feedback:
+            crc ^= CRC_POLY
+    return crc
+
+
+def header_syndrome(bits, preset=CRC_PRESET):
+    """CRC of header bits 0 to 23 XOR bits 24 to 39, bit 24 the most significant."""
+    check = 0
+    for bit in bits[HEADER_PROTECTED_BITS:HEADER_BITS]:
+        check = (check << 1) | bit
+    return crc_bits(bits[:HEADER_PROTECTED_BITS], preset) ^ check
+
+
+def header_columns():
+    """Syndrome change of a flip of each header bit, the syndrome of that bit alone with a zero preset."""
+    columns = []
+    for b in range(HEADER_BITS):
+        bits = [0] * HEADER_BITS
+        bits[b] = 1
+        columns.append(header_syndrome(bits, preset=0))
+    return columns
+
+
 def build():
     sine = tuner_sine()
     cf = quantize_peak(channel_filter_float(), CF_COEF_W)
     mf = quantize_peak(root_raised_cosine(MF_TAPS, MF_SPS, MF_ALPHA), MF_COEF_W)
     gray_to_sector, sector_to_gray = gray_tables()
+    columns = header_columns()
+
+    # the syndrome is affine in the header bits, so a flip moves it by its column
+    rng = np.random.default_rng(1021)
+    for _ in range(200):
+        bits = [int(x) for x in rng.integers(0, 2, HEADER_BITS)]
+        b = int(rng.integers(0, HEADER_BITS))
+        flipped = list(bits)
+        flipped[b] ^= 1
+        assert header_syndrome(flipped) == header_syndrome(bits) ^ columns[b]
+    # distinct nonzero columns, so no single flip is invisible or mistaken for another
+    assert len(set(columns)) == HEADER_BITS and 0 not in columns
 
     # sanity of what the other units rely on
     assert max(sine) <= SINE_AMPLITUDE and min(sine) > 0
@@ -180,6 +226,7 @@ def build():
         "SYNC_WORD": list(SYNC_WORD),
         "GRAY_TO_SECTOR": gray_to_sector,
         "SECTOR_TO_GRAY": sector_to_gray,
+        "HEADER_COLUMN": columns,
     }
 
 
@@ -203,10 +250,11 @@ def sv_literal(value, width, signed):
 
 
 def emit_sv(t):
-    def table(name, values, width_name, width, signed, depth_name):
+    def table(name, values, width_name, width, signed, depth_name, literal=None):
         kind = "logic signed" if signed else "logic"
+        literal = literal or (lambda v: sv_literal(v, width, signed))
         # one entry a line, as the formatter lays it out
-        body = ",\n".join("      " + sv_literal(v, width, signed) for v in values)
+        body = ",\n".join("      " + literal(v) for v in values)
         return (f"  localparam {kind} [{width_name}-1:0] {name}[{depth_name}] = '{{\n"
                 f"{body}\n  }};\n")
 
@@ -228,13 +276,16 @@ def emit_sv(t):
         + "\n  // Gray mapping, first bit on air is bit 2\n"
         + table("GRAY_TO_SECTOR", t["GRAY_TO_SECTOR"], "GRAY_W", GRAY_W, False, "2**GRAY_W")
         + table("SECTOR_TO_GRAY", t["SECTOR_TO_GRAY"], "GRAY_W", GRAY_W, False, "2**GRAY_W")
+        + "\n  // Header syndrome change of a flip of header bit b, index 0 first on air\n"
+        + table("HEADER_COLUMN", t["HEADER_COLUMN"], "lrx_pkg::CRC_W", CRC_W, False, "lrx_pkg::HEADER_BITS",
+                literal=lambda v: f"{CRC_W}'h{v:04X}")
         + "\nendpackage\n"
     )
 
 
 def emit_cpp(t):
-    def table(name, ctype, values):
-        body = wrap([str(v) for v in values], "    ")
+    def table(name, ctype, values, text=str):
+        body = wrap([text(v) for v in values], "    ")
         return f"inline constexpr std::array<{ctype}, {len(values)}> {name} = {{\n{body}\n}};\n"
 
     return (
@@ -250,14 +301,16 @@ def emit_cpp(t):
         + f"inline constexpr int64_t MF_DC_GAIN = {t['MF_DC_GAIN']};\n\n"
         + table("SYNC_WORD", "uint8_t", t["SYNC_WORD"]) + "\n"
         + table("GRAY_TO_SECTOR", "uint8_t", t["GRAY_TO_SECTOR"])
-        + table("SECTOR_TO_GRAY", "uint8_t", t["SECTOR_TO_GRAY"])
+        + table("SECTOR_TO_GRAY", "uint8_t", t["SECTOR_TO_GRAY"]) + "\n"
+        + "// Header syndrome change of a flip of header bit b, index 0 first on air\n"
+        + table("HEADER_COLUMN", "uint16_t", t["HEADER_COLUMN"], text=lambda v: f"0x{v:04X}")
         + "\n}  // namespace lrx\n"
     )
 
 
 def emit_py(t):
-    def table(name, values):
-        return f"{name} = (\n{wrap([str(v) for v in values], '    ')},\n)\n"
+    def table(name, values, text=str):
+        return f"{name} = (\n{wrap([text(v) for v in values], '    ')},\n)\n"
 
     return (
         f"# {BANNER}\n\n"
@@ -268,7 +321,9 @@ def emit_py(t):
         + f"MF_DC_GAIN = {t['MF_DC_GAIN']}\n\n"
         + table("SYNC_WORD", t["SYNC_WORD"]) + "\n"
         + table("GRAY_TO_SECTOR", t["GRAY_TO_SECTOR"])
-        + table("SECTOR_TO_GRAY", t["SECTOR_TO_GRAY"])
+        + table("SECTOR_TO_GRAY", t["SECTOR_TO_GRAY"]) + "\n"
+        + "# Header syndrome change of a flip of header bit b, index 0 first on air\n"
+        + table("HEADER_COLUMN", t["HEADER_COLUMN"], text=lambda v: f"0x{v:04X}")
     )
 
 

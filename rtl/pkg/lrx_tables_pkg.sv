@@ -1212,4 +1212,48 @@ package lrx_tables_pkg;
       3'd4
   };
 
+  // Header syndrome change of a flip of header bit b, index 0 first on air
+  localparam logic [lrx_pkg::CRC_W-1:0] HEADER_COLUMN[lrx_pkg::HEADER_BITS] = '{
+      16'h3B5A,
+      16'h1DAD,
+      16'h86C6,
+      16'h4363,
+      16'hA9A1,
+      16'hDCC0,
+      16'h6E60,
+      16'h3730,
+      16'h1B98,
+      16'h0DCC,
+      16'h06E6,
+      16'h0373,
+      16'h89A9,
+      16'hCCC4,
+      16'h6662,
+      16'h3331,
+      16'h9188,
+      16'h48C4,
+      16'h2462,
+      16'h1231,
+      16'h8108,
+      16'h4084,
+      16'h2042,
+      16'h1021,
+      16'h8000,
+      16'h4000,
+      16'h2000,
+      16'h1000,
+      16'h0800,
+      16'h0400,
+      16'h0200,
+      16'h0100,
+      16'h0080,
+      16'h0040,
+      16'h0020,
+      16'h0010,
+      16'h0008,
+      16'h0004,
+      16'h0002,
+      16'h0001
+  };
+
 endpackage
