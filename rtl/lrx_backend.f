@@ -19,7 +19,6 @@ backend/lrx_frame_sync_correlator.sv
 backend/lrx_frame_sync_rotor.sv
 backend/lrx_frame_sync_remap.sv
 backend/lrx_frame_sync_header.sv
-backend/lrx_frame_sync_weakest.sv
 backend/lrx_frame_sync.sv
 backend/lrx_job_queue.sv
 backend/lrx_payload_drain.sv

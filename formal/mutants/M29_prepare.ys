@@ -2,10 +2,10 @@
 # input and a next-state output, and the station-time RAM macro cut out (its
 # read data becomes an input shared by the copies, its port inputs outputs)
 
-read_slang --top lrx_frame_sync --blackboxed-module fakeram_256x64 rtl/pkg/lrx_pkg.sv rtl/pkg/lrx_tables_pkg.sv rtl/common/lrx_ram_sp.sv rtl/common/lrx_cordic.sv rtl/macros/fakeram_256x64.sv rtl/backend/lrx_frame_sync_correlator.sv rtl/backend/lrx_frame_sync_rotor.sv rtl/backend/lrx_frame_sync_remap.sv rtl/backend/lrx_frame_sync_header.sv rtl/backend/lrx_frame_sync_weakest.sv rtl/backend/lrx_frame_sync.sv
+read_slang --top lrx_frame_sync --blackboxed-module fakeram_256x64 rtl/pkg/lrx_pkg.sv rtl/pkg/lrx_tables_pkg.sv rtl/common/lrx_ram_sp.sv rtl/common/lrx_cordic.sv rtl/macros/fakeram_256x64.sv rtl/backend/lrx_frame_sync_correlator.sv rtl/backend/lrx_frame_sync_rotor.sv rtl/backend/lrx_frame_sync_remap.sv rtl/backend/lrx_frame_sync_header.sv rtl/backend/lrx_frame_sync.sv
 rename lrx_frame_sync frame_sync_gold
 design -stash gold
-read_slang --top lrx_frame_sync --blackboxed-module fakeram_256x64 rtl/pkg/lrx_pkg.sv rtl/pkg/lrx_tables_pkg.sv rtl/common/lrx_ram_sp.sv rtl/common/lrx_cordic.sv rtl/macros/fakeram_256x64.sv rtl/backend/lrx_frame_sync_correlator.sv rtl/backend/lrx_frame_sync_rotor.sv rtl/backend/lrx_frame_sync_remap.sv rtl/backend/lrx_frame_sync_header.sv rtl/backend/lrx_frame_sync_weakest.sv build/mutants_equiv/src/M29/lrx_frame_sync.sv
+read_slang --top lrx_frame_sync --blackboxed-module fakeram_256x64 rtl/pkg/lrx_pkg.sv rtl/pkg/lrx_tables_pkg.sv rtl/common/lrx_ram_sp.sv rtl/common/lrx_cordic.sv rtl/macros/fakeram_256x64.sv rtl/backend/lrx_frame_sync_correlator.sv rtl/backend/lrx_frame_sync_rotor.sv rtl/backend/lrx_frame_sync_remap.sv rtl/backend/lrx_frame_sync_header.sv build/mutants_equiv/src/M29/lrx_frame_sync.sv
 rename lrx_frame_sync frame_sync_gate
 design -stash gate
 design -copy-from gold -as frame_sync_gold frame_sync_gold

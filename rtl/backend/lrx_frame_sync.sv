@@ -1,15 +1,13 @@
 // Frame sync: finds sync words in every channel's decisions, checks each
 // candidate's header when it is complete and streams the locked frame's
 // payload bits to the payload unit. Candidates wait in a 4-deep queue per
-// channel and are checked in order on the decision that completes their
-// header, which is always the newest 14 symbols, so checks never stall. The
-// header is checked one stage ahead of the control stage, with the history and
-// queue head forwarded from the decision in the control stage. A candidate's
-// sector correction arrives from the correlator's CORDIC after it is queued,
-// but before its check. Payload symbols are corrected against the
-// frequency of the lock one by one, which undoes a branch move of the
-// detector's estimate. All per-channel state is read and written in the
-// control stage, and a station time ring gives each record its time stamp.
+// channel and are checked in order by the decision that completes their
+// header, which finds its candidate by the due count as it enters, so the
+// header decision runs beside the correlator and never stalls the input.
+// Payload symbols are corrected against the frame frequency one by one, which
+// undoes a branch move of the detector's estimate. All control state is read
+// and written in the control stage, and a station time ring gives each record
+// its time stamp.
 
 module lrx_frame_sync
   import lrx_pkg::*;
@@ -39,14 +37,12 @@ module lrx_frame_sync
 );
 
   localparam int HEADER_SYMBOLS = (HEADER_BITS + 2) / 3;
-  localparam int HISTORY_W = 3 * (HEADER_SYMBOLS - 1);
+  localparam int FINE_PHASE_W = 10;
   localparam int QUEUE_DEPTH = 4;
-  localparam int RETRY_SYMBOLS = 4;
-  localparam int HEADER_VARIANTS = 2 ** RETRY_SYMBOLS;
   localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int INDEX_W = 4;
-  localparam int POSITIONS = 2 ** INDEX_W;
+  localparam int CHECK_STAGES = 7;
   localparam int PAYLOAD_BITS_W = 15;
   localparam int CODED_W = PAYLOAD_BITS_W - 3;
   localparam int CODEWORDS_W = 4;
@@ -67,7 +63,6 @@ module lrx_frame_sync
 
   typedef struct packed {
     logic [INDEX_W-1:0] due;
-    logic [2:0]         sectors;
     period_t            period;
     angle_t             frequency;
     timing_t            timing;
@@ -82,25 +77,36 @@ module lrx_frame_sync
   logic in_valid_r;
   decision_t in_decision_r;
 
-  // Correlator output, the header check stage
+  // Header lookup in the input stage
+  chan_t lookup_channel;
+  logic [INDEX_W-1:0] header_index;
+  logic [HEADER_SYMBOLS-1:0][FINE_PHASE_W-1:0] header_phases;
+  logic [QUEUE_DEPTH-1:0] lookup_match;
+  angle_t lookup_frequency;
+
+  // Correlator output
   logic check_valid;
   decision_t check_decision;
   logic check_candidate;
-  chan_t check_channel;
-  logic check_follows;
-  logic [HISTORY_W-1:0] check_history;
-  logic [QUEUE_PTR_W-1:0] check_head_slot;
-  logic [QUEUE_PTR_W-1:0] check_next_slot;
-  logic check_pop;
-  logic [2:0] check_sectors;
+  angle_t check_frequency;
+  logic [INDEX_W-1:0] check_index;
+  logic check_filled;
+  logic header_pass;
+  logic [LENGTH_W-1:0] header_length;
+  logic [TYPE_W-1:0] header_type;
+  logic [SEQ_W-1:0] header_sequence;
+  logic [1:0] first_bits;
 
   // Control stage registers
   logic control_valid_r;
   // The differential phase is used up by the correlator
   /* verilator lint_off UNUSEDSIGNAL */
   decision_t decision_r;
+  logic header_filled_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic candidate_r;
+  angle_t frame_frequency_r;
+  logic [INDEX_W-1:0] symbol_index_r;
   logic header_pass_r;
   logic [LENGTH_W-1:0] header_length_r;
   logic [TYPE_W-1:0] header_type_r;
@@ -109,19 +115,10 @@ module lrx_frame_sync
   chan_t channel;
   logic active;
 
-  // Sector correction of a queued candidate, from the correlator
-  logic angle_valid;
-  chan_t angle_channel;
-  logic [QUEUE_PTR_W-1:0] angle_slot;
-  logic [2:0] angle_sectors;
-  angle_t angle_frequency;
-
   // Per-channel state
   mode_e mode_r[NUM_CHANNELS];
   logic [SEARCH_LEN_W-1:0] search_count_r[NUM_CHANNELS];
   chan_mask_t release_pending_r;
-  logic [INDEX_W-1:0] index_r[NUM_CHANNELS];
-  logic [HISTORY_W-1:0] history_r[NUM_CHANNELS];
   candidate_t queue_r[NUM_CHANNELS][QUEUE_DEPTH];
   logic [QUEUE_PTR_W-1:0] head_r[NUM_CHANNELS];
   logic [QUEUE_COUNT_W-1:0] count_r[NUM_CHANNELS];
@@ -129,39 +126,15 @@ module lrx_frame_sync
   logic [PAYLOAD_BITS_W-1:0] remaining_r[NUM_CHANNELS];
   chan_mask_t abort_pending_r;
 
-  // Header check and control stage
+  // Control stage
   mode_e mode;
-  // The sector field is read in the header check stage
-  /* verilator lint_off UNUSEDSIGNAL */
   candidate_t head;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [INDEX_W-1:0] index_nxt;
   logic [SEARCH_LEN_W-1:0] search_step;
+  logic [INDEX_W-1:0] index_nxt;
   logic due;
-  logic [RETRY_SYMBOLS-1:0][3:0] weak_position;
-  logic [RETRY_SYMBOLS-1:0] weak_up;
-  logic [HEADER_SYMBOLS-1:0][2:0] symbols;
-  logic [POSITIONS-1:0][2:0] symbols_padded;
-  logic [RETRY_SYMBOLS-1:0][2:0] second_choice;
-  logic [HEADER_SYMBOLS-1:0][2:0] variant_symbols[HEADER_VARIANTS];
-  logic [HEADER_VARIANTS-1:0] variant_pass;
-  logic [HEADER_BITS-1:0] variant_header[HEADER_VARIANTS];
-  logic [LENGTH_W-1:0] variant_length[HEADER_VARIANTS];
-  logic [TYPE_W-1:0] variant_type[HEADER_VARIANTS];
-  logic [SEQ_W-1:0] variant_sequence[HEADER_VARIANTS];
-  logic [1:0] variant_first_bits[HEADER_VARIANTS];
-  logic [RETRY_SYMBOLS-1:0] header_change;
-  logic retry_conflict;
-  logic retry_unique;
-  logic [RETRY_SYMBOLS-1:0] chosen;
-  logic header_pass;
-  logic [LENGTH_W-1:0] header_length;
-  logic [TYPE_W-1:0] header_type;
-  logic [SEQ_W-1:0] header_sequence;
   logic [CODEWORDS_W-1:0] codewords;
   logic [CODED_W-1:0] coded_bytes;
   logic [PAYLOAD_BITS_W-1:0] remaining_after_lock;
-  logic [1:0] first_bits;
   logic lock;
   logic check_fail;
   logic [QUEUE_COUNT_W-1:0] count_after_check;
@@ -236,125 +209,66 @@ module lrx_frame_sync
   end
 
   lrx_frame_sync_correlator #(
-      .SLOT_W       (QUEUE_PTR_W),
-      .RETRY_SYMBOLS(RETRY_SYMBOLS)
+      .HEADER_SYMBOLS(HEADER_SYMBOLS),
+      .INDEX_W       (INDEX_W),
+      .FINE_PHASE_W  (FINE_PHASE_W)
   ) u_correlator (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_hold         (hold),
-      .i_enable       (i_enable),
-      .i_threshold    (i_sync_threshold),
-      .i_valid        (in_valid_r),
-      .i_decision     (in_decision_r),
-      .o_valid        (check_valid),
-      .o_decision     (check_decision),
-      .o_candidate    (check_candidate),
-      .o_weak_position(weak_position),
-      .o_weak_up      (weak_up),
-      .i_mark_valid   (control_valid_r),
-      .i_mark_channel (channel),
-      .i_angle_wanted (active && push),
-      .i_angle_slot   (tail),
-      .o_angle_valid  (angle_valid),
-      .o_angle_channel(angle_channel),
-      .o_angle_slot   (angle_slot),
-      .o_sectors      (angle_sectors),
-      .o_frequency    (angle_frequency)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_hold           (hold),
+      .i_enable         (i_enable),
+      .i_threshold      (i_sync_threshold),
+      .i_valid          (in_valid_r),
+      .i_decision       (in_decision_r),
+      .o_header_index   (header_index),
+      .o_header_phases  (header_phases),
+      .o_valid          (check_valid),
+      .o_decision       (check_decision),
+      .o_candidate      (check_candidate),
+      .o_frame_frequency(check_frequency),
+      .o_index          (check_index),
+      .o_header_filled  (check_filled)
   );
 
-  // Header check of the candidate at the head of the queue, as the decision
-  // in the control stage leaves the history and the queue. The result is used
-  // only if the candidate is due when the decision reaches the control stage.
-  assign check_channel = check_decision.channel;
-  assign check_follows = control_valid_r && channel == check_channel;
-  assign check_history = check_follows ?
-      {history_r[check_channel][HISTORY_W-4:0], decision_r.bits} : history_r[check_channel];
-  // Both entries are read ahead, and the control stage's due check only
-  // selects between them
-  assign check_head_slot = head_r[check_channel];
-  assign check_next_slot = check_head_slot + 1'b1;
-  assign check_pop = check_follows && due;
-  assign check_sectors = check_pop ? queue_r[check_channel][check_next_slot].sectors :
-      queue_r[check_channel][check_head_slot].sectors;
+  // The candidate that this decision checks, if it is due, is the queued entry
+  // whose due count is the decision's symbol count. It was queued at least 14
+  // decisions earlier, so it is in the queue by now, and the other entries are
+  // due on other counts. Entries that the decisions ahead pop or clear do not
+  // matter, because the control stage uses the result only if the decision is
+  // still due there.
+  assign lookup_channel = in_decision_r.channel;
 
-  // Header variants: variant v has weak symbol j at its second choice when
-  // bit j of v is set, so variant 0 is the header as decided
-  assign symbols = {check_history, check_decision.bits};
-
-  // The picks index a padded copy, so the read stays in range for every
-  // position code
-  assign symbols_padded = {{(POSITIONS - HEADER_SYMBOLS) {3'b000}}, symbols};
-
-  for (genvar pick = 0; pick < RETRY_SYMBOLS; pick++) begin : gen_second_choice
-    assign second_choice[pick] = SECTOR_TO_GRAY[GRAY_TO_SECTOR[symbols_padded[weak_position[pick]]] +
-        (weak_up[pick] ? 3'd1 : 3'd7)];
+  for (genvar slot = 0; slot < QUEUE_DEPTH; slot++) begin : gen_lookup
+    logic [QUEUE_PTR_W-1:0] offset;
+    assign offset = QUEUE_PTR_W'(slot) - head_r[lookup_channel];
+    assign lookup_match[slot] = QUEUE_COUNT_W'(offset) < count_r[lookup_channel] &&
+        queue_r[lookup_channel][slot].due == header_index;
   end
 
   always_comb begin
-    for (int variant = 0; variant < HEADER_VARIANTS; variant++) begin
-      variant_symbols[variant] = symbols;
-      for (int pick = 0; pick < RETRY_SYMBOLS; pick++) begin
-        if (variant[pick]) begin
-          variant_symbols[variant][weak_position[pick]] = second_choice[pick];
-        end
-      end
+    lookup_frequency = '0;
+    for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      lookup_frequency = lookup_frequency |
+          (queue_r[lookup_channel][slot].frequency & {ANGLE_W{lookup_match[slot]}});
     end
   end
 
-  for (genvar variant = 0; variant < HEADER_VARIANTS; variant++) begin : gen_header
-    lrx_frame_sync_header #(
-        .SYMBOLS(HEADER_SYMBOLS)
-    ) u_header (
-        .i_symbols       (variant_symbols[variant]),
-        .i_sectors       (check_sectors),
-        .o_pass          (variant_pass[variant]),
-        .o_header        (variant_header[variant]),
-        .o_length        (variant_length[variant]),
-        .o_frame_type    (variant_type[variant]),
-        .o_frame_sequence(variant_sequence[variant]),
-        .o_first_bits    (variant_first_bits[variant])
-    );
-  end
-
-  // A retry is taken only when every passing retry reads the same 40 header
-  // bits. The picks are different symbols, so two variants read the same
-  // header exactly when every pick in which they differ leaves the header
-  // alone on its own, which only a pick of the newest symbol can do. This
-  // stands in for comparing every pair of headers.
-  for (genvar pick = 0; pick < RETRY_SYMBOLS; pick++) begin : gen_header_change
-    assign header_change[pick] = variant_header[2**pick] != variant_header[0];
-  end
-
-  always_comb begin
-    retry_conflict = 1'b0;
-    for (int first = 1; first < HEADER_VARIANTS; first++) begin
-      for (int other = first + 1; other < HEADER_VARIANTS; other++) begin
-        if (variant_pass[first] && variant_pass[other] &&
-            |(RETRY_SYMBOLS'(first ^ other) & header_change)) begin
-          retry_conflict = 1'b1;
-        end
-      end
-    end
-  end
-
-  assign retry_unique = |variant_pass[HEADER_VARIANTS-1:1] && !retry_conflict;
-  assign header_pass  = variant_pass[0] || retry_unique;
-
-  // The first passing variant in index order supplies the fields
-  always_comb begin
-    chosen = '0;
-    if (!variant_pass[0]) begin
-      for (int variant = HEADER_VARIANTS - 1; variant > 0; variant--) begin
-        if (variant_pass[variant]) begin
-          chosen = RETRY_SYMBOLS'(variant);
-        end
-      end
-    end
-    header_length   = variant_length[chosen];
-    header_type     = variant_type[chosen];
-    header_sequence = variant_sequence[chosen];
-    first_bits      = variant_first_bits[chosen];
-  end
+  lrx_frame_sync_header #(
+      .SYMBOLS     (HEADER_SYMBOLS),
+      .FINE_PHASE_W(FINE_PHASE_W)
+  ) u_header (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_hold          (hold),
+      .i_valid         (in_valid_r),
+      .i_phases        (header_phases),
+      .i_frequency     (lookup_frequency),
+      .o_pass          (header_pass),
+      .o_length        (header_length),
+      .o_frame_type    (header_type),
+      .o_frame_sequence(header_sequence),
+      .o_first_bits    (first_bits)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -368,6 +282,9 @@ module lrx_frame_sync
     if (!hold) begin
       decision_r        <= check_decision;
       candidate_r       <= check_candidate;
+      frame_frequency_r <= check_frequency;
+      symbol_index_r    <= check_index;
+      header_filled_r   <= check_filled;
       header_pass_r     <= header_pass;
       header_length_r   <= header_length;
       header_type_r     <= header_type;
@@ -381,7 +298,7 @@ module lrx_frame_sync
   assign active = control_valid_r && !hold && i_enable[channel];
   assign mode = mode_r[channel];
   assign head = queue_r[channel][head_r[channel]];
-  assign index_nxt = decision_r.burst_start ? '0 : index_r[channel] + 1'b1;
+  assign index_nxt = symbol_index_r;
   assign search_step = (search_count_r[channel] == SEARCH_MAX) ? SEARCH_MAX :
       search_count_r[channel] + 1'b1;
 
@@ -412,7 +329,7 @@ module lrx_frame_sync
   assign tail = head_r[channel] + QUEUE_PTR_W'(count_r[channel]);
 
   // Payload of the open frame, each symbol corrected by its own sector error
-  // against the frequency of the lock
+  // against the frame frequency
   assign symbol_offset = frame_reference_r[channel] - decision_r.frequency;
   assign symbol_sectors = symbol_offset[ANGLE_W-1-:3];
 
@@ -497,7 +414,6 @@ module lrx_frame_sync
       for (int index = 0; index < NUM_CHANNELS; index++) begin
         mode_r[index]         <= MODE_IDLE;
         search_count_r[index] <= '0;
-        index_r[index]        <= '0;
         head_r[index]         <= '0;
         count_r[index]        <= '0;
       end
@@ -508,7 +424,6 @@ module lrx_frame_sync
         if (!i_enable[index]) begin
           mode_r[index]            <= MODE_IDLE;
           search_count_r[index]    <= '0;
-          index_r[index]           <= '0;
           head_r[index]            <= '0;
           count_r[index]           <= '0;
           release_pending_r[index] <= 1'b0;
@@ -518,7 +433,6 @@ module lrx_frame_sync
         end else if (active && channel == chan_t'(index)) begin
           mode_r[index]         <= mode_nxt;
           search_count_r[index] <= search_nxt;
-          index_r[index]        <= index_nxt;
           head_r[index]         <= head_r[index] + QUEUE_PTR_W'(due);
           count_r[index]        <= count_nxt;
           if (decision_r.burst_start) begin
@@ -534,20 +448,15 @@ module lrx_frame_sync
     end
   end
 
-  // The sector fields of an entry are written when the angle arrives, the
-  // rest when the candidate is queued
   always_ff @(posedge i_clk) begin
-    if (angle_valid && !hold) begin
-      queue_r[angle_channel][angle_slot].sectors   <= angle_sectors;
-      queue_r[angle_channel][angle_slot].frequency <= angle_frequency;
-    end
     if (active) begin
-      history_r[channel] <= {history_r[channel][HISTORY_W-4:0], decision_r.bits};
       if (push) begin
         queue_r[channel][tail].due    <= index_nxt + INDEX_W'(HEADER_SYMBOLS);
         queue_r[channel][tail].period <= decision_r.period;
         queue_r[channel][tail].timing <= decision_r.timing;
         queue_r[channel][tail].power  <= decision_r.power;
+
+        queue_r[channel][tail].frequency <= frame_frequency_r;
       end
       if (lock) begin
         frame_reference_r[channel] <= head.frequency + HALF_SECTOR;
@@ -727,76 +636,32 @@ module lrx_frame_sync
     else $error("lrx_frame_sync: candidate queue count above its depth");
   end
 
-  // Shadow of the angle writes: an entry is resolved once its sector fields
-  // are written after the push
-  logic resolved_r[NUM_CHANNELS][QUEUE_DEPTH];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int index = 0; index < NUM_CHANNELS; index++) begin
-        for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
-          resolved_r[index][slot] <= 1'b0;
-        end
-      end
-    end else begin
-      if (angle_valid && !hold) begin
-        resolved_r[angle_channel][angle_slot] <= 1'b1;
-      end
-      if (active && push) begin
-        resolved_r[channel][tail] <= 1'b0;
-      end
-    end
-  end
-
-  logic weak_distinct;
-  logic weak_in_header;
-
-  always_comb begin
-    weak_distinct  = 1'b1;
-    weak_in_header = 1'b1;
-    for (int pick = 0; pick < RETRY_SYMBOLS; pick++) begin
-      if (weak_position[pick] >= 4'(HEADER_SYMBOLS)) begin
-        weak_in_header = 1'b0;
-      end
-      for (int other = pick + 1; other < RETRY_SYMBOLS; other++) begin
-        if (weak_position[pick] == weak_position[other]) begin
-          weak_distinct = 1'b0;
-        end
-      end
-    end
-  end
-
-  weakest_distinct_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   check_valid |-> weak_distinct && weak_in_header)
-  else $error("lrx_frame_sync: a symbol outside the header or picked twice for the retry");
-
-  // The header was checked on the history and queue head that the control
-  // stage sees
-  logic [  HISTORY_W-1:0] check_history_r;
-  logic [QUEUE_PTR_W-1:0] check_slot;
-  logic [QUEUE_PTR_W-1:0] check_slot_r;
-
-  assign check_slot = check_pop ? check_next_slot : check_head_slot;
-  logic check_resolved_r;
+  // The header was decided with the frequency of the entry that the control
+  // stage pops, on phases written since the burst start
+  logic [QUEUE_DEPTH-1:0] lookup_match_r[CHECK_STAGES];
 
   always_ff @(posedge i_clk) begin
     if (!hold) begin
-      check_history_r  <= check_history;
-      check_slot_r     <= check_slot;
-      check_resolved_r <= resolved_r[check_channel][check_slot];
+      lookup_match_r[0] <= lookup_match;
+      for (int stage = 1; stage < CHECK_STAGES; stage++) begin
+        lookup_match_r[stage] <= lookup_match_r[stage-1];
+      end
     end
   end
 
-  check_forwarded_a :
+  check_entry_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   active && due |-> check_history_r == history_r[channel] &&
-                   check_slot_r == head_r[channel])
-  else $error("lrx_frame_sync: the header was checked on stale state");
+                   active && due |-> lookup_match_r[CHECK_STAGES-1] ==
+                   QUEUE_DEPTH'(1) << head_r[channel])
+  else $error("lrx_frame_sync: the header was decided against another entry");
 
-  angle_before_check_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) active && due |-> check_resolved_r)
-  else $error("lrx_frame_sync: a candidate was checked before its angle arrived");
+  check_filled_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) active && due |-> header_filled_r)
+  else $error("lrx_frame_sync: a header was checked before its phases were written");
+
+  lookup_unique_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_valid_r |-> $onehot0(lookup_match))
+  else $error("lrx_frame_sync: two queued candidates are due on the same count");
 
   head_not_late_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,64 +1,147 @@
-// Header check of one candidate: the 14 newest symbols of the channel,
-// corrected by the candidate's sector error, read as the 40 header bits.
-// Passes on a matching CRC-16 and a length of 1 to 2,000. Purely
-// combinational.
+// Header decision of a candidate. The 14 header phases are decided again
+// against the candidate's frame frequency, and each symbol's second choice
+// flips one header bit, whose syndrome change is its column. The header is
+// taken as decided when its syndrome is zero, or with the second choices of
+// the one single or pair of eligible symbols whose columns cancel the
+// syndrome, and refused otherwise.
 
 module lrx_frame_sync_header
   import lrx_pkg::*;
 #(
-    parameter int SYMBOLS = 14
+    parameter int SYMBOLS = 14,
+    parameter int FINE_PHASE_W = 10
 ) (
-    input  logic [    SYMBOLS-1:0][2:0] i_symbols,
-    input  logic [            2:0]      i_sectors,
-    output logic                        o_pass,
-    output logic [HEADER_BITS-1:0]      o_header,
-    output logic [   LENGTH_W-1:0]      o_length,
-    output logic [     TYPE_W-1:0]      o_frame_type,
-    output logic [      SEQ_W-1:0]      o_frame_sequence,
-    output logic [            1:0]      o_first_bits
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  logic                                    i_hold,
+    input  logic                                    i_valid,
+    input  logic   [ SYMBOLS-1:0][FINE_PHASE_W-1:0] i_phases,
+    input  angle_t                                  i_frequency,
+    output logic                                    o_pass,
+    output logic   [LENGTH_W-1:0]                   o_length,
+    output logic   [  TYPE_W-1:0]                   o_frame_type,
+    output logic   [   SEQ_W-1:0]                   o_frame_sequence,
+    output logic   [         1:0]                   o_first_bits
 );
 
+  import lrx_tables_pkg::SECTOR_TO_GRAY;
+  import lrx_tables_pkg::HEADER_COLUMN;
+
+  localparam int STREAM_W = 3 * SYMBOLS;
+  localparam int PAIRS = SYMBOLS * (SYMBOLS - 1) / 2;
+  localparam int PATTERNS = SYMBOLS + PAIRS;
+  localparam int GROUP_SIZE = 7;
+  localparam int GROUPS = (PATTERNS + GROUP_SIZE - 1) / GROUP_SIZE;
   localparam int PROTECTED_BITS = LENGTH_W + TYPE_W + SEQ_W;
+  localparam int FIRST_BITS = STREAM_W - HEADER_BITS;
   localparam logic [CRC_W-1:0] CRC_POLY = 16'h1021;
   localparam logic [CRC_W-1:0] CRC_PRESET = 16'hFFFF;
+  localparam angle_t HALF_SECTOR = angle_t'(4096);
 
-  logic [SYMBOLS-1:0][2:0] corrected;
-  logic [3*SYMBOLS-1:0] stream;
-  logic [HEADER_BITS-1:0] header;
-  logic [CRC_W-1:0] crc;
-  logic [CRC_W-1:0] received_crc;
-  logic length_ok;
-  // The last two stream bits are payload, taken separately
+  // Header bit b is stream bit STREAM_W - 1 - b, so symbol j, the oldest
+  // first, fills stream bits 3 * (SYMBOLS - j) - 1 down to 3 * (SYMBOLS - j - 1)
+  typedef logic [STREAM_W-1:0] stream_t;
+
+  // Columns by stream bit, zero for the two payload bits
+  function automatic logic [STREAM_W-1:0][CRC_W-1:0] stream_columns();
+    stream_columns = '0;
+    for (int header_bit = 0; header_bit < HEADER_BITS; header_bit++) begin
+      stream_columns[STREAM_W-1-header_bit] = HEADER_COLUMN[header_bit];
+    end
+  endfunction
+
+  localparam logic [STREAM_W-1:0][CRC_W-1:0] COLUMN = stream_columns();
+  localparam logic [STREAM_W-1:0] HEADER_MASK = {{HEADER_BITS{1'b1}}, {FIRST_BITS{1'b0}}};
+
+  // Stage 1: phases and the reference of the decision
+  logic [SYMBOLS-1:0][FINE_PHASE_W-1:0] phase_r;
+  angle_t reference_r;
+
+  // Stage 2: decided symbols and the bit each second choice flips
+  // Only the sector and its upper half are used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [3*SYMBOLS-HEADER_BITS-1:0] stream_tail;
+  angle_t position[SYMBOLS];
   /* verilator lint_on UNUSEDSIGNAL */
+  stream_t decided;
+  stream_t second_flip;
+  stream_t decided_r2;
+  stream_t flip_r2;
 
-  // Sector correction, index 0 is the newest symbol
-  for (genvar index = 0; index < SYMBOLS; index++) begin : gen_symbol
-    lrx_frame_sync_remap u_remap (
-        .i_bits   (i_symbols[index]),
-        .i_sectors(i_sectors),
-        .o_bits   (corrected[index])
-    );
-    assign stream[3*index+:3] = corrected[index];
+  // Stage 3: syndrome
+  logic [CRC_W-1:0] crc;
+  logic [CRC_W-1:0] syndrome;
+  logic [CRC_W-1:0] syndrome_r3;
+  stream_t decided_r3;
+  stream_t flip_r3;
+
+  // Stage 4: pattern compares
+  logic [SYMBOLS-1:0] eligible;
+  logic [SYMBOLS-1:0][CRC_W-1:0] symbol_column;
+  logic [SYMBOLS-1:0] single_pass;
+  logic [PAIRS-1:0] pair_pass;
+  logic empty_pass_r4;
+  logic [SYMBOLS-1:0] single_pass_r4;
+  logic [PAIRS-1:0] pair_pass_r4;
+  stream_t decided_r4;
+  stream_t flip_r4;
+
+  // Stage 5: pattern count and the symbols to flip
+  logic [GROUPS*GROUP_SIZE-1:0] patterns;
+  logic [GROUPS-1:0] group_any;
+  logic [GROUPS-1:0] group_many;
+  logic [SYMBOLS-1:0] flip_symbol;
+  logic empty_pass_r5;
+  logic [GROUPS-1:0] group_any_r5;
+  logic [GROUPS-1:0] group_many_r5;
+  logic [SYMBOLS-1:0] flip_symbol_r5;
+  stream_t decided_r5;
+  stream_t flip_r5;
+
+  // Stage 6: checked header
+  logic many_groups;
+  logic exactly_one;
+  logic corrected;
+  stream_t flip_mask;
+  // The CRC field has done its job by then
+  /* verilator lint_off UNUSEDSIGNAL */
+  stream_t checked;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic crc_pass_r6;
+  logic [PROTECTED_BITS-1:0] fields_r6;
+  logic [FIRST_BITS-1:0] first_bits_r6;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_hold) begin
+      phase_r     <= i_phases;
+      reference_r <= i_frequency - HALF_SECTOR;
+    end
   end
 
-  // Header bit 0 is the most significant bit of the stream
-  assign header = stream[3*SYMBOLS-1-:HEADER_BITS];
-  assign o_header = header;
-  assign stream_tail = stream[3*SYMBOLS-HEADER_BITS-1:0];
-  assign o_first_bits = corrected[0][1:0];
+  // Sector decision against the frame frequency
+  always_comb begin
+    logic [2:0] sector;
+    logic [2:0] neighbour;
+    for (int symbol = 0; symbol < SYMBOLS; symbol++) begin
+      position[symbol] = {phase_r[symbol], (ANGLE_W - FINE_PHASE_W)'(0)} - reference_r;
+      sector = position[symbol][ANGLE_W-1-:3];
+      neighbour = position[symbol][ANGLE_W-4] ? sector + 3'd1 : sector - 3'd1;
+      decided[3*(SYMBOLS-1-symbol)+:3] = SECTOR_TO_GRAY[sector];
+      second_flip[3*(SYMBOLS-1-symbol)+:3] = SECTOR_TO_GRAY[sector] ^ SECTOR_TO_GRAY[neighbour];
+    end
+  end
 
-  assign o_length = header[HEADER_BITS-1-:LENGTH_W];
-  assign o_frame_type = header[HEADER_BITS-LENGTH_W-1-:TYPE_W];
-  assign o_frame_sequence = header[HEADER_BITS-LENGTH_W-TYPE_W-1-:SEQ_W];
-  assign received_crc = header[CRC_W-1:0];
+  always_ff @(posedge i_clk) begin
+    if (!i_hold) begin
+      decided_r2 <= decided;
+      flip_r2    <= second_flip;
+    end
+  end
 
-  // CRC-16, MSB first
+  // Syndrome: CRC-16 of the protected bits, MSB first, against the received CRC
   always_comb begin
     crc = CRC_PRESET;
-    for (int index = PROTECTED_BITS - 1; index >= 0; index--) begin
-      if (crc[CRC_W-1] ^ header[CRC_W+index]) begin
+    for (int index = STREAM_W - 1; index > STREAM_W - 1 - PROTECTED_BITS; index--) begin
+      if (crc[CRC_W-1] ^ decided_r2[index]) begin
         crc = {crc[CRC_W-2:0], 1'b0} ^ CRC_POLY;
       end else begin
         crc = {crc[CRC_W-2:0], 1'b0};
@@ -66,8 +149,175 @@ module lrx_frame_sync_header
     end
   end
 
-  assign length_ok = o_length >= LENGTH_W'(MIN_FRAME_BYTES) &&
+  assign syndrome = crc ^ decided_r2[STREAM_W-1-PROTECTED_BITS-:CRC_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_hold) begin
+      syndrome_r3 <= syndrome;
+      decided_r3  <= decided_r2;
+      flip_r3     <= flip_r2;
+    end
+  end
+
+  // Single and pair patterns of eligible symbols, the pairs in the order
+  // (0, 1), (0, 2) .. (0, 13), (1, 2) .. (12, 13)
+  always_comb begin
+    for (int symbol = 0; symbol < SYMBOLS; symbol++) begin
+      eligible[symbol] = |(flip_r3[3*(SYMBOLS-1-symbol)+:3] & HEADER_MASK[3*(SYMBOLS-1-symbol)+:3]);
+      symbol_column[symbol] = '0;
+      for (int place = 0; place < 3; place++) begin
+        if (flip_r3[3*(SYMBOLS-1-symbol)+place]) begin
+          symbol_column[symbol] = symbol_column[symbol] | COLUMN[3*(SYMBOLS-1-symbol)+place];
+        end
+      end
+      single_pass[symbol] = eligible[symbol] && syndrome_r3 == symbol_column[symbol];
+    end
+  end
+
+  always_comb begin
+    int pair;
+    pair = 0;
+    for (int first = 0; first < SYMBOLS; first++) begin
+      for (int second = first + 1; second < SYMBOLS; second++) begin
+        pair_pass[pair] = eligible[first] && eligible[second] &&
+            (syndrome_r3 ^ symbol_column[first] ^ symbol_column[second]) == '0;
+        pair++;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_hold) begin
+      empty_pass_r4  <= syndrome_r3 == '0;
+      single_pass_r4 <= single_pass;
+      pair_pass_r4   <= pair_pass;
+      decided_r4     <= decided_r3;
+      flip_r4        <= flip_r3;
+    end
+  end
+
+  // Passing patterns counted as none, one or more in groups of seven, and
+  // every symbol that a passing pattern flips
+  assign patterns = (GROUPS * GROUP_SIZE)'({pair_pass_r4, single_pass_r4});
+
+  always_comb begin
+    for (int group = 0; group < GROUPS; group++) begin
+      group_any[group]  = |patterns[GROUP_SIZE*group+:GROUP_SIZE];
+      group_many[group] = 1'b0;
+      for (int first = 0; first < GROUP_SIZE; first++) begin
+        for (int second = first + 1; second < GROUP_SIZE; second++) begin
+          group_many[group] = group_many[group] || (patterns[GROUP_SIZE*group+first] &&
+              patterns[GROUP_SIZE*group+second]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    int pair;
+    flip_symbol = single_pass_r4;
+    pair = 0;
+    for (int first = 0; first < SYMBOLS; first++) begin
+      for (int second = first + 1; second < SYMBOLS; second++) begin
+        flip_symbol[first]  = flip_symbol[first] || pair_pass_r4[pair];
+        flip_symbol[second] = flip_symbol[second] || pair_pass_r4[pair];
+        pair++;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_hold) begin
+      empty_pass_r5  <= empty_pass_r4;
+      group_any_r5   <= group_any;
+      group_many_r5  <= group_many;
+      flip_symbol_r5 <= flip_symbol;
+      decided_r5     <= decided_r4;
+      flip_r5        <= flip_r4;
+    end
+  end
+
+  // Exactly one pattern, or the decided header when its syndrome is zero
+  always_comb begin
+    many_groups = 1'b0;
+    for (int first = 0; first < GROUPS; first++) begin
+      for (int second = first + 1; second < GROUPS; second++) begin
+        many_groups = many_groups || (group_any_r5[first] && group_any_r5[second]);
+      end
+    end
+  end
+
+  assign exactly_one = |group_any_r5 && !(|group_many_r5) && !many_groups;
+  assign corrected   = !empty_pass_r5 && exactly_one;
+
+  for (genvar symbol = 0; symbol < SYMBOLS; symbol++) begin : gen_flip
+    assign flip_mask[3*(SYMBOLS-1-symbol)+:3] = flip_r5[3*(SYMBOLS-1-symbol)+:3] &
+        {3{corrected && flip_symbol_r5[symbol]}};
+  end
+
+  assign checked = decided_r5 ^ flip_mask;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_hold) begin
+      crc_pass_r6   <= empty_pass_r5 || exactly_one;
+      fields_r6     <= checked[STREAM_W-1-:PROTECTED_BITS];
+      first_bits_r6 <= checked[FIRST_BITS-1:0];
+    end
+  end
+
+  // Fields and length
+  assign o_length = fields_r6[PROTECTED_BITS-1-:LENGTH_W];
+  assign o_frame_type = fields_r6[PROTECTED_BITS-LENGTH_W-1-:TYPE_W];
+  assign o_frame_sequence = fields_r6[SEQ_W-1:0];
+  assign o_first_bits = first_bits_r6;
+  assign o_pass = crc_pass_r6 && o_length >= LENGTH_W'(MIN_FRAME_BYTES) &&
       o_length <= LENGTH_W'(MAX_FRAME_BYTES);
-  assign o_pass = length_ok && crc == received_crc;
+
+`ifndef SYNTHESIS
+  // Stages that hold a decision, for the checks only
+  logic [4:0] valid_r;
+  logic corrected_count_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else if (!i_hold) begin
+      valid_r <= {valid_r[3:0], i_valid};
+    end
+  end
+
+  always_comb begin
+    int count;
+    count = 0;
+    for (int symbol = 0; symbol < SYMBOLS; symbol++) begin
+      count = count + int'(flip_symbol_r5[symbol]);
+    end
+    corrected_count_ok = !corrected || count == 1 || count == 2;
+  end
+
+  for (genvar symbol = 0; symbol < SYMBOLS; symbol++) begin : gen_symbol_checks
+    second_choice_one_bit_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[1] |-> $onehot(
+        flip_r2[3*symbol+:3]
+    ))
+    else $error("lrx_frame_sync_header: a second choice does not flip exactly one bit");
+  end
+
+  // Distance 4 of the code: a zero syndrome leaves no other pattern, and a
+  // single never passes with a pair
+  zero_syndrome_alone_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   valid_r[3] && empty_pass_r4 |-> single_pass_r4 == '0 && pair_pass_r4 == '0)
+  else $error("lrx_frame_sync_header: a pattern passed beside a zero syndrome");
+
+  single_or_pair_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   valid_r[3] |-> !(|single_pass_r4 && |pair_pass_r4))
+  else $error("lrx_frame_sync_header: a single and a pair passed together");
+
+  corrected_pattern_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[4] |-> corrected_count_ok)
+  else $error("lrx_frame_sync_header: a corrected header flips other than one or two symbols");
+`endif
 
 endmodule

@@ -2,7 +2,7 @@ TESTS += frame_sync
 
 FRAME_SYNC_SOURCES := rtl/pkg/lrx_pkg.sv rtl/pkg/lrx_tables_pkg.sv rtl/common/lrx_ram_sp.sv \
   rtl/common/lrx_cordic.sv rtl/backend/lrx_frame_sync_rotor.sv rtl/backend/lrx_frame_sync_remap.sv \
-  rtl/backend/lrx_frame_sync_header.sv rtl/backend/lrx_frame_sync_weakest.sv rtl/backend/lrx_frame_sync_correlator.sv \
+  rtl/backend/lrx_frame_sync_header.sv rtl/backend/lrx_frame_sync_correlator.sv \
   rtl/backend/lrx_frame_sync.sv
 
 test-frame_sync:
