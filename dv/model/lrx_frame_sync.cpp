@@ -1,4 +1,4 @@
-// Frame sync: correlator, candidate queue, header check, sector correction and payload bits
+// Frame sync: correlator, frame frequency, candidate queue, header decision and payload bits
 #include <algorithm>
 #include <cmath>
 
@@ -9,7 +9,7 @@ namespace lrx {
 namespace {
 
 constexpr int SYNC_DIRECTIONS = 64;
-constexpr int HEADER_SYMBOLS = 14;
+constexpr int PHASE_STEPS = 1024;
 
 int round_away(double value) { return int(std::floor(std::fabs(value) + 0.5)) * (value >= 0 ? 1 : -1); }
 
@@ -27,43 +27,87 @@ const SyncTable sync_table;
 
 int correct_bits(int bits, int k) { return SECTOR_TO_GRAY[(GRAY_TO_SECTOR[bits] - k) & 7]; }
 
-struct HeaderRead {
-  bool good = false;
-  uint64_t bits = 0;
-  int newest = 0;  // corrected Gray bits of the newest symbol
-};
-
-// 14 corrected symbols read as the 40 header bits and checked
-HeaderRead read_header(const std::array<int, 14>& symbols, int k) {
-  HeaderRead read;
-  for (int s = 0; s < 13; s++) read.bits = (read.bits << 3) | correct_bits(symbols[s], k);
-  read.newest = correct_bits(symbols[13], k);
-  read.bits = (read.bits << 1) | (read.newest >> 2);
-  const int length = int(read.bits >> 28) & 0xFFF;
-  const uint8_t fields[3] = {uint8_t(read.bits >> 32), uint8_t(read.bits >> 24), uint8_t(read.bits >> 16)};
-  read.good = crc16(fields, 3) == (read.bits & 0xFFFF) && length >= 1 && length <= MAX_FRAME_BYTES;
-  return read;
-}
-
-int second_choice(int bits, bool up) { return SECTOR_TO_GRAY[(GRAY_TO_SECTOR[bits] + (up ? 1 : 7)) & 7]; }
-
 int payload_bits(int length) {
   int codewords = 0;
   for (int i = 0; i < 9; i++) codewords += length > RS_K * i;
   return 8 * (length + RS_PARITY * codewords);
 }
 
+uint64_t flip(uint64_t header, int bit) { return header ^ (uint64_t(1) << (HEADER_BITS - 1 - bit)); }
+
 }  // namespace
 
-std::array<int, RETRY_PICKS> retry_picks(const std::array<int, 14>& reliability) {
-  std::array<int, 14> order{};
-  for (int position = 0; position < HEADER_SYMBOLS; position++) order[position] = position;
-  std::sort(order.begin(), order.end(), [&](int a, int b) {
-    return reliability[a] != reliability[b] ? reliability[a] < reliability[b] : a < b;
-  });
-  std::array<int, RETRY_PICKS> picks{};
-  std::copy(order.begin(), order.begin() + RETRY_PICKS, picks.begin());
-  return picks;
+int fine_phase(int diff_phase) { return ((diff_phase + 32) >> 6) & (PHASE_STEPS - 1); }
+
+int sync_direction(int phase) { return ((phase + 8) >> 4) & (SYNC_DIRECTIONS - 1); }
+
+int sync_frequency(const std::array<int, SYNC_LEN>& phases) {
+  int sum = 0;
+  for (int i = 0; i < SYNC_LEN; i++) sum += ((phases[i] - 128 * SYNC_WORD[i] + 512) & (PHASE_STEPS - 1)) - 512;
+  return int(wrap_signed(4 * sum, 16));
+}
+
+int frame_frequency(int f_sync, int estimate) {
+  const int d = (f_sync - estimate) & 0xFFFF;
+  const int e = ((d + 4096) & 8191) - 4096;
+  return int(wrap_signed(f_sync - (e >> 1), 16));
+}
+
+uint16_t header_syndrome(uint64_t header) {
+  const uint8_t fields[3] = {uint8_t(header >> 32), uint8_t(header >> 24), uint8_t(header >> 16)};
+  return uint16_t(crc16(fields, 3) ^ (header & 0xFFFF));
+}
+
+HeaderDecision decide_header(const std::array<int, HEADER_SYMBOLS>& phases, int f_frame) {
+  HeaderDecision result;
+  uint64_t bits = 0;
+  for (int j = 0; j < HEADER_SYMBOLS; j++) {
+    const int c = (64 * phases[j] - f_frame) & 0xFFFF;
+    const int sector = ((c + 4096) & 0xFFFF) >> 13;
+    const bool up = ((c + 4096) & 8191) >= 4096;
+    const int gray = SECTOR_TO_GRAY[sector];
+    const int changed = gray ^ SECTOR_TO_GRAY[(sector + (up ? 1 : 7)) & 7];
+    // Gray bit 2 is b0, the first of the symbol's three header bits
+    const int m = changed == 4 ? 0 : changed == 2 ? 1 : 2;
+    result.flip_bit[j] = 3 * j + m;
+    if (result.flip_bit[j] < HEADER_BITS) result.eligible |= 1 << j;
+    bits = (bits << 3) | uint64_t(gray);
+  }
+  result.decided = bits >> 2;
+  result.payload = int(bits & 3);
+  result.syndrome = header_syndrome(result.decided);
+
+  if (result.syndrome == 0) {
+    result.passing = 1;
+    result.crc_pass = true;
+    result.header = result.decided;
+  } else {
+    auto eligible = [&](int j) { return (result.eligible >> j) & 1; };
+    for (int i = 0; i < HEADER_SYMBOLS; i++) {
+      if (!eligible(i)) continue;
+      const uint16_t single = result.syndrome ^ HEADER_COLUMN[result.flip_bit[i]];
+      if (single == 0) {
+        result.passing++;
+        result.header = flip(result.decided, result.flip_bit[i]);
+        result.flips = 1;
+      }
+      for (int j = i + 1; j < HEADER_SYMBOLS; j++) {
+        if (!eligible(j) || (single ^ HEADER_COLUMN[result.flip_bit[j]]) != 0) continue;
+        result.passing++;
+        result.header = flip(flip(result.decided, result.flip_bit[i]), result.flip_bit[j]);
+        result.flips = 2;
+      }
+    }
+    result.crc_pass = result.passing == 1;
+  }
+  if (!result.crc_pass) {
+    result.header = result.decided;
+    result.flips = 0;
+  } else {
+    const int length = int(result.header >> 28) & 0xFFF;
+    result.good = length >= 1 && length <= MAX_FRAME_BYTES;
+  }
+  return result;
 }
 
 int sector_error(int angle, int frequency) { return ((angle - frequency + 4096) & 0xFFFF) >> 13; }
@@ -98,12 +142,10 @@ void FrameSync::disable_channel(int channel, std::vector<FrameToken>& out, Frame
 void FrameSync::push(const Decision& decision, std::vector<FrameToken>& out, FrameSyncEvents& events) {
   const int channel = decision.channel;
   State& st = state_[channel];
+  last_checked = false;
 
-  // correlator and the decision's reliability
-  const int u = ((decision.diff_phase + 512) >> 10) & (SYNC_DIRECTIONS - 1);
-  const int offset = (decision.diff_phase - decision.frequency + 4096) & 8191;
-  const bool upper = offset >= 4096;
-  const int reliability = std::min((upper ? 8192 - offset : offset) >> 4, 255);
+  // correlator on the fine phases
+  const int p = fine_phase(decision.diff_phase);
   if (decision.burst_start) {
     st.fill = 0;
     st.counter = 0;
@@ -111,19 +153,20 @@ void FrameSync::push(const Decision& decision, std::vector<FrameToken>& out, Fra
     st.fill = std::min(st.fill + 1, SYNC_LEN);
     st.counter++;
   }
+  std::array<int, SYNC_LEN> window{};
+  for (int i = 0; i < SYNC_LEN - 1; i++) window[i] = st.phase[i];
+  window[SYNC_LEN - 1] = p;
   int cx = 0, cy = 0;
   for (int i = 0; i < SYNC_LEN; i++) {
-    const int phase = i < SYNC_LEN - 1 ? st.phase[i] : u;
-    const int t = (phase - 8 * SYNC_WORD[i]) & (SYNC_DIRECTIONS - 1);
+    const int t = (sync_direction(window[i]) - 8 * SYNC_WORD[i]) & (SYNC_DIRECTIONS - 1);
     cx += sync_table.cosine[t];
     cy += sync_table.sine[t];
   }
-  std::rotate(st.phase.begin(), st.phase.begin() + 1, st.phase.end());
-  st.phase[SYNC_LEN - 2] = uint8_t(u);
   last_cx = cx;
   last_cy = cy;
   const int64_t magnitude = int64_t(cx) * cx + int64_t(cy) * cy;
   const bool candidate = st.fill == SYNC_LEN && magnitude >= 16 * int64_t(sync_threshold) * sync_threshold;
+  last_f_frame = frame_frequency(sync_frequency(window), decision.frequency);
 
   // a burst start closes an open frame, clears the queue in every mode and starts a search
   bool counted = !decision.burst_start;
@@ -145,7 +188,7 @@ void FrameSync::push(const Decision& decision, std::vector<FrameToken>& out, Fra
     token.kind = FrameKind::Bits;
     token.channel = channel;
     token.bit_count = count;
-    token.bits = correct_bits(decision.bits, sector_error(st.frame_frequency, decision.frequency)) >> (3 - count);
+    token.bits = correct_bits(decision.bits, sector_error(st.f_frame, decision.frequency)) >> (3 - count);
     st.remaining -= count;
     token.last = st.remaining == 0;
     out.push_back(token);
@@ -161,70 +204,39 @@ void FrameSync::push(const Decision& decision, std::vector<FrameToken>& out, Fra
   }
 
   if (st.mode == Mode::Search && counted) {
-    // header check of the head candidate
+    // header check of the head candidate on the 13 newest phases and this decision's
     if (!st.queue.empty() && st.queue.front().check == (st.counter & 15)) {
       const Candidate head = st.queue.front();
       st.queue.pop_front();
-      // the header as decided, then the 15 retries over the four least reliable symbols
-      std::array<int, 14> symbols{}, rel{};
-      std::array<bool, 14> up{};
-      for (int s = 0; s < 13; s++) {
-        symbols[s] = st.history[s];
-        rel[s] = st.reliability[s];
-        up[s] = st.up[s];
-      }
-      symbols[13] = decision.bits;
-      rel[13] = reliability;
-      up[13] = upper;
-      HeaderRead chosen = read_header(symbols, head.k);
-      if (!chosen.good) {
-        std::array<int, 14> by_position{};
-        for (int position = 0; position < HEADER_SYMBOLS; position++) by_position[position] = rel[13 - position];
-        const std::array<int, RETRY_PICKS> picks = retry_picks(by_position);
-        bool agree = true;
-        HeaderRead first;
-        for (int v = 1; v < 1 << RETRY_PICKS; v++) {
-          std::array<int, 14> variant = symbols;
-          for (int j = 0; j < RETRY_PICKS; j++) {
-            const int s = 13 - picks[j];
-            if ((v >> j) & 1) variant[s] = second_choice(symbols[s], up[s]);
-          }
-          const HeaderRead retry = read_header(variant, head.k);
-          if (!retry.good) continue;
-          if (!first.good) first = retry;
-          agree = agree && retry.bits == first.bits;
-        }
-        if (first.good && agree) chosen = first;
-      }
-      const bool good = chosen.good;
-      const uint64_t header = chosen.bits;
-      const int newest = chosen.newest;
-      const int length = int(header >> 28) & 0xFFF;
-      const int frame_type = int(header >> 24) & 0xF;
-      const int frame_sequence = int(header >> 16) & 0xFF;
-      if (!good) {
+      std::array<int, HEADER_SYMBOLS> phases{};
+      for (int j = 0; j < HEADER_SYMBOLS; j++) phases[j] = window[SYNC_LEN - HEADER_SYMBOLS + j];
+      const HeaderDecision header = decide_header(phases, head.f_frame);
+      last_checked = true;
+      last_header = header;
+      if (!header.good) {
         events.crc_failure = true;
       } else {
+        const int length = int(header.header >> 28) & 0xFFF;
         st.queue.clear();
         events.lock = true;
         st.mode = Mode::Open;
-        st.frame_frequency = head.frequency;
+        st.f_frame = head.f_frame;
         FrameToken open;
         open.kind = FrameKind::Open;
         open.channel = channel;
         open.header.time_stamp = ring_[head.period & 255];
         open.header.length = length;
-        open.header.frame_type = frame_type;
-        open.header.frame_sequence = frame_sequence;
+        open.header.frame_type = int(header.header >> 24) & 0xF;
+        open.header.frame_sequence = int(header.header >> 16) & 0xFF;
         open.header.timing = head.timing;
-        open.header.frequency = head.frequency;
+        open.header.frequency = head.f_frame;
         open.header.power = head.power;
         out.push_back(open);
         FrameToken bits;
         bits.kind = FrameKind::Bits;
         bits.channel = channel;
         bits.bit_count = 2;
-        bits.bits = newest & 3;
+        bits.bits = header.payload;
         st.remaining = payload_bits(length) - 2;
         out.push_back(bits);
       }
@@ -233,12 +245,9 @@ void FrameSync::push(const Decision& decision, std::vector<FrameToken>& out, Fra
       if (st.queue.size() == CANDIDATE_QUEUE) {
         events.candidate_overflow = true;
       } else {
-        const int angle = cordic_angle(32 * cx, 32 * cy);
-        const int k = sector_error(angle, decision.frequency);
         Candidate entry;
         entry.check = (st.counter + HEADER_SYMBOLS) & 15;
-        entry.k = k;
-        entry.frequency = int(wrap_signed(decision.frequency + 8192 * k, 16));
+        entry.f_frame = last_f_frame;
         entry.period = decision.period;
         entry.timing = decision.timing;
         entry.power = decision.power;
@@ -252,12 +261,8 @@ void FrameSync::push(const Decision& decision, std::vector<FrameToken>& out, Fra
     if (st.search_from_start) events.release = true;
   }
 
-  std::rotate(st.history.begin(), st.history.begin() + 1, st.history.end());
-  st.history[HEADER_SYMBOLS - 2] = uint8_t(decision.bits);
-  std::rotate(st.reliability.begin(), st.reliability.begin() + 1, st.reliability.end());
-  st.reliability[HEADER_SYMBOLS - 2] = uint8_t(reliability);
-  std::rotate(st.up.begin(), st.up.begin() + 1, st.up.end());
-  st.up[HEADER_SYMBOLS - 2] = upper;
+  std::rotate(st.phase.begin(), st.phase.begin() + 1, st.phase.end());
+  st.phase[SYNC_LEN - 2] = uint16_t(p);
 }
 
 }  // namespace lrx

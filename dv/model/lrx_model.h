@@ -435,6 +435,7 @@ class MatchedFilter {
 
 // Frame sync
 inline constexpr int CANDIDATE_QUEUE = 4;
+inline constexpr int HEADER_SYMBOLS = 14;
 
 struct FrameSyncEvents {
   bool lock = false;
@@ -443,6 +444,28 @@ struct FrameSyncEvents {
   bool aborted = false;
   bool release = false;
 };
+
+// Header decision of one candidate, header bit 0 (first on air) in bit 39
+struct HeaderDecision {
+  uint64_t decided = 0;       // H
+  uint64_t header = 0;        // the chosen header when crc_pass
+  int payload = 0;            // b1 b2 of symbol 13
+  uint16_t syndrome = 0;      // S(H)
+  int eligible = 0;           // bit j set: symbol j eligible
+  std::array<int, HEADER_SYMBOLS> flip_bit{};  // x[j]
+  int passing = 0;            // passing patterns
+  int flips = 0;              // symbols flipped in the chosen header
+  bool crc_pass = false;
+  bool good = false;          // crc_pass and a length of 1 to 2000
+};
+
+int fine_phase(int diff_phase);
+int sync_direction(int phase);
+int sync_frequency(const std::array<int, SYNC_LEN>& phases);
+int frame_frequency(int f_sync, int estimate);
+uint16_t header_syndrome(uint64_t header);
+HeaderDecision decide_header(const std::array<int, HEADER_SYMBOLS>& phases, int f_frame);
+int sector_error(int angle, int frequency);
 
 class FrameSync {
  public:
@@ -457,31 +480,30 @@ class FrameSync {
   void disable_channel(int channel, std::vector<FrameToken>& out, FrameSyncEvents& events);
   bool frame_open(int channel) const { return state_[channel].mode == Mode::Open; }
   void reset();
-  // Correlation of the latest decision, for the tests
+  // Figures of the latest decision, for the tests
   int last_cx = 0, last_cy = 0;
+  int last_f_frame = 0;
+  bool last_checked = false;
+  HeaderDecision last_header;
 
  private:
   enum class Mode { Idle, Search, Open };
   struct Candidate {
     int check = 0;
-    int k = 0;
-    int frequency = 0;
+    int f_frame = 0;
     int period = 0;
     int timing = 0;
     int power = 0;
   };
   struct State {
-    std::array<uint8_t, 15> phase{};
+    std::array<uint16_t, SYNC_LEN - 1> phase{};
     int fill = 0;
-    std::array<uint8_t, 13> history{};
-    std::array<uint8_t, 13> reliability{};
-    std::array<bool, 13> up{};
     int counter = 0;
     std::deque<Candidate> queue;
     Mode mode = Mode::Idle;
     int search = 0;
     bool search_from_start = false;
-    int frame_frequency = 0;  // f_lock of the open frame
+    int f_frame = 0;
     int remaining = 0;
   };
   std::array<State, NUM_CHANNELS> state_;
@@ -490,12 +512,7 @@ class FrameSync {
 };
 
 int sync_cos(int index);
-int sector_error(int angle, int frequency);
 int sync_sin(int index);
-// Header retry: positions (0 the newest header symbol) of the four least reliable header symbols, weakest
-// first, from the reliabilities by position
-inline constexpr int RETRY_PICKS = 4;
-std::array<int, RETRY_PICKS> retry_picks(const std::array<int, 14>& reliability);
 
 // Payload unit with its RS decoder, transaction level: every codeword is decoded and
 // drained as soon as its last byte is written

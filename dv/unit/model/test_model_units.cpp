@@ -364,8 +364,24 @@ void test_detector_rules() {
   std::printf("detector and frame sync rules\n");
   check(lrx::unwrap_estimate(3900, -4000) == 4192, "3900 and raw -4000 unwrap to 4192");
   check(lrx::unwrap_estimate(0, -4096) == -4096 && lrx::unwrap_estimate(0, 4095) == 4095, "first estimate is raw");
-  check(lrx::sector_error(3745, -4447) == 1, "600 Hz example gives k = 1");
-  check(int(lrx::wrap_signed(-4447 + 8192, 16)) == 3745, "and the record carries 3745");
+  check(lrx::frame_frequency(3700, -4447) == 3723, "600 Hz example on the wrong branch gives f_frame 3723");
+  check(lrx::frame_frequency(-3700, 4447) == -3722, "-600 Hz mirror gives -3722, the shift rounding down");
+  check(lrx::frame_frequency(3700, 3700 - 4096) == 3700 + 2048 && lrx::frame_frequency(3700, 3700 - 4095) == 3700 - 2047,
+        "a difference of 4096 takes the upper branch, 4095 the lower");
+  check(lrx::frame_frequency(-32000, 32000) == lrx::frame_frequency(-32000, 32000 - 65536), "f_frame wraps");
+  check(lrx::fine_phase(31) == 0 && lrx::fine_phase(32) == 1 && lrx::fine_phase(-33) == 1023 &&
+            lrx::fine_phase(32767) == 512,
+        "10-bit phase rounding");
+  check(lrx::sync_direction(7) == 0 && lrx::sync_direction(8) == 1 && lrx::sync_direction(1016) == 0 &&
+            lrx::sync_direction(1015) == 63,
+        "correlator direction from the 10-bit phase");
+  {
+    std::array<int, lrx::SYNC_LEN> phases{};
+    for (int i = 0; i < lrx::SYNC_LEN; i++) phases[i] = (128 * lrx::SYNC_WORD[i] + (i < 13 ? 58 : 57)) & 1023;
+    check(lrx::sync_frequency(phases) == 3700, "residuals 58 and 57 give f_sync 3700");
+    for (int i = 0; i < lrx::SYNC_LEN; i++) phases[i] = (128 * lrx::SYNC_WORD[i] - 512) & 1023;
+    check(lrx::sync_frequency(phases) == -32768, "residuals of half a turn give the f_sync limit");
+  }
   check(lrx::rotor_cos(0) == 2047 && lrx::rotor_sin(16) == 2047 && lrx::rotor_cos(32) == -2047, "rotor table ends");
   check(lrx::sync_cos(0) == 128 && lrx::sync_sin(16) == 128, "sync table ends");
 
@@ -447,60 +463,6 @@ void test_worked_example() {
         "record header fields");
   check(h.corrected_bytes == 0 && h.failed_codewords == 0 && h.payload_bytes == 1 && h.reserved == 0 && h.sequence == 1,
         "record counts and sequence 1");
-}
-
-// Header retry: one header symbol decided a sector off
-void test_header_retry() {
-  std::printf("frame sync header retry\n");
-  const int data_dphases[32] = {0, 0, 0, 1, 1, 0, 4, 6, 4, 2, 4, 5, 6, 7, 6, 1, 1, 4, 5, 0, 5, 1, 1, 7, 5, 0, 1, 1, 6, 5, 4, 4};
-  for (int weak = 0; weak < 2; weak++) {
-    for (int wrong = 0; wrong < 14; wrong++) {
-      lrx::FrameSync sync;
-      sync.sync_threshold = 320;
-      std::vector<lrx::FrameToken> tokens;
-      lrx::FrameSyncEvents events, all;
-      lrx::Decision first;
-      first.burst_start = true;
-      sync.push(first, tokens, events);
-      std::vector<int> dphases = {0, 0, 0};
-      for (int i = 0; i < lrx::SYNC_LEN; i++) dphases.push_back(lrx::SYNC_WORD[i]);
-      for (int d : data_dphases) dphases.push_back(d);
-      const int header_start = 3 + lrx::SYNC_LEN;
-      for (size_t k = 0; k < dphases.size(); k++) {
-        lrx::Decision d;
-        int angle = dphases[k] * 8192;
-        int sector = dphases[k];
-        if (int(k) == header_start + wrong) {
-          // decided one sector up, 10 units past the edge (weak) or in the sector's middle (strong)
-          angle += weak ? 4096 + 10 : 8192;
-          sector = (sector + 1) & 7;
-        } else if (k >= size_t(header_start)) {
-          angle += 900 - int(k) * 37;  // every other symbol well inside its sector
-        }
-        d.bits = lrx::SECTOR_TO_GRAY[sector];
-        d.diff_phase = int(lrx::wrap_signed(angle, 16));
-        events = lrx::FrameSyncEvents{};
-        sync.push(d, tokens, events);
-        all.lock |= events.lock;
-        all.crc_failure |= events.crc_failure;
-      }
-      int bits = 0;
-      uint8_t first_bits = 0;
-      for (const auto& t : tokens)
-        if (t.kind == lrx::FrameKind::Bits) {
-          if (bits == 0) first_bits = uint8_t(t.bits);
-          bits += t.bit_count;
-        }
-      const std::string where = " (symbol " + std::to_string(wrong) + (weak ? ", weak)" : ", strong)");
-      if (weak) {
-        check(all.lock && !all.crc_failure && bits == 56, "a weak wrong symbol is repaired by the retry" + where);
-        // payload bits b1 b2 of the newest header symbol come from the repaired variant
-        if (wrong == 13) check(first_bits == (lrx::SECTOR_TO_GRAY[data_dphases[13]] & 3), "repaired payload bits" + where);
-      } else {
-        check(!all.lock && all.crc_failure, "a strong wrong symbol fails the header" + where);
-      }
-    }
-  }
 }
 
 // Beat layout of codeword 1 (payload section example)
@@ -789,10 +751,24 @@ lrx::Decision decide(int channel, int dphase, int offset, int estimate) {
   return d;
 }
 
-// Frame sync: every payload symbol after the lock gets its own correction against the lock frequency
+// f_sync and f_frame of the candidate on the last of 16 decisions, the frame frequency rule written out in angles
+int expected_f_frame(const std::vector<lrx::Decision>& window) {
+  int sum = 0;
+  for (int i = 0; i < lrx::SYNC_LEN; i++) {
+    const int residual = int(lrx::wrap_signed(window[i].diff_phase + 32 - 8192 * lrx::SYNC_WORD[i], 16));
+    sum += int(std::floor((residual + 32768.0) / 64.0)) - 512;
+  }
+  const int f_sync = 4 * sum;
+  const int estimate = window.back().frequency;
+  const int branch = int(std::floor((f_sync - estimate + 4096.0) / 8192.0));
+  const int e = f_sync - estimate - 8192 * branch;
+  return int(lrx::wrap_signed(f_sync - int(std::floor(e / 2.0)), 16));
+}
+
+// Frame sync: every payload symbol after the lock gets its own correction against the frame frequency
 void test_branch_moves() {
   std::printf("frame sync correction after the lock\n");
-  check(lrx::sector_error(3745, -4447) == 1 && lrx::sector_error(3745, 3745) == 0 && lrx::sector_error(3745, 11937) == 7,
+  check(lrx::sector_error(3723, -4447) == 1 && lrx::sector_error(3723, 3745) == 0 && lrx::sector_error(3723, 11937) == 7,
         "k_sym of the 600 Hz example on three branches");
   check(lrx::sector_error(4096, 0) == 1 && lrx::sector_error(-4096, 0) == 0 && lrx::sector_error(4095, 0) == 0,
         "a difference of exactly 4096 rounds up");
@@ -816,16 +792,19 @@ void test_branch_moves() {
     first.burst_start = true;
     backend.frame_sync.push(first, tokens, events);
     int estimate = -4447;
-    int locks = 0, k_sym_changes = 0, previous_k = -1;
+    int locks = 0, k_sym_changes = 0, previous_k = -1, f_frame = 0;
+    std::vector<lrx::Decision> sent;
     for (size_t k = 0; k < dphases.size(); k++) {
       if (variant == 1)
         for (const auto& move : moves)
           if (int(k) == move[0]) estimate = move[1];
       const lrx::Decision d = decide(0, dphases[k], offset + int(rng() % 600) - 300, estimate);
+      sent.push_back(d);
+      if (int(k) == 3 + lrx::SYNC_LEN - 1) f_frame = expected_f_frame(std::vector<lrx::Decision>(sent.end() - 16, sent.end()));
       events = lrx::FrameSyncEvents{};
       backend.frame_sync.push(d, tokens, events);
       locks += events.lock;
-      const int k_sym = lrx::sector_error(3745, d.frequency);
+      const int k_sym = lrx::sector_error(f_frame, d.frequency);
       if (int(k) > header_end && k_sym != previous_k) k_sym_changes++;
       previous_k = k_sym;
     }
@@ -834,8 +813,9 @@ void test_branch_moves() {
     check(locks == 1, "one lock" + label);
     bool open_frequency = false;
     for (const auto& t : tokens)
-      if (t.kind == lrx::FrameKind::Open) open_frequency = t.header.frequency == 3745;
-    check(open_frequency, "FRAME_OPEN carries the corrected 3745" + label);
+      if (t.kind == lrx::FrameKind::Open) open_frequency = t.header.frequency == f_frame;
+    check(open_frequency, "FRAME_OPEN carries f_frame " + std::to_string(f_frame) + label);
+    check(std::abs(f_frame - 3745) < 200, "f_frame near the sent 3745" + label);
     check(variant == 0 || k_sym_changes == 3, "k_sym changes at every move" + label);
     check(backend.records.size() == 1, "one record" + label);
     if (backend.records.size() != 1) continue;
@@ -847,30 +827,202 @@ void test_branch_moves() {
   }
 }
 
-// Header retry over the four weakest symbols: a header symbol at the check, decided sector and corrected angle
-struct HeaderSymbol {
-  int sector = 0;
-  int angle = 0;
+// Header decision restated in the sector domain: every second choice is tried by moving the sector, reading the
+// header again and recomputing its CRC, without the column table
+struct ReferenceHeader {
+  bool crc_pass = false;
+  bool lock = false;
+  uint64_t header = 0;
+  int payload = 0;
+  int passing = 0;
+  int eligible = 0;
 };
 
-// Decided in `decided`, `distance` units inside the edge towards `toward` (+1 or -1), so its second choice is
-// decided + toward and its reliability distance >> 4
-HeaderSymbol near_edge(int decided, int toward, int distance) {
-  return {decided & 7, decided * 8192 + toward * (4096 - distance)};
+uint64_t read_sectors(const std::array<int, 14>& sector) {
+  uint64_t bits = 0;
+  for (int s : sector) bits = bits << 3 | lrx::SECTOR_TO_GRAY[s & 7];
+  return bits;
 }
 
-HeaderSymbol strong(int sector, int h) { return {sector, sector * 8192 + 900 - 37 * h}; }
+bool crc_matches(uint64_t header) {
+  const uint8_t bytes[3] = {uint8_t(header >> 32), uint8_t(header >> 24), uint8_t(header >> 16)};
+  return lrx::crc16(bytes, 3) == (header & 0xFFFF);
+}
 
-struct RetryOutcome {
-  bool lock = false;
-  bool crc_failure = false;
-  int length = 0, frame_type = 0, sequence = 0;
-  int bits = 0;
-  int first_bits = -1;
+bool length_valid(uint64_t header) {
+  const int length = int(header >> 28) & 0xFFF;
+  return length >= 1 && length <= lrx::MAX_FRAME_BYTES;
+}
+
+ReferenceHeader reference_header(const std::array<int, 14>& sector, const std::array<bool, 14>& up) {
+  ReferenceHeader r;
+  const uint64_t decided = read_sectors(sector);
+  r.payload = int(decided & 3);
+  std::array<uint64_t, 14> change{};
+  std::vector<int> eligible;
+  for (int j = 0; j < 14; j++) {
+    std::array<int, 14> moved = sector;
+    moved[j] = (sector[j] + (up[j] ? 1 : 7)) & 7;
+    change[j] = read_sectors(moved) ^ decided;
+    if (change[j] & 3) continue;
+    eligible.push_back(j);
+    r.eligible |= 1 << j;
+  }
+  std::vector<uint64_t> passing;
+  if (crc_matches(decided >> 2)) {
+    passing.push_back(decided >> 2);
+  } else {
+    for (size_t a = 0; a < eligible.size(); a++) {
+      const uint64_t one = decided ^ change[eligible[a]];
+      if (crc_matches(one >> 2)) passing.push_back(one >> 2);
+      for (size_t b = a + 1; b < eligible.size(); b++) {
+        const uint64_t two = one ^ change[eligible[b]];
+        if (crc_matches(two >> 2)) passing.push_back(two >> 2);
+      }
+    }
+  }
+  r.passing = int(passing.size());
+  r.crc_pass = passing.size() == 1;
+  r.header = r.crc_pass ? passing[0] : decided >> 2;
+  r.lock = r.crc_pass && length_valid(r.header);
+  return r;
+}
+
+// Header bits of a frame, first on air in bit 39
+uint64_t header_value(int length, int frame_type, int sequence) {
+  const uint32_t fields = uint32_t(length) << 12 | uint32_t(frame_type) << 8 | uint32_t(sequence);
+  const uint8_t bytes[3] = {uint8_t(fields >> 16), uint8_t(fields >> 8), uint8_t(fields)};
+  return uint64_t(fields) << 16 | lrx::crc16(bytes, 3);
+}
+
+// The 14 header sectors of a header and the first two payload bits
+std::array<int, 14> header_sectors(uint64_t header, int payload) {
+  const uint64_t bits = header << 2 | uint64_t(payload & 3);
+  std::array<int, 14> sector{};
+  for (int j = 0; j < 14; j++) sector[j] = lrx::GRAY_TO_SECTOR[(bits >> (39 - 3 * j)) & 7];
+  return sector;
+}
+
+void test_header_columns() {
+  std::printf("header syndrome columns against the CRC definition\n");
+  std::array<uint16_t, lrx::HEADER_BITS> affine{}, direct{};
+  for (int b = 0; b < lrx::HEADER_BITS; b++) {
+    const uint64_t single = uint64_t(1) << (39 - b);
+    affine[b] = lrx::header_syndrome(single) ^ lrx::header_syndrome(0);
+    // zero preset, bit by bit, then the received CRC bits
+    uint16_t crc = 0;
+    for (int k = 0; k < 24; k++) {
+      const int bit = k == b;
+      const bool feedback = ((crc >> 15) & 1) ^ bit;
+      crc = uint16_t(crc << 1);
+      if (feedback) crc ^= 0x1021;
+    }
+    direct[b] = uint16_t(crc ^ (b >= 24 ? 1 << (39 - b) : 0));
+  }
+  int mismatches = 0;
+  for (int b = 0; b < lrx::HEADER_BITS; b++) mismatches += affine[b] != direct[b] || direct[b] != lrx::HEADER_COLUMN[b];
+  check(mismatches == 0, "HEADER_COLUMN equals the single-bit syndromes with a zero preset");
+  check(direct[23] == 0x1021 && direct[24] == 0x8000 && direct[39] == 0x0001, "columns of bits 23, 24 and 39");
+
+  // minimum distance 4: no column is zero or the sum of one or two others
+  int short_words = 0;
+  for (int a = 0; a < 40; a++) {
+    short_words += direct[a] == 0;
+    for (int b = a + 1; b < 40; b++) {
+      short_words += direct[a] == direct[b];
+      for (int c = b + 1; c < 40; c++) short_words += (direct[a] ^ direct[b] ^ direct[c]) == 0;
+    }
+  }
+  check(short_words == 0, "no header difference of one to three bits has a zero syndrome");
+
+  std::mt19937_64 rng(404);
+  bool affine_ok = true;
+  for (int n = 0; n < 2000; n++) {
+    const uint64_t word = rng() & ((uint64_t(1) << 40) - 1);
+    const int b = int(rng() % 40);
+    affine_ok = affine_ok && (lrx::header_syndrome(word ^ (uint64_t(1) << (39 - b))) ^ lrx::header_syndrome(word)) == direct[b];
+  }
+  check(affine_ok, "a flip of bit b moves any syndrome by its column");
+  check(lrx::header_syndrome(header_value(1, 2, 0x35)) == 0, "the worked example header has syndrome 0");
+}
+
+// Random headers near a valid one, decided against a random f_frame, against the sector-domain restatement
+void test_header_decision_random() {
+  std::printf("header decision against its restatement on random headers\n");
+  std::mt19937_64 rng(77);
+  int mismatches = 0;
+  std::array<int, 4> by_passing{};
+  int singles = 0, pairs = 0, ineligible = 0, bad_length = 0;
+  for (int n = 0; n < 40000; n++) {
+    const int length = n % 5 == 0 ? int(rng() % 4096) : 1 + int(rng() % 2000);
+    const uint64_t truth = header_value(length, int(rng() % 16), int(rng() % 256));
+    std::array<int, 14> sector = header_sectors(truth, int(rng() % 4));
+    const int f_frame = int(lrx::wrap_signed(int64_t(rng()), 16));
+    const int errors = int(rng() % 4);
+    std::array<int, 14> position{};
+    for (int j = 0; j < 14; j++) position[j] = int(rng() % 8191) - 4095;
+    for (int e = 0; e < errors; e++) {
+      const int j = int(rng() % 14);
+      const int toward = rng() & 1 ? 1 : -1;
+      sector[j] = (sector[j] + toward) & 7;
+      position[j] = -toward * (4096 - 1 - int(rng() % 1500));
+    }
+    if (n % 7 == 0)
+      for (int j = 0; j < 14; j++) sector[j] = int(rng() % 8);
+    std::array<int, 14> phases{};
+    std::array<bool, 14> up{};
+    for (int j = 0; j < 14; j++) {
+      phases[j] = int(std::floor((sector[j] * 8192.0 + position[j] + f_frame) / 64.0 + 0.5)) & 1023;
+      // the phase is rounded to 64 units, so read back where it landed
+      const double angle = std::fmod(phases[j] * 64.0 - f_frame + 4 * 65536.0, 65536.0);
+      const double place = angle / 8192.0 + 0.5;
+      sector[j] = int(std::floor(place)) & 7;
+      up[j] = place - std::floor(place) >= 0.5;
+    }
+    const ReferenceHeader want = reference_header(sector, up);
+    const lrx::HeaderDecision got = lrx::decide_header(phases, f_frame);
+    const bool same = got.good == want.lock && got.crc_pass == want.crc_pass && got.payload == want.payload &&
+                      got.passing == want.passing && got.eligible == want.eligible &&
+                      (!want.crc_pass || got.header == want.header) && got.decided == read_sectors(sector) >> 2;
+    if (!same && mismatches++ < 5)
+      std::printf("  trial %d: model passing %d good %d, restatement passing %d lock %d\n", n, got.passing, got.good,
+                  want.passing, want.lock);
+    by_passing[std::min(want.passing, 3)]++;
+    if (want.crc_pass && got.flips == 1) singles++;
+    if (want.crc_pass && got.flips == 2) pairs++;
+    ineligible += want.eligible != 0x3FFF;
+    bad_length += want.crc_pass && !want.lock;
+  }
+  check(mismatches == 0, "the model's header decision equals the restatement (" + std::to_string(mismatches) + " differ)");
+  std::printf("  passing patterns 0: %d, 1: %d, 2: %d, more: %d; singles %d, pairs %d, symbol 13 ineligible %d, "
+              "refused length %d\n",
+              by_passing[0], by_passing[1], by_passing[2], by_passing[3], singles, pairs, ineligible, bad_length);
+  check(by_passing[0] > 0 && by_passing[1] > 0 && singles > 0 && pairs > 0 && ineligible > 0 && bad_length > 0,
+        "random headers reach every outcome");
+}
+
+// A header symbol as the frame sync decides it: its sector and its place from the sector's centre, -4096 to 4095
+struct HeaderSymbol {
+  int sector = 0;
+  int place = 0;
 };
 
-// A frame through the frame sync with its 14 header symbols (oldest first) replaced, every other symbol strong
-RetryOutcome run_header(const std::vector<int>& dphases, const std::array<HeaderSymbol, 14>& header) {
+struct FrameRun {
+  bool lock = false;
+  bool crc_failure = false;
+  int length = 0, frame_type = 0, sequence = 0, frequency = 0;
+  std::vector<int> bits;
+};
+
+// Ramp, sync word, the 14 header symbols as given and `tail` payload symbols, every other symbol at its sector's
+// centre, all rotated by `offset` a symbol and decided by the detector against `offset`
+FrameRun run_header(const std::array<HeaderSymbol, 14>& header, const std::vector<int>& tail, int offset = 2048) {
+  std::vector<std::pair<int, int>> symbols = {{0, 0}, {0, 0}, {0, 0}};
+  for (int i = 0; i < lrx::SYNC_LEN; i++) symbols.push_back({lrx::SYNC_WORD[i], 0});
+  for (const auto& h : header) symbols.push_back({h.sector, h.place});
+  for (int sector : tail) symbols.push_back({sector, 0});
+  for (int k = 0; k < 60; k++) symbols.push_back({(k * 5 + 3) & 7, 0});
+
   lrx::FrameSync sync;
   sync.sync_threshold = 320;
   std::vector<lrx::FrameToken> tokens;
@@ -878,15 +1030,12 @@ RetryOutcome run_header(const std::vector<int>& dphases, const std::array<Header
   lrx::Decision first;
   first.burst_start = true;
   sync.push(first, tokens, events);
-  RetryOutcome out;
-  const int header_start = 3 + lrx::SYNC_LEN;
-  for (size_t k = 0; k < dphases.size(); k++) {
-    const int h = int(k) - header_start;
-    HeaderSymbol symbol{dphases[k], dphases[k] * 8192 + 300};
-    if (h >= 0 && h < 14) symbol = header[h];
+  FrameRun out;
+  for (const auto& symbol : symbols) {
     lrx::Decision d;
-    d.bits = lrx::SECTOR_TO_GRAY[symbol.sector & 7];
-    d.diff_phase = int(lrx::wrap_signed(symbol.angle, 16));
+    d.diff_phase = int(lrx::wrap_signed(symbol.first * 8192 + symbol.second + offset, 16));
+    d.frequency = offset;
+    d.bits = lrx::SECTOR_TO_GRAY[((d.diff_phase - d.frequency + 4096) & 0xFFFF) >> 13];
     events = lrx::FrameSyncEvents{};
     sync.push(d, tokens, events);
     out.lock |= events.lock;
@@ -897,158 +1046,182 @@ RetryOutcome run_header(const std::vector<int>& dphases, const std::array<Header
       out.length = t.header.length;
       out.frame_type = t.header.frame_type;
       out.sequence = t.header.frame_sequence;
+      out.frequency = t.header.frequency;
     }
-    if (t.kind != lrx::FrameKind::Bits) continue;
-    if (out.first_bits < 0) out.first_bits = int(t.bits);
-    out.bits += t.bit_count;
+    if (t.kind == lrx::FrameKind::Bits)
+      for (int b = t.bit_count - 1; b >= 0; b--) out.bits.push_back((t.bits >> b) & 1);
   }
   return out;
 }
 
-// Header bits as read: symbol s (0 the oldest) holds bits 39 - 3 s down to 37 - 3 s, the newest only its b0
-uint64_t header_value(int length, int frame_type, int sequence) {
-  const uint32_t fields = uint32_t(length) << 12 | uint32_t(frame_type) << 8 | uint32_t(sequence);
-  const uint8_t bytes[3] = {uint8_t(fields >> 16), uint8_t(fields >> 8), uint8_t(fields)};
-  return uint64_t(fields) << 16 | lrx::crc16(bytes, 3);
+// Clean header symbols, each a little off its centre
+std::array<HeaderSymbol, 14> clean_header(uint64_t header, int payload) {
+  const std::array<int, 14> sector = header_sectors(header, payload);
+  std::array<HeaderSymbol, 14> out{};
+  for (int j = 0; j < 14; j++) out[j] = {sector[j], 64 * ((j * 7) % 11 - 5)};
+  return out;
 }
 
-bool header_passes(uint64_t bits) {
-  const int length = int(bits >> 28) & 0xFFF;
-  const uint8_t bytes[3] = {uint8_t(bits >> 32), uint8_t(bits >> 24), uint8_t(bits >> 16)};
-  return lrx::crc16(bytes, 3) == (bits & 0xFFFF) && length >= 1 && length <= lrx::MAX_FRAME_BYTES;
-}
+// Decided one sector towards `toward` of the true one, `margin` past the edge, so its second choice is the truth
+HeaderSymbol wrong(int truth, int toward, int margin) { return {(truth + toward) & 7, -toward * (4096 - margin)}; }
 
-void test_header_retry_subsets() {
-  std::printf("frame sync header retry on every subset of the four weakest\n");
-  const std::vector<int> dphases = frame_dphases(1, 2, 0x35, {0xA5});
-  const int header_start = 3 + lrx::SYNC_LEN;
-  std::array<int, 14> truth{};
-  std::array<HeaderSymbol, 14> clean{};
-  for (int h = 0; h < 14; h++) {
-    truth[h] = dphases[header_start + h];
-    clean[h] = strong(truth[h], h);
+// Right, `margin` inside the edge towards `toward`, so its second choice is that neighbour
+HeaderSymbol near(int truth, int toward, int margin) { return {truth & 7, toward * (4096 - margin)}; }
+
+ReferenceHeader reference_of(const std::array<HeaderSymbol, 14>& header) {
+  std::array<int, 14> sector{};
+  std::array<bool, 14> up{};
+  for (int j = 0; j < 14; j++) {
+    sector[j] = header[j].sector & 7;
+    up[j] = header[j].place >= 0;
   }
-  auto locked_right = [&](const RetryOutcome& r) {
-    return r.lock && !r.crc_failure && r.length == 1 && r.frame_type == 2 && r.sequence == 0x35 && r.bits == 56;
+  return reference_header(sector, up);
+}
+
+// Bit of symbol j's Gray value that its move towards `toward` changes, 0 for b0 to 2 for b2
+int moved_bit(int sector, int toward) {
+  const int changed = lrx::SECTOR_TO_GRAY[sector & 7] ^ lrx::SECTOR_TO_GRAY[(sector + toward) & 7];
+  return changed == 4 ? 0 : changed == 2 ? 1 : 2;
+}
+
+void test_header_decision_frames() {
+  std::printf("frame sync header decision on directed headers\n");
+  const uint64_t truth = header_value(1, 2, 0x35);
+  const std::vector<int> tail = {4, 4, 1, 1, 6, 5, 4, 4, 0, 1, 1, 7, 5, 0, 1, 1, 6, 5};
+  const int payload = 0;  // first two payload bits of the worked example
+  const std::array<int, 14> sector = header_sectors(truth, payload);
+  auto locked_right = [&](const FrameRun& r) {
+    return r.lock && !r.crc_failure && r.length == 1 && r.frame_type == 2 && r.sequence == 0x35 && r.bits.size() == 56 &&
+           r.frequency == 2048;
   };
-  check(locked_right(run_header(dphases, clean)), "the clean header locks");
+  check(locked_right(run_header(clean_header(truth, payload), tail)), "the clean header locks at f_frame 2048");
 
-  // three and four weak errors among the four weakest, both edges
-  const int weak[4] = {1, 4, 9, 13};
-  const int distance[4] = {40, 60, 80, 100};
-  for (int toward : {1, -1}) {
-    for (int right = -1; right < 4; right++) {
-      std::array<HeaderSymbol, 14> header = clean;
-      int newest_payload = lrx::SECTOR_TO_GRAY[truth[13]] & 3;
-      for (int j = 0; j < 4; j++) {
-        const int h = weak[j];
-        if (j == right) {
-          header[h] = near_edge(truth[h], toward, distance[j]);
-          continue;
-        }
-        const int decided = (truth[h] - toward) & 7;
-        header[h] = near_edge(decided, toward, distance[j]);
-        // a newest symbol wrong in its payload bits only leaves two passing variants with one header, and the
-        // lower one keeps the decided payload bits
-        const int changed = lrx::SECTOR_TO_GRAY[decided] ^ lrx::SECTOR_TO_GRAY[truth[h]];
-        if (h == 13 && !(changed & 4)) newest_payload = lrx::SECTOR_TO_GRAY[decided] & 3;
+  // one error at every symbol, both edges
+  int singles = 0, ineligible_13 = 0;
+  for (int j = 0; j < 14; j++) {
+    for (int toward : {1, -1}) {
+      std::array<HeaderSymbol, 14> header = clean_header(truth, payload);
+      header[j] = wrong(sector[j], toward, 100);
+      const ReferenceHeader want = reference_of(header);
+      const FrameRun r = run_header(header, tail);
+      const std::string where = " (symbol " + std::to_string(j) + ", towards " + std::to_string(toward) + ")";
+      const bool payload_only = j == 13 && moved_bit(sector[13], toward) != 0;
+      if (payload_only) {
+        // the header reads right, and the lock keeps the wrong payload bits of symbol 13
+        ineligible_13++;
+        check(r.lock && r.length == 1 && want.lock && want.passing == 1 && !((want.eligible >> 13) & 1),
+              "a payload-bit error of symbol 13 leaves the header valid" + where);
+        const int decided = lrx::SECTOR_TO_GRAY[header[13].sector];
+        check(r.bits.size() >= 2 && r.bits[0] == ((decided >> 1) & 1) && r.bits[1] == (decided & 1),
+              "the lock keeps symbol 13's decided payload bits" + where);
+      } else {
+        singles++;
+        check(want.lock && want.header == truth, "the restatement repairs a single error" + where);
+        check(locked_right(r), "a single second-choice error is repaired" + where);
       }
-      const RetryOutcome r = run_header(dphases, header);
-      const std::string where = " (" + std::string(right < 0 ? "four" : "three") + " wrong, edge " +
-                                std::to_string(toward) + ", right " + std::to_string(right) + ")";
-      check(locked_right(r), "weak errors among the four weakest are repaired" + where);
-      check(r.first_bits == newest_payload, "payload bits of the newest symbol from the lowest passing variant" + where);
     }
   }
+  check(singles == 27 && ineligible_13 == 1, "27 repairable single errors and one payload-bit error of symbol 13");
 
-  // a wrong fifth weakest symbol is left as decided
-  {
-    std::array<HeaderSymbol, 14> header = clean;
-    for (int j = 0; j < 4; j++) header[weak[j]] = near_edge(truth[weak[j]], 1, distance[j]);
-    header[6] = near_edge((truth[6] - 1) & 7, 1, 120);
-    const RetryOutcome r = run_header(dphases, header);
-    check(!r.lock && r.crc_failure, "a wrong fifth weakest symbol fails the header");
-  }
-
-  // five-way tie at positions 0, 2, 5, 8 and 11: the newer four are picked
-  {
-    std::array<int, 14> by_position{};
-    for (int position = 0; position < 14; position++) by_position[position] = 200 + position;
-    for (int position : {0, 2, 5, 8, 11}) by_position[position] = 6;
-    const std::array<int, 4> picks = lrx::retry_picks(by_position);
-    check(picks == std::array<int, 4>{0, 2, 5, 8}, "five-way tie picks positions 0, 2, 5 and 8");
-    const int tie_positions[5] = {0, 2, 5, 8, 11};
-    const int tie_distance[5] = {111, 108, 104, 100, 96};  // all reliability 6, the oldest nearest its edge
-    const std::vector<std::vector<int>> wrong_sets = {{8}, {11}, {0, 2, 5, 8}, {2, 5, 8, 11}};
-    for (const auto& wrong : wrong_sets) {
-      std::array<HeaderSymbol, 14> header = clean;
-      std::string where = " (wrong at";
-      for (int t = 0; t < 5; t++) {
-        const int h = 13 - tie_positions[t];
-        const bool is_wrong = std::find(wrong.begin(), wrong.end(), tie_positions[t]) != wrong.end();
-        header[h] = near_edge(is_wrong ? (truth[h] - 1) & 7 : truth[h], 1, tie_distance[t]);
-        if (is_wrong) where += " " + std::to_string(tie_positions[t]);
-      }
-      where += ")";
-      const bool picked = std::find(wrong.begin(), wrong.end(), 11) == wrong.end();
-      const RetryOutcome r = run_header(dphases, header);
-      if (picked)
-        check(locked_right(r), "five-way tie: errors at the picked positions are repaired" + where);
-      else
-        check(!r.lock && r.crc_failure, "five-way tie: an error at position 11 is not retried" + where);
+  // every pair of errors, sides alternating
+  int pairs = 0, pairs_refused = 0, pairs_agree = 0;
+  for (int i = 0; i < 13; i++) {
+    for (int j = i + 1; j < 13; j++) {
+      std::array<HeaderSymbol, 14> header = clean_header(truth, payload);
+      header[i] = wrong(sector[i], (i + j) & 1 ? 1 : -1, 200);
+      header[j] = wrong(sector[j], (i + j) & 1 ? -1 : 1, 300);
+      const ReferenceHeader want = reference_of(header);
+      const FrameRun r = run_header(header, tail);
+      pairs++;
+      pairs_refused += !want.lock;
+      pairs_agree += want.lock ? locked_right(r) && want.header == truth : !r.lock && r.crc_failure;
     }
   }
+  check(pairs_agree == pairs, "pairs of errors follow the restatement (" + std::to_string(pairs - pairs_agree) + " differ)");
+  std::printf("  %d pairs of errors, %d refused as ambiguous\n", pairs, pairs_refused);
+  check(pairs_refused < pairs / 10, "nearly every pair of errors is repaired");
 
-  // two passing retries with different header bits: H2 = H1 + x^i g(x), four single-bit moves to a
-  // neighbouring sector in four symbols, the decided header two moves from each
+  // three errors are out of reach unless some other pattern happens to pass
+  int triples = 0, triples_agree = 0, triples_locked = 0;
+  for (int i = 0; i < 11; i += 2) {
+    std::array<HeaderSymbol, 14> header = clean_header(truth, payload);
+    for (int j : {i, i + 1, 12}) header[j] = wrong(sector[j], 1, 150);
+    const ReferenceHeader want = reference_of(header);
+    const FrameRun r = run_header(header, tail);
+    triples++;
+    triples_locked += r.lock;
+    triples_agree += want.lock ? r.lock && uint64_t(r.length) == (want.header >> 28) : !r.lock && r.crc_failure;
+  }
+  check(triples_agree == triples, "three errors follow the restatement");
+  check(triples_locked < triples, "three errors are refused");
+
+  // one error with symbol 13 ineligible: patterns with it would add a second pass, and it is left out
+  {
+    int toward13 = moved_bit(sector[13], 1) != 0 ? 1 : -1;
+    std::array<HeaderSymbol, 14> header = clean_header(truth, payload);
+    header[13] = near(sector[13], toward13, 200);
+    header[5] = wrong(sector[5], 1, 100);
+    const ReferenceHeader want = reference_of(header);
+    const FrameRun r = run_header(header, tail);
+    check(!((want.eligible >> 13) & 1) && want.passing == 1 && want.lock, "restatement: symbol 13 ineligible, one pass");
+    check(locked_right(r), "one error with symbol 13 ineligible is repaired");
+    const int gray = lrx::SECTOR_TO_GRAY[sector[13]];
+    check(r.bits.size() >= 2 && r.bits[0] == ((gray >> 1) & 1) && r.bits[1] == (gray & 1),
+          "symbol 13's payload bits as decided");
+  }
+
+  // two pairs with the same syndrome: H2 = H1 + x^s g(x) moves four bits in four symbols, each to a neighbour
   bool found = false;
   for (int sequence = 0; sequence < 256 && !found; sequence++) {
-    for (int shift = 1; shift <= 11 && !found; shift++) {
-      const uint64_t h1 = header_value(1, 2, sequence);
-      const uint64_t error = uint64_t(0x11021) << shift;
-      const uint64_t h2 = h1 ^ error;
-      std::array<int, 4> symbol{}, moved{};
-      int count = 0;
-      bool usable = true;
-      for (int bit = 0; bit < 40 && usable; bit++) {
-        if (!((error >> bit) & 1)) continue;
-        const int s = 12 - (bit - 1) / 3;
-        if (count > 0 && symbol[count - 1] == s) usable = false;
-        symbol[count] = s;
-        const int gray = int(h1 >> (37 - 3 * s)) & 7;
-        const int other = gray ^ (1 << ((bit - 1) % 3));
-        moved[count] = lrx::GRAY_TO_SECTOR[other];
-        const int step = (moved[count] - lrx::GRAY_TO_SECTOR[gray]) & 7;
-        usable = usable && (step == 1 || step == 7);
-        count++;
+    const uint64_t h1 = header_value(1, 2, sequence);
+    for (int shift = 0; shift <= 23 && !found; shift++) {
+      const uint64_t difference = uint64_t(0x11021) << shift;
+      const std::array<int, 14> frame = header_sectors(h1, payload);
+      std::vector<int> symbols, towards;
+      for (int v = 0; v < 40; v++) {
+        if (!((difference >> v) & 1)) continue;
+        const int j = (39 - v) / 3, m = (39 - v) % 3;
+        const int other = lrx::GRAY_TO_SECTOR[lrx::SECTOR_TO_GRAY[frame[j]] ^ (4 >> m)];
+        const int step = (other - frame[j]) & 7;
+        if (step != 1 && step != 7) break;
+        if (!symbols.empty() && symbols.back() == j) break;
+        symbols.push_back(j);
+        towards.push_back(step == 1 ? 1 : -1);
       }
-      if (!usable || count != 4) continue;
+      if (symbols.size() != 4) continue;
       found = true;
-      check(header_passes(h1) && header_passes(h2) && h1 != h2, "two different valid headers four moves apart");
-      const std::vector<int> frame = frame_dphases(1, 2, sequence, {0xA5});
-      std::array<HeaderSymbol, 14> header{}, control{};
-      for (int h = 0; h < 14; h++) header[h] = strong(frame[header_start + h], h);
+      check(crc_matches(h1) && crc_matches(h1 ^ difference) && length_valid(h1 ^ difference),
+            "two valid headers four neighbouring moves apart");
+      // symbols 0 and 1 decided as in H2, 2 and 3 as in H1 with their second choice towards H2
+      std::array<HeaderSymbol, 14> header = clean_header(h1, payload), control{};
+      for (int k = 0; k < 2; k++) header[symbols[k]] = wrong(frame[symbols[k]], towards[k], 120 + 40 * k);
       control = header;
-      for (int j = 0; j < 4; j++) {
-        const int s = symbol[j];
-        const int right = frame[header_start + s];
-        const int toward = ((moved[j] - right) & 7) == 1 ? 1 : -1;
-        // symbols 0 and 1 decided as in H2 (second choice back to H1), 2 and 3 as in H1 (second choice to H2)
-        if (j < 2) {
-          header[s] = near_edge(moved[j], -toward, 40 + 10 * j);
-          control[s] = header[s];
-        } else {
-          header[s] = near_edge(right, toward, 40 + 10 * j);
-        }
+      for (int k = 2; k < 4; k++) {
+        header[symbols[k]] = near(frame[symbols[k]], towards[k], 120 + 40 * k);
+        control[symbols[k]] = near(frame[symbols[k]], -towards[k], 120 + 40 * k);
       }
-      const RetryOutcome r = run_header(frame, header);
-      check(!r.lock && r.crc_failure, "two passing retries with different header bits are rejected");
-      const RetryOutcome c = run_header(frame, control);
-      check(c.lock && !c.crc_failure && c.length == 1 && c.frame_type == 2 && c.sequence == sequence,
-            "with one of them passing the header locks on it");
+      const ReferenceHeader want = reference_of(header);
+      check(want.passing == 2 && !want.lock, "restatement: two pairs pass, refused");
+      const FrameRun r = run_header(header, tail);
+      check(!r.lock && r.crc_failure, "two pairs matching one syndrome are refused");
+      const FrameRun c = run_header(control, tail);
+      check(reference_of(control).passing == 1 && c.lock && !c.crc_failure && c.sequence == sequence,
+            "with the second choices of the other pair turned away the header locks");
     }
   }
   check(found, "a header pair four neighbouring moves apart exists");
+
+  // the length is checked after the flip
+  for (int length : {0, 2001, 4095, 2000}) {
+    const uint64_t h = header_value(length, 9, 0x5A);
+    std::array<HeaderSymbol, 14> header = clean_header(h, payload);
+    header[2] = wrong(header_sectors(h, payload)[2], -1, 90);
+    const FrameRun r = run_header(header, tail);
+    const bool valid = length >= 1 && length <= 2000;
+    check(reference_of(header).crc_pass && reference_of(header).lock == valid, "restatement of length " + std::to_string(length));
+    check(valid ? r.lock && r.length == length : !r.lock && r.crc_failure,
+          "length " + std::to_string(length) + " after a repaired symbol is " + (valid ? "taken" : "refused"));
+  }
 }
 
 // A burst start drops queued candidates silently, and one release ends two overlapping searches
@@ -1191,13 +1364,14 @@ int main(int argc, char** argv) {
   test_cordic();
   test_detector_rules();
   test_worked_example();
-  test_header_retry();
   test_beat_layout();
   test_register_defaults(registers);
   test_burst_warm_up();
   test_burst_calm_spell();
   test_branch_moves();
-  test_header_retry_subsets();
+  test_header_columns();
+  test_header_decision_random();
+  test_header_decision_frames();
   test_burst_start_rules();
   test_record_sequence();
   std::printf("%d checks, %d failed\n", checks, failures);
