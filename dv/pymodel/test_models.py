@@ -205,6 +205,14 @@ def run_backend(model, name, streams, extra=(), commands=None):
                      ["mf", "detector", "bursts", "symbols", "decisions", "frame-tokens", "records", "counters"])
 
 
+def frame_frequency(diff_phases, estimate):
+    """f_frame of a candidate from the 16 differential angles of its sync word and its detector estimate."""
+    residual = (np.asarray(diff_phases, dtype=np.int64) + 32 - 8192 * np.asarray(fg.SYNC_WORD)) % 65536
+    f_sync = 4 * int(np.sum(residual // 64 - 1024 * (residual >= 32768)))
+    e = (f_sync - int(estimate) + 4096) % 8192 - 4096
+    return int(wrap16(f_sync - (e >> 1)))
+
+
 def test_backend_units(model):
     print("back-end units against the float model at 0, +-500 and +-600 Hz")
     rng = np.random.default_rng(SEED + 1)
@@ -336,14 +344,14 @@ def test_backend_units(model):
         _, _, header, payload = mine[0]
         frame = info["frame"]
         check(payload == frame.payload, f"{label}: payload as encoded")
-        # the record carries the estimate used by the last sync symbol, corrected by whole sectors
+        # the record carries f_frame of the last sync symbol, from the sync residuals and the detector's estimate
         sent_frequency = info["offset"] / fg.SYMBOL_RATE * 65536
         last_sync = np.flatnonzero(index == fg.RAMP_SYMBOLS + len(fg.SYNC_WORD) - 1)
         if check(last_sync.size == 1, f"{label}: the last sync symbol is in the stream"):
             j = int(last_sync[0])
-            gap = abs(((header["frequency"] - float_frequency[j]) + 4096) % 8192 - 4096)
-            check(gap <= bound[j - 1], f"{label}: record frequency {header['frequency']} within the rotor "
-                  f"quantization of the float lock estimate ({gap} > {bound[j - 1]:.0f})")
+            want = frame_frequency(dec[j - 15:j + 1, 4], dec[j, 5])
+            check(header["frequency"] == want, f"{label}: record frequency {header['frequency']} is f_frame {want} "
+                  "of the last sync symbol")
         check(abs(header["frequency"] - sent_frequency) <= LOCK_FREQUENCY_TOLERANCE,
               f"{label}: record frequency {header['frequency']} near the sent {sent_frequency:.0f}")
         # the detector's own branch may be a sector off, which the frame sync corrects
@@ -991,13 +999,9 @@ def test_ser_agreement(model):
                 missing += 1
                 continue
             j = last_sync[0]
-            peak = np.sum(np.exp(2j * np.pi * dec[j - 15:j + 1, 4] / 65536) * np.conj(fm.SYNC_PHASORS))
-            shift = fm.sector_shift(peak, 2 * np.pi * dec[j, 5] / 65536)
-            # the frame sync's correction: the candidate's shift up to the lock decision, then each
-            # symbol's own against the corrected lock frequency
-            lock_frequency = (dec[j, 5] + 8192 * shift) % 65536
-            shifts = np.full(index.size, shift, dtype=np.int64)
-            shifts[j + 15:] = ((lock_frequency - dec[j + 15:, 5] + 4096) % 65536) >> 13
+            # every symbol's whole-sector shift against the frame frequency, as the payload gets it
+            f_frame = frame_frequency(dec[j - 15:j + 1, 4], dec[j, 5])
+            shifts = ((f_frame - dec[:, 5] + 4096) % 65536) >> 13
             sent = (frame.phases[1:] - frame.phases[:-1]) % 8
             keep = (np.arange(index.size) >= 1) & (index >= fg.RAMP_SYMBOLS) & (index < frame.phases.size)
             decided = (np.argsort(fm.SECTOR_TO_GRAY)[dec[keep, 3]] - shifts[keep]) % 8
