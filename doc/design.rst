@@ -69,8 +69,8 @@ Symbols                     10.5 ksymbol/s       1 cycle (handshaked)
 Shared CORDIC
 =============
 
-The timing unit, the detector and the frame sync take angles with the same
-pipelined vectoring CORDIC, ``lrx_cordic``. Its arithmetic is exact and is
+The timing unit and the detector take angles with the same pipelined
+vectoring CORDIC, ``lrx_cordic``. Its arithmetic is exact and is
 given here once, so that every unit's estimates can be modelled bit for bit.
 Each unit section states the input width ``IN_W`` it uses. The angle width
 ``ANGLE_W`` is 16 everywhere, so 16 micro-rotations are done.
@@ -135,10 +135,10 @@ Stage                                                      Budget      Bound
 =========================================================  ==========  ========
 Timing unit, last symbol interpolated                      20          25
 Detector                                                   30          48
-Frame sync, last payload bits out                          20          12
+Frame sync, last payload bits out                          20          9
 Payload unit and decoder, one searched job ahead           200         186
 DMA, final burst and header with their responses           370         389
-Total                                                      640         660
+Total                                                      640         657
 =========================================================  ==========  ========
 
 The total stays inside the 720 cycles (2 us) of the one-channel target. When

@@ -295,26 +295,32 @@ Per-channel state
 =====================  ==============  ==========================================  ===========
 State                  Bits            Contents                                    Reset value
 =====================  ==============  ==========================================  ===========
-phase history          15 x 6          Quantized phases of the last 15 decisions   none
+phase history          15 x 10         ``p`` of the last 15 decisions              none
 fill                   5               Decisions since the burst start, up to 16   0
-reliability history    13 x 9          Reliability and ``up`` of 13 decisions      none
-symbol history         13 x 3          Gray bits of the last 13 decisions          none
+symbol counter         4               Decisions since the burst start, mod 16     0
 mode                   2               Idle, searching or open                     idle
 search counter         8               Symbols of the current search               0
 release pending        1               The search began with a burst start         0
-symbol counter         4               Decisions since the burst start, mod 16     0
-queue                  4 x 63          Candidates waiting for their check          none
+queue                  4 x 60          Candidates waiting for their check          none
 queue head, count      2, 3            Queue pointers                              0
-frame frequency        16              ``f_lock`` of the open frame                none
+frame reference        16              ``f_frame + 4096`` of the open frame        none
 remaining bits         15              Payload bits still to send                  none
 abort pending          1               Disabled with a frame open, abort not sent  0
 =====================  ==============  ==========================================  ===========
 
-All are register arrays of 16 entries. The histories are not reset, because
-a candidate is only possible 16 decisions after a burst start and is checked
-14 decisions later, by which time every entry it reads has been written.
-Disabling a channel clears its fill count and resets the control state
-(mode, counters, queue pointers), as described under Aborts.
+All are register arrays of 16 entries. The phase history, the fill count and
+the symbol counter belong to the input stage, where every decision reads and
+writes them, and the rest belongs to the control stage. A queue entry holds the
+check count (4 bits), ``f_frame`` (16), ``period`` (8), ``timing`` (16) and
+``power`` (16). The frame reference is kept half a sector up, so that
+``k_sym`` is the top three bits of the reference minus ``g``.
+
+The phase history and the queue entries are not reset. A header is checked
+only when its candidate is due, and by then the fill count is 16, so the 13
+history entries of the header were written after the burst start. Queue
+entries are read only where the count covers them. Disabling a channel clears
+its fill count and symbol counter and resets the control state (mode,
+counters, queue pointers), as described under Aborts.
 
 Station-time ring
 =================
@@ -336,43 +342,57 @@ checks the distance at every read.
 Timing
 ======
 
-The latency from a decision taken at the input to its token at ``o_valid`` is
-12 cycles when the output is not stalled: input register, phase history, term
-table, two adder stages, squares, threshold, three delay stages, the header
-check stage and the control stage, whose tokens are written to the output
-queue. This holds for every decision, the one that completes a frame's last
-payload symbol included. The unit takes one decision per cycle.
+The unit takes one decision per cycle. The latency from a decision taken at
+the input to its token at ``o_valid`` is 9 cycles when the output is not
+stalled. The decision passes the input register, the term stage, the unit
+vectors, two adder stages, the squares, the threshold and the control stage,
+whose tokens are written to the output queue. This holds for every decision,
+the one that completes a frame's last payload symbol included.
 
-The header of the candidate at the head of the channel's queue is checked in
-the stage before the control stage, on every decision, and the control stage
-uses the result only if the candidate is due. The check stage sees the
-history and the queue head as the decision in the control stage will leave
-them: when that decision is of the same channel, its bits are shifted into
-the history, and if its own candidate is due, the next queue entry is taken.
-This keeps the 16 header checks out of the control stage, which updates the
-channel state and computes the payload bit count of a lock from the length
-that the check stage has registered.
+The residuals run through their own adder tree beside the unit vectors, and
+the frame frequency is formed in the stage of the squares. It reaches the
+control stage with the candidate and is written into the candidate's queue
+entry when it is queued.
 
-The angle of the correlation is needed only at the candidate's header check,
-which comes at least 13 cycles after the candidate has left the control stage
-(14 more decisions of the channel, one per cycle at most, checked one stage
-early). The CORDIC therefore starts from the correlation sum and runs beside
-the rest of the pipeline. A candidate is queued without ``k`` and the
-corrected frequency, and both are written into its entry 12 cycles later,
-when the CORDIC result arrives. The three delay stages set exactly this
-distance, so the write lands in the cycle before the earliest possible check.
-The CORDIC holds with the pipeline, so the distance is the same in cycles in
-which the pipeline moves. A push writes the other fields of the entry, and
-the angle writes come in the order of the pushes, so the last write to an
-entry before its check is always the candidate's own.
+The header decision runs beside the correlator, in six stages that hold with
+the pipeline, and its result reaches the control stage together with its
+decision. It starts in the input stage, where the decision looks up the queue
+entry whose check count equals its own symbol count and takes that entry's
+``f_frame``, while the correlator hands over the 13 newest phases of the
+history and the decision's own.
 
-Tokens leave through a 4-entry output queue. A decision pushes up to two
-tokens, so the pipeline (CORDIC included) holds while three or more entries
-are occupied. It also holds for one cycle for every ``FRAME_ABORT`` of a
-disabled channel, which takes the push slots of that cycle. ``o_ready`` is
-low exactly when the pipeline holds. It is derived from registers only and
-has no combinational path from ``i_ready``. Header checks never hold the
-pipeline.
+========  ==============================================================
+Stage     Header decision
+========  ==============================================================
+1         phases and ``f_frame - 4096``
+2         sectors, Gray bits and the bit of each second choice
+3         syndrome ``S(H)``
+4         the empty pattern, 14 singles and 91 pairs compared
+5         passing patterns counted in groups of 7, symbols to flip
+6         checked header, length compared as it leaves the stage
+========  ==============================================================
+
+The lookup needs no forwarding. The decision that checks a candidate comes 14
+decisions of the channel after the one that queued it, and at most 7 decisions
+can be ahead of it in the pipeline without having left the control stage. The
+entry has therefore been written at least 6 cycles before the lookup. The
+other live entries of the channel were queued within the last 14 decisions and
+are due on other counts modulo 16, so at most one entry matches. Decisions
+that are still ahead of the checking one can pop other entries, clear the
+queue with a burst start or lock the channel. The control stage uses the
+result only if the decision is due there, with ``count`` nonzero and the head
+entry due on the decision's count, and then the entry found in the lookup is
+the head (an assertion checks this). For example, with candidates queued on
+counts 2, 3 and 4, the decision with count 1 (3 + 14, modulo 16) finds the
+second entry while the decision with count 0 is still on its way to the
+control stage, where it will pop the first.
+
+Header checks never hold the pipeline. Tokens leave through a 4-entry output
+queue. A decision pushes up to two tokens, so the pipeline holds while three
+or more entries are occupied. It also holds for one cycle for every
+``FRAME_ABORT`` of a disabled channel, which takes the push slots of that
+cycle. ``o_ready`` is low exactly when the pipeline holds. It is derived from
+registers only and has no combinational path from ``i_ready``.
 
 Assertions
 ==========
@@ -385,9 +405,13 @@ Assertions
 * A ring write never waits while a second period arrives.
 * A time stamp read is within 200 periods of the newest period written.
 * ``FRAME_BITS`` tokens carry 1 to 3 bits.
-* The four symbols picked for the retry are different header symbols.
-* The CORDIC result belongs to the decision that left the control stage 12
-  cycles before it.
-* The angle of a candidate has been written before its check.
-* A header that is used was checked on the history and queue head that the
-  control stage sees.
+* The fill count never exceeds 16, and the correlation sums stay within
+  2,048 in magnitude.
+* At most one live queue entry matches the symbol count of a decision in the
+  lookup.
+* A header that is used was decided against the entry at the head of the
+  queue in the control stage, on phases written after the burst start.
+* Every second choice flips exactly one bit.
+* When the syndrome is zero no single or pair passes, and a single and a pair
+  never pass together.
+* A header corrected by a pattern flips exactly one or two symbols.
