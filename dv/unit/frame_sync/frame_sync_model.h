@@ -60,8 +60,8 @@ inline int round_half_away(double value) {
   return value >= 0 ? int(std::floor(value + 0.5)) : -int(std::floor(-value + 0.5));
 }
 
-inline uint16_t crc16_bits(const int *bits, int count) {
-  uint16_t crc = 0xFFFF;
+inline uint16_t crc16_bits(const int *bits, int count, uint16_t preset = 0xFFFF) {
+  uint16_t crc = preset;
   for (int index = 0; index < count; index++) {
     const bool feedback = ((crc >> 15) & 1) ^ bits[index];
     crc = uint16_t(crc << 1);
@@ -73,14 +73,18 @@ inline uint16_t crc16_bits(const int *bits, int count) {
 class FrameSyncModel {
  public:
   static constexpr int kChannels = 16;
-  // The weakest header symbols tried at their second choice, in every subset
-  static constexpr int kRetrySymbols = 4;
-  static constexpr int kVariants = 1 << kRetrySymbols;
+  static constexpr int kHeaderSymbols = 14;
 
   FrameSyncModel() {
     for (int t = 0; t < 64; t++) {
       cos_[t] = round_half_away(128.0 * std::cos(2.0 * M_PI * t / 64.0));
       sin_[t] = round_half_away(128.0 * std::sin(2.0 * M_PI * t / 64.0));
+    }
+    // Syndrome change of each header bit, from the CRC with a zero preset
+    for (int b = 0; b < 40; b++) {
+      int word[40] = {};
+      word[b] = 1;
+      columns_[b] = uint16_t(crc16_bits(word, 24, 0) ^ received_crc(word));
     }
     reset();
   }
@@ -93,6 +97,22 @@ class FrameSyncModel {
   std::vector<int> events;
   bool last_candidate = false;
   int last_magnitude = 0;
+  int last_f_frame = 0;
+
+  // The header check of the last call, if one was due
+  struct HeaderCheck {
+    int bits[42] = {};
+    int flip[kHeaderSymbols] = {};
+    bool eligible[kHeaderSymbols] = {};
+    uint16_t syndrome = 0;
+    int passing = 0;
+    int flipped[2] = {-1, -1};
+    bool crc_pass = false;
+    int length = 0;
+    bool pass = false;
+  };
+  bool last_checked = false;
+  HeaderCheck last_check;
 
   // Station-time ring: written as the design writes it
   uint64_t ring[256] = {};
@@ -115,6 +135,7 @@ class FrameSyncModel {
   bool frame_open(int channel) const { return channels_[channel].mode == kModeOpen; }
   int queued(int channel) const { return int(channels_[channel].queue.size()); }
   int fill(int channel) const { return channels_[channel].fill; }
+  uint16_t column(int bit) const { return columns_[bit]; }
 
   // Channel disable: state to reset values, an open frame is aborted
   void disable(int channel) {
@@ -130,37 +151,95 @@ class FrameSyncModel {
     clear_channel(channel);
   }
 
+  // Locks through one or two second choices, and refusals by kind
   int retries_taken = 0;
-  // Headers rejected because two passing retries read different bits
-  int retries_ambiguous = 0;
+  int pairs_taken = 0;
+  int refused_ambiguous = 0;
+  int refused_length = 0;
+  int ineligible_checks = 0;
   bool debug = false;
+
+  // Header decision of 14 phases, oldest first, against f_frame
+  HeaderCheck check_header(const int *phases, int f_frame) const {
+    HeaderCheck h;
+    for (int j = 0; j < kHeaderSymbols; j++) {
+      const int c = (64 * phases[j] - f_frame) & 0xFFFF;
+      const int sector = ((c + 4096) & 0xFFFF) >> 13;
+      const bool up = ((c + 4096) & 0x1FFF) >= 4096;
+      const int gray = kSectorToGray[sector];
+      const int changed = gray ^ kSectorToGray[(sector + (up ? 1 : 7)) & 7];
+      for (int b = 0; b < 3; b++) {
+        h.bits[3 * j + b] = (gray >> (2 - b)) & 1;
+        if ((changed >> (2 - b)) & 1) h.flip[j] = 3 * j + b;
+      }
+      h.eligible[j] = h.flip[j] < 40;
+    }
+    h.syndrome = uint16_t(crc16_bits(h.bits, 24) ^ received_crc(h.bits));
+    if (h.syndrome == 0) {
+      h.passing = 1;
+    } else {
+      for (int i = 0; i < kHeaderSymbols; i++) {
+        if (!h.eligible[i]) continue;
+        const uint16_t rest = h.syndrome ^ columns_[h.flip[i]];
+        if (rest == 0) {
+          h.passing++;
+          h.flipped[0] = i;
+          h.flipped[1] = -1;
+        }
+        for (int j = i + 1; j < kHeaderSymbols; j++) {
+          if (!h.eligible[j] || rest != columns_[h.flip[j]]) continue;
+          h.passing++;
+          h.flipped[0] = i;
+          h.flipped[1] = j;
+        }
+      }
+    }
+    h.crc_pass = h.passing == 1;
+    if (!h.crc_pass) {
+      h.flipped[0] = h.flipped[1] = -1;
+      return h;
+    }
+    for (int f : h.flipped)
+      if (f >= 0) h.bits[h.flip[f]] ^= 1;
+    for (int b = 0; b < 12; b++) h.length = (h.length << 1) | h.bits[b];
+    h.pass = h.length >= 1 && h.length <= 2000;
+    return h;
+  }
+
+  static int frame_frequency(int f_sync, int estimate) {
+    const int difference = (f_sync - estimate) & 0xFFFF;
+    const int e = ((difference + 4096) & 0x1FFF) - 4096;
+    return int(wrap_signed(f_sync - (e >> 1), 16));
+  }
 
   void process(const FsDecision &d) {
     tokens.clear();
     events.clear();
+    last_checked = false;
     Channel &s = channels_[d.channel];
 
-    // Correlator
-    const int direction = ((d.diff_phase + 512) >> 10) & 63;
+    // Correlator on the 10-bit phases
+    const int phase = ((d.diff_phase + 32) >> 6) & 1023;
     int window[16];
     for (int i = 0; i < 15; i++) window[i] = s.phases[i];
-    window[15] = direction;
+    window[15] = phase;
     for (int i = 0; i < 14; i++) s.phases[i] = s.phases[i + 1];
-    s.phases[14] = direction;
+    s.phases[14] = phase;
     s.fill = d.burst_start ? 0 : std::min(s.fill + 1, 16);
     int64_t cx = 0;
     int64_t cy = 0;
+    int residuals = 0;
     for (int i = 0; i < 16; i++) {
-      const int t = (window[i] - 8 * kSyncWord[i]) & 63;
+      const int t = ((((window[i] + 8) >> 4) & 63) - 8 * kSyncWord[i]) & 63;
       cx += cos_[t];
       cy += sin_[t];
+      residuals += ((window[i] - 128 * kSyncWord[i] + 512) & 1023) - 512;
     }
     const int64_t magnitude = cx * cx + cy * cy;
     const bool candidate = s.fill == 16 && magnitude >= 16 * int64_t(threshold) * threshold;
     last_candidate = candidate;
     last_magnitude = int(magnitude);
-    const int angle = cordic_angle(cx * 32, cy * 32);
-    const int sectors = ((angle - d.frequency + 4096) & 0xFFFF) >> 13;
+    last_f_frame = frame_frequency(int(wrap_signed(4 * residuals, 16)), d.frequency);
 
     // Control
     const int index_next = d.burst_start ? 0 : (s.index + 1) & 15;
@@ -170,7 +249,6 @@ class FrameSyncModel {
     bool lock = false;
     bool frame_end = false;
     bool expire = false;
-    Entry head;
 
     if (d.burst_start) {
       if (s.mode == kModeOpen) {
@@ -185,87 +263,48 @@ class FrameSyncModel {
       s.queue.clear();
     } else if (s.mode == kModeSearch) {
       if (!s.queue.empty() && s.queue.front().due == index_next) {
-        head = s.queue.front();
+        const Entry head = s.queue.front();
         s.queue.pop_front();
-        // Symbols oldest first, and their reliabilities by window position (0 newest)
-        int raw[14];
-        for (int m = 0; m < 14; m++) raw[m] = m < 13 ? s.history[m] : d.bits;
-        int order[14];
-        for (int p = 0; p < 14; p++) order[p] = p;
-        std::stable_sort(order, order + 14, [&](int a, int b) {
-          return reliability_at(s, d, a) < reliability_at(s, d, b);
-        });
-        int weakest[kRetrySymbols];
-        for (int w = 0; w < kRetrySymbols; w++) weakest[w] = order[w];
-        HeaderView variants[kVariants];
-        for (int v = 0; v < kVariants; v++) {
-          int symbols[14];
-          for (int m = 0; m < 14; m++) symbols[m] = raw[m];
-          for (int w = 0; w < kRetrySymbols; w++) {
-            if (!((v >> w) & 1)) continue;
-            const int position = weakest[w];
-            const int m = 13 - position;
-            const int step = up_at(s, d, position) ? 1 : 7;
-            symbols[m] = kSectorToGray[(kGrayToSector[symbols[m]] + step) & 7];
-          }
-          variants[v] = read_header(symbols, head.sectors);
-        }
-        // Passing retries must all read the same 40 header bits
-        bool retry_pass = false;
-        bool retry_same = true;
-        int first_pass = 0;
-        for (int v = 1; v < kVariants; v++) {
-          if (!variants[v].pass) continue;
-          if (!retry_pass) {
-            retry_pass = true;
-            first_pass = v;
-          } else if (!std::equal(variants[v].bits, variants[v].bits + 40, variants[first_pass].bits)) {
-            retry_same = false;
-          }
-        }
-        const bool pass = variants[0].pass || (retry_pass && retry_same);
-        if (retry_pass && !retry_same) retries_ambiguous++;
-        const int chosen = variants[0].pass ? 0 : first_pass;
-        if (pass && chosen != 0) retries_taken++;
-        if (debug && !pass) {
-          std::printf("model check fail ch %d: pass %d weakest", d.channel, variants[0].pass);
-          for (int w = 0; w < kRetrySymbols; w++)
-            std::printf(" %d(%d)", weakest[w], reliability_at(s, d, weakest[w]));
-          std::printf(" rel");
-          for (int p = 0; p < 14; p++) std::printf(" %d", reliability_at(s, d, p));
-          std::printf("\n");
-        }
-        const HeaderView &view = variants[chosen];
-        const int *header = view.bits;
+        // The header is this decision and the 13 before it
+        const HeaderCheck h = check_header(window + 2, head.f_frame);
+        last_checked = true;
+        last_check = h;
+        if (!h.eligible[13]) ineligible_checks++;
+        if (h.passing > 1) refused_ambiguous++;
+        if (h.crc_pass && !h.pass) refused_length++;
+        if (debug && !h.pass)
+          std::printf("model check fail ch %d: syndrome %04x passing %d length %d\n", d.channel, h.syndrome,
+                      h.passing, h.length);
         auto field = [&](int first, int width) {
           int value = 0;
-          for (int b = 0; b < width; b++) value = (value << 1) | header[first + b];
+          for (int b = 0; b < width; b++) value = (value << 1) | h.bits[first + b];
           return value;
         };
-        const int length = field(0, 12);
-        if (pass) {
+        if (h.pass) {
           lock = true;
-          const int codewords = (length + 248) / 249;
-          const int payload_bits = 8 * (length + 6 * codewords);
+          if (h.flipped[0] >= 0) retries_taken++;
+          if (h.flipped[1] >= 0) pairs_taken++;
+          const int codewords = (h.length + 248) / 249;
+          const int payload_bits = 8 * (h.length + 6 * codewords);
           Token open;
           open.kind = kOpen;
           open.channel = d.channel;
           open.time_stamp = ring[head.period];
-          open.length = length;
+          open.length = h.length;
           open.frame_type = field(12, 4);
           open.frame_sequence = field(16, 8);
           open.timing = head.timing;
-          open.frequency = head.frequency;
+          open.frequency = head.f_frame;
           open.power = head.power;
           tokens.push_back(open);
           Token first;
           first.kind = kBits;
           first.channel = d.channel;
           first.bit_count = 2;
-          first.bits = (header[40] << 1) | header[41];
+          first.bits = (h.bits[40] << 1) | h.bits[41];
           tokens.push_back(first);
           events.push_back(kLock);
-          s.frame_frequency = head.frequency;
+          s.f_frame = head.f_frame;
           s.remaining = payload_bits - 2;
           s.queue.clear();
           mode_next = kModeOpen;
@@ -279,9 +318,8 @@ class FrameSyncModel {
         } else {
           Entry entry;
           entry.due = (index_next + 14) & 15;
-          entry.sectors = sectors;
           entry.period = d.period;
-          entry.frequency = int(wrap_signed(d.frequency + 8192 * sectors, 16));
+          entry.f_frame = last_f_frame;
           entry.timing = d.timing;
           entry.power = d.power;
           s.queue.push_back(entry);
@@ -289,8 +327,8 @@ class FrameSyncModel {
       }
       if (!lock) search_next = search_step;
     } else if (s.mode == kModeOpen) {
-      // Each payload symbol has its own sector error against the lock
-      const int symbol_sectors = ((s.frame_frequency - d.frequency + 4096) & 0xFFFF) >> 13;
+      // Each payload symbol has its own sector error against f_frame
+      const int symbol_sectors = ((s.f_frame - d.frequency + 4096) & 0xFFFF) >> 13;
       const int fixed = remap_bits(d.bits, symbol_sectors);
       Token token;
       token.kind = kBits;
@@ -326,14 +364,6 @@ class FrameSyncModel {
     s.mode = mode_next;
     s.search = search_next;
     s.index = index_next;
-    for (int m = 0; m < 12; m++) s.history[m] = s.history[m + 1];
-    s.history[12] = d.bits;
-    for (int p = 12; p > 0; p--) {
-      s.reliability[p] = s.reliability[p - 1];
-      s.up[p] = s.up[p - 1];
-    }
-    s.reliability[0] = reliability_of(d);
-    s.up[0] = up_of(d);
   }
 
  private:
@@ -341,9 +371,8 @@ class FrameSyncModel {
 
   struct Entry {
     int due = 0;
-    int sectors = 0;
+    int f_frame = 0;
     int period = 0;
-    int frequency = 0;
     int timing = 0;
     int power = 0;
   };
@@ -355,50 +384,15 @@ class FrameSyncModel {
     int search = 0;
     bool release_pending = false;
     int index = 0;
-    int history[13] = {};
     std::deque<Entry> queue;
-    int frame_frequency = 0;
+    int f_frame = 0;
     int remaining = 0;
-    // Position p holds the decision p + 1 back from the newest
-    int reliability[13] = {};
-    bool up[13] = {};
   };
 
-  struct HeaderView {
-    int bits[42] = {};
-    bool pass = false;
-  };
-
-  static int sector_offset(const FsDecision &d) {
-    return ((d.diff_phase - d.frequency + 4096) & 0xFFFF) & 0x1FFF;
-  }
-  static bool up_of(const FsDecision &d) { return sector_offset(d) >= 4096; }
-  static int reliability_of(const FsDecision &d) {
-    const int offset = sector_offset(d);
-    const int distance = up_of(d) ? 8192 - offset : offset;
-    return distance >= 4096 ? 255 : distance >> 4;
-  }
-  static int reliability_at(const Channel &s, const FsDecision &d, int position) {
-    return position == 0 ? reliability_of(d) : s.reliability[position - 1];
-  }
-  static bool up_at(const Channel &s, const FsDecision &d, int position) {
-    return position == 0 ? up_of(d) : s.up[position - 1];
-  }
-
-  static HeaderView read_header(const int *symbols, int sectors) {
-    HeaderView view;
-    for (int m = 0; m < 14; m++) {
-      const int fixed = remap_bits(symbols[m], sectors);
-      view.bits[3 * m] = (fixed >> 2) & 1;
-      view.bits[3 * m + 1] = (fixed >> 1) & 1;
-      view.bits[3 * m + 2] = fixed & 1;
-    }
-    int length = 0;
-    for (int b = 0; b < 12; b++) length = (length << 1) | view.bits[b];
-    int received = 0;
-    for (int b = 24; b < 40; b++) received = (received << 1) | view.bits[b];
-    view.pass = crc16_bits(view.bits, 24) == received && length >= 1 && length <= 2000;
-    return view;
+  static uint16_t received_crc(const int *bits) {
+    uint16_t value = 0;
+    for (int b = 24; b < 40; b++) value = uint16_t((value << 1) | bits[b]);
+    return value;
   }
 
   void clear_channel(int c) {
@@ -414,6 +408,7 @@ class FrameSyncModel {
   Channel channels_[kChannels];
   int cos_[64];
   int sin_[64];
+  uint16_t columns_[40];
 };
 
 }  // namespace lrx_model

@@ -243,8 +243,8 @@ int main(int argc, char **argv) {
           case 6:  // no frame at all: search expiry and release
             add_noise_symbols(c, 80, offset, error, noise);
             break;
-          case 8:  // one to four weak header symbols on the wrong side of the edge
-            add_frame(c, pick_length(), false, offset, error, noise, -1, true, nullptr, uniform(1, 4));
+          case 8:  // one or two weak header symbols on the wrong side of the edge
+            add_frame(c, pick_length(), false, offset, error, noise, -1, true, nullptr, uniform(1, 2));
             add_noise_symbols(c, uniform(0, 90), offset, error, noise);
             break;
           case 7:  // maximum length frame at 600 Hz, estimate off by one sector
@@ -665,7 +665,7 @@ int main(int argc, char **argv) {
       }
       const int error = int(wrap_signed(a.open.frequency - f.offset, 16));
       if (std::abs(error) > 400) {
-        fail("corrected frequency " + std::to_string(a.open.frequency) + " for offset " +
+        fail("frame frequency " + std::to_string(a.open.frequency) + " for offset " +
              std::to_string(f.offset));
       }
       if (f.in_false_sync_phase) {
@@ -692,8 +692,13 @@ int main(int argc, char **argv) {
               scenario_count[0], scenario_count[1], scenario_count[2], scenario_count[3],
               scenario_count[4], scenario_count[5], scenario_count[6], scenario_count[7],
               scenario_count[8]);
-  std::printf("frame_sync: %d locks through a second-choice retry\n", model.retries_taken);
-  if (model.retries_taken == 0) fail("no header was recovered by a retry");
+  std::printf("frame_sync: %d locks through second choices, %d of them a pair, %d refused as ambiguous, "
+              "%d refused for their length, %d checks with symbol 13 ineligible\n",
+              model.retries_taken, model.pairs_taken, model.refused_ambiguous, model.refused_length,
+              model.ineligible_checks);
+  if (model.retries_taken == 0) fail("no header was recovered by a second choice");
+  if (model.pairs_taken == 0) fail("no header was recovered by a pair of second choices");
+  if (model.ineligible_checks == 0) fail("symbol 13 was never ineligible");
   std::printf("frame_sync: events crc_failure %d, candidate_overflow %d, sync_lock %d, "
               "aborted_frame %d, release %d\n",
               event_totals[0], event_totals[1], event_totals[2], event_totals[3], event_totals[4]);
