@@ -1,6 +1,7 @@
-// Frame sync directed tests: branch moves of the frequency estimate after the lock, burst starts during a search,
-// header retries on the weakest symbols
+// Frame sync directed tests: branch moves of the estimate, burst starts during a search, the header decision,
+// the frame frequency, payload k_sym and a false candidate ahead of the sync word
 #include <algorithm>
+#include <cmath>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -45,6 +46,8 @@ struct Outcome {
   std::vector<int> queued_at_mark[kChannels];
   std::vector<size_t> events_at_mark[kChannels];
   std::vector<int> magnitude_at_mark[kChannels];
+  // Header checks of the model, in order
+  std::vector<FrameSyncModel::HeaderCheck> checks[kChannels];
   uint64_t tokens_checked = 0;
 };
 
@@ -99,7 +102,8 @@ class Bench {
     for (int b = 0; b < 8; b++) header[16 + b] = (f.frame_sequence >> (7 - b)) & 1;
     const uint16_t crc = crc16_bits(header, 24);
     for (int b = 0; b < 16; b++) header[24 + b] = (crc >> (15 - b)) & 1;
-    const int coded = length + 6 * ((length + 248) / 249);
+    // an invalid length gets a short payload, since it is never delivered
+    const int coded = length >= 1 && length <= 2000 ? length + 6 * ((length + 248) / 249) : 20;
     std::vector<int> bits(header, header + 40);
     for (int b = 0; b < 8 * coded; b++) {
       f.payload.push_back(uniform(0, 1));
@@ -127,12 +131,12 @@ class Bench {
     return d;
   }
 
-  // A decision whose corrected angle is exactly the true sector plus deviation
-  FsDecision detect_exact(int channel, int sector, int offset, int deviation) {
+  // A decision `place` from the centre of its sector, rotated by `offset` and decided against `estimate`
+  FsDecision placed(int channel, int sector, int place, int offset, int estimate) {
     FsDecision d;
     d.channel = channel;
-    d.diff_phase = int(wrap_signed(sector * kSector + offset + deviation, 16));
-    d.frequency = int(wrap_signed(offset, 16));
+    d.diff_phase = int(wrap_signed(sector * kSector + offset + place, 16));
+    d.frequency = int(wrap_signed(estimate, 16));
     d.bits = kSectorToGray[((d.diff_phase - d.frequency + 4096) & 0xFFFF) >> 13];
     d.timing = uniform(0, 65535);
     d.power = uniform(0, 65535);
@@ -278,6 +282,7 @@ class Bench {
         }
         model.process(pending.d);
         if (pending.mark == kMagnitudeAfter) out.magnitude_at_mark[c].push_back(model.last_magnitude);
+        if (model.last_checked) out.checks[c].push_back(model.last_check);
         for (const Token &t : model.tokens) expected[c].push_back(t);
         for (int e : model.events) out.model_events[c].push_back(e);
         if (last_fire && last_channel == c) back_to_back++;
@@ -517,195 +522,529 @@ void test_burst_start_full_queue(Bench &bench) {
   }
 }
 
-// Header symbols pushed close to a sector edge: decided one sector off when
-// error is set, else on the right side. Equal margins give equal reliabilities.
-struct WeakSymbol {
-  int symbol;  // header symbol, 0 sent first
-  int margin;  // distance from the edge, angle units
-  int side;    // +1 or -1
-  bool error;
-};
-
-int weak_deviation(const WeakSymbol &w) {
-  return w.error ? w.side * (4096 + w.margin) : w.side * (4096 - w.margin);
-}
-
-// Header bits of the decided header symbols with the given weak symbols moved
-// to the neighbour behind their nearer edge, straight from the frame format
-struct HeaderRead {
-  int bits[42];
-  bool pass;
-};
-
-HeaderRead read_weak_header(const Frame &f, const std::vector<WeakSymbol> &weak, unsigned moved) {
-  int sectors[14];
-  for (int m = 0; m < 14; m++) sectors[m] = f.sectors[kSyncEnd + m];
-  for (size_t j = 0; j < weak.size(); j++) {
-    const WeakSymbol &w = weak[j];
-    // Decided sector, then the second choice across the nearer edge
-    int decided = w.error ? sectors[w.symbol] + w.side : sectors[w.symbol];
-    if ((moved >> j) & 1) decided = w.error ? decided - w.side : decided + w.side;
-    sectors[w.symbol] = decided & 7;
-  }
-  HeaderRead r;
-  for (int m = 0; m < 14; m++) {
-    const int g = kSectorToGray[sectors[m]];
-    for (int b = 0; b < 3; b++) r.bits[3 * m + b] = (g >> (2 - b)) & 1;
-  }
+// Header decision as the specification states it, restated in the sector domain: each second choice moves its
+// sector, and every pattern is read again and checked with the CRC itself
+struct HeaderExpect {
+  int bits[42] = {};
+  int passing = 0;
+  bool eligible13 = false;
+  bool crc_pass = false;
+  bool lock = false;
   int length = 0;
-  for (int b = 0; b < 12; b++) length = (length << 1) | r.bits[b];
-  int received = 0;
-  for (int b = 24; b < 40; b++) received = (received << 1) | r.bits[b];
-  r.pass = crc16_bits(r.bits, 24) == received && length >= 1 && length <= 2000;
-  return r;
+};
+
+void read_sectors(const int *sector, int *bits) {
+  for (int m = 0; m < 14; m++) {
+    const int g = kSectorToGray[sector[m] & 7];
+    for (int b = 0; b < 3; b++) bits[3 * m + b] = (g >> (2 - b)) & 1;
+  }
 }
 
-struct RetryCase {
+bool crc_good(const int *bits) {
+  int received = 0;
+  for (int b = 24; b < 40; b++) received = (received << 1) | bits[b];
+  return crc16_bits(bits, 24) == received;
+}
+
+HeaderExpect expect_header(const int *sector, const bool *up) {
+  HeaderExpect h;
+  read_sectors(sector, h.bits);
+  int moved[14][42];
+  bool eligible[14];
+  for (int j = 0; j < 14; j++) {
+    int s[14];
+    std::copy(sector, sector + 14, s);
+    s[j] = (s[j] + (up[j] ? 1 : 7)) & 7;
+    read_sectors(s, moved[j]);
+    eligible[j] = moved[j][40] == h.bits[40] && moved[j][41] == h.bits[41];
+  }
+  h.eligible13 = eligible[13];
+  int chosen[42];
+  if (crc_good(h.bits)) {
+    h.passing = 1;
+    std::copy(h.bits, h.bits + 42, chosen);
+  } else {
+    for (int i = 0; i < 14; i++) {
+      if (!eligible[i]) continue;
+      for (int j = i; j < 14; j++) {
+        if (!eligible[j]) continue;
+        int word[42];
+        for (int b = 0; b < 42; b++) word[b] = j == i ? moved[i][b] : moved[i][b] ^ moved[j][b] ^ h.bits[b];
+        if (!crc_good(word)) continue;
+        h.passing++;
+        std::copy(word, word + 42, chosen);
+      }
+    }
+  }
+  h.crc_pass = h.passing == 1;
+  if (h.crc_pass) std::copy(chosen, chosen + 42, h.bits);
+  for (int b = 0; b < 12; b++) h.length = (h.length << 1) | h.bits[b];
+  h.lock = h.crc_pass && h.length >= 1 && h.length <= 2000;
+  return h;
+}
+
+// A header symbol as decided against f_frame: its sector and its place from the sector's centre
+struct Placed {
+  int sector;
+  int place;
+};
+
+// Decided a sector towards `toward` from the truth, `margin` past the edge, so its second choice is the truth
+Placed wrong_by(int truth, int toward, int margin) { return {(truth + toward) & 7, -toward * (4096 - margin)}; }
+
+// Right, `margin` inside its edge towards `toward`, so its second choice is that neighbour
+Placed near_to(int truth, int toward, int margin) { return {truth & 7, toward * (4096 - margin)}; }
+
+// Gray bit (0 for b0) that a move of `sector` towards `toward` changes
+int moved_bit(int sector, int toward) {
+  const int changed = kSectorToGray[sector & 7] ^ kSectorToGray[(sector + toward) & 7];
+  return changed == 4 ? 0 : changed == 2 ? 1 : 2;
+}
+
+struct HeaderCase {
+  HeaderCase(const std::string &case_name, const Frame &case_frame) : name(case_name), frame(case_frame) {}
   std::string name;
   Frame frame;
-  std::vector<WeakSymbol> weak;
-  bool lock;
+  Placed header[14] = {};
+  HeaderExpect expect;
+  bool want_lock = false;
+  bool payload_as_sent = true;
 };
 
-// Three and four wrong symbols among the four weakest, reliability ties, and a
-// header where two retries pass with different header bits
-void test_weak_retry(Bench &bench) {
-  std::vector<RetryCase> cases;
-  auto add = [&](const std::string &name, std::vector<WeakSymbol> weak, bool lock) {
-    RetryCase c;
-    c.name = name;
-    c.frame = bench.make_frame(bench.uniform(20, 120));
-    c.weak = weak;
-    c.lock = lock;
+// Sync symbols exactly on their sectors rotated by kOffset and an estimate of kOffset, so f_frame is kOffset and
+// every header symbol lands where its case puts it
+constexpr int kHeaderOffset = 2048;
+
+void test_header_decision(Bench &bench) {
+  std::vector<HeaderCase> cases;
+  auto clean = [&](HeaderCase &c) {
+    for (int m = 0; m < 14; m++) c.header[m] = {c.frame.sectors[kSyncEnd + m], 64 * (m % 5 - 2)};
+  };
+  auto truth = [&](const HeaderCase &c, int m) { return c.frame.sectors[kSyncEnd + m]; };
+  auto add = [&](HeaderCase c, bool want_lock) {
+    int sector[14];
+    bool up[14];
+    for (int m = 0; m < 14; m++) {
+      sector[m] = c.header[m].sector & 7;
+      up[m] = c.header[m].place >= 0;
+    }
+    c.expect = expect_header(sector, up);
+    c.want_lock = want_lock;
+    if (c.expect.lock != want_lock) bench.fail(c.name + ": the case does not read as intended");
     cases.push_back(c);
   };
-  // Reliabilities 2, 5, 8, 11, a right symbol weakest
-  add("three errors behind a right symbol", {{3, 40, 1, false}, {0, 90, -1, true}, {9, 130, 1, true},
-      {13, 180, -1, true}}, true);
-  add("three errors, the fourth weakest right", {{12, 40, -1, true}, {5, 90, 1, true}, {1, 130, -1, true},
-      {7, 180, 1, false}}, true);
-  add("four errors", {{2, 40, 1, true}, {6, 90, -1, true}, {10, 130, 1, true}, {11, 180, -1, true}}, true);
-  add("four errors with the newest symbol", {{13, 60, 1, true}, {4, 100, -1, true}, {8, 150, 1, true},
-      {0, 200, -1, true}}, true);
-  // A fifth wrong symbol is out of reach
-  add("five errors", {{1, 40, 1, true}, {3, 90, -1, true}, {5, 130, 1, true}, {7, 180, -1, true},
-      {9, 220, 1, true}}, false);
-  // Five equal reliabilities, newest first: the four newest are taken
-  add("tie, errors on the four newest", {{13, 100, 1, true}, {11, 100, -1, true}, {8, 100, 1, true},
-      {5, 100, -1, true}, {2, 100, 1, false}}, true);
-  add("tie, errors on the four oldest", {{13, 100, 1, false}, {11, 100, -1, true}, {8, 100, 1, true},
-      {5, 100, -1, true}, {2, 100, 1, true}}, false);
 
-  // Two passing retries with different header bits, found by search
-  int trials = 0;
+  {
+    HeaderCase c{"one second-choice error", bench.make_frame(bench.uniform(20, 120))};
+    clean(c);
+    const int m = bench.uniform(0, 12);
+    c.header[m] = wrong_by(truth(c, m), bench.uniform(0, 1) ? 1 : -1, 150);
+    add(c, true);
+  }
+  {
+    HeaderCase c{"two second-choice errors", bench.make_frame(bench.uniform(20, 120))};
+    clean(c);
+    c.header[2] = wrong_by(truth(c, 2), 1, 100);
+    c.header[9] = wrong_by(truth(c, 9), -1, 700);
+    add(c, true);
+  }
+  {
+    // symbol 13 wrong in b0, header bit 39, which its second choice repairs
+    HeaderCase c{"symbol 13 wrong in its header bit", {}};
+    int toward = 0;
+    while (toward == 0) {
+      c.frame = bench.make_frame(bench.uniform(20, 120));
+      for (int t : {1, -1})
+        if (moved_bit(c.frame.sectors[kSyncEnd + 13], t) == 0) toward = t;
+    }
+    clean(c);
+    c.header[13] = wrong_by(truth(c, 13), toward, 200);
+    c.header[6] = wrong_by(truth(c, 6), -toward, 300);
+    add(c, true);
+  }
+  {
+    // symbol 13 ineligible: one error elsewhere must still be the only passing pattern
+    HeaderCase c{"one error with symbol 13 ineligible", bench.make_frame(bench.uniform(20, 120))};
+    clean(c);
+    const int toward = moved_bit(truth(c, 13), 1) != 0 ? 1 : -1;
+    c.header[13] = near_to(truth(c, 13), toward, 150);
+    c.header[4] = wrong_by(truth(c, 4), 1, 120);
+    add(c, true);
+    if (cases.back().expect.eligible13) bench.fail("symbol 13 was meant to be ineligible");
+  }
+  {
+    // symbol 13 wrong in a payload bit: the header is right and the lock keeps the decided payload bits
+    HeaderCase c{"symbol 13 wrong in a payload bit", bench.make_frame(bench.uniform(20, 120))};
+    clean(c);
+    const int toward = moved_bit(truth(c, 13), 1) != 0 ? 1 : -1;
+    c.header[13] = wrong_by(truth(c, 13), toward, 150);
+    c.payload_as_sent = false;
+    add(c, true);
+    if (cases.back().expect.eligible13) bench.fail("the payload-bit error of symbol 13 was meant to be ineligible");
+  }
+  {
+    HeaderCase c{"three second-choice errors", bench.make_frame(bench.uniform(20, 120))};
+    int attempts = 0;
+    do {
+      c.frame = bench.make_frame(bench.uniform(20, 120));
+      clean(c);
+      for (int m : {1, 5, 11}) c.header[m] = wrong_by(truth(c, m), bench.uniform(0, 1) ? 1 : -1, 250);
+      int sector[14];
+      bool up[14];
+      for (int m = 0; m < 14; m++) {
+        sector[m] = c.header[m].sector;
+        up[m] = c.header[m].place >= 0;
+      }
+      c.expect = expect_header(sector, up);
+    } while (c.expect.lock && ++attempts < 20);
+    add(c, false);
+  }
+  for (int length : {2001, 0, 4095}) {
+    // a valid CRC over an invalid length, reached by one flip
+    HeaderCase c{"invalid length " + std::to_string(length) + " after the flip", bench.make_frame(length)};
+    clean(c);
+    c.header[7] = wrong_by(truth(c, 7), -1, 130);
+    add(c, false);
+    if (!cases.back().expect.crc_pass) bench.fail(c.name + ": the flip was meant to pass the CRC");
+  }
+  {
+    HeaderCase c{"invalid length 3000 as decided", bench.make_frame(3000)};
+    clean(c);
+    add(c, false);
+  }
+
+  // Two pairs with one syndrome: H2 = H1 + x^s g(x) moves four header bits in four symbols, each a neighbour
+  // step. Two symbols are decided as in H2 with their second choice back to H1, the other two as in H1 with
+  // their second choice towards H2. The control turns the second choices of those two the other way.
   bool found = false;
-  while (!found && trials < 400000) {
-    RetryCase c;
-    c.name = "two retries with different headers";
-    c.frame = bench.make_frame(bench.uniform(20, 40));
-    for (int attempt = 0; attempt < 2000 && !found; attempt++, trials++) {
-      c.weak.clear();
-      bool used[14] = {};
-      for (int j = 0; j < 4; j++) {
-        int m;
-        do {
-          m = bench.uniform(0, 13);
-        } while (used[m]);
-        used[m] = true;
-        c.weak.push_back({m, 40 + 50 * j, bench.uniform(0, 1) ? 1 : -1, bench.uniform(0, 1) == 1});
+  for (int attempt = 0; attempt < 2000 && !found; attempt++) {
+    const Frame frame = bench.make_frame(bench.uniform(20, 60));
+    for (int shift = 0; shift <= 23 && !found; shift++) {
+      std::vector<int> symbols, towards;
+      for (int bit = 39; bit >= 0; bit--) {
+        const int power = 39 - bit;  // polynomial term of header bit `bit`
+        const int term = power - shift;
+        if (term < 0 || !((0x11021 >> term) & 1)) continue;
+        const int m = bit / 3;
+        const int sector = frame.sectors[kSyncEnd + m];
+        const int other = kGrayToSector[kSectorToGray[sector] ^ (4 >> (bit % 3))];
+        const int step = (other - sector) & 7;
+        if ((step != 1 && step != 7) || (!symbols.empty() && symbols.back() == m)) break;
+        symbols.push_back(m);
+        towards.push_back(step == 1 ? 1 : -1);
       }
-      if (read_weak_header(c.frame, c.weak, 0).pass) continue;
-      int first = -1;
-      bool differ = false;
-      for (unsigned v = 1; v < 16; v++) {
-        const HeaderRead r = read_weak_header(c.frame, c.weak, v);
-        if (!r.pass) continue;
-        if (first < 0) {
-          first = int(v);
-        } else {
-          const HeaderRead f = read_weak_header(c.frame, c.weak, unsigned(first));
-          if (!std::equal(r.bits, r.bits + 40, f.bits)) differ = true;
-        }
+      if (symbols.size() != 4) continue;
+      found = true;
+      HeaderCase c{"two pairs matching one syndrome", frame};
+      clean(c);
+      for (int k = 0; k < 2; k++) c.header[symbols[k]] = wrong_by(truth(c, symbols[k]), towards[k], 140 + 50 * k);
+      HeaderCase control = c;
+      control.name = "two pairs, the second turned away";
+      for (int k = 2; k < 4; k++) {
+        c.header[symbols[k]] = near_to(truth(c, symbols[k]), towards[k], 140 + 50 * k);
+        control.header[symbols[k]] = near_to(truth(c, symbols[k]), -towards[k], 140 + 50 * k);
       }
-      if (differ) {
-        c.lock = false;
-        cases.push_back(c);
-        found = true;
-      }
+      add(c, false);
+      if (cases.back().expect.passing != 2) bench.fail("the two-pair case does not have two passing patterns");
+      add(control, true);
     }
   }
-  if (!found) bench.fail("no header with two different passing retries found");
-
-  // Every case must read as intended before the run
-  for (const RetryCase &c : cases) {
-    unsigned wrong = 0;
-    for (size_t j = 0; j < c.weak.size() && j < 4; j++)
-      if (c.weak[j].error) wrong |= 1u << j;
-    bool all_reachable = true;
-    for (size_t j = 4; j < c.weak.size(); j++)
-      if (c.weak[j].error) all_reachable = false;
-    if (c.lock && !(all_reachable && read_weak_header(c.frame, c.weak, wrong).pass))
-      bench.fail(c.name + ": the intended retry does not pass");
-  }
+  if (!found) bench.fail("no header with two pairs matching one syndrome found");
 
   std::deque<Item> script[kChannels];
-  const int offset = 2000;
   for (size_t n = 0; n < cases.size(); n++) {
     const int c = int(n);
-    const RetryCase &r = cases[n];
+    const HeaderCase &h = cases[n];
     script[c].push_back({bench.burst_start(c, bench.uniform(-32768, 32767))});
-    bench.noise(script[c], c, bench.uniform(3, 8), offset, offset);
-    for (size_t j = 0; j < r.frame.sectors.size(); j++) {
-      const int m = int(j) - kSyncEnd;
-      const WeakSymbol *weak = nullptr;
-      for (const WeakSymbol &w : r.weak)
-        if (w.symbol == m) weak = &w;
-      if (weak) {
-        script[c].push_back({bench.detect_exact(c, r.frame.sectors[j], offset, weak_deviation(*weak))});
-      } else {
-        script[c].push_back({bench.detect(c, r.frame.sectors[j], offset, offset)});
-      }
-    }
-    bench.noise(script[c], c, 70, offset, offset);
+    bench.noise(script[c], c, bench.uniform(3, 8), kHeaderOffset, kHeaderOffset);
+    for (int j = 0; j < kSyncEnd; j++)
+      script[c].push_back({bench.placed(c, h.frame.sectors[j], 0, kHeaderOffset, kHeaderOffset)});
+    for (int m = 0; m < 14; m++)
+      script[c].push_back({bench.placed(c, h.header[m].sector, h.header[m].place, kHeaderOffset, kHeaderOffset)});
+    for (size_t j = kFirstPayload; j < h.frame.sectors.size(); j++)
+      script[c].push_back({bench.detect(c, h.frame.sectors[j], kHeaderOffset, kHeaderOffset)});
+    bench.noise(script[c], c, 70, kHeaderOffset, kHeaderOffset);
   }
 
   Outcome out;
-  int payload_only = 0;
-  bench.run("weak_retry", script, 320, 60, out);
+  bench.run("header_decision", script, 320, 60, out);
   if (out.tokens_checked == 0) bench.fail("no token checked");
   for (size_t n = 0; n < cases.size(); n++) {
     const int c = int(n);
-    const RetryCase &r = cases[n];
+    const HeaderCase &h = cases[n];
     const std::vector<Assembled> got = assemble(out.tokens[c]);
-    if (r.lock) {
+    if (h.want_lock) {
       if (got.size() != 1) {
-        bench.fail(r.name + ": delivered " + std::to_string(got.size()) + " frames");
+        bench.fail(h.name + ": delivered " + std::to_string(got.size()) + " frames");
         continue;
       }
-      // A wrong newest symbol that differs only in its payload bits reads the
-      // same header either way, and the lock keeps the decided bits
-      Frame want = r.frame;
-      for (const WeakSymbol &w : r.weak) {
-        if (w.symbol != 13 || !w.error) continue;
-        const int sent = kSectorToGray[r.frame.sectors[kSyncEnd + 13]];
-        const int decided = kSectorToGray[(r.frame.sectors[kSyncEnd + 13] + w.side) & 7];
-        if (((sent ^ decided) & 4) == 0) {
-          want.payload[0] = (decided >> 1) & 1;
-          want.payload[1] = decided & 1;
-          payload_only++;
-        }
-      }
-      bench.check_frame(c, got[0], want, offset);
+      Frame want = h.frame;
+      want.payload[0] = h.expect.bits[40];
+      want.payload[1] = h.expect.bits[41];
+      const bool changed = want.payload[0] != h.frame.payload[0] || want.payload[1] != h.frame.payload[1];
+      if (changed == h.payload_as_sent) bench.fail(h.name + ": symbol 13's payload bits are not as intended");
+      bench.check_frame(c, got[0], want, kHeaderOffset);
+      if (got[0].open.frequency != kHeaderOffset)
+        bench.fail(h.name + ": frequency " + std::to_string(got[0].open.frequency) + ", f_frame is 2048");
       bench.check_events(c, out.events[c], {kLock, kRelease});
     } else {
-      if (!got.empty()) bench.fail(r.name + ": locked");
-      if (std::find(out.events[c].begin(), out.events[c].end(), kCrcFailure) == out.events[c].end())
-        bench.fail(r.name + ": no failed header check");
+      if (!got.empty()) bench.fail(h.name + ": locked");
+      if (out.events[c].empty() || out.events[c][0] != kCrcFailure)
+        bench.fail(h.name + ": the first event is not a failed header check");
     }
   }
-  std::printf("weak_retry: %zu cases, %d with a wrong newest symbol outside the header, ambiguous header found "
-              "after %d trials\n",
-              cases.size(), payload_only, trials);
+  std::printf("header_decision: %zu cases\n", cases.size());
+}
+
+// f_frame of the candidate on the last of 16 decisions, written out in angles
+int expected_f_frame(const std::vector<FsDecision> &window) {
+  int sum = 0;
+  for (int i = 0; i < 16; i++) {
+    const int residual = int(wrap_signed(window[i].diff_phase + 32 - kSector * kSyncWord[i], 16));
+    sum += int(std::floor((residual + 32768.0) / 64.0)) - 512;
+  }
+  const int f_sync = 4 * sum;
+  const int estimate = window.back().frequency;
+  const int e = f_sync - estimate - kSector * int(std::floor((f_sync - estimate + 4096.0) / kSector));
+  return int(wrap_signed(f_sync - int(std::floor(e / 2.0)), 16));
+}
+
+// The header decision of a candidate on decision `last`, from the decided phases written out
+HeaderExpect expect_after(const std::vector<FsDecision> &sent, int last) {
+  const int f_frame = expected_f_frame(std::vector<FsDecision>(sent.begin() + last - 15, sent.begin() + last + 1));
+  int sector[14];
+  bool up[14];
+  for (int m = 0; m < 14; m++) {
+    const int phase = ((sent[last + 1 + m].diff_phase + 32) >> 6) & 1023;
+    const double place = std::fmod(64.0 * phase - f_frame + 4 * 65536.0, 65536.0) / kSector + 0.5;
+    sector[m] = int(std::floor(place)) & 7;
+    up[m] = place - std::floor(place) >= 0.5;
+  }
+  return expect_header(sector, up);
+}
+
+// Frame frequency: the worked example and its mirror, the branch limits of e, and wrong-branch estimates with
+// noise at +-600 Hz
+void test_frame_frequency(Bench &bench) {
+  struct FrequencyCase {
+    std::string name;
+    int sync_offset;  // rotation of the sync symbols; -1 puts the residuals at 58 and 57 (f_sync 3700)
+    int offset;       // rotation of header and payload
+    int estimate;
+    bool noisy;
+    int want;         // f_frame, or 0 for the written-out formula alone
+  };
+  const std::vector<FrequencyCase> cases = {
+      {"worked example", 3700, 3745, -4447, false, 3723},
+      {"worked example mirrored", -3700, -3745, 4447, false, -3722},
+      {"e = -4096", 0, 0, -4096, false, 2048},
+      {"e = 4095", 0, 0, -4095, false, -2047},
+      {"wrong branch at +600 Hz", 3745, 3745, 3745 - kSector, true, 0},
+      {"wrong branch at -600 Hz", -3745, -3745, -3745 + kSector, true, 0},
+      {"three branches off at +600 Hz", 3745, 3745, 3745 + 3 * kSector, true, 0},
+  };
+  std::deque<Item> script[kChannels];
+  std::vector<Frame> frames;
+  std::vector<int> want(cases.size());
+  for (size_t n = 0; n < cases.size(); n++) {
+    const int c = int(n);
+    const FrequencyCase &k = cases[n];
+    const Frame f = bench.make_frame(bench.uniform(10, 90));
+    frames.push_back(f);
+    script[c].push_back({bench.burst_start(c, 0)});
+    bench.noise(script[c], c, bench.uniform(3, 8), k.offset, k.estimate);
+    std::vector<FsDecision> sent;
+    for (size_t j = 0; j < f.sectors.size(); j++) {
+      FsDecision d;
+      if (k.noisy) {
+        d = bench.detect(c, f.sectors[j], k.offset, k.estimate);
+      } else if (j >= size_t(kRampSymbols) && j < size_t(kSyncEnd)) {
+        // 16 residuals summing to sync_offset / 4 in 64-unit steps
+        const int i = int(j) - kRampSymbols;
+        const int total = k.sync_offset / 4;
+        const int share = (total - (total % 16 + 16) % 16) / 16 + (i < (total % 16 + 16) % 16 ? 1 : 0);
+        d = bench.placed(c, f.sectors[j], 64 * share, 0, k.estimate);
+      } else {
+        d = bench.placed(c, f.sectors[j], k.offset, 0, k.estimate);
+      }
+      sent.push_back(d);
+      script[c].push_back({d});
+    }
+    const std::vector<FsDecision> window(sent.begin() + kRampSymbols, sent.begin() + kSyncEnd);
+    want[n] = expected_f_frame(window);
+    if (k.want != 0 && want[n] != k.want)
+      bench.fail(k.name + ": the written-out formula gives " + std::to_string(want[n]));
+    bench.noise(script[c], c, 70, k.offset, k.estimate);
+  }
+  Outcome out;
+  bench.run("frame_frequency", script, 320, 60, out);
+  for (size_t n = 0; n < cases.size(); n++) {
+    const int c = int(n);
+    const std::vector<Assembled> got = assemble(out.tokens[c]);
+    if (got.size() != 1) {
+      bench.fail(cases[n].name + ": delivered " + std::to_string(got.size()) + " frames");
+      continue;
+    }
+    bench.check_frame(c, got[0], frames[n], cases[n].want != 0 ? cases[n].want : cases[n].offset);
+    if (got[0].open.frequency != want[n])
+      bench.fail(cases[n].name + ": frequency " + std::to_string(got[0].open.frequency) + ", f_frame is " +
+                 std::to_string(want[n]));
+    bench.check_events(c, out.events[c], {kLock, kRelease});
+  }
+  std::printf("frame_frequency: %zu cases\n", cases.size());
+}
+
+// Payload k_sym against f_frame 3723 while the estimate moves between branches, including differences of exactly
+// 4096 (rounded up) and 4095. The expected bits follow the correction rule, so a symbol decided on the wrong side
+// of that limit stays wrong.
+void test_payload_k_sym(Bench &bench) {
+  const int f_frame = 3723;
+  const std::vector<std::pair<int, int>> moves = {
+      {0, -4447}, {20, 3745}, {40, f_frame - 4096}, {60, f_frame - 4095}, {80, f_frame + kSector},
+      {100, f_frame + 4096}, {120, f_frame + 4097}, {140, -4447}, {160, 3745 - 3 * kSector}};
+  std::deque<Item> script[kChannels];
+  const int c = 0;
+  const Frame f = bench.make_frame(70);
+  script[c].push_back({bench.burst_start(c, 0)});
+  bench.noise(script[c], c, 5, 3745, -4447);
+  std::vector<int> want;
+  int estimate = -4447;
+  int moved = 0;
+  for (size_t j = 0; j < f.sectors.size(); j++) {
+    FsDecision d;
+    if (j >= size_t(kRampSymbols) && j < size_t(kSyncEnd)) {
+      const int i = int(j) - kRampSymbols;
+      d = bench.placed(c, f.sectors[j], 64 * (i < 13 ? 58 : 57), 0, -4447);
+    } else if (int(j) <= kLockSymbol) {
+      d = bench.placed(c, f.sectors[j], 3745, 0, -4447);
+    } else {
+      const int p = int(j) - kFirstPayload;
+      for (const auto &move : moves)
+        if (p == move.first) estimate = move.second;
+      moved += estimate != -4447;
+      d = bench.placed(c, f.sectors[j], 3745, 0, estimate);
+      const int k_sym = ((f_frame - estimate + 4096) & 0xFFFF) >> 13;
+      const int bits = remap_bits(d.bits, k_sym);
+      for (int b = 2; b >= 0; b--) want.push_back((bits >> b) & 1);
+    }
+    if (int(j) == kLockSymbol) {
+      // its b1 b2 from the header decision against f_frame
+      const int c_lock = (64 * (((d.diff_phase + 32) >> 6) & 1023) - f_frame) & 0xFFFF;
+      const int sector = ((c_lock + 4096) & 0xFFFF) >> 13;
+      want.push_back((kSectorToGray[sector] >> 1) & 1);
+      want.push_back(kSectorToGray[sector] & 1);
+    }
+    script[c].push_back({d});
+  }
+  bench.noise(script[c], c, 70, 3745, estimate);
+  want.resize(f.payload.size());
+  int differs = 0;
+  for (size_t b = 0; b < want.size(); b++) differs += want[b] != f.payload[b];
+
+  Outcome out;
+  bench.run("payload_k_sym", script, 320, 60, out);
+  const std::vector<Assembled> got = assemble(out.tokens[c]);
+  if (got.size() != 1) {
+    bench.fail("payload_k_sym: delivered " + std::to_string(got.size()) + " frames");
+    return;
+  }
+  if (got[0].open.frequency != f_frame) bench.fail("payload_k_sym: frequency " + std::to_string(got[0].open.frequency));
+  if (got[0].bits != want) {
+    size_t first = 0;
+    while (first < std::min(got[0].bits.size(), want.size()) && got[0].bits[first] == want[first]) first++;
+    bench.fail("payload_k_sym: payload differs from the correction rule from bit " + std::to_string(first));
+  }
+  if (differs == 0 || differs > 3 * 20) bench.fail("payload_k_sym: the 4095 move was meant to leave symbols wrong");
+  std::printf("payload_k_sym: %d payload symbols behind a move, %d bits left wrong by the rounding limit\n", moved,
+              differs);
+}
+
+// A false candidate three symbols ahead of the sync word, whose header fails, while the true candidate waits in
+// the queue and locks. The three ramp symbols are picked to make that early window correlate.
+void test_false_candidate(Bench &bench) {
+  int ramp[3] = {0, 0, 0};
+  double best = -1;
+  auto correlation = [](const std::vector<int> &diffs, int end) {
+    double x = 0, y = 0;
+    for (int i = 0; i < 16; i++) {
+      const int d = end - 15 + i >= 0 ? diffs[end - 15 + i] : 0;
+      x += std::cos((d - kSyncWord[i]) * M_PI / 4);
+      y += std::sin((d - kSyncWord[i]) * M_PI / 4);
+    }
+    return std::sqrt(x * x + y * y);
+  };
+  for (int choice = 0; choice < 512; choice++) {
+    std::vector<int> diffs(10, 0);
+    for (int r = 0; r < 3; r++) diffs.push_back((choice >> (3 * r)) & 7);
+    for (int i = 0; i < 16; i++) diffs.push_back(kSyncWord[i]);
+    const int peak = int(diffs.size()) - 1;
+    const double early = correlation(diffs, peak - 3);
+    double others = 0;
+    for (int w = peak - 15; w <= peak - 4; w++) others = std::max(others, correlation(diffs, w));
+    if (early > best && others < early - 0.7) {
+      best = early;
+      for (int r = 0; r < 3; r++) ramp[r] = (choice >> (3 * r)) & 7;
+    }
+  }
+  const int threshold = int(std::floor(32.0 * (best - 0.3)));
+
+  std::deque<Item> script[kChannels];
+  std::vector<Frame> frames;
+  const int offset = 1280;
+  int redrawn = 0;
+  for (int c = 0; c < 6; c++) {
+    // A false header passes with a probability of about 1e-3, and such a frame is drawn again
+    Frame f;
+    std::vector<FsDecision> sent;
+    for (int attempt = 0; attempt < 10; attempt++) {
+      f = bench.make_frame(bench.uniform(5, 40));
+      f.sectors[0] = 0;
+      for (int r = 0; r < 3; r++) f.sectors[1 + r] = ramp[r];
+      sent.clear();
+      for (int s : f.sectors) sent.push_back(bench.placed(c, s, offset, 0, offset));
+      if (!expect_after(sent, kSyncEnd - 4).lock && expect_after(sent, kSyncEnd - 1).lock) break;
+      redrawn++;
+    }
+    frames.push_back(f);
+    script[c].push_back({bench.burst_start(c, 0)});
+    for (int n = 0; n < 10; n++) script[c].push_back({bench.placed(c, 0, offset, 0, offset)});
+    for (size_t j = 0; j < sent.size(); j++) {
+      // the false candidate ends on sync symbol 12 and is checked 14 decisions later
+      const int mark = int(j) == kSyncEnd - 4 + 14 ? kQueueBefore : kNoMark;
+      script[c].push_back({sent[j], mark});
+    }
+    bench.noise(script[c], c, 70, offset, offset);
+  }
+  Outcome out;
+  bench.run("false_candidate", script, threshold, 60, out);
+  for (int c = 0; c < 6; c++) {
+    const std::vector<Assembled> got = assemble(out.tokens[c]);
+    if (got.size() != 1) {
+      bench.fail("false_candidate: channel " + std::to_string(c) + " delivered " + std::to_string(got.size()) +
+                 " frames");
+      continue;
+    }
+    bench.check_frame(c, got[0], frames[c], offset);
+    if (out.queued_at_mark[c].size() != 1 || out.queued_at_mark[c][0] < 2)
+      bench.fail("false_candidate: channel " + std::to_string(c) + " did not hold the true candidate behind the false one");
+    // candidates behind the true one may overflow the queue first
+    std::vector<int> events;
+    for (int e : out.events[c])
+      if (e != kOverflow) events.push_back(e);
+    const auto lock = std::find(events.begin(), events.end(), kLock);
+    if (events.empty() || events[0] != kCrcFailure || lock == events.end() ||
+        std::count(events.begin(), lock, kCrcFailure) != lock - events.begin()) {
+      std::string text;
+      for (int e : events) text += " " + std::to_string(e);
+      for (const auto &h : out.checks[c])
+        text += ", check passing " + std::to_string(h.passing) + " length " + std::to_string(h.length) +
+                " flipped " + std::to_string(h.flipped[0]) + " " + std::to_string(h.flipped[1]);
+      bench.fail("false_candidate: channel " + std::to_string(c) + " does not fail the early header before the lock:" +
+                 text);
+    }
+  }
+  std::printf("false_candidate: early window |C| = %.3f, threshold %d, %d frames drawn again\n", best, threshold,
+              redrawn);
 }
 
 }  // namespace
@@ -725,7 +1064,10 @@ int main(int argc, char **argv) {
   test_branch_moves(bench);
   test_burst_start_in_search(bench);
   test_burst_start_full_queue(bench);
-  test_weak_retry(bench);
+  test_header_decision(bench);
+  test_frame_frequency(bench);
+  test_payload_k_sym(bench);
+  test_false_candidate(bench);
   dut->final();
   if (bench.failures) {
     std::printf("FAIL: %d errors\n", bench.failures);
