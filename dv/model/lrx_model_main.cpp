@@ -15,13 +15,14 @@
 namespace {
 
 const char* const USAGE =
-    "usage: lrx_model <frontend|backend|chain|payload> [options]\n"
+    "usage: lrx_model <frontend|backend|chain|payload|frame-sync> [options]\n"
     "inputs:\n"
     "  --adc FILE             ADC words, text lines 'cycle i q', and 'enable MASK' or 'phase-inc CH VALUE'\n"
     "  --adc-bin FILE         ADC words, little-endian int16 I and Q pairs, word n at cycle floor(100*n/7)\n"
     "  --cf FILE              channel-filter samples, text lines 'cycle channel period exponent i q',\n"
     "                         and 'enable MASK', 'dma 0|1' or 'free CH INDEX'\n"
     "  --frame-tokens FILE    frame tokens for the payload unit, lines as written by --out-frame-tokens\n"
+    "  --decisions FILE       decisions for the frame sync, lines as written by --out-decisions\n"
     "configuration (register values):\n"
     "  --enable MASK --phase-inc CH=VALUE --ramp-delta V --squelch-open V --squelch-close V\n"
     "  --squelch-hang V --bridge-time V --noise-shift V --sync-threshold V --search-length V\n"
@@ -57,7 +58,7 @@ std::pair<int, long long> channel_value(const std::string& text) {
 
 struct Options {
   std::string command;
-  std::string adc, adc_bin, cf, frame_tokens;
+  std::string adc, adc_bin, cf, frame_tokens, decisions;
   std::map<std::string, std::string> out;
   lrx::FrontendConfig frontend;
   lrx::BackendConfig backend;
@@ -82,6 +83,8 @@ Options parse(int argc, char** argv) {
       options.adc_bin = value();
     } else if (flag == "--cf") {
       options.cf = value();
+    } else if (flag == "--decisions") {
+      options.decisions = value();
     } else if (flag == "--frame-tokens") {
       options.frame_tokens = value();
     } else if (flag == "--enable") {
@@ -285,7 +288,8 @@ int main(int argc, char** argv) {
   const bool run_frontend = options.command == "frontend" || options.command == "chain";
   const bool run_backend = options.command == "backend" || options.command == "chain";
   const bool run_payload = options.command == "payload";
-  if (!run_frontend && !run_backend && !run_payload) fail("unknown command " + options.command);
+  const bool run_frame_sync = options.command == "frame-sync";
+  if (!run_frontend && !run_backend && !run_payload && !run_frame_sync) fail("unknown command " + options.command);
 
   lrx::BackendConfig backend_config = options.backend;
   backend_config.station_time_base = uint64_t(options.station_offset - lrx::MF_LATENCY);
@@ -293,6 +297,28 @@ int main(int argc, char** argv) {
   keep_trace(options, backend);
   if (options.dma_disable) backend.set_dma_enable(false);
   Writer cf_out(options.out.count("cf") ? options.out.at("cf") : "");
+
+  if (run_frame_sync) {
+    std::ifstream input(options.decisions);
+    if (!input) fail("cannot read " + options.decisions);
+    backend.trace.keep = true;
+    std::string line;
+    while (std::getline(input, line)) {
+      if (line.empty() || line[0] == '#') continue;
+      std::istringstream fields(line);
+      lrx::Decision d;
+      int start = 0;
+      if (!(fields >> d.channel >> start >> d.period >> d.bits >> d.diff_phase >> d.frequency >> d.timing >> d.power))
+        fail("bad decision line: " + line);
+      d.burst_start = start != 0;
+      std::vector<lrx::FrameToken> tokens;
+      lrx::FrameSyncEvents events;
+      backend.frame_sync.push(d, tokens, events);
+      backend.trace.frame_tokens.insert(backend.trace.frame_tokens.end(), tokens.begin(), tokens.end());
+    }
+    write_records(options, backend);
+    return 0;
+  }
 
   if (run_payload) {
     std::ifstream input(options.frame_tokens);

@@ -946,6 +946,77 @@ def test_payload_corrections(model):
               and header["power"] == 3000, f"{label}: header estimates from the frame open")
 
 
+def test_frame_sync_agreement(model):
+    print("bit-true frame sync against the float frame frequency and header check")
+    rng = np.random.default_rng(SEED + 7)
+    lead, sync_end = 5, 1 + 5 + fg.RAMP_SYMBOLS + len(fg.SYNC_WORD) - 1
+    unit = 2 * np.pi / 65536
+    lines, bursts = [], []
+    for n in range(1600):
+        channel = n % 16
+        length, frame_type, sequence = int(rng.integers(1, 2001)), int(rng.integers(0, 16)), int(rng.integers(0, 256))
+        bits = np.concatenate([fg.header_bits(length, frame_type, sequence), rng.integers(0, 2, 62)])
+        sent = np.concatenate([rng.integers(0, 8, lead), np.zeros(fg.RAMP_SYMBOLS, dtype=np.int64), fg.SYNC_WORD,
+                               fg.bits_to_dphases(bits)])
+        offset = rng.uniform(-4050, 4050)
+        # phase noise of about 15 dB, so that many headers need their second choices
+        angle = sent * 8192 + offset + rng.normal(0, 2500, sent.size)
+        estimate = offset + 8192 * rng.integers(-1, 2) + rng.normal(0, 150, sent.size)
+        diff_phase = np.concatenate([[0], wrap16(np.round(angle))])
+        frequency = np.concatenate([[0], wrap16(np.round(estimate))])
+        decided = ((diff_phase - frequency + 4096) % 65536) // 8192
+        for k in range(diff_phase.size):
+            lines.append(f"{channel} {int(k == 0)} 0 {fm.SECTOR_TO_GRAY[decided[k]]} {diff_phase[k]} {frequency[k]} "
+                         f"{k} {n}")
+        bursts.append((channel, diff_phase, frequency))
+    path = model.work / "frame_sync.decisions.txt"
+    path.write_text("\n".join(lines) + "\n")
+    out, _ = model.run("frame-sync", "frame_sync", ["--decisions", path, "--sync-threshold", 320], ["frame-tokens"])
+
+    # the OPEN token of each burst, found by the burst number in its power field, and its first payload bits
+    opens = {}
+    tokens = out["frame-tokens"]
+    for k, line in enumerate(tokens):
+        fields = line.split()
+        if fields[0] == "OPEN":
+            opens[int(fields[8])] = (int(fields[6]), int(fields[3]), int(fields[4]), int(fields[5]), int(fields[7]),
+                                     int(tokens[k + 1].split()[3]))
+    compared = skipped = retried = refused = 0
+    for n, (channel, diff_phase, frequency) in enumerate(bursts):
+        theta, f = diff_phase * unit, frequency * unit
+        mine = opens.get(n)
+        f_frame = fm.frame_frequency(theta, sync_end, f[sync_end])
+        residual = fm.wrap(theta[sync_end - 15:sync_end + 1] - fm.SYNC_WORD * fm.SECTOR).mean()
+        e = (residual - f[sync_end] + fm.SECTOR / 2) % fm.SECTOR - fm.SECTOR / 2
+        sectors, up, distance = fm.header_decision(theta[sync_end + 1:sync_end + 15], f_frame)
+        header = fm.header_check(sectors, up)
+        float_bits = None if header is None else fm.sector_bits(header)
+        float_lock = float_bits is not None and fm.parse_header(float_bits)[3]
+        # The bit-true model rounds phases to 64 units and halves e by a shift. Bursts with a header symbol
+        # within 128 units of an edge or 64 of its sector's centre (where its second choice turns), an e near
+        # half a sector, or a lock on another candidate are left out.
+        unclear = distance.min() < 128 * unit or (fm.SECTOR / 2 - distance).min() < 64 * unit             or abs(e) > fm.SECTOR / 2 - 64 * unit or (mine is not None and mine[0] != sync_end)
+        if unclear:
+            skipped += 1
+            continue
+        compared += 1
+        retried += float_lock and not np.array_equal(header, sectors)
+        refused += not float_lock
+        if not check((mine is not None) == float_lock,
+                     f"frame sync: burst {n} locks {mine is not None}, float {float_lock}"):
+            continue
+        if mine is None:
+            continue
+        fields = fm.parse_header(float_bits)[:3]
+        check(mine[1:4] == fields, f"frame sync: burst {n} header {mine[1:4]}, float {fields}")
+        gap = abs(int(wrap16(mine[4] - round(f_frame / unit))))
+        check(gap <= 48, f"frame sync: burst {n} f_frame {mine[4]} within 48 of the float {f_frame / unit:.0f}")
+        check(mine[5] == 2 * float_bits[40] + float_bits[41], f"frame sync: burst {n} first payload bits as the float")
+    print(f"  {compared} bursts compared, {skipped} near an edge left out, {retried} locked through second choices, "
+          f"{refused} refused")
+    check(compared >= 600 and retried >= 200 and refused >= 20, "frame sync: enough bursts of each kind compared")
+
+
 def read_ser_point():
     values = {}
     for line in (pathlib.Path(__file__).resolve().parents[2] / "dv/tests/cases/ser_point.txt").read_text().splitlines():
@@ -1065,6 +1136,7 @@ def main():
     test_float_receiver()
     test_float_retry()
     test_payload_corrections(model)
+    test_frame_sync_agreement(model)
     test_ser_agreement(model)
     test_speed(model)
     return report()
