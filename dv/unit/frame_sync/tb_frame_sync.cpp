@@ -118,7 +118,7 @@ int main(int argc, char **argv) {
   // Ramp, sync word, header and payload; cut_payload < 0 sends the whole frame
   auto add_frame = [&](int channel, int length, bool corrupt_header, int offset, int error,
                        int noise, int cut_payload, bool intended, const int *ramp_override,
-                       int weak_errors = 0) {
+                       int weak_errors = 0, int header_noise = 0) {
     const int type = uniform(0, 15);
     const int sequence = uniform(0, 255);
     std::vector<int> bits;
@@ -170,7 +170,7 @@ int main(int argc, char **argv) {
       s.sector = sectors[n];
       s.offset = offset;
       s.sector_error = error;
-      s.noise = noise;
+      s.noise = n >= 20 && n < 34 && header_noise ? header_noise : noise;
       s.edge = edges[n];
       if (n == 19) s.intent = intent_index;
       if (ramp_override && n == 16) s.watch_candidate = true;
@@ -198,7 +198,7 @@ int main(int argc, char **argv) {
   };
 
   // Coverage of the scenarios
-  int scenario_count[9] = {};
+  int scenario_count[10] = {};
 
   auto build_phase_one = [&](int bursts_per_channel) {
     for (int c = 0; c < kChannels; c++) {
@@ -206,8 +206,12 @@ int main(int argc, char **argv) {
         const int offset = kOffsets[uniform(0, 3)];
         const int error = kErrors[uniform(0, 4)];
         const int noise = 600;
-        int kind = (c == 0 && b == bursts_per_channel - 1) ? 7 : uniform(0, 7);
-        if (kind == 7 && !(c == 0 && b == bursts_per_channel - 1)) kind = 8;
+        int kind = (c == 0 && b == bursts_per_channel - 1) ? 7 : uniform(0, 8);
+        if (kind == 8) {
+          kind = 9;
+        } else if (kind == 7 && !(c == 0 && b == bursts_per_channel - 1)) {
+          kind = 8;
+        }
         scenario_count[kind]++;
         add_burst_start(c, offset, error, noise);
         add_noise_symbols(c, uniform(2, 10), offset, error, noise);
@@ -246,6 +250,10 @@ int main(int argc, char **argv) {
           case 8:  // one or two weak header symbols on the wrong side of the edge
             add_frame(c, pick_length(), false, offset, error, noise, -1, true, nullptr, uniform(1, 2));
             add_noise_symbols(c, uniform(0, 90), offset, error, noise);
+            break;
+          case 9:  // header symbols spread over more than a sector, so any pattern count can come up
+            add_frame(c, pick_length(), false, offset, error, noise, -1, false, nullptr, 0, 5000);
+            add_noise_symbols(c, 70, offset, error, noise);
             break;
           case 7:  // maximum length frame at 600 Hz, estimate off by one sector
             add_frame(c, 2000, false, 3745, 1, noise, -1, true, nullptr);
@@ -688,10 +696,10 @@ int main(int argc, char **argv) {
               (unsigned long long)back_to_back, (unsigned long long)stall_cycles,
               offered_while_disabled, (unsigned long long)cycle);
   std::printf("frame_sync: scenarios frame %d, two frames %d, bad header %d, bad length %d, "
-              "abort %d, disable %d, no frame %d, long frame %d, weak header symbols %d\n",
+              "abort %d, disable %d, no frame %d, long frame %d, weak header symbols %d, noisy header %d\n",
               scenario_count[0], scenario_count[1], scenario_count[2], scenario_count[3],
               scenario_count[4], scenario_count[5], scenario_count[6], scenario_count[7],
-              scenario_count[8]);
+              scenario_count[8], scenario_count[9]);
   std::printf("frame_sync: %d locks through second choices, %d of them a pair, %d refused as ambiguous, "
               "%d refused for their length, %d checks with symbol 13 ineligible\n",
               model.retries_taken, model.pairs_taken, model.refused_ambiguous, model.refused_length,
