@@ -1047,6 +1047,53 @@ void test_false_candidate(Bench &bench) {
               redrawn);
 }
 
+
+// Threshold 0: every decision is a candidate, so the queue takes the candidates of decisions 16 to 19, and each
+// of their checks 14 decisions later frees the place of one more. The checks come in runs of four back to back,
+// with decisions ahead popping the queue, until the true sync word, placed in such a run, locks.
+void test_back_to_back_checks(Bench &bench) {
+  std::deque<Item> script[kChannels];
+  std::vector<Frame> frames;
+  const int offset = -1920;
+  int redrawn = 0;
+  int checked = 0;
+  for (int c = 0; c < 8; c++) {
+    Frame f;
+    std::vector<FsDecision> sent;
+    const int lead = 38 + 14 * bench.uniform(0, 1) + bench.uniform(0, 3);
+    for (int attempt = 0; attempt < 20; attempt++) {
+      f = bench.make_frame(bench.uniform(5, 60));
+      sent.assign(1, bench.burst_start(c, 0));
+      for (int n = 0; n < lead; n++) sent.push_back(bench.placed(c, bench.uniform(0, 7), offset, 0, offset));
+      for (int sector : f.sectors) sent.push_back(bench.placed(c, sector, offset, 0, offset));
+      // no queued candidate ahead of the true one may pass
+      const int true_end = lead + kSyncEnd;
+      bool early_lock = false;
+      for (int k = 16; k < true_end; k++)
+        if ((k - 16) % 14 < 4 && expect_after(sent, k).lock) early_lock = true;
+      if (!early_lock && expect_after(sent, true_end).lock) break;
+      redrawn++;
+    }
+    checked += 4 * ((lead + kSyncEnd - 16) / 14) + (lead + kSyncEnd - 16) % 14;
+    frames.push_back(f);
+    for (size_t k = 0; k < sent.size(); k++) script[c].push_back({sent[k]});
+    bench.noise(script[c], c, 70, offset, offset);
+  }
+  Outcome out;
+  bench.run("back_to_back_checks", script, 0, 255, out);
+  for (int c = 0; c < 8; c++) {
+    const std::vector<Assembled> got = assemble(out.tokens[c]);
+    if (got.empty()) {
+      bench.fail("back_to_back_checks: channel " + std::to_string(c) + " delivered no frame");
+      continue;
+    }
+    bench.check_frame(c, got[0], frames[c], offset);
+    const auto lock = std::find(out.events[c].begin(), out.events[c].end(), kLock);
+    if (std::count(out.events[c].begin(), lock, kCrcFailure) < 8)
+      bench.fail("back_to_back_checks: channel " + std::to_string(c) + " failed too few checks before the lock");
+  }
+  std::printf("back_to_back_checks: about %d checks ahead of the locks, %d streams drawn again\n", checked, redrawn);
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1068,6 +1115,7 @@ int main(int argc, char **argv) {
   test_frame_frequency(bench);
   test_payload_k_sym(bench);
   test_false_candidate(bench);
+  test_back_to_back_checks(bench);
   dut->final();
   if (bench.failures) {
     std::printf("FAIL: %d errors\n", bench.failures);
