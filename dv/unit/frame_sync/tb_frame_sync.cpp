@@ -35,6 +35,8 @@ struct Step {
   int noise = 0;             // phase noise bound, angle units
   int edge = 0;              // pushed just past the sector edge, up (+1) or down (-1)
   bool watch_candidate = false;
+  bool false_check = false;  // checks the candidate three symbols ahead of the sync word
+  bool true_check = false;   // checks the candidate of the frame's last sync symbol
   int intent = -1;           // index of an intended frame whose last sync symbol this is
 };
 
@@ -174,6 +176,8 @@ int main(int argc, char **argv) {
       s.edge = edges[n];
       if (n == 19) s.intent = intent_index;
       if (ramp_override && n == 16) s.watch_candidate = true;
+      if (ramp_override && n == 30) s.false_check = true;
+      if (n == 33 && intent_index >= 0) s.true_check = true;
       script[channel].push_back(s);
     }
   };
@@ -383,6 +387,8 @@ int main(int argc, char **argv) {
   uint64_t reset_cycle = 0;
   int in_reset = 0;
   int false_sync_windows = 0;
+  int false_locks = 0;
+  int ambiguous_intents = 0;
   bool offer_now = true;
   int offered_first_cycle = 0;
   uint64_t last_any_accept = 0;
@@ -600,7 +606,16 @@ int main(int argc, char **argv) {
         if (pending_step.watch_candidate && model.last_candidate) false_sync_windows++;
         if (pending_step.intent >= 0) pending_intents[c].push_back(pending_step.intent);
         for (int e : model.events) {
-          if (e == kLock) {
+          if (e == kLock && pending_step.false_check && !pending_intents[c].empty()) {
+            // The early header passed, which happens about once in 700 such candidates because its length
+            // field comes from the sync word and is always valid. The true frame is lost with it.
+            IntendedFrame &f = intents[pending_intents[c].front()];
+            f.delivered = true;
+            f.false_sync_seen = true;
+            false_locks++;
+            intent_at_lock[c].push_back(-1);
+            pending_intents[c].pop_front();
+          } else if (e == kLock) {
             // The lock belongs to the frame whose sync came first and is still waiting
             if (!pending_intents[c].empty()) {
               intent_at_lock[c].push_back(pending_intents[c].front());
@@ -612,6 +627,18 @@ int main(int argc, char **argv) {
           if (e == kCrcFailure && !pending_intents[c].empty()) {
             IntendedFrame &f = intents[pending_intents[c].front()];
             if (f.in_false_sync_phase) f.false_sync_seen = true;
+          }
+        }
+        if (pending_step.true_check && model.last_checked && !model.last_check.pass &&
+            !pending_intents[c].empty()) {
+          // Two errors whose syndrome a second pair also matches are refused, about once in 700 such
+          // headers. Any other refusal of an intended frame is an error of the reference.
+          intents[pending_intents[c].front()].delivered = true;
+          pending_intents[c].pop_front();
+          if (model.last_check.passing >= 2) {
+            ambiguous_intents++;
+          } else {
+            fail("intended frame refused on channel " + std::to_string(c));
           }
         }
         if (trace)
@@ -711,8 +738,8 @@ int main(int argc, char **argv) {
               "aborted_frame %d, release %d\n",
               event_totals[0], event_totals[1], event_totals[2], event_totals[3], event_totals[4]);
   std::printf("frame_sync: %d intended frames delivered and checked against the transmitter, "
-              "%d behind a false sync (%d early candidates seen)\n",
-              delivered, false_sync_frames, false_sync_windows);
+              "%d behind a false sync (%d early candidates seen, %d of them locked), %d refused as ambiguous\n",
+              delivered, false_sync_frames, false_sync_windows, false_locks, ambiguous_intents);
   (void)intended_checked;
   (void)reset_cycle;
 
@@ -721,7 +748,9 @@ int main(int argc, char **argv) {
   if (back_to_back < 500) fail("too few back-to-back same-channel decisions");
   if (stall_cycles < 1000) fail("too little backpressure");
   if (offered_while_disabled == 0) fail("no decision of a disabled channel was offered");
-  if (false_sync_frames < kChannels) fail("too few frames behind a false sync");
+  if (false_sync_frames + false_locks < kChannels) fail("too few frames behind a false sync");
+  if (false_locks > 2) fail(std::to_string(false_locks) + " locks on the false candidate ahead of the sync word");
+  if (ambiguous_intents > 2) fail(std::to_string(ambiguous_intents) + " intended frames refused as ambiguous");
   if (false_sync_windows < kChannels) fail("the early false candidate did not appear");
   for (int e = 0; e < 5; e++)
     if (event_totals[e] == 0) fail("event kind " + std::to_string(e) + " never raised");
