@@ -593,7 +593,7 @@ void test_burst_start_full_queue(Bench &bench) {
   const int before[5] = {17, 19, 20, 30, 45};
   int redrawn = 0;
   for (int c = 0; c < 5; c++) {
-    // A check of random symbols passes about once in 700, which would lock the channel, so such noise is
+    // A check of random symbols passes about once in 1,300, which would lock the channel, so such noise is
     // drawn again. The queue takes decisions 16 to 19, 30 to 33 and 44 to 47, each checked 14 later.
     std::vector<FsDecision> sent;
     for (int attempt = 0; attempt < 20; attempt++) {
