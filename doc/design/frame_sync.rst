@@ -97,21 +97,20 @@ candidate on decision ``n`` we form the residuals and their sum::
     r[i] = ((p[n - 15 + i] - 128 * SYNC_WORD[i] + 512) mod 1024) - 512    (i = 0 to 15)
     f_sync = 4 * sum r[i]                                                  (16-bit signed)
 
-``f_sync`` is the mean residual in frequency units (65,536 a turn). It is
-unambiguous, while the detector's eighth-power estimate ``f`` of the
-candidate's decision is known only up to whole sectors of 8,192 but averages
-over 32 symbols. The frame frequency uses both. ``f`` is moved to its branch
-nearest ``f_sync`` and the two are averaged::
+``f_sync`` is the mean residual in frequency units (65,536 a turn), and it is
+the frame frequency, ``f_frame = f_sync mod 65536``. For example, at 600 Hz
+(3,745 units a symbol) and without noise every ``diff_phase`` is ``8192 *
+SYNC_WORD[i] + 3745``, so every residual is 59 steps, their sum is 944 and
+``f_frame`` is 3,776, which is 5 Hz high because of the 64-unit step.
 
-    d = (f_sync - f) mod 65536
-    e = ((d + 4096) mod 8192) - 4096                  (-4096 to 4095)
-    f_frame = (f_sync - (e >>> 1)) mod 65536
-
-Here ``f_sync - e`` is ``f`` on the branch nearest ``f_sync``, and ``e >>> 1``
-is an arithmetic shift, rounding toward minus infinity. For example, at
-600 Hz (3,745 units a symbol) with ``f_sync`` = 3,700 and an estimate on the
-wrong branch, ``f`` = -4,447, we get ``d`` = 8,147, ``e`` = -45 and
-``f_frame`` = 3,723.
+The mean of differential residuals is far better than its 16 terms suggest.
+The noise of each received phase enters one residual with a plus sign and the
+next with a minus sign, so the sum keeps only the noise of the first and the
+last phase. At 15 dB ``f_sync`` is off by about 19 Hz rms, while the
+detector's eighth-power estimate over 32 symbols is off by about 137 Hz rms,
+in the float model's acquisition runs. The eighth-power estimate ``f`` is
+therefore not used for the header at all, and it has no branch ambiguity to
+resolve here, because ``f_sync`` is unambiguous.
 
 ``f_frame`` is stored with the candidate, re-decides the candidate's header symbols, corrects
 the payload after a lock and goes into the record as its frequency.
@@ -171,9 +170,18 @@ most significant. ``S(W) = 0`` is exactly the CRC check of the frame format.
 constant ``COLUMN[b]``, the syndrome of the single bit ``b`` with a zero
 preset. The 40 constants are a generated table.
 
-The patterns are the empty pattern, every eligible single symbol ``{j}`` and
-every pair of eligible symbols ``{i, j}``, at most 1 + 14 + 91 = 106. A
-pattern passes when ``S(H)`` XOR the ``COLUMN[x]`` of its symbols is zero, and
+About one header in sixty has three wrong symbols, and those are nearly
+always among the least reliable. The reliability of symbol ``j`` is its
+distance to the nearer edge, ``e[j] = 8192 - o[j]`` when ``up[j]`` and ``e[j]
+= o[j]`` otherwise (0 to 4,096). The four weakest symbols are the four
+eligible symbols with the smallest key ``(e[j], 13 - j)``, so a tie in
+distance goes to the newer symbol. For example, with distances 320 at
+symbols 2, 7 and 12, 384 at symbol 5 and every other distance above 384, the
+weakest are symbols 12, 7, 2 and 5.
+
+The patterns are the empty pattern, every eligible single symbol ``{j}``,
+every pair of eligible symbols ``{i, j}`` and every triple of the four weakest
+symbols, at most 1 + 14 + 91 + 4 = 110. A pattern passes when ``S(H)`` XOR the ``COLUMN[x]`` of its symbols is zero, and
 its header is ``H`` with the bits ``x`` of its symbols flipped. The check
 result is:
 
@@ -189,8 +197,9 @@ the true one costs nothing.
 
 CRC-16 with polynomial 0x1021 has a minimum distance of 4 at this length, so
 when the empty pattern passes no other pattern can, and a single and a pair
-never pass together. Two pairs can pass together, and then the header is
-refused because we cannot tell which is right. A flip of an eligible symbol
+never pass together. Two pairs, or a triple together with a single or a pair,
+can pass together, and then the header is refused because we cannot tell
+which is right. A flip of an eligible symbol
 never touches bits 40 and 41, so the lock takes the two payload bits of symbol
 13 as decided against ``f_frame``.
 
@@ -201,9 +210,9 @@ with ``x[4]`` = 13 and ``x[9]`` = 29, and ``COLUMN[13]`` XOR ``COLUMN[29]`` =
 
 Widening the retry costs false locks. A false candidate's header is random,
 and any one pattern passes it with a probability of ``2**-16``, and its length
-is valid with a probability of 2,000 of 4,096. With 106 patterns a false
-candidate passes with a probability of at most ``106 * 2**-16 * 2000 / 4096``,
-about 7.9e-4. A frame that locks falsely is bounded by its length field like
+is valid with a probability of 2,000 of 4,096. With 110 patterns a false
+candidate passes with a probability of at most ``110 * 2**-16 * 2000 / 4096``,
+about 8.2e-4. A frame that locks falsely is bounded by its length field like
 any other. Its payload is random, and a random 255-byte word lies within
 three bytes of some codeword about 16 % of the time (the volume of a radius-3
 ball, ``C(255, 3) * 255**3``, over ``256**6``), so such a codeword decodes
