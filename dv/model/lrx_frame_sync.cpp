@@ -47,12 +47,6 @@ int sync_frequency(const std::array<int, SYNC_LEN>& phases) {
   return int(wrap_signed(4 * sum, 16));
 }
 
-int frame_frequency(int f_sync, int estimate) {
-  const int d = (f_sync - estimate) & 0xFFFF;
-  const int e = ((d + 4096) & 8191) - 4096;
-  return int(wrap_signed(f_sync - (e >> 1), 16));
-}
-
 uint16_t header_syndrome(uint64_t header) {
   const uint8_t fields[3] = {uint8_t(header >> 32), uint8_t(header >> 24), uint8_t(header >> 16)};
   return uint16_t(crc16(fields, 3) ^ (header & 0xFFFF));
@@ -64,7 +58,9 @@ HeaderDecision decide_header(const std::array<int, HEADER_SYMBOLS>& phases, int 
   for (int j = 0; j < HEADER_SYMBOLS; j++) {
     const int c = (64 * phases[j] - f_frame) & 0xFFFF;
     const int sector = ((c + 4096) & 0xFFFF) >> 13;
-    const bool up = ((c + 4096) & 8191) >= 4096;
+    const int o = (c + 4096) & 8191;
+    const bool up = o >= 4096;
+    result.distance[j] = up ? 8192 - o : o;
     const int gray = SECTOR_TO_GRAY[sector];
     const int changed = gray ^ SECTOR_TO_GRAY[(sector + (up ? 1 : 7)) & 7];
     // Gray bit 2 is b0, the first of the symbol's three header bits
@@ -76,6 +72,15 @@ HeaderDecision decide_header(const std::array<int, HEADER_SYMBOLS>& phases, int 
   result.decided = bits >> 2;
   result.payload = int(bits & 3);
   result.syndrome = header_syndrome(result.decided);
+
+  // the four weakest eligible symbols, ties to the newer one
+  std::array<int, HEADER_SYMBOLS> order{};
+  int eligible_count = 0;
+  for (int j = HEADER_SYMBOLS - 1; j >= 0; j--)
+    if ((result.eligible >> j) & 1) order[eligible_count++] = j;
+  std::stable_sort(order.begin(), order.begin() + eligible_count,
+                   [&](int a, int b) { return result.distance[a] < result.distance[b]; });
+  std::copy(order.begin(), order.begin() + WEAKEST, result.weakest.begin());
 
   if (result.syndrome == 0) {
     result.passing = 1;
@@ -97,6 +102,19 @@ HeaderDecision decide_header(const std::array<int, HEADER_SYMBOLS>& phases, int 
         result.header = flip(flip(result.decided, result.flip_bit[i]), result.flip_bit[j]);
         result.flips = 2;
       }
+    }
+    for (int left_out = 0; left_out < WEAKEST; left_out++) {
+      uint16_t syndrome = result.syndrome;
+      uint64_t header = result.decided;
+      for (int k = 0; k < WEAKEST; k++) {
+        if (k == left_out) continue;
+        syndrome ^= HEADER_COLUMN[result.flip_bit[result.weakest[k]]];
+        header = flip(header, result.flip_bit[result.weakest[k]]);
+      }
+      if (syndrome != 0) continue;
+      result.passing++;
+      result.header = header;
+      result.flips = 3;
     }
     result.crc_pass = result.passing == 1;
   }
@@ -166,7 +184,7 @@ void FrameSync::push(const Decision& decision, std::vector<FrameToken>& out, Fra
   last_cy = cy;
   const int64_t magnitude = int64_t(cx) * cx + int64_t(cy) * cy;
   const bool candidate = st.fill == SYNC_LEN && magnitude >= 16 * int64_t(sync_threshold) * sync_threshold;
-  last_f_frame = frame_frequency(sync_frequency(window), decision.frequency);
+  last_f_frame = sync_frequency(window);
 
   // a burst start closes an open frame, clears the queue in every mode and starts a search
   bool counted = !decision.burst_start;

@@ -436,6 +436,7 @@ class MatchedFilter {
 // Frame sync
 inline constexpr int CANDIDATE_QUEUE = 4;
 inline constexpr int HEADER_SYMBOLS = 14;
+inline constexpr int WEAKEST = 4;
 
 struct FrameSyncEvents {
   bool lock = false;
@@ -453,6 +454,8 @@ struct HeaderDecision {
   uint16_t syndrome = 0;      // S(H)
   int eligible = 0;           // bit j set: symbol j eligible
   std::array<int, HEADER_SYMBOLS> flip_bit{};  // x[j]
+  std::array<int, HEADER_SYMBOLS> distance{};  // e[j], to the nearer edge
+  std::array<int, WEAKEST> weakest{};          // weakest first
   int passing = 0;            // passing patterns
   int flips = 0;              // symbols flipped in the chosen header
   bool crc_pass = false;
@@ -462,7 +465,6 @@ struct HeaderDecision {
 int fine_phase(int diff_phase);
 int sync_direction(int phase);
 int sync_frequency(const std::array<int, SYNC_LEN>& phases);
-int frame_frequency(int f_sync, int estimate);
 uint16_t header_syndrome(uint64_t header);
 HeaderDecision decide_header(const std::array<int, HEADER_SYMBOLS>& phases, int f_frame);
 int sector_error(int angle, int frequency);

@@ -364,11 +364,6 @@ void test_detector_rules() {
   std::printf("detector and frame sync rules\n");
   check(lrx::unwrap_estimate(3900, -4000) == 4192, "3900 and raw -4000 unwrap to 4192");
   check(lrx::unwrap_estimate(0, -4096) == -4096 && lrx::unwrap_estimate(0, 4095) == 4095, "first estimate is raw");
-  check(lrx::frame_frequency(3700, -4447) == 3723, "600 Hz example on the wrong branch gives f_frame 3723");
-  check(lrx::frame_frequency(-3700, 4447) == -3722, "-600 Hz mirror gives -3722, the shift rounding down");
-  check(lrx::frame_frequency(3700, 3700 - 4096) == 3700 + 2048 && lrx::frame_frequency(3700, 3700 - 4095) == 3700 - 2047,
-        "a difference of 4096 takes the upper branch, 4095 the lower");
-  check(lrx::frame_frequency(-32000, 32000) == lrx::frame_frequency(-32000, 32000 - 65536), "f_frame wraps");
   check(lrx::fine_phase(31) == 0 && lrx::fine_phase(32) == 1 && lrx::fine_phase(-33) == 1023 &&
             lrx::fine_phase(32767) == 512,
         "10-bit phase rounding");
@@ -379,6 +374,8 @@ void test_detector_rules() {
     std::array<int, lrx::SYNC_LEN> phases{};
     for (int i = 0; i < lrx::SYNC_LEN; i++) phases[i] = (128 * lrx::SYNC_WORD[i] + (i < 13 ? 58 : 57)) & 1023;
     check(lrx::sync_frequency(phases) == 3700, "residuals 58 and 57 give f_sync 3700");
+    for (int i = 0; i < lrx::SYNC_LEN; i++) phases[i] = lrx::fine_phase(int(lrx::wrap_signed(8192 * lrx::SYNC_WORD[i] + 3745, 16)));
+    check(lrx::sync_frequency(phases) == 3776, "600 Hz without noise: residuals of 59 steps give f_frame 3776");
     for (int i = 0; i < lrx::SYNC_LEN; i++) phases[i] = (128 * lrx::SYNC_WORD[i] - 512) & 1023;
     check(lrx::sync_frequency(phases) == -32768, "residuals of half a turn give the f_sync limit");
   }
@@ -751,24 +748,20 @@ lrx::Decision decide(int channel, int dphase, int offset, int estimate) {
   return d;
 }
 
-// f_sync and f_frame of the candidate on the last of 16 decisions, the frame frequency rule written out in angles
+// f_frame of the candidate on the last of 16 decisions, the sum of the sync residuals written out in angles
 int expected_f_frame(const std::vector<lrx::Decision>& window) {
   int sum = 0;
   for (int i = 0; i < lrx::SYNC_LEN; i++) {
     const int residual = int(lrx::wrap_signed(window[i].diff_phase + 32 - 8192 * lrx::SYNC_WORD[i], 16));
     sum += int(std::floor((residual + 32768.0) / 64.0)) - 512;
   }
-  const int f_sync = 4 * sum;
-  const int estimate = window.back().frequency;
-  const int branch = int(std::floor((f_sync - estimate + 4096.0) / 8192.0));
-  const int e = f_sync - estimate - 8192 * branch;
-  return int(lrx::wrap_signed(f_sync - int(std::floor(e / 2.0)), 16));
+  return int(lrx::wrap_signed(4 * sum, 16));
 }
 
 // Frame sync: every payload symbol after the lock gets its own correction against the frame frequency
 void test_branch_moves() {
   std::printf("frame sync correction after the lock\n");
-  check(lrx::sector_error(3723, -4447) == 1 && lrx::sector_error(3723, 3745) == 0 && lrx::sector_error(3723, 11937) == 7,
+  check(lrx::sector_error(3776, -4447) == 1 && lrx::sector_error(3776, 3745) == 0 && lrx::sector_error(3776, 11937) == 7,
         "k_sym of the 600 Hz example on three branches");
   check(lrx::sector_error(4096, 0) == 1 && lrx::sector_error(-4096, 0) == 0 && lrx::sector_error(4095, 0) == 0,
         "a difference of exactly 4096 rounds up");
@@ -836,6 +829,7 @@ struct ReferenceHeader {
   int payload = 0;
   int passing = 0;
   int eligible = 0;
+  std::array<int, 4> weakest{};
 };
 
 uint64_t read_sectors(const std::array<int, 14>& sector) {
@@ -854,7 +848,8 @@ bool length_valid(uint64_t header) {
   return length >= 1 && length <= lrx::MAX_FRAME_BYTES;
 }
 
-ReferenceHeader reference_header(const std::array<int, 14>& sector, const std::array<bool, 14>& up) {
+ReferenceHeader reference_header(const std::array<int, 14>& sector, const std::array<bool, 14>& up,
+                                 const std::array<int, 14>& distance) {
   ReferenceHeader r;
   const uint64_t decided = read_sectors(sector);
   r.payload = int(decided & 3);
@@ -868,6 +863,17 @@ ReferenceHeader reference_header(const std::array<int, 14>& sector, const std::a
     eligible.push_back(j);
     r.eligible |= 1 << j;
   }
+  // the four weakest: the smallest distance, then the newest, picked one at a time
+  std::vector<int> weakest;
+  for (int k = 0; k < 4; k++) {
+    int best = -1;
+    for (int j : eligible) {
+      if (std::find(weakest.begin(), weakest.end(), j) != weakest.end()) continue;
+      if (best < 0 || distance[j] < distance[best] || (distance[j] == distance[best] && j > best)) best = j;
+    }
+    weakest.push_back(best);
+  }
+  std::copy(weakest.begin(), weakest.end(), r.weakest.begin());
   std::vector<uint64_t> passing;
   if (crc_matches(decided >> 2)) {
     passing.push_back(decided >> 2);
@@ -879,6 +885,13 @@ ReferenceHeader reference_header(const std::array<int, 14>& sector, const std::a
         const uint64_t two = one ^ change[eligible[b]];
         if (crc_matches(two >> 2)) passing.push_back(two >> 2);
       }
+    }
+    for (int left_out = 0; left_out < 4; left_out++) {
+      std::array<int, 14> moved = sector;
+      for (int k = 0; k < 4; k++)
+        if (k != left_out) moved[weakest[k]] = (sector[weakest[k]] + (up[weakest[k]] ? 1 : 7)) & 7;
+      const uint64_t three = read_sectors(moved);
+      if (crc_matches(three >> 2)) passing.push_back(three >> 2);
     }
   }
   r.passing = int(passing.size());
@@ -952,13 +965,13 @@ void test_header_decision_random() {
   std::mt19937_64 rng(77);
   int mismatches = 0;
   std::array<int, 4> by_passing{};
-  int singles = 0, pairs = 0, ineligible = 0, bad_length = 0;
+  int singles = 0, pairs = 0, triples = 0, ineligible = 0, bad_length = 0;
   for (int n = 0; n < 40000; n++) {
     const int length = n % 5 == 0 ? int(rng() % 4096) : 1 + int(rng() % 2000);
     const uint64_t truth = header_value(length, int(rng() % 16), int(rng() % 256));
     std::array<int, 14> sector = header_sectors(truth, int(rng() % 4));
     const int f_frame = int(lrx::wrap_signed(int64_t(rng()), 16));
-    const int errors = int(rng() % 4);
+    const int errors = int(rng() % 5);
     std::array<int, 14> position{};
     for (int j = 0; j < 14; j++) position[j] = int(rng() % 8191) - 4095;
     for (int e = 0; e < errors; e++) {
@@ -971,18 +984,22 @@ void test_header_decision_random() {
       for (int j = 0; j < 14; j++) sector[j] = int(rng() % 8);
     std::array<int, 14> phases{};
     std::array<bool, 14> up{};
+    std::array<int, 14> distance{};
     for (int j = 0; j < 14; j++) {
       phases[j] = int(std::floor((sector[j] * 8192.0 + position[j] + f_frame) / 64.0 + 0.5)) & 1023;
       // the phase is rounded to 64 units, so read back where it landed
       const double angle = std::fmod(phases[j] * 64.0 - f_frame + 4 * 65536.0, 65536.0);
       const double place = angle / 8192.0 + 0.5;
+      const double fraction = place - std::floor(place);
       sector[j] = int(std::floor(place)) & 7;
-      up[j] = place - std::floor(place) >= 0.5;
+      up[j] = fraction >= 0.5;
+      distance[j] = int(8192 * std::min(fraction, 1 - fraction));
     }
-    const ReferenceHeader want = reference_header(sector, up);
+    const ReferenceHeader want = reference_header(sector, up, distance);
     const lrx::HeaderDecision got = lrx::decide_header(phases, f_frame);
     const bool same = got.good == want.lock && got.crc_pass == want.crc_pass && got.payload == want.payload &&
                       got.passing == want.passing && got.eligible == want.eligible &&
+                      std::equal(want.weakest.begin(), want.weakest.end(), got.weakest.begin()) &&
                       (!want.crc_pass || got.header == want.header) && got.decided == read_sectors(sector) >> 2;
     if (!same && mismatches++ < 5)
       std::printf("  trial %d: model passing %d good %d, restatement passing %d lock %d\n", n, got.passing, got.good,
@@ -990,14 +1007,16 @@ void test_header_decision_random() {
     by_passing[std::min(want.passing, 3)]++;
     if (want.crc_pass && got.flips == 1) singles++;
     if (want.crc_pass && got.flips == 2) pairs++;
+    if (want.crc_pass && got.flips == 3) triples++;
     ineligible += want.eligible != 0x3FFF;
     bad_length += want.crc_pass && !want.lock;
   }
   check(mismatches == 0, "the model's header decision equals the restatement (" + std::to_string(mismatches) + " differ)");
-  std::printf("  passing patterns 0: %d, 1: %d, 2: %d, more: %d; singles %d, pairs %d, symbol 13 ineligible %d, "
-              "refused length %d\n",
-              by_passing[0], by_passing[1], by_passing[2], by_passing[3], singles, pairs, ineligible, bad_length);
-  check(by_passing[0] > 0 && by_passing[1] > 0 && singles > 0 && pairs > 0 && ineligible > 0 && bad_length > 0,
+  std::printf("  passing patterns 0: %d, 1: %d, 2: %d, more: %d; singles %d, pairs %d, triples %d, symbol 13 "
+              "ineligible %d, refused length %d\n",
+              by_passing[0], by_passing[1], by_passing[2], by_passing[3], singles, pairs, triples, ineligible, bad_length);
+  check(by_passing[0] > 0 && by_passing[1] > 0 && by_passing[2] > 0 && singles > 0 && pairs > 0 && triples > 0 &&
+            ineligible > 0 && bad_length > 0,
         "random headers reach every outcome");
 }
 
@@ -1068,14 +1087,17 @@ HeaderSymbol wrong(int truth, int toward, int margin) { return {(truth + toward)
 // Right, `margin` inside the edge towards `toward`, so its second choice is that neighbour
 HeaderSymbol near(int truth, int toward, int margin) { return {truth & 7, toward * (4096 - margin)}; }
 
+// The place lands on the 64-unit step of the phase, since the sector and the offset are whole steps
 ReferenceHeader reference_of(const std::array<HeaderSymbol, 14>& header) {
-  std::array<int, 14> sector{};
+  std::array<int, 14> sector{}, distance{};
   std::array<bool, 14> up{};
   for (int j = 0; j < 14; j++) {
+    const int place = 64 * int(std::floor((header[j].place + 32) / 64.0));
     sector[j] = header[j].sector & 7;
-    up[j] = header[j].place >= 0;
+    up[j] = place >= 0;
+    distance[j] = 4096 - std::abs(place);
   }
-  return reference_header(sector, up);
+  return reference_header(sector, up, distance);
 }
 
 // Bit of symbol j's Gray value that its move towards `toward` changes, 0 for b0 to 2 for b2
@@ -1141,19 +1163,49 @@ void test_header_decision_frames() {
   std::printf("  %d pairs of errors, %d refused as ambiguous\n", pairs, pairs_refused);
   check(pairs_refused < pairs / 10, "nearly every pair of errors is repaired");
 
-  // three errors are out of reach unless some other pattern happens to pass
-  int triples = 0, triples_agree = 0, triples_locked = 0;
-  for (int i = 0; i < 11; i += 2) {
-    std::array<HeaderSymbol, 14> header = clean_header(truth, payload);
-    for (int j : {i, i + 1, 12}) header[j] = wrong(sector[j], 1, 150);
-    const ReferenceHeader want = reference_of(header);
-    const FrameRun r = run_header(header, tail);
-    triples++;
-    triples_locked += r.lock;
-    triples_agree += want.lock ? r.lock && uint64_t(r.length) == (want.header >> 28) : !r.lock && r.crc_failure;
+  // three errors among the four weakest are repaired, one outside them is not
+  int triples = 0, triples_agree = 0, triples_locked = 0, triples_outside = 0, outside_refused = 0;
+  for (int i = 0; i < 11; i++) {
+    for (bool outside : {false, true}) {
+      std::array<HeaderSymbol, 14> header = clean_header(truth, payload);
+      const int errors[3] = {i, i + 1, 12};
+      for (int k = 0; k < 3; k++) header[errors[k]] = wrong(sector[errors[k]], k == 1 ? -1 : 1, 900 + 300 * k);
+      // the fourth weakest is right, or an error is left above four right weaker symbols
+      header[(i + 5) % 11] = near(sector[(i + 5) % 11], 1, 1100);
+      if (outside)
+        for (int j : {(i + 6) % 11, (i + 7) % 11, (i + 8) % 11, 13}) header[j] = near(sector[j], -1, 400);
+      const ReferenceHeader want = reference_of(header);
+      const FrameRun r = run_header(header, tail);
+      triples++;
+      triples_locked += r.lock;
+      triples_agree += want.lock ? locked_right(r) && want.header == truth : !r.lock && r.crc_failure;
+      triples_outside += outside;
+      outside_refused += outside && !r.lock;
+    }
   }
-  check(triples_agree == triples, "three errors follow the restatement");
-  check(triples_locked < triples, "three errors are refused");
+  check(triples_agree == triples, "three errors follow the restatement (" + std::to_string(triples - triples_agree) +
+                                      " differ)");
+  check(triples_locked >= 9 && outside_refused >= 9, "three errors among the four weakest are repaired, "
+                                                     "with one outside them refused");
+
+  // the tie example: distances 320 at symbols 2, 7 and 12 and 384 at 5 make the weakest 12, 7, 2 and 5
+  {
+    std::array<HeaderSymbol, 14> header = clean_header(truth, payload);
+    std::array<int, 14> phases{};
+    for (int j : {2, 7, 12}) header[j] = wrong(sector[j], 1, 320);
+    header[5] = near(sector[5], -1, 384);
+    for (int j = 0; j < 14; j++) phases[j] = lrx::fine_phase(int(lrx::wrap_signed(header[j].sector * 8192 + header[j].place + 2048, 16)));
+    const lrx::HeaderDecision d = lrx::decide_header(phases, 2048);
+    check(d.weakest == std::array<int, 4>{12, 7, 2, 5}, "the tie example picks symbols 12, 7, 2 and 5");
+    check(reference_of(header).weakest == std::array<int, 4>{12, 7, 2, 5}, "restatement of the tie example");
+    check(locked_right(run_header(header, tail)), "three errors at the tied symbols are repaired");
+    // symbol 13 ineligible and weakest of all is passed over
+    const int toward13 = moved_bit(sector[13], 1) != 0 ? 1 : -1;
+    header[13] = near(sector[13], toward13, 64);
+    for (int j = 0; j < 14; j++) phases[j] = lrx::fine_phase(int(lrx::wrap_signed(header[j].sector * 8192 + header[j].place + 2048, 16)));
+    check(lrx::decide_header(phases, 2048).weakest == std::array<int, 4>{12, 7, 2, 5},
+          "an ineligible symbol 13 is not among the weakest");
+  }
 
   // one error with symbol 13 ineligible: patterns with it would add a second pass, and it is left out
   {
@@ -1207,6 +1259,21 @@ void test_header_decision_frames() {
       const FrameRun c = run_header(control, tail);
       check(reference_of(control).passing == 1 && c.lock && !c.crc_failure && c.sequence == sequence,
             "with the second choices of the other pair turned away the header locks");
+
+      // a triple of the weakest and a single: three symbols decided as in H2, the fourth right with its second
+      // choice towards H2
+      std::array<HeaderSymbol, 14> three = clean_header(h1, payload), three_control{};
+      for (int k = 0; k < 3; k++) three[symbols[k]] = wrong(frame[symbols[k]], towards[k], 200 + 100 * k);
+      three_control = three;
+      three[symbols[3]] = near(frame[symbols[3]], towards[3], 1500);
+      three_control[symbols[3]] = near(frame[symbols[3]], -towards[3], 1500);
+      const ReferenceHeader want_three = reference_of(three);
+      check(want_three.passing == 2 && !want_three.lock, "restatement: a triple and a single pass, refused");
+      const FrameRun t = run_header(three, tail);
+      check(!t.lock && t.crc_failure, "a triple and a single matching one syndrome are refused");
+      const FrameRun tc = run_header(three_control, tail);
+      check(reference_of(three_control).passing == 1 && tc.lock && tc.sequence == sequence,
+            "with the single turned away the triple locks");
     }
   }
   check(found, "a header pair four neighbouring moves apart exists");
