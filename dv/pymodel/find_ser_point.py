@@ -37,8 +37,8 @@ def burst_errors(es_n0_db, seed, index, ramp_delta=RAMP_DELTA):
     offset alternates between +500 and -500 Hz with the burst index. The chain
     starts from the burst detector, and the stream is the one of the latest
     burst start before the sync word. A symbol is in error when its decided sector,
-    after the frame sync's whole-sector correction, differs from the sent
-    differential phase. The count runs from the first sync symbol to the end
+    after the frame sync's correction against the frame frequency, differs
+    from the sent differential phase. The count runs from the first sync symbol to the end
     of the frame.
     """
     rng = np.random.default_rng([seed, index])
@@ -66,16 +66,17 @@ def burst_errors(es_n0_db, seed, index, ramp_delta=RAMP_DELTA):
     if sync_end.size == 0 or sync_end[0] < 16:
         return None
     end = sync_end[0]
-    peak = np.sum(np.exp(1j * result["theta"][end - 15:end + 1]) * np.conj(fm.SYNC_PHASORS))
-    shift = fm.sector_shift(peak, result["frequency"][end])
+    f_frame = fm.frame_frequency(result["theta"], end, result["frequency"][end])
 
-    # the sync and header symbols take the candidate's shift, every later one its own against the lock
-    lock_frequency = result["frequency"][end] + shift * np.pi / 4
-    shifts = np.full(sent.size, shift, dtype=np.int64)
-    shifts[end + 15:] = fm.symbol_shifts(lock_frequency, result["frequency"][end + 15:])
+    # the sync and header symbols are decided against the frame frequency, every later one
+    # moved by its own whole sectors against it
+    head = end + fm.HEADER_SYMBOLS + 1
+    decided = np.concatenate([fm.header_decision(result["theta"][:head], f_frame)[0],
+                              (result["sector"][head:]
+                               - fm.symbol_shifts(f_frame, result["frequency"][head:])) % fm.SECTORS])
     dphases = (frame.phases[1:] - frame.phases[:-1]) % fm.SECTORS
     keep = (np.arange(sent.size) >= 1) & (sent >= fg.RAMP_SYMBOLS) & (sent < frame.phases.size)
-    decided = (result["sector"][keep] - shifts[keep]) % fm.SECTORS
+    decided = decided[keep]
     wrong = decided != dphases[sent[keep] - 1]
     runs = np.convolve(wrong, np.ones(SLIP_RUN), mode="valid")
     slipped = bool(runs.size and runs.max() > SLIP_RUN / 2)
@@ -123,7 +124,23 @@ def main():
     parser.add_argument("--high", type=float, default=22.0)
     parser.add_argument("--steps", type=int, default=10)
     parser.add_argument("--output", type=pathlib.Path, default=OUTPUT)
+    parser.add_argument("--check-only", action="store_true",
+                        help="measure at the stored Es/N0 with the check seed and compare, writing nothing")
     args = parser.parse_args()
+
+    if args.check_only:
+        stored = {}
+        for line in args.output.read_text().splitlines():
+            line = line.split("#", 1)[0].strip()
+            if line:
+                key, value = line.split(None, 1)
+                stored[key] = value
+        with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
+            check = Point(float(stored["es_n0_db"]), args.check_symbols, CHECK_SEED, pool)
+        print(f"check: {check}")
+        print(f"stored: SER {float(stored['ser']):.4e} at {stored['es_n0_db']} dB, "
+              f"ratio {check.ser / float(stored['ser']):.4f}")
+        return 0
 
     # bisection on log SER with the same noise at every point
     low, high = args.low, args.high
@@ -154,8 +171,8 @@ def main():
         f"# generator, {LEAD_SYMBOLS} noise symbols before each burst, RAMP_DELTA 0x{RAMP_DELTA:X}, the\n"
         "# stream of the latest burst start before the sync word.\n"
         "# Errors are counted from the first sync symbol to the end of the frame after the\n"
-        "# frame sync's whole-sector correction: the sync correlation's for the sync and header\n"
-        "# symbols, and for every later symbol its own against the corrected lock frequency.\n"
+        "# frame sync's correction: the sync and header symbols are decided again against the\n"
+        "# frame frequency, and every later symbol is moved by its own whole sectors against it.\n"
         "# A burst in which 64 consecutive symbols hold more than 32 errors has slipped: it\n"
         "# is left out of ser and counted in slipped_bursts, and ser_with_slips includes it.\n"
         f"es_n0_db {check.es_n0_db:.2f}\n"

@@ -1,5 +1,7 @@
 """Floating-point model of the lappet-rx receive chain, without quantization."""
 
+import itertools
+
 import numpy as np
 import reedsolo
 from scipy import signal
@@ -31,12 +33,17 @@ HEADER_BITS = 40
 LENGTH_MAX = 2000
 RS_K = 249
 RS_PARITY = 6
+HEADER_SYMBOLS = 14
+SECTOR = np.pi / 4
+FRAME_WEIGHT = 0.0
+TRIPLE_PICKS = 4
 
 MF_COEF = np.array(lrx_tables.MF_COEF, dtype=float)
 CF_COEF = np.array(lrx_tables.CF_COEF, dtype=float)
 SYNC_WORD = np.array(lrx_tables.SYNC_WORD, dtype=np.int64)
 SECTOR_TO_GRAY = np.array(lrx_tables.SECTOR_TO_GRAY, dtype=np.int64)
 SYNC_PHASORS = np.exp(1j * np.pi * SYNC_WORD / 4)
+HEADER_COLUMN = np.array(lrx_tables.HEADER_COLUMN, dtype=np.int64)
 
 # Gains of the bit-true chain, so the two can be compared sample for sample
 TUNER_GAIN = 32767.0 / 2 ** 17
@@ -257,28 +264,46 @@ def sync_correlation(theta):
     return np.correlate(phasors, SYNC_PHASORS, mode="valid")
 
 
-def sector_shift(peak, frequency):
-    """Whole sectors between the detector's estimate and the offset seen by the sync word."""
-    return int(np.round((np.angle(peak) - frequency) / (np.pi / 4))) % SECTORS
+def wrap(angle):
+    return (np.asarray(angle) + np.pi) % (2 * np.pi) - np.pi
+
+
+def frame_frequency(theta, sync_end, estimate, weight=FRAME_WEIGHT):
+    """Frequency of a candidate whose last sync symbol is sync_end, in radians per symbol.
+
+    This is the mean of the sync residuals. A nonzero `weight` moves it by that part
+    of the distance towards the eighth-power estimate on the branch nearest the mean,
+    which the acquisition study uses to compare the two.
+    """
+    residual = wrap(np.asarray(theta[sync_end - SYNC_LEN + 1:sync_end + 1]) - SYNC_WORD * SECTOR)
+    f_sync = residual.mean()
+    e = (f_sync - estimate + SECTOR / 2) % SECTOR - SECTOR / 2
+    return f_sync - weight * e
+
+
+def header_decision(theta, f_frame):
+    """Sectors of the header symbols against f_frame, whether each lies in the upper half of its
+    sector, and its distance to the nearer sector edge."""
+    position = ((np.asarray(theta) - f_frame + SECTOR / 2) % (2 * np.pi)) / SECTOR
+    sectors = np.floor(position).astype(np.int64) % SECTORS
+    fraction = position - np.floor(position)
+    up = fraction >= 0.5
+    distance = np.minimum(fraction, 1 - fraction) * SECTOR
+    return sectors, up, distance
 
 
 def symbol_shifts(lock_frequency, frequency):
-    """Whole sectors between the frequency of the lock and each later symbol's estimate."""
-    return np.floor((lock_frequency - np.asarray(frequency)) / (np.pi / 4) + 0.5).astype(np.int64) % SECTORS
+    """Whole sectors between the frame frequency and each later symbol's estimate."""
+    return np.floor((lock_frequency - np.asarray(frequency)) / SECTOR + 0.5).astype(np.int64) % SECTORS
 
 
-def frame_sectors(sector, frequency, sync_end, shift):
-    """Sectors from the first header symbol on, as the frame sync corrects them.
-
-    The 14 header symbols take the candidate's shift. Every later symbol takes its
-    own shift against the corrected frequency of the candidate, so a branch move
-    of the estimate after the lock is undone.
-    """
-    lock_frequency = frequency[sync_end] + shift * np.pi / 4
-    fixed = (np.asarray(sector[sync_end + 1:]) - shift) % SECTORS
-    later = slice(sync_end + 15, None)
-    fixed[14:] = (np.asarray(sector[later]) - symbol_shifts(lock_frequency, frequency[later])) % SECTORS
-    return fixed, lock_frequency
+def frame_sectors(sector, frequency, sync_end, f_frame, header):
+    """Sectors from the first header symbol on: the checked header, then every later symbol
+    moved by its own whole sectors against f_frame, so a branch move of the estimate after
+    the lock is undone."""
+    later = slice(sync_end + HEADER_SYMBOLS + 1, None)
+    payload = (np.asarray(sector[later]) - symbol_shifts(f_frame, frequency[later])) % SECTORS
+    return np.concatenate([header, payload])
 
 
 def crc16(data):
@@ -344,45 +369,54 @@ def decode_payload(bits, length, frame_type, sequence):
     return bytes(payload), corrected, failed
 
 
-RETRY_PICKS = 4
+def header_syndrome(bits):
+    """CRC of header bits 0 to 23 XOR bits 24 to 39, zero for a header whose CRC matches."""
+    return crc16(bits_value(bits[:24]).to_bytes(3, "big")) ^ bits_value(bits[24:HEADER_BITS])
 
 
-def retry_picks(distance):
-    """Indices (0 the oldest) of the four header symbols nearest a sector edge, weakest first.
+def second_choices(sectors, up):
+    """Second-choice sector of every header symbol and the header bit it flips (40 or 41 for a
+    payload bit of the last symbol)."""
+    sectors = np.asarray(sectors, dtype=np.int64)
+    second = (sectors + np.where(up, 1, -1)) % SECTORS
+    flip = SECTOR_TO_GRAY[sectors] ^ SECTOR_TO_GRAY[second]
+    bit = 3 * np.arange(sectors.size) + 2 - np.log2(flip).astype(np.int64)
+    return second, bit
 
-    The key is the distance, then the position counted from the newest symbol, so a tie goes to the newer one.
+
+def weakest(distance, eligible, count=TRIPLE_PICKS):
+    """The `count` eligible symbols nearest a sector edge, a tie going to the newer symbol."""
+    return sorted(eligible, key=lambda j: (distance[j], -j))[:count]
+
+
+def header_check(sectors, up, distance):
+    """The 14 header sectors as decided, or with the one passing pattern of second choices.
+
+    The patterns are every eligible single, every pair and every triple of the four
+    weakest eligible symbols. Returns None when the decided header fails and no
+    pattern or more than one passes.
     """
-    return sorted(range(14), key=lambda k: (distance[k], 13 - k))[:RETRY_PICKS]
-
-
-def header_with_retry(sectors, corrected):
-    """The 14 header sectors as decided or in the first passing variant over the four least reliable.
-
-    Variant v moves pick j to its second choice when bit j of v is set. Returns the
-    sectors that pass the header check, or None. The retries are taken only when
-    every passing one reads the same 40 header bits.
-    """
-    def good(candidate):
-        return parse_header(sector_bits(candidate))[3]
-
-    if good(sectors):
+    sectors = np.asarray(sectors, dtype=np.int64)
+    syndrome = header_syndrome(sector_bits(sectors))
+    if syndrome == 0:
         return sectors
-    offset = (np.asarray(corrected) + np.pi / 8) % (np.pi / 4)
-    up = offset >= np.pi / 8
-    distance = np.where(up, np.pi / 4 - offset, offset)
-    picks = retry_picks(distance)
-    passing = []
-    for v in range(1, 1 << RETRY_PICKS):
-        variant = np.array(sectors)
-        for j, k in enumerate(picks):
-            if v >> j & 1:
-                variant[k] = (variant[k] + (1 if up[k] else -1)) % SECTORS
-        if good(variant):
-            passing.append(variant)
-    if passing and all(np.array_equal(sector_bits(v)[:HEADER_BITS], sector_bits(passing[0])[:HEADER_BITS])
-                       for v in passing):
-        return passing[0]
-    return None
+    second, bit = second_choices(sectors, up)
+    eligible = np.flatnonzero(bit < HEADER_BITS)
+    column = HEADER_COLUMN[bit[eligible]]
+
+    passing = [[j] for j in eligible[column == syndrome]]
+    pair = (column[:, None] ^ column[None, :]) == syndrome
+    for a, b in zip(*np.nonzero(np.triu(pair, 1))):
+        passing.append([eligible[a], eligible[b]])
+    for triple in itertools.combinations(weakest(distance, eligible), 3):
+        triple = list(triple)
+        if np.bitwise_xor.reduce(HEADER_COLUMN[bit[triple]]) == syndrome:
+            passing.append(triple)
+    if len(passing) != 1:
+        return None
+    fixed = sectors.copy()
+    fixed[passing[0]] = second[passing[0]]
+    return fixed
 
 
 def frame_symbols(length):
@@ -390,11 +424,12 @@ def frame_symbols(length):
     return -(-(HEADER_BITS + 8 * coded_bytes) // 3)
 
 
-def receive(mf, start, threshold=12.0):
+def receive(mf, start, threshold=12.0, search_length=None):
     """Receive one burst from the matched filter output given its burst start index.
 
     Returns a dict with the timing, the symbols, the detector outputs and, when a
-    sync passes the threshold and its header the CRC, the decoded frame.
+    sync passes the threshold and its header the check, the decoded frame.
+    Candidates are taken up to `search_length` symbols after the start when it is given.
     """
     bases, mu, timing = track(mf, start)
     symbols = interpolate(mf, bases, mu)
@@ -404,23 +439,24 @@ def receive(mf, start, threshold=12.0):
     corr = sync_correlation(theta[1:])
     peaks = np.flatnonzero(np.abs(corr) >= threshold)
     for peak in peaks:
-        end = peak + 1 + 15 + 1
-        shift = sector_shift(corr[peak], frequency[end - 1])
-        fixed, lock_frequency = frame_sectors(sector, frequency, end - 1, shift)
-        if fixed.size < 14:
+        sync_end = peak + SYNC_LEN
+        if search_length is not None and sync_end > search_length:
+            break
+        if sync_end + HEADER_SYMBOLS >= theta.size:
             continue
-        header = header_with_retry(fixed[:14], corrected[end:end + 14])
+        f_frame = frame_frequency(theta, sync_end, frequency[sync_end])
+        decided, up, distance = header_decision(theta[sync_end + 1:sync_end + HEADER_SYMBOLS + 1], f_frame)
+        header = header_check(decided, up, distance)
         if header is None:
             continue
-        fixed[:14] = header
+        fixed = frame_sectors(sector, frequency, sync_end, f_frame, header)
         bits = sector_bits(fixed)
         length, frame_type, sequence, good = parse_header(bits)
-        if frame_symbols(length) > len(fixed):
+        if not good or frame_symbols(length) > len(fixed):
             continue
         payload, cw_corrected, cw_failed = decode_payload(bits[HEADER_BITS:], length, frame_type, sequence)
-        result["frame"] = {"sync_symbol": end - 1, "sector_shift": shift, "length": length,
-                           "frame_type": frame_type, "sequence": sequence, "payload": payload,
-                           "corrected": cw_corrected, "failed": cw_failed,
-                           "frequency": np.angle(np.exp(1j * lock_frequency))}
+        result["frame"] = {"sync_symbol": sync_end, "length": length, "frame_type": frame_type,
+                           "sequence": sequence, "payload": payload, "corrected": cw_corrected,
+                           "failed": cw_failed, "frequency": float(wrap(f_frame))}
         break
     return result

@@ -2,6 +2,7 @@
 """Self-test of the bit-true model against the floating-point model and the frame generator."""
 
 import argparse
+import itertools
 import pathlib
 import re
 import subprocess
@@ -818,90 +819,210 @@ def header_sectors(length, frame_type, sequence, payload_bits=(1, 0)):
     return fg.bits_to_dphases(np.concatenate([fg.header_bits(length, frame_type, sequence), payload_bits]))
 
 
-def near_edge(toward, distance):
-    """Corrected angle `distance` inside the sector edge towards `toward` (+1 or -1)."""
-    return toward * (np.pi / 8 - distance)
+def header_angles(truth, f_frame, wrong, toward, rng, weak=()):
+    """Differential angles of 14 header symbols, the symbols in `wrong` just across the edge
+    towards `toward[j]` (+1 or -1), so that they are decided one sector off and their second
+    choice is the sent sector. The symbols in `weak` lie inside their sectors but nearer an
+    edge than any wrong one, the others well inside."""
+    inside = rng.uniform(-0.25, 0.25, truth.size) * np.pi / 8
+    theta = f_frame + truth * np.pi / 4 + inside
+    for j in wrong:
+        theta[j] = f_frame + truth[j] * np.pi / 4 + toward[j] * np.pi / 8 * rng.uniform(1.1, 1.4)
+    for j in weak:
+        theta[j] = f_frame + truth[j] * np.pi / 4 + rng.choice([-1, 1]) * np.pi / 8 * rng.uniform(0.92, 0.99)
+    return theta
+
+
+def oracle_check(decided, theta, f_frame):
+    """The header check written out pattern by pattern with the frame generator's CRC.
+
+    Returns the passing header bits (40) or None.
+    """
+    offset = (theta - f_frame) / (np.pi / 4) - decided
+    offset = (offset + 4) % 8 - 4
+    second = (decided + np.where(offset >= 0, 1, -1)) % 8
+    edge = 0.5 - np.abs(offset)
+    bits = fg.dphases_to_bits(decided)
+    eligible = []
+    for j in range(14):
+        changed = np.flatnonzero(fg.dphases_to_bits(second[j:j + 1]) != bits[3 * j:3 * j + 3]) + 3 * j
+        if changed.size == 1 and changed[0] < 40:
+            eligible.append(j)
+    weakest = sorted(eligible, key=lambda j: (edge[j], -j))[:4]
+
+    def crc_good(candidate):
+        header = fg.dphases_to_bits(candidate)[:40]
+        return fg.crc16(fg.bits_to_bytes(header[:24])) == fg.bits_to_int(header[24:40])
+
+    if crc_good(decided):
+        return bits[:40]
+    patterns = [[j] for j in eligible] + [[a, b] for k, a in enumerate(eligible) for b in eligible[k + 1:]]
+    patterns += [list(triple) for triple in itertools.combinations(weakest, 3)]
+    passing = []
+    for pattern in patterns:
+        candidate = decided.copy()
+        candidate[pattern] = second[pattern]
+        if crc_good(candidate):
+            passing.append(fg.dphases_to_bits(candidate)[:40])
+    return passing[0] if len(passing) == 1 else None
+
+
+def same_header(got, expected):
+    if got is None or expected is None:
+        return got is None and expected is None
+    return np.array_equal(fm.sector_bits(got)[:40], expected)
 
 
 def test_float_retry():
-    print("float header retry on every subset of the four weakest")
+    print("float header decision against the frame frequency and retry over second choices")
+    rng = np.random.default_rng(SEED + 6)
     truth = header_sectors(1, 2, 0x35)
     sent = fm.sector_bits(truth)
-    strong = np.array([0.05 + 0.005 * k for k in range(14)])
-    check(fm.header_with_retry(truth, strong) is truth, "float retry: a clean header passes as decided")
 
-    # three and four weak errors among the four weakest, both edges
-    weak, distance = [1, 4, 9, 13], [0.01, 0.02, 0.03, 0.04]
-    for toward in (1, -1):
-        for right in (None, 0, 1, 2, 3):
-            sectors, corrected = truth.copy(), strong.copy()
-            newest = sent[40:42]
-            for j, k in enumerate(weak):
-                corrected[k] = near_edge(toward, distance[j])
-                if j == right:
-                    continue
-                sectors[k] = (truth[k] - toward) % fm.SECTORS
-                # a newest symbol wrong in its payload bits only keeps them (lowest passing variant)
-                decided = fm.sector_bits(sectors[k:k + 1])
-                if k == 13 and decided[0] == sent[39]:
-                    newest = decided[1:]
-            label = f"float retry: {'four' if right is None else 'three'} wrong at edge {toward:+d}, right {right}"
-            got = fm.header_with_retry(sectors, corrected)
-            if check(got is not None, f"{label} passes"):
-                bits = fm.sector_bits(got)
-                check(np.array_equal(bits[:40], sent[:40]), f"{label}: header bits repaired")
-                check(np.array_equal(bits[40:42], newest), f"{label}: payload bits of the lowest passing variant")
+    # frame frequency from the sync residuals alone, whatever the estimate
+    unit = 2 * np.pi / 65536
+    offsets = rng.uniform(-0.4, 0.4, 16)
+    theta = np.concatenate([np.zeros(4), fm.SYNC_WORD * np.pi / 4 + 3745 * unit + offsets])
+    for estimate in (3745, 3745 - 8192, -2000):
+        got = fm.frame_frequency(theta, theta.size - 1, estimate * unit) / unit
+        expected = 3745 + offsets.mean() / unit
+        check(abs(got - expected) <= 0.01, f"float: frame frequency {got:.1f} units with the estimate at {estimate}, "
+                                           f"expected the mean residual {expected:.1f}")
 
-    # five-way tie at positions 0, 2, 5, 8 and 11 (indices 13, 11, 8, 5 and 2): the newer four
-    tie = strong.copy()
-    tie[[13, 11, 8, 5, 2]] = 0.02
-    check(fm.retry_picks(tie) == [13, 11, 8, 5], "float retry: five-way tie picks positions 0, 2, 5 and 8")
-    for wrong, passes in (([5], True), ([2], False), ([13, 11, 8, 5], True), ([11, 8, 5, 2], False)):
-        sectors, corrected = truth.copy(), strong.copy()
-        corrected[[13, 11, 8, 5, 2]] = near_edge(1, 0.02)
-        sectors[wrong] = (truth[wrong] - 1) % fm.SECTORS
-        got = fm.header_with_retry(sectors, corrected)
-        ok = got is not None and np.array_equal(fm.sector_bits(got)[:40], sent[:40])
-        check(ok if passes else got is None, f"float retry: five-way tie, wrong at indices {wrong}, "
-                                             f"{'repaired' if passes else 'rejected'}")
+    # a clean header passes as decided
+    f_frame = 0.3
+    theta = header_angles(truth, f_frame, [], {}, rng)
+    decided, up, distance = fm.header_decision(theta, f_frame)
+    check(np.array_equal(decided, truth), "float: a clean header is decided as sent")
+    got = fm.header_check(decided, up, distance)
+    check(got is not None and np.array_equal(got, truth), "float: a clean header passes as decided")
 
-    # two passing retries with different header bits, four neighbouring moves apart
+    # one wrong symbol at every position and edge, its second choice the sent sector
+    for j in range(14):
+        for toward in (1, -1):
+            theta = header_angles(truth, f_frame, [j], {j: toward}, rng)
+            decided, up, distance = fm.header_decision(theta, f_frame)
+            bits = fm.sector_bits(decided)
+            got = fm.header_check(decided, up, distance)
+            label = f"float: symbol {j} one sector off towards {toward:+d}"
+            if not check(got is not None, f"{label} passes"):
+                continue
+            got_bits = fm.sector_bits(got)
+            check(np.array_equal(got_bits[:40], sent[:40]), f"{label}: header repaired")
+            check(np.array_equal(got_bits[40:], bits[40:]), f"{label}: payload bits as decided")
+
+    # two wrong symbols at every pair of positions
+    refused = 0
+    for a, b in itertools.combinations(range(14), 2):
+        toward = {a: int(rng.choice([-1, 1])), b: int(rng.choice([-1, 1]))}
+        theta = header_angles(truth, f_frame, [a, b], toward, rng)
+        decided, up, distance = fm.header_decision(theta, f_frame)
+        got = fm.header_check(decided, up, distance)
+        expected = oracle_check(decided, theta, f_frame)
+        label = f"float: symbols {a} and {b} one sector off"
+        check(same_header(got, expected), f"{label}, as the written-out check decides")
+        if expected is None or not np.array_equal(expected, sent[:40]):
+            refused += 1
+    print(f"  {91 - refused} of 91 double errors repaired")
+    check(refused <= 2, "float: nearly every double error is repaired")
+
+    # three wrong symbols, repaired when they are among the four weakest (symbol 13 is left out,
+    # because its error can lie in the payload bits alone)
+    counts = {"weakest": [0, 0], "not weakest": [0, 0]}
+    for triple in itertools.combinations(range(13), 3):
+        for kind in counts:
+            toward = {j: int(rng.choice([-1, 1])) for j in triple}
+            weak = []
+            if kind == "not weakest":
+                weak = [int(j) for j in rng.choice([j for j in range(13) if j not in triple], size=2, replace=False)]
+            theta = header_angles(truth, f_frame, list(triple), toward, rng, weak)
+            if kind == "not weakest":
+                # one wrong symbol lies deeper across its edge than the two weak ones are near theirs
+                for k, j in enumerate(triple):
+                    theta[j] = f_frame + truth[j] * np.pi / 4 + toward[j] * np.pi / 8 * (1.5 if k == 0 else 1.01)
+            decided, up, distance = fm.header_decision(theta, f_frame)
+            got = fm.header_check(decided, up, distance)
+            expected = oracle_check(decided, theta, f_frame)
+            check(same_header(got, expected), f"float: symbols {triple} one sector off, {kind}, "
+                                              "as the written-out check decides")
+            counts[kind][0] += 1
+            counts[kind][1] += expected is not None and np.array_equal(expected, sent[:40])
+    print(f"  triple errors repaired: among the four weakest {counts['weakest'][1]} of {counts['weakest'][0]}, "
+          f"with one outside them {counts['not weakest'][1]} of {counts['not weakest'][0]}")
+    check(counts["weakest"][1] >= 0.9 * counts["weakest"][0], "float: most triples among the weakest are repaired")
+    check(counts["not weakest"][1] == 0, "float: no triple with a symbol outside the four weakest is repaired")
+
+    # a tie in the distance goes to the newer symbol
+    distance = np.full(14, 0.3)
+    distance[[2, 5, 7, 9, 11]] = [0.01, 0.02, 0.05, 0.05, 0.05]
+    check(fm.weakest(distance, np.arange(14)) == [2, 5, 11, 9], "float: a tie for the weakest goes to the newer symbol")
+
+    # random headers with up to four wrong symbols against the written-out check
+    outcomes = {"repaired": 0, "refused": 0, "wrong": 0}
+    for case in range(400):
+        fields = (int(rng.integers(1, 2001)), int(rng.integers(0, 16)), int(rng.integers(0, 256)))
+        truth_case = header_sectors(*fields, payload_bits=rng.integers(0, 2, 2))
+        wrong = [int(j) for j in rng.choice(14, size=int(rng.integers(0, 5)), replace=False)]
+        weak = [int(j) for j in rng.choice([j for j in range(14) if j not in wrong], size=int(rng.integers(0, 3)),
+                                           replace=False)]
+        f_case = float(rng.uniform(-np.pi / 8, np.pi / 8))
+        theta = header_angles(truth_case, f_case, wrong, {j: int(rng.choice([-1, 1])) for j in wrong}, rng, weak)
+        decided, up, distance = fm.header_decision(theta, f_case)
+        got = fm.header_check(decided, up, distance)
+        expected = oracle_check(decided, theta, f_case)
+        check(same_header(got, expected), f"float: random header {case} with {len(wrong)} wrong symbols "
+                                          "as the written-out check decides")
+        if got is None:
+            outcomes["refused"] += 1
+        elif np.array_equal(fm.sector_bits(got)[:40], fm.sector_bits(truth_case)[:40]):
+            outcomes["repaired"] += 1
+        else:
+            outcomes["wrong"] += 1
+    print(f"  random headers: {outcomes['repaired']} repaired, {outcomes['refused']} refused, "
+          f"{outcomes['wrong']} taken with other header bits")
+
+    # two passing pairs with different header bits are refused
     found = False
     for sequence in range(256):
-        h1 = fm.bits_value(fg.header_bits(1, 2, sequence))
-        for shift in range(1, 12):
-            error = 0x11021 << shift
-            flips = [bit for bit in range(40) if error >> bit & 1]
-            symbols = [(39 - bit) // 3 for bit in flips]
-            if len(set(symbols)) != 4:
-                continue
-            one = header_sectors(1, 2, sequence)
-            h2_bits = fg.int_to_bits(h1 ^ error, 40)
-            two = fg.bits_to_dphases(np.concatenate([h2_bits, [1, 0]]))
-            steps = [(two[s] - one[s]) % fm.SECTORS for s in symbols]
-            if any(step not in (1, 7) for step in steps):
-                continue
-            found = True
-            check(fm.parse_header(h2_bits)[3] and fm.parse_header(fg.header_bits(1, 2, sequence))[3],
-                  "float retry: two valid headers four moves apart")
-            sectors, corrected = one.copy(), strong.copy()
-            for j, s in enumerate(symbols):
-                toward = 1 if steps[j] == 1 else -1
-                if j < 2:
-                    sectors[s] = two[s]
-                    corrected[s] = near_edge(-toward, 0.01 + 0.005 * j)
-                else:
-                    corrected[s] = near_edge(toward, 0.01 + 0.005 * j)
-            check(fm.header_with_retry(sectors, corrected) is None,
-                  "float retry: two passing retries with different header bits are rejected")
-            control = corrected.copy()
-            control[symbols[2:]] = strong[symbols[2:]]
-            got = fm.header_with_retry(sectors, control)
-            check(got is not None and np.array_equal(got, one), "float retry: with one of them passing it is taken")
-            break
+        one = header_sectors(1, 2, sequence)
+        full = fg.dphases_to_bits(one)
+        header = full[:40]
+        flipped = {}
+        for j in range(14):
+            for step in (1, -1):
+                moved = fg.dphases_to_bits([(one[j] + step) % 8])
+                flipped[j, step] = 3 * j + int(np.flatnonzero(moved != full[3 * j:3 * j + 3])[0])
+        for symbols in itertools.combinations(range(14), 4):
+            for steps in itertools.product((1, -1), repeat=4):
+                bits = [flipped[j, step] for j, step in zip(symbols, steps)]
+                if max(bits) >= 40:
+                    continue
+                other = header.copy()
+                other[bits] ^= 1
+                if fg.crc16(fg.bits_to_bytes(other[:24])) != fg.bits_to_int(other[24:]):
+                    continue
+                # the first two symbols decided one step off, the last two with the step as second choice
+                decided = one.copy()
+                up = rng.integers(0, 2, 14).astype(bool)
+                for k, (j, step) in enumerate(zip(symbols, steps)):
+                    if k < 2:
+                        decided[j] = (one[j] + step) % 8
+                        up[j] = step == -1
+                    else:
+                        up[j] = step == 1
+                theta = f_frame + (decided + np.where(up, 0.3, -0.3)) * np.pi / 4
+                again, again_up, distance = fm.header_decision(theta, f_frame)
+                check(np.array_equal(again, decided) and np.array_equal(again_up, up),
+                      "float: two passing pairs, header decided as constructed")
+                check(oracle_check(decided, theta, f_frame) is None, "float: the written-out check refuses two pairs")
+                check(fm.header_check(decided, up, distance) is None, "float: two passing pairs are refused")
+                found = True
+                break
+            if found:
+                break
         if found:
             break
-    check(found, "float retry: a header pair four neighbouring moves apart exists")
+    check(found, "float: a header with two passing pairs exists")
 
 
 def test_payload_corrections(model):
@@ -989,7 +1110,7 @@ def test_frame_sync_agreement(model):
         residual = fm.wrap(theta[sync_end - 15:sync_end + 1] - fm.SYNC_WORD * fm.SECTOR).mean()
         e = (residual - f[sync_end] + fm.SECTOR / 2) % fm.SECTOR - fm.SECTOR / 2
         sectors, up, distance = fm.header_decision(theta[sync_end + 1:sync_end + 15], f_frame)
-        header = fm.header_check(sectors, up)
+        header = fm.header_check(sectors, up, distance)
         float_bits = None if header is None else fm.sector_bits(header)
         float_lock = float_bits is not None and fm.parse_header(float_bits)[3]
         # The bit-true model rounds phases to 64 units and halves e by a shift. Bursts with a header symbol
@@ -1118,10 +1239,17 @@ def test_speed(model):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--model", type=pathlib.Path, required=True)
-    parser.add_argument("--work", type=pathlib.Path, required=True)
+    parser.add_argument("--model", type=pathlib.Path)
+    parser.add_argument("--work", type=pathlib.Path)
     parser.add_argument("--life-cycle", action="store_true", help="run only the burst life cycle check")
+    parser.add_argument("--float", action="store_true", help="run only the checks of the float model")
     args = parser.parse_args()
+    if args.float:
+        test_float_receiver()
+        test_float_retry()
+        return report()
+    if args.model is None or args.work is None:
+        parser.error("--model and --work are needed unless --float is given")
     model = Model(args.model, args.work)
     if args.life_cycle:
         test_life_cycle(model)
