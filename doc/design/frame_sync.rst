@@ -327,7 +327,7 @@ check count (4 bits), ``f_frame`` (16), ``period`` (8), ``timing`` (16) and
 The phase history and the queue entries are not reset. A header is checked
 only when its candidate is due, and by then the fill count is 16, so the 13
 history entries of the header were written after the burst start. Queue
-entries are read only where the count covers them. Disabling a channel clears
+entries are used only where the count covers them. Disabling a channel clears
 its fill count and symbol counter and resets the control state (mode,
 counters, queue pointers), as described under Aborts.
 
