@@ -206,12 +206,10 @@ def run_backend(model, name, streams, extra=(), commands=None):
                      ["mf", "detector", "bursts", "symbols", "decisions", "frame-tokens", "records", "counters"])
 
 
-def frame_frequency(diff_phases, estimate):
-    """f_frame of a candidate from the 16 differential angles of its sync word and its detector estimate."""
+def frame_frequency(diff_phases):
+    """f_frame of a candidate, the sum of the residuals of the 16 differential angles of its sync word."""
     residual = (np.asarray(diff_phases, dtype=np.int64) + 32 - 8192 * np.asarray(fg.SYNC_WORD)) % 65536
-    f_sync = 4 * int(np.sum(residual // 64 - 1024 * (residual >= 32768)))
-    e = (f_sync - int(estimate) + 4096) % 8192 - 4096
-    return int(wrap16(f_sync - (e >> 1)))
+    return int(wrap16(4 * int(np.sum(residual // 64 - 1024 * (residual >= 32768)))))
 
 
 def test_backend_units(model):
@@ -345,12 +343,12 @@ def test_backend_units(model):
         _, _, header, payload = mine[0]
         frame = info["frame"]
         check(payload == frame.payload, f"{label}: payload as encoded")
-        # the record carries f_frame of the last sync symbol, from the sync residuals and the detector's estimate
+        # the record carries f_frame of the last sync symbol, from its sync residuals
         sent_frequency = info["offset"] / fg.SYMBOL_RATE * 65536
         last_sync = np.flatnonzero(index == fg.RAMP_SYMBOLS + len(fg.SYNC_WORD) - 1)
         if check(last_sync.size == 1, f"{label}: the last sync symbol is in the stream"):
             j = int(last_sync[0])
-            want = frame_frequency(dec[j - 15:j + 1, 4], dec[j, 5])
+            want = frame_frequency(dec[j - 15:j + 1, 4])
             check(header["frequency"] == want, f"{label}: record frequency {header['frequency']} is f_frame {want} "
                   "of the last sync symbol")
         check(abs(header["frequency"] - sent_frequency) <= LOCK_FREQUENCY_TOLERANCE,
@@ -1073,7 +1071,7 @@ def test_frame_sync_agreement(model):
     lead, sync_end = 5, 1 + 5 + fg.RAMP_SYMBOLS + len(fg.SYNC_WORD) - 1
     unit = 2 * np.pi / 65536
     lines, bursts = [], []
-    for n in range(1600):
+    for n in range(2400):
         channel = n % 16
         length, frame_type, sequence = int(rng.integers(1, 2001)), int(rng.integers(0, 16)), int(rng.integers(0, 256))
         bits = np.concatenate([fg.header_bits(length, frame_type, sequence), rng.integers(0, 2, 62)])
@@ -1102,26 +1100,27 @@ def test_frame_sync_agreement(model):
         if fields[0] == "OPEN":
             opens[int(fields[8])] = (int(fields[6]), int(fields[3]), int(fields[4]), int(fields[5]), int(fields[7]),
                                      int(tokens[k + 1].split()[3]))
-    compared = skipped = retried = refused = 0
+    compared = skipped = retried = triples = refused = 0
     for n, (channel, diff_phase, frequency) in enumerate(bursts):
         theta, f = diff_phase * unit, frequency * unit
         mine = opens.get(n)
         f_frame = fm.frame_frequency(theta, sync_end, f[sync_end])
-        residual = fm.wrap(theta[sync_end - 15:sync_end + 1] - fm.SYNC_WORD * fm.SECTOR).mean()
-        e = (residual - f[sync_end] + fm.SECTOR / 2) % fm.SECTOR - fm.SECTOR / 2
         sectors, up, distance = fm.header_decision(theta[sync_end + 1:sync_end + 15], f_frame)
         header = fm.header_check(sectors, up, distance)
         float_bits = None if header is None else fm.sector_bits(header)
         float_lock = float_bits is not None and fm.parse_header(float_bits)[3]
-        # The bit-true model rounds phases to 64 units and halves e by a shift. Bursts with a header symbol
-        # within 128 units of an edge or 64 of its sector's centre (where its second choice turns), an e near
-        # half a sector, or a lock on another candidate are left out.
-        unclear = distance.min() < 128 * unit or (fm.SECTOR / 2 - distance).min() < 64 * unit             or abs(e) > fm.SECTOR / 2 - 64 * unit or (mine is not None and mine[0] != sync_end)
+        # The bit-true model rounds phases to 64 units. Bursts are left out when a header symbol lies within
+        # 128 units of an edge or 64 of its sector's centre (where its second choice turns), when the fourth
+        # and fifth weakest symbols are within 128 units of each other, or when another candidate locked.
+        ordered = np.sort(distance[fm.second_choices(sectors, up)[1] < 40])
+        unclear = (distance.min() < 128 * unit or (fm.SECTOR / 2 - distance).min() < 64 * unit
+                   or ordered[4] - ordered[3] < 128 * unit or (mine is not None and mine[0] != sync_end))
         if unclear:
             skipped += 1
             continue
         compared += 1
         retried += float_lock and not np.array_equal(header, sectors)
+        triples += float_lock and np.count_nonzero(header != sectors) == 3
         refused += not float_lock
         if not check((mine is not None) == float_lock,
                      f"frame sync: burst {n} locks {mine is not None}, float {float_lock}"):
@@ -1133,9 +1132,10 @@ def test_frame_sync_agreement(model):
         gap = abs(int(wrap16(mine[4] - round(f_frame / unit))))
         check(gap <= 48, f"frame sync: burst {n} f_frame {mine[4]} within 48 of the float {f_frame / unit:.0f}")
         check(mine[5] == 2 * float_bits[40] + float_bits[41], f"frame sync: burst {n} first payload bits as the float")
-    print(f"  {compared} bursts compared, {skipped} near an edge left out, {retried} locked through second choices, "
-          f"{refused} refused")
-    check(compared >= 600 and retried >= 200 and refused >= 20, "frame sync: enough bursts of each kind compared")
+    print(f"  {compared} bursts compared, {skipped} near an edge left out, {retried} locked through second choices "
+          f"({triples} of them a triple), {refused} refused")
+    check(compared >= 600 and retried >= 200 and triples >= 5 and refused >= 20,
+          "frame sync: enough bursts of each kind compared")
 
 
 def read_ser_point():
@@ -1192,7 +1192,7 @@ def test_ser_agreement(model):
                 continue
             j = last_sync[0]
             # every symbol's whole-sector shift against the frame frequency, as the payload gets it
-            f_frame = frame_frequency(dec[j - 15:j + 1, 4], dec[j, 5])
+            f_frame = frame_frequency(dec[j - 15:j + 1, 4])
             shifts = ((f_frame - dec[:, 5] + 4096) % 65536) >> 13
             sent = (frame.phases[1:] - frame.phases[:-1]) % 8
             keep = (np.arange(index.size) >= 1) & (index >= fg.RAMP_SYMBOLS) & (index < frame.phases.size)
