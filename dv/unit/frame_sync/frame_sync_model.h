@@ -74,6 +74,7 @@ class FrameSyncModel {
  public:
   static constexpr int kChannels = 16;
   static constexpr int kHeaderSymbols = 14;
+  static constexpr int kWeakest = 4;
 
   FrameSyncModel() {
     for (int t = 0; t < 64; t++) {
@@ -104,9 +105,11 @@ class FrameSyncModel {
     int bits[42] = {};
     int flip[kHeaderSymbols] = {};
     bool eligible[kHeaderSymbols] = {};
+    int distance[kHeaderSymbols] = {};
+    int weakest[kWeakest] = {};
     uint16_t syndrome = 0;
     int passing = 0;
-    int flipped[2] = {-1, -1};
+    int flipped[3] = {-1, -1, -1};
     bool crc_pass = false;
     int length = 0;
     bool pass = false;
@@ -151,9 +154,10 @@ class FrameSyncModel {
     clear_channel(channel);
   }
 
-  // Locks through one or two second choices, and refusals by kind
+  // Locks through second choices, and refusals by kind
   int retries_taken = 0;
   int pairs_taken = 0;
+  int triples_taken = 0;
   int refused_ambiguous = 0;
   int refused_length = 0;
   int ineligible_checks = 0;
@@ -165,7 +169,9 @@ class FrameSyncModel {
     for (int j = 0; j < kHeaderSymbols; j++) {
       const int c = (64 * phases[j] - f_frame) & 0xFFFF;
       const int sector = ((c + 4096) & 0xFFFF) >> 13;
-      const bool up = ((c + 4096) & 0x1FFF) >= 4096;
+      const int o = (c + 4096) & 0x1FFF;
+      const bool up = o >= 4096;
+      h.distance[j] = up ? 8192 - o : o;
       const int gray = kSectorToGray[sector];
       const int changed = gray ^ kSectorToGray[(sector + (up ? 1 : 7)) & 7];
       for (int b = 0; b < 3; b++) {
@@ -174,29 +180,47 @@ class FrameSyncModel {
       }
       h.eligible[j] = h.flip[j] < 40;
     }
+    // Four weakest eligible symbols by (distance, 13 - j)
+    bool taken[kHeaderSymbols] = {};
+    for (int w = 0; w < kWeakest; w++) {
+      int best = -1;
+      for (int j = kHeaderSymbols - 1; j >= 0; j--)
+        if (h.eligible[j] && !taken[j] && (best < 0 || h.distance[j] < h.distance[best])) best = j;
+      taken[best] = true;
+      h.weakest[w] = best;
+    }
     h.syndrome = uint16_t(crc16_bits(h.bits, 24) ^ received_crc(h.bits));
+    auto found = [&](int a, int b, int c) {
+      h.passing++;
+      h.flipped[0] = a;
+      h.flipped[1] = b;
+      h.flipped[2] = c;
+    };
     if (h.syndrome == 0) {
       h.passing = 1;
     } else {
       for (int i = 0; i < kHeaderSymbols; i++) {
         if (!h.eligible[i]) continue;
         const uint16_t rest = h.syndrome ^ columns_[h.flip[i]];
-        if (rest == 0) {
-          h.passing++;
-          h.flipped[0] = i;
-          h.flipped[1] = -1;
+        if (rest == 0) found(i, -1, -1);
+        for (int j = i + 1; j < kHeaderSymbols; j++)
+          if (h.eligible[j] && rest == columns_[h.flip[j]]) found(i, j, -1);
+      }
+      for (int out = 0; out < kWeakest; out++) {
+        int picked[3];
+        int count = 0;
+        uint16_t rest = h.syndrome;
+        for (int w = 0; w < kWeakest; w++) {
+          if (w == out) continue;
+          picked[count++] = h.weakest[w];
+          rest ^= columns_[h.flip[h.weakest[w]]];
         }
-        for (int j = i + 1; j < kHeaderSymbols; j++) {
-          if (!h.eligible[j] || rest != columns_[h.flip[j]]) continue;
-          h.passing++;
-          h.flipped[0] = i;
-          h.flipped[1] = j;
-        }
+        if (rest == 0) found(picked[0], picked[1], picked[2]);
       }
     }
     h.crc_pass = h.passing == 1;
     if (!h.crc_pass) {
-      h.flipped[0] = h.flipped[1] = -1;
+      h.flipped[0] = h.flipped[1] = h.flipped[2] = -1;
       return h;
     }
     for (int f : h.flipped)
@@ -204,12 +228,6 @@ class FrameSyncModel {
     for (int b = 0; b < 12; b++) h.length = (h.length << 1) | h.bits[b];
     h.pass = h.length >= 1 && h.length <= 2000;
     return h;
-  }
-
-  static int frame_frequency(int f_sync, int estimate) {
-    const int difference = (f_sync - estimate) & 0xFFFF;
-    const int e = ((difference + 4096) & 0x1FFF) - 4096;
-    return int(wrap_signed(f_sync - (e >> 1), 16));
   }
 
   void process(const FsDecision &d) {
@@ -239,7 +257,7 @@ class FrameSyncModel {
     const bool candidate = s.fill == 16 && magnitude >= 16 * int64_t(threshold) * threshold;
     last_candidate = candidate;
     last_magnitude = int(magnitude);
-    last_f_frame = frame_frequency(int(wrap_signed(4 * residuals, 16)), d.frequency);
+    last_f_frame = int(wrap_signed(4 * residuals, 16));
 
     // Control
     const int index_next = d.burst_start ? 0 : (s.index + 1) & 15;
@@ -283,7 +301,8 @@ class FrameSyncModel {
         if (h.pass) {
           lock = true;
           if (h.flipped[0] >= 0) retries_taken++;
-          if (h.flipped[1] >= 0) pairs_taken++;
+          if (h.flipped[1] >= 0 && h.flipped[2] < 0) pairs_taken++;
+          if (h.flipped[2] >= 0) triples_taken++;
           const int codewords = (h.length + 248) / 249;
           const int payload_bits = 8 * (h.length + 6 * codewords);
           Token open;

@@ -251,8 +251,8 @@ int main(int argc, char **argv) {
           case 6:  // no frame at all: search expiry and release
             add_noise_symbols(c, 80, offset, error, noise);
             break;
-          case 8:  // one or two weak header symbols on the wrong side of the edge
-            add_frame(c, pick_length(), false, offset, error, noise, -1, true, nullptr, uniform(1, 2));
+          case 8:  // one to three weak header symbols on the wrong side of the edge
+            add_frame(c, pick_length(), false, offset, error, noise, -1, true, nullptr, uniform(1, 3));
             add_noise_symbols(c, uniform(0, 90), offset, error, noise);
             break;
           case 9:  // header symbols spread over more than a sector, so any pattern count can come up
@@ -727,12 +727,13 @@ int main(int argc, char **argv) {
               scenario_count[0], scenario_count[1], scenario_count[2], scenario_count[3],
               scenario_count[4], scenario_count[5], scenario_count[6], scenario_count[7],
               scenario_count[8], scenario_count[9]);
-  std::printf("frame_sync: %d locks through second choices, %d of them a pair, %d refused as ambiguous, "
-              "%d refused for their length, %d checks with symbol 13 ineligible\n",
-              model.retries_taken, model.pairs_taken, model.refused_ambiguous, model.refused_length,
-              model.ineligible_checks);
+  std::printf("frame_sync: %d locks through second choices, %d of them a pair and %d a triple, %d refused as "
+              "ambiguous, %d refused for their length, %d checks with symbol 13 ineligible\n",
+              model.retries_taken, model.pairs_taken, model.triples_taken, model.refused_ambiguous,
+              model.refused_length, model.ineligible_checks);
   if (model.retries_taken == 0) fail("no header was recovered by a second choice");
   if (model.pairs_taken == 0) fail("no header was recovered by a pair of second choices");
+  if (model.triples_taken == 0) fail("no header was recovered by a triple of the weakest symbols");
   if (model.ineligible_checks == 0) fail("symbol 13 was never ineligible");
   std::printf("frame_sync: events crc_failure %d, candidate_overflow %d, sync_lock %d, "
               "aborted_frame %d, release %d\n",

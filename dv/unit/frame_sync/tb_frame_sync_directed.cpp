@@ -358,6 +358,7 @@ class Bench {
 // sector, and every pattern is read again and checked with the CRC itself
 struct HeaderExpect {
   int bits[42] = {};
+  int weakest[4] = {};
   int passing = 0;
   bool eligible13 = false;
   bool crc_pass = false;
@@ -378,7 +379,7 @@ bool crc_good(const int *bits) {
   return crc16_bits(bits, 24) == received;
 }
 
-HeaderExpect expect_header(const int *sector, const bool *up) {
+HeaderExpect expect_header(const int *sector, const bool *up, const int *distance) {
   HeaderExpect h;
   read_sectors(sector, h.bits);
   int moved[14][42];
@@ -391,11 +392,33 @@ HeaderExpect expect_header(const int *sector, const bool *up) {
     eligible[j] = moved[j][40] == h.bits[40] && moved[j][41] == h.bits[41];
   }
   h.eligible13 = eligible[13];
+  // the four weakest eligible symbols: smallest distance, then the newest
+  std::vector<int> weakest;
+  while (weakest.size() < 4) {
+    int best = -1;
+    for (int j = 0; j < 14; j++) {
+      if (!eligible[j] || std::find(weakest.begin(), weakest.end(), j) != weakest.end()) continue;
+      if (best < 0 || distance[j] < distance[best] || (distance[j] == distance[best] && j > best)) best = j;
+    }
+    weakest.push_back(best);
+  }
+  std::copy(weakest.begin(), weakest.end(), h.weakest);
   int chosen[42];
   if (crc_good(h.bits)) {
     h.passing = 1;
     std::copy(h.bits, h.bits + 42, chosen);
   } else {
+    for (int out = 0; out < 4; out++) {
+      int s[14];
+      std::copy(sector, sector + 14, s);
+      for (int w = 0; w < 4; w++)
+        if (w != out) s[weakest[w]] = (s[weakest[w]] + (up[weakest[w]] ? 1 : 7)) & 7;
+      int word[42];
+      read_sectors(s, word);
+      if (!crc_good(word)) continue;
+      h.passing++;
+      std::copy(word, word + 42, chosen);
+    }
     for (int i = 0; i < 14; i++) {
       if (!eligible[i]) continue;
       for (int j = i; j < 14; j++) {
@@ -415,31 +438,30 @@ HeaderExpect expect_header(const int *sector, const bool *up) {
   return h;
 }
 
-// f_frame of the candidate on the last of 16 decisions, written out in angles
+// f_frame of the candidate on the last of 16 decisions, the sum of its sync residuals written out in angles
 int expected_f_frame(const std::vector<FsDecision> &window) {
   int sum = 0;
   for (int i = 0; i < 16; i++) {
     const int residual = int(wrap_signed(window[i].diff_phase + 32 - kSector * kSyncWord[i], 16));
     sum += int(std::floor((residual + 32768.0) / 64.0)) - 512;
   }
-  const int f_sync = 4 * sum;
-  const int estimate = window.back().frequency;
-  const int e = f_sync - estimate - kSector * int(std::floor((f_sync - estimate + 4096.0) / kSector));
-  return int(wrap_signed(f_sync - int(std::floor(e / 2.0)), 16));
+  return int(wrap_signed(4 * sum, 16));
 }
 
 // The header decision of a candidate on decision `last`, from the decided phases written out
 HeaderExpect expect_after(const std::vector<FsDecision> &sent, int last) {
   const int f_frame = expected_f_frame(std::vector<FsDecision>(sent.begin() + last - 15, sent.begin() + last + 1));
-  int sector[14];
+  int sector[14], distance[14];
   bool up[14];
   for (int m = 0; m < 14; m++) {
     const int phase = ((sent[last + 1 + m].diff_phase + 32) >> 6) & 1023;
     const double place = std::fmod(64.0 * phase - f_frame + 4 * 65536.0, 65536.0) / kSector + 0.5;
+    const double fraction = place - std::floor(place);
     sector[m] = int(std::floor(place)) & 7;
-    up[m] = place - std::floor(place) >= 0.5;
+    up[m] = fraction >= 0.5;
+    distance[m] = int(kSector * std::min(fraction, 1 - fraction));
   }
-  return expect_header(sector, up);
+  return expect_header(sector, up, distance);
 }
 
 // Branch moves of the detector's estimate: the estimate starts off by
@@ -665,14 +687,17 @@ void test_header_decision(Bench &bench) {
     for (int m = 0; m < 14; m++) c.header[m] = {c.frame.sectors[kSyncEnd + m], 64 * (m % 5 - 2)};
   };
   auto truth = [&](const HeaderCase &c, int m) { return c.frame.sectors[kSyncEnd + m]; };
+  // the place lands on the 64-unit step of the phase, since the sector and the offset are whole steps
   auto expect_of = [&](const HeaderCase &c) {
-    int sector[14];
+    int sector[14], distance[14];
     bool up[14];
     for (int m = 0; m < 14; m++) {
+      const int place = 64 * int(std::floor((c.header[m].place + 32) / 64.0));
       sector[m] = c.header[m].sector & 7;
-      up[m] = c.header[m].place >= 0;
+      up[m] = place >= 0;
+      distance[m] = 4096 - std::abs(place);
     }
-    return expect_header(sector, up);
+    return expect_header(sector, up, distance);
   };
   auto add = [&](HeaderCase c, bool want_lock) {
     c.expect = expect_of(c);
@@ -731,8 +756,38 @@ void test_header_decision(Bench &bench) {
     return true;
   });
   if (cases.back().expect.eligible13) bench.fail("the payload-bit error of symbol 13 was meant to be ineligible");
-  add_drawn("three second-choice errors", false, [&](HeaderCase &c) {
+  add_drawn("three errors among the four weakest", true, [&](HeaderCase &c) {
     for (int m : {1, 5, 11}) c.header[m] = wrong_by(truth(c, m), bench.uniform(0, 1) ? 1 : -1, 250);
+    return true;
+  });
+  add_drawn("three errors, one outside the four weakest", false, [&](HeaderCase &c) {
+    for (int m : {1, 5}) c.header[m] = wrong_by(truth(c, m), bench.uniform(0, 1) ? 1 : -1, 250);
+    c.header[11] = wrong_by(truth(c, 11), 1, 1500);
+    for (int m : {0, 3, 8, 12}) c.header[m] = near_to(truth(c, m), bench.uniform(0, 1) ? 1 : -1, 600);
+    return true;
+  });
+  add_drawn("four errors", false, [&](HeaderCase &c) {
+    for (int m : {0, 4, 8, 12}) c.header[m] = wrong_by(truth(c, m), m & 4 ? 1 : -1, 200 + 25 * m);
+    return true;
+  });
+  // the example of the specification: 320 at symbols 2, 7 and 12, 384 at symbol 5, weakest 12, 7, 2 and 5
+  add_drawn("errors at the weakest of the example", true, [&](HeaderCase &c) {
+    for (int m : {2, 7, 12}) c.header[m] = wrong_by(truth(c, m), 1, 320);
+    c.header[5] = near_to(truth(c, 5), -1, 384);
+    return true;
+  });
+  if (cases.back().expect.weakest[0] != 12 || cases.back().expect.weakest[1] != 7 ||
+      cases.back().expect.weakest[2] != 2 || cases.back().expect.weakest[3] != 5)
+    bench.fail("the example does not pick symbols 12, 7, 2 and 5");
+  // five at 320: the four newest are the weakest, so an error at symbol 0 is out of reach
+  add_drawn("five tied, errors at the newest", true, [&](HeaderCase &c) {
+    for (int m : {12, 7, 5}) c.header[m] = wrong_by(truth(c, m), -1, 320);
+    for (int m : {2, 0}) c.header[m] = near_to(truth(c, m), 1, 320);
+    return true;
+  });
+  add_drawn("five tied, an error at the oldest", false, [&](HeaderCase &c) {
+    for (int m : {12, 7, 0}) c.header[m] = wrong_by(truth(c, m), -1, 320);
+    for (int m : {5, 2}) c.header[m] = near_to(truth(c, m), 1, 320);
     return true;
   });
   for (int length : {2001, 0, 4095}) {
@@ -786,78 +841,101 @@ void test_header_decision(Bench &bench) {
         redrawn++;
         continue;
       }
+      // a triple of the weakest and a single on the same four symbols
+      HeaderCase three{"a triple and a single matching one syndrome", frame};
+      clean(three);
+      for (int k = 0; k < 3; k++)
+        three.header[symbols[k]] = wrong_by(truth(three, symbols[k]), towards[k], 200 + 100 * k);
+      HeaderCase three_control = three;
+      three_control.name = "a triple, the single turned away";
+      three.header[symbols[3]] = near_to(truth(three, symbols[3]), towards[3], 1500);
+      three_control.header[symbols[3]] = near_to(truth(three, symbols[3]), -towards[3], 1500);
+      if (!expect_of(three_control).lock) {
+        found = false;
+        redrawn++;
+        continue;
+      }
       add(c, false);
       if (cases.back().expect.passing != 2) bench.fail("the two-pair case does not have two passing patterns");
       add(control, true);
+      add(three, false);
+      if (cases.back().expect.passing != 2) bench.fail("the triple and single do not both pass");
+      add(three_control, true);
     }
   }
   if (!found) bench.fail("no header with two pairs matching one syndrome found");
 
-  std::deque<Item> script[kChannels];
-  for (size_t n = 0; n < cases.size(); n++) {
-    const int c = int(n);
-    const HeaderCase &h = cases[n];
-    script[c].push_back({bench.burst_start(c, bench.uniform(-32768, 32767))});
-    bench.noise(script[c], c, bench.uniform(3, 8), kHeaderOffset, kHeaderOffset);
-    for (int j = 0; j < kSyncEnd; j++)
-      script[c].push_back({bench.placed(c, h.frame.sectors[j], 0, kHeaderOffset, kHeaderOffset)});
-    for (int m = 0; m < 14; m++)
-      script[c].push_back({bench.placed(c, h.header[m].sector, h.header[m].place, kHeaderOffset, kHeaderOffset)});
-    for (size_t j = kFirstPayload; j < h.frame.sectors.size(); j++)
-      script[c].push_back({bench.detect(c, h.frame.sectors[j], kHeaderOffset, kHeaderOffset)});
-    bench.noise(script[c], c, 70, kHeaderOffset, kHeaderOffset);
-  }
+  // one case a channel, 16 at a time
+  for (size_t first = 0; first < cases.size(); first += kChannels) {
+    const size_t count = std::min(cases.size() - first, size_t(kChannels));
+    std::deque<Item> script[kChannels];
+    for (size_t n = 0; n < count; n++) {
+      const int c = int(n);
+      const HeaderCase &h = cases[first + n];
+      script[c].push_back({bench.burst_start(c, bench.uniform(-32768, 32767))});
+      bench.noise(script[c], c, bench.uniform(3, 8), kHeaderOffset, kHeaderOffset);
+      for (int j = 0; j < kSyncEnd; j++)
+        script[c].push_back({bench.placed(c, h.frame.sectors[j], 0, kHeaderOffset, kHeaderOffset)});
+      for (int m = 0; m < 14; m++)
+        script[c].push_back({bench.placed(c, h.header[m].sector, h.header[m].place, kHeaderOffset, kHeaderOffset)});
+      for (size_t j = kFirstPayload; j < h.frame.sectors.size(); j++)
+        script[c].push_back({bench.detect(c, h.frame.sectors[j], kHeaderOffset, kHeaderOffset)});
+      bench.noise(script[c], c, 70, kHeaderOffset, kHeaderOffset);
+    }
 
-  Outcome out;
-  bench.run("header_decision", script, 320, 60, out);
-  if (out.tokens_checked == 0) bench.fail("no token checked");
-  for (size_t n = 0; n < cases.size(); n++) {
-    const int c = int(n);
-    const HeaderCase &h = cases[n];
-    const std::vector<Assembled> got = assemble(out.tokens[c]);
-    if (h.want_lock) {
-      if (got.size() != 1) {
-        bench.fail(h.name + ": delivered " + std::to_string(got.size()) + " frames");
-        continue;
+    Outcome out;
+    bench.run("header_decision", script, 320, 60, out);
+    if (out.tokens_checked == 0) bench.fail("no token checked");
+    for (size_t n = 0; n < count; n++) {
+      const int c = int(n);
+      const HeaderCase &h = cases[first + n];
+      const std::vector<Assembled> got = assemble(out.tokens[c]);
+      if (h.want_lock) {
+        if (got.size() != 1) {
+          bench.fail(h.name + ": delivered " + std::to_string(got.size()) + " frames");
+          continue;
+        }
+        Frame want = h.frame;
+        want.payload[0] = h.expect.bits[40];
+        want.payload[1] = h.expect.bits[41];
+        const bool changed = want.payload[0] != h.frame.payload[0] || want.payload[1] != h.frame.payload[1];
+        if (changed == h.payload_as_sent) bench.fail(h.name + ": symbol 13's payload bits are not as intended");
+        bench.check_frame(c, got[0], want, kHeaderOffset);
+        if (got[0].open.frequency != kHeaderOffset)
+          bench.fail(h.name + ": frequency " + std::to_string(got[0].open.frequency) + ", f_frame is 2048");
+        bench.check_events(c, out.events[c], {kLock, kRelease});
+      } else {
+        if (!got.empty()) bench.fail(h.name + ": locked");
+        if (out.events[c].empty() || out.events[c][0] != kCrcFailure)
+          bench.fail(h.name + ": the first event is not a failed header check");
       }
-      Frame want = h.frame;
-      want.payload[0] = h.expect.bits[40];
-      want.payload[1] = h.expect.bits[41];
-      const bool changed = want.payload[0] != h.frame.payload[0] || want.payload[1] != h.frame.payload[1];
-      if (changed == h.payload_as_sent) bench.fail(h.name + ": symbol 13's payload bits are not as intended");
-      bench.check_frame(c, got[0], want, kHeaderOffset);
-      if (got[0].open.frequency != kHeaderOffset)
-        bench.fail(h.name + ": frequency " + std::to_string(got[0].open.frequency) + ", f_frame is 2048");
-      bench.check_events(c, out.events[c], {kLock, kRelease});
-    } else {
-      if (!got.empty()) bench.fail(h.name + ": locked");
-      if (out.events[c].empty() || out.events[c][0] != kCrcFailure)
-        bench.fail(h.name + ": the first event is not a failed header check");
     }
   }
   std::printf("header_decision: %zu cases, %d frames drawn again\n", cases.size(), redrawn);
 }
 
-// Frame frequency: the worked example and its mirror, the branch limits of e, and wrong-branch estimates with
-// noise at +-600 Hz
+// Frame frequency: the sum of the sync residuals, whatever the detector's estimate. The example of the
+// specification, its mirror, a given sum of 3,700 under a wrong-branch estimate, half a turn a symbol, and
+// noisy wrong-branch estimates at +-600 Hz.
 void test_frame_frequency(Bench &bench) {
   bench.begin("frame_frequency");
   struct FrequencyCase {
     std::string name;
-    int sync_offset;  // rotation of the sync symbols; -1 puts the residuals at 58 and 57 (f_sync 3700)
+    int sync_offset;  // rotation of the sync symbols, or a sum of residual steps times 4 when `shares`
+    bool shares;
     int offset;       // rotation of header and payload
     int estimate;
     bool noisy;
-    int want;         // f_frame, or 0 for the written-out formula alone
+    int want;         // f_frame, or 1 for the written-out formula alone
   };
   const std::vector<FrequencyCase> cases = {
-      {"worked example", 3700, 3745, -4447, false, 3723},
-      {"worked example mirrored", -3700, -3745, 4447, false, -3722},
-      {"e = -4096", 0, 0, -4096, false, 2048},
-      {"e = 4095", 0, 0, -4095, false, -2047},
-      {"wrong branch at +600 Hz", 3745, 3745, 3745 - kSector, true, 0},
-      {"wrong branch at -600 Hz", -3745, -3745, -3745 + kSector, true, 0},
-      {"three branches off at +600 Hz", 3745, 3745, 3745 + 3 * kSector, true, 0},
+      {"600 Hz without noise", 3745, false, 3745, 3745, false, 3776},
+      {"-600 Hz without noise", -3745, false, -3745, -3745, false, -3776},
+      {"sum 3700 under an estimate a sector off", 3700, true, 3745, -4447, false, 3700},
+      {"half a turn a symbol", -32768, false, -32768, -32768, false, -32768},
+      {"wrong branch at +600 Hz", 3745, false, 3745, 3745 - kSector, true, 1},
+      {"wrong branch at -600 Hz", -3745, false, -3745, -3745 + kSector, true, 1},
+      {"three branches off at +600 Hz", 3745, false, 3745, 3745 + 3 * kSector, true, 1},
   };
   std::deque<Item> script[kChannels];
   std::vector<Frame> frames;
@@ -874,7 +952,7 @@ void test_frame_frequency(Bench &bench) {
       FsDecision d;
       if (k.noisy) {
         d = bench.detect(c, f.sectors[j], k.offset, k.estimate);
-      } else if (j >= size_t(kRampSymbols) && j < size_t(kSyncEnd)) {
+      } else if (k.shares && j >= size_t(kRampSymbols) && j < size_t(kSyncEnd)) {
         // 16 residuals summing to sync_offset / 4 in 64-unit steps
         const int i = int(j) - kRampSymbols;
         const int total = k.sync_offset / 4;
@@ -888,7 +966,7 @@ void test_frame_frequency(Bench &bench) {
     }
     const std::vector<FsDecision> window(sent.begin() + kRampSymbols, sent.begin() + kSyncEnd);
     want[n] = expected_f_frame(window);
-    if (k.want != 0 && want[n] != k.want)
+    if (k.want != 1 && want[n] != k.want)
       bench.fail(k.name + ": the written-out formula gives " + std::to_string(want[n]));
     bench.noise(script[c], c, 70, k.offset, k.estimate);
   }
@@ -901,7 +979,7 @@ void test_frame_frequency(Bench &bench) {
       bench.fail(cases[n].name + ": delivered " + std::to_string(got.size()) + " frames");
       continue;
     }
-    bench.check_frame(c, got[0], frames[n], cases[n].want != 0 ? cases[n].want : cases[n].offset);
+    bench.check_frame(c, got[0], frames[n], cases[n].offset);
     if (got[0].open.frequency != want[n])
       bench.fail(cases[n].name + ": frequency " + std::to_string(got[0].open.frequency) + ", f_frame is " +
                  std::to_string(want[n]));
@@ -910,12 +988,12 @@ void test_frame_frequency(Bench &bench) {
   std::printf("frame_frequency: %zu cases\n", cases.size());
 }
 
-// Payload k_sym against f_frame 3723 while the estimate moves between branches, including differences of exactly
+// Payload k_sym against f_frame 3700 while the estimate moves between branches, including differences of exactly
 // 4096 (rounded up) and 4095. The expected bits follow the correction rule, so a symbol decided on the wrong side
 // of that limit stays wrong.
 void test_payload_k_sym(Bench &bench) {
   bench.begin("payload_k_sym");
-  const int f_frame = 3723;
+  const int f_frame = 3700;
   const std::vector<std::pair<int, int>> moves = {
       {0, -4447}, {20, 3745}, {40, f_frame - 4096}, {60, f_frame - 4095}, {80, f_frame + kSector},
       {100, f_frame + 4096}, {120, f_frame + 4097}, {140, -4447}, {160, 3745 - 3 * kSector}};
