@@ -2,11 +2,10 @@
 // is rounded to a 10-bit phase, and the channel's last 16 phases are compared
 // with the sync word twice: as 64-direction unit vectors, whose summed
 // magnitude against the threshold marks a candidate, and as residuals against
-// the sent phases, whose sum is the candidate's frequency. The frame
-// frequency moves the detector's estimate to the branch of that sum and
-// averages the two. The phase history, the fill count and the symbol counter
-// are read and written in the input stage, so same-channel decisions may come
-// back to back, and the stage also hands the 14 header phases to the check.
+// the sent phases, whose sum is the candidate's frame frequency. The phase
+// history, the fill count and the symbol counter are read and written in the
+// input stage, so same-channel decisions may come back to back, and the stage
+// also hands the 14 header phases to the check.
 
 module lrx_frame_sync_correlator
   import lrx_pkg::*;
@@ -45,7 +44,6 @@ module lrx_frame_sync_correlator
   localparam int MAGNITUDE_W = SQUARE_W + 1;
   localparam int RESIDUAL_QUAD_W = FINE_PHASE_W + 2;
   localparam int RESIDUAL_SUM_W = FINE_PHASE_W + 4;
-  localparam int SECTOR_W = ANGLE_W - GRAY_W;
   localparam logic [FILL_W-1:0] FULL_FILL = FILL_W'(SYNC_LEN);
   localparam logic [FILL_W-1:0] HEADER_FILL = FILL_W'(HEADER_SYMBOLS);
   localparam angle_t PHASE_ROUND = angle_t'(2 ** (ANGLE_W - FINE_PHASE_W - 1));
@@ -111,14 +109,6 @@ module lrx_frame_sync_correlator
   /* verilator lint_off UNUSEDSIGNAL */
   carry_t compare_carry_r;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // Frame frequency
-  angle_t sync_frequency;
-  // Only the offset within a sector is used
-  /* verilator lint_off UNUSEDSIGNAL */
-  angle_t branch_distance;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [SECTOR_W-2:0] half_branch_error;
 
   // Quantized phase
   assign channel = i_decision.channel;
@@ -263,16 +253,10 @@ module lrx_frame_sync_correlator
           SUM_W'(quad_x_r[3]);
       sum_y_r <= SUM_W'(quad_y_r[0]) + SUM_W'(quad_y_r[1]) + SUM_W'(quad_y_r[2]) +
           SUM_W'(quad_y_r[3]);
-      frame_frequency_r <= sync_frequency - angle_t'(half_branch_error);
+      frame_frequency_r <= {residual_sum_r, 2'b00};
       sum_carry_r <= quad_carry_r;
     end
   end
-
-  // Frame frequency: the estimate on the branch nearest the sync frequency,
-  // averaged with it
-  assign sync_frequency = {residual_sum_r, 2'b00};
-  assign branch_distance = sync_frequency - quad_carry_r.decision.frequency;
-  assign half_branch_error = branch_distance[SECTOR_W-1:1];
 
   // Squared magnitude against the threshold
   always_ff @(posedge i_clk) begin
