@@ -359,9 +359,8 @@ whose tokens are written to the output queue. This holds for every decision,
 the one that completes a frame's last payload symbol included.
 
 The residuals run through their own adder tree beside the unit vectors, and
-the frame frequency is formed in the stage of the squares. It reaches the
-control stage with the candidate and is written into the candidate's queue
-entry when it is queued.
+their sum reaches the control stage with the candidate as its ``f_frame``. It
+is written into the candidate's queue entry when the candidate is queued.
 
 The header decision runs beside the correlator, in six stages that hold with
 the pipeline, and its result reaches the control stage together with its
@@ -374,12 +373,23 @@ history and the decision's own.
 Stage     Header decision
 ========  ==============================================================
 1         phases and ``f_frame - 4096``
-2         sectors, Gray bits and the bit of each second choice
-3         syndrome ``S(H)``
-4         the empty pattern, 14 singles and 91 pairs compared
-5         passing patterns counted in groups of 7, symbols to flip
+2         sectors, Gray bits, the bit of each second choice, ``e[j]``
+3         syndrome ``S(H)``, ``e[i] < e[j]`` for the 91 pairs ``i < j``
+4         the empty pattern, 14 singles and 91 pairs compared, ranks of
+          the eligible symbols and the four weakest
+5         the 4 triples compared, singles and pairs counted in groups of 7,
+          symbols to flip
 6         checked header, length compared as it leaves the stage
 ========  ==============================================================
+
+The four weakest symbols are found by rank. The older symbol of a pair comes
+first when its distance is strictly smaller, and a symbol is among the four
+weakest when fewer than four eligible symbols come first. A triple is named by
+the weak symbol that it leaves out, so it passes when ``S(H)`` XOR the columns
+of all four weakest equals the column of that symbol. For example, with
+weakest symbols 2, 5, 7 and 12, the triple {2, 7, 12} passes when ``S(H)`` XOR
+``COLUMN[x[2]]`` XOR ``COLUMN[x[5]]`` XOR ``COLUMN[x[7]]`` XOR
+``COLUMN[x[12]]`` equals ``COLUMN[x[5]]``.
 
 The lookup needs no forwarding. The decision that checks a candidate comes 14
 decisions of the channel after the one that queued it, and at most 7 decisions
@@ -421,6 +431,7 @@ Assertions
 * A header that is used was decided against the entry at the head of the
   queue in the control stage, on phases written after the burst start.
 * Every second choice flips exactly one bit.
+* Exactly four symbols are picked as the weakest.
 * When the syndrome is zero no single or pair passes, and a single and a pair
   never pass together.
-* A header corrected by a pattern flips exactly one or two symbols.
+* A header corrected by a pattern flips one to three symbols.
