@@ -216,6 +216,9 @@ int main(int argc, char **argv) {
         } else if (kind == 7 && !(c == 0 && b == bursts_per_channel - 1)) {
           kind = 8;
         }
+        // the last burst of channel 1 always has three weak symbols
+        const bool three_weak = c == 1 && b == bursts_per_channel - 1;
+        if (three_weak) kind = 8;
         scenario_count[kind]++;
         add_burst_start(c, offset, error, noise);
         add_noise_symbols(c, uniform(2, 10), offset, error, noise);
@@ -252,7 +255,7 @@ int main(int argc, char **argv) {
             add_noise_symbols(c, 80, offset, error, noise);
             break;
           case 8:  // one to three weak header symbols on the wrong side of the edge
-            add_frame(c, pick_length(), false, offset, error, noise, -1, true, nullptr, uniform(1, 3));
+            add_frame(c, pick_length(), false, offset, error, noise, -1, true, nullptr, three_weak ? 3 : uniform(1, 3));
             add_noise_symbols(c, uniform(0, 90), offset, error, noise);
             break;
           case 9:  // header symbols spread over more than a sector, so any pattern count can come up
@@ -318,8 +321,8 @@ int main(int argc, char **argv) {
     d.burst_start = s.burst_start;
     d.period = period;
     const int estimate_noise = s.noise ? uniform(-s.noise / 2, s.noise / 2) : 0;
-    const int phase_noise = s.edge ? s.edge * (4096 + uniform(16, 300)) + estimate_noise
-                            : (s.noise ? uniform(-s.noise, s.noise) : 0);
+    // a weak symbol lies just past the edge from the true rotation, which f_frame follows within about 100
+    const int phase_noise = s.edge ? s.edge * (4096 + uniform(150, 400)) : (s.noise ? uniform(-s.noise, s.noise) : 0);
     d.diff_phase = int(wrap_signed(s.sector * 8192 + s.offset + phase_noise, 16));
     d.frequency = s.burst_start ? 0
                                 : int(wrap_signed(s.offset + 8192 * s.sector_error + estimate_noise, 16));
