@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import itertools
 import pathlib
 import sys
 
@@ -144,14 +145,11 @@ def candidates(theta, threshold):
     return found
 
 
-def integer_frame_frequency(theta, sync_end, estimate):
-    """f_frame of the specification in 16-bit units from the quantized phases and estimate."""
+def integer_frame_frequency(theta, sync_end):
+    """f_frame of the specification in 16-bit units from the quantized sync phases."""
     p = quantized_phase(theta[sync_end - 15:sync_end + 1])
     r = ((p - 128 * fm.SYNC_WORD + 512) % 1024) - 512
-    f_sync = 4 * int(r.sum())
-    f = int(np.round(estimate * UNITS_PER_RADIAN)) % 65536
-    e = (((f_sync - f) % 65536 + 4096) % 8192) - 4096
-    return (f_sync - (e >> 1)) % 65536
+    return (4 * int(r.sum())) % 65536
 
 
 DIAGNOSED = (0.0, 0.5)
@@ -284,7 +282,7 @@ def run_seed(job):
                 n = row["true_end"]
                 row["f_frame"] = {w: fm.frame_frequency(theta, n, frequency[n], w) * HZ_PER_RADIAN
                                   for w in (0.0, 0.25, 0.5, 1.0)}
-                units = integer_frame_frequency(theta, n, frequency[n])
+                units = integer_frame_frequency(theta, n)
                 row["f_frame_int"] = (((units + 32768) % 65536) - 32768) * fg.SYMBOL_RATE / 65536
                 row["estimate"] = frequency[n] * HZ_PER_RADIAN
                 sent = fg.header_bits(*row["header"])
@@ -294,22 +292,25 @@ def run_seed(job):
 
 # False locks of random candidates
 
-def random_check(count, seed, chunk=1_000_000):
-    """Passes of the specified check (CRC and length) on random header phases and frame frequencies."""
+def random_check(count, seed, chunk=250_000, verify=0):
+    """Passes of the header check (CRC, then length) on random header phases.
+
+    The phases are uniform, as the header of a false candidate on noise or data is,
+    and the check is the float model's: singles, pairs and the triples of the four
+    weakest eligible symbols, taken when exactly one pattern passes.
+    """
     rng = np.random.default_rng(seed)
-    power = 1 << np.arange(15, -1, -1)
+    power = 1 << np.arange(11, -1, -1)
     column = fm.HEADER_COLUMN
     zero_syndrome = fm.header_syndrome(np.zeros(40, dtype=np.int64))
-    totals = {"sets": 0, "empty": 0, "single": 0, "pair": 0, "several": 0, "crc": 0, "passed": 0}
+    totals = dict.fromkeys(("sets", "empty", "single", "pair", "triple", "several", "crc", "passed", "verified",
+                            "disagree"), 0)
     done = 0
     while done < count:
         size = min(chunk, count - done)
         done += size
         theta = rng.uniform(-np.pi, np.pi, (size, 14))
-        f_frame = rng.uniform(-np.pi / 8, np.pi / 8, (size, 1))
-        position = ((theta - f_frame + np.pi / 8) % (2 * np.pi)) / (np.pi / 4)
-        sectors = np.floor(position).astype(np.int64) % 8
-        up = position - np.floor(position) >= 0.5
+        sectors, up, distance = fm.header_decision(theta, 0.0)
         gray = fm.SECTOR_TO_GRAY[sectors]
         bits = np.stack([(gray >> 2) & 1, (gray >> 1) & 1, gray & 1], axis=2).reshape(size, 42)
         syndrome = np.full(size, zero_syndrome, dtype=np.int64)
@@ -320,33 +321,52 @@ def random_check(count, seed, chunk=1_000_000):
         x = 3 * np.arange(14) + 2 - np.log2(flip).astype(np.int64)
         eligible = x < 40
         col = np.where(eligible, column[np.minimum(x, 39)], -1)
-        single = (col == syndrome[:, None]) & eligible
-        pair_hits = np.zeros(size, dtype=np.int64)
-        first_pair = np.full((size, 2), -1, dtype=np.int64)
+
+        # count the passing patterns and keep the symbols of the last one
+        hits = np.zeros(size, dtype=np.int64)
+        chosen = np.zeros(size, dtype=np.int64)
+        kind = np.zeros(size, dtype=np.int64)
+
+        def tally(hit, mask, size_of):
+            nonlocal hits
+            hits += hit
+            chosen[hit] = mask[hit] if np.ndim(mask) else mask
+            kind[hit] = size_of
+
         for i in range(14):
-            for j in range(i + 1, 14):
-                hit = eligible[:, i] & eligible[:, j] & ((col[:, i] ^ col[:, j]) == syndrome)
-                pair_hits += hit
-                new = hit & (first_pair[:, 0] < 0)
-                first_pair[new] = (i, j)
-        hits = single.sum(axis=1) + pair_hits
+            tally(eligible[:, i] & (col[:, i] == syndrome), 1 << i, 1)
+        for i, j in itertools.combinations(range(14), 2):
+            tally(eligible[:, i] & eligible[:, j] & ((col[:, i] ^ col[:, j]) == syndrome), (1 << i) | (1 << j), 2)
+        weak_key = np.where(eligible, distance, np.inf) - 1e-12 * np.arange(14)
+        weakest4 = np.argsort(weak_key, axis=1)[:, :4]
+        rows = np.arange(size)
+        for a, b, c in itertools.combinations(range(4), 3):
+            i, j, k = weakest4[:, a], weakest4[:, b], weakest4[:, c]
+            ok = eligible[rows, i] & eligible[rows, j] & eligible[rows, k]
+            hit = ok & ((col[rows, i] ^ col[rows, j] ^ col[rows, k]) == syndrome)
+            tally(hit, (1 << i) | (1 << j) | (1 << k), 3)
+
         empty = syndrome == 0
         unique = ~empty & (hits == 1)
         fixed = bits[:, :40].copy()
-        rows = np.flatnonzero(unique & single.any(axis=1))
-        j = np.argmax(single[rows], axis=1)
-        fixed[rows, x[rows, j]] ^= 1
-        rows = np.flatnonzero(unique & (pair_hits == 1))
-        for k in range(2):
-            j = first_pair[rows, k]
-            fixed[rows, x[rows, j]] ^= 1
-        length = fixed[:, :12] @ power[4:]
+        for j in range(14):
+            move = unique & ((chosen >> j) & 1 == 1)
+            fixed[move, np.minimum(x[move, j], 39)] ^= 1
+        length = fixed[:, :12] @ power
         accepted = empty | unique
         valid = accepted & (length >= 1) & (length <= fm.LENGTH_MAX)
+        # the first sets and every accepted one again through the float model's own check, one at a time
+        first = np.arange(min(max(verify - totals["sets"], 0), size))
+        for row in np.union1d(first, np.flatnonzero(accepted)):
+            header = fm.header_check(sectors[row], up[row], distance[row])
+            model = header is not None and fm.parse_header(fm.sector_bits(header))[3]
+            same = model == valid[row] and (not model or np.array_equal(fm.sector_bits(header)[:40], fixed[row]))
+            totals["verified"] += 1
+            totals["disagree"] += not same
         totals["sets"] += size
         totals["empty"] += int(empty.sum())
-        totals["single"] += int((unique & single.any(axis=1)).sum())
-        totals["pair"] += int((unique & (pair_hits == 1)).sum())
+        for name, value in (("single", 1), ("pair", 2), ("triple", 3)):
+            totals[name] += int((unique & (kind == value)).sum())
         totals["several"] += int((~empty & (hits > 1)).sum())
         totals["crc"] += int(accepted.sum())
         totals["passed"] += int(valid.sum())
@@ -393,7 +413,11 @@ def frequency_table(rows, label):
     for offset in sorted(set(r["offset"] for r in signal)) if len(set(r["offset"] for r in signal)) <= 8 else []:
         errors = np.array([r["f_frame_int"] - r["offset"] for r in signal if r["offset"] == offset])
         lines.append(f"  integer f_frame at {offset:+5.0f} Hz: {errors.size} frames, mean {errors.mean():6.1f}, "
-                     f"rms {np.sqrt(np.mean(errors ** 2)):5.1f}, worst {np.abs(errors).max():6.1f}")
+                     f"rms {np.sqrt(np.mean(errors ** 2)):5.1f}, 99.9 % {np.quantile(np.abs(errors), 0.999):6.1f}, "
+                     f"worst {np.abs(errors).max():6.1f}")
+    errors = np.abs([r["f_frame_int"] - r["offset"] for r in signal])
+    lines.append("  integer f_frame within: " + ", ".join(f"{limit} Hz {np.mean(errors <= limit):.4%}"
+                                                       for limit in (10, 15, 20, 30, 50, 75, 100)))
     return lines
 
 
@@ -436,6 +460,8 @@ def main():
     parser.add_argument("--offsets", help="fixed offsets in Hz, comma separated, in turn")
     parser.add_argument("--rules", default=",".join(RULES))
     parser.add_argument("--random-sets", type=int, default=0, help="random header phase sets for the false-lock rate")
+    parser.add_argument("--verify", type=int, default=20000,
+                        help="random sets put through the float model's check one at a time, besides every accepted one")
     parser.add_argument("--output", type=pathlib.Path)
     args = parser.parse_args()
 
@@ -445,11 +471,12 @@ def main():
     seeds = [base] + [args.extra_seed + k for k in range(1, args.seeds)]
     if args.no_test_seed:
         seeds = [args.extra_seed + k for k in range(1, args.seeds + 1)]
-    lines = [f"acquisition scenario, seeds {', '.join(map(str, seeds[:2]))} to {seeds[-1]}"
-             f"{', Es/N0 %g dB' % args.es_n0 if args.es_n0 is not None else ''}"
-             f"{', offsets ' + args.offsets + ' Hz' if offsets else ''}"]
+    lines = []
     rows = []
     if args.seeds:
+        lines.append(f"acquisition scenario, seeds {', '.join(map(str, seeds[:2]))} to {seeds[-1]}"
+                     f"{', Es/N0 %g dB' % args.es_n0 if args.es_n0 is not None else ''}"
+                     f"{', offsets ' + args.offsets + ' Hz' if offsets else ''}")
         with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
             for part in pool.map(run_seed, [(seed, args.es_n0, offsets, rules) for seed in seeds]):
                 rows += part
@@ -461,12 +488,14 @@ def main():
         lines += noise_table(rows, rules)
         lines += frequency_table(rows, "frame frequency")
     if args.random_sets:
-        totals = random_check(args.random_sets, FALSE_SEED)
+        totals = random_check(args.random_sets, FALSE_SEED, verify=args.verify)
         low, high = interval(totals["passed"], totals["sets"])
         lines.append(f"random candidates {totals['sets']}: CRC passes {totals['crc']} (empty {totals['empty']}, "
-                     f"single {totals['single']}, pair {totals['pair']}), refused as ambiguous {totals['several']}, "
+                     f"single {totals['single']}, pair {totals['pair']}, triple {totals['triple']}), "
+                     f"refused as ambiguous {totals['several']}, "
                      f"passed with a valid length {totals['passed']} = {totals['passed'] / totals['sets']:.3e} "
-                     f"(95 % interval {low:.3e} to {high:.3e})")
+                     f"(95 % interval {low:.3e} to {high:.3e}); of {totals['verified']} sets also checked one at a "
+                     f"time by the float model (every accepted one among them), {totals['disagree']} disagree")
     text = "\n".join(lines)
     print(text)
     if args.output:
