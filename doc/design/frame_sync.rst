@@ -90,7 +90,7 @@ in place of ``u``.
 
 The sync word is known, so at a candidate each sync phase minus its sent
 phase is the frequency offset per symbol plus noise. Offsets up to 656 Hz are
-22.5 degrees and the noise at 15 dB is about 14 degrees rms, so these
+22.5 degrees and the noise at 15 dB is about 10 degrees rms, so these
 residuals never come near half a turn and need no unwrapping. For the
 candidate on decision ``n`` we form the residuals and their sum::
 
@@ -124,7 +124,9 @@ the decision with counter value ``n`` (the last sync symbol) is checked on the
 decision with counter value ``n + 14``, which carries the last header bit.
 Candidates are found in increasing ``n`` and every check happens 14 symbols
 after its candidate, so the check order is the queue order and at most one
-check falls on any decision. The header is then exactly the 14 newest
+check falls on any decision. A ``burst_start`` decision never checks a
+candidate, even when the cleared counter happens to match an old entry,
+because it clears the queue. The header is then exactly the 14 newest
 symbols of the channel, the checking decision and the 13 before it, whose
 ``p`` are the newest 13 entries of the phase history.
 
@@ -170,8 +172,9 @@ most significant. ``S(W) = 0`` is exactly the CRC check of the frame format.
 constant ``COLUMN[b]``, the syndrome of the single bit ``b`` with a zero
 preset. The 40 constants are a generated table.
 
-About one header in sixty has three wrong symbols, and those are nearly
-always among the least reliable. The reliability of symbol ``j`` is its
+About one header in sixty has three wrong symbols at 15 dB. In about half of
+those all three are among the four least reliable symbols, and the triples of
+those four recover them. The reliability of symbol ``j`` is its
 distance to the nearer edge, ``e[j] = 8192 - o[j]`` when ``up[j]`` and ``e[j]
 = o[j]`` otherwise (0 to 4,096). The four weakest symbols are the four
 eligible symbols with the smallest key ``(e[j], 13 - j)``, so a tie in
@@ -197,8 +200,10 @@ the true one costs nothing.
 
 CRC-16 with polynomial 0x1021 has a minimum distance of 4 at this length, so
 when the empty pattern passes no other pattern can, and a single and a pair
-never pass together. Two pairs, or a triple together with a single or a pair,
-can pass together, and then the header is refused because we cannot tell
+never pass together. Every codeword of this CRC has even weight, so a pair
+and a triple never pass together either, and two triples of the four weakest
+share two symbols. Two pairs, or a triple together with a single, can pass
+together, and then the header is refused because we cannot tell
 which is right. A flip of an eligible symbol
 never touches bits 40 and 41, so the lock takes the two payload bits of symbol
 13 as decided against ``f_frame``.
@@ -293,10 +298,16 @@ Aborts
 A ``burst_start`` decision on a channel with an open frame emits a
 ``FRAME_ABORT`` token and raises ``o_aborted_frame``, and the new search
 starts with that decision. When a channel is disabled while its frame is open,
-the frame is closed in the same way: the channel becomes idle at once, and the
-``FRAME_ABORT`` token is inserted at the output as soon as the output register
-is free, holding the pipeline for that cycle. Decisions of a disabled channel
-are dropped. While disabled, the channel's state is held at its reset values.
+the frame is closed in the same way: the channel becomes idle at once and an
+abort is left pending. Pending aborts are pushed into the output queue one a
+cycle, behind every token the channel already queued, as soon as the queue
+can take one, holding the pipeline for that cycle, and ``o_aborted_frame``
+pulses at each push. Several channels disabled together are therefore closed
+one after the other, and each is counted. A decision reaches the control
+stage only if its channel is enabled in that cycle, so a decision that would
+lock in the cycle of the disable is dropped and no ``FRAME_OPEN`` escapes.
+While disabled, the channel's state is held at its reset values, except the
+pending abort, which is cleared only when its token is pushed.
 
 Per-channel state
 =================
