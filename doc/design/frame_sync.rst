@@ -112,6 +112,11 @@ in the float model's acquisition runs. The eighth-power estimate ``f`` is
 therefore not used for the header at all, and it has no branch ambiguity to
 resolve here, because ``f_sync`` is unambiguous.
 
+With the quantization above, ``f_frame`` of the true candidate lies within
+±15 Hz of the sent offset at 30 dB and within ±80 Hz at 15 dB in at least
+99.9 % of frames, for offsets up to ±650 Hz (rms 3.6 Hz and 19 Hz, largest
+errors 12 Hz in 4,077 frames and 79 Hz in 30,615 frames of the float model).
+
 ``f_frame`` is stored with the candidate, re-decides the candidate's header symbols, corrects
 the payload after a lock and goes into the record as its frequency.
 
@@ -214,10 +219,28 @@ with ``x[4]`` = 13 and ``x[9]`` = 29, and ``COLUMN[13]`` XOR ``COLUMN[29]`` =
 13 and 29 flipped, and the lock uses it if its length is valid.
 
 Widening the retry costs false locks. A false candidate's header is random,
-and any one pattern passes it with a probability of ``2**-16``, and its length
-is valid with a probability of 2,000 of 4,096. With 110 patterns a false
-candidate passes with a probability of at most ``110 * 2**-16 * 2000 / 4096``,
-about 8.2e-4. A frame that locks falsely is bounded by its length field like
+any one pattern passes it with a probability of ``2**-16``, and its length is
+valid with a probability of 2,000 of 4,096. With 110 patterns a false
+candidate therefore passes with a probability of at most ``110 * 2**-16 *
+2000 / 4096``, about 8.2e-4. The real figure is a little lower, because
+symbol 13 is often ineligible and a header with two passing patterns is
+refused. Of 10 million random sets of 14 header phases put through the check
+of the float model, 7,118 passed, which is 7.1e-4 per false candidate (95 %
+interval 7.0e-4 to 7.3e-4).
+
+The number of false candidates depends on the threshold. On noise ``|C|`` is
+close to Rayleigh distributed with a mean square of 16, so at the default
+``i_sync_threshold`` of 192 (``|C|`` of 6) about one window in ten is a
+candidate. In the noise bursts of the back-end acquisition test a search of
+64 symbols finds 5.1 false candidates on average (24,510 searches in the
+float model, at most 12). The float model locked on 105 of their 125,234
+false candidates (8.4e-4, 95 % interval 6.9e-4 to 1.0e-3), which agrees with
+the random figure and comes to about one false lock in 230 noise bursts.
+Both figures are measured by ``dv/pymodel/acquisition_study.py``, the first
+with ``--seeds 0 --random-sets 10000000`` and the second with ``--seeds 24``
+on two sets of seeds (the default and ``--no-test-seed --extra-seed 52023``).
+
+A frame that locks falsely is bounded by its length field like
 any other. Its payload is random, and a random 255-byte word lies within
 three bytes of some codeword about 16 % of the time (the volume of a radius-3
 ball, ``C(255, 3) * 255**3``, over ``256**6``), so such a codeword decodes
