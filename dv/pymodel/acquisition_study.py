@@ -23,7 +23,6 @@ SCENARIO = "acquisition"
 EXTRA_SEED = 52000
 FALSE_SEED = 9973
 QUEUE_DEPTH = 4
-TARGET = 0.98
 HZ_PER_RADIAN = fg.SYMBOL_RATE / (2 * np.pi)
 UNITS_PER_RADIAN = 65536 / (2 * np.pi)
 TAIL_SYMBOLS = 24
@@ -31,12 +30,12 @@ TAIL_SYMBOLS = 24
 
 # Rules under study. Each maps a candidate to its 14 checked header sectors or None.
 
-def present_rule(cand):
+def present_rule(candidate):
     """Whole-sector shift from the correlation angle, retry over every subset of the four weakest."""
-    sectors = (cand["sector"] - cand["shift"]) % fm.SECTORS
+    sectors = (candidate["sector"] - candidate["shift"]) % fm.SECTORS
     if fm.parse_header(fm.sector_bits(sectors))[3]:
         return sectors
-    offset = (cand["corrected"] + np.pi / 8) % (np.pi / 4)
+    offset = (candidate["corrected"] + np.pi / 8) % (np.pi / 4)
     up = offset >= np.pi / 8
     distance = np.where(up, np.pi / 4 - offset, offset)
     picks = sorted(range(14), key=lambda k: (distance[k], 13 - k))[:4]
@@ -68,13 +67,10 @@ def pattern_check(sectors, up, distance, size=2, triples_among=0):
         match = np.triu((column[:, None] ^ column[None, :]) == syndrome, 1)
         passing += [[eligible[a], eligible[b]] for a, b in zip(*np.nonzero(match))]
     if triples_among:
-        weakest = sorted(eligible, key=lambda j: distance[j])[:triples_among]
-        for a in range(len(weakest)):
-            for b in range(a + 1, len(weakest)):
-                for c in range(b + 1, len(weakest)):
-                    trio = [weakest[a], weakest[b], weakest[c]]
-                    if np.bitwise_xor.reduce(fm.HEADER_COLUMN[bit[trio]]) == syndrome:
-                        passing.append(trio)
+        weakest = sorted(eligible, key=lambda j: (distance[j], -j))[:triples_among]
+        for triple in itertools.combinations(weakest, 3):
+            if np.bitwise_xor.reduce(fm.HEADER_COLUMN[bit[list(triple)]]) == syndrome:
+                passing.append(list(triple))
     if len(passing) != 1:
         return None
     fixed = np.array(sectors).copy()
@@ -83,25 +79,25 @@ def pattern_check(sectors, up, distance, size=2, triples_among=0):
 
 
 def frame_rule(weight, size=2, triples_among=0):
-    def rule(cand):
-        f_frame = fm.frame_frequency(cand["theta"], cand["sync_end"], cand["estimate"], weight)
-        sectors, up, distance = fm.header_decision(cand["header_theta"], f_frame)
+    def rule(candidate):
+        f_frame = fm.frame_frequency(candidate["theta"], candidate["sync_end"], candidate["estimate"], weight)
+        sectors, up, distance = fm.header_decision(candidate["header_theta"], f_frame)
         return pattern_check(sectors, up, distance, size, triples_among)
     return rule
 
 
-def old_correction_rule(cand):
+def old_correction_rule(candidate):
     """The new retry on the header as the whole-sector shift corrects it."""
-    sectors = (cand["sector"] - cand["shift"]) % fm.SECTORS
-    offset = (cand["corrected"] + np.pi / 8) % (np.pi / 4)
+    sectors = (candidate["sector"] - candidate["shift"]) % fm.SECTORS
+    offset = (candidate["corrected"] + np.pi / 8) % (np.pi / 4)
     up = offset >= np.pi / 8
     distance = np.where(up, np.pi / 4 - offset, offset)
     return pattern_check(sectors, up, distance)
 
 
-def model_rule(cand):
-    f_frame = fm.frame_frequency(cand["theta"], cand["sync_end"], cand["estimate"])
-    return fm.header_check(*fm.header_decision(cand["header_theta"], f_frame))
+def model_rule(candidate):
+    f_frame = fm.frame_frequency(candidate["theta"], candidate["sync_end"], candidate["estimate"])
+    return fm.header_check(*fm.header_decision(candidate["header_theta"], f_frame))
 
 
 RULES = {

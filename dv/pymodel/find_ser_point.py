@@ -126,6 +126,7 @@ def main():
     parser.add_argument("--output", type=pathlib.Path, default=OUTPUT)
     parser.add_argument("--check-only", action="store_true",
                         help="measure at the stored Es/N0 with the check seed and compare, writing nothing")
+    parser.add_argument("--at", type=float, help="Es/N0 of --check-only in place of the stored one")
     args = parser.parse_args()
 
     if args.check_only:
@@ -136,7 +137,8 @@ def main():
                 key, value = line.split(None, 1)
                 stored[key] = value
         with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
-            check = Point(float(stored["es_n0_db"]), args.check_symbols, CHECK_SEED, pool)
+            check = Point(float(stored["es_n0_db"]) if args.at is None else args.at, args.check_symbols, CHECK_SEED,
+                          pool)
         print(f"check: {check}")
         print(f"stored: SER {float(stored['ser']):.4e} at {stored['es_n0_db']} dB, "
               f"ratio {check.ser / float(stored['ser']):.4f}")
