@@ -136,8 +136,8 @@ symbols of the channel, the checking decision and the 13 before it, whose
 ``p`` are the newest 13 entries of the phase history.
 
 The queue holds up to 4 candidates per channel. An entry contains the check
-counter value (mod 16), ``f_frame``, and the ``period``, ``timing`` and
-``power`` of the candidate's decision. A candidate that arrives when the
+counter value (mod 16), ``f_frame``, the strong flag (see Header decision),
+and the ``period``, ``timing`` and ``power`` of the candidate's decision. A candidate that arrives when the
 queue holds 4 entries (after this decision's own check) is dropped and raises
 ``o_candidate_overflow``.
 
@@ -194,9 +194,25 @@ its header is ``H`` with the bits ``x`` of its symbols flipped. The check
 result is:
 
 * ``H`` when the empty pattern passes (``S(H) = 0``),
-* otherwise the header of the passing pattern when exactly one pattern
-  passes,
+* otherwise, for a strong candidate, the header of the passing pattern when
+  exactly one pattern passes,
 * otherwise a failure.
+
+A candidate is strong when its correlation reached ``m >= 16 * 384 * 384``,
+that is ``|C|`` of at least 12 of 16 terms, and the flag is stored with it.
+Only a strong candidate may pass through a second choice. A true sync word at
+15 dB gives ``|C|`` of about 15.5, because the noise on 16 differential
+phases of about 10 degrees rms costs little of their sum, so the gate costs
+true frames nothing. On noise ``|C|`` is close to Rayleigh distributed with a
+mean square of 16, so only ``exp(-144 / 16)``, about 1.2e-4, of the noise
+windows are strong, against ``exp(-36 / 16)``, about 0.1, that pass the
+default threshold of 192. A window that overlaps the sync word by one to
+three symbols reaches at most about 4 (the sync word's sidelobes are at most
+1.41), so a false sync just ahead of the true one is never strong either, and
+its header must pass as decided. Without the gate the retry would lock on
+about one noise burst in 230 (see below), and a false frame that locks on
+noise holds the channel for up to 2,000 bytes, during which the bursts that
+follow on that channel are taken as its payload.
 
 The header then passes when its length field is 1 to 2,000. A failing
 candidate raises ``o_crc_failure`` and is dropped. Later candidates stay
@@ -218,7 +234,7 @@ with ``x[4]`` = 13 and ``x[9]`` = 29, and ``COLUMN[13]`` XOR ``COLUMN[29]`` =
 0x3A5C while no other single or pair matches. The header is ``H`` with bits
 13 and 29 flipped, and the lock uses it if its length is valid.
 
-Widening the retry costs false locks. A false candidate's header is random,
+Without the strong gate, widening the retry would cost false locks. A false candidate's header is random,
 any one pattern passes it with a probability of ``2**-16``, and its length is
 valid with a probability of 2,000 of 4,096. With 110 patterns a false
 candidate therefore passes with a probability of at most ``110 * 2**-16 *
@@ -235,7 +251,11 @@ candidate. In the noise bursts of the back-end acquisition test a search of
 64 symbols finds 5.1 false candidates on average (24,510 searches in the
 float model, at most 12). The float model locked on 105 of their 125,234
 false candidates (8.4e-4, 95 % interval 6.9e-4 to 1.0e-3), which agrees with
-the random figure and comes to about one false lock in 230 noise bursts.
+the random figure and comes to about one false lock in 230 noise bursts. With
+the gate, a candidate that is not strong passes with the decided header's
+probability, ``2**-16 * 2000 / 4096`` or about 7.5e-6, and the retry adds
+about ``1.2e-4 / 0.1 * 7.1e-4``, under 1e-6, per candidate, so a noise burst
+locks falsely about once in 26,000.
 Both figures are measured by ``dv/pymodel/acquisition_study.py``, the first
 with ``--seeds 0 --random-sets 10000000`` and the second with ``--seeds 24``
 on two sets of seeds (the default and ``--no-test-seed --extra-seed 52023``).
