@@ -52,8 +52,9 @@ uint16_t header_syndrome(uint64_t header) {
   return uint16_t(crc16(fields, 3) ^ (header & 0xFFFF));
 }
 
-HeaderDecision decide_header(const std::array<int, HEADER_SYMBOLS>& phases, int f_frame) {
+HeaderDecision decide_header(const std::array<int, HEADER_SYMBOLS>& phases, int f_frame, bool strong) {
   HeaderDecision result;
+  result.strong = strong;
   uint64_t bits = 0;
   for (int j = 0; j < HEADER_SYMBOLS; j++) {
     const int c = (64 * phases[j] - f_frame) & 0xFFFF;
@@ -116,7 +117,8 @@ HeaderDecision decide_header(const std::array<int, HEADER_SYMBOLS>& phases, int 
       result.header = header;
       result.flips = 3;
     }
-    result.crc_pass = result.passing == 1;
+    // patterns are still counted for a weak candidate, but only the decided header may pass
+    result.crc_pass = strong && result.passing == 1;
   }
   if (!result.crc_pass) {
     result.header = result.decided;
@@ -183,6 +185,7 @@ void FrameSync::push(const Decision& decision, std::vector<FrameToken>& out, Fra
   last_cx = cx;
   last_cy = cy;
   const int64_t magnitude = int64_t(cx) * cx + int64_t(cy) * cy;
+  last_magnitude = magnitude;
   const bool candidate = st.fill == SYNC_LEN && magnitude >= 16 * int64_t(sync_threshold) * sync_threshold;
   last_f_frame = sync_frequency(window);
 
@@ -228,7 +231,7 @@ void FrameSync::push(const Decision& decision, std::vector<FrameToken>& out, Fra
       st.queue.pop_front();
       std::array<int, HEADER_SYMBOLS> phases{};
       for (int j = 0; j < HEADER_SYMBOLS; j++) phases[j] = window[SYNC_LEN - HEADER_SYMBOLS + j];
-      const HeaderDecision header = decide_header(phases, head.f_frame);
+      const HeaderDecision header = decide_header(phases, head.f_frame, head.strong);
       last_checked = true;
       last_header = header;
       if (!header.good) {
@@ -266,6 +269,7 @@ void FrameSync::push(const Decision& decision, std::vector<FrameToken>& out, Fra
         Candidate entry;
         entry.check = (st.counter + HEADER_SYMBOLS) & 15;
         entry.f_frame = last_f_frame;
+        entry.strong = magnitude >= STRONG_MAGNITUDE;
         entry.period = decision.period;
         entry.timing = decision.timing;
         entry.power = decision.power;

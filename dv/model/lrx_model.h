@@ -458,6 +458,7 @@ struct HeaderDecision {
   std::array<int, WEAKEST> weakest{};          // weakest first
   int passing = 0;            // passing patterns
   int flips = 0;              // symbols flipped in the chosen header
+  bool strong = false;        // the candidate may pass through a second choice
   bool crc_pass = false;
   bool good = false;          // crc_pass and a length of 1 to 2000
 };
@@ -466,7 +467,10 @@ int fine_phase(int diff_phase);
 int sync_direction(int phase);
 int sync_frequency(const std::array<int, SYNC_LEN>& phases);
 uint16_t header_syndrome(uint64_t header);
-HeaderDecision decide_header(const std::array<int, HEADER_SYMBOLS>& phases, int f_frame);
+// A candidate is strong when m >= 16 * 384 * 384, |C| of 12 of 16 terms
+constexpr int64_t STRONG_MAGNITUDE = 16 * 384 * 384;
+
+HeaderDecision decide_header(const std::array<int, HEADER_SYMBOLS>& phases, int f_frame, bool strong);
 int sector_error(int angle, int frequency);
 
 class FrameSync {
@@ -484,6 +488,7 @@ class FrameSync {
   void reset();
   // Figures of the latest decision, for the tests
   int last_cx = 0, last_cy = 0;
+  int64_t last_magnitude = 0;
   int last_f_frame = 0;
   bool last_checked = false;
   HeaderDecision last_header;
@@ -493,6 +498,7 @@ class FrameSync {
   struct Candidate {
     int check = 0;
     int f_frame = 0;
+    bool strong = false;
     int period = 0;
     int timing = 0;
     int power = 0;

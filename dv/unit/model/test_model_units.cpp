@@ -849,7 +849,7 @@ bool length_valid(uint64_t header) {
 }
 
 ReferenceHeader reference_header(const std::array<int, 14>& sector, const std::array<bool, 14>& up,
-                                 const std::array<int, 14>& distance) {
+                                 const std::array<int, 14>& distance, bool strong) {
   ReferenceHeader r;
   const uint64_t decided = read_sectors(sector);
   r.payload = int(decided & 3);
@@ -895,7 +895,8 @@ ReferenceHeader reference_header(const std::array<int, 14>& sector, const std::a
     }
   }
   r.passing = int(passing.size());
-  r.crc_pass = passing.size() == 1;
+  // a candidate that is not strong passes only as decided
+  r.crc_pass = passing.size() == 1 && (strong || crc_matches(decided >> 2));
   r.header = r.crc_pass ? passing[0] : decided >> 2;
   r.lock = r.crc_pass && length_valid(r.header);
   return r;
@@ -965,8 +966,9 @@ void test_header_decision_random() {
   std::mt19937_64 rng(77);
   int mismatches = 0;
   std::array<int, 4> by_passing{};
-  int singles = 0, pairs = 0, triples = 0, ineligible = 0, bad_length = 0;
+  int singles = 0, pairs = 0, triples = 0, ineligible = 0, bad_length = 0, weak_refused = 0;
   for (int n = 0; n < 40000; n++) {
+    const bool strong = n % 4 != 0;
     const int length = n % 5 == 0 ? int(rng() % 4096) : 1 + int(rng() % 2000);
     const uint64_t truth = header_value(length, int(rng() % 16), int(rng() % 256));
     std::array<int, 14> sector = header_sectors(truth, int(rng() % 4));
@@ -995,9 +997,9 @@ void test_header_decision_random() {
       up[j] = fraction >= 0.5;
       distance[j] = int(8192 * std::min(fraction, 1 - fraction));
     }
-    const ReferenceHeader want = reference_header(sector, up, distance);
-    const lrx::HeaderDecision got = lrx::decide_header(phases, f_frame);
-    const bool same = got.good == want.lock && got.crc_pass == want.crc_pass && got.payload == want.payload &&
+    const ReferenceHeader want = reference_header(sector, up, distance, strong);
+    const lrx::HeaderDecision got = lrx::decide_header(phases, f_frame, strong);
+    const bool same = got.strong == strong && got.good == want.lock && got.crc_pass == want.crc_pass && got.payload == want.payload &&
                       got.passing == want.passing && got.eligible == want.eligible &&
                       std::equal(want.weakest.begin(), want.weakest.end(), got.weakest.begin()) &&
                       (!want.crc_pass || got.header == want.header) && got.decided == read_sectors(sector) >> 2;
@@ -1010,13 +1012,15 @@ void test_header_decision_random() {
     if (want.crc_pass && got.flips == 3) triples++;
     ineligible += want.eligible != 0x3FFF;
     bad_length += want.crc_pass && !want.lock;
+    weak_refused += want.passing == 1 && !want.crc_pass;
   }
   check(mismatches == 0, "the model's header decision equals the restatement (" + std::to_string(mismatches) + " differ)");
   std::printf("  passing patterns 0: %d, 1: %d, 2: %d, more: %d; singles %d, pairs %d, triples %d, symbol 13 "
-              "ineligible %d, refused length %d\n",
-              by_passing[0], by_passing[1], by_passing[2], by_passing[3], singles, pairs, triples, ineligible, bad_length);
+              "ineligible %d, refused length %d, refused as not strong %d\n",
+              by_passing[0], by_passing[1], by_passing[2], by_passing[3], singles, pairs, triples, ineligible, bad_length,
+              weak_refused);
   check(by_passing[0] > 0 && by_passing[1] > 0 && by_passing[2] > 0 && singles > 0 && pairs > 0 && triples > 0 &&
-            ineligible > 0 && bad_length > 0,
+            ineligible > 0 && bad_length > 0 && weak_refused > 0,
         "random headers reach every outcome");
 }
 
@@ -1031,13 +1035,17 @@ struct FrameRun {
   bool crc_failure = false;
   int length = 0, frame_type = 0, sequence = 0, frequency = 0;
   std::vector<int> bits;
+  int64_t magnitude = 0;  // the model's m on the last sync symbol
+  std::array<int, 16> sync_phases{};
 };
 
 // Ramp, sync word, the 14 header symbols as given and `tail` payload symbols, every other symbol at its sector's
-// centre, all rotated by `offset` a symbol and decided by the detector against `offset`
-FrameRun run_header(const std::array<HeaderSymbol, 14>& header, const std::vector<int>& tail, int offset = 2048) {
+// centre, all rotated by `offset` a symbol and decided by the detector against `offset`. Sync symbol i is turned
+// by sync_turn[i] correlator directions (1,024 units each).
+FrameRun run_header(const std::array<HeaderSymbol, 14>& header, const std::vector<int>& tail, int offset = 2048,
+                    const std::array<int, 16>& sync_turn = {}) {
   std::vector<std::pair<int, int>> symbols = {{0, 0}, {0, 0}, {0, 0}};
-  for (int i = 0; i < lrx::SYNC_LEN; i++) symbols.push_back({lrx::SYNC_WORD[i], 0});
+  for (int i = 0; i < lrx::SYNC_LEN; i++) symbols.push_back({lrx::SYNC_WORD[i], 1024 * sync_turn[i]});
   for (const auto& h : header) symbols.push_back({h.sector, h.place});
   for (int sector : tail) symbols.push_back({sector, 0});
   for (int k = 0; k < 60; k++) symbols.push_back({(k * 5 + 3) & 7, 0});
@@ -1050,13 +1058,16 @@ FrameRun run_header(const std::array<HeaderSymbol, 14>& header, const std::vecto
   first.burst_start = true;
   sync.push(first, tokens, events);
   FrameRun out;
-  for (const auto& symbol : symbols) {
+  for (size_t k = 0; k < symbols.size(); k++) {
+    const auto& symbol = symbols[k];
     lrx::Decision d;
     d.diff_phase = int(lrx::wrap_signed(symbol.first * 8192 + symbol.second + offset, 16));
     d.frequency = offset;
     d.bits = lrx::SECTOR_TO_GRAY[((d.diff_phase - d.frequency + 4096) & 0xFFFF) >> 13];
     events = lrx::FrameSyncEvents{};
     sync.push(d, tokens, events);
+    if (k >= 3 && k < 3 + 16) out.sync_phases[k - 3] = d.diff_phase;
+    if (k == 3 + 15) out.magnitude = sync.last_magnitude;
     out.lock |= events.lock;
     out.crc_failure |= events.crc_failure;
   }
@@ -1088,7 +1099,7 @@ HeaderSymbol wrong(int truth, int toward, int margin) { return {(truth + toward)
 HeaderSymbol near(int truth, int toward, int margin) { return {truth & 7, toward * (4096 - margin)}; }
 
 // The place lands on the 64-unit step of the phase, since the sector and the offset are whole steps
-ReferenceHeader reference_of(const std::array<HeaderSymbol, 14>& header) {
+ReferenceHeader reference_of(const std::array<HeaderSymbol, 14>& header, bool strong = true) {
   std::array<int, 14> sector{}, distance{};
   std::array<bool, 14> up{};
   for (int j = 0; j < 14; j++) {
@@ -1097,7 +1108,7 @@ ReferenceHeader reference_of(const std::array<HeaderSymbol, 14>& header) {
     up[j] = place >= 0;
     distance[j] = 4096 - std::abs(place);
   }
-  return reference_header(sector, up, distance);
+  return reference_header(sector, up, distance, strong);
 }
 
 // Bit of symbol j's Gray value that its move towards `toward` changes, 0 for b0 to 2 for b2
@@ -1195,7 +1206,7 @@ void test_header_decision_frames() {
     for (int j : {2, 7, 12}) header[j] = wrong(sector[j], 1, 320);
     header[5] = near(sector[5], -1, 384);
     for (int j = 0; j < 14; j++) phases[j] = lrx::fine_phase(int(lrx::wrap_signed(header[j].sector * 8192 + header[j].place + 2048, 16)));
-    const lrx::HeaderDecision d = lrx::decide_header(phases, 2048);
+    const lrx::HeaderDecision d = lrx::decide_header(phases, 2048, true);
     check(d.weakest == std::array<int, 4>{12, 7, 2, 5}, "the tie example picks symbols 12, 7, 2 and 5");
     check(reference_of(header).weakest == std::array<int, 4>{12, 7, 2, 5}, "restatement of the tie example");
     check(locked_right(run_header(header, tail)), "three errors at the tied symbols are repaired");
@@ -1203,7 +1214,7 @@ void test_header_decision_frames() {
     const int toward13 = moved_bit(sector[13], 1) != 0 ? 1 : -1;
     header[13] = near(sector[13], toward13, 64);
     for (int j = 0; j < 14; j++) phases[j] = lrx::fine_phase(int(lrx::wrap_signed(header[j].sector * 8192 + header[j].place + 2048, 16)));
-    check(lrx::decide_header(phases, 2048).weakest == std::array<int, 4>{12, 7, 2, 5},
+    check(lrx::decide_header(phases, 2048, true).weakest == std::array<int, 4>{12, 7, 2, 5},
           "an ineligible symbol 13 is not among the weakest");
   }
 
@@ -1288,6 +1299,75 @@ void test_header_decision_frames() {
     check(reference_of(header).crc_pass && reference_of(header).lock == valid, "restatement of length " + std::to_string(length));
     check(valid ? r.lock && r.length == length : !r.lock && r.crc_failure,
           "length " + std::to_string(length) + " after a repaired symbol is " + (valid ? "taken" : "refused"));
+  }
+}
+
+// m of the 16 sync decisions written out from the correlator's rules: 10-bit phase, 64 directions and the
+// unit-vector tables rounded half away from zero
+int64_t spec_magnitude(const std::array<int, 16>& diff_phase) {
+  int64_t cx = 0, cy = 0;
+  for (int i = 0; i < 16; i++) {
+    const int p = ((diff_phase[i] + 32) >> 6) & 1023;
+    const int u = ((p + 8) >> 4) & 63;
+    const int t = (u - 8 * lrx::SYNC_WORD[i]) & 63;
+    cx += std::lround(128 * std::cos(2 * M_PI * t / 64));
+    cy += std::lround(128 * std::sin(2 * M_PI * t / 64));
+  }
+  return cx * cx + cy * cy;
+}
+
+void test_strong_gate() {
+  std::printf("frame sync second choices only for strong candidates\n");
+  const uint64_t truth = header_value(1, 2, 0x35);
+  const std::vector<int> tail = {4, 4, 1, 1, 6, 5, 4, 4, 0, 1, 1, 7, 5, 0, 1, 1, 6, 5};
+  const int payload = 0;
+  const std::array<int, 14> sector = header_sectors(truth, payload);
+  const int64_t strong_limit = 16 * 384 * 384;
+  const int64_t candidate_limit = 16 * 320 * 320;
+  auto locked_right = [&](const FrameRun& r) {
+    return r.lock && !r.crc_failure && r.length == 1 && r.frame_type == 2 && r.sequence == 0x35 && r.bits.size() == 56 &&
+           r.frequency == 0;
+  };
+  auto refused = [](const FrameRun& r) { return !r.lock && r.crc_failure; };
+
+  const std::array<HeaderSymbol, 14> clean = clean_header(truth, payload);
+  std::array<HeaderSymbol, 14> one_wrong = clean;
+  one_wrong[5] = wrong(sector[5], 1, 100);
+  check(reference_of(one_wrong, true).lock && reference_of(one_wrong, true).passing == 1 &&
+            !reference_of(one_wrong, false).lock && reference_of(clean, false).lock,
+        "restatement: one wrong symbol passes only when strong, the clean header always");
+
+  // Turns in correlator directions. Every set sums to zero, so f_frame stays 0.
+  const std::array<int, 16> no_turn{};
+  const std::array<int, 16> weak_turn = {0, 18, 0, 0, 0, 0, -18, 0, 0, 18, 0, 0, 0, 0, -18, 0};
+  const std::array<int, 16> limit_turn = {0, 16, 0, 0, 0, 0, -16, 0, 0, 16, 0, 0, 0, 0, -16, 0};
+  // m = 16 * 384 * 384 - 1 is 3 mod 4, so no cx, cy reach it, and this set gives 2,359,250
+  const std::array<int, 16> below_turn = {-24, 0, 0, -5, 0, 0, 0, -4, 0, 0, 16, 0, 0, 17, 0, 0};
+
+  struct GateCase {
+    std::string name;
+    const std::array<int, 16>& turn;
+    const std::array<HeaderSymbol, 14>& header;
+    bool strong;
+    int64_t magnitude;  // 0 when only the side of the limit matters
+    bool lock;
+  };
+  const std::vector<GateCase> cases = {
+      {"a weak candidate with one wrong header symbol", weak_turn, one_wrong, false, 0, false},
+      {"a clean sync word with the same header", no_turn, one_wrong, true, 4194304, true},
+      {"a weak candidate with a clean header", weak_turn, clean, false, 0, true},
+      {"m exactly 16 * 384 * 384 with one wrong symbol", limit_turn, one_wrong, true, strong_limit, true},
+      {"m 46 below the limit with one wrong symbol", below_turn, one_wrong, false, strong_limit - 46, false},
+  };
+  for (const GateCase& c : cases) {
+    const FrameRun r = run_header(c.header, tail, 0, c.turn);
+    const int64_t m = spec_magnitude(r.sync_phases);
+    check(r.magnitude == m, c.name + ": the model's m " + std::to_string(r.magnitude) + " equals the written-out " +
+                                std::to_string(m));
+    check(c.magnitude == 0 || m == c.magnitude, c.name + ": m is " + std::to_string(m));
+    check(m >= candidate_limit && (m >= strong_limit) == c.strong,
+          c.name + ": a candidate at threshold 320 that is " + (c.strong ? "strong" : "not strong"));
+    check(c.lock ? locked_right(r) : refused(r), c.name + (c.lock ? " locks" : " is refused as a failed check"));
   }
 }
 
@@ -1439,6 +1519,7 @@ int main(int argc, char** argv) {
   test_header_columns();
   test_header_decision_random();
   test_header_decision_frames();
+  test_strong_gate();
   test_burst_start_rules();
   test_record_sequence();
   std::printf("%d checks, %d failed\n", checks, failures);
