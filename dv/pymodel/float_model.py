@@ -37,6 +37,7 @@ HEADER_SYMBOLS = 14
 SECTOR = np.pi / 4
 FRAME_WEIGHT = 0.0
 TRIPLE_PICKS = 4
+STRONG_SYNC = 12.0
 
 MF_COEF = np.array(lrx_tables.MF_COEF, dtype=float)
 CF_COEF = np.array(lrx_tables.CF_COEF, dtype=float)
@@ -264,6 +265,11 @@ def sync_correlation(theta):
     return np.correlate(phasors, SYNC_PHASORS, mode="valid")
 
 
+def sync_strong(correlation):
+    """A candidate may pass through a second choice only when |C| reached 12 of 16 terms."""
+    return abs(correlation) >= STRONG_SYNC
+
+
 def wrap(angle):
     return (np.asarray(angle) + np.pi) % (2 * np.pi) - np.pi
 
@@ -389,17 +395,19 @@ def weakest(distance, eligible, count=TRIPLE_PICKS):
     return sorted(eligible, key=lambda j: (distance[j], -j))[:count]
 
 
-def header_check(sectors, up, distance):
+def header_check(sectors, up, distance, strong=True):
     """The 14 header sectors as decided, or with the one passing pattern of second choices.
 
     The patterns are every eligible single, every pair and every triple of the four
-    weakest eligible symbols. Returns None when the decided header fails and no
-    pattern or more than one passes.
+    weakest eligible symbols, and they are tried only for a strong candidate. Returns
+    None when the decided header fails and no pattern or more than one passes.
     """
     sectors = np.asarray(sectors, dtype=np.int64)
     syndrome = header_syndrome(sector_bits(sectors))
     if syndrome == 0:
         return sectors
+    if not strong:
+        return None
     second, bit = second_choices(sectors, up)
     eligible = np.flatnonzero(bit < HEADER_BITS)
     column = HEADER_COLUMN[bit[eligible]]
@@ -446,7 +454,7 @@ def receive(mf, start, threshold=12.0, search_length=None):
             continue
         f_frame = frame_frequency(theta, sync_end, frequency[sync_end])
         decided, up, distance = header_decision(theta[sync_end + 1:sync_end + HEADER_SYMBOLS + 1], f_frame)
-        header = header_check(decided, up, distance)
+        header = header_check(decided, up, distance, strong=sync_strong(corr[peak]))
         if header is None:
             continue
         fixed = frame_sectors(sector, frequency, sync_end, f_frame, header)

@@ -909,6 +909,28 @@ def test_float_retry():
             check(np.array_equal(got_bits[:40], sent[:40]), f"{label}: header repaired")
             check(np.array_equal(got_bits[40:], bits[40:]), f"{label}: payload bits as decided")
 
+    # second choices only for a strong candidate
+    check(fm.sync_strong(12.0) and not fm.sync_strong(np.nextafter(12.0, 0.0)),
+          "float: |C| of exactly 12 is strong and the next value below is not")
+    direction = 2 * np.pi / 64
+    for turn, strong in ((0, True), (14, True), (18, False)):
+        sync = fm.SYNC_WORD * np.pi / 4 + 0.3
+        sync[[1, 9]] += turn * direction
+        sync[[6, 14]] -= turn * direction
+        magnitude = abs(fm.sync_correlation(sync)[0])
+        check(abs(magnitude - (12 + 4 * np.cos(turn * direction))) < 1e-9 and fm.sync_strong(magnitude) == strong,
+              f"float: four sync symbols turned by {turn} directions give |C| {magnitude:.3f}, strong {strong}")
+    gate_rng = np.random.default_rng(SEED + 8)
+    theta = header_angles(truth, f_frame, [5], {5: 1}, gate_rng)
+    decided, up, distance = fm.header_decision(theta, f_frame)
+    check(fm.header_check(decided, up, distance, strong=False) is None,
+          "float: a weak candidate with one wrong symbol is refused")
+    got = fm.header_check(decided, up, distance, strong=True)
+    check(got is not None and np.array_equal(got, truth), "float: a strong candidate with the same header is repaired")
+    theta = header_angles(truth, f_frame, [], {}, gate_rng)
+    got = fm.header_check(*fm.header_decision(theta, f_frame), strong=False)
+    check(got is not None and np.array_equal(got, truth), "float: a weak candidate with a clean header passes")
+
     # two wrong symbols at every pair of positions
     refused = 0
     for a, b in itertools.combinations(range(14), 2):
@@ -1080,6 +1102,11 @@ def test_frame_sync_agreement(model):
         offset = rng.uniform(-4050, 4050)
         # phase noise of about 15 dB, so that many headers need their second choices
         angle = sent * 8192 + offset + rng.normal(0, 2500, sent.size)
+        # every fourth sync word has four symbols turned by 101 degrees, |C| of about 10.9, a candidate at
+        # threshold 320 that is not strong
+        if n % 4 == 3:
+            turned = lead + fg.RAMP_SYMBOLS + np.array([1, 6, 9, 14])
+            angle[turned] += np.array([1, -1, 1, -1]) * 18 * 1024
         estimate = offset + 8192 * rng.integers(-1, 2) + rng.normal(0, 150, sent.size)
         diff_phase = np.concatenate([[0], wrap16(np.round(angle))])
         frequency = np.concatenate([[0], wrap16(np.round(estimate))])
@@ -1100,21 +1127,27 @@ def test_frame_sync_agreement(model):
         if fields[0] == "OPEN":
             opens[int(fields[8])] = (int(fields[6]), int(fields[3]), int(fields[4]), int(fields[5]), int(fields[7]),
                                      int(tokens[k + 1].split()[3]))
-    compared = skipped = retried = triples = refused = 0
+    compared = skipped = retried = triples = refused = gated = 0
     for n, (channel, diff_phase, frequency) in enumerate(bursts):
         theta, f = diff_phase * unit, frequency * unit
         mine = opens.get(n)
         f_frame = fm.frame_frequency(theta, sync_end, f[sync_end])
         sectors, up, distance = fm.header_decision(theta[sync_end + 1:sync_end + 15], f_frame)
-        header = fm.header_check(sectors, up, distance)
+        magnitude = abs(fm.sync_correlation(theta[sync_end - 15:sync_end + 1])[0])
+        header = fm.header_check(sectors, up, distance, strong=fm.sync_strong(magnitude))
         float_bits = None if header is None else fm.sector_bits(header)
         float_lock = float_bits is not None and fm.parse_header(float_bits)[3]
+        ungated = fm.header_check(sectors, up, distance, strong=True)
+        ungated_lock = ungated is not None and fm.parse_header(fm.sector_bits(ungated))[3]
         # The bit-true model rounds phases to 64 units. Bursts are left out when a header symbol lies within
         # 128 units of an edge or 64 of its sector's centre (where its second choice turns), when the fourth
-        # and fifth weakest symbols are within 128 units of each other, or when another candidate locked.
+        # and fifth weakest symbols are within 128 units of each other, when |C| lies within 0.5 of the
+        # strong limit or 0.3 of the candidate threshold (the bit-true directions are 64 a turn), or when
+        # another candidate locked.
         ordered = np.sort(distance[fm.second_choices(sectors, up)[1] < 40])
         unclear = (distance.min() < 128 * unit or (fm.SECTOR / 2 - distance).min() < 64 * unit
-                   or ordered[4] - ordered[3] < 128 * unit or (mine is not None and mine[0] != sync_end))
+                   or ordered[4] - ordered[3] < 128 * unit or abs(magnitude - fm.STRONG_SYNC) < 0.5
+                   or magnitude < 10.3 or (mine is not None and mine[0] != sync_end))
         if unclear:
             skipped += 1
             continue
@@ -1122,6 +1155,7 @@ def test_frame_sync_agreement(model):
         retried += float_lock and not np.array_equal(header, sectors)
         triples += float_lock and np.count_nonzero(header != sectors) == 3
         refused += not float_lock
+        gated += ungated_lock and not float_lock
         if not check((mine is not None) == float_lock,
                      f"frame sync: burst {n} locks {mine is not None}, float {float_lock}"):
             continue
@@ -1133,8 +1167,8 @@ def test_frame_sync_agreement(model):
         check(gap <= 48, f"frame sync: burst {n} f_frame {mine[4]} within 48 of the float {f_frame / unit:.0f}")
         check(mine[5] == 2 * float_bits[40] + float_bits[41], f"frame sync: burst {n} first payload bits as the float")
     print(f"  {compared} bursts compared, {skipped} near an edge left out, {retried} locked through second choices "
-          f"({triples} of them a triple), {refused} refused")
-    check(compared >= 600 and retried >= 200 and triples >= 5 and refused >= 20,
+          f"({triples} of them a triple), {refused} refused, {gated} of them only because the candidate was not strong")
+    check(compared >= 600 and retried >= 200 and triples >= 5 and refused >= 20 and gated >= 50,
           "frame sync: enough bursts of each kind compared")
 
 
