@@ -75,6 +75,8 @@ class FrameSyncModel {
   static constexpr int kChannels = 16;
   static constexpr int kHeaderSymbols = 14;
   static constexpr int kWeakest = 4;
+  // m of a strong candidate, |C| of at least 12 of 16 terms
+  static constexpr int64_t kStrongMagnitude = 16 * 384 * 384;
 
   FrameSyncModel() {
     for (int t = 0; t < 64; t++) {
@@ -98,6 +100,7 @@ class FrameSyncModel {
   std::vector<int> events;
   bool last_candidate = false;
   int last_magnitude = 0;
+  bool last_strong = false;
   int last_f_frame = 0;
 
   // The header check of the last call, if one was due
@@ -110,6 +113,7 @@ class FrameSyncModel {
     uint16_t syndrome = 0;
     int passing = 0;
     int flipped[3] = {-1, -1, -1};
+    bool strong = false;
     bool crc_pass = false;
     int length = 0;
     bool pass = false;
@@ -160,12 +164,14 @@ class FrameSyncModel {
   int triples_taken = 0;
   int refused_ambiguous = 0;
   int refused_length = 0;
+  int refused_weak = 0;
   int ineligible_checks = 0;
   bool debug = false;
 
   // Header decision of 14 phases, oldest first, against f_frame
-  HeaderCheck check_header(const int *phases, int f_frame) const {
+  HeaderCheck check_header(const int *phases, int f_frame, bool strong) const {
     HeaderCheck h;
+    h.strong = strong;
     for (int j = 0; j < kHeaderSymbols; j++) {
       const int c = (64 * phases[j] - f_frame) & 0xFFFF;
       const int sector = ((c + 4096) & 0xFFFF) >> 13;
@@ -218,7 +224,8 @@ class FrameSyncModel {
         if (rest == 0) found(picked[0], picked[1], picked[2]);
       }
     }
-    h.crc_pass = h.passing == 1;
+    // only a strong candidate may pass through a second choice
+    h.crc_pass = h.passing == 1 && (strong || h.syndrome == 0);
     if (!h.crc_pass) {
       h.flipped[0] = h.flipped[1] = h.flipped[2] = -1;
       return h;
@@ -257,6 +264,7 @@ class FrameSyncModel {
     const bool candidate = s.fill == 16 && magnitude >= 16 * int64_t(threshold) * threshold;
     last_candidate = candidate;
     last_magnitude = int(magnitude);
+    last_strong = magnitude >= kStrongMagnitude;
     last_f_frame = int(wrap_signed(4 * residuals, 16));
 
     // Control
@@ -284,15 +292,16 @@ class FrameSyncModel {
         const Entry head = s.queue.front();
         s.queue.pop_front();
         // The header is this decision and the 13 before it
-        const HeaderCheck h = check_header(window + 2, head.f_frame);
+        const HeaderCheck h = check_header(window + 2, head.f_frame, head.strong);
         last_checked = true;
         last_check = h;
         if (!h.eligible[13]) ineligible_checks++;
         if (h.passing > 1) refused_ambiguous++;
         if (h.crc_pass && !h.pass) refused_length++;
+        if (h.passing == 1 && !h.crc_pass) refused_weak++;
         if (debug && !h.pass)
-          std::printf("model check fail ch %d: syndrome %04x passing %d length %d\n", d.channel, h.syndrome,
-                      h.passing, h.length);
+          std::printf("model check fail ch %d: syndrome %04x passing %d strong %d length %d\n", d.channel,
+                      h.syndrome, h.passing, int(h.strong), h.length);
         auto field = [&](int first, int width) {
           int value = 0;
           for (int b = 0; b < width; b++) value = (value << 1) | h.bits[first + b];
@@ -339,6 +348,7 @@ class FrameSyncModel {
           entry.due = (index_next + 14) & 15;
           entry.period = d.period;
           entry.f_frame = last_f_frame;
+          entry.strong = last_strong;
           entry.timing = d.timing;
           entry.power = d.power;
           s.queue.push_back(entry);
@@ -391,6 +401,7 @@ class FrameSyncModel {
   struct Entry {
     int due = 0;
     int f_frame = 0;
+    bool strong = false;
     int period = 0;
     int timing = 0;
     int power = 0;

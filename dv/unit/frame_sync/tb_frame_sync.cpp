@@ -610,8 +610,9 @@ int main(int argc, char **argv) {
         if (pending_step.intent >= 0) pending_intents[c].push_back(pending_step.intent);
         for (int e : model.events) {
           if (e == kLock && pending_step.false_check && !pending_intents[c].empty()) {
-            // The early header passed, which happens about once in 700 such candidates because its length
-            // field comes from the sync word and is always valid. The true frame is lost with it.
+            // The early header passed. It is not strong, so only a header whose CRC holds as decided can
+            // pass, and its length field comes from the sync word and is always valid. The true frame is lost
+            // with it.
             IntendedFrame &f = intents[pending_intents[c].front()];
             f.delivered = true;
             f.false_sync_seen = true;
@@ -731,9 +732,10 @@ int main(int argc, char **argv) {
               scenario_count[4], scenario_count[5], scenario_count[6], scenario_count[7],
               scenario_count[8], scenario_count[9]);
   std::printf("frame_sync: %d locks through second choices, %d of them a pair and %d a triple, %d refused as "
-              "ambiguous, %d refused for their length, %d checks with symbol 13 ineligible\n",
+              "ambiguous, %d refused for their length, %d refused as not strong, %d checks with symbol 13 "
+              "ineligible\n",
               model.retries_taken, model.pairs_taken, model.triples_taken, model.refused_ambiguous,
-              model.refused_length, model.ineligible_checks);
+              model.refused_length, model.refused_weak, model.ineligible_checks);
   if (model.retries_taken == 0) fail("no header was recovered by a second choice");
   if (model.pairs_taken == 0) fail("no header was recovered by a pair of second choices");
   if (model.triples_taken == 0) fail("no header was recovered by a triple of the weakest symbols");

@@ -1,6 +1,7 @@
 // Frame sync directed tests: branch moves of the estimate, burst starts during a search, the header decision,
 // the frame frequency, payload k_sym and a false candidate ahead of the sync word
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -360,6 +361,7 @@ struct HeaderExpect {
   int bits[42] = {};
   int weakest[4] = {};
   int passing = 0;
+  bool strong = false;
   bool eligible13 = false;
   bool crc_pass = false;
   bool lock = false;
@@ -379,8 +381,9 @@ bool crc_good(const int *bits) {
   return crc16_bits(bits, 24) == received;
 }
 
-HeaderExpect expect_header(const int *sector, const bool *up, const int *distance) {
+HeaderExpect expect_header(const int *sector, const bool *up, const int *distance, bool strong) {
   HeaderExpect h;
+  h.strong = strong;
   read_sectors(sector, h.bits);
   int moved[14][42];
   bool eligible[14];
@@ -404,7 +407,8 @@ HeaderExpect expect_header(const int *sector, const bool *up, const int *distanc
   }
   std::copy(weakest.begin(), weakest.end(), h.weakest);
   int chosen[42];
-  if (crc_good(h.bits)) {
+  const bool decided_good = crc_good(h.bits);
+  if (decided_good) {
     h.passing = 1;
     std::copy(h.bits, h.bits + 42, chosen);
   } else {
@@ -431,7 +435,8 @@ HeaderExpect expect_header(const int *sector, const bool *up, const int *distanc
       }
     }
   }
-  h.crc_pass = h.passing == 1;
+  // a candidate that is not strong passes only as decided
+  h.crc_pass = h.passing == 1 && (strong || decided_good);
   if (h.crc_pass) std::copy(chosen, chosen + 42, h.bits);
   for (int b = 0; b < 12; b++) h.length = (h.length << 1) | h.bits[b];
   h.lock = h.crc_pass && h.length >= 1 && h.length <= 2000;
@@ -448,9 +453,25 @@ int expected_f_frame(const std::vector<FsDecision> &window) {
   return int(wrap_signed(4 * sum, 16));
 }
 
+// m of the candidate on the last of 16 decisions: 10-bit phases, 64 directions and the unit-vector tables
+constexpr int64_t kStrongMagnitude = 16 * 384 * 384;
+
+int64_t expected_magnitude(const std::vector<FsDecision> &window) {
+  int64_t cx = 0, cy = 0;
+  for (int i = 0; i < 16; i++) {
+    const int phase = ((window[i].diff_phase + 32) >> 6) & 1023;
+    const int direction = ((phase + 8) >> 4) & 63;
+    const int t = (direction - 8 * kSyncWord[i]) & 63;
+    cx += round_half_away(128.0 * std::cos(2.0 * M_PI * t / 64.0));
+    cy += round_half_away(128.0 * std::sin(2.0 * M_PI * t / 64.0));
+  }
+  return cx * cx + cy * cy;
+}
+
 // The header decision of a candidate on decision `last`, from the decided phases written out
 HeaderExpect expect_after(const std::vector<FsDecision> &sent, int last) {
-  const int f_frame = expected_f_frame(std::vector<FsDecision>(sent.begin() + last - 15, sent.begin() + last + 1));
+  const std::vector<FsDecision> window(sent.begin() + last - 15, sent.begin() + last + 1);
+  const int f_frame = expected_f_frame(window);
   int sector[14], distance[14];
   bool up[14];
   for (int m = 0; m < 14; m++) {
@@ -461,7 +482,7 @@ HeaderExpect expect_after(const std::vector<FsDecision> &sent, int last) {
     up[m] = fraction >= 0.5;
     distance[m] = int(kSector * std::min(fraction, 1 - fraction));
   }
-  return expect_header(sector, up, distance);
+  return expect_header(sector, up, distance, expected_magnitude(window) >= kStrongMagnitude);
 }
 
 // Branch moves of the detector's estimate: the estimate starts off by
@@ -615,8 +636,9 @@ void test_burst_start_full_queue(Bench &bench) {
   const int before[5] = {17, 19, 20, 30, 45};
   int redrawn = 0;
   for (int c = 0; c < 5; c++) {
-    // A check of random symbols passes about once in 1,300, which would lock the channel, so such noise is
-    // drawn again. The queue takes decisions 16 to 19, 30 to 33 and 44 to 47, each checked 14 later.
+    // A check of random symbols can pass, which would lock the channel, so such noise is drawn again. A random
+    // window is rarely strong, so this takes a header whose CRC holds as decided. The queue takes decisions 16
+    // to 19, 30 to 33 and 44 to 47, each checked 14 later.
     std::vector<FsDecision> sent;
     for (int attempt = 0; attempt < 20; attempt++) {
       sent.assign(1, bench.burst_start(c, 0));
@@ -683,6 +705,12 @@ constexpr int kHeaderOffset = 2048;
 void test_header_decision(Bench &bench) {
   bench.begin("header_decision");
   std::vector<HeaderCase> cases;
+  // every case here sends the sync word on its sectors, and the second choices need it to be strong
+  std::vector<FsDecision> sync_word(16);
+  for (int i = 0; i < 16; i++) sync_word[i].diff_phase = int(wrap_signed(kSyncWord[i] * kSector + kHeaderOffset, 16));
+  const int64_t sync_magnitude = expected_magnitude(sync_word);
+  const bool strong = sync_magnitude >= kStrongMagnitude;
+  if (!strong) bench.fail("the sync word at f_frame 2048 is not strong, m " + std::to_string(sync_magnitude));
   auto clean = [&](HeaderCase &c) {
     for (int m = 0; m < 14; m++) c.header[m] = {c.frame.sectors[kSyncEnd + m], 64 * (m % 5 - 2)};
   };
@@ -697,7 +725,7 @@ void test_header_decision(Bench &bench) {
       up[m] = place >= 0;
       distance[m] = 4096 - std::abs(place);
     }
-    return expect_header(sector, up, distance);
+    return expect_header(sector, up, distance, strong);
   };
   auto add = [&](HeaderCase c, bool want_lock) {
     c.expect = expect_of(c);
@@ -1089,7 +1117,8 @@ void test_false_candidate(Bench &bench) {
   const int offset = 1280;
   int redrawn = 0;
   for (int c = 0; c < 6; c++) {
-    // A false header passes with a probability of about 1e-3, and such a frame is drawn again
+    // The false candidate is not strong, so its header passes only when its CRC holds as decided, and such a
+    // frame is drawn again
     Frame f;
     std::vector<FsDecision> sent;
     for (int attempt = 0; attempt < 10; attempt++) {
@@ -1191,6 +1220,119 @@ void test_back_to_back_checks(Bench &bench) {
   }
   std::printf("back_to_back_checks: about %d checks ahead of the locks, %d streams drawn again\n", checked, redrawn);
 }
+
+// Second choices only for a strong candidate. The sync symbols are turned by whole correlator directions (1,024
+// units) at offset 0, with turns that sum to zero so that f_frame stays 0, and m follows from the tables.
+void test_strong_gate(Bench &bench) {
+  bench.begin("strong_gate");
+  const std::array<int, 16> no_turn{};
+  const std::array<int, 16> weak_turn = {0, 18, 0, 0, 0, 0, -18, 0, 0, 18, 0, 0, 0, 0, -18, 0};
+  const std::array<int, 16> limit_turn = {0, 16, 0, 0, 0, 0, -16, 0, 0, 16, 0, 0, 0, 0, -16, 0};
+  // m = 16 * 384 * 384 - 1 is 3 mod 4 and no sum of two squares, so the nearest m tried below is 2,359,250
+  const std::array<int, 16> below_turn = {-24, 0, 0, -5, 0, 0, 0, -4, 0, 0, 16, 0, 0, 17, 0, 0};
+  struct GateCase {
+    std::string name;
+    std::array<int, 16> turn;
+    bool one_wrong;
+    int64_t magnitude;  // 0 when only the side of the limit matters
+    bool strong;
+    bool lock;
+  };
+  const std::vector<GateCase> cases = {
+      {"weak candidate, one wrong header symbol", weak_turn, true, 0, false, false},
+      {"clean sync word, one wrong header symbol", no_turn, true, 4194304, true, true},
+      {"weak candidate, clean header", weak_turn, false, 0, false, true},
+      {"m exactly 16 * 384 * 384, one wrong header symbol", limit_turn, true, kStrongMagnitude, true, true},
+      {"m 46 below the limit, one wrong header symbol", below_turn, true, kStrongMagnitude - 46, false, false},
+  };
+
+  // one frame for every case, drawn until its single error is the only passing pattern
+  Frame frame;
+  int wrong_symbol = 0;
+  std::vector<FsDecision> header_wrong, header_clean;
+  for (int attempt = 0; attempt < 50; attempt++) {
+    frame = bench.make_frame(bench.uniform(20, 120));
+    wrong_symbol = bench.uniform(0, 12);
+    header_wrong.clear();
+    header_clean.clear();
+    int sector[14], distance[14];
+    bool up[14];
+    for (int m = 0; m < 14; m++) {
+      const int truth = frame.sectors[kSyncEnd + m];
+      const int place = 64 * (m % 5 - 2);
+      header_clean.push_back(bench.placed(0, truth, place, 0, 0));
+      const bool wrong = m == wrong_symbol;
+      sector[m] = wrong ? (truth + 1) & 7 : truth;
+      up[m] = wrong ? false : place >= 0;
+      // places are whole 64-unit steps, so the 10-bit phase keeps them
+      distance[m] = wrong ? 192 : 4096 - std::abs(place);
+      header_wrong.push_back(wrong ? bench.placed(0, truth + 1, -(4096 - 192), 0, 0) : header_clean.back());
+    }
+    const HeaderExpect strong = expect_header(sector, up, distance, true);
+    const HeaderExpect weak = expect_header(sector, up, distance, false);
+    if (strong.lock && strong.passing == 1 && !weak.lock) break;
+    if (attempt == 49) bench.fail("no frame whose single error is the only passing pattern");
+  }
+
+  std::deque<Item> script[kChannels];
+  std::vector<int64_t> want_magnitude(cases.size());
+  for (size_t n = 0; n < cases.size(); n++) {
+    const int c = int(n);
+    const GateCase &k = cases[n];
+    script[c].push_back({bench.burst_start(c, bench.uniform(-32768, 32767))});
+    bench.noise(script[c], c, bench.uniform(3, 8), 0, 0);
+    std::vector<FsDecision> sync;
+    for (int j = 0; j < kSyncEnd; j++) {
+      const int i = j - kRampSymbols;
+      FsDecision d = bench.placed(c, frame.sectors[j], i >= 0 ? 1024 * k.turn[i] : 0, 0, 0);
+      if (i >= 0) sync.push_back(d);
+      script[c].push_back({d, i == 15 ? kMagnitudeAfter : kNoMark});
+    }
+    want_magnitude[n] = expected_magnitude(sync);
+    if (expected_f_frame(sync) != 0) bench.fail(k.name + ": the turns move f_frame");
+    if (k.magnitude != 0 && want_magnitude[n] != k.magnitude)
+      bench.fail(k.name + ": m is " + std::to_string(want_magnitude[n]));
+    if ((want_magnitude[n] >= kStrongMagnitude) != k.strong || want_magnitude[n] < 16 * 320 * 320)
+      bench.fail(k.name + ": m " + std::to_string(want_magnitude[n]) + " is not on the intended side");
+    for (int m = 0; m < 14; m++) {
+      FsDecision d = k.one_wrong ? header_wrong[m] : header_clean[m];
+      d.channel = c;
+      script[c].push_back({d});
+    }
+    for (size_t j = kFirstPayload; j < frame.sectors.size(); j++)
+      script[c].push_back({bench.detect(c, frame.sectors[j], 0, 0)});
+    bench.noise(script[c], c, 70, 0, 0);
+  }
+
+  Outcome out;
+  bench.run("strong_gate", script, 320, 60, out);
+  for (size_t n = 0; n < cases.size(); n++) {
+    const int c = int(n);
+    const GateCase &k = cases[n];
+    if (out.magnitude_at_mark[c].size() != 1 || out.magnitude_at_mark[c][0] != want_magnitude[n])
+      bench.fail(k.name + ": the reference's m differs from the tables");
+    const std::vector<Assembled> got = assemble(out.tokens[c]);
+    if (k.lock) {
+      if (got.size() != 1) {
+        bench.fail(k.name + ": delivered " + std::to_string(got.size()) + " frames");
+        continue;
+      }
+      bench.check_frame(c, got[0], frame, 0);
+      if (got[0].open.frequency != 0) bench.fail(k.name + ": frequency " + std::to_string(got[0].open.frequency));
+      bench.check_events(c, out.events[c], {kLock, kRelease});
+    } else {
+      if (!got.empty()) bench.fail(k.name + ": locked");
+      if (out.events[c].empty() || out.events[c][0] != kCrcFailure)
+        bench.fail(k.name + ": the first event is not a failed header check");
+      bool gated = false;
+      for (const auto &h : out.checks[c]) gated |= h.passing == 1 && !h.strong && !h.crc_pass;
+      if (!gated) bench.fail(k.name + ": the reference did not refuse a passing pattern of a weak candidate");
+    }
+  }
+  std::printf("strong_gate: %zu cases, m", cases.size());
+  for (int64_t m : want_magnitude) std::printf(" %lld", (long long)m);
+  std::printf("\n");
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1213,6 +1355,7 @@ int main(int argc, char **argv) {
   test_payload_k_sym(bench);
   test_false_candidate(bench);
   test_back_to_back_checks(bench);
+  test_strong_gate(bench);
   dut->final();
   if (bench.failures) {
     std::printf("FAIL: %d errors\n", bench.failures);
