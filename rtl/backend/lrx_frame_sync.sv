@@ -65,6 +65,7 @@ module lrx_frame_sync
     logic [INDEX_W-1:0] due;
     period_t            period;
     angle_t             frequency;
+    logic               strong_sync;
     timing_t            timing;
     power_t             power;
   } candidate_t;
@@ -88,10 +89,12 @@ module lrx_frame_sync
   logic check_valid;
   decision_t check_decision;
   logic check_candidate;
+  logic check_strong_sync;
   angle_t check_frequency;
   logic [INDEX_W-1:0] check_index;
   logic check_filled;
   logic header_pass;
+  logic header_corrected;
   logic [LENGTH_W-1:0] header_length;
   logic [TYPE_W-1:0] header_type;
   logic [SEQ_W-1:0] header_sequence;
@@ -105,9 +108,12 @@ module lrx_frame_sync
   logic header_filled_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic candidate_r;
+  logic strong_sync_r;
   angle_t frame_frequency_r;
   logic [INDEX_W-1:0] symbol_index_r;
   logic header_pass_r;
+  logic header_corrected_r;
+  logic header_accept;
   logic [LENGTH_W-1:0] header_length_r;
   logic [TYPE_W-1:0] header_type_r;
   logic [SEQ_W-1:0] header_sequence_r;
@@ -225,6 +231,7 @@ module lrx_frame_sync
       .o_valid          (check_valid),
       .o_decision       (check_decision),
       .o_candidate      (check_candidate),
+      .o_strong_sync    (check_strong_sync),
       .o_frame_frequency(check_frequency),
       .o_index          (check_index),
       .o_header_filled  (check_filled)
@@ -264,6 +271,7 @@ module lrx_frame_sync
       .i_phases        (header_phases),
       .i_frequency     (lookup_frequency),
       .o_pass          (header_pass),
+      .o_corrected     (header_corrected),
       .o_length        (header_length),
       .o_frame_type    (header_type),
       .o_frame_sequence(header_sequence),
@@ -280,16 +288,18 @@ module lrx_frame_sync
 
   always_ff @(posedge i_clk) begin
     if (!hold) begin
-      decision_r        <= check_decision;
-      candidate_r       <= check_candidate;
-      frame_frequency_r <= check_frequency;
-      symbol_index_r    <= check_index;
-      header_filled_r   <= check_filled;
-      header_pass_r     <= header_pass;
-      header_length_r   <= header_length;
-      header_type_r     <= header_type;
-      header_sequence_r <= header_sequence;
-      first_bits_r      <= first_bits;
+      decision_r         <= check_decision;
+      candidate_r        <= check_candidate;
+      strong_sync_r      <= check_strong_sync;
+      frame_frequency_r  <= check_frequency;
+      symbol_index_r     <= check_index;
+      header_filled_r    <= check_filled;
+      header_pass_r      <= header_pass;
+      header_corrected_r <= header_corrected;
+      header_length_r    <= header_length;
+      header_type_r      <= header_type;
+      header_sequence_r  <= header_sequence;
+      first_bits_r       <= first_bits;
     end
   end
 
@@ -304,8 +314,10 @@ module lrx_frame_sync
 
   assign due = mode == MODE_SEARCH && !decision_r.burst_start && count_r[channel] != '0 &&
       head.due == index_nxt;
-  assign lock = due && header_pass_r;
-  assign check_fail = due && !header_pass_r;
+  // A second choice counts only for a candidate with a strong correlation
+  assign header_accept = header_pass_r && (!header_corrected_r || head.strong_sync);
+  assign lock = due && header_accept;
+  assign check_fail = due && !header_accept;
 
   // Payload bits after the lock decision's two: 8 * (L + 6 * w) - 2, with w
   // the number of multiples of 249 below the length
@@ -457,6 +469,7 @@ module lrx_frame_sync
         queue_r[channel][tail].power  <= decision_r.power;
 
         queue_r[channel][tail].frequency <= frame_frequency_r;
+        queue_r[channel][tail].strong_sync <= strong_sync_r;
       end
       if (lock) begin
         frame_reference_r[channel] <= head.frequency + HALF_SECTOR;

@@ -26,6 +26,7 @@ module lrx_frame_sync_correlator
     output logic                                              o_valid,
     output decision_t                                         o_decision,
     output logic                                              o_candidate,
+    output logic                                              o_strong_sync,
     output angle_t                                            o_frame_frequency,
     output logic       [       INDEX_W-1:0]                   o_index,
     output logic                                              o_header_filled
@@ -45,6 +46,9 @@ module lrx_frame_sync_correlator
   localparam int RESIDUAL_QUAD_W = FINE_PHASE_W + 2;
   localparam int RESIDUAL_SUM_W = FINE_PHASE_W + 4;
   localparam logic [FILL_W-1:0] FULL_FILL = FILL_W'(SYNC_LEN);
+  localparam int STRONG_THRESHOLD = 384;
+  localparam logic [MAGNITUDE_W-1:0] STRONG_SQUARE =
+      MAGNITUDE_W'(16 * STRONG_THRESHOLD * STRONG_THRESHOLD);
   localparam logic [FILL_W-1:0] HEADER_FILL = FILL_W'(HEADER_SYMBOLS);
   localparam angle_t PHASE_ROUND = angle_t'(2 ** (ANGLE_W - FINE_PHASE_W - 1));
   localparam logic [FINE_PHASE_W-1:0] DIRECTION_ROUND =
@@ -104,6 +108,7 @@ module lrx_frame_sync_correlator
   logic [MAGNITUDE_W-1:0] threshold_square_r;
   logic compare_valid_r;
   logic compare_candidate_r;
+  logic compare_strong_sync_r;
   angle_t compare_frequency_r;
   // The fill flag is used up by the threshold
   /* verilator lint_off UNUSEDSIGNAL */
@@ -288,15 +293,17 @@ module lrx_frame_sync_correlator
 
   always_ff @(posedge i_clk) begin
     if (!i_hold) begin
-      compare_candidate_r <= square_carry_r.eligible && magnitude >= threshold_square_r;
-      compare_frequency_r <= square_frequency_r;
-      compare_carry_r     <= square_carry_r;
+      compare_candidate_r   <= square_carry_r.eligible && magnitude >= threshold_square_r;
+      compare_strong_sync_r <= magnitude >= STRONG_SQUARE;
+      compare_frequency_r   <= square_frequency_r;
+      compare_carry_r       <= square_carry_r;
     end
   end
 
   assign o_valid           = compare_valid_r;
   assign o_decision        = compare_carry_r.decision;
   assign o_candidate       = compare_candidate_r;
+  assign o_strong_sync     = compare_strong_sync_r;
   assign o_frame_frequency = compare_frequency_r;
   assign o_index           = compare_carry_r.index;
   assign o_header_filled   = compare_carry_r.header_filled;

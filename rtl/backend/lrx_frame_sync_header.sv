@@ -19,6 +19,7 @@ module lrx_frame_sync_header
     input  logic   [ SYMBOLS-1:0][FINE_PHASE_W-1:0] i_phases,
     input  angle_t                                  i_frequency,
     output logic                                    o_pass,
+    output logic                                    o_corrected,
     output logic   [LENGTH_W-1:0]                   o_length,
     output logic   [  TYPE_W-1:0]                   o_frame_type,
     output logic   [   SEQ_W-1:0]                   o_frame_sequence,
@@ -135,6 +136,7 @@ module lrx_frame_sync_header
   stream_t checked;
   /* verilator lint_on UNUSEDSIGNAL */
   logic crc_pass_r6;
+  logic corrected_r6;
   logic [PROTECTED_BITS-1:0] fields_r6;
   logic [FIRST_BITS-1:0] first_bits_r6;
 
@@ -333,6 +335,7 @@ module lrx_frame_sync_header
   always_ff @(posedge i_clk) begin
     if (!i_hold) begin
       crc_pass_r6   <= empty_pass_r5 || exactly_one;
+      corrected_r6  <= corrected;
       fields_r6     <= checked[STREAM_W-1-:PROTECTED_BITS];
       first_bits_r6 <= checked[FIRST_BITS-1:0];
     end
@@ -343,6 +346,7 @@ module lrx_frame_sync_header
   assign o_frame_type = fields_r6[PROTECTED_BITS-LENGTH_W-1-:TYPE_W];
   assign o_frame_sequence = fields_r6[SEQ_W-1:0];
   assign o_first_bits = first_bits_r6;
+  assign o_corrected = corrected_r6;
   assign o_pass = crc_pass_r6 && o_length >= LENGTH_W'(MIN_FRAME_BYTES) &&
       o_length <= LENGTH_W'(MAX_FRAME_BYTES);
 
