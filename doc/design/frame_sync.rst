@@ -364,7 +364,7 @@ symbol counter         4               Decisions since the burst start, mod 16  
 mode                   2               Idle, searching or open                     idle
 search counter         8               Symbols of the current search               0
 release pending        1               The search began with a burst start         0
-queue                  4 x 60          Candidates waiting for their check          none
+queue                  4 x 61          Candidates waiting for their check          none
 queue head, count      2, 3            Queue pointers                              0
 frame reference        16              ``f_frame + 4096`` of the open frame        none
 remaining bits         15              Payload bits still to send                  none
@@ -415,6 +415,10 @@ the one that completes a frame's last payload symbol included.
 The residuals run through their own adder tree beside the unit vectors, and
 their sum reaches the control stage with the candidate as its ``f_frame``. It
 is written into the candidate's queue entry when the candidate is queued.
+The strong flag is compared beside the threshold from the same squared
+magnitude and is queued with it. The header decision reports whether its
+header needed a second choice, and the control stage accepts such a header
+only when the due entry is strong.
 
 The header decision runs beside the correlator, in six stages that hold with
 the pipeline, and its result reaches the control stage together with its
