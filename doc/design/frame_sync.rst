@@ -7,13 +7,13 @@ passes each frame's header and payload bits on to the payload unit. A
 correlator compares the last 16 uncorrected differential phases of the channel
 with the sync word on every symbol. A symbol where the correlation is strong
 enough becomes a candidate and waits in a small per-channel queue until its
-header is complete. The header is then read from the channel's symbol
-history, corrected by the whole number of sectors that the correlation angle
-reveals in the detector's frequency estimate, and checked. The first candidate
-that passes locks the channel, and the frame's payload bits follow until the
-frame's bit count is reached. Each payload symbol is corrected against the
-frequency of the lock, so the correction follows the detector's estimate if it
-moves to another branch during the frame.
+header is complete. The 16 sync symbols give the candidate a frame
+frequency, and the 14 header symbols are decided again against it from their
+stored phases and checked, with a retry over the second choices of one or two
+symbols. The first candidate that passes locks the channel, and the frame's
+payload bits follow until the frame's bit count is reached. Each payload
+symbol is corrected against the frame frequency, so the correction follows
+the detector's estimate if it moves to another branch during the frame.
 
 Like the detector, the unit is one in-order pipeline that takes one decision
 per cycle, and every piece of per-channel state is read and written in one
@@ -54,8 +54,9 @@ Correlator
 ==========
 
 Every decision's ``diff_phase`` (16-bit angle, full turn 65,536) is quantized
-to 64 directions, ``u = ((diff_phase + 512) >>> 10) mod 64``. Each channel
-keeps the last 15 quantized phases and a fill count. The fill count is set to
+to 64 directions ``u`` (see Frame frequency for the exact rule, which goes
+through a 10-bit phase). Each channel keeps the last 15 phases and a fill
+count. The fill count is set to
 0 by a decision with ``burst_start`` and by reset and channel disable, and
 every other decision increments it up to 16. For the newest decision ``n`` and
 the 15 before it, the terms are
@@ -78,47 +79,46 @@ gives 512 and a useful setting is about 320 (``|C|`` = 10 of 16). A value of
 at the ``burst_start`` decision, a sync word never includes that decision's
 phase.
 
-The angle of the correlation is ``a = cordic(32 * cx, 32 * cy)`` with the
-shared CORDIC (``IN_W`` = 18, ``ANGLE_W`` = 16). With ``f`` the ``frequency``
-of the candidate's decision, the sector error of the estimate and the
-corrected estimate are::
+Frame frequency
+===============
 
-    k = ((a - f + 4096) mod 65536) >> 13         (0 to 7)
-    corrected frequency = (f + 8192 * k) mod 65536
+The correlator also keeps each phase at a finer step. Every decision's
+``diff_phase`` is rounded to 10 bits, ``p = ((diff_phase + 32) >> 6) mod
+1024`` (64 units a step), and the correlator direction is derived from it,
+``u = ((p + 8) >> 4) mod 64``. Each channel keeps the last 15 values of ``p``
+in place of ``u``.
 
-Sector correction
-=================
+The sync word is known, so at a candidate each sync phase minus its sent
+phase is the frequency offset per symbol plus noise. Offsets up to 656 Hz are
+22.5 degrees and the noise at 15 dB is about 10 degrees rms, so these
+residuals never come near half a turn and need no unwrapping. For the
+candidate on decision ``n`` we form the residuals and their sum::
 
-The detector decided ``sector = round((phase - f) / 8192)``, while the right
-decision uses the corrected estimate. Every header symbol of the candidate is
-therefore mapped through
+    r[i] = ((p[n - 15 + i] - 128 * SYNC_WORD[i] + 512) mod 1024) - 512    (i = 0 to 15)
+    f_sync = 4 * sum r[i]                                                  (16-bit signed)
 
-``bits' = SECTOR_TO_GRAY[(GRAY_TO_SECTOR[bits] - k) mod 8]``
+``f_sync`` is the mean residual in frequency units (65,536 a turn), and it is
+the frame frequency, ``f_frame = f_sync mod 65536``. For example, at 600 Hz
+(3,745 units a symbol) and without noise every ``diff_phase`` is ``8192 *
+SYNC_WORD[i] + 3745``, so every residual is 59 steps, their sum is 944 and
+``f_frame`` is 3,776, which is 5 Hz high because of the 64-unit step.
 
-which is exact, because ``8192 * k`` is a whole number of sectors. For
-example, at 600 Hz (3,745 units per symbol) an estimate of -4,447 on the wrong
-branch gives ``k`` = 1, so every decided sector is moved back by one and the
-record carries 3,745.
+The mean of differential residuals is far better than its 16 terms suggest.
+The noise of each received phase enters one residual with a plus sign and the
+next with a minus sign, so the sum keeps only the noise of the first and the
+last phase. At 15 dB ``f_sync`` is off by about 19 Hz rms, while the
+detector's eighth-power estimate over 32 symbols is off by about 137 Hz rms,
+in the float model's acquisition runs. The eighth-power estimate ``f`` is
+therefore not used for the header at all, and it has no branch ambiguity to
+resolve here, because ``f_sync`` is unambiguous.
 
-The detector unwraps its estimate against its own previous value, and noise
-can still carry it to a neighbouring branch, 8,192 away, after the lock. If
-we kept the ``k`` of the lock, every later symbol of the frame would then be a
-sector off. The true offset moves by far less than a sector within a frame,
-so the channel keeps the corrected frequency of the locking candidate,
-``f_lock = (f + 8192 * k) mod 65536`` (the value of its ``FRAME_OPEN`` token),
-and every payload symbol after the lock decision gets its own correction from
-the ``frequency`` ``g`` of its decision::
+With the quantization above, ``f_frame`` of the true candidate lies within
+±15 Hz of the sent offset at 30 dB and within ±80 Hz at 15 dB in at least
+99.9 % of frames, for offsets up to ±650 Hz (rms 3.6 Hz and 19 Hz, largest
+errors 12 Hz in 4,077 frames and 79 Hz in 30,615 frames of the float model).
 
-    k_sym = ((f_lock - g + 4096) mod 65536) >> 13        (0 to 7)
-
-The symbol is mapped with ``k_sym`` in place of ``k``. This is ``round((f_lock
-- g) / 8192) mod 8`` with a difference of exactly 4,096 rounded up. As long as
-the estimate stays on the branch of the candidate, ``k_sym`` equals ``k``. In
-the example above, if the estimate moves from -4,447 to 3,745 in the middle of
-the frame, the detector's decisions are right from then on and ``k_sym``
-becomes 0. The lock decision itself is the last header symbol, and its two
-payload bits are corrected with the candidate's ``k`` like the rest of the
-header.
+``f_frame`` is stored with the candidate, re-decides the candidate's header symbols, corrects
+the payload after a lock and goes into the record as its frequency.
 
 Candidates and the header check
 ===============================
@@ -129,98 +129,178 @@ the decision with counter value ``n`` (the last sync symbol) is checked on the
 decision with counter value ``n + 14``, which carries the last header bit.
 Candidates are found in increasing ``n`` and every check happens 14 symbols
 after its candidate, so the check order is the queue order and at most one
-check falls on any decision. The header is then exactly the 14 newest
-symbols of the channel. The symbol history therefore holds the Gray bits of
-the last 13 decisions per channel (39 bits), and the check is made on the
-decision that completes the header as it passes through the pipeline, so
-header checks never stall the input.
+check falls on any decision. A ``burst_start`` decision never checks a
+candidate, even when the cleared counter happens to match an old entry,
+because it clears the queue. The header is then exactly the 14 newest
+symbols of the channel, the checking decision and the 13 before it, whose
+``p`` are the newest 13 entries of the phase history.
 
 The queue holds up to 4 candidates per channel. An entry contains the check
-counter value (mod 16), ``k``, the corrected frequency, and the ``period``,
-``timing`` and ``power`` of the candidate's decision. A candidate that arrives
-when the queue holds 4 entries (after this decision's own check) is dropped
-and raises ``o_candidate_overflow``.
+counter value (mod 16), ``f_frame``, the strong flag (see Header decision),
+and the ``period``, ``timing`` and ``power`` of the candidate's decision. A candidate that arrives when the
+queue holds 4 entries (after this decision's own check) is dropped and raises
+``o_candidate_overflow``.
 
-At the check the 14 symbols are corrected with the entry's ``k`` and read as
-the 40 header bits (``b0`` of the newest symbol is header bit 39). The header
-passes when the CRC-16 of bits 0 to 23 (polynomial 0x1021, preset 0xFFFF, no
-reflection, no final XOR) equals bits 24 to 39 and the length is 1 to 2,000.
-A failing candidate raises ``o_crc_failure`` and is dropped. Later candidates
-stay queued and are checked in their turn, so a false sync three symbols ahead
-of the true one costs nothing.
+Header decision
+===============
 
-Header retry
-============
+At the check the 14 header symbols are decided again against ``f_frame``,
+from their stored phases. Header symbol ``j`` runs from 0 (the oldest, first
+on the air) to 13 (the checking decision)::
 
-At an Es/N0 of 15 dB about a third of the headers carry a wrong symbol, and
-nearly always it is a symbol whose angle lay close to a sector edge. When the
-header as decided fails, we therefore try again with the least reliable
-symbols replaced by their second choice.
+    c[j] = (64 * p[j] - f_frame) mod 65536
+    sector[j] = ((c[j] + 4096) mod 65536) >> 13
+    o[j] = (c[j] + 4096) mod 8192                      (0 to 8191)
+    up[j] = o[j] >= 4096
 
-For every decision the correlator stage forms the detector's corrected angle
-``c = diff_phase - frequency`` and its position in the decided sector,
-``o = (c + 4096) mod 8192`` (0 to 8191). The nearer edge is the upper one
-when ``o >= 4096`` (``up``), and the distance to it is ``e = 8192 - o`` when
-``up`` and ``e = o`` otherwise (0 to 4,096). The reliability is
-``min(e >> 4, 255)``. The second choice is the neighbouring sector behind the
-nearer edge, ``SECTOR_TO_GRAY[(GRAY_TO_SECTOR[bits] + 1) mod 8]`` when ``up``
-and ``- 1`` otherwise. Both are invariant under the sector correction, so
-they are taken from the decisions as they arrive. Each channel keeps the
-reliability and ``up`` of its last 13 decisions next to the phase history.
+Symbol ``j`` gives the bits ``b0 b1 b2`` of ``SECTOR_TO_GRAY[sector[j]]``,
+which are header bits ``3j``, ``3j + 1`` and ``3j + 2``. Header bit 0 is the
+first on the air, and bits 40 and 41 (``b1`` and ``b2`` of symbol 13) are the
+frame's first two payload bits. These 40 bits form the decided header ``H``.
 
-The four least reliable of the 14 header symbols are picked by the key
-(reliability, position), smallest first, where position 0 is the newest
-symbol (the decision that completes the header) and position 13 the oldest.
-A tie in reliability therefore goes to the newer symbol. Pick 0 is the
-weakest, pick 3 the fourth weakest. For example, with reliabilities 6, 6, 6,
-6, 6 at positions 0, 2, 5, 8 and 11 and every other symbol above 6, the picks
-are positions 0, 2, 5 and 8, and position 11 is left as decided.
+The decided header fails its CRC in about a third of the bursts at 15 dB, and
+nearly always because of one or two symbols that lay close to a sector edge.
+The second choice of symbol ``j`` is its neighbour behind the nearer edge,
+``sector[j] + 1`` when ``up[j]`` and ``sector[j] - 1`` otherwise (mod 8).
+Neighbouring sectors differ in one Gray bit, so the second choice flips
+exactly one bit, the bit ``m[j]`` (0 to 2) in which
+``SECTOR_TO_GRAY[sector[j]]`` and the Gray value of the second choice differ,
+which is header bit ``x[j] = 3j + m[j]``. A symbol is eligible when ``x[j]``
+is below 40. Only symbol 13 can be ineligible, when its second choice changes
+a payload bit.
 
-The picks are found by a merge tree over five pipeline stages that run beside
-the correlator. The first stage registers the 14 keys as 16 lists of four,
-with the absent leaves 14 and 15 and the unused places holding a key above
-every reliability. Each of the four following stages merges pairs of lists,
-the left list always holding the lower positions. In a merge, entry ``i`` of
-the left list takes place ``i`` plus the number of right entries with a key
-strictly below its own, and entry ``j`` of the right list takes place ``j``
-plus the number of left entries with a key at or below its own. Places 0 to
-3 are kept. This is one row of 16 key comparisons and a one-hot select per
-merge.
+The check works on syndromes. For a 40-bit word ``W`` let ``S(W)`` be the
+CRC-16 of its bits 0 to 23 (polynomial 0x1021, preset 0xFFFF, no reflection,
+no final XOR) XOR its bits 24 to 39 read as a 16-bit number with bit 24 the
+most significant. ``S(W) = 0`` is exactly the CRC check of the frame format.
+``S`` is affine, so flipping header bit ``b`` changes the syndrome by a
+constant ``COLUMN[b]``, the syndrome of the single bit ``b`` with a zero
+preset. The 40 constants are a generated table.
 
-At the check the header is read in 16 variants in parallel. Variant ``v``
-(0 to 15) has pick ``j`` replaced by its second choice when bit ``j`` of
-``v`` is set, so variant 0 is the header as decided, variant 1 changes the
-weakest symbol and variant 15 all four. Each variant is corrected with the
-candidate's ``k`` and checked like the decided header. The header passes
-when variant 0 passes. Otherwise it passes when at least one of variants 1
-to 15 passes and every passing one reads the same 40 header bits. Two
-variants can read the same header only when they differ in the newest symbol
-alone and its second choice changes only its two payload bits. The lock then
-uses the passing variant with the lowest index, including its two payload
-bits. In that case the newest symbol keeps its decided payload bits, which
-is the likelier choice, and a wrong one is left to the Reed-Solomon decoder.
+About one header in sixty has three wrong symbols at 15 dB. In about half of
+those all three are among the four least reliable symbols, and the triples of
+those four recover them. The reliability of symbol ``j`` is its
+distance to the nearer edge, ``e[j] = 8192 - o[j]`` when ``up[j]`` and ``e[j]
+= o[j]`` otherwise (0 to 4,096). The four weakest symbols are the four
+eligible symbols with the smallest key ``(e[j], 13 - j)``, so a tie in
+distance goes to the newer symbol. For example, with distances 320 at
+symbols 2, 7 and 12, 384 at symbol 5 and every other distance above 384, the
+weakest are symbols 12, 7, 2 and 5.
 
-The retry costs false locks. A false candidate passes one check with a
-probability of ``2**-16`` times the share of valid lengths (2,000 of 4,096),
-about 7.5e-6. With 16 headers checked in place of one, this rises to about
-``16 * 2**-16 * 2000 / 4096``, or 1.2e-4 per false candidate. A frame that
-locks falsely is bounded by its length field like any other. Its payload is
-random symbols, so the Reed-Solomon decoder fails its codewords, which the
-payload unit marks in the record's failed codeword map, and the channel searches again after the
-frame's last bit.
+The patterns are the empty pattern, every eligible single symbol ``{j}``,
+every pair of eligible symbols ``{i, j}`` and every triple of the four weakest
+symbols, at most 1 + 14 + 91 + 4 = 110. A pattern passes when ``S(H)`` XOR the ``COLUMN[x]`` of its symbols is zero, and
+its header is ``H`` with the bits ``x`` of its symbols flipped. The check
+result is:
+
+* ``H`` when the empty pattern passes (``S(H) = 0``),
+* otherwise, for a strong candidate, the header of the passing pattern when
+  exactly one pattern passes,
+* otherwise a failure.
+
+A candidate is strong when its correlation reached ``m >= 16 * 384 * 384``,
+that is ``|C|`` of at least 12 of 16 terms, and the flag is stored with it.
+Only a strong candidate may pass through a second choice. A true sync word at
+15 dB gives ``|C|`` of about 15.5, because the noise on 16 differential
+phases of about 10 degrees rms costs little of their sum, so the gate costs
+true frames nothing. On noise ``|C|`` is close to Rayleigh distributed with a
+mean square of 16, so only ``exp(-144 / 16)``, about 1.2e-4, of the noise
+windows are strong, against ``exp(-36 / 16)``, about 0.1, that pass the
+default threshold of 192. A window that overlaps the sync word by one to
+three symbols reaches at most about 4 (the sync word's sidelobes are at most
+1.41), so a false sync just ahead of the true one is never strong either, and
+its header must pass as decided. Without the gate the retry would lock on
+about one noise burst in 230 (see below), and a false frame that locks on
+noise holds the channel for up to 2,000 bytes, during which the bursts that
+follow on that channel are taken as its payload.
+
+The header then passes when its length field is 1 to 2,000. A failing
+candidate raises ``o_crc_failure`` and is dropped. Later candidates stay
+queued and are checked in their turn, so a false sync three symbols ahead of
+the true one costs nothing.
+
+CRC-16 with polynomial 0x1021 has a minimum distance of 4 at this length, so
+when the empty pattern passes no other pattern can, and a single and a pair
+never pass together. Every codeword of this CRC has even weight, so a pair
+and a triple never pass together either, and two triples of the four weakest
+share two symbols. Two pairs, or a triple together with a single, can pass
+together, and then the header is refused because we cannot tell
+which is right. A flip of an eligible symbol
+never touches bits 40 and 41, so the lock takes the two payload bits of symbol
+13 as decided against ``f_frame``.
+
+For example, with ``S(H)`` = 0x3A5C, suppose symbols 4 and 9 are eligible
+with ``x[4]`` = 13 and ``x[9]`` = 29, and ``COLUMN[13]`` XOR ``COLUMN[29]`` =
+0x3A5C while no other single or pair matches. The header is ``H`` with bits
+13 and 29 flipped, and the lock uses it if its length is valid.
+
+Without the strong gate, widening the retry would cost false locks. A false candidate's header is random,
+any one pattern passes it with a probability of ``2**-16``, and its length is
+valid with a probability of 2,000 of 4,096. With 110 patterns a false
+candidate therefore passes with a probability of at most ``110 * 2**-16 *
+2000 / 4096``, about 8.2e-4. The real figure is a little lower, because
+symbol 13 is often ineligible and a header with two passing patterns is
+refused. Of 10 million random sets of 14 header phases put through the check
+of the float model, 7,118 passed, which is 7.1e-4 per false candidate (95 %
+interval 7.0e-4 to 7.3e-4).
+
+The number of false candidates depends on the threshold. On noise ``|C|`` is
+close to Rayleigh distributed with a mean square of 16, so at the default
+``i_sync_threshold`` of 192 (``|C|`` of 6) about one window in ten is a
+candidate. In the noise bursts of the back-end acquisition test a search of
+64 symbols finds 5.1 false candidates on average (24,510 searches in the
+float model, at most 12). The float model locked on 105 of their 125,234
+false candidates (8.4e-4, 95 % interval 6.9e-4 to 1.0e-3), which agrees with
+the random figure and comes to about one false lock in 230 noise bursts. With
+the gate, a candidate that is not strong passes with the decided header's
+probability, ``2**-16 * 2000 / 4096`` or about 7.5e-6, and the retry adds
+about ``1.2e-4 / 0.1 * 7.1e-4``, under 1e-6, per candidate, so a noise burst
+locks falsely about once in 26,000.
+Both figures are measured by ``dv/pymodel/acquisition_study.py``, the first
+with ``--seeds 0 --random-sets 10000000`` and the second with ``--seeds 24``
+on two sets of seeds (the default and ``--no-test-seed --extra-seed 52023``).
+
+A frame that locks falsely is bounded by its length field like
+any other. Its payload is random, and a random 255-byte word lies within
+three bytes of some codeword about 16 % of the time (the volume of a radius-3
+ball, ``C(255, 3) * 255**3``, over ``256**6``), so such a codeword decodes
+without a failure flag. A shorter word of ``n`` bytes does so with a
+probability of about ``C(n, 3) * 255**3 / 256**6``. False locks therefore do
+deliver records whose payload passed the decoder, and software must not read
+a record as proof of a frame.
+
+Payload correction
+==================
+
+The detector unwraps its estimate against its own previous value, and noise
+can carry it to a neighbouring branch, 8,192 away, after the lock. The true
+offset moves by far less than a sector within a frame, so the channel keeps
+the ``f_frame`` of the locking candidate, and every payload symbol after the
+lock decision gets its own correction from the ``frequency`` ``g`` of its
+decision::
+
+    k_sym = ((f_frame - g + 4096) mod 65536) >> 13        (0 to 7)
+    bits' = SECTOR_TO_GRAY[(GRAY_TO_SECTOR[bits] - k_sym) mod 8]
+
+This is ``round((f_frame - g) / 8192) mod 8`` with a difference of exactly
+4,096 rounded up. As long as the estimate stays on the branch of ``f_frame``,
+``k_sym`` is 0. If the estimate moves to another branch in the middle of the
+frame, ``k_sym`` moves the decided sectors back by that many sectors. The lock
+decision itself is the last header symbol, and its two payload bits come from
+the header decision.
 
 Lock and payload
 ================
 
 A passing candidate locks the channel. The queue is cleared, ``o_sync_lock``
 pulses, ``o_frame_open`` rises and the unit emits a ``FRAME_OPEN`` token with
-the header fields, the time stamp, the corrected frequency and the candidate's
+the header fields, the time stamp, ``f_frame`` as the frequency and the candidate's
 timing and power. The payload bit count is ``8 * C`` with ``C = L + 6 * w``
 coded bytes, where ``w`` is the number of codewords, ``w = ceil(L / 249)``,
 computed as the count of ``i`` in 0 to 8 with ``L > 249 * i``.
 
 The payload follows as ``FRAME_BITS`` tokens, one per decision, each corrected
-with its own ``k_sym`` (see Sector correction). The decision that completes
+with its own ``k_sym`` (see Payload correction). The decision that completes
 the header carries two payload bits (``b1`` and ``b2``), so the lock emits two
 tokens. Every later decision carries 3 bits until fewer remain. The last token carries the 1 to 3 remaining bits
 and ``last``. The pad bits after it are dropped.
@@ -261,10 +341,16 @@ Aborts
 A ``burst_start`` decision on a channel with an open frame emits a
 ``FRAME_ABORT`` token and raises ``o_aborted_frame``, and the new search
 starts with that decision. When a channel is disabled while its frame is open,
-the frame is closed in the same way: the channel becomes idle at once, and the
-``FRAME_ABORT`` token is inserted at the output as soon as the output register
-is free, holding the pipeline for that cycle. Decisions of a disabled channel
-are dropped. While disabled, the channel's state is held at its reset values.
+the frame is closed in the same way: the channel becomes idle at once and an
+abort is left pending. Pending aborts are pushed into the output queue one a
+cycle, behind every token the channel already queued, as soon as the queue
+can take one, holding the pipeline for that cycle, and ``o_aborted_frame``
+pulses at each push. Several channels disabled together are therefore closed
+one after the other, and each is counted. A decision reaches the control
+stage only if its channel is enabled in that cycle, so a decision that would
+lock in the cycle of the disable is dropped and no ``FRAME_OPEN`` escapes.
+While disabled, the channel's state is held at its reset values, except the
+pending abort, which is cleared only when its token is pushed.
 
 Per-channel state
 =================
@@ -272,26 +358,32 @@ Per-channel state
 =====================  ==============  ==========================================  ===========
 State                  Bits            Contents                                    Reset value
 =====================  ==============  ==========================================  ===========
-phase history          15 x 6          Quantized phases of the last 15 decisions   none
+phase history          15 x 10         ``p`` of the last 15 decisions              none
 fill                   5               Decisions since the burst start, up to 16   0
-reliability history    13 x 9          Reliability and ``up`` of 13 decisions      none
-symbol history         13 x 3          Gray bits of the last 13 decisions          none
+symbol counter         4               Decisions since the burst start, mod 16     0
 mode                   2               Idle, searching or open                     idle
 search counter         8               Symbols of the current search               0
 release pending        1               The search began with a burst start         0
-symbol counter         4               Decisions since the burst start, mod 16     0
-queue                  4 x 63          Candidates waiting for their check          none
+queue                  4 x 61          Candidates waiting for their check          none
 queue head, count      2, 3            Queue pointers                              0
-frame frequency        16              ``f_lock`` of the open frame                none
+frame reference        16              ``f_frame + 4096`` of the open frame        none
 remaining bits         15              Payload bits still to send                  none
 abort pending          1               Disabled with a frame open, abort not sent  0
 =====================  ==============  ==========================================  ===========
 
-All are register arrays of 16 entries. The histories are not reset, because
-a candidate is only possible 16 decisions after a burst start and is checked
-14 decisions later, by which time every entry it reads has been written.
-Disabling a channel clears its fill count and resets the control state
-(mode, counters, queue pointers), as described under Aborts.
+All are register arrays of 16 entries. The phase history, the fill count and
+the symbol counter belong to the input stage, where every decision reads and
+writes them, and the rest belongs to the control stage. A queue entry holds the
+check count (4 bits), ``f_frame`` (16), ``period`` (8), ``timing`` (16) and
+``power`` (16). The frame reference is kept half a sector up, so that
+``k_sym`` is the top three bits of the reference minus ``g``.
+
+The phase history and the queue entries are not reset. A header is checked
+only when its candidate is due, and by then the fill count is 16, so the 13
+history entries of the header were written after the burst start. Queue
+entries are used only where the count covers them. Disabling a channel clears
+its fill count and symbol counter and resets the control state (mode,
+counters, queue pointers), as described under Aborts.
 
 Station-time ring
 =================
@@ -313,43 +405,71 @@ checks the distance at every read.
 Timing
 ======
 
-The latency from a decision taken at the input to its token at ``o_valid`` is
-12 cycles when the output is not stalled: input register, phase history, term
-table, two adder stages, squares, threshold, three delay stages, the header
-check stage and the control stage, whose tokens are written to the output
-queue. This holds for every decision, the one that completes a frame's last
-payload symbol included. The unit takes one decision per cycle.
+The unit takes one decision per cycle. The latency from a decision taken at
+the input to its token at ``o_valid`` is 9 cycles when the output is not
+stalled. The decision passes the input register, the term stage, the unit
+vectors, two adder stages, the squares, the threshold and the control stage,
+whose tokens are written to the output queue. This holds for every decision,
+the one that completes a frame's last payload symbol included.
 
-The header of the candidate at the head of the channel's queue is checked in
-the stage before the control stage, on every decision, and the control stage
-uses the result only if the candidate is due. The check stage sees the
-history and the queue head as the decision in the control stage will leave
-them: when that decision is of the same channel, its bits are shifted into
-the history, and if its own candidate is due, the next queue entry is taken.
-This keeps the 16 header checks out of the control stage, which updates the
-channel state and computes the payload bit count of a lock from the length
-that the check stage has registered.
+The residuals run through their own adder tree beside the unit vectors, and
+their sum reaches the control stage with the candidate as its ``f_frame``. It
+is written into the candidate's queue entry when the candidate is queued.
+The strong flag is compared beside the threshold from the same squared
+magnitude and is queued with it. The header decision reports whether its
+header needed a second choice, and the control stage accepts such a header
+only when the due entry is strong.
 
-The angle of the correlation is needed only at the candidate's header check,
-which comes at least 13 cycles after the candidate has left the control stage
-(14 more decisions of the channel, one per cycle at most, checked one stage
-early). The CORDIC therefore starts from the correlation sum and runs beside
-the rest of the pipeline. A candidate is queued without ``k`` and the
-corrected frequency, and both are written into its entry 12 cycles later,
-when the CORDIC result arrives. The three delay stages set exactly this
-distance, so the write lands in the cycle before the earliest possible check.
-The CORDIC holds with the pipeline, so the distance is the same in cycles in
-which the pipeline moves. A push writes the other fields of the entry, and
-the angle writes come in the order of the pushes, so the last write to an
-entry before its check is always the candidate's own.
+The header decision runs beside the correlator, in six stages that hold with
+the pipeline, and its result reaches the control stage together with its
+decision. It starts in the input stage, where the decision looks up the queue
+entry whose check count equals its own symbol count and takes that entry's
+``f_frame``, while the correlator hands over the 13 newest phases of the
+history and the decision's own.
 
-Tokens leave through a 4-entry output queue. A decision pushes up to two
-tokens, so the pipeline (CORDIC included) holds while three or more entries
-are occupied. It also holds for one cycle for every ``FRAME_ABORT`` of a
-disabled channel, which takes the push slots of that cycle. ``o_ready`` is
-low exactly when the pipeline holds. It is derived from registers only and
-has no combinational path from ``i_ready``. Header checks never hold the
-pipeline.
+========  ==============================================================
+Stage     Header decision
+========  ==============================================================
+1         phases and ``f_frame - 4096``
+2         sectors, Gray bits, the bit of each second choice, ``e[j]``
+3         syndrome ``S(H)``, ``e[i] < e[j]`` for the 91 pairs ``i < j``
+4         the empty pattern, 14 singles and 91 pairs compared, ranks of
+          the eligible symbols and the four weakest
+5         the 4 triples compared, singles and pairs counted in groups of 7,
+          symbols to flip
+6         checked header, length compared as it leaves the stage
+========  ==============================================================
+
+The four weakest symbols are found by rank. The older symbol of a pair comes
+first when its distance is strictly smaller, and a symbol is among the four
+weakest when fewer than four eligible symbols come first. A triple is named by
+the weak symbol that it leaves out, so it passes when ``S(H)`` XOR the columns
+of all four weakest equals the column of that symbol. For example, with
+weakest symbols 2, 5, 7 and 12, the triple {2, 7, 12} passes when ``S(H)`` XOR
+``COLUMN[x[2]]`` XOR ``COLUMN[x[5]]`` XOR ``COLUMN[x[7]]`` XOR
+``COLUMN[x[12]]`` equals ``COLUMN[x[5]]``.
+
+The lookup needs no forwarding. The decision that checks a candidate comes 14
+decisions of the channel after the one that queued it, and at most 7 decisions
+can be ahead of it in the pipeline without having left the control stage. The
+entry has therefore been written at least 6 cycles before the lookup. The
+other live entries of the channel were queued within the last 14 decisions and
+are due on other counts modulo 16, so at most one entry matches. Decisions
+that are still ahead of the checking one can pop other entries, clear the
+queue with a burst start or lock the channel. The control stage uses the
+result only if the decision is due there, with ``count`` nonzero and the head
+entry due on the decision's count, and then the entry found in the lookup is
+the head (an assertion checks this). For example, with candidates queued on
+counts 2, 3 and 4, the decision with count 1 (3 + 14, modulo 16) finds the
+second entry while the decision with count 0 is still on its way to the
+control stage, where it will pop the first.
+
+Header checks never hold the pipeline. Tokens leave through a 4-entry output
+queue. A decision pushes up to two tokens, so the pipeline holds while three
+or more entries are occupied. It also holds for one cycle for every
+``FRAME_ABORT`` of a disabled channel, which takes the push slots of that
+cycle. ``o_ready`` is low exactly when the pipeline holds. It is derived from
+registers only and has no combinational path from ``i_ready``.
 
 Assertions
 ==========
@@ -362,9 +482,14 @@ Assertions
 * A ring write never waits while a second period arrives.
 * A time stamp read is within 200 periods of the newest period written.
 * ``FRAME_BITS`` tokens carry 1 to 3 bits.
-* The four symbols picked for the retry are different header symbols.
-* The CORDIC result belongs to the decision that left the control stage 12
-  cycles before it.
-* The angle of a candidate has been written before its check.
-* A header that is used was checked on the history and queue head that the
-  control stage sees.
+* The fill count never exceeds 16, and the correlation sums stay within
+  2,048 in magnitude.
+* At most one live queue entry matches the symbol count of a decision in the
+  lookup.
+* A header that is used was decided against the entry at the head of the
+  queue in the control stage, on phases written after the burst start.
+* Every second choice flips exactly one bit.
+* Exactly four symbols are picked as the weakest.
+* When the syndrome is zero no single or pair passes, and a single and a pair
+  never pass together.
+* A header corrected by a pattern flips one to three symbols.

@@ -2,6 +2,7 @@
 """Self-test of the bit-true model against the floating-point model and the frame generator."""
 
 import argparse
+import itertools
 import pathlib
 import re
 import subprocess
@@ -205,6 +206,12 @@ def run_backend(model, name, streams, extra=(), commands=None):
                      ["mf", "detector", "bursts", "symbols", "decisions", "frame-tokens", "records", "counters"])
 
 
+def frame_frequency(diff_phases):
+    """f_frame of a candidate, the sum of the residuals of the 16 differential angles of its sync word."""
+    residual = (np.asarray(diff_phases, dtype=np.int64) + 32 - 8192 * np.asarray(fg.SYNC_WORD)) % 65536
+    return int(wrap16(4 * int(np.sum(residual // 64 - 1024 * (residual >= 32768)))))
+
+
 def test_backend_units(model):
     print("back-end units against the float model at 0, +-500 and +-600 Hz")
     rng = np.random.default_rng(SEED + 1)
@@ -336,14 +343,14 @@ def test_backend_units(model):
         _, _, header, payload = mine[0]
         frame = info["frame"]
         check(payload == frame.payload, f"{label}: payload as encoded")
-        # the record carries the estimate used by the last sync symbol, corrected by whole sectors
+        # the record carries f_frame of the last sync symbol, from its sync residuals
         sent_frequency = info["offset"] / fg.SYMBOL_RATE * 65536
         last_sync = np.flatnonzero(index == fg.RAMP_SYMBOLS + len(fg.SYNC_WORD) - 1)
         if check(last_sync.size == 1, f"{label}: the last sync symbol is in the stream"):
             j = int(last_sync[0])
-            gap = abs(((header["frequency"] - float_frequency[j]) + 4096) % 8192 - 4096)
-            check(gap <= bound[j - 1], f"{label}: record frequency {header['frequency']} within the rotor "
-                  f"quantization of the float lock estimate ({gap} > {bound[j - 1]:.0f})")
+            want = frame_frequency(dec[j - 15:j + 1, 4])
+            check(header["frequency"] == want, f"{label}: record frequency {header['frequency']} is f_frame {want} "
+                  "of the last sync symbol")
         check(abs(header["frequency"] - sent_frequency) <= LOCK_FREQUENCY_TOLERANCE,
               f"{label}: record frequency {header['frequency']} near the sent {sent_frequency:.0f}")
         # the detector's own branch may be a sector off, which the frame sync corrects
@@ -810,90 +817,232 @@ def header_sectors(length, frame_type, sequence, payload_bits=(1, 0)):
     return fg.bits_to_dphases(np.concatenate([fg.header_bits(length, frame_type, sequence), payload_bits]))
 
 
-def near_edge(toward, distance):
-    """Corrected angle `distance` inside the sector edge towards `toward` (+1 or -1)."""
-    return toward * (np.pi / 8 - distance)
+def header_angles(truth, f_frame, wrong, toward, rng, weak=()):
+    """Differential angles of 14 header symbols, the symbols in `wrong` just across the edge
+    towards `toward[j]` (+1 or -1), so that they are decided one sector off and their second
+    choice is the sent sector. The symbols in `weak` lie inside their sectors but nearer an
+    edge than any wrong one, the others well inside."""
+    inside = rng.uniform(-0.25, 0.25, truth.size) * np.pi / 8
+    theta = f_frame + truth * np.pi / 4 + inside
+    for j in wrong:
+        theta[j] = f_frame + truth[j] * np.pi / 4 + toward[j] * np.pi / 8 * rng.uniform(1.1, 1.4)
+    for j in weak:
+        theta[j] = f_frame + truth[j] * np.pi / 4 + rng.choice([-1, 1]) * np.pi / 8 * rng.uniform(0.92, 0.99)
+    return theta
+
+
+def oracle_check(decided, theta, f_frame):
+    """The header check written out pattern by pattern with the frame generator's CRC.
+
+    Returns the passing header bits (40) or None.
+    """
+    offset = (theta - f_frame) / (np.pi / 4) - decided
+    offset = (offset + 4) % 8 - 4
+    second = (decided + np.where(offset >= 0, 1, -1)) % 8
+    edge = 0.5 - np.abs(offset)
+    bits = fg.dphases_to_bits(decided)
+    eligible = []
+    for j in range(14):
+        changed = np.flatnonzero(fg.dphases_to_bits(second[j:j + 1]) != bits[3 * j:3 * j + 3]) + 3 * j
+        if changed.size == 1 and changed[0] < 40:
+            eligible.append(j)
+    weakest = sorted(eligible, key=lambda j: (edge[j], -j))[:4]
+
+    def crc_good(candidate):
+        header = fg.dphases_to_bits(candidate)[:40]
+        return fg.crc16(fg.bits_to_bytes(header[:24])) == fg.bits_to_int(header[24:40])
+
+    if crc_good(decided):
+        return bits[:40]
+    patterns = [[j] for j in eligible] + [[a, b] for k, a in enumerate(eligible) for b in eligible[k + 1:]]
+    patterns += [list(triple) for triple in itertools.combinations(weakest, 3)]
+    passing = []
+    for pattern in patterns:
+        candidate = decided.copy()
+        candidate[pattern] = second[pattern]
+        if crc_good(candidate):
+            passing.append(fg.dphases_to_bits(candidate)[:40])
+    return passing[0] if len(passing) == 1 else None
+
+
+def same_header(got, expected):
+    if got is None or expected is None:
+        return got is None and expected is None
+    return np.array_equal(fm.sector_bits(got)[:40], expected)
 
 
 def test_float_retry():
-    print("float header retry on every subset of the four weakest")
+    print("float header decision against the frame frequency and retry over second choices")
+    rng = np.random.default_rng(SEED + 6)
     truth = header_sectors(1, 2, 0x35)
     sent = fm.sector_bits(truth)
-    strong = np.array([0.05 + 0.005 * k for k in range(14)])
-    check(fm.header_with_retry(truth, strong) is truth, "float retry: a clean header passes as decided")
 
-    # three and four weak errors among the four weakest, both edges
-    weak, distance = [1, 4, 9, 13], [0.01, 0.02, 0.03, 0.04]
-    for toward in (1, -1):
-        for right in (None, 0, 1, 2, 3):
-            sectors, corrected = truth.copy(), strong.copy()
-            newest = sent[40:42]
-            for j, k in enumerate(weak):
-                corrected[k] = near_edge(toward, distance[j])
-                if j == right:
-                    continue
-                sectors[k] = (truth[k] - toward) % fm.SECTORS
-                # a newest symbol wrong in its payload bits only keeps them (lowest passing variant)
-                decided = fm.sector_bits(sectors[k:k + 1])
-                if k == 13 and decided[0] == sent[39]:
-                    newest = decided[1:]
-            label = f"float retry: {'four' if right is None else 'three'} wrong at edge {toward:+d}, right {right}"
-            got = fm.header_with_retry(sectors, corrected)
-            if check(got is not None, f"{label} passes"):
-                bits = fm.sector_bits(got)
-                check(np.array_equal(bits[:40], sent[:40]), f"{label}: header bits repaired")
-                check(np.array_equal(bits[40:42], newest), f"{label}: payload bits of the lowest passing variant")
+    # frame frequency from the sync residuals alone, whatever the estimate
+    unit = 2 * np.pi / 65536
+    offsets = rng.uniform(-0.4, 0.4, 16)
+    theta = np.concatenate([np.zeros(4), fm.SYNC_WORD * np.pi / 4 + 3745 * unit + offsets])
+    for estimate in (3745, 3745 - 8192, -2000):
+        got = fm.frame_frequency(theta, theta.size - 1, estimate * unit) / unit
+        expected = 3745 + offsets.mean() / unit
+        check(abs(got - expected) <= 0.01, f"float: frame frequency {got:.1f} units with the estimate at {estimate}, "
+                                           f"expected the mean residual {expected:.1f}")
 
-    # five-way tie at positions 0, 2, 5, 8 and 11 (indices 13, 11, 8, 5 and 2): the newer four
-    tie = strong.copy()
-    tie[[13, 11, 8, 5, 2]] = 0.02
-    check(fm.retry_picks(tie) == [13, 11, 8, 5], "float retry: five-way tie picks positions 0, 2, 5 and 8")
-    for wrong, passes in (([5], True), ([2], False), ([13, 11, 8, 5], True), ([11, 8, 5, 2], False)):
-        sectors, corrected = truth.copy(), strong.copy()
-        corrected[[13, 11, 8, 5, 2]] = near_edge(1, 0.02)
-        sectors[wrong] = (truth[wrong] - 1) % fm.SECTORS
-        got = fm.header_with_retry(sectors, corrected)
-        ok = got is not None and np.array_equal(fm.sector_bits(got)[:40], sent[:40])
-        check(ok if passes else got is None, f"float retry: five-way tie, wrong at indices {wrong}, "
-                                             f"{'repaired' if passes else 'rejected'}")
+    # a clean header passes as decided
+    f_frame = 0.3
+    theta = header_angles(truth, f_frame, [], {}, rng)
+    decided, up, distance = fm.header_decision(theta, f_frame)
+    check(np.array_equal(decided, truth), "float: a clean header is decided as sent")
+    got = fm.header_check(decided, up, distance)
+    check(got is not None and np.array_equal(got, truth), "float: a clean header passes as decided")
 
-    # two passing retries with different header bits, four neighbouring moves apart
+    # one wrong symbol at every position and edge, its second choice the sent sector
+    for j in range(14):
+        for toward in (1, -1):
+            theta = header_angles(truth, f_frame, [j], {j: toward}, rng)
+            decided, up, distance = fm.header_decision(theta, f_frame)
+            bits = fm.sector_bits(decided)
+            got = fm.header_check(decided, up, distance)
+            label = f"float: symbol {j} one sector off towards {toward:+d}"
+            if not check(got is not None, f"{label} passes"):
+                continue
+            got_bits = fm.sector_bits(got)
+            check(np.array_equal(got_bits[:40], sent[:40]), f"{label}: header repaired")
+            check(np.array_equal(got_bits[40:], bits[40:]), f"{label}: payload bits as decided")
+
+    # second choices only for a strong candidate
+    check(fm.sync_strong(12.0) and not fm.sync_strong(np.nextafter(12.0, 0.0)),
+          "float: |C| of exactly 12 is strong and the next value below is not")
+    direction = 2 * np.pi / 64
+    for turn, strong in ((0, True), (14, True), (18, False)):
+        sync = fm.SYNC_WORD * np.pi / 4 + 0.3
+        sync[[1, 9]] += turn * direction
+        sync[[6, 14]] -= turn * direction
+        magnitude = abs(fm.sync_correlation(sync)[0])
+        check(abs(magnitude - (12 + 4 * np.cos(turn * direction))) < 1e-9 and fm.sync_strong(magnitude) == strong,
+              f"float: four sync symbols turned by {turn} directions give |C| {magnitude:.3f}, strong {strong}")
+    gate_rng = np.random.default_rng(SEED + 8)
+    theta = header_angles(truth, f_frame, [5], {5: 1}, gate_rng)
+    decided, up, distance = fm.header_decision(theta, f_frame)
+    check(fm.header_check(decided, up, distance, strong=False) is None,
+          "float: a weak candidate with one wrong symbol is refused")
+    got = fm.header_check(decided, up, distance, strong=True)
+    check(got is not None and np.array_equal(got, truth), "float: a strong candidate with the same header is repaired")
+    theta = header_angles(truth, f_frame, [], {}, gate_rng)
+    got = fm.header_check(*fm.header_decision(theta, f_frame), strong=False)
+    check(got is not None and np.array_equal(got, truth), "float: a weak candidate with a clean header passes")
+
+    # two wrong symbols at every pair of positions
+    refused = 0
+    for a, b in itertools.combinations(range(14), 2):
+        toward = {a: int(rng.choice([-1, 1])), b: int(rng.choice([-1, 1]))}
+        theta = header_angles(truth, f_frame, [a, b], toward, rng)
+        decided, up, distance = fm.header_decision(theta, f_frame)
+        got = fm.header_check(decided, up, distance)
+        expected = oracle_check(decided, theta, f_frame)
+        label = f"float: symbols {a} and {b} one sector off"
+        check(same_header(got, expected), f"{label}, as the written-out check decides")
+        if expected is None or not np.array_equal(expected, sent[:40]):
+            refused += 1
+    print(f"  {91 - refused} of 91 double errors repaired")
+    check(refused <= 2, "float: nearly every double error is repaired")
+
+    # three wrong symbols, repaired when they are among the four weakest (symbol 13 is left out,
+    # because its error can lie in the payload bits alone)
+    counts = {"weakest": [0, 0], "not weakest": [0, 0]}
+    for triple in itertools.combinations(range(13), 3):
+        for kind in counts:
+            toward = {j: int(rng.choice([-1, 1])) for j in triple}
+            weak = []
+            if kind == "not weakest":
+                weak = [int(j) for j in rng.choice([j for j in range(13) if j not in triple], size=2, replace=False)]
+            theta = header_angles(truth, f_frame, list(triple), toward, rng, weak)
+            if kind == "not weakest":
+                # one wrong symbol lies deeper across its edge than the two weak ones are near theirs
+                for k, j in enumerate(triple):
+                    theta[j] = f_frame + truth[j] * np.pi / 4 + toward[j] * np.pi / 8 * (1.5 if k == 0 else 1.01)
+            decided, up, distance = fm.header_decision(theta, f_frame)
+            got = fm.header_check(decided, up, distance)
+            expected = oracle_check(decided, theta, f_frame)
+            check(same_header(got, expected), f"float: symbols {triple} one sector off, {kind}, "
+                                              "as the written-out check decides")
+            counts[kind][0] += 1
+            counts[kind][1] += expected is not None and np.array_equal(expected, sent[:40])
+    print(f"  triple errors repaired: among the four weakest {counts['weakest'][1]} of {counts['weakest'][0]}, "
+          f"with one outside them {counts['not weakest'][1]} of {counts['not weakest'][0]}")
+    check(counts["weakest"][1] >= 0.9 * counts["weakest"][0], "float: most triples among the weakest are repaired")
+    check(counts["not weakest"][1] == 0, "float: no triple with a symbol outside the four weakest is repaired")
+
+    # a tie in the distance goes to the newer symbol
+    distance = np.full(14, 0.3)
+    distance[[2, 5, 7, 9, 11]] = [0.01, 0.02, 0.05, 0.05, 0.05]
+    check(fm.weakest(distance, np.arange(14)) == [2, 5, 11, 9], "float: a tie for the weakest goes to the newer symbol")
+
+    # random headers with up to four wrong symbols against the written-out check
+    outcomes = {"repaired": 0, "refused": 0, "wrong": 0}
+    for case in range(400):
+        fields = (int(rng.integers(1, 2001)), int(rng.integers(0, 16)), int(rng.integers(0, 256)))
+        truth_case = header_sectors(*fields, payload_bits=rng.integers(0, 2, 2))
+        wrong = [int(j) for j in rng.choice(14, size=int(rng.integers(0, 5)), replace=False)]
+        weak = [int(j) for j in rng.choice([j for j in range(14) if j not in wrong], size=int(rng.integers(0, 3)),
+                                           replace=False)]
+        f_case = float(rng.uniform(-np.pi / 8, np.pi / 8))
+        theta = header_angles(truth_case, f_case, wrong, {j: int(rng.choice([-1, 1])) for j in wrong}, rng, weak)
+        decided, up, distance = fm.header_decision(theta, f_case)
+        got = fm.header_check(decided, up, distance)
+        expected = oracle_check(decided, theta, f_case)
+        check(same_header(got, expected), f"float: random header {case} with {len(wrong)} wrong symbols "
+                                          "as the written-out check decides")
+        if got is None:
+            outcomes["refused"] += 1
+        elif np.array_equal(fm.sector_bits(got)[:40], fm.sector_bits(truth_case)[:40]):
+            outcomes["repaired"] += 1
+        else:
+            outcomes["wrong"] += 1
+    print(f"  random headers: {outcomes['repaired']} repaired, {outcomes['refused']} refused, "
+          f"{outcomes['wrong']} taken with other header bits")
+
+    # two passing pairs with different header bits are refused
     found = False
     for sequence in range(256):
-        h1 = fm.bits_value(fg.header_bits(1, 2, sequence))
-        for shift in range(1, 12):
-            error = 0x11021 << shift
-            flips = [bit for bit in range(40) if error >> bit & 1]
-            symbols = [(39 - bit) // 3 for bit in flips]
-            if len(set(symbols)) != 4:
-                continue
-            one = header_sectors(1, 2, sequence)
-            h2_bits = fg.int_to_bits(h1 ^ error, 40)
-            two = fg.bits_to_dphases(np.concatenate([h2_bits, [1, 0]]))
-            steps = [(two[s] - one[s]) % fm.SECTORS for s in symbols]
-            if any(step not in (1, 7) for step in steps):
-                continue
-            found = True
-            check(fm.parse_header(h2_bits)[3] and fm.parse_header(fg.header_bits(1, 2, sequence))[3],
-                  "float retry: two valid headers four moves apart")
-            sectors, corrected = one.copy(), strong.copy()
-            for j, s in enumerate(symbols):
-                toward = 1 if steps[j] == 1 else -1
-                if j < 2:
-                    sectors[s] = two[s]
-                    corrected[s] = near_edge(-toward, 0.01 + 0.005 * j)
-                else:
-                    corrected[s] = near_edge(toward, 0.01 + 0.005 * j)
-            check(fm.header_with_retry(sectors, corrected) is None,
-                  "float retry: two passing retries with different header bits are rejected")
-            control = corrected.copy()
-            control[symbols[2:]] = strong[symbols[2:]]
-            got = fm.header_with_retry(sectors, control)
-            check(got is not None and np.array_equal(got, one), "float retry: with one of them passing it is taken")
-            break
+        one = header_sectors(1, 2, sequence)
+        full = fg.dphases_to_bits(one)
+        header = full[:40]
+        flipped = {}
+        for j in range(14):
+            for step in (1, -1):
+                moved = fg.dphases_to_bits([(one[j] + step) % 8])
+                flipped[j, step] = 3 * j + int(np.flatnonzero(moved != full[3 * j:3 * j + 3])[0])
+        for symbols in itertools.combinations(range(14), 4):
+            for steps in itertools.product((1, -1), repeat=4):
+                bits = [flipped[j, step] for j, step in zip(symbols, steps)]
+                if max(bits) >= 40:
+                    continue
+                other = header.copy()
+                other[bits] ^= 1
+                if fg.crc16(fg.bits_to_bytes(other[:24])) != fg.bits_to_int(other[24:]):
+                    continue
+                # the first two symbols decided one step off, the last two with the step as second choice
+                decided = one.copy()
+                up = rng.integers(0, 2, 14).astype(bool)
+                for k, (j, step) in enumerate(zip(symbols, steps)):
+                    if k < 2:
+                        decided[j] = (one[j] + step) % 8
+                        up[j] = step == -1
+                    else:
+                        up[j] = step == 1
+                theta = f_frame + (decided + np.where(up, 0.3, -0.3)) * np.pi / 4
+                again, again_up, distance = fm.header_decision(theta, f_frame)
+                check(np.array_equal(again, decided) and np.array_equal(again_up, up),
+                      "float: two passing pairs, header decided as constructed")
+                check(oracle_check(decided, theta, f_frame) is None, "float: the written-out check refuses two pairs")
+                check(fm.header_check(decided, up, distance) is None, "float: two passing pairs are refused")
+                found = True
+                break
+            if found:
+                break
         if found:
             break
-    check(found, "float retry: a header pair four neighbouring moves apart exists")
+    check(found, "float: a header with two passing pairs exists")
 
 
 def test_payload_corrections(model):
@@ -936,6 +1085,91 @@ def test_payload_corrections(model):
         check(header["status"] == (8 if mask else 0), f"{label}: status bit 3 exactly when a codeword failed")
         check(header["time_stamp"] == 1000 + channel and header["frequency"] == -200 and header["timing"] == 100
               and header["power"] == 3000, f"{label}: header estimates from the frame open")
+
+
+def test_frame_sync_agreement(model):
+    print("bit-true frame sync against the float frame frequency and header check")
+    rng = np.random.default_rng(SEED + 7)
+    lead, sync_end = 5, 1 + 5 + fg.RAMP_SYMBOLS + len(fg.SYNC_WORD) - 1
+    unit = 2 * np.pi / 65536
+    lines, bursts = [], []
+    for n in range(2400):
+        channel = n % 16
+        length, frame_type, sequence = int(rng.integers(1, 2001)), int(rng.integers(0, 16)), int(rng.integers(0, 256))
+        bits = np.concatenate([fg.header_bits(length, frame_type, sequence), rng.integers(0, 2, 62)])
+        sent = np.concatenate([rng.integers(0, 8, lead), np.zeros(fg.RAMP_SYMBOLS, dtype=np.int64), fg.SYNC_WORD,
+                               fg.bits_to_dphases(bits)])
+        offset = rng.uniform(-4050, 4050)
+        # phase noise of about 15 dB, so that many headers need their second choices
+        angle = sent * 8192 + offset + rng.normal(0, 2500, sent.size)
+        # every fourth sync word has four symbols turned by 101 degrees, |C| of about 10.9, a candidate at
+        # threshold 320 that is not strong
+        if n % 4 == 3:
+            turned = lead + fg.RAMP_SYMBOLS + np.array([1, 6, 9, 14])
+            angle[turned] += np.array([1, -1, 1, -1]) * 18 * 1024
+        estimate = offset + 8192 * rng.integers(-1, 2) + rng.normal(0, 150, sent.size)
+        diff_phase = np.concatenate([[0], wrap16(np.round(angle))])
+        frequency = np.concatenate([[0], wrap16(np.round(estimate))])
+        decided = ((diff_phase - frequency + 4096) % 65536) // 8192
+        for k in range(diff_phase.size):
+            lines.append(f"{channel} {int(k == 0)} 0 {fm.SECTOR_TO_GRAY[decided[k]]} {diff_phase[k]} {frequency[k]} "
+                         f"{k} {n}")
+        bursts.append((channel, diff_phase, frequency))
+    path = model.work / "frame_sync.decisions.txt"
+    path.write_text("\n".join(lines) + "\n")
+    out, _ = model.run("frame-sync", "frame_sync", ["--decisions", path, "--sync-threshold", 320], ["frame-tokens"])
+
+    # the OPEN token of each burst, found by the burst number in its power field, and its first payload bits
+    opens = {}
+    tokens = out["frame-tokens"]
+    for k, line in enumerate(tokens):
+        fields = line.split()
+        if fields[0] == "OPEN":
+            opens[int(fields[8])] = (int(fields[6]), int(fields[3]), int(fields[4]), int(fields[5]), int(fields[7]),
+                                     int(tokens[k + 1].split()[3]))
+    compared = skipped = retried = triples = refused = gated = 0
+    for n, (channel, diff_phase, frequency) in enumerate(bursts):
+        theta, f = diff_phase * unit, frequency * unit
+        mine = opens.get(n)
+        f_frame = fm.frame_frequency(theta, sync_end, f[sync_end])
+        sectors, up, distance = fm.header_decision(theta[sync_end + 1:sync_end + 15], f_frame)
+        magnitude = abs(fm.sync_correlation(theta[sync_end - 15:sync_end + 1])[0])
+        header = fm.header_check(sectors, up, distance, strong=fm.sync_strong(magnitude))
+        float_bits = None if header is None else fm.sector_bits(header)
+        float_lock = float_bits is not None and fm.parse_header(float_bits)[3]
+        ungated = fm.header_check(sectors, up, distance, strong=True)
+        ungated_lock = ungated is not None and fm.parse_header(fm.sector_bits(ungated))[3]
+        # The bit-true model rounds phases to 64 units. Bursts are left out when a header symbol lies within
+        # 128 units of an edge or 64 of its sector's centre (where its second choice turns), when the fourth
+        # and fifth weakest symbols are within 128 units of each other, when |C| lies within 0.5 of the
+        # strong limit or 0.3 of the candidate threshold (the bit-true directions are 64 a turn), or when
+        # another candidate locked.
+        ordered = np.sort(distance[fm.second_choices(sectors, up)[1] < 40])
+        unclear = (distance.min() < 128 * unit or (fm.SECTOR / 2 - distance).min() < 64 * unit
+                   or ordered[4] - ordered[3] < 128 * unit or abs(magnitude - fm.STRONG_SYNC) < 0.5
+                   or magnitude < 10.3 or (mine is not None and mine[0] != sync_end))
+        if unclear:
+            skipped += 1
+            continue
+        compared += 1
+        retried += float_lock and not np.array_equal(header, sectors)
+        triples += float_lock and np.count_nonzero(header != sectors) == 3
+        refused += not float_lock
+        gated += ungated_lock and not float_lock
+        if not check((mine is not None) == float_lock,
+                     f"frame sync: burst {n} locks {mine is not None}, float {float_lock}"):
+            continue
+        if mine is None:
+            continue
+        fields = fm.parse_header(float_bits)[:3]
+        check(mine[1:4] == fields, f"frame sync: burst {n} header {mine[1:4]}, float {fields}")
+        gap = abs(int(wrap16(mine[4] - round(f_frame / unit))))
+        check(gap <= 48, f"frame sync: burst {n} f_frame {mine[4]} within 48 of the float {f_frame / unit:.0f}")
+        check(mine[5] == 2 * float_bits[40] + float_bits[41], f"frame sync: burst {n} first payload bits as the float")
+    print(f"  {compared} bursts compared, {skipped} near an edge left out, {retried} locked through second choices "
+          f"({triples} of them a triple), {refused} refused, {gated} of them only because the candidate was not strong")
+    check(compared >= 600 and retried >= 200 and triples >= 5 and refused >= 20 and gated >= 50,
+          "frame sync: enough bursts of each kind compared")
 
 
 def read_ser_point():
@@ -991,13 +1225,9 @@ def test_ser_agreement(model):
                 missing += 1
                 continue
             j = last_sync[0]
-            peak = np.sum(np.exp(2j * np.pi * dec[j - 15:j + 1, 4] / 65536) * np.conj(fm.SYNC_PHASORS))
-            shift = fm.sector_shift(peak, 2 * np.pi * dec[j, 5] / 65536)
-            # the frame sync's correction: the candidate's shift up to the lock decision, then each
-            # symbol's own against the corrected lock frequency
-            lock_frequency = (dec[j, 5] + 8192 * shift) % 65536
-            shifts = np.full(index.size, shift, dtype=np.int64)
-            shifts[j + 15:] = ((lock_frequency - dec[j + 15:, 5] + 4096) % 65536) >> 13
+            # every symbol's whole-sector shift against the frame frequency, as the payload gets it
+            f_frame = frame_frequency(dec[j - 15:j + 1, 4])
+            shifts = ((f_frame - dec[:, 5] + 4096) % 65536) >> 13
             sent = (frame.phases[1:] - frame.phases[:-1]) % 8
             keep = (np.arange(index.size) >= 1) & (index >= fg.RAMP_SYMBOLS) & (index < frame.phases.size)
             decided = (np.argsort(fm.SECTOR_TO_GRAY)[dec[keep, 3]] - shifts[keep]) % 8
@@ -1043,10 +1273,17 @@ def test_speed(model):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--model", type=pathlib.Path, required=True)
-    parser.add_argument("--work", type=pathlib.Path, required=True)
+    parser.add_argument("--model", type=pathlib.Path)
+    parser.add_argument("--work", type=pathlib.Path)
     parser.add_argument("--life-cycle", action="store_true", help="run only the burst life cycle check")
+    parser.add_argument("--float", action="store_true", help="run only the checks of the float model")
     args = parser.parse_args()
+    if args.float:
+        test_float_receiver()
+        test_float_retry()
+        return report()
+    if args.model is None or args.work is None:
+        parser.error("--model and --work are needed unless --float is given")
     model = Model(args.model, args.work)
     if args.life_cycle:
         test_life_cycle(model)
@@ -1061,6 +1298,7 @@ def main():
     test_float_receiver()
     test_float_retry()
     test_payload_corrections(model)
+    test_frame_sync_agreement(model)
     test_ser_agreement(model)
     test_speed(model)
     return report()

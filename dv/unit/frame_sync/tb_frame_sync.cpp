@@ -35,6 +35,8 @@ struct Step {
   int noise = 0;             // phase noise bound, angle units
   int edge = 0;              // pushed just past the sector edge, up (+1) or down (-1)
   bool watch_candidate = false;
+  bool false_check = false;  // checks the candidate three symbols ahead of the sync word
+  bool true_check = false;   // checks the candidate of the frame's last sync symbol
   int intent = -1;           // index of an intended frame whose last sync symbol this is
 };
 
@@ -118,7 +120,7 @@ int main(int argc, char **argv) {
   // Ramp, sync word, header and payload; cut_payload < 0 sends the whole frame
   auto add_frame = [&](int channel, int length, bool corrupt_header, int offset, int error,
                        int noise, int cut_payload, bool intended, const int *ramp_override,
-                       int weak_errors = 0) {
+                       int weak_errors = 0, int header_noise = 0) {
     const int type = uniform(0, 15);
     const int sequence = uniform(0, 255);
     std::vector<int> bits;
@@ -170,10 +172,12 @@ int main(int argc, char **argv) {
       s.sector = sectors[n];
       s.offset = offset;
       s.sector_error = error;
-      s.noise = noise;
+      s.noise = n >= 20 && n < 34 && header_noise ? header_noise : noise;
       s.edge = edges[n];
       if (n == 19) s.intent = intent_index;
       if (ramp_override && n == 16) s.watch_candidate = true;
+      if (ramp_override && n == 30) s.false_check = true;
+      if (n == 33 && intent_index >= 0) s.true_check = true;
       script[channel].push_back(s);
     }
   };
@@ -198,7 +202,7 @@ int main(int argc, char **argv) {
   };
 
   // Coverage of the scenarios
-  int scenario_count[9] = {};
+  int scenario_count[10] = {};
 
   auto build_phase_one = [&](int bursts_per_channel) {
     for (int c = 0; c < kChannels; c++) {
@@ -206,8 +210,15 @@ int main(int argc, char **argv) {
         const int offset = kOffsets[uniform(0, 3)];
         const int error = kErrors[uniform(0, 4)];
         const int noise = 600;
-        int kind = (c == 0 && b == bursts_per_channel - 1) ? 7 : uniform(0, 7);
-        if (kind == 7 && !(c == 0 && b == bursts_per_channel - 1)) kind = 8;
+        int kind = (c == 0 && b == bursts_per_channel - 1) ? 7 : uniform(0, 8);
+        if (kind == 8) {
+          kind = 9;
+        } else if (kind == 7 && !(c == 0 && b == bursts_per_channel - 1)) {
+          kind = 8;
+        }
+        // the last burst of channel 1 always has three weak symbols
+        const bool three_weak = c == 1 && b == bursts_per_channel - 1;
+        if (three_weak) kind = 8;
         scenario_count[kind]++;
         add_burst_start(c, offset, error, noise);
         add_noise_symbols(c, uniform(2, 10), offset, error, noise);
@@ -243,9 +254,13 @@ int main(int argc, char **argv) {
           case 6:  // no frame at all: search expiry and release
             add_noise_symbols(c, 80, offset, error, noise);
             break;
-          case 8:  // one to four weak header symbols on the wrong side of the edge
-            add_frame(c, pick_length(), false, offset, error, noise, -1, true, nullptr, uniform(1, 4));
+          case 8:  // one to three weak header symbols on the wrong side of the edge
+            add_frame(c, pick_length(), false, offset, error, noise, -1, true, nullptr, three_weak ? 3 : uniform(1, 3));
             add_noise_symbols(c, uniform(0, 90), offset, error, noise);
+            break;
+          case 9:  // header symbols spread over more than a sector, so any pattern count can come up
+            add_frame(c, pick_length(), false, offset, error, noise, -1, false, nullptr, 0, 5000);
+            add_noise_symbols(c, 70, offset, error, noise);
             break;
           case 7:  // maximum length frame at 600 Hz, estimate off by one sector
             add_frame(c, 2000, false, 3745, 1, noise, -1, true, nullptr);
@@ -306,8 +321,8 @@ int main(int argc, char **argv) {
     d.burst_start = s.burst_start;
     d.period = period;
     const int estimate_noise = s.noise ? uniform(-s.noise / 2, s.noise / 2) : 0;
-    const int phase_noise = s.edge ? s.edge * (4096 + uniform(16, 300)) + estimate_noise
-                            : (s.noise ? uniform(-s.noise, s.noise) : 0);
+    // a weak symbol lies just past the edge from the true rotation, which f_frame follows within about 100
+    const int phase_noise = s.edge ? s.edge * (4096 + uniform(150, 400)) : (s.noise ? uniform(-s.noise, s.noise) : 0);
     d.diff_phase = int(wrap_signed(s.sector * 8192 + s.offset + phase_noise, 16));
     d.frequency = s.burst_start ? 0
                                 : int(wrap_signed(s.offset + 8192 * s.sector_error + estimate_noise, 16));
@@ -375,6 +390,8 @@ int main(int argc, char **argv) {
   uint64_t reset_cycle = 0;
   int in_reset = 0;
   int false_sync_windows = 0;
+  int false_locks = 0;
+  int ambiguous_intents = 0;
   bool offer_now = true;
   int offered_first_cycle = 0;
   uint64_t last_any_accept = 0;
@@ -592,7 +609,17 @@ int main(int argc, char **argv) {
         if (pending_step.watch_candidate && model.last_candidate) false_sync_windows++;
         if (pending_step.intent >= 0) pending_intents[c].push_back(pending_step.intent);
         for (int e : model.events) {
-          if (e == kLock) {
+          if (e == kLock && pending_step.false_check && !pending_intents[c].empty()) {
+            // The early header passed. It is not strong, so only a header whose CRC holds as decided can
+            // pass, and its length field comes from the sync word and is always valid. The true frame is lost
+            // with it.
+            IntendedFrame &f = intents[pending_intents[c].front()];
+            f.delivered = true;
+            f.false_sync_seen = true;
+            false_locks++;
+            intent_at_lock[c].push_back(-1);
+            pending_intents[c].pop_front();
+          } else if (e == kLock) {
             // The lock belongs to the frame whose sync came first and is still waiting
             if (!pending_intents[c].empty()) {
               intent_at_lock[c].push_back(pending_intents[c].front());
@@ -604,6 +631,18 @@ int main(int argc, char **argv) {
           if (e == kCrcFailure && !pending_intents[c].empty()) {
             IntendedFrame &f = intents[pending_intents[c].front()];
             if (f.in_false_sync_phase) f.false_sync_seen = true;
+          }
+        }
+        if (pending_step.true_check && model.last_checked && !model.last_check.pass &&
+            !pending_intents[c].empty()) {
+          // Two errors whose syndrome a second pair also matches are refused, about once in 700 such
+          // headers. Any other refusal of an intended frame is an error of the reference.
+          intents[pending_intents[c].front()].delivered = true;
+          pending_intents[c].pop_front();
+          if (model.last_check.passing >= 2) {
+            ambiguous_intents++;
+          } else {
+            fail("intended frame refused on channel " + std::to_string(c));
           }
         }
         if (trace)
@@ -665,7 +704,7 @@ int main(int argc, char **argv) {
       }
       const int error = int(wrap_signed(a.open.frequency - f.offset, 16));
       if (std::abs(error) > 400) {
-        fail("corrected frequency " + std::to_string(a.open.frequency) + " for offset " +
+        fail("frame frequency " + std::to_string(a.open.frequency) + " for offset " +
              std::to_string(f.offset));
       }
       if (f.in_false_sync_phase) {
@@ -688,18 +727,25 @@ int main(int argc, char **argv) {
               (unsigned long long)back_to_back, (unsigned long long)stall_cycles,
               offered_while_disabled, (unsigned long long)cycle);
   std::printf("frame_sync: scenarios frame %d, two frames %d, bad header %d, bad length %d, "
-              "abort %d, disable %d, no frame %d, long frame %d, weak header symbols %d\n",
+              "abort %d, disable %d, no frame %d, long frame %d, weak header symbols %d, noisy header %d\n",
               scenario_count[0], scenario_count[1], scenario_count[2], scenario_count[3],
               scenario_count[4], scenario_count[5], scenario_count[6], scenario_count[7],
-              scenario_count[8]);
-  std::printf("frame_sync: %d locks through a second-choice retry\n", model.retries_taken);
-  if (model.retries_taken == 0) fail("no header was recovered by a retry");
+              scenario_count[8], scenario_count[9]);
+  std::printf("frame_sync: %d locks through second choices, %d of them a pair and %d a triple, %d refused as "
+              "ambiguous, %d refused for their length, %d refused as not strong, %d checks with symbol 13 "
+              "ineligible\n",
+              model.retries_taken, model.pairs_taken, model.triples_taken, model.refused_ambiguous,
+              model.refused_length, model.refused_weak, model.ineligible_checks);
+  if (model.retries_taken == 0) fail("no header was recovered by a second choice");
+  if (model.pairs_taken == 0) fail("no header was recovered by a pair of second choices");
+  if (model.triples_taken == 0) fail("no header was recovered by a triple of the weakest symbols");
+  if (model.ineligible_checks == 0) fail("symbol 13 was never ineligible");
   std::printf("frame_sync: events crc_failure %d, candidate_overflow %d, sync_lock %d, "
               "aborted_frame %d, release %d\n",
               event_totals[0], event_totals[1], event_totals[2], event_totals[3], event_totals[4]);
   std::printf("frame_sync: %d intended frames delivered and checked against the transmitter, "
-              "%d behind a false sync (%d early candidates seen)\n",
-              delivered, false_sync_frames, false_sync_windows);
+              "%d behind a false sync (%d early candidates seen, %d of them locked), %d refused as ambiguous\n",
+              delivered, false_sync_frames, false_sync_windows, false_locks, ambiguous_intents);
   (void)intended_checked;
   (void)reset_cycle;
 
@@ -708,7 +754,9 @@ int main(int argc, char **argv) {
   if (back_to_back < 500) fail("too few back-to-back same-channel decisions");
   if (stall_cycles < 1000) fail("too little backpressure");
   if (offered_while_disabled == 0) fail("no decision of a disabled channel was offered");
-  if (false_sync_frames < kChannels) fail("too few frames behind a false sync");
+  if (false_sync_frames + false_locks < kChannels) fail("too few frames behind a false sync");
+  if (false_locks > 2) fail(std::to_string(false_locks) + " locks on the false candidate ahead of the sync word");
+  if (ambiguous_intents > 2) fail(std::to_string(ambiguous_intents) + " intended frames refused as ambiguous");
   if (false_sync_windows < kChannels) fail("the early false candidate did not appear");
   for (int e = 0; e < 5; e++)
     if (event_totals[e] == 0) fail("event kind " + std::to_string(e) + " never raised");

@@ -1,10 +1,13 @@
-// Frame sync directed tests: branch moves of the frequency estimate after the lock, burst starts during a search,
-// header retries on the weakest symbols
+// Frame sync directed tests: branch moves of the estimate, burst starts during a search, the header decision,
+// the frame frequency, payload k_sym and a false candidate ahead of the sync word
 #include <algorithm>
+#include <array>
+#include <cmath>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <functional>
 #include <memory>
 #include <random>
 #include <string>
@@ -45,6 +48,8 @@ struct Outcome {
   std::vector<int> queued_at_mark[kChannels];
   std::vector<size_t> events_at_mark[kChannels];
   std::vector<int> magnitude_at_mark[kChannels];
+  // Header checks of the model, in order
+  std::vector<FrameSyncModel::HeaderCheck> checks[kChannels];
   uint64_t tokens_checked = 0;
 };
 
@@ -99,7 +104,8 @@ class Bench {
     for (int b = 0; b < 8; b++) header[16 + b] = (f.frame_sequence >> (7 - b)) & 1;
     const uint16_t crc = crc16_bits(header, 24);
     for (int b = 0; b < 16; b++) header[24 + b] = (crc >> (15 - b)) & 1;
-    const int coded = length + 6 * ((length + 248) / 249);
+    // an invalid length gets a short payload, since it is never delivered
+    const int coded = length >= 1 && length <= 2000 ? length + 6 * ((length + 248) / 249) : 20;
     std::vector<int> bits(header, header + 40);
     for (int b = 0; b < 8 * coded; b++) {
       f.payload.push_back(uniform(0, 1));
@@ -127,17 +133,19 @@ class Bench {
     return d;
   }
 
-  // A decision whose corrected angle is exactly the true sector plus deviation
-  FsDecision detect_exact(int channel, int sector, int offset, int deviation) {
+  // A decision `place` from the centre of its sector, rotated by `offset` and decided against `estimate`
+  FsDecision placed(int channel, int sector, int place, int offset, int estimate) {
     FsDecision d;
     d.channel = channel;
-    d.diff_phase = int(wrap_signed(sector * kSector + offset + deviation, 16));
-    d.frequency = int(wrap_signed(offset, 16));
+    d.diff_phase = int(wrap_signed(sector * kSector + offset + place, 16));
+    d.frequency = int(wrap_signed(estimate, 16));
     d.bits = kSectorToGray[((d.diff_phase - d.frequency + 4096) & 0xFFFF) >> 13];
     d.timing = uniform(0, 65535);
     d.power = uniform(0, 65535);
     return d;
   }
+
+  void begin(const std::string &name) { test_ = name; }
 
   FsDecision burst_start(int channel, int phase) {
     FsDecision d;
@@ -278,6 +286,7 @@ class Bench {
         }
         model.process(pending.d);
         if (pending.mark == kMagnitudeAfter) out.magnitude_at_mark[c].push_back(model.last_magnitude);
+        if (model.last_checked) out.checks[c].push_back(model.last_check);
         for (const Token &t : model.tokens) expected[c].push_back(t);
         for (int e : model.events) out.model_events[c].push_back(e);
         if (last_fire && last_channel == c) back_to_back++;
@@ -320,10 +329,10 @@ class Bench {
            std::to_string(offset));
   }
 
-  // Random symbols after a frame may make false candidates, whose failed
+  // Random symbols around a frame may make false candidates, whose failed
   // checks are left out
   void check_events(int channel, std::vector<int> got, const std::vector<int> &want) {
-    while (got.size() > want.size() && got.back() == kCrcFailure) got.pop_back();
+    got.erase(std::remove(got.begin(), got.end(), kCrcFailure), got.end());
     if (got != want) {
       std::string text;
       for (int e : got) text += " " + std::to_string(e);
@@ -345,6 +354,136 @@ class Bench {
   std::mt19937_64 rng_;
   std::string test_;
 };
+
+// Header decision as the specification states it, restated in the sector domain: each second choice moves its
+// sector, and every pattern is read again and checked with the CRC itself
+struct HeaderExpect {
+  int bits[42] = {};
+  int weakest[4] = {};
+  int passing = 0;
+  bool strong = false;
+  bool eligible13 = false;
+  bool crc_pass = false;
+  bool lock = false;
+  int length = 0;
+};
+
+void read_sectors(const int *sector, int *bits) {
+  for (int m = 0; m < 14; m++) {
+    const int g = kSectorToGray[sector[m] & 7];
+    for (int b = 0; b < 3; b++) bits[3 * m + b] = (g >> (2 - b)) & 1;
+  }
+}
+
+bool crc_good(const int *bits) {
+  int received = 0;
+  for (int b = 24; b < 40; b++) received = (received << 1) | bits[b];
+  return crc16_bits(bits, 24) == received;
+}
+
+HeaderExpect expect_header(const int *sector, const bool *up, const int *distance, bool strong) {
+  HeaderExpect h;
+  h.strong = strong;
+  read_sectors(sector, h.bits);
+  int moved[14][42];
+  bool eligible[14];
+  for (int j = 0; j < 14; j++) {
+    int s[14];
+    std::copy(sector, sector + 14, s);
+    s[j] = (s[j] + (up[j] ? 1 : 7)) & 7;
+    read_sectors(s, moved[j]);
+    eligible[j] = moved[j][40] == h.bits[40] && moved[j][41] == h.bits[41];
+  }
+  h.eligible13 = eligible[13];
+  // the four weakest eligible symbols: smallest distance, then the newest
+  std::vector<int> weakest;
+  while (weakest.size() < 4) {
+    int best = -1;
+    for (int j = 0; j < 14; j++) {
+      if (!eligible[j] || std::find(weakest.begin(), weakest.end(), j) != weakest.end()) continue;
+      if (best < 0 || distance[j] < distance[best] || (distance[j] == distance[best] && j > best)) best = j;
+    }
+    weakest.push_back(best);
+  }
+  std::copy(weakest.begin(), weakest.end(), h.weakest);
+  int chosen[42];
+  const bool decided_good = crc_good(h.bits);
+  if (decided_good) {
+    h.passing = 1;
+    std::copy(h.bits, h.bits + 42, chosen);
+  } else {
+    for (int out = 0; out < 4; out++) {
+      int s[14];
+      std::copy(sector, sector + 14, s);
+      for (int w = 0; w < 4; w++)
+        if (w != out) s[weakest[w]] = (s[weakest[w]] + (up[weakest[w]] ? 1 : 7)) & 7;
+      int word[42];
+      read_sectors(s, word);
+      if (!crc_good(word)) continue;
+      h.passing++;
+      std::copy(word, word + 42, chosen);
+    }
+    for (int i = 0; i < 14; i++) {
+      if (!eligible[i]) continue;
+      for (int j = i; j < 14; j++) {
+        if (!eligible[j]) continue;
+        int word[42];
+        for (int b = 0; b < 42; b++) word[b] = j == i ? moved[i][b] : moved[i][b] ^ moved[j][b] ^ h.bits[b];
+        if (!crc_good(word)) continue;
+        h.passing++;
+        std::copy(word, word + 42, chosen);
+      }
+    }
+  }
+  // a candidate that is not strong passes only as decided
+  h.crc_pass = h.passing == 1 && (strong || decided_good);
+  if (h.crc_pass) std::copy(chosen, chosen + 42, h.bits);
+  for (int b = 0; b < 12; b++) h.length = (h.length << 1) | h.bits[b];
+  h.lock = h.crc_pass && h.length >= 1 && h.length <= 2000;
+  return h;
+}
+
+// f_frame of the candidate on the last of 16 decisions, the sum of its sync residuals written out in angles
+int expected_f_frame(const std::vector<FsDecision> &window) {
+  int sum = 0;
+  for (int i = 0; i < 16; i++) {
+    const int residual = int(wrap_signed(window[i].diff_phase + 32 - kSector * kSyncWord[i], 16));
+    sum += int(std::floor((residual + 32768.0) / 64.0)) - 512;
+  }
+  return int(wrap_signed(4 * sum, 16));
+}
+
+// m of the candidate on the last of 16 decisions: 10-bit phases, 64 directions and the unit-vector tables
+constexpr int64_t kStrongMagnitude = 16 * 384 * 384;
+
+int64_t expected_magnitude(const std::vector<FsDecision> &window) {
+  int64_t cx = 0, cy = 0;
+  for (int i = 0; i < 16; i++) {
+    const int phase = ((window[i].diff_phase + 32) >> 6) & 1023;
+    const int direction = ((phase + 8) >> 4) & 63;
+    const int t = (direction - 8 * kSyncWord[i]) & 63;
+    cx += round_half_away(128.0 * std::cos(2.0 * M_PI * t / 64.0));
+    cy += round_half_away(128.0 * std::sin(2.0 * M_PI * t / 64.0));
+  }
+  return cx * cx + cy * cy;
+}
+
+// The header decision of a candidate on decision `last`, from the decided phases written out
+HeaderExpect expect_after(const std::vector<FsDecision> &sent, int last) {
+  const std::vector<FsDecision> window(sent.begin() + last - 15, sent.begin() + last + 1);
+  const int f_frame = expected_f_frame(window);
+  int sector[14], distance[14];
+  bool up[14];
+  for (int m = 0; m < 14; m++) {
+    const int phase = ((sent[last + 1 + m].diff_phase + 32) >> 6) & 1023;
+    const double place = std::fmod(64.0 * phase - f_frame + 4 * 65536.0, 65536.0) / kSector + 0.5;
+    const double fraction = place - std::floor(place);
+    sector[m] = int(std::floor(place)) & 7;
+    up[m] = fraction >= 0.5;
+    distance[m] = int(kSector * std::min(fraction, 1 - fraction));
+  }
+  return expect_header(sector, up, distance, expected_magnitude(window) >= kStrongMagnitude);
+}
 
 // Branch moves of the detector's estimate: the estimate starts off by
 // start_branch sectors and moves to each new branch at the given payload
@@ -495,9 +634,22 @@ void test_burst_start_in_search(Bench &bench) {
 void test_burst_start_full_queue(Bench &bench) {
   std::deque<Item> script[kChannels];
   const int before[5] = {17, 19, 20, 30, 45};
+  int redrawn = 0;
   for (int c = 0; c < 5; c++) {
-    script[c].push_back({bench.burst_start(c, 0)});
-    bench.noise(script[c], c, before[c], 0, 0);
+    // A check of random symbols can pass, which would lock the channel, so such noise is drawn again. A random
+    // window is rarely strong, so this takes a header whose CRC holds as decided. The queue takes decisions 16
+    // to 19, 30 to 33 and 44 to 47, each checked 14 later.
+    std::vector<FsDecision> sent;
+    for (int attempt = 0; attempt < 20; attempt++) {
+      sent.assign(1, bench.burst_start(c, 0));
+      for (int n = 0; n < before[c]; n++) sent.push_back(bench.detect(c, bench.uniform(0, 7), 0, 0));
+      bool lock = false;
+      for (int k = 16; k + 14 <= before[c]; k++)
+        if ((k - 16) % 14 < 4 && expect_after(sent, k).lock) lock = true;
+      if (!lock) break;
+      redrawn++;
+    }
+    for (const FsDecision &d : sent) script[c].push_back({d});
     script[c].push_back({bench.burst_start(c, 0), kQueueBefore});
     // One short of a full window, so the new stream makes no candidate
     bench.noise(script[c], c, 15, 0, 0);
@@ -515,199 +667,672 @@ void test_burst_start_full_queue(Bench &bench) {
     if (out.model_events[c].size() != out.events_at_mark[c][0])
       bench.fail("the model raised events after the burst start on channel " + std::to_string(c));
   }
+  std::printf("burst_start_full_queue: %d noise streams drawn again\n", redrawn);
 }
 
-// Header symbols pushed close to a sector edge: decided one sector off when
-// error is set, else on the right side. Equal margins give equal reliabilities.
-struct WeakSymbol {
-  int symbol;  // header symbol, 0 sent first
-  int margin;  // distance from the edge, angle units
-  int side;    // +1 or -1
-  bool error;
+// A header symbol as decided against f_frame: its sector and its place from the sector's centre
+struct Placed {
+  int sector;
+  int place;
 };
 
-int weak_deviation(const WeakSymbol &w) {
-  return w.error ? w.side * (4096 + w.margin) : w.side * (4096 - w.margin);
+// Decided a sector towards `toward` from the truth, `margin` past the edge, so its second choice is the truth
+Placed wrong_by(int truth, int toward, int margin) { return {(truth + toward) & 7, -toward * (4096 - margin)}; }
+
+// Right, `margin` inside its edge towards `toward`, so its second choice is that neighbour
+Placed near_to(int truth, int toward, int margin) { return {truth & 7, toward * (4096 - margin)}; }
+
+// Gray bit (0 for b0) that a move of `sector` towards `toward` changes
+int moved_bit(int sector, int toward) {
+  const int changed = kSectorToGray[sector & 7] ^ kSectorToGray[(sector + toward) & 7];
+  return changed == 4 ? 0 : changed == 2 ? 1 : 2;
 }
 
-// Header bits of the decided header symbols with the given weak symbols moved
-// to the neighbour behind their nearer edge, straight from the frame format
-struct HeaderRead {
-  int bits[42];
-  bool pass;
-};
-
-HeaderRead read_weak_header(const Frame &f, const std::vector<WeakSymbol> &weak, unsigned moved) {
-  int sectors[14];
-  for (int m = 0; m < 14; m++) sectors[m] = f.sectors[kSyncEnd + m];
-  for (size_t j = 0; j < weak.size(); j++) {
-    const WeakSymbol &w = weak[j];
-    // Decided sector, then the second choice across the nearer edge
-    int decided = w.error ? sectors[w.symbol] + w.side : sectors[w.symbol];
-    if ((moved >> j) & 1) decided = w.error ? decided - w.side : decided + w.side;
-    sectors[w.symbol] = decided & 7;
-  }
-  HeaderRead r;
-  for (int m = 0; m < 14; m++) {
-    const int g = kSectorToGray[sectors[m]];
-    for (int b = 0; b < 3; b++) r.bits[3 * m + b] = (g >> (2 - b)) & 1;
-  }
-  int length = 0;
-  for (int b = 0; b < 12; b++) length = (length << 1) | r.bits[b];
-  int received = 0;
-  for (int b = 24; b < 40; b++) received = (received << 1) | r.bits[b];
-  r.pass = crc16_bits(r.bits, 24) == received && length >= 1 && length <= 2000;
-  return r;
-}
-
-struct RetryCase {
+struct HeaderCase {
+  HeaderCase(const std::string &case_name, const Frame &case_frame) : name(case_name), frame(case_frame) {}
   std::string name;
   Frame frame;
-  std::vector<WeakSymbol> weak;
-  bool lock;
+  Placed header[14] = {};
+  HeaderExpect expect;
+  bool want_lock = false;
+  bool payload_as_sent = true;
 };
 
-// Three and four wrong symbols among the four weakest, reliability ties, and a
-// header where two retries pass with different header bits
-void test_weak_retry(Bench &bench) {
-  std::vector<RetryCase> cases;
-  auto add = [&](const std::string &name, std::vector<WeakSymbol> weak, bool lock) {
-    RetryCase c;
-    c.name = name;
-    c.frame = bench.make_frame(bench.uniform(20, 120));
-    c.weak = weak;
-    c.lock = lock;
+// Sync symbols exactly on their sectors rotated by kOffset and an estimate of kOffset, so f_frame is kOffset and
+// every header symbol lands where its case puts it
+constexpr int kHeaderOffset = 2048;
+
+void test_header_decision(Bench &bench) {
+  bench.begin("header_decision");
+  std::vector<HeaderCase> cases;
+  // every case here sends the sync word on its sectors, and the second choices need it to be strong
+  std::vector<FsDecision> sync_word(16);
+  for (int i = 0; i < 16; i++) sync_word[i].diff_phase = int(wrap_signed(kSyncWord[i] * kSector + kHeaderOffset, 16));
+  const int64_t sync_magnitude = expected_magnitude(sync_word);
+  const bool strong = sync_magnitude >= kStrongMagnitude;
+  if (!strong) bench.fail("the sync word at f_frame 2048 is not strong, m " + std::to_string(sync_magnitude));
+  auto clean = [&](HeaderCase &c) {
+    for (int m = 0; m < 14; m++) c.header[m] = {c.frame.sectors[kSyncEnd + m], 64 * (m % 5 - 2)};
+  };
+  auto truth = [&](const HeaderCase &c, int m) { return c.frame.sectors[kSyncEnd + m]; };
+  // the place lands on the 64-unit step of the phase, since the sector and the offset are whole steps
+  auto expect_of = [&](const HeaderCase &c) {
+    int sector[14], distance[14];
+    bool up[14];
+    for (int m = 0; m < 14; m++) {
+      const int place = 64 * int(std::floor((c.header[m].place + 32) / 64.0));
+      sector[m] = c.header[m].sector & 7;
+      up[m] = place >= 0;
+      distance[m] = 4096 - std::abs(place);
+    }
+    return expect_header(sector, up, distance, strong);
+  };
+  auto add = [&](HeaderCase c, bool want_lock) {
+    c.expect = expect_of(c);
+    c.want_lock = want_lock;
+    if (c.expect.lock != want_lock) bench.fail(c.name + ": the case does not read as intended");
     cases.push_back(c);
   };
-  // Reliabilities 2, 5, 8, 11, a right symbol weakest
-  add("three errors behind a right symbol", {{3, 40, 1, false}, {0, 90, -1, true}, {9, 130, 1, true},
-      {13, 180, -1, true}}, true);
-  add("three errors, the fourth weakest right", {{12, 40, -1, true}, {5, 90, 1, true}, {1, 130, -1, true},
-      {7, 180, 1, false}}, true);
-  add("four errors", {{2, 40, 1, true}, {6, 90, -1, true}, {10, 130, 1, true}, {11, 180, -1, true}}, true);
-  add("four errors with the newest symbol", {{13, 60, 1, true}, {4, 100, -1, true}, {8, 150, 1, true},
-      {0, 200, -1, true}}, true);
-  // A fifth wrong symbol is out of reach
-  add("five errors", {{1, 40, 1, true}, {3, 90, -1, true}, {5, 130, 1, true}, {7, 180, -1, true},
-      {9, 220, 1, true}}, false);
-  // Five equal reliabilities, newest first: the four newest are taken
-  add("tie, errors on the four newest", {{13, 100, 1, true}, {11, 100, -1, true}, {8, 100, 1, true},
-      {5, 100, -1, true}, {2, 100, 1, false}}, true);
-  add("tie, errors on the four oldest", {{13, 100, 1, false}, {11, 100, -1, true}, {8, 100, 1, true},
-      {5, 100, -1, true}, {2, 100, 1, true}}, false);
+  // Frames are drawn until the case reads as intended, because about 2 % of two-error headers have a second
+  // pair with the same syndrome and are refused
+  int redrawn = 0;
+  auto add_drawn = [&](const std::string &name, bool want_lock, const std::function<bool(HeaderCase &)> &shape) {
+    for (int attempt = 0; attempt < 50; attempt++) {
+      HeaderCase c{name, bench.make_frame(bench.uniform(20, 120))};
+      clean(c);
+      if (shape(c) && (expect_of(c).lock == want_lock || attempt == 49)) {
+        add(c, want_lock);
+        return;
+      }
+      redrawn++;
+    }
+  };
 
-  // Two passing retries with different header bits, found by search
-  int trials = 0;
+  add_drawn("one second-choice error", true, [&](HeaderCase &c) {
+    const int m = bench.uniform(0, 12);
+    c.header[m] = wrong_by(truth(c, m), bench.uniform(0, 1) ? 1 : -1, 150);
+    return true;
+  });
+  add_drawn("two second-choice errors", true, [&](HeaderCase &c) {
+    c.header[2] = wrong_by(truth(c, 2), 1, 100);
+    c.header[9] = wrong_by(truth(c, 9), -1, 700);
+    return true;
+  });
+  // symbol 13 wrong in b0, header bit 39, which its second choice repairs
+  add_drawn("symbol 13 wrong in its header bit", true, [&](HeaderCase &c) {
+    int toward = 0;
+    for (int t : {1, -1})
+      if (moved_bit(truth(c, 13), t) == 0) toward = t;
+    if (toward == 0) return false;
+    c.header[13] = wrong_by(truth(c, 13), toward, 200);
+    c.header[6] = wrong_by(truth(c, 6), -toward, 300);
+    return true;
+  });
+  // symbol 13 ineligible: one error elsewhere must still be the only passing pattern
+  add_drawn("one error with symbol 13 ineligible", true, [&](HeaderCase &c) {
+    const int toward = moved_bit(truth(c, 13), 1) != 0 ? 1 : -1;
+    c.header[13] = near_to(truth(c, 13), toward, 150);
+    c.header[4] = wrong_by(truth(c, 4), 1, 120);
+    return true;
+  });
+  if (cases.back().expect.eligible13) bench.fail("symbol 13 was meant to be ineligible");
+  // symbol 13 wrong in a payload bit: the header is right and the lock keeps the decided payload bits
+  add_drawn("symbol 13 wrong in a payload bit", true, [&](HeaderCase &c) {
+    const int toward = moved_bit(truth(c, 13), 1) != 0 ? 1 : -1;
+    c.header[13] = wrong_by(truth(c, 13), toward, 150);
+    c.payload_as_sent = false;
+    return true;
+  });
+  if (cases.back().expect.eligible13) bench.fail("the payload-bit error of symbol 13 was meant to be ineligible");
+  add_drawn("three errors among the four weakest", true, [&](HeaderCase &c) {
+    for (int m : {1, 5, 11}) c.header[m] = wrong_by(truth(c, m), bench.uniform(0, 1) ? 1 : -1, 250);
+    return true;
+  });
+  add_drawn("three errors, one outside the four weakest", false, [&](HeaderCase &c) {
+    for (int m : {1, 5}) c.header[m] = wrong_by(truth(c, m), bench.uniform(0, 1) ? 1 : -1, 250);
+    c.header[11] = wrong_by(truth(c, 11), 1, 1500);
+    for (int m : {0, 3, 8, 12}) c.header[m] = near_to(truth(c, m), bench.uniform(0, 1) ? 1 : -1, 600);
+    return true;
+  });
+  add_drawn("four errors", false, [&](HeaderCase &c) {
+    for (int m : {0, 4, 8, 12}) c.header[m] = wrong_by(truth(c, m), m & 4 ? 1 : -1, 200 + 25 * m);
+    return true;
+  });
+  // the example of the specification: 320 at symbols 2, 7 and 12, 384 at symbol 5, weakest 12, 7, 2 and 5
+  add_drawn("errors at the weakest of the example", true, [&](HeaderCase &c) {
+    for (int m : {2, 7, 12}) c.header[m] = wrong_by(truth(c, m), 1, 320);
+    c.header[5] = near_to(truth(c, 5), -1, 384);
+    return true;
+  });
+  if (cases.back().expect.weakest[0] != 12 || cases.back().expect.weakest[1] != 7 ||
+      cases.back().expect.weakest[2] != 2 || cases.back().expect.weakest[3] != 5)
+    bench.fail("the example does not pick symbols 12, 7, 2 and 5");
+  // five at 320: the four newest are the weakest, so an error at symbol 0 is out of reach
+  add_drawn("five tied, errors at the newest", true, [&](HeaderCase &c) {
+    for (int m : {12, 7, 5}) c.header[m] = wrong_by(truth(c, m), -1, 320);
+    for (int m : {2, 0}) c.header[m] = near_to(truth(c, m), 1, 320);
+    return true;
+  });
+  add_drawn("five tied, an error at the oldest", false, [&](HeaderCase &c) {
+    for (int m : {12, 7, 0}) c.header[m] = wrong_by(truth(c, m), -1, 320);
+    for (int m : {5, 2}) c.header[m] = near_to(truth(c, m), 1, 320);
+    return true;
+  });
+  for (int length : {2001, 0, 4095}) {
+    // a valid CRC over an invalid length, reached by one flip
+    HeaderCase c{"invalid length " + std::to_string(length) + " after the flip", bench.make_frame(length)};
+    clean(c);
+    c.header[7] = wrong_by(truth(c, 7), -1, 130);
+    add(c, false);
+    if (!cases.back().expect.crc_pass) bench.fail(c.name + ": the flip was meant to pass the CRC");
+  }
+  {
+    HeaderCase c{"invalid length 3000 as decided", bench.make_frame(3000)};
+    clean(c);
+    add(c, false);
+  }
+
+  // Two pairs with one syndrome: H2 = H1 + x^s g(x) moves four header bits in four symbols, each a neighbour
+  // step. Two symbols are decided as in H2 with their second choice back to H1, the other two as in H1 with
+  // their second choice towards H2. The control turns the second choices of those two the other way.
   bool found = false;
-  while (!found && trials < 400000) {
-    RetryCase c;
-    c.name = "two retries with different headers";
-    c.frame = bench.make_frame(bench.uniform(20, 40));
-    for (int attempt = 0; attempt < 2000 && !found; attempt++, trials++) {
-      c.weak.clear();
-      bool used[14] = {};
-      for (int j = 0; j < 4; j++) {
-        int m;
-        do {
-          m = bench.uniform(0, 13);
-        } while (used[m]);
-        used[m] = true;
-        c.weak.push_back({m, 40 + 50 * j, bench.uniform(0, 1) ? 1 : -1, bench.uniform(0, 1) == 1});
+  for (int attempt = 0; attempt < 2000 && !found; attempt++) {
+    const Frame frame = bench.make_frame(bench.uniform(20, 60));
+    for (int shift = 0; shift <= 23 && !found; shift++) {
+      std::vector<int> symbols, towards;
+      for (int bit = 39; bit >= 0; bit--) {
+        const int power = 39 - bit;  // polynomial term of header bit `bit`
+        const int term = power - shift;
+        if (term < 0 || !((0x11021 >> term) & 1)) continue;
+        const int m = bit / 3;
+        const int sector = frame.sectors[kSyncEnd + m];
+        const int other = kGrayToSector[kSectorToGray[sector] ^ (4 >> (bit % 3))];
+        const int step = (other - sector) & 7;
+        if ((step != 1 && step != 7) || (!symbols.empty() && symbols.back() == m)) break;
+        symbols.push_back(m);
+        towards.push_back(step == 1 ? 1 : -1);
       }
-      if (read_weak_header(c.frame, c.weak, 0).pass) continue;
-      int first = -1;
-      bool differ = false;
-      for (unsigned v = 1; v < 16; v++) {
-        const HeaderRead r = read_weak_header(c.frame, c.weak, v);
-        if (!r.pass) continue;
-        if (first < 0) {
-          first = int(v);
-        } else {
-          const HeaderRead f = read_weak_header(c.frame, c.weak, unsigned(first));
-          if (!std::equal(r.bits, r.bits + 40, f.bits)) differ = true;
+      if (symbols.size() != 4) continue;
+      found = true;
+      HeaderCase c{"two pairs matching one syndrome", frame};
+      clean(c);
+      for (int k = 0; k < 2; k++) c.header[symbols[k]] = wrong_by(truth(c, symbols[k]), towards[k], 140 + 50 * k);
+      HeaderCase control = c;
+      control.name = "two pairs, the second turned away";
+      for (int k = 2; k < 4; k++) {
+        c.header[symbols[k]] = near_to(truth(c, symbols[k]), towards[k], 140 + 50 * k);
+        control.header[symbols[k]] = near_to(truth(c, symbols[k]), -towards[k], 140 + 50 * k);
+      }
+      // the control itself may have a third matching pair, so such a frame is passed over
+      if (!expect_of(control).lock) {
+        found = false;
+        redrawn++;
+        continue;
+      }
+      // a triple of the weakest and a single on the same four symbols
+      HeaderCase three{"a triple and a single matching one syndrome", frame};
+      clean(three);
+      for (int k = 0; k < 3; k++)
+        three.header[symbols[k]] = wrong_by(truth(three, symbols[k]), towards[k], 200 + 100 * k);
+      HeaderCase three_control = three;
+      three_control.name = "a triple, the single turned away";
+      three.header[symbols[3]] = near_to(truth(three, symbols[3]), towards[3], 1500);
+      three_control.header[symbols[3]] = near_to(truth(three, symbols[3]), -towards[3], 1500);
+      if (!expect_of(three_control).lock) {
+        found = false;
+        redrawn++;
+        continue;
+      }
+      add(c, false);
+      if (cases.back().expect.passing != 2) bench.fail("the two-pair case does not have two passing patterns");
+      add(control, true);
+      add(three, false);
+      if (cases.back().expect.passing != 2) bench.fail("the triple and single do not both pass");
+      add(three_control, true);
+    }
+  }
+  if (!found) bench.fail("no header with two pairs matching one syndrome found");
+
+  // one case a channel, 16 at a time
+  for (size_t first = 0; first < cases.size(); first += kChannels) {
+    const size_t count = std::min(cases.size() - first, size_t(kChannels));
+    std::deque<Item> script[kChannels];
+    for (size_t n = 0; n < count; n++) {
+      const int c = int(n);
+      const HeaderCase &h = cases[first + n];
+      script[c].push_back({bench.burst_start(c, bench.uniform(-32768, 32767))});
+      bench.noise(script[c], c, bench.uniform(3, 8), kHeaderOffset, kHeaderOffset);
+      for (int j = 0; j < kSyncEnd; j++)
+        script[c].push_back({bench.placed(c, h.frame.sectors[j], 0, kHeaderOffset, kHeaderOffset)});
+      for (int m = 0; m < 14; m++)
+        script[c].push_back({bench.placed(c, h.header[m].sector, h.header[m].place, kHeaderOffset, kHeaderOffset)});
+      for (size_t j = kFirstPayload; j < h.frame.sectors.size(); j++)
+        script[c].push_back({bench.detect(c, h.frame.sectors[j], kHeaderOffset, kHeaderOffset)});
+      bench.noise(script[c], c, 70, kHeaderOffset, kHeaderOffset);
+    }
+
+    Outcome out;
+    bench.run("header_decision", script, 320, 60, out);
+    if (out.tokens_checked == 0) bench.fail("no token checked");
+    for (size_t n = 0; n < count; n++) {
+      const int c = int(n);
+      const HeaderCase &h = cases[first + n];
+      const std::vector<Assembled> got = assemble(out.tokens[c]);
+      if (h.want_lock) {
+        if (got.size() != 1) {
+          bench.fail(h.name + ": delivered " + std::to_string(got.size()) + " frames");
+          continue;
         }
-      }
-      if (differ) {
-        c.lock = false;
-        cases.push_back(c);
-        found = true;
+        Frame want = h.frame;
+        want.payload[0] = h.expect.bits[40];
+        want.payload[1] = h.expect.bits[41];
+        const bool changed = want.payload[0] != h.frame.payload[0] || want.payload[1] != h.frame.payload[1];
+        if (changed == h.payload_as_sent) bench.fail(h.name + ": symbol 13's payload bits are not as intended");
+        bench.check_frame(c, got[0], want, kHeaderOffset);
+        if (got[0].open.frequency != kHeaderOffset)
+          bench.fail(h.name + ": frequency " + std::to_string(got[0].open.frequency) + ", f_frame is 2048");
+        bench.check_events(c, out.events[c], {kLock, kRelease});
+      } else {
+        if (!got.empty()) bench.fail(h.name + ": locked");
+        if (out.events[c].empty() || out.events[c][0] != kCrcFailure)
+          bench.fail(h.name + ": the first event is not a failed header check");
       }
     }
   }
-  if (!found) bench.fail("no header with two different passing retries found");
+  std::printf("header_decision: %zu cases, %d frames drawn again\n", cases.size(), redrawn);
+}
 
-  // Every case must read as intended before the run
-  for (const RetryCase &c : cases) {
-    unsigned wrong = 0;
-    for (size_t j = 0; j < c.weak.size() && j < 4; j++)
-      if (c.weak[j].error) wrong |= 1u << j;
-    bool all_reachable = true;
-    for (size_t j = 4; j < c.weak.size(); j++)
-      if (c.weak[j].error) all_reachable = false;
-    if (c.lock && !(all_reachable && read_weak_header(c.frame, c.weak, wrong).pass))
-      bench.fail(c.name + ": the intended retry does not pass");
-  }
-
+// Frame frequency: the sum of the sync residuals, whatever the detector's estimate. The example of the
+// specification, its mirror, a given sum of 3,700 under a wrong-branch estimate, half a turn a symbol, and
+// noisy wrong-branch estimates at +-600 Hz.
+void test_frame_frequency(Bench &bench) {
+  bench.begin("frame_frequency");
+  struct FrequencyCase {
+    std::string name;
+    int sync_offset;  // rotation of the sync symbols, or a sum of residual steps times 4 when `shares`
+    bool shares;
+    int offset;       // rotation of header and payload
+    int estimate;
+    bool noisy;
+    int want;         // f_frame, or 1 for the written-out formula alone
+  };
+  const std::vector<FrequencyCase> cases = {
+      {"600 Hz without noise", 3745, false, 3745, 3745, false, 3776},
+      {"-600 Hz without noise", -3745, false, -3745, -3745, false, -3776},
+      {"sum 3700 under an estimate a sector off", 3700, true, 3745, -4447, false, 3700},
+      {"half a turn a symbol", -32768, false, -32768, -32768, false, -32768},
+      {"wrong branch at +600 Hz", 3745, false, 3745, 3745 - kSector, true, 1},
+      {"wrong branch at -600 Hz", -3745, false, -3745, -3745 + kSector, true, 1},
+      {"three branches off at +600 Hz", 3745, false, 3745, 3745 + 3 * kSector, true, 1},
+  };
   std::deque<Item> script[kChannels];
-  const int offset = 2000;
+  std::vector<Frame> frames;
+  std::vector<int> want(cases.size());
   for (size_t n = 0; n < cases.size(); n++) {
     const int c = int(n);
-    const RetryCase &r = cases[n];
-    script[c].push_back({bench.burst_start(c, bench.uniform(-32768, 32767))});
-    bench.noise(script[c], c, bench.uniform(3, 8), offset, offset);
-    for (size_t j = 0; j < r.frame.sectors.size(); j++) {
-      const int m = int(j) - kSyncEnd;
-      const WeakSymbol *weak = nullptr;
-      for (const WeakSymbol &w : r.weak)
-        if (w.symbol == m) weak = &w;
-      if (weak) {
-        script[c].push_back({bench.detect_exact(c, r.frame.sectors[j], offset, weak_deviation(*weak))});
+    const FrequencyCase &k = cases[n];
+    const Frame f = bench.make_frame(bench.uniform(10, 90));
+    frames.push_back(f);
+    script[c].push_back({bench.burst_start(c, 0)});
+    bench.noise(script[c], c, bench.uniform(3, 8), k.offset, k.estimate);
+    std::vector<FsDecision> sent;
+    for (size_t j = 0; j < f.sectors.size(); j++) {
+      FsDecision d;
+      if (k.noisy) {
+        d = bench.detect(c, f.sectors[j], k.offset, k.estimate);
+      } else if (k.shares && j >= size_t(kRampSymbols) && j < size_t(kSyncEnd)) {
+        // 16 residuals summing to sync_offset / 4 in 64-unit steps
+        const int i = int(j) - kRampSymbols;
+        const int total = k.sync_offset / 4;
+        const int share = (total - (total % 16 + 16) % 16) / 16 + (i < (total % 16 + 16) % 16 ? 1 : 0);
+        d = bench.placed(c, f.sectors[j], 64 * share, 0, k.estimate);
       } else {
-        script[c].push_back({bench.detect(c, r.frame.sectors[j], offset, offset)});
+        d = bench.placed(c, f.sectors[j], k.offset, 0, k.estimate);
       }
+      sent.push_back(d);
+      script[c].push_back({d});
+    }
+    const std::vector<FsDecision> window(sent.begin() + kRampSymbols, sent.begin() + kSyncEnd);
+    want[n] = expected_f_frame(window);
+    if (k.want != 1 && want[n] != k.want)
+      bench.fail(k.name + ": the written-out formula gives " + std::to_string(want[n]));
+    bench.noise(script[c], c, 70, k.offset, k.estimate);
+  }
+  Outcome out;
+  bench.run("frame_frequency", script, 320, 60, out);
+  for (size_t n = 0; n < cases.size(); n++) {
+    const int c = int(n);
+    const std::vector<Assembled> got = assemble(out.tokens[c]);
+    if (got.size() != 1) {
+      bench.fail(cases[n].name + ": delivered " + std::to_string(got.size()) + " frames");
+      continue;
+    }
+    bench.check_frame(c, got[0], frames[n], cases[n].offset);
+    if (got[0].open.frequency != want[n])
+      bench.fail(cases[n].name + ": frequency " + std::to_string(got[0].open.frequency) + ", f_frame is " +
+                 std::to_string(want[n]));
+    bench.check_events(c, out.events[c], {kLock, kRelease});
+  }
+  std::printf("frame_frequency: %zu cases\n", cases.size());
+}
+
+// Payload k_sym against f_frame 3700 while the estimate moves between branches, including differences of exactly
+// 4096 (rounded up) and 4095. The expected bits follow the correction rule, so a symbol decided on the wrong side
+// of that limit stays wrong.
+void test_payload_k_sym(Bench &bench) {
+  bench.begin("payload_k_sym");
+  const int f_frame = 3700;
+  const std::vector<std::pair<int, int>> moves = {
+      {0, -4447}, {20, 3745}, {40, f_frame - 4096}, {60, f_frame - 4095}, {80, f_frame + kSector},
+      {100, f_frame + 4096}, {120, f_frame + 4097}, {140, -4447}, {160, 3745 - 3 * kSector}};
+  std::deque<Item> script[kChannels];
+  const int c = 0;
+  const Frame f = bench.make_frame(70);
+  script[c].push_back({bench.burst_start(c, 0)});
+  bench.noise(script[c], c, 5, 3745, -4447);
+  std::vector<int> want;
+  int estimate = -4447;
+  int moved = 0;
+  for (size_t j = 0; j < f.sectors.size(); j++) {
+    FsDecision d;
+    if (j >= size_t(kRampSymbols) && j < size_t(kSyncEnd)) {
+      const int i = int(j) - kRampSymbols;
+      d = bench.placed(c, f.sectors[j], 64 * (i < 13 ? 58 : 57), 0, -4447);
+    } else if (int(j) <= kLockSymbol) {
+      d = bench.placed(c, f.sectors[j], 3745, 0, -4447);
+    } else {
+      const int p = int(j) - kFirstPayload;
+      for (const auto &move : moves)
+        if (p == move.first) estimate = move.second;
+      moved += estimate != -4447;
+      d = bench.placed(c, f.sectors[j], 3745, 0, estimate);
+      const int k_sym = ((f_frame - estimate + 4096) & 0xFFFF) >> 13;
+      const int bits = remap_bits(d.bits, k_sym);
+      for (int b = 2; b >= 0; b--) want.push_back((bits >> b) & 1);
+    }
+    if (int(j) == kLockSymbol) {
+      // its b1 b2 from the header decision against f_frame
+      const int c_lock = (64 * (((d.diff_phase + 32) >> 6) & 1023) - f_frame) & 0xFFFF;
+      const int sector = ((c_lock + 4096) & 0xFFFF) >> 13;
+      want.push_back((kSectorToGray[sector] >> 1) & 1);
+      want.push_back(kSectorToGray[sector] & 1);
+    }
+    script[c].push_back({d});
+  }
+  bench.noise(script[c], c, 70, 3745, estimate);
+  want.resize(f.payload.size());
+  int differs = 0;
+  for (size_t b = 0; b < want.size(); b++) differs += want[b] != f.payload[b];
+
+  Outcome out;
+  bench.run("payload_k_sym", script, 320, 60, out);
+  const std::vector<Assembled> got = assemble(out.tokens[c]);
+  if (got.size() != 1) {
+    bench.fail("payload_k_sym: delivered " + std::to_string(got.size()) + " frames");
+    return;
+  }
+  if (got[0].open.frequency != f_frame) bench.fail("payload_k_sym: frequency " + std::to_string(got[0].open.frequency));
+  if (got[0].bits != want) {
+    size_t first = 0;
+    while (first < std::min(got[0].bits.size(), want.size()) && got[0].bits[first] == want[first]) first++;
+    bench.fail("payload_k_sym: payload differs from the correction rule from bit " + std::to_string(first));
+  }
+  if (differs == 0 || differs > 3 * 20) bench.fail("payload_k_sym: the 4095 move was meant to leave symbols wrong");
+  std::printf("payload_k_sym: %d payload symbols behind a move, %d bits left wrong by the rounding limit\n", moved,
+              differs);
+}
+
+// A false candidate three symbols ahead of the sync word, whose header fails, while the true candidate waits in
+// the queue and locks. The three ramp symbols are picked to make that early window correlate.
+void test_false_candidate(Bench &bench) {
+  bench.begin("false_candidate");
+  int ramp[3] = {0, 0, 0};
+  double best = -1;
+  auto correlation = [](const std::vector<int> &diffs, int end) {
+    double x = 0, y = 0;
+    for (int i = 0; i < 16; i++) {
+      const int d = end - 15 + i >= 0 ? diffs[end - 15 + i] : 0;
+      x += std::cos((d - kSyncWord[i]) * M_PI / 4);
+      y += std::sin((d - kSyncWord[i]) * M_PI / 4);
+    }
+    return std::sqrt(x * x + y * y);
+  };
+  for (int choice = 0; choice < 512; choice++) {
+    std::vector<int> diffs(10, 0);
+    for (int r = 0; r < 3; r++) diffs.push_back((choice >> (3 * r)) & 7);
+    for (int i = 0; i < 16; i++) diffs.push_back(kSyncWord[i]);
+    const int peak = int(diffs.size()) - 1;
+    const double early = correlation(diffs, peak - 3);
+    double others = 0;
+    for (int w = peak - 15; w <= peak - 4; w++) others = std::max(others, correlation(diffs, w));
+    if (early > best && others < early - 0.7) {
+      best = early;
+      for (int r = 0; r < 3; r++) ramp[r] = (choice >> (3 * r)) & 7;
+    }
+  }
+  const int threshold = int(std::floor(32.0 * (best - 0.3)));
+
+  std::deque<Item> script[kChannels];
+  std::vector<Frame> frames;
+  const int offset = 1280;
+  int redrawn = 0;
+  for (int c = 0; c < 6; c++) {
+    // The false candidate is not strong, so its header passes only when its CRC holds as decided, and such a
+    // frame is drawn again
+    Frame f;
+    std::vector<FsDecision> sent;
+    for (int attempt = 0; attempt < 10; attempt++) {
+      f = bench.make_frame(bench.uniform(5, 40));
+      f.sectors[0] = 0;
+      for (int r = 0; r < 3; r++) f.sectors[1 + r] = ramp[r];
+      sent.clear();
+      for (int s : f.sectors) sent.push_back(bench.placed(c, s, offset, 0, offset));
+      if (!expect_after(sent, kSyncEnd - 4).lock && expect_after(sent, kSyncEnd - 1).lock) break;
+      redrawn++;
+    }
+    frames.push_back(f);
+    script[c].push_back({bench.burst_start(c, 0)});
+    for (int n = 0; n < 10; n++) script[c].push_back({bench.placed(c, 0, offset, 0, offset)});
+    for (size_t j = 0; j < sent.size(); j++) {
+      // the false candidate ends on sync symbol 12 and is checked 14 decisions later
+      const int mark = int(j) == kSyncEnd - 4 + 14 ? kQueueBefore : kNoMark;
+      script[c].push_back({sent[j], mark});
     }
     bench.noise(script[c], c, 70, offset, offset);
   }
-
   Outcome out;
-  int payload_only = 0;
-  bench.run("weak_retry", script, 320, 60, out);
-  if (out.tokens_checked == 0) bench.fail("no token checked");
-  for (size_t n = 0; n < cases.size(); n++) {
-    const int c = int(n);
-    const RetryCase &r = cases[n];
+  bench.run("false_candidate", script, threshold, 60, out);
+  for (int c = 0; c < 6; c++) {
+    // the low threshold lets the noise after the frame make candidates, which may lock on their own
     const std::vector<Assembled> got = assemble(out.tokens[c]);
-    if (r.lock) {
-      if (got.size() != 1) {
-        bench.fail(r.name + ": delivered " + std::to_string(got.size()) + " frames");
-        continue;
-      }
-      // A wrong newest symbol that differs only in its payload bits reads the
-      // same header either way, and the lock keeps the decided bits
-      Frame want = r.frame;
-      for (const WeakSymbol &w : r.weak) {
-        if (w.symbol != 13 || !w.error) continue;
-        const int sent = kSectorToGray[r.frame.sectors[kSyncEnd + 13]];
-        const int decided = kSectorToGray[(r.frame.sectors[kSyncEnd + 13] + w.side) & 7];
-        if (((sent ^ decided) & 4) == 0) {
-          want.payload[0] = (decided >> 1) & 1;
-          want.payload[1] = decided & 1;
-          payload_only++;
-        }
-      }
-      bench.check_frame(c, got[0], want, offset);
-      bench.check_events(c, out.events[c], {kLock, kRelease});
-    } else {
-      if (!got.empty()) bench.fail(r.name + ": locked");
-      if (std::find(out.events[c].begin(), out.events[c].end(), kCrcFailure) == out.events[c].end())
-        bench.fail(r.name + ": no failed header check");
+    if (got.empty()) {
+      bench.fail("false_candidate: channel " + std::to_string(c) + " delivered no frame");
+      continue;
+    }
+    bench.check_frame(c, got[0], frames[c], offset);
+    if (out.queued_at_mark[c].size() != 1 || out.queued_at_mark[c][0] < 2)
+      bench.fail("false_candidate: channel " + std::to_string(c) + " did not hold the true candidate behind the false one");
+    // candidates behind the true one may overflow the queue first
+    std::vector<int> events;
+    for (int e : out.events[c])
+      if (e != kOverflow) events.push_back(e);
+    const auto lock = std::find(events.begin(), events.end(), kLock);
+    if (events.empty() || events[0] != kCrcFailure || lock == events.end() ||
+        std::count(events.begin(), lock, kCrcFailure) != lock - events.begin()) {
+      std::string text;
+      for (int e : events) text += " " + std::to_string(e);
+      for (const auto &h : out.checks[c])
+        text += ", check passing " + std::to_string(h.passing) + " length " + std::to_string(h.length) +
+                " flipped " + std::to_string(h.flipped[0]) + " " + std::to_string(h.flipped[1]);
+      bench.fail("false_candidate: channel " + std::to_string(c) + " does not fail the early header before the lock:" +
+                 text);
     }
   }
-  std::printf("weak_retry: %zu cases, %d with a wrong newest symbol outside the header, ambiguous header found "
-              "after %d trials\n",
-              cases.size(), payload_only, trials);
+  std::printf("false_candidate: early window |C| = %.3f, threshold %d, %d frames drawn again\n", best, threshold,
+              redrawn);
 }
 
+
+// Threshold 0: every decision is a candidate, so the queue takes the candidates of decisions 16 to 19, and each
+// of their checks 14 decisions later frees the place of one more. The checks come in runs of four back to back,
+// with decisions ahead popping the queue, until the true sync word, placed in such a run, locks.
+void test_back_to_back_checks(Bench &bench) {
+  bench.begin("back_to_back_checks");
+  std::deque<Item> script[kChannels];
+  std::vector<Frame> frames;
+  const int offset = -1920;
+  int redrawn = 0;
+  int checked = 0;
+  for (int c = 0; c < 8; c++) {
+    Frame f;
+    std::vector<FsDecision> sent;
+    const int lead = 38 + 14 * bench.uniform(0, 1) + bench.uniform(0, 3);
+    for (int attempt = 0; attempt < 20; attempt++) {
+      f = bench.make_frame(bench.uniform(5, 60));
+      sent.assign(1, bench.burst_start(c, 0));
+      for (int n = 0; n < lead; n++) sent.push_back(bench.placed(c, bench.uniform(0, 7), offset, 0, offset));
+      for (int sector : f.sectors) sent.push_back(bench.placed(c, sector, offset, 0, offset));
+      // no queued candidate ahead of the true one may pass
+      const int true_end = lead + kSyncEnd;
+      bool early_lock = false;
+      for (int k = 16; k < true_end; k++)
+        if ((k - 16) % 14 < 4 && expect_after(sent, k).lock) early_lock = true;
+      if (!early_lock && expect_after(sent, true_end).lock) break;
+      redrawn++;
+    }
+    checked += 4 * ((lead + kSyncEnd - 16) / 14) + (lead + kSyncEnd - 16) % 14;
+    frames.push_back(f);
+    for (size_t k = 0; k < sent.size(); k++) script[c].push_back({sent[k]});
+    bench.noise(script[c], c, 70, offset, offset);
+  }
+  Outcome out;
+  bench.run("back_to_back_checks", script, 0, 255, out);
+  for (int c = 0; c < 8; c++) {
+    const std::vector<Assembled> got = assemble(out.tokens[c]);
+    if (got.empty()) {
+      bench.fail("back_to_back_checks: channel " + std::to_string(c) + " delivered no frame");
+      continue;
+    }
+    bench.check_frame(c, got[0], frames[c], offset);
+    const auto lock = std::find(out.events[c].begin(), out.events[c].end(), kLock);
+    if (std::count(out.events[c].begin(), lock, kCrcFailure) < 8)
+      bench.fail("back_to_back_checks: channel " + std::to_string(c) + " failed too few checks before the lock");
+  }
+  std::printf("back_to_back_checks: about %d checks ahead of the locks, %d streams drawn again\n", checked, redrawn);
+}
+
+// Second choices only for a strong candidate. The sync symbols are turned by whole correlator directions (1,024
+// units) at offset 0, with turns that sum to zero so that f_frame stays 0, and m follows from the tables.
+void test_strong_gate(Bench &bench) {
+  bench.begin("strong_gate");
+  const std::array<int, 16> no_turn{};
+  const std::array<int, 16> weak_turn = {0, 18, 0, 0, 0, 0, -18, 0, 0, 18, 0, 0, 0, 0, -18, 0};
+  const std::array<int, 16> limit_turn = {0, 16, 0, 0, 0, 0, -16, 0, 0, 16, 0, 0, 0, 0, -16, 0};
+  // m = 16 * 384 * 384 - 1 is 3 mod 4 and no sum of two squares, so the nearest m tried below is 2,359,250
+  const std::array<int, 16> below_turn = {-24, 0, 0, -5, 0, 0, 0, -4, 0, 0, 16, 0, 0, 17, 0, 0};
+  struct GateCase {
+    std::string name;
+    std::array<int, 16> turn;
+    bool one_wrong;
+    int64_t magnitude;  // 0 when only the side of the limit matters
+    bool strong;
+    bool lock;
+  };
+  const std::vector<GateCase> cases = {
+      {"weak candidate, one wrong header symbol", weak_turn, true, 0, false, false},
+      {"clean sync word, one wrong header symbol", no_turn, true, 4194304, true, true},
+      {"weak candidate, clean header", weak_turn, false, 0, false, true},
+      {"m exactly 16 * 384 * 384, one wrong header symbol", limit_turn, true, kStrongMagnitude, true, true},
+      {"m 46 below the limit, one wrong header symbol", below_turn, true, kStrongMagnitude - 46, false, false},
+  };
+
+  // one frame for every case, drawn until its single error is the only passing pattern
+  Frame frame;
+  int wrong_symbol = 0;
+  std::vector<FsDecision> header_wrong, header_clean;
+  for (int attempt = 0; attempt < 50; attempt++) {
+    frame = bench.make_frame(bench.uniform(20, 120));
+    wrong_symbol = bench.uniform(0, 12);
+    header_wrong.clear();
+    header_clean.clear();
+    int sector[14], distance[14];
+    bool up[14];
+    for (int m = 0; m < 14; m++) {
+      const int truth = frame.sectors[kSyncEnd + m];
+      const int place = 64 * (m % 5 - 2);
+      header_clean.push_back(bench.placed(0, truth, place, 0, 0));
+      const bool wrong = m == wrong_symbol;
+      sector[m] = wrong ? (truth + 1) & 7 : truth;
+      up[m] = wrong ? false : place >= 0;
+      // places are whole 64-unit steps, so the 10-bit phase keeps them
+      distance[m] = wrong ? 192 : 4096 - std::abs(place);
+      header_wrong.push_back(wrong ? bench.placed(0, truth + 1, -(4096 - 192), 0, 0) : header_clean.back());
+    }
+    const HeaderExpect strong = expect_header(sector, up, distance, true);
+    const HeaderExpect weak = expect_header(sector, up, distance, false);
+    if (strong.lock && strong.passing == 1 && !weak.lock) break;
+    if (attempt == 49) bench.fail("no frame whose single error is the only passing pattern");
+  }
+
+  std::deque<Item> script[kChannels];
+  std::vector<int64_t> want_magnitude(cases.size());
+  for (size_t n = 0; n < cases.size(); n++) {
+    const int c = int(n);
+    const GateCase &k = cases[n];
+    script[c].push_back({bench.burst_start(c, bench.uniform(-32768, 32767))});
+    bench.noise(script[c], c, bench.uniform(3, 8), 0, 0);
+    std::vector<FsDecision> sync;
+    for (int j = 0; j < kSyncEnd; j++) {
+      const int i = j - kRampSymbols;
+      FsDecision d = bench.placed(c, frame.sectors[j], i >= 0 ? 1024 * k.turn[i] : 0, 0, 0);
+      if (i >= 0) sync.push_back(d);
+      script[c].push_back({d, i == 15 ? kMagnitudeAfter : kNoMark});
+    }
+    want_magnitude[n] = expected_magnitude(sync);
+    if (expected_f_frame(sync) != 0) bench.fail(k.name + ": the turns move f_frame");
+    if (k.magnitude != 0 && want_magnitude[n] != k.magnitude)
+      bench.fail(k.name + ": m is " + std::to_string(want_magnitude[n]));
+    if ((want_magnitude[n] >= kStrongMagnitude) != k.strong || want_magnitude[n] < 16 * 320 * 320)
+      bench.fail(k.name + ": m " + std::to_string(want_magnitude[n]) + " is not on the intended side");
+    for (int m = 0; m < 14; m++) {
+      FsDecision d = k.one_wrong ? header_wrong[m] : header_clean[m];
+      d.channel = c;
+      script[c].push_back({d});
+    }
+    for (size_t j = kFirstPayload; j < frame.sectors.size(); j++)
+      script[c].push_back({bench.detect(c, frame.sectors[j], 0, 0)});
+    bench.noise(script[c], c, 70, 0, 0);
+  }
+
+  Outcome out;
+  bench.run("strong_gate", script, 320, 60, out);
+  for (size_t n = 0; n < cases.size(); n++) {
+    const int c = int(n);
+    const GateCase &k = cases[n];
+    if (out.magnitude_at_mark[c].size() != 1 || out.magnitude_at_mark[c][0] != want_magnitude[n])
+      bench.fail(k.name + ": the reference's m differs from the tables");
+    const std::vector<Assembled> got = assemble(out.tokens[c]);
+    if (k.lock) {
+      if (got.size() != 1) {
+        bench.fail(k.name + ": delivered " + std::to_string(got.size()) + " frames");
+        continue;
+      }
+      bench.check_frame(c, got[0], frame, 0);
+      if (got[0].open.frequency != 0) bench.fail(k.name + ": frequency " + std::to_string(got[0].open.frequency));
+      bench.check_events(c, out.events[c], {kLock, kRelease});
+    } else {
+      if (!got.empty()) bench.fail(k.name + ": locked");
+      if (out.events[c].empty() || out.events[c][0] != kCrcFailure)
+        bench.fail(k.name + ": the first event is not a failed header check");
+      bool gated = false;
+      for (const auto &h : out.checks[c]) gated |= h.passing == 1 && !h.strong && !h.crc_pass;
+      if (!gated) bench.fail(k.name + ": the reference did not refuse a passing pattern of a weak candidate");
+    }
+  }
+  std::printf("strong_gate: %zu cases, m", cases.size());
+  for (int64_t m : want_magnitude) std::printf(" %lld", (long long)m);
+  std::printf("\n");
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -725,7 +1350,12 @@ int main(int argc, char **argv) {
   test_branch_moves(bench);
   test_burst_start_in_search(bench);
   test_burst_start_full_queue(bench);
-  test_weak_retry(bench);
+  test_header_decision(bench);
+  test_frame_frequency(bench);
+  test_payload_k_sym(bench);
+  test_false_candidate(bench);
+  test_back_to_back_checks(bench);
+  test_strong_gate(bench);
   dut->final();
   if (bench.failures) {
     std::printf("FAIL: %d errors\n", bench.failures);
