@@ -5,7 +5,10 @@ Design review
 The architecture was reviewed before any design work by reviewers who had no
 part in it and had only the requirements and the plan. They worked concrete
 cases through the plan and recomputed its budgets. A second review of the
-plan added cases 9 to 13. Each case below held for the plan as first written.
+plan added cases 9 to 13. The header decision of the frame sync was later
+redesigned, and a review of that change, by a reviewer who had only the
+requirements, the plan and the changed sections, added cases 14 to 18. Each
+case below held for the plan or the change as first written.
 The fix is now part of the specification, and the last column names the test
 or run that covers it.
 
@@ -139,13 +142,16 @@ or run that covers it.
        a 14-symbol header is clean in only about two thirds of bursts. Locking
        only on a clean header cannot acquire 98 % of bursts.
      - Missed target
-     - Partly fixed. A burst counts as acquired when it ends in a record with
-       the sent header. A failed header is retried with every subset of its
-       four least reliable symbols at their second choice (Design
-       specification, section Frame sync). The target is still missed and is
-       listed in the known issues.
-     - ``backend_acquisition``: 470 of 512 bursts (91.8 %) at 15 dB, against
-       98 %.
+     - A burst counts as acquired when it ends in a record with the sent
+       header. Each candidate gets a frame frequency from the mean of its 16
+       sync residuals, the header symbols are decided again against it, and a
+       failed header is retried by syndrome over every single and pair of
+       second choices and the triples of the four weakest symbols, accepted
+       only when exactly one pattern passes (Design specification, section
+       Frame sync).
+     - ``backend_acquisition``: 505 of 512 bursts (98.6 %) at 15 dB, no record
+       from the 512 noise bursts. The float model gives 98.6 % over 24,576
+       bursts (``dv/pymodel/acquisition_study.py``).
    * - 13
      - A four-error codeword whose values make S3 = S4 = S5 = 0 gives a
        Berlekamp-Massey register length of 3 with a locator of degree 0. The
@@ -156,3 +162,59 @@ or run that covers it.
        or differs from the degree of the locator.
      - ``rs_decoder``: 201 four-error patterns with S3 = S4 = S5 = 0, all
        flagged failed.
+   * - 14
+     - A channel is disabled in the cycle in which its due decision locks. The
+       text judged the abort on the mode before the lock and kept the pending
+       abort at its reset value while disabled, so a ``FRAME_OPEN`` could go
+       out with no end and the channel's ring would stall.
+     - Hang of delivery
+     - The specification now says that a decision reaches the control stage
+       only while its channel is enabled, that pending aborts are pushed into
+       the output queue one a cycle behind the channel's queued tokens, and
+       that a pending abort is kept while the channel is disabled. The RTL
+       already worked this way.
+     - ``frame_sync_directed``: disables swept over the cycles around a lock,
+       a disable with the output stalled, and two channels disabled in one
+       cycle.
+   * - 15
+     - A ``burst_start`` decision whose cleared symbol counter equals the due
+       count of an old queued candidate checks a header made of old phases,
+       which can pass and lock on the replayed stream.
+     - Hang or corrupt record
+     - A ``burst_start`` decision never checks a candidate, because it clears
+       the queue. The RTL already excluded it, and the text now says so.
+     - ``frame_sync_directed``: a ``burst_start`` on the cycle where an old
+       candidate with a passing header would be checked.
+   * - 16
+     - The first version of the change averaged the sync residuals with the
+       eighth-power estimate and retried singles and pairs only. The float
+       model acquired 97.6 %, and the text overstated the phase noise at
+       15 dB (14 degrees against about 10) and how often three wrong symbols
+       are among the four weakest (about half of them are).
+     - Missed target
+     - The frame frequency is the sync residual mean alone, the triples of the
+       four weakest were added, and the figures in the text were corrected.
+     - ``backend_acquisition`` (case 12) and the float study.
+   * - 17
+     - With 110 patterns, a noise window passes the header check about once in
+       1,400 candidates, so about one noise burst in 230 locks. A false frame
+       holds its channel for up to 2,000 bytes and swallows the bursts that
+       follow. A false sync one to three symbols before the true one takes most
+       of its length field from the sync word, so it passes the length check,
+       locks 1.7e-3 of the time and loses the true frame without a count.
+     - Data loss
+     - Only a candidate whose correlation reaches ``|C|`` of 12 of 16 may pass
+       through a second choice. A true sync at 15 dB reaches about 15.5, noise
+       reaches 12 in about 1.2e-4 of windows, and a window overlapping the
+       sync word by one to three symbols reaches at most about 4.
+     - ``backend_acquisition`` (no record from 512 noise bursts, 98.6 %
+       acquired, against 95.7 % without the gate), ``backend_false_sync`` and
+       the ``strong_gate`` case of ``frame_sync_directed``.
+   * - 18
+     - The text said that a pair and a triple can pass together. Every
+       codeword of this CRC has even weight, so they never can. Only two pairs,
+       or a triple and a single, can.
+     - Documentation error
+     - Corrected.
+     - ``model`` (the triple-and-single case of the bit-true model's
+       self-check).

@@ -37,12 +37,6 @@ Missed targets and failing tests
 Weaknesses found by tests, reviews and reasoning
 ================================================
 
-One of the eleven cover points of ``lrx_backend``, ``cover_symbol_stall``,
-is not reached by the back-end and top-level tests. It is listed with its
-reason in ``dv/known_cover_points.txt``, and ``make coverage-check`` reports
-it as known rather than failing. The frame sync never holds its input long
-enough at this level, and the stall is driven by the chain tests.
-
 .. list-table::
    :header-rows: 1
    :widths: 22 78

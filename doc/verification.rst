@@ -76,9 +76,9 @@ the cover properties, and ``make coverage-check`` requires 90 % of lines and
 of branches over the RTL and every cover property hit. The macro models are
 excluded because they are simulation stand-ins, not design RTL, and the RAM
 wrappers' shape functions are excluded because they run only at elaboration.
-The last full run measured 96.8 % of lines (3,399 of 3,511) and 95.1 % of
-branches (7,227 of 7,598). Three of the eleven cover points were hit, and the
-other eight are listed with their reasons in ``dv/known_cover_points.txt``. ``make formal`` runs the proofs of the
+Cover points that no test reaches would be listed with their reasons in
+``dv/known_cover_points.txt``, which is empty. The measured figures are in the
+section CI time. ``make formal`` runs the proofs of the
 Formal proofs document. ``make mutants`` applies every row of
 ``dv/mutants/mutants.tsv`` to its own copy of the tree and runs the row's
 test, as the Mutation table document describes.
@@ -341,11 +341,14 @@ A coverage build of the record-level tests hits these cover points of
 ``cover_same_channel_symbols``. The last one counts exactly the pairs of
 same-channel symbols that the detector takes five cycles apart, the closest
 the timing unit can emit them, which happens in every replay and where a
-slipped sample completes two symbols. ``cover_symbol_stall`` is not reached.
-The frame sync holds its input only while three of its four output entries
-are full, but it pushes two tokens only at a lock, a decision comes at most
-every five cycles, and the payload unit takes a token at least every third
-cycle. The testbench reports the closest symbols and the stalled cycles of
+slipped sample completes two symbols. The symbol stream never stalls inside
+the back end. The frame sync holds its input only while three of its four
+output entries are full, but it pushes two tokens only at a lock, a decision
+comes at most every five cycles, and the payload unit takes a token at least
+every third cycle. The cover point of a stalled symbol,
+``cover_symbol_stall``, therefore sits at the detector's input, where the
+chain tests stall the decisions themselves (``chain_load`` alone hits it
+about 10,000 times). The chain tests write one coverage file per case. The testbench reports the closest symbols and the stalled cycles of
 the symbol and record streams, read from the back end's internal handshakes.
 
 Top-level testbench

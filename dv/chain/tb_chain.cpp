@@ -818,5 +818,13 @@ int main(int argc, char** argv) {
   while (!name.empty() && name.back() == '/') name.pop_back();
   name = name.substr(name.find_last_of('/') + 1);
   Testbench bench(*context, name, plan, stim);
-  return bench.run();
+  const int status = bench.run();
+#if VM_COVERAGE
+  // A chain test runs several cases into one data file, so each case writes
+  // its own file beside it
+  std::string data = context->coverageFilename();
+  if (data.size() > 4 && data.compare(data.size() - 4, 4, ".dat") == 0) data.resize(data.size() - 4);
+  context->coveragep()->write((data + "_" + name + ".dat").c_str());
+#endif
+  return status;
 }

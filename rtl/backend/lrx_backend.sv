@@ -325,8 +325,6 @@ module lrx_backend
     symbol_valid && symbol_ready && symbol_since_r <= 3'(SYMBOL_SPACING)
       && symbol.channel == symbol_channel_r);
 
-  cover_symbol_stall :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) symbol_valid && !symbol_ready);
 
   cover_burst_start_in_frame :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)

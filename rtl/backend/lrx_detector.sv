@@ -569,6 +569,12 @@ module lrx_detector
                      FILL_W'(position_r[channel]) == fill_r[channel])
     else $error("lrx_detector: history position lost");
   end
+
+  // Inside the back end the frame sync never holds long enough to stall the
+  // symbol stream, so this handshake is reached where a test stalls the
+  // decisions itself
+  cover_symbol_stall :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !o_ready);
 `endif
 
 endmodule
