@@ -10,29 +10,7 @@ their state is visible on each run.
 Missed targets and failing tests
 ================================
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Item
-     - State and reason
-   * - Acquisition at 15 dB (``backend_acquisition``)
-     - 470 of 512 bursts (91.8 %) end in a record with the sent header against
-       the 98 % target. Every burst starts and the sync correlator finds it,
-       but the 14-symbol header carries no code beyond its CRC. Its symbols
-       are corrected with the detector's eighth-power frequency estimate,
-       which at 15 dB is about 114 Hz rms at the sync and wanders across the
-       header. The retry over every subset of the four least reliable header
-       symbols raised the figure from 84.4 %. The next step we see is to
-       re-decide the header symbols against the angle of the sync correlation,
-       which averages the frequency over all 16 sync symbols. It is not built.
-   * - Offsets of 600 and 650 Hz at 15 dB (``backend_offset``)
-     - At 15 dB one of the eight 120-byte frames (600 Hz) never locks and
-       gives no record, and in ``backend_offset_full`` two of the four
-       2,000-byte frames at 15 dB (-600 Hz and 650 Hz) do not. The bit-true
-       model misses the same frames, so the cause is the header decision of
-       the item above, not a difference between the RTL and the model. At
-       30 dB every frame is delivered as sent.
+No target is missed and no test fails. ``dv/known_issues.txt`` is empty.
 
 Weaknesses found by tests, reviews and reasoning
 ================================================
@@ -53,26 +31,36 @@ Weaknesses found by tests, reviews and reasoning
        codewords in the 2,000-byte frames at 15 dB, exactly as the model
        decoded them.
    * - False locks on noise
-     - During the search after a frame end a channel can lock on noise at the
-       rate the Design specification states for the header check (about 1.2e-4
-       per false candidate). The back-end latency run saw one such lock, which
-       ended in an aborted record with no payload and was flagged, never
-       delivered as good data.
+     - A channel can still lock on noise at the rate the Design
+       specification states for the header check, about 7.5e-6 per false
+       candidate, or about one noise burst in 26,000 at the default threshold.
+       Such a frame holds its channel for up to 2,000 bytes, and about 16 % of
+       its full codewords decode without a failure flag. The acquisition run
+       saw no record from its 512 noise bursts.
+   * - False sync just ahead of the true one
+     - A false candidate one to three symbols before the true sync whose
+       header passes as decided (about 7.5e-6 of them, since its length field
+       is then mostly valid, up to 1.5e-5) locks and the true frame is lost
+       without a count. Only a strong candidate may use a second choice, which
+       keeps this at the rate of the plain CRC.
+   * - Ambiguous two-error headers
+     - About 2 % of headers with two wrong symbols are refused because a
+       second pair of symbols matches the same syndrome, and about half of the
+       headers with three wrong symbols have one outside the four weakest.
+       Both are part of the 1.4 % of bursts that the acquisition test loses
+       at 15 dB.
    * - Latency near the sample grid
      - The latency tests place frame ends at least 0.2 sample off the sample
        grid, because the ports do not show which sample completed a symbol
        centred on a sample instant. Those positions are measured only by
        ``chain_latency``, which sees the timing unit's output.
-   * - Record frequency field
-     - The frequency at lock is taken from a window that starts with the
-       pre-trigger samples of the replay, so it can be off by about 40 Hz even
-       at 30 dB.
    * - Frequency drift after lock
-     - The per-symbol sector correction undoes whole-branch moves of the
-       estimate, but at 13 to 14.5 dB the estimate can drift by half a sector
-       for dozens of symbols, which no whole-sector correction undoes. The
-       float model loses 1 of 199 frames at 14.5 dB and 12 of 87 at 13 dB this
-       way.
+     - The payload symbols are corrected in whole sectors against the frame
+       frequency, but at 13 to 14.5 dB the detector's estimate can drift by
+       half a sector for dozens of symbols, which no whole-sector correction
+       undoes. The float model lost 1 of 199 frames at 14.5 dB and 12 of 87 at
+       13 dB this way with the earlier header decision. It was not measured
+       again.
    * - Tuner spurs
      - The 12-bit phase table leaves spurs at about -88 dBc, so a channel 35 dB
        weaker than a full-scale neighbour sees about 51 dB signal to noise. No
@@ -81,10 +69,6 @@ Weaknesses found by tests, reviews and reasoning
      - The register defaults suit noise below about 60 LSB rms at the
        channel-filter boundary. Above that the squelch stays open and the
        channel cannot arm until software raises the levels.
-   * - Header branch move
-     - A branch move of the frequency estimate inside the 14 header symbols
-       still fails that header, because the header uses the candidate's single
-       sector correction.
    * - Bit-true model timing
      - The transaction model delivers frame-open and release to the burst
        detector at once, not after the back-end latency, and does not model

@@ -53,6 +53,45 @@ struct Outcome {
   uint64_t tokens_checked = 0;
 };
 
+// A decision offered from `cycle` on until it is taken
+struct Offer {
+  uint64_t cycle;
+  FsDecision d;
+};
+
+// Stimulus by the cycle: offers in order, the enables and i_ready from the given cycles on
+struct Timeline {
+  std::vector<Offer> offers;
+  std::vector<std::pair<uint64_t, uint16_t>> enables;
+  std::vector<std::pair<uint64_t, bool>> ready;
+  uint64_t length = 0;
+
+  void offer(uint64_t cycle, const FsDecision &d) { offers.push_back({cycle, d}); }
+};
+
+struct Timed {
+  std::vector<Token> tokens[kChannels];
+  std::vector<uint64_t> token_cycles[kChannels];
+  std::vector<Token> all_tokens;
+  std::vector<int> events[kChannels];
+  std::vector<uint64_t> event_cycles[kChannels];
+  std::vector<int> model_events[kChannels];
+  // Per offer: the cycle it was taken and the cycle it was in the control stage
+  std::vector<uint64_t> taken;
+  std::vector<uint64_t> control;
+  // Per cycle, before the cycle's own pushes and pops. Pushes count the decisions' tokens, not the aborts.
+  std::vector<size_t> pushed_before;
+  std::vector<size_t> popped_before;
+  std::vector<bool> ready_out;
+  std::vector<uint16_t> frame_open;
+
+  uint64_t event_cycle(int channel, int kind) const {
+    for (size_t n = 0; n < events[channel].size(); n++)
+      if (events[channel][n] == kind) return event_cycles[channel][n];
+    return 0;
+  }
+};
+
 std::vector<Assembled> assemble(const std::vector<Token> &tokens) {
   std::vector<Assembled> frames;
   for (const Token &t : tokens) {
@@ -308,6 +347,151 @@ class Bench {
                 (unsigned long long)cycle);
     out.tokens_checked = tokens_checked;
     if (back_to_back == 0) fail("no back-to-back decisions of one channel");
+  }
+
+  // Drives a fixed timeline cycle by cycle. The model takes each decision in the cycle the decision is in the
+  // control stage, 8 pipeline moves after it was taken (one move per cycle with o_ready high), and drops it when
+  // its channel is disabled in that cycle. A falling enable closes the channel in the model in its own cycle.
+  void run_timed(const std::string &name, const Timeline &line, int threshold, int search_length, Timed &out) {
+    test_ = name;
+    FrameSyncModel model;
+    model.threshold = threshold;
+    model.search_length = search_length;
+    std::deque<Token> expected[kChannels];
+
+    dut_->i_rst_n = 0;
+    dut_->i_valid = 0;
+    dut_->i_ready = 0;
+    dut_->i_mf_valid = 0;
+    dut_->i_enable = 0xFFFF;
+    dut_->i_sync_threshold = threshold;
+    dut_->i_search_length = search_length;
+    for (int n = 0; n < 4; n++) tick();
+    dut_->i_rst_n = 1;
+
+    auto value_at = [](const auto &changes, uint64_t cycle, auto initial) {
+      auto value = initial;
+      for (const auto &change : changes)
+        if (change.first <= cycle) value = change.second;
+      return value;
+    };
+
+    struct InFlight {
+      size_t offer;
+      FsDecision d;
+      int moves;
+    };
+    std::vector<InFlight> flight;
+    out.taken.assign(line.offers.size(), 0);
+    out.control.assign(line.offers.size(), 0);
+    size_t next_offer = 0;
+    bool offering = false;
+    FsDecision offered;
+    int mf_period = 0;
+    int samples_in_period = 0;
+    uint16_t enable_before = 0xFFFF;
+    size_t pushed = 0;
+    size_t popped = 0;
+
+    for (uint64_t cycle = 0; cycle < line.length; cycle++) {
+      out.pushed_before.push_back(pushed);
+      out.popped_before.push_back(popped);
+
+      dut_->i_station_time = 7000000019ull + cycle * 11;
+      dut_->i_mf_valid = 0;
+      if (cycle % 45 == 1) {
+        if (++samples_in_period == 4) {
+          samples_in_period = 0;
+          mf_period = (mf_period + 1) & 255;
+        }
+        dut_->i_mf_valid = 1;
+        dut_->i_mf_period = mf_period;
+        model.mf_sample(mf_period, dut_->i_station_time);
+      }
+
+      const uint16_t enable = value_at(line.enables, cycle, uint16_t(0xFFFF));
+      dut_->i_enable = enable;
+      dut_->i_ready = value_at(line.ready, cycle, true);
+      if (!offering && next_offer < line.offers.size() && line.offers[next_offer].cycle <= cycle) {
+        offered = line.offers[next_offer].d;
+        offered.period = mf_period;
+        offering = true;
+      }
+      dut_->i_valid = offering;
+      if (offering) pack_decision(dut_->i_decision, offered);
+      dut_->eval();
+
+      const bool moving = dut_->o_ready;
+      out.ready_out.push_back(moving);
+      out.frame_open.push_back(dut_->o_frame_open);
+      if (dut_->o_valid && dut_->i_ready) {
+        const Token got = normalize(unpack_token(dut_->o_token));
+        out.all_tokens.push_back(got);
+        out.tokens[got.channel].push_back(got);
+        out.token_cycles[got.channel].push_back(cycle);
+        popped++;
+        if (expected[got.channel].empty()) {
+          fail("unexpected token " + describe(got) + " in cycle " + std::to_string(cycle));
+        } else {
+          const Token want = normalize(expected[got.channel].front());
+          expected[got.channel].pop_front();
+          if (!(got == want)) fail("token differs from the model, got " + describe(got) + " want " + describe(want));
+        }
+      }
+      const uint8_t ports[5] = {dut_->o_crc_failure, dut_->o_candidate_overflow, dut_->o_sync_lock,
+                                dut_->o_aborted_frame, dut_->o_release};
+      for (int e = 0; e < 5; e++) {
+        if (ports[e] & 0x10) {
+          out.events[ports[e] & 15].push_back(e);
+          out.event_cycles[ports[e] & 15].push_back(cycle);
+        }
+      }
+
+      // Control stage
+      if (moving) {
+        for (auto it = flight.begin(); it != flight.end();) {
+          if (it->moves < 8) {
+            ++it;
+            continue;
+          }
+          const FsDecision &d = it->d;
+          out.control[it->offer] = cycle;
+          if (enable & (1u << d.channel)) {
+            model.process(d);
+            for (const Token &t : model.tokens) expected[d.channel].push_back(t);
+            for (int e : model.events) out.model_events[d.channel].push_back(e);
+            pushed += model.tokens.size();
+          }
+          it = flight.erase(it);
+        }
+      }
+      for (int c = 0; c < kChannels; c++) {
+        if ((enable_before >> c & 1) && !(enable >> c & 1)) {
+          model.disable(c);
+          for (const Token &t : model.tokens) expected[c].push_back(t);
+          for (int e : model.events) out.model_events[c].push_back(e);
+        }
+      }
+      enable_before = enable;
+
+      if (offering && moving) {
+        out.taken[next_offer] = cycle;
+        flight.push_back({next_offer, offered, 0});
+        next_offer++;
+        offering = false;
+      }
+      if (moving)
+        for (InFlight &f : flight) f.moves++;
+      tick();
+    }
+
+    if (next_offer != line.offers.size() || !flight.empty()) fail("the timeline ended with decisions not taken");
+    for (int c = 0; c < kChannels; c++) {
+      if (!expected[c].empty()) fail("channel " + std::to_string(c) + " is missing " +
+                                     std::to_string(expected[c].size()) + " tokens");
+      if (out.events[c] != out.model_events[c])
+        fail("events on channel " + std::to_string(c) + " differ from the model");
+    }
   }
 
   // A frame's delivery against the transmitter
@@ -1333,6 +1517,404 @@ void test_strong_gate(Bench &bench) {
   for (int64_t m : want_magnitude) std::printf(" %lld", (long long)m);
   std::printf("\n");
 }
+
+// A burst start with `lead` noise symbols ahead of the frame (a negative lead cuts the front of the ramp), so that
+// the last sync symbol is decision `sync_end` after the burst start. Every phase lies on its sector turned by
+// `offset`. The noise is drawn again until no window ahead of the sync word is a candidate, so the true
+// candidate's check is the first of the burst.
+std::vector<FsDecision> clean_burst(Bench &bench, int channel, const Frame &f, int sync_end, int offset,
+                                    int threshold) {
+  const int lead = sync_end - kSyncEnd;
+  std::vector<FsDecision> sent;
+  for (int attempt = 0; attempt < 100; attempt++) {
+    sent.assign(1, bench.burst_start(channel, 0));
+    for (int n = 0; n < lead; n++) sent.push_back(bench.placed(channel, bench.uniform(0, 7), 0, offset, offset));
+    for (size_t j = std::max(0, -lead); j < f.sectors.size(); j++)
+      sent.push_back(bench.placed(channel, f.sectors[j], 0, offset, offset));
+    bool early = false;
+    for (int k = 16; k < sync_end; k++) {
+      const std::vector<FsDecision> window(sent.begin() + k - 15, sent.begin() + k + 1);
+      early |= expected_magnitude(window) >= 16 * int64_t(threshold) * threshold;
+    }
+    if (!early && expect_after(sent, sync_end).lock) return sent;
+  }
+  bench.fail("no burst without an early candidate");
+  return sent;
+}
+
+// Noise after a burst start with no window that is a candidate
+std::vector<FsDecision> quiet_noise(Bench &bench, int channel, int count, int offset, int threshold) {
+  std::vector<FsDecision> noise;
+  for (int attempt = 0; attempt < 100; attempt++) {
+    noise.clear();
+    for (int n = 0; n < count; n++) noise.push_back(bench.placed(channel, bench.uniform(0, 7), 0, offset, offset));
+    bool candidate = false;
+    for (int k = 15; k < count; k++) {
+      const std::vector<FsDecision> window(noise.begin() + k - 15, noise.begin() + k + 1);
+      candidate |= expected_magnitude(window) >= 16 * int64_t(threshold) * threshold;
+    }
+    if (!candidate) return noise;
+  }
+  bench.fail("no quiet noise drawn");
+  return noise;
+}
+
+std::string kinds(const std::vector<Token> &tokens) {
+  std::string text;
+  for (const Token &t : tokens) text += " " + std::to_string(t.kind) + "/" + std::to_string(t.bit_count);
+  return text.empty() ? " none" : text;
+}
+
+std::string listed(const std::vector<int> &events) {
+  std::string text;
+  for (int e : events) text += " " + std::to_string(e);
+  return text.empty() ? " none" : text;
+}
+
+// Tokens and events of a channel up to a cycle
+struct Before {
+  std::vector<Token> tokens;
+  std::vector<int> events;
+};
+
+Before before_cycle(const Timed &out, int channel, uint64_t cycle) {
+  Before b;
+  for (size_t n = 0; n < out.tokens[channel].size(); n++)
+    if (out.token_cycles[channel][n] < cycle) b.tokens.push_back(out.tokens[channel][n]);
+  for (size_t n = 0; n < out.events[channel].size(); n++)
+    if (out.event_cycles[channel][n] < cycle) b.events.push_back(out.events[channel][n]);
+  return b;
+}
+
+bool is_token(const Token &t, int kind, int bit_count) { return t.kind == kind && t.bit_count == bit_count; }
+
+// A channel disabled around the cycle in which its lock decision is in the control stage, 8 cycles after the
+// decision is taken. A disable up to that cycle drops the decision, so the channel neither opens nor aborts. A
+// later one lets the lock and the payload decisions ahead of the disable through, and then aborts. The channel
+// is enabled again 40 cycles later and its next burst must lock as usual.
+void test_disable_at_lock(Bench &bench) {
+  bench.begin("disable_at_lock");
+  const int offset = 1280;
+  for (int shift = -3; shift <= 3; shift++) {
+    const int c = 2 * (shift + 3) + 1;
+    const std::string name = "disable_at_lock " + std::to_string(shift);
+    const Frame f = bench.make_frame(bench.uniform(30, 60));
+    const int lead = bench.uniform(3, 8);
+    const std::vector<FsDecision> sent = clean_burst(bench, c, f, lead + kSyncEnd, offset, 320);
+    const int lock = 1 + lead + kLockSymbol;
+
+    // The burst back to back up to 4 payload decisions after the lock, one decision a cycle
+    Timeline line;
+    const uint64_t start = 20;
+    for (int n = 0; n <= lock + 4; n++) line.offer(start + n, sent[n]);
+    const uint64_t taken = start + lock;
+    const uint64_t control = taken + 8;
+    const uint64_t disable = control + shift;
+    const uint64_t enable = disable + 40;
+    line.enables = {{disable, uint16_t(~(1u << c))}, {enable, 0xFFFF}};
+    const Frame again = bench.make_frame(bench.uniform(5, 20));
+    const std::vector<FsDecision> next = clean_burst(bench, c, again, bench.uniform(3, 8) + kSyncEnd, offset, 320);
+    for (size_t n = 0; n < next.size(); n++) line.offer(enable + 20 + n, next[n]);
+    line.length = enable + 20 + next.size() + 100;
+
+    Timed out;
+    bench.run_timed(name, line, 320, 60, out);
+    if (out.taken[lock] != taken || out.control[lock] != control)
+      bench.fail(name + ": the lock decision was taken in cycle " + std::to_string(out.taken[lock]) +
+                 " and in the control stage in cycle " + std::to_string(out.control[lock]) + ", planned " +
+                 std::to_string(taken) + " and " + std::to_string(control));
+
+    const Before first = before_cycle(out, c, enable);
+    bool open_seen = false;
+    bool open_after_disable = false;
+    for (uint64_t cycle = start; cycle < enable; cycle++) {
+      const bool open = out.frame_open[cycle] >> c & 1;
+      open_seen |= open;
+      open_after_disable |= open && cycle > disable;
+    }
+    if (shift <= 0) {
+      if (!first.tokens.empty()) bench.fail(name + ": tokens" + kinds(first.tokens) + " from a dropped lock");
+      if (!first.events.empty()) bench.fail(name + ": events" + listed(first.events) + " from a dropped lock");
+      if (open_seen) bench.fail(name + ": o_frame_open rose for a dropped lock");
+    } else {
+      // open, the lock's two bits, one token per payload decision ahead of the disable, then the abort
+      const std::vector<Token> &t = first.tokens;
+      bool shape = int(t.size()) == shift + 2 && is_token(t[0], kOpen, 0) && is_token(t[1], kBits, 2) &&
+                   t.back().kind == kAbort;
+      for (int n = 2; shape && n < shift + 1; n++) shape = is_token(t[n], kBits, 3) && !t[n].last;
+      if (!shape) bench.fail(name + ": tokens" + kinds(t));
+      if (!t.empty() && t[0].kind == kOpen &&
+          (t[0].length != f.length || t[0].frame_type != f.frame_type || t[0].frame_sequence != f.frame_sequence))
+        bench.fail(name + ": header fields differ from the transmitted frame");
+      if (!t.empty() && out.token_cycles[c][0] != taken + 9)
+        bench.fail(name + ": FRAME_OPEN left in cycle " + std::to_string(out.token_cycles[c][0]) + ", 9 after " +
+                   std::to_string(taken));
+      if (first.events != std::vector<int>{kLock, kAborted}) bench.fail(name + ": events" + listed(first.events));
+      const uint64_t pulse = out.event_cycle(c, kAborted);
+      if (pulse < disable + 1 || pulse > disable + 2)
+        bench.fail(name + ": o_aborted_frame in cycle " + std::to_string(pulse) + ", disabled in " +
+                   std::to_string(disable));
+      if (!open_seen || open_after_disable) bench.fail(name + ": o_frame_open does not rise and fall at the disable");
+    }
+
+    // The next burst after the enable
+    std::vector<Token> later(out.tokens[c].begin() + first.tokens.size(), out.tokens[c].end());
+    std::vector<int> later_events(out.events[c].begin() + first.events.size(), out.events[c].end());
+    const std::vector<Assembled> got = assemble(later);
+    if (got.size() != 1) {
+      bench.fail(name + ": delivered " + std::to_string(got.size()) + " frames after the enable");
+    } else {
+      bench.check_frame(c, got[0], again, offset);
+    }
+    if (later_events != std::vector<int>{kLock, kRelease})
+      bench.fail(name + ": events after the enable" + listed(later_events));
+    std::printf("%s: lock decision in the control stage in cycle %llu, disabled in %llu, %zu tokens before the "
+                "enable, aborted in %llu\n", name.c_str(), (unsigned long long)control, (unsigned long long)disable,
+                first.tokens.size(), (unsigned long long)out.event_cycle(c, kAborted));
+  }
+}
+
+// The same sweep with the output queue stalled. With i_ready low, two payload tokens of channel b and the two
+// tokens of a's lock fill the queue, so an abort of a's new frame waits until i_ready returns and a token leaves.
+// Until then the pipeline holds, and a's decisions behind the lock reach the control stage only after the disable.
+void test_disable_stalled(Bench &bench) {
+  bench.begin("disable_stalled");
+  const int offset = -1920;
+  for (int shift = -3; shift <= 3; shift++) {
+    const int a = 15 - (shift + 3);
+    const int b = shift + 3;
+    const std::string name = "disable_stalled " + std::to_string(shift);
+    const Frame fa = bench.make_frame(bench.uniform(40, 80));
+    const Frame fb = bench.make_frame(30);
+    const int lead_a = bench.uniform(3, 8);
+    const int lead_b = bench.uniform(3, 8);
+    const std::vector<FsDecision> sa = clean_burst(bench, a, fa, lead_a + kSyncEnd, offset, 320);
+    const std::vector<FsDecision> sb = clean_burst(bench, b, fb, lead_b + kSyncEnd, offset, 320);
+    const int lock_a = 1 + lead_a + kLockSymbol;
+    const int lock_b = 1 + lead_b + kLockSymbol;
+
+    // b locks and a's header waits one symbol short, then the queue drains
+    Timeline line;
+    uint64_t cycle = 20;
+    size_t next_b = 0;
+    for (; int(next_b) <= lock_b + 6; next_b++) line.offer(cycle++, sb[next_b]);
+    for (int n = 0; n < lock_a; n++) line.offer(cycle++, sa[n]);
+    const uint64_t stall = cycle + 30;
+    const uint64_t release = stall + 40;
+    line.offer(stall, sb[next_b++]);
+    line.offer(stall + 1, sb[next_b++]);
+    const size_t lock_offer = line.offers.size();
+    for (int n = 0; n <= 3; n++) line.offer(stall + 2 + n, sa[lock_a + n]);
+    while (next_b < sb.size()) line.offer(stall + 6, sb[next_b++]);
+    const uint64_t control = stall + 10;
+    const uint64_t disable = control + shift;
+    line.ready = {{stall, false}, {release, true}};
+    line.enables = {{disable, uint16_t(~(1u << a))}};
+    line.length = release + sb.size() + 200;
+
+    Timed out;
+    bench.run_timed(name, line, 320, 60, out);
+    if (out.control[lock_offer] != control)
+      bench.fail(name + ": the lock decision was in the control stage in cycle " +
+                 std::to_string(out.control[lock_offer]) + ", planned " + std::to_string(control));
+
+    if (shift <= 0) {
+      if (!out.tokens[a].empty()) bench.fail(name + ": tokens" + kinds(out.tokens[a]) + " from a dropped lock");
+      if (!out.events[a].empty()) bench.fail(name + ": events" + listed(out.events[a]) + " from a dropped lock");
+    } else {
+      const size_t occupied = out.pushed_before[disable] - out.popped_before[disable];
+      if (occupied != 4 || out.ready_out[disable])
+        bench.fail(name + ": " + std::to_string(occupied) + " tokens queued at the disable, the case needs a full "
+                   "queue");
+      const std::vector<Token> &t = out.tokens[a];
+      if (t.size() != 3 || !is_token(t[0], kOpen, 0) || !is_token(t[1], kBits, 2) || t[2].kind != kAbort)
+        bench.fail(name + ": tokens" + kinds(t));
+      if (out.events[a] != std::vector<int>{kLock, kAborted}) bench.fail(name + ": events" + listed(out.events[a]));
+      const uint64_t pulse = out.event_cycle(a, kAborted);
+      if (pulse < release || pulse > release + 2)
+        bench.fail(name + ": o_aborted_frame in cycle " + std::to_string(pulse) + ", the queue moves again in " +
+                   std::to_string(release));
+      // the abort is the first token pushed after the disable, behind the four that filled the queue
+      const size_t place = out.pushed_before[disable];
+      if (place >= out.all_tokens.size() || out.all_tokens[place].kind != kAbort ||
+          out.all_tokens[place].channel != a)
+        bench.fail(name + ": the abort is not the token after the four queued at the disable");
+    }
+    const std::vector<Assembled> got = assemble(out.tokens[b]);
+    if (got.size() != 1) {
+      bench.fail(name + ": channel " + std::to_string(b) + " delivered " + std::to_string(got.size()) + " frames");
+    } else {
+      bench.check_frame(b, got[0], fb, offset);
+    }
+    if (out.events[b] != std::vector<int>{kLock, kRelease})
+      bench.fail(name + ": events of channel " + std::to_string(b) + listed(out.events[b]));
+    std::printf("%s: lock decision in the control stage in cycle %llu, disabled in %llu, queue moves in %llu, "
+                "aborted in %llu\n", name.c_str(), (unsigned long long)control, (unsigned long long)disable,
+                (unsigned long long)release, (unsigned long long)out.event_cycle(a, kAborted));
+  }
+}
+
+// Two channels with open frames disabled in one cycle while their payload decisions alternate back to back. Each
+// abort is pushed in a cycle of its own and counted. In the stalled run the queue holds 3 tokens at the disable,
+// so one abort takes the last entry at once and the other waits until a token leaves.
+void test_disable_two_channels(Bench &bench) {
+  bench.begin("disable_two_channels");
+  const int offset = 3200;
+  for (int run = 0; run < 5; run++) {
+    const bool stalled = run == 4;
+    const int a = 2 + run;
+    const int b = 12 - run;
+    const std::string name = stalled ? "disable_two_channels stalled" : "disable_two_channels " + std::to_string(run);
+    const Frame fa = bench.make_frame(bench.uniform(40, 80));
+    const Frame fb = bench.make_frame(bench.uniform(40, 80));
+    const int lead_a = bench.uniform(3, 8);
+    const int lead_b = bench.uniform(3, 8);
+    const std::vector<FsDecision> sa = clean_burst(bench, a, fa, lead_a + kSyncEnd, offset, 320);
+    const std::vector<FsDecision> sb = clean_burst(bench, b, fb, lead_b + kSyncEnd, offset, 320);
+    const int lock_a = 1 + lead_a + kLockSymbol;
+    const int lock_b = 1 + lead_b + kLockSymbol;
+
+    Timeline line;
+    uint64_t cycle = 20;
+    for (int n = 0; n <= lock_a + 2; n++) line.offer(cycle++, sa[n]);
+    for (int n = 0; n <= lock_b + 2; n++) line.offer(cycle++, sb[n]);
+    const uint64_t start = cycle + 20;
+    for (int n = 0; n < 8; n++) {
+      line.offer(start + 2 * n, sa[lock_a + 3 + n]);
+      line.offer(start + 2 * n + 1, sb[lock_b + 3 + n]);
+    }
+    const uint64_t disable = stalled ? start + 25 : start + 13 + run;
+    const uint64_t release = start + 50;
+    if (stalled) line.ready = {{start, false}, {release, true}};
+    line.enables = {{disable, uint16_t(~((1u << a) | (1u << b)))}};
+    line.length = release + 100;
+
+    Timed out;
+    bench.run_timed(name, line, 320, 60, out);
+    uint64_t pulses[2] = {};
+    for (int k = 0; k < 2; k++) {
+      const int c = k ? b : a;
+      const std::vector<Token> &t = out.tokens[c];
+      bool shape = t.size() >= 3 && is_token(t[0], kOpen, 0) && is_token(t[1], kBits, 2) && t.back().kind == kAbort;
+      for (size_t n = 2; shape && n + 1 < t.size(); n++) shape = is_token(t[n], kBits, 3);
+      if (!shape) bench.fail(name + ": channel " + std::to_string(c) + " tokens" + kinds(t));
+      if (out.events[c] != std::vector<int>{kLock, kAborted})
+        bench.fail(name + ": channel " + std::to_string(c) + " events" + listed(out.events[c]));
+      pulses[k] = out.event_cycle(c, kAborted);
+      for (uint64_t n = disable + 1; n < line.length; n++)
+        if (out.frame_open[n] >> c & 1) {
+          bench.fail(name + ": o_frame_open of channel " + std::to_string(c) + " high after the disable");
+          break;
+        }
+    }
+    if (pulses[0] == pulses[1]) bench.fail(name + ": both aborts counted in one cycle");
+    const uint64_t early = std::min(pulses[0], pulses[1]);
+    const uint64_t late = std::max(pulses[0], pulses[1]);
+    if (!stalled) {
+      if (early < disable + 1 || early > disable + 2 || late != early + 1)
+        bench.fail(name + ": aborts counted in cycles " + std::to_string(early) + " and " + std::to_string(late) +
+                   ", disabled in " + std::to_string(disable));
+    } else {
+      const size_t occupied = out.pushed_before[disable] - out.popped_before[disable];
+      if (occupied != 3 || out.ready_out[disable])
+        bench.fail(name + ": " + std::to_string(occupied) + " tokens queued at the disable, the case needs 3");
+      if (early < disable + 1 || early > disable + 2)
+        bench.fail(name + ": the first abort counted in cycle " + std::to_string(early) + ", disabled in " +
+                   std::to_string(disable) + " with one entry free");
+      if (late < release || late > release + 2)
+        bench.fail(name + ": the second abort counted in cycle " + std::to_string(late) +
+                   ", the queue moves again in " + std::to_string(release));
+      const size_t place = out.pushed_before[disable];
+      const bool behind = place + 1 < out.all_tokens.size() && out.all_tokens[place].kind == kAbort &&
+                          out.all_tokens[place + 1].kind == kAbort &&
+                          out.all_tokens[place].channel != out.all_tokens[place + 1].channel;
+      if (!behind) bench.fail(name + ": the aborts are not the two tokens after the three queued at the disable");
+    }
+    std::printf("%s: disabled in cycle %llu, queue moves in %llu, aborts counted in %llu and %llu\n", name.c_str(),
+                (unsigned long long)disable, (unsigned long long)(stalled ? release : 0), (unsigned long long)early,
+                (unsigned long long)late);
+  }
+}
+
+// A burst start on the count on which an old candidate is due. The candidate ends on count 2 and is due on count
+// 0, which the burst start clears the counter to. The burst start carries the phase of the old header's last
+// symbol, so the old header would pass if it were checked. The control channels send the same decisions with a
+// plain last header symbol and must lock.
+void test_burst_start_on_due_count(Bench &bench) {
+  bench.begin("burst_start_on_due_count");
+  const int offset = 640;
+  struct DueCase {
+    int sync_end;
+    bool burst_start;
+    bool frame_after;
+  };
+  const std::vector<DueCase> cases = {{18, true, false}, {18, false, false}, {34, true, false},
+                                      {34, false, false}, {18, true, true},  {50, true, true}};
+  std::deque<Item> script[kChannels];
+  std::vector<Frame> frames, after;
+  for (size_t n = 0; n < cases.size(); n++) {
+    const int c = int(n);
+    const DueCase &k = cases[n];
+    frames.push_back(bench.make_frame(bench.uniform(20, 80)));
+    const std::vector<FsDecision> sent = clean_burst(bench, c, frames.back(), k.sync_end, offset, 320);
+    const int due = k.sync_end + 14;
+    if (k.sync_end % 16 != 2 || due % 16 != 0 || !expect_after(sent, k.sync_end).lock)
+      bench.fail("burst_start_on_due_count: case " + std::to_string(c) + " is not built as intended");
+    if (!k.burst_start) {
+      for (const FsDecision &d : sent) script[c].push_back({d});
+      after.push_back(Frame());
+      continue;
+    }
+    for (int j = 0; j < due; j++) script[c].push_back({sent[j]});
+    FsDecision restart = sent[due];
+    restart.burst_start = true;
+    script[c].push_back({restart, kQueueBefore});
+    if (k.frame_after) {
+      after.push_back(bench.make_frame(bench.uniform(10, 40)));
+      const int lead = bench.uniform(3, 8);
+      const std::vector<FsDecision> next = clean_burst(bench, c, after.back(), lead + kSyncEnd, offset, 320);
+      for (size_t j = 1; j < next.size(); j++) script[c].push_back({next[j]});
+    } else {
+      after.push_back(Frame());
+      for (const FsDecision &d : quiet_noise(bench, c, 70, offset, 320)) script[c].push_back({d});
+    }
+  }
+
+  Outcome out;
+  bench.run("burst_start_on_due_count", script, 320, 60, out);
+  for (size_t n = 0; n < cases.size(); n++) {
+    const int c = int(n);
+    const DueCase &k = cases[n];
+    const std::string name = "burst_start_on_due_count: channel " + std::to_string(c);
+    const std::vector<Assembled> got = assemble(out.tokens[c]);
+    if (!k.burst_start) {
+      if (got.size() != 1) {
+        bench.fail(name + ": the control delivered " + std::to_string(got.size()) + " frames");
+      } else {
+        bench.check_frame(c, got[0], frames[n], offset);
+      }
+      if (out.events[c] != std::vector<int>{kLock, kRelease}) bench.fail(name + ": events" + listed(out.events[c]));
+      continue;
+    }
+    if (out.queued_at_mark[c].empty() || out.queued_at_mark[c][0] < 1)
+      bench.fail(name + ": no candidate queued at the burst start");
+    if (k.frame_after) {
+      if (got.size() != 1 || got[0].open.length != after[n].length ||
+          got[0].open.frame_sequence != after[n].frame_sequence) {
+        bench.fail(name + ": the old header locked or the new burst was lost, " + std::to_string(got.size()) +
+                   " frames");
+      } else {
+        bench.check_frame(c, got[0], after[n], offset);
+      }
+      if (out.events[c] != std::vector<int>{kLock, kRelease}) bench.fail(name + ": events" + listed(out.events[c]));
+    } else {
+      if (!out.tokens[c].empty()) bench.fail(name + ": tokens" + kinds(out.tokens[c]) + " from the old header");
+      if (out.events[c] != std::vector<int>{kRelease}) bench.fail(name + ": events" + listed(out.events[c]));
+    }
+  }
+  std::printf("burst_start_on_due_count: %zu channels, burst starts on decisions 32, 48 and 64 of their bursts\n",
+              cases.size());
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1356,6 +1938,10 @@ int main(int argc, char **argv) {
   test_false_candidate(bench);
   test_back_to_back_checks(bench);
   test_strong_gate(bench);
+  test_disable_at_lock(bench);
+  test_disable_stalled(bench);
+  test_disable_two_channels(bench);
+  test_burst_start_on_due_count(bench);
   dut->final();
   if (bench.failures) {
     std::printf("FAIL: %d errors\n", bench.failures);
