@@ -47,8 +47,8 @@ Weaknesses found by tests, reviews and reasoning
      - About 2 % of headers with two wrong symbols are refused because a
        second pair of symbols matches the same syndrome, and about half of the
        headers with three wrong symbols have one outside the four weakest.
-       Both are part of the 1.4 % of bursts that the acquisition test loses
-       at 15 dB.
+       The acquisition test loses 7 of 512 bursts (1.4 %) at 15 dB, and the
+       cause of each loss was not traced.
    * - Latency near the sample grid
      - The latency tests place frame ends at least 0.2 sample off the sample
        grid, because the ports do not show which sample completed a symbol
