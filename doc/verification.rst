@@ -60,7 +60,9 @@ Test                       What it drives and checks
                            channels ending together, load with AXI stalls, symbol clock
                            drift, a false sync word, back-to-back bursts, three and four byte
                            errors, offsets to 650 Hz, an aborted frame, an overrun and
-                           ring-full drops
+                           ring-full drops. The frequency of every record of a sent frame
+                           must lie within 15 Hz of the sent offset at 30 dB and above and
+                           within 80 Hz at 15 dB, and is only reported at other levels.
 ``regs``, ``e2e``,         ``lrx_top``: registers, and bursts from ADC words to records
 ``e2e_channels``,          compared with the model and with what was sent, on four
 ``e2e_faults``,            channels with a reset, on all sixteen channels, through the

@@ -31,6 +31,22 @@ constexpr uint64_t kDrainLimit = 4000000;
 constexpr int kMaxErrors = 40;
 constexpr uint64_t kRefusalWindow = 64;
 
+// Frame frequency tolerance in Hz at a burst's Es/N0, 0 where the Design
+// specification (section Frame frequency) states none
+double frequency_tolerance(double es_n0) {
+  if (es_n0 >= 30.0) return 15.0;
+  if (std::fabs(es_n0 - 15.0) < 0.005) return 80.0;
+  return 0.0;
+}
+
+// Records at one Es/N0 and their frame frequency errors
+struct FrequencyGroup {
+  int records = 0;
+  int misses = 0;
+  double worst = 0;
+  int worst_burst = -1;
+};
+
 int frame_symbol_count(int length) {
   const int codewords = (length + kCodewordData - 1) / kCodewordData;
   const int coded = length + kParity * codewords;
@@ -149,6 +165,7 @@ class Testbench {
   void parse_record(int channel, uint16_t index);
   void check_record(Record &record);
   void check_payload(Record &record);
+  void check_frequency(const Record &record, const Burst &burst);
   int match_burst(const Record &record);
   int symbol_base(double centre, int timing) const;
   uint64_t sample_cycle(int channel, int period) const {
@@ -164,6 +181,7 @@ class Testbench {
   void report_acquisition();
   void report_load();
   void report_latency();
+  void report_frequency();
   void write_records(const std::string &path);
   void model_push(int channel, int period, const int16_t *value);
   void model_symbol(const lrx::Symbol &symbol);
@@ -247,6 +265,7 @@ class Testbench {
   uint64_t longest_lock_wait_ = 0;
   std::vector<Latency> latencies_;
   std::vector<double> timing_errors_, frequency_errors_;
+  std::map<double, FrequencyGroup> frequency_groups_;
 };
 
 void Testbench::error(const char *format, ...) {
@@ -647,7 +666,7 @@ void Testbench::check_record(Record &record) {
   }
   const double centre = sync_base + (record.timing & 0x3FFF) / 16384.0;
   timing_errors_.push_back((centre - burst->centre(19)) / kSamplesPerSymbol);
-  frequency_errors_.push_back(record.frequency * 10500.0 / 65536.0 - burst->offset_hz);
+  check_frequency(record, *burst);
 
   // Latency from the matched filter's last support sample of the last symbol.
   // The estimate is tracked from symbol to symbol, so we place the last symbol
@@ -680,6 +699,26 @@ void Testbench::check_record(Record &record) {
                      (long long)(sample_cycle(channel, header_base + 2) + kMatchedFilterLatency);
       latencies_.push_back(latency);
     }
+  }
+}
+
+// Frame frequency in the record against the offset that was sent
+void Testbench::check_frequency(const Record &record, const Burst &burst) {
+  const double error_hz = record.frequency * 10500.0 / 65536.0 - burst.offset_hz;
+  frequency_errors_.push_back(error_hz);
+  FrequencyGroup &group = frequency_groups_[burst.es_n0];
+  group.records++;
+  if (std::fabs(error_hz) > std::fabs(group.worst) || group.worst_burst < 0) {
+    group.worst = error_hz;
+    group.worst_burst = burst.id;
+  }
+  const double tolerance = frequency_tolerance(burst.es_n0);
+  if (tolerance > 0 && std::fabs(error_hz) > tolerance) {
+    group.misses++;
+    std::printf("channel %d burst %d at %.2f dB: frequency field %d (%+.1f Hz) for %+.1f Hz sent, %+.1f Hz off, "
+                "beyond +-%.0f Hz\n",
+                record.channel, burst.id, burst.es_n0, record.frequency, record.frequency * 10500.0 / 65536.0,
+                burst.offset_hz, error_hz, tolerance);
   }
 }
 
@@ -1078,6 +1117,7 @@ int Testbench::run(const std::string &records_path, bool verdict) {
               " cycles (bound %" PRIu64 ")\n",
               longest_lock_wait_, longest_end_wait_, end_bound_);
 
+  report_frequency();
   if (payload_check_ == "acquisition") report_acquisition();
   if (payload_check_ == "strict" && latency_mode_ == "none") report_load();
   if (latency_mode_ != "none") report_latency();
@@ -1146,6 +1186,25 @@ void Testbench::report_acquisition() {
   std::printf("timing error at the last sync symbol: rms %.4f, worst %.4f symbol; frequency error rms %.1f Hz, worst %.1f Hz\n",
               rms(timing_errors_), peak(timing_errors_), rms(frequency_errors_), peak(frequency_errors_));
   if (share < 0.98) error("acquired %d of %d bursts (%.2f %%), target 98 %%", acquired, sent, 100.0 * share);
+}
+
+// The tolerance holds for 99.9 % of frames, so a group may miss it in one
+// record per thousand, and in none below a thousand records
+void Testbench::report_frequency() {
+  for (const auto &[es_n0, group] : frequency_groups_) {
+    const double tolerance = frequency_tolerance(es_n0);
+    std::printf("frame frequency at %.2f dB: %d records, worst error %+.1f Hz (burst %d), ", es_n0, group.records,
+                group.worst, group.worst_burst);
+    if (tolerance == 0) {
+      std::printf("no tolerance stated at this Es/N0, not checked\n");
+      continue;
+    }
+    const int allowed = group.records / 1000;
+    std::printf("%d beyond +-%.0f Hz (%d allowed)\n", group.misses, tolerance, allowed);
+    if (group.misses > allowed)
+      error("%d of %d records at %.2f dB have a frequency more than %.0f Hz off the sent offset, %d allowed",
+            group.misses, group.records, es_n0, tolerance, allowed);
+  }
 }
 
 void Testbench::report_load() {
