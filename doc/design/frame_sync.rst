@@ -343,9 +343,12 @@ A ``burst_start`` decision on a channel with an open frame emits a
 starts with that decision. When a channel is disabled while its frame is open,
 the frame is closed in the same way: the channel becomes idle at once and an
 abort is left pending. Pending aborts are pushed into the output queue one a
-cycle, behind every token the channel already queued, as soon as the queue
-can take one, holding the pipeline for that cycle, and ``o_aborted_frame``
-pulses at each push. Several channels disabled together are therefore closed
+cycle, behind every token the channel already queued, in cycles in which the
+queue holds at most two tokens (the cycles in which the pipeline could move),
+and each push holds the pipeline for that cycle. ``o_aborted_frame`` pulses
+in the cycle after each push. For example, with the queue full and
+``i_ready`` low at the disable, two tokens must leave before the abort is
+pushed. Several channels disabled together are therefore closed
 one after the other, and each is counted. A decision reaches the control
 stage only if its channel is enabled in that cycle, so a decision that would
 lock in the cycle of the disable is dropped and no ``FRAME_OPEN`` escapes.

@@ -1731,7 +1731,8 @@ void test_disable_stalled(Bench &bench) {
         bench.fail(name + ": tokens" + kinds(t));
       if (out.events[a] != std::vector<int>{kLock, kAborted}) bench.fail(name + ": events" + listed(out.events[a]));
       const uint64_t pulse = out.event_cycle(a, kAborted);
-      if (pulse < release || pulse > release + 2)
+      // two tokens must leave before the queue holds at most two, and the pulse follows the push
+      if (pulse < release + 2 || pulse > release + 3)
         bench.fail(name + ": o_aborted_frame in cycle " + std::to_string(pulse) + ", the queue moves again in " +
                    std::to_string(release));
       // the abort is the first token pushed after the disable, behind the four that filled the queue
@@ -1756,7 +1757,7 @@ void test_disable_stalled(Bench &bench) {
 
 // Two channels with open frames disabled in one cycle while their payload decisions alternate back to back. Each
 // abort is pushed in a cycle of its own and counted. In the stalled run the queue holds 3 tokens at the disable,
-// so one abort takes the last entry at once and the other waits until a token leaves.
+// so both aborts wait until a token leaves and the queue holds at most two.
 void test_disable_two_channels(Bench &bench) {
   bench.begin("disable_two_channels");
   const int offset = 3200;
@@ -1818,12 +1819,13 @@ void test_disable_two_channels(Bench &bench) {
       const size_t occupied = out.pushed_before[disable] - out.popped_before[disable];
       if (occupied != 3 || out.ready_out[disable])
         bench.fail(name + ": " + std::to_string(occupied) + " tokens queued at the disable, the case needs 3");
-      if (early < disable + 1 || early > disable + 2)
+      if (early < release + 1 || early > release + 2)
         bench.fail(name + ": the first abort counted in cycle " + std::to_string(early) + ", disabled in " +
-                   std::to_string(disable) + " with one entry free");
-      if (late < release || late > release + 2)
-        bench.fail(name + ": the second abort counted in cycle " + std::to_string(late) +
-                   ", the queue moves again in " + std::to_string(release));
+                   std::to_string(disable) + " with three entries taken, the queue moves again in " +
+                   std::to_string(release));
+      if (late != early + 1)
+        bench.fail(name + ": the second abort counted in cycle " + std::to_string(late) + ", the first in " +
+                   std::to_string(early));
       const size_t place = out.pushed_before[disable];
       const bool behind = place + 1 < out.all_tokens.size() && out.all_tokens[place].kind == kAbort &&
                           out.all_tokens[place + 1].kind == kAbort &&
