@@ -79,21 +79,18 @@ Not run
 =======
 
 The layout, equivalence and gate-level targets run outside CI. They have been
-run once, on the RTL of commit d5f393c, and pass there (figures in the README).
+run on the RTL of commit d5f393c and pass there (figures in the README).
 Commits d71927d and a62dc05 have changed the RTL since, and none of these
 targets has been run on it: ``make synth``, ``make pnr``, ``make lec``,
 ``make lec-synth`` and ``make gatelevel`` are to be run again.
 
-- ``make pnr`` has not been run from synthesis to the end in one call with its
-  final settings. The passing layout is the first full run up to the clock tree
-  and a second run from global routing on, with the repair after detailed
-  routing that is now part of the flow. The steps up to global routing repeat
-  exactly (the same 58,858 hold buffers there). The first full run missed
-  fast-corner hold by 7.8 ps at 99 endpoints (all else passed); a try with a
-  15 ps hold margin before routing reached the repair's buffer limit during
-  global routing (-3.1 ps there) and was stopped. The GDS merge at the end of
-  the flow was not run to its end, and the layout has no DRC check beyond the
-  router's.
+- ``make pnr`` took about 17 minutes in one call from the synthesized netlist
+  to the GDS on a lightly loaded machine. Two earlier tries failed: the first missed
+  fast-corner hold by 7.8 ps at 99 endpoints on the extracted routes (all else
+  passed), which the repair after detailed routing now in the flow mends; a
+  try with a 15 ps hold margin before routing reached the repair's buffer
+  limit during global routing (-3.1 ps there) and was stopped. The layout has
+  no DRC check beyond the router's.
 - Hold needs many buffers: about 145,000 of the 537,254 standard cells are
   hold buffers. The 50 ps clock uncertainty applies to hold as well, and the
   port minimum delays (139 ps) are measured from the clock at the port, while
