@@ -73,7 +73,13 @@ Results
 =======
 
 The first run of all 30 rows left 11 survivors, and each of them was closed
-by a new test or a proof. No row carries a waiver.
+by a new test or a proof. The redesign of the frame sync's header decision
+removed the line of M21 (the queue's next-slot pointer of the old check
+stage), so that row left the table, and a second draw (``python3
+scripts/mutants.py draw --count 2 --seed 2``) added M31 and M32, one in
+control logic and one in data logic, so the table holds 31 rows. Both
+survived their tests. M32 is proved equivalent and M31 carries the table's
+only waiver.
 
 =====  ====================================================  ====================================================
 Row    Fault                                                 Resolution
@@ -93,6 +99,8 @@ M25    Timing replay round robin ``+`` to ``-``              Killed by ``timing_
 M26    Farrow ``>>>`` to ``>>`` ahead of a narrowing cast    Proved equivalent (eqy)
 M29    Frame sync ``stamp_fresh_r`` reset value 0 to 1       Proved equivalent (SymbiYosys miter)
 M30    Chien root slot loop one index past the end           Proved equivalent (eqy)
+M31    DMA issue ``last_header_valid_r`` reset value 0 to 1  Waived (see below)
+M32    Berlekamp-Massey locator loop one term past the end   Proved equivalent (eqy)
 =====  ====================================================  ====================================================
 
 Survivors
@@ -141,8 +149,8 @@ M25
    (43 turns). A symbol counts as replay when its last support sample is older
    than the four newest samples at the start of the replay.
 
-M15, M18, M23, M26 and M30
-   Equal operands give the same minimum (M15). The loops of M18, M23 and M30
+M15, M18, M23, M26, M30 and M32
+   Equal operands give the same minimum (M15). The loops of M18, M23, M30 and M32
    run one index past their arrays, and a write to an index out of range does
    nothing. In M26 the cast keeps only bits below the ones where a logical and
    an arithmetic shift differ. eqy proves each of them equivalent over the
@@ -161,22 +169,32 @@ M29
    while its port inputs are compared. The proof passed on the frame sync as
    drawn, in about six minutes with the preparation. A variant that sets ``stamp_fresh_r`` in every
    cycle fails it, which shows that the invariant does not assume the answer.
-   A later change to the frame sync moved the line, so the row now leaves the
-   table, and ``make mutant-equiv`` reports it as line gone.
+   Later changes to the frame sync moved the line, and the row follows it
+   with its text unchanged.
 
 M09
    A sweep of fades one sample apart across the bridge time puts one channel
    exactly on the edge, where the model arms and the fault does not.
 
+M31
+   The fault leaves ``last_header_valid_r`` set with channel 0 in the first
+   cycle after reset, which keeps channel 0 out of the header choice for that
+   cycle. The DMA resets every record, so no header is ready in that cycle,
+   and from the next cycle on the register follows the header issue as in the
+   design. No stimulus can tell the two apart. A proof would need the DMA's
+   reset state around the issue stage, as the M29 miter needs the frame
+   sync's, and it was not written, so the row is waived with that reason.
+
 Final run
 ---------
 
-Several rows had moved to other line numbers when their files were edited
-after the draw. Their text was unchanged, so the runner's table now names the
-new line of each (M03, M09, M10, M17, M21, M22 and M29), and no row has left
-the table. The whole table was run again with ``python3 scripts/mutants.py
-run --jobs 4`` in a clean clone of the tree of this release, in about 14
-minutes. The runner answers each row that has a proof by running the proof.
+The frame sync rows M22 and M29 follow their moved lines. The rows of the
+frame sync (``python3 scripts/mutants.py run --unit frame_sync``) and the two
+new rows (``--id M31 --id M32``) were run on the merged tree: M22 is killed,
+M29 is answered by its miter proof, M31 survives and is waived, and
+``formal/mutants/M32.eqy`` proves M32 equivalent. The other rows were last
+run in full before the header decision changed, and ``make mutants`` in CI
+runs every row again.
 
 =====  ==============  ==================  ==============================
 Row    Unit            Test                Outcome
@@ -201,7 +219,6 @@ M17    regs            regs                Killed
 M18    dma             dma                 Proved equivalent
 M19    detector        detector            Killed
 M20    detector        detector            Killed
-M21    frame_sync      frame_sync          Killed
 M22    frame_sync      frame_sync          Killed
 M23    chan_filter     frontend            Proved equivalent
 M24    chan_filter     frontend            Killed
@@ -211,6 +228,8 @@ M27    chan_filter     frontend            Killed
 M28    tuner           frontend            Killed
 M29    frame_sync      frame_sync          Proved equivalent
 M30    rs_decoder      rs_decoder          Proved equivalent
+M31    dma             dma                 Waived
+M32    rs_decoder      rs_decoder          Proved equivalent
 =====  ==============  ==================  ==============================
 
-In total 24 rows are killed, 6 are proved equivalent and none is waived.
+In total 23 rows are killed, 7 are proved equivalent and one is waived.
