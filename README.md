@@ -28,9 +28,11 @@ host memory over AXI4. Software configures it over APB.
 - Sixteen channels anywhere in ±12.6 MHz on the 25 kHz raster, 32-bit NCOs.
 - 10.5 ksymbol/s D8PSK, differential detection with no carrier loop.
 - Feedforward Oerder-Meyr timing recovery with a cubic Farrow interpolator.
-- Eighth-power frequency estimate, unambiguous to ±656 Hz, with whole-sector
-  correction from the sync word.
-- CRC-16 gated frame sync on a 16-symbol sync word.
+- Eighth-power frequency estimate, unambiguous to ±656 Hz, and a per-frame
+  frequency from the 16 sync symbols that goes into the record.
+- CRC-16 gated frame sync on a 16-symbol sync word. The header is decided
+  again against the frame frequency and retried over the second choices of
+  one, two or (among the four weakest) three symbols.
 - RS(255,249) correction of up to three bytes per codeword. A failed codeword is
   delivered flagged, never as good data.
 - Time-stamped 32-byte record headers, per-channel host rings, interrupt
@@ -45,11 +47,11 @@ doc/known_issues.rst.
 | Figure | Target | Measured | Target met | Make target |
 |---|---|---|---|---|
 | Symbol error rate at the float model's 1e-2 point (16.74 dB, ±500 Hz, random timing), 68,609 symbols | at most 1.2 x the model's | 9.56e-3 against 1.02e-2 (0.94 x) | yes | `make test-backend_accuracy` |
-| Bursts acquired at Es/N0 = 15 dB (record with the sent header) | at least 98 % | 91.8 % (470 of 512) | **no** | `make test-backend_acquisition` |
+| Bursts acquired at Es/N0 = 15 dB (record with the sent header) | at least 98 % | 98.6 % (505 of 512) | yes | `make test-backend_acquisition` |
 | Noise-only windows: records delivered as good with wrong data | none in 500 | none in 512 | yes | `make test-backend_acquisition` |
-| Latency, one channel alone, last symbol to header response, 16 timing phases | at most 720 cycles (2 us) | 583 cycles | yes | `make test-backend_latency` |
+| Latency, one channel alone, last symbol to header response, 16 timing phases | at most 720 cycles (2 us) | 580 cycles | yes | `make test-backend_latency` |
 | Latency, one channel with 15 channels in mid-frame | at most 720 cycles | 581 cycles | yes | `make test-backend_latency_loaded` |
-| Latency, all 16 channels ending on the same sample, last record | at most 3,600 cycles (10 us) | 2,002 cycles from the first channel's end | yes | `make test-backend_latency` |
+| Latency, all 16 channels ending on the same sample, last record | at most 3,600 cycles (10 us) | 1,999 cycles from the first channel's end | yes | `make test-backend_latency` |
 | Load: 16 channels of back-to-back 250-byte frames, AXI stalls up to 4 us | no overflow, no lost frame | 128 of 128 frames, no overrun, no drop | yes | `make test-backend_load` |
 | Load: as above with 2,000-byte frames (outside CI) | no overflow, no lost frame | 32 of 32 frames | yes | `make test-backend_load_full` |
 | Adjacent-channel rejection at the matched filter output | at least the filter's 70.2 dB less 3 dB | 90.4 to 97.5 dB | yes | `make test-fe_adjacent` |
@@ -79,7 +81,8 @@ The CI command is
 
     make ci
 
-It runs `make lint`, `make elab`, `make formal`, `make test COVERAGE=1`,
-`make coverage-check` and `make mutants` in that order. `make help` lists
+It runs `make lint`, `make elab`, `make formal`, `make test COVERAGE=1`
+followed by `make coverage-check`, and `make mutants` side by side, each into
+its own log in build/ (see doc/verification.rst, section CI time). `make help` lists
 every target. `make synth` and the layout flow run outside CI. The
 tool-specific commands live in tools/ (see tools/README.rst).
