@@ -103,6 +103,7 @@ targets has been run on it: ``make synth``, ``make pnr``, ``make lec``,
   payload unit and the RS decoder, which a62dc05 removed. The first proof of
   the synthesized netlist, with a 3,600 s budget on a heavily loaded machine,
   ended undecided; the one in the README is the second run.
-- At gate level, the register test runs without its counter phase, which
-  needs some 1.6 million cycles. Only the reset from an unknown state runs in
-  four states. No end-to-end case runs at gate level.
+- At gate level, the whole register test has run on the synthesized netlist
+  only; the routed netlist ran it without its counter phase, which needs some
+  1.6 million cycles. Only the reset from an unknown state runs in four
+  states. No end-to-end case runs at gate level.

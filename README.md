@@ -61,7 +61,7 @@ doc/known_issues.rst.
 | Layout at 2,778 ps, full design, RTL of commit d5f393c: routing, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, minimum and maximum delays on all ports | 537,264 cells (537,254 standard cells with 15,310 taps, 10 macros; 598,256 fill cells besides), area 79,919 um2, utilization 47.9 %; WC setup +55.2 ps, hold +30.1 ps; BC setup +325.3 ps, hold +2.3 ps; 0 DRC violations, 0 unrouted nets | yes, for d5f393c | `make pnr` |
 | Routed netlist equal to the RTL, macros compared at their pins (d5f393c) | proved; undecided or timed out fails | proved in 274 s | yes | `make lec` |
 | Synthesized netlist equal to the RTL, macros compared at their pins (d5f393c) | proved; undecided or timed out fails | proved in 1,051 s | yes | `make lec-synth` |
-| Register test on the synthesized netlist, counter phase left out (d5f393c) | pass | 16,265 cycles, no error; the same on the routed netlist | yes | `make gatelevel-regs` |
+| Register test (dv/top/test_regs.cpp, whole) on the synthesized netlist (d5f393c) | pass | 1,646,308 cycles, no error; without its counter phase also on the routed netlist, 16,265 cycles, no error | yes | `make gatelevel-regs GL_REGS_TEST=dv/top/test_regs.cpp` |
 | Synthesized netlist from unknown state, four-state: PREADY, PSLVERR, AWVALID, WVALID, BREADY and IRQ | known in reset and after it | known from the first clock edge in reset and for 200 cycles after it; the same on the routed netlist | yes | `make gatelevel-reset` |
 
 ## Documents
