@@ -66,17 +66,21 @@ or run that covers it.
      - Near 600 Hz the eighth-power frequency estimate lands on the wrong
        branch, every symbol is rotated by a sector and the header CRC fails.
      - Data loss
-     - Successive estimates are unwrapped onto the nearest branch, the window
-       restarts at the detection point, and the frame sync corrects the whole
-       sectors from the angle of the sync correlation.
+     - Successive estimates are unwrapped onto the nearest branch and the
+       window restarts at the detection point. The frame sync takes an
+       unambiguous frame frequency from the sync word's residuals, decides the
+       header against it and corrects every payload symbol by the whole
+       sectors between it and the detector's estimate.
      - ``chain_offset`` (decisions at 600 and 650 Hz with a constant sector
        offset per frame), ``frame_sync`` (sector correction with the
        estimate off by 1 and 3 sectors), and at the record level
        ``backend_offset`` (120-byte frames) and ``backend_offset_full``
        (2,000-byte frames) at 600, -600, 650 and -650 Hz at 30 dB and 15 dB,
-       every record equal to the bit-true model's. At 30 dB every frame is
-       delivered as sent. At 15 dB some frames give no record, as in the
-       known issue of acquisition at 15 dB.
+       every record equal to the bit-true model's and its frequency field
+       within the Design specification's tolerance of the sent offset. Every
+       frame locks and ends in a record. At 30 dB every frame is delivered as
+       sent, and at 15 dB the 2,000-byte frames carry failed codewords,
+       flagged as the model flags them.
    * - 6
      - A fade long enough to close the squelch re-arms the channel, and the
        returning signal fires a ramp that aborts a frame that would decode.
