@@ -50,7 +50,7 @@ doc/known_issues.rst.
 | Bursts acquired at Es/N0 = 15 dB (record with the sent header) | at least 98 % | 98.6 % (505 of 512) | yes | `make test-backend_acquisition` |
 | Noise-only windows: records delivered as good with wrong data | none in 500 | none in 512 | yes | `make test-backend_acquisition` |
 | Latency, one channel alone, last symbol to header response, 16 timing phases | at most 720 cycles (2 us) | 580 cycles | yes | `make test-backend_latency` |
-| Latency, one channel with 15 channels in mid-frame | at most 720 cycles | 581 cycles | yes | `make test-backend_latency_loaded` |
+| Latency, one channel with 15 channels in mid-frame | at most 720 cycles | 578 cycles | yes | `make test-backend_latency_loaded` |
 | Latency, all 16 channels ending on the same sample, last record | at most 3,600 cycles (10 us) | 1,999 cycles from the first channel's end | yes | `make test-backend_latency` |
 | Load: 16 channels of back-to-back 250-byte frames, AXI stalls up to 4 us | no overflow, no lost frame | 128 of 128 frames, no overrun, no drop | yes | `make test-backend_load` |
 | Load: as above with 2,000-byte frames (outside CI) | no overflow, no lost frame | 32 of 32 frames | yes | `make test-backend_load_full` |
