@@ -154,9 +154,10 @@ pnr-check:
 # gatesyn ref writes it, with the RAM macros as Liberty cells, so both sides meet
 # them at their pins. eqcheck refuses inputs in its working folder and paths through
 # links, so it runs in EQ_DIR with its inputs in EQ_DIR/in. Only exit 0 is a proof.
-# golden_x dont_care: the reference holds x where the RTL reads past the end of an
-# array (the guarded reads of the payload unit and the RS decoder, SV-276, listed in
-# doc/known_issues.rst), and the findings of the reference name them (kind x).
+# golden_x dont_care: the findings of the reference name x (kind x, from indexing and
+# from a constant; at d5f393c among them the guarded reads past the end of arrays of
+# the payload unit and the RS decoder, SV-276), and under golden_x free no netlist
+# that picks a value there can pass.
 # The netlist of make synth took 1,051 s with 3 threads on a busy machine (a run with
 # 3,600 s and 2 threads under heavier load ended undecided), hence the budget.
 EQCHECK ?= eqcheck
