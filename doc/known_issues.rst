@@ -99,8 +99,9 @@ targets has been run on it: ``make synth``, ``make pnr``, ``make lec``,
   hold slack is +2.3 ps, the margin that the repair after routing aims at.
 - The equivalence proofs hold under these terms: the netlist may power up in
   any state (mode replace, registers matched freely), and an x in the RTL may
-  take any value. The x came from the reads past the end of arrays in the
-  payload unit and the RS decoder, which a62dc05 removed. The first proof of
+  take any value. The reference names x from indexing and from a constant;
+  the reads past the end of arrays that a62dc05 removed were among them, and
+  the reference of the later RTL still names both kinds. The first proof of
   the synthesized netlist, with a 3,600 s budget on a heavily loaded machine,
   ended undecided; the one in the README is the second run.
 - At gate level, the whole register test has run on the synthesized netlist
