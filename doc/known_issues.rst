@@ -54,6 +54,12 @@ Weaknesses found by tests, reviews and reasoning
        grid, because the ports do not show which sample completed a symbol
        centred on a sample instant. Those positions are measured only by
        ``chain_latency``, which sees the timing unit's output.
+   * - Frequency margin of the acquisition test
+     - ``backend_acquisition`` checks every record's frequency field at 15 dB
+       against the Design specification's ±80 Hz, and its worst record is
+       78.4 Hz off. That is the tail the specification states (79 Hz worst in
+       30,615 float-model frames), but with 505 records one more outlier on
+       another seed or after an RTL change would fail the test.
    * - Frequency drift after lock
      - The payload symbols are corrected in whole sectors against the frame
        frequency, but at 13 to 14.5 dB the detector's estimate can drift by
