@@ -86,9 +86,14 @@ Not run
 
 The layout, equivalence and gate-level targets run outside CI. They have been
 run on the RTL of commit d5f393c and pass there (figures in the README).
-Commits d71927d and a62dc05 have changed the RTL since, and none of these
-targets has been run on it: ``make synth``, ``make pnr``, ``make lec``,
-``make lec-synth`` and ``make gatelevel`` are to be run again.
+Nine commits since, from d71927d to c191fe5 (among them a62dc05 and the new
+header decision), have changed the RTL, and these targets have not all been
+run on it: ``make synth``, ``make pnr``, ``make lec``,
+``make lec-synth`` and ``make gatelevel`` are to be run again. On the RTL of
+c191fe5, ``make synth`` gives 346,980 cells with 60 ps to spare and
+``make lec-synth`` proves that netlist equal to the RTL (1,430 s); ``make pnr``
+on it was stopped at placement for lack of time, so its layout, the proof of
+its routed netlist and its gate-level runs are not done.
 
 - ``make pnr`` took about 17 minutes in one call from the synthesized netlist
   to the GDS on a lightly loaded machine. Two earlier tries failed: the first missed
