@@ -138,7 +138,8 @@ PNR_CHECK = $(PYTHON) scripts/check_pnr.py --flow $(PNR_DIR) --design $(SYNTH_TO
 
 pnr:
 	@if [ -z "$(FLOW_HOME)" ]; then echo "pnr: ERROR: FLOW_HOME is not set (the OpenROAD flow with the ASAP7 platform)" >&2; exit 1; fi
-	@if [ ! -f $(PNR_NETLIST) ]; then $(MAKE) --no-print-directory synth; fi
+	@if [ ! -f $(PNR_NETLIST) ] || [ -n "$$(find $(RTL) syn -newer $(PNR_NETLIST) \( -name '*.sv' -o -name '*.f' -o -name '*.sdc' \) | head -1)" ]; then \
+	  $(MAKE) --no-print-directory synth; fi
 	@mkdir -p $(PNR_DIR)
 	@echo "pnr: the OpenROAD flow with $(LAYPNR) on $(PNR_NETLIST), $(PNR_CORES) cores, log in $(PNR_DIR)/flow.log"
 	@status=0; \
