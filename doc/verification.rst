@@ -219,6 +219,26 @@ durations table), and the fault rows start their equivalence proofs first
 (``mutant:<id>`` lines), which shortens the longest step; the coverage
 instances add about 1,100 s of processor time spread over the free cores.
 
+The latest full run (``.ci/run`` in a fresh clone with an empty ``HOME``, at
+commit d61b6c8, which holds the present RTL) passed, while the layout flow
+ran on four of the eight cores beside it:
+
+============================  =======  ==========================================
+Step                          Wall     Note
+============================  =======  ==========================================
+``lint``                      73 s
+``elab``                      4 s
+``formal``                    1,460 s  13 proofs
+``test``                      1,287 s  57 tests in 62 runs, none failed and none
+                                       known to fail; ``e2e`` ended last (985 s)
+``coverage-check``            within   98.8 % of lines (3,499 of 3,540), 96.1 %
+                              test     of branches (14,328 of 14,904), all 11
+                                       cover points hit
+``mutants``                   1,827 s  31 rows: 23 killed, 7 proved equivalent,
+                                       1 waived
+``make ci``                   1,828 s  30.5 minutes; ``.ci/run`` 30 min 46 s
+============================  =======  ==========================================
+
 Back-end tests
 ==============
 
