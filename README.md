@@ -58,7 +58,7 @@ doc/known_issues.rst.
 | Line and branch coverage of the RTL (macro models excluded) | at least 90 % each, every cover point hit | 98.8 % lines, 96.1 % branches, 11 of 11 cover points hit | yes | `make test COVERAGE=1` then `make coverage-check` |
 | One-line faults (31 rows) | every fault killed or proved equivalent, at most 2 waived | 23 killed, 7 proved equivalent, 1 waived | yes | `make mutants` |
 | CI time | about half an hour | 30.5 minutes for `make ci` on 8 cores, with the layout flow on 4 of them | yes | `make ci` |
-| Slow-corner timing at 2,778 ps, full design, before layout | no negative slack | 62 ps to spare (358,863 cells, area 66,488 um2) | yes, by estimate | `make synth` |
+| Slow-corner timing at 2,778 ps, full design, before layout | no negative slack | 60 ps to spare (346,980 cells, area 64,616 um2) | yes, by estimate | `make synth` |
 | Layout at 2,778 ps, full design, RTL of commit d5f393c: routing, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, minimum and maximum delays on all ports | 537,264 cells (537,254 standard cells with 15,310 taps, 10 macros; 598,256 fill cells besides), area 79,919 um2, utilization 47.9 %; WC setup +55.2 ps, hold +30.1 ps; BC setup +325.3 ps, hold +2.3 ps; 0 DRC violations, 0 unrouted nets | yes, for d5f393c | `make pnr` |
 | Routed netlist equal to the RTL, macros compared at their pins (d5f393c) | proved; undecided or timed out fails | proved in 274 s | yes | `make lec` |
 | Synthesized netlist equal to the RTL, macros compared at their pins (d5f393c) | proved; undecided or timed out fails | proved in 1,051 s | yes | `make lec-synth` |
