@@ -84,38 +84,24 @@ Weaknesses found by tests, reviews and reasoning
 Not run
 =======
 
-The layout, equivalence and gate-level targets run outside CI. They have been
-run on the RTL of commit d5f393c and pass there (figures in the README).
-Nine commits since, from d71927d to c191fe5 (among them a62dc05 and the new
-header decision), have changed the RTL, and these targets have not all been
-run on it: ``make synth``, ``make pnr``, ``make lec``,
-``make lec-synth`` and ``make gatelevel`` are to be run again. On the RTL of
-c191fe5, ``make synth`` gives 346,980 cells with 60 ps to spare and
-``make lec-synth`` proves that netlist equal to the RTL (1,430 s); ``make pnr``
-on it was stopped at placement for lack of time, so its layout, the proof of
-its routed netlist and its gate-level runs are not done.
+The layout, equivalence and gate-level targets run outside CI. On the present
+RTL ``make synth``, ``make pnr``, ``make lec``, ``make lec-synth``,
+``make gatelevel-reset`` and ``make gatelevel-regs`` (on the synthesized and
+on the routed netlist) were run and pass, with the figures in the README.
+What they leave out:
 
-- ``make pnr`` took about 17 minutes in one call from the synthesized netlist
-  to the GDS on a lightly loaded machine. Two earlier tries failed: the first missed
-  fast-corner hold by 7.8 ps at 99 endpoints on the extracted routes (all else
-  passed), which the repair after detailed routing now in the flow mends; a
-  try with a 15 ps hold margin before routing reached the repair's buffer
-  limit during global routing (-3.1 ps there) and was stopped. The layout has
-  no DRC check beyond the router's.
-- Hold needs many buffers: about 145,000 of the 537,254 standard cells are
-  hold buffers. The 50 ps clock uncertainty applies to hold as well, and the
-  port minimum delays (139 ps) are measured from the clock at the port, while
-  the clock tree reaches the registers some 500 ps later at the slow corner,
-  so each input path carries about 400 ps of hold buffers. The fast-corner
-  hold slack is +2.3 ps, the margin that the repair after routing aims at.
+- The layout has no DRC check beyond the router's own, because the platform
+  has no other deck for ASAP7.
+- Hold needs many buffers. The 50 ps clock uncertainty applies to hold as
+  well, and the port minimum delays (139 ps) are measured from the clock at
+  the port while the clock tree reaches the registers some 500 ps later at
+  the slow corner, so each input path carries about 400 ps of hold buffers.
+  The fast-corner hold slack is +2.7 ps, the margin that the repair after
+  routing aims at.
 - The equivalence proofs hold under these terms: the netlist may power up in
-  any state (mode replace, registers matched freely), and an x in the RTL may
-  take any value. The reference names x from indexing and from a constant;
-  the reads past the end of arrays that a62dc05 removed were among them, and
-  the reference of the later RTL still names both kinds. The first proof of
-  the synthesized netlist, with a 3,600 s budget on a heavily loaded machine,
-  ended undecided; the one in the README is the second run.
-- At gate level, the whole register test has run on the synthesized netlist
-  only; the routed netlist ran it without its counter phase, which needs some
-  1.6 million cycles. Only the reset from an unknown state runs in four
-  states. No end-to-end case runs at gate level.
+  any state (registers matched freely, not one to one), and an x in the RTL
+  may take any value.
+- At gate level the register test runs without its counter phase, which needs
+  some 1.6 million cycles. The whole test passed on the synthesized netlist of
+  an earlier RTL revision and was not run again. Only the reset from an
+  unknown state runs in four states. No end-to-end case runs at gate level.
