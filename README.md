@@ -44,8 +44,9 @@ This is release 1.0. Every unit and feature of the requirements is built and
 every target in the table below is met by the make target named beside it.
 The release checks (synthesis, layout at both corners, equivalence of the
 synthesized and the routed netlist, and the gate-level runs) were run on the
-RTL of this release. doc/known_issues.rst lists the weaknesses that remain
-and what the release checks leave out. None of them is a known data
+RTL of this release. Not run for it: a DRC check beyond the router's own, the
+register test's counter phase at gate level, and any end-to-end case at gate
+level. doc/known_issues.rst lists these and the weaknesses that remain. None of them is a known data
 corruption or hang of the block. Two limits come from the frame format
 itself: a Reed-Solomon decoder cannot flag a word that lies within three
 bytes of another codeword, and a false header passes its CRC with a
