@@ -239,6 +239,11 @@ Step                          Wall     Note
 ``make ci``                   1,828 s  30.5 minutes; ``.ci/run`` 30 min 46 s
 ============================  =======  ==========================================
 
+The same run at commit 5a5d130, which holds the same RTL and tests, with no
+other work on the machine, passed in 1,549 s for ``make ci`` (26 min 6 s for
+``.ci/run``): lint 36 s, elab 3 s, test 1,044 s, formal 1,161 s and mutants
+1,549 s.
+
 Back-end tests
 ==============
 
