@@ -152,6 +152,7 @@ latency tests measure both cases at the ports.
 Units
 =====
 
+.. include:: design/diversity.rst
 .. include:: design/frontend.rst
 .. include:: design/matched_filter.rst
 .. include:: design/burst_detect.rst

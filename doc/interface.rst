@@ -24,8 +24,10 @@ Port                   Dir    Width  Function
 ``i_clk``              in     1      Clock, 360 MHz
 ``i_rst_n``            in     1      Synchronous reset, active low
 ``i_adc_valid``        in     1      ADC word valid
-``i_adc_i``            in     16     ADC in-phase word, two's complement
-``i_adc_q``            in     16     ADC quadrature word, two's complement
+``i_adc_i``            in     16     Antenna A in-phase word, two's complement
+``i_adc_q``            in     16     Antenna A quadrature word, two's complement
+``i_adc_b_i``          in     16     Antenna B in-phase word, two's complement
+``i_adc_b_q``          in     16     Antenna B quadrature word, two's complement
 ``i_station_time``     in     64     Station time, free-running, any unit
 ``i_psel``             in     1      APB select
 ``i_penable``          in     1      APB enable
@@ -63,13 +65,39 @@ Port                   Dir    Width  Function
 ADC input
 ---------
 
-The front end delivers one complex word per ``i_adc_valid`` cycle, at 25.2 MS/s
+The front end delivers one complex word per antenna in each ``i_adc_valid`` cycle, at 25.2 MS/s
 on average, which is exactly 7 words in 100 cycles. Two valid cycles are never
 closer than 14 cycles. The block never stalls the ADC and has no ready. A valid
 cycle that comes fewer than 14 cycles after the previous accepted one is a
 protocol violation: the word is dropped, ``IRQ_STATUS.INPUT_OVERRUN`` is set and
 the following words are processed normally. The first valid after reset is
 always accepted.
+
+Antennas
+--------
+
+Both antennas' words arrive in the same cycle and share ``i_adc_valid``,
+because both converters run on one sample clock, and a dropped valid drops
+both words. ``ANT_ENABLE`` gives each channel an enable per antenna beside its
+channel enable. Its reset value is antenna A alone on every channel, so
+software written for release 1.0 sees release 1.0 behaviour, and the antenna B
+words are then ignored whatever they carry. A disabled antenna is forced to
+zero at its channel's mixer output from the next ADC word on, which has
+exactly the effect of zero words on that antenna for that channel. A channel
+with both antennas disabled behaves like zero input, and its squelch stays
+closed.
+
+At every burst start the block decides which antennas take part and with
+what weight, from each antenna's noise floor, and keeps that decision for the
+whole burst. An antenna takes part only when it is enabled, its floor has
+warmed up for 128 samples (32 symbols) after its enable, and its floor is at
+least 256 power units. When both take part, the noisier one is weighted down
+by the difference of the floors rounded to whole octaves of power, and left
+out when that difference exceeds 7 octaves (21 dB). The Design specification,
+section Two-antenna diversity, gives the exact rule, and every record carries
+the outcome (Record layout). Enabling an antenna in mid-frame therefore does
+not add it to that frame, and disabling it in mid-frame lets its contribution
+fall to zero like a fade.
 
 Station time
 ------------
@@ -188,6 +216,10 @@ Second header write error while ``HDR_ERR.VALID``  The register keeps the first 
 is set                                             is still answered in its channel's ``RING_DONE``, so the
                                                    host finds it by its sequence word (see Records).
 Channel enable falls while a frame is open         The frame is closed as an aborted record.
+Antenna enable changes while a frame is open      The frame keeps the weights of its burst start. A disabled
+                                                   antenna's samples fall to zero from the next ADC word. A
+                                                   newly enabled antenna's floor restarts and takes part from
+                                                   the next burst start after its warm-up.
 DMA disabled while records are open                Open records are closed as aborted. Their header is
                                                    written once their outstanding data responses are in.
                                                    New frames are dropped and counted as ring-full drops.
@@ -245,17 +277,19 @@ Offset  Bytes  Field                     Meaning
 ======  =====  ========================  =============================================
 0       8      time stamp                Station time ring entry of the last sync symbol
 8       2      length                    Header length field, 1 to 2,000 (bits 11:0)
-10      1      frame type                Header type field (bits 3:0)
+10      1      frame type and weight     Header type field (bits 3:0), weight shift
+                                         (bits 6:4), shifted antenna (bit 7, 1 is B)
 11      1      frame sequence            Header sequence field
-12      1      channel                   Channel number (bits 3:0)
+12      1      channel and antennas      Channel number (bits 3:0), antenna A takes
+                                         part (bit 4), antenna B takes part (bit 5)
 13      1      status                    See below
-14      2      power                     Burst power at the burst start, power units
+14      2      power A                   Antenna A running power at the last sync symbol
 16      2      timing                    Timing estimate at the last sync symbol
 18      2      frequency                 Corrected frequency estimate, signed
 20      2      corrected bytes           Bytes corrected by the decoder in this record
 22      2      failed codewords          Bit ``i`` set: codeword ``i`` failed
 24      2      payload bytes             Payload bytes written (the length unless closed early)
-26      2      reserved                  Zero
+26      2      power B                   Antenna B running power at the last sync symbol
 28      4      record sequence           Per-channel record number, never zero
 ======  =====  ========================  =============================================
 
@@ -271,9 +305,14 @@ Bits  Meaning
 7:4   Zero
 ====  ==========================================================================
 
-Units of the estimates: power is ``256 * log2(P)`` where ``P`` is the mean
-squared magnitude of the matched filter output in its least significant bits,
-including the exponent. Timing is a fraction of a symbol, 65,536 per symbol.
+Units of the estimates: power is ``256 * log2(P)`` where ``P`` is the squared
+magnitude of the interpolated symbols of that antenna in least significant
+bits of the matched filter output, including the exponent, averaged in the
+log domain over about the last four symbols (Design specification, section
+Two-antenna diversity). A disabled antenna's power is 0. Bits 7:6 of byte 12
+are zero. The antennas that take part have weight 1, except the shifted
+antenna, whose weight is ``2**-shift``, and an antenna that does not take
+part has weight 0. The shift is 0 when only one antenna takes part. Timing is a fraction of a symbol, 65,536 per symbol.
 Frequency is a phase step per symbol, 65,536 per turn, so the offset in hertz
 is ``frequency * 10500 / 65536``.
 
@@ -413,11 +452,12 @@ Field                Width  Meaning
 valid                1      Sample present
 channel              4      Channel number
 period               8      Output period index, one step per 42 kS/s period
-exponent             3      Block exponent, 0 to 7
-i, q                 12     Mantissas, two's complement
+exponent A, B        3      Block exponent of each antenna, 0 to 7
+i, q A and B         12     Mantissas of each antenna, two's complement
 ===================  =====  ================================================
 
-The sample value is the mantissa times ``2**exponent``. Two valid cycles are
+Each antenna's sample value is its mantissa times ``2**exponent``, and the two
+exponents are chosen independently. Two valid cycles are
 never closer than 40 cycles. All samples of one period carry the same period
 index and come in increasing channel order, one per enabled channel. The
 period index increments by one from one period to the next and wraps at 256.

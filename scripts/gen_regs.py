@@ -57,6 +57,10 @@ REGISTERS = [
     ], "First header write error since the last clear."),
     ("HDR_ERR_SEQ", 0x044, "RO", 1, 0, [("SEQUENCE", 0, 32, 0, "Record sequence number of the failed header")],
      "Sequence number of the latched header write error."),
+    ("ANT_ENABLE", 0x048, "RW", 1, 0, [
+        ("A", 0, 16, 0xFFFF, "Antenna A enables, bit n is channel n"),
+        ("B", 16, 16, 0, "Antenna B enables, bit n is channel n"),
+    ], "Antenna enables. An antenna takes part only on an enabled channel, and a rising enable restarts its noise floor."),
     ("PHASE_INC", 0x100, "RW", NUM_CHANNELS, 4, [("VALUE", 0, 32, 0, "NCO increment, f / 25.2 MHz * 2**32")],
      "Tuner phase increment of channel n."),
     ("RING_BASE", 0x200, "RW", NUM_CHANNELS, 0x20, [("ADDRESS", 0, 32, 0, "Ring base address, 2 KB aligned")],

@@ -104,6 +104,13 @@
 #define LRX_HDR_ERR_SEQ_SEQUENCE_SHIFT 0u
 #define LRX_HDR_ERR_SEQ_SEQUENCE_MASK 0xFFFFFFFFu
 
+/* Antenna enables. An antenna takes part only on an enabled channel, and a rising enable restarts its noise floor. (RW) */
+#define LRX_ANT_ENABLE 0x048u
+#define LRX_ANT_ENABLE_A_SHIFT 0u
+#define LRX_ANT_ENABLE_A_MASK 0x0000FFFFu
+#define LRX_ANT_ENABLE_B_SHIFT 16u
+#define LRX_ANT_ENABLE_B_MASK 0xFFFF0000u
+
 /* Tuner phase increment of channel n. (RW) */
 #define LRX_PHASE_INC(n) (0x100u + (n) * 0x4u)
 #define LRX_PHASE_INC_VALUE_SHIFT 0u

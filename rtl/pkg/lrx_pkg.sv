@@ -9,9 +9,16 @@ package lrx_pkg;
   typedef logic [CHAN_W-1:0] chan_t;
   typedef logic [NUM_CHANNELS-1:0] chan_mask_t;
 
+  // Antennas, lane 0 is antenna A and lane 1 antenna B
+  localparam int NUM_ANTENNAS = 2;
+  localparam int ANTENNA_A = 0;
+  localparam int ANTENNA_B = 1;
+  typedef logic [NUM_ANTENNAS-1:0] antenna_mask_t;
+
   // ADC input
   localparam int ADC_W = 16;
   localparam int ADC_MIN_SPACING = 14;
+  typedef logic signed [ADC_W-1:0] adc_word_t;
 
   // Tuner
   localparam int PHASE_W = 32;
@@ -55,6 +62,23 @@ package lrx_pkg;
   typedef logic signed [ANGLE_W-1:0] angle_t;
   typedef logic [TIMING_W-1:0] timing_t;
   typedef logic [POWER_W-1:0] power_t;
+
+  // Diversity weights, fixed for a burst at its start
+  localparam int WEIGHT_SHIFT_W = 3;
+  localparam int WEIGHT_CAP = 7;
+  localparam int FLOOR_MIN = 256;
+  localparam int FLOOR_WARMUP = 128;
+  localparam int LOG_POWER_MAX = 11775;
+
+  typedef struct packed {
+    antenna_mask_t             mask;
+    logic                      shifted;
+    logic [WEIGHT_SHIFT_W-1:0] shift;
+  } weights_t;
+
+  // Running symbol power: 4 fraction bits, time constant 2**POWER_AVG_SHIFT symbols
+  localparam int POWER_FRAC_W = 4;
+  localparam int POWER_AVG_SHIFT = 2;
 
   // Interpolated symbol
   localparam int SYM_W = 16;
@@ -106,51 +130,65 @@ package lrx_pkg;
 
   // Front end to back end sample at the channel-filter boundary
   typedef struct packed {
-    chan_t                       channel;
-    period_t                     period;
     exponent_t                   exponent;
     logic signed [CF_MANT_W-1:0] i;
     logic signed [CF_MANT_W-1:0] q;
+  } cf_lane_t;
+
+  typedef struct packed {
+    chan_t                          channel;
+    period_t                        period;
+    cf_lane_t [NUM_ANTENNAS-1:0] lane;
   } cf_sample_t;
 
   // Matched filter output, to the burst detector and the timing unit
   typedef struct packed {
-    chan_t                       channel;
-    period_t                     period;
     exponent_t                   exponent;
     logic signed [MF_MANT_W-1:0] i;
     logic signed [MF_MANT_W-1:0] q;
+  } mf_lane_t;
+
+  typedef struct packed {
+    chan_t                       channel;
+    period_t                     period;
+    mf_lane_t [NUM_ANTENNAS-1:0] lane;
   } mf_sample_t;
 
   // Burst detector to timing unit
   typedef struct packed {
-    chan_t   channel;
-    period_t period;
-    power_t  power;
+    chan_t    channel;
+    period_t  period;
+    weights_t weights;
   } burst_start_t;
 
   // Timing unit to detector, one interpolated symbol
   typedef struct packed {
-    chan_t                   channel;
-    logic                    burst_start;
-    period_t                 period;
     exponent_t               exponent;
     logic signed [SYM_W-1:0] i;
     logic signed [SYM_W-1:0] q;
-    timing_t                 timing;
-    power_t                  power;
+  } sym_lane_t;
+
+  typedef struct packed {
+    chan_t                             channel;
+    logic                              burst_start;
+    period_t                           period;
+    sym_lane_t [NUM_ANTENNAS-1:0]      lane;
+    timing_t                           timing;
+    power_t [NUM_ANTENNAS-1:0]         power;
+    weights_t                          weights;
   } symbol_t;
 
   // Detector to frame sync, one decided symbol
   typedef struct packed {
-    chan_t      channel;
-    logic       burst_start;
-    period_t    period;
-    logic [2:0] bits;
-    angle_t     diff_phase;
-    angle_t     frequency;
-    timing_t    timing;
-    power_t     power;
+    chan_t                     channel;
+    logic                      burst_start;
+    period_t                   period;
+    logic [2:0]                bits;
+    angle_t                    diff_phase;
+    angle_t                    frequency;
+    timing_t                   timing;
+    power_t [NUM_ANTENNAS-1:0] power;
+    weights_t                  weights;
   } decision_t;
 
   // Frame sync to payload unit
@@ -165,9 +203,10 @@ package lrx_pkg;
     logic [LENGTH_W-1:0] length;
     logic [TYPE_W-1:0]   frame_type;
     logic [SEQ_W-1:0]    frame_sequence;
-    timing_t             timing;
-    angle_t              frequency;
-    power_t              power;
+    timing_t                   timing;
+    angle_t                    frequency;
+    power_t [NUM_ANTENNAS-1:0] power;
+    weights_t                  weights;
   } frame_header_t;
 
   typedef struct packed {
@@ -227,14 +266,17 @@ package lrx_pkg;
   } record_token_t;
 
   // Configuration to the front end
+  // antenna_enable is the effective enable, channel enable and antenna enable
   typedef struct packed {
     chan_mask_t                           enable;
+    chan_mask_t [NUM_ANTENNAS-1:0]        antenna_enable;
     logic [NUM_CHANNELS-1:0][PHASE_W-1:0] phase_increment;
   } frontend_cfg_t;
 
   // Configuration to the back end
   typedef struct packed {
     chan_mask_t                                enable;
+    chan_mask_t [NUM_ANTENNAS-1:0]             antenna_enable;
     power_t                                    ramp_delta;
     power_t                                    squelch_open;
     power_t                                    squelch_close;
@@ -283,5 +325,26 @@ package lrx_pkg;
     logic [RECORD_SEQ_W-1:0]                   header_error_sequence;
     logic                                      irq_records;
   } backend_status_t;
+
+  // Log power, 256 per octave, exact at powers of two (Design specification, Burst detector)
+  localparam int SQUARE_SUM_W = 32;
+  localparam int LEAD_W = 5;
+
+  function automatic logic [LEAD_W-1:0] leading_one(input logic [SQUARE_SUM_W-1:0] value);
+    logic [LEAD_W-1:0] lead;
+    lead = '0;
+    for (int bit_index = 0; bit_index < SQUARE_SUM_W; bit_index++) begin
+      if (value[bit_index]) lead = LEAD_W'(bit_index);
+    end
+    return lead;
+  endfunction
+
+  function automatic power_t log_power(input logic [SQUARE_SUM_W-1:0] value,
+                                       input logic [LEAD_W-1:0] lead, input exponent_t exponent);
+    logic [SQUARE_SUM_W+7:0] aligned;
+    if (value == '0) return '0;
+    aligned = {value, 8'd0} >> lead;
+    return power_t'({lead, 8'd0}) + power_t'({exponent, 9'd0}) + power_t'(aligned[7:0]);
+  endfunction
 
 endpackage

@@ -106,6 +106,14 @@ package lrx_regs_pkg;
   localparam int unsigned HDR_ERR_SEQ_SEQUENCE_WIDTH = 32;
   localparam logic [31:0] HDR_ERR_SEQ_SEQUENCE_RESET = 32'h0;
 
+  localparam logic [11:0] ADDR_ANT_ENABLE = 12'h048;
+  localparam int unsigned ANT_ENABLE_A_LSB = 0;
+  localparam int unsigned ANT_ENABLE_A_WIDTH = 16;
+  localparam logic [15:0] ANT_ENABLE_A_RESET = 16'hFFFF;
+  localparam int unsigned ANT_ENABLE_B_LSB = 16;
+  localparam int unsigned ANT_ENABLE_B_WIDTH = 16;
+  localparam logic [15:0] ANT_ENABLE_B_RESET = 16'h0;
+
   localparam logic [11:0] ADDR_PHASE_INC = 12'h100;
   localparam int unsigned STRIDE_PHASE_INC = 4;
   localparam int unsigned PHASE_INC_VALUE_LSB = 0;

@@ -58,6 +58,7 @@ module lrx_regs
 
   // Settings
   chan_mask_t                     chan_enable_r;
+  chan_mask_t                     antenna_enable_r    [NUM_ANTENNAS];
   logic                           dma_enable_r;
   power_t                         ramp_delta_r;
   power_t                         squelch_open_r;
@@ -136,7 +137,7 @@ module lrx_regs
       address_ok = counter_field < 4'(NUM_COUNTERS);
     end else begin
       unique case (i_paddr)
-        ADDR_ID, ADDR_CHAN_ENABLE, ADDR_DMA_CTRL, ADDR_DMA_STATUS, ADDR_RAMP_DELTA,
+        ADDR_ID, ADDR_CHAN_ENABLE, ADDR_ANT_ENABLE, ADDR_DMA_CTRL, ADDR_DMA_STATUS, ADDR_RAMP_DELTA,
         ADDR_SQUELCH_OPEN, ADDR_SQUELCH_CLOSE, ADDR_SQUELCH_HANG, ADDR_BRIDGE_TIME,
         ADDR_NOISE_SHIFT, ADDR_SYNC_THRESHOLD, ADDR_SEARCH_LENGTH, ADDR_IRQ_STATUS,
         ADDR_IRQ_ENABLE, ADDR_IRQ_COUNT, ADDR_IRQ_TIMEOUT, ADDR_HDR_ERR, ADDR_HDR_ERR_SEQ:
@@ -202,6 +203,8 @@ module lrx_regs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       chan_enable_r       <= CHAN_ENABLE_ENABLE_RESET;
+      antenna_enable_r[ANTENNA_A] <= ANT_ENABLE_A_RESET;
+      antenna_enable_r[ANTENNA_B] <= ANT_ENABLE_B_RESET;
       dma_enable_r        <= DMA_CTRL_ENABLE_RESET;
       ramp_delta_r        <= RAMP_DELTA_VALUE_RESET;
       squelch_open_r      <= SQUELCH_OPEN_VALUE_RESET;
@@ -232,6 +235,12 @@ module lrx_regs
         unique case (i_paddr)
           ADDR_CHAN_ENABLE:
           chan_enable_r <= (chan_enable_r & ~byte_mask[15:0]) | (i_pwdata[15:0] & byte_mask[15:0]);
+          ADDR_ANT_ENABLE: begin
+            antenna_enable_r[ANTENNA_A] <= (antenna_enable_r[ANTENNA_A] & ~byte_mask[15:0])
+                                           | (i_pwdata[15:0] & byte_mask[15:0]);
+            antenna_enable_r[ANTENNA_B] <= (antenna_enable_r[ANTENNA_B] & ~byte_mask[31:16])
+                                           | (i_pwdata[31:16] & byte_mask[31:16]);
+          end
           ADDR_DMA_CTRL: if (i_pstrb[0]) dma_enable_r <= i_pwdata[DMA_CTRL_ENABLE_LSB];
           ADDR_RAMP_DELTA:
           ramp_delta_r <= (ramp_delta_r & ~byte_mask[15:0]) | (i_pwdata[15:0] & byte_mask[15:0]);
@@ -370,6 +379,7 @@ module lrx_regs
         unique case (i_paddr)
           ADDR_ID: read_value = ID_VALUE_RESET;
           ADDR_CHAN_ENABLE: read_value = 32'(chan_enable_r);
+          ADDR_ANT_ENABLE: read_value = {antenna_enable_r[ANTENNA_B], antenna_enable_r[ANTENNA_A]};
           ADDR_DMA_CTRL: read_value = 32'(dma_enable_r);
           ADDR_DMA_STATUS: read_value = 32'(i_status.dma_idle && (dma_enable_r || dma_settled));
           ADDR_RAMP_DELTA: read_value = 32'(ramp_delta_r);
@@ -427,6 +437,10 @@ module lrx_regs
   // Settings out
   always_comb begin
     o_frontend_cfg.enable = chan_enable_r;
+    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+      o_frontend_cfg.antenna_enable[antenna] = chan_enable_r & antenna_enable_r[antenna];
+      o_backend_cfg.antenna_enable[antenna]  = chan_enable_r & antenna_enable_r[antenna];
+    end
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       o_frontend_cfg.phase_increment[ch] = phase_inc_r[ch];
       o_backend_cfg.ring_base[ch] = ring_base_r[ch];

@@ -9,6 +9,8 @@ module lrx_top
     input logic                    i_adc_valid,
     input logic signed [ADC_W-1:0] i_adc_i,
     input logic signed [ADC_W-1:0] i_adc_q,
+    input logic signed [ADC_W-1:0] i_adc_b_i,
+    input logic signed [ADC_W-1:0] i_adc_b_q,
 
     // Station time
     input logic [TIME_W-1:0] i_station_time,
@@ -62,13 +64,20 @@ module lrx_top
   logic            cf_valid;
   cf_sample_t      cf_sample;
   logic            input_overrun;
+  adc_word_t       [NUM_ANTENNAS-1:0] adc_i;
+  adc_word_t       [NUM_ANTENNAS-1:0] adc_q;
+
+  assign adc_i[ANTENNA_A] = i_adc_i;
+  assign adc_q[ANTENNA_A] = i_adc_q;
+  assign adc_i[ANTENNA_B] = i_adc_b_i;
+  assign adc_q[ANTENNA_B] = i_adc_b_q;
 
   lrx_frontend u_frontend (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_adc_valid    (i_adc_valid),
-      .i_adc_i        (i_adc_i),
-      .i_adc_q        (i_adc_q),
+      .i_adc_i        (adc_i),
+      .i_adc_q        (adc_q),
       .i_cfg          (frontend_cfg),
       .o_cf_valid     (cf_valid),
       .o_cf_sample    (cf_sample),
