@@ -33,12 +33,37 @@ inline constexpr int RS_T = 3;
 inline constexpr int SLOT_BYTES = 2048;
 inline constexpr int RECORD_HEADER_BYTES = 32;
 
+// Antennas, lane 0 is antenna A and lane 1 antenna B
+inline constexpr int NUM_ANTENNAS = 2;
+inline constexpr int ANTENNA_A = 0;
+inline constexpr int ANTENNA_B = 1;
+inline constexpr int WEIGHT_CAP = 7;
+inline constexpr int FLOOR_MIN = 256;
+inline constexpr int FLOOR_WARMUP = 128;
+
+// Diversity weights of a burst (Design specification, Two-antenna diversity)
+struct Weights {
+  int mask = 1;      // bit a set: antenna a takes part
+  int shifted = 0;   // antenna that gets the shift
+  int shift = 0;     // 0 to WEIGHT_CAP
+  bool operator==(const Weights&) const = default;
+};
+
 // Channel filter output shift
 inline constexpr int CF_SHIFT = 20;
 
 // Unit boundaries
 struct AdcWord {
   uint64_t cycle = 0;
+  int32_t i = 0;  // antenna A
+  int32_t q = 0;
+  int32_t b_i = 0;  // antenna B
+  int32_t b_q = 0;
+};
+
+// One antenna's complex value with its exponent
+struct Lane {
+  int exponent = 0;
   int32_t i = 0;
   int32_t q = 0;
 };
@@ -47,49 +72,44 @@ struct TunerToken {
   int channel = 0;
   bool enable = false;
   bool restart = false;
-  int32_t i = 0;
-  int32_t q = 0;
+  std::array<int32_t, NUM_ANTENNAS> i{};
+  std::array<int32_t, NUM_ANTENNAS> q{};
 };
 
 struct CicToken {
   int channel = 0;
   bool restart = false;
-  int32_t i = 0;
-  int32_t q = 0;
+  std::array<int32_t, NUM_ANTENNAS> i{};
+  std::array<int32_t, NUM_ANTENNAS> q{};
 };
 
 struct CfSample {
   int channel = 0;
   int period = 0;
-  int exponent = 0;
-  int32_t i = 0;
-  int32_t q = 0;
+  std::array<Lane, NUM_ANTENNAS> lane{};
   uint64_t cycle = 0;  // the cycle the front end emits it (set by Frontend)
 };
 
 struct MfSample {
   int channel = 0;
   int period = 0;
-  int exponent = 0;
-  int32_t i = 0;
-  int32_t q = 0;
+  std::array<Lane, NUM_ANTENNAS> lane{};
 };
 
 struct BurstStart {
   int channel = 0;
   int period = 0;
-  int power = 0;
+  Weights weights;
 };
 
 struct Symbol {
   int channel = 0;
   bool burst_start = false;
   int period = 0;
-  int exponent = 0;
-  int32_t i = 0;
-  int32_t q = 0;
+  std::array<Lane, NUM_ANTENNAS> lane{};
   int timing = 0;
-  int power = 0;
+  std::array<int, NUM_ANTENNAS> power{};
+  Weights weights;
 };
 
 struct Decision {
@@ -100,7 +120,8 @@ struct Decision {
   int diff_phase = 0;
   int frequency = 0;
   int timing = 0;
-  int power = 0;
+  std::array<int, NUM_ANTENNAS> power{};
+  Weights weights;
 };
 
 struct FrameHeader {
@@ -110,7 +131,8 @@ struct FrameHeader {
   int frame_sequence = 0;
   int timing = 0;
   int frequency = 0;
-  int power = 0;
+  std::array<int, NUM_ANTENNAS> power{};
+  Weights weights;
 };
 
 enum class FrameKind { Open, Bits, Abort };
@@ -210,6 +232,7 @@ int coded_length(int length);
 // Front end
 struct FrontendConfig {
   uint16_t enable = 0;
+  std::array<uint16_t, NUM_ANTENNAS> antenna_enable{0xFFFF, 0};  // ANT_ENABLE fields, ANDed with enable
   std::array<uint32_t, NUM_CHANNELS> phase_increment{};
 };
 
@@ -281,6 +304,7 @@ struct BurstDetectConfig {
   int squelch_hang = 16;
   int bridge_time = 256;
   int noise_shift = 8;
+  std::array<uint16_t, NUM_ANTENNAS> antenna_enable{0xFFFF, 0};  // effective enables per channel
 };
 
 int log_power(int32_t i, int32_t q, int exponent);
