@@ -15,16 +15,21 @@ from pathlib import Path
 
 
 def read_metrics(log_dir):
-    """All metrics of the flow's steps, later steps over earlier ones."""
+    """All metrics of the flow's steps, later steps over earlier ones, and the
+    files that could not be read or parsed."""
     metrics = {}
+    unreadable = []
     for path in sorted(log_dir.glob("*.json")):
         try:
             data = json.loads(path.read_text())
-        except (OSError, ValueError):
+        except (OSError, ValueError) as error:
+            unreadable.append("%s (%s)" % (path, error))
             continue
-        if isinstance(data, dict):
-            metrics.update(data)
-    return metrics
+        if not isinstance(data, dict):
+            unreadable.append("%s (not a table of metrics)" % path)
+            continue
+        metrics.update(data)
+    return metrics, unreadable
 
 
 def module_ports(netlist, top):
@@ -161,11 +166,20 @@ def main():
     if not ports["input"] or not ports["output"]:
         miss("no ports read from %s" % (results / "6_final.v"))
 
-    # Figures for the README
-    metrics = read_metrics(logs)
+    # Figures for the README. A metrics file that cannot be read, or a figure
+    # that is missing, fails the check rather than printing a gap.
+    metrics, unreadable = read_metrics(logs)
+    for text in unreadable:
+        miss("metrics file cannot be read: " + text)
+    if not metrics:
+        miss("no metrics in %s" % logs)
+
     def figure(key, form="%s"):
         value = metrics.get(key)
-        return "?" if value is None else form % value
+        if value is None:
+            miss("metric %s missing" % key)
+            return "?"
+        return form % value
     print("check_pnr: %s at %.0f ps, %d inputs and %d outputs with min and max delays checked"
           % (args.design, args.period, len(ports["input"]) - (clock_port in ports["input"]),
              len(ports["output"])))
