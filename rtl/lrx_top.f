@@ -16,6 +16,7 @@ backend/lrx_matched_filter.sv
 backend/lrx_burst_detect.sv
 backend/lrx_farrow.sv
 backend/lrx_timing_estimator.sv
+backend/lrx_timing_power.sv
 backend/lrx_timing.sv
 backend/lrx_detector_scale.sv
 backend/lrx_detector_rotor.sv

@@ -132,7 +132,7 @@ unweighted and exact, because every sum subtracts a term recomputed from the
 overwritten sample and must compute it the same way on entry and exit. The
 fill count and the clearing at reset, enable and burst start are common to
 both antennas. An estimate combines the sums when it is read, with the
-weights of the channel's latest burst start, as 49-bit signed values::
+weights of the burst start that began the window, as 49-bit signed values::
 
     re = sum over a in mask of (re_a >>> shift_a)
     im = sum over a in mask of (im_a >>> shift_a)

@@ -2,11 +2,13 @@ Timing unit
 ===========
 
 The timing unit finds the symbol timing of every burst and delivers one
-interpolated sample per symbol. Every matched filter sample is written into a
-per-channel circular buffer of 128 samples (32 symbols). A burst start from
-the burst detector restarts the channel's Oerder-Meyr estimator, which
-accumulates the symbol-rate spectral line of ``|x|^2`` over the next 24
-symbols and turns its angle into a timing estimate with the CORDIC. The unit
+interpolated sample per symbol on both antennas. Every matched filter sample,
+both lanes in one word, is written into a per-channel circular buffer of 128
+samples (32 symbols). A burst start from the burst detector restarts the
+channel's Oerder-Meyr estimator, which accumulates the symbol-rate spectral
+line of ``|x|^2`` of each antenna over the next 24 symbols, combines the two
+antennas with the burst's weights and turns the angle into a timing estimate
+with the CORDIC. The unit
 then replays the buffered samples from four symbols before the detection point
 through a cubic Lagrange interpolator at full speed, and after the replay it
 interpolates each symbol as soon as the last sample it needs has been written.
@@ -15,8 +17,9 @@ symbols, and every later symbol follows its newest estimate, so a symbol clock
 offset is tracked by slipping or stuffing one sample now and then.
 
 Sixteen channels share one RAM port, one estimator datapath and one
-interpolator. Per-channel state is kept in register arrays indexed by the
-channel that travels with each sample.
+interpolator. The two antennas are two lanes of these datapaths, which work on
+the same cycle, channel and RAM address. Per-channel state is kept in register
+arrays indexed by the channel that travels with each sample.
 
 Ports
 -----
@@ -30,9 +33,9 @@ i_enable               in         chan_mask_t      Channel enable, low clears th
 i_valid                in         1                Matched filter sample present
 i_sample               in         mf_sample_t      Matched filter sample
 i_burst_start_valid    in         1                Burst start event present
-i_burst_start          in         burst_start_t    Channel, period and power of the burst start
+i_burst_start          in         burst_start_t    Channel, period and weights of the burst start
 o_valid                out        1                Symbol present
-o_symbol               out        symbol_t         Interpolated symbol
+o_symbol               out        symbol_t         Interpolated symbol of both antennas
 i_ready                in         1                The detector takes the symbol
 =====================  =========  ===============  ===============================================
 
@@ -45,10 +48,12 @@ arrive before the channel's next sample, which the burst detector's latency of
 Sample buffer
 -------------
 
-The buffer is one single-port RAM of 2,048 words of 35 bits (``lrx_ram_sp``,
-the ``fakeram7_2048x39`` macro). The word is ``{exponent, i, q}`` and the
-address is ``{channel, period[6:0]}``, so a sample stays in the buffer until
-the channel's sample 128 periods later overwrites it.
+The buffer is one single-port RAM of 2,048 words of 70 bits (``lrx_ram_sp``,
+two ``fakeram7_2048x39`` macros side by side). The word holds both lanes,
+``{exponent, i, q}`` of antenna B above that of antenna A, and the address is
+``{channel, period[6:0]}``, so a sample stays in the buffer until the
+channel's sample 128 periods later overwrites it. Both lanes are always read
+and written together.
 
 A sample accepted in cycle ``t`` (``i_valid`` high and its channel enabled)
 reads the word it is about to overwrite in cycle ``t+1`` and writes itself in
@@ -58,25 +63,29 @@ in every other cycle.
 Estimator
 ---------
 
-Each sample contributes the term::
+Each lane of a sample contributes the term::
 
     T = ((i*i + q*q) << (2*e)) >> 4           (42 bits unsigned, floor)
 
-to the 4-point DFT of ``|x|^2`` at the symbol rate. The coefficient is
+to its antenna's 4-point DFT of ``|x|^2`` at the symbol rate. The coefficient is
 ``(-j)**(period mod 4)``, so the term is added to the real part for phase 0,
 subtracted from the imaginary part for phase 1, subtracted from the real part
 for phase 2 and added to the imaginary part for phase 3.
 
-Per channel the unit keeps the window sums ``re`` and ``im`` (48 bits signed
-each) and a fill count ``fill`` (0 to 128). For every accepted sample::
+Per channel and antenna ``a`` the unit keeps the window sums ``re_a`` and
+``im_a`` (48 bits signed each), and per channel one fill count ``fill`` (0 to
+128). For every accepted sample, on both lanes::
 
-    if fill == 128:  D = T(new) - T(old)      (old = the word read before the write)
-    else:            D = T(new),  fill = fill + 1
-    add  +D or -D to re or im as given by the phase
+    if fill == 128:  D_a = T_a(new) - T_a(old)      (old = the word read before the write)
+    else:            D_a = T_a(new)
+    add  +D_a or -D_a to re_a or im_a as given by the phase
+    fill = min(fill + 1, 128)
 
 The old sample has the same phase because 128 is a multiple of 4. The sums are
-exact integers and never drift. Reset, a channel enable and every burst start
-clear ``fill``, ``re`` and ``im``. A burst start takes effect at the channel's
+exact integers and never drift, which is why they are kept apart and
+unweighted: a term leaving the window must be the same number that entered
+it. Reset, a channel enable and every burst start clear ``fill`` and the sums
+of both antennas. A burst start takes effect at the channel's
 next sample, which then sees ``fill = 0`` and zero sums, so the window holds
 only samples that arrived after the event. For a burst that fired on period
 ``P0`` these are the periods ``P0+1`` onwards.
@@ -85,21 +94,36 @@ Acquisition and sliding estimates
 ---------------------------------
 
 A counter runs from the first sample after the burst start. When the 96th
-sample (period ``P0+96``) has been added, the sums ``re`` and ``im`` (which
-then hold exactly those 96 samples) give the acquisition estimate. From then
-on every sample ``r`` of the channel gives an estimate ``tau(r)`` in the same
-way, from the window of the samples ``max(P0+1, r-127)`` to ``r``. The sums
-are normalized and passed to the CORDIC::
+sample (period ``P0+96``) has been added, the sums (which then hold exactly
+those 96 samples) give the acquisition estimate. From then on every sample
+``r`` of the channel gives an estimate ``tau(r)`` in the same way, from the
+window of the samples ``max(P0+1, r-127)`` to ``r``.
 
-    sh = min(rs(re), rs(im))           rs(v): redundant sign bits of the 48-bit v (0..47)
-    x  = (re << sh) >>> 30             18 bits signed
-    y  = (im << sh) >>> 30             18 bits signed
+Each estimate combines the two antennas' sums as it reads them, with the
+weights ``(mask, shifted, shift)`` of the burst start that cleared the window.
+``shift_a`` is ``shift`` for the shifted antenna and 0 for the other, and the
+sums are sign-extended to 49 bits::
+
+    re = sum over a in mask of (re_a >>> shift_a)
+    im = sum over a in mask of (im_a >>> shift_a)
+
+An antenna outside the mask adds exactly zero, whatever its sums hold. The
+combined sums are normalized and passed to the CORDIC::
+
+    sh = min(rs(re), rs(im))           rs(v): redundant sign bits of the 49-bit v (0..48)
+    x  = (re << sh) >>> 31             18 bits signed
+    y  = (im << sh) >>> 31             18 bits signed
     angle  = CORDIC vectoring angle of (x, y), 65,536 per turn
     timing = (-angle) mod 65536
 
+With one antenna in the mask and no shift, ``re`` is that antenna's 48-bit sum
+sign-extended, ``sh`` is one more than the 48-bit count, and ``x`` and ``y``
+are bit for bit those of release 1.0. For example ``mask = {A, B}``,
+``shifted = B`` and ``shift = 3`` give ``re = re_A + (re_B >>> 3)``.
+
 The CORDIC is ``lrx_cordic`` with 18-bit inputs and 16-bit angles. Its angle
 is within 1 LSB of ``atan2(y, x)`` for these inputs, and the tests compare the
-timing with ``-atan2(im, re)`` of the exact sums within 8 LSB.
+timing with ``-atan2(im, re)`` of the exact combined sums within 8 LSB.
 
 The acquisition estimate is ``tau(P0+96)``. The estimates stop at the
 channel's next burst start, and the estimates of the samples up to that
@@ -141,13 +165,16 @@ The step is read as a signed 16-bit number, so an estimate that moves across
 the symbol boundary (from 65,500 to 40, say) is a small step of +76. When the
 fraction wraps, ``base`` moves by 3 or 5 instead of 4, which slips or stuffs a
 sample, and a written sample then completes no symbol or two. The estimate of
-the nominal base sample arrives 27 cycles after that sample and so before the
+the nominal base sample arrives 28 cycles after that sample and so before the
 next sample of the channel, which means a symbol that moves back by one sample
 is still found in time.
 
 Every symbol's cubic support is the samples ``base-1`` to ``base+2``. The
-symbol reports ``period = base``, its ``timing``, the ``power`` of the burst
-start event, and ``burst_start`` set on symbol 0 only.
+symbol reports ``period = base``, its ``timing``, both lanes, both antennas'
+running ``power``, the ``weights`` of its burst start event, and
+``burst_start`` set on symbol 0 only. The weights are latched with the
+acquisition, so they stay the same on every symbol of a burst even after the
+next burst start has arrived.
 
 The burst's stream runs until the channel's next burst start. If that start
 fired on period ``P1``, the old stream ends with the last symbol whose support
@@ -162,9 +189,11 @@ warm-up rules this out.
 Interpolator
 ------------
 
-The four support samples ``x[-1]``, ``x[0]``, ``x[1]``, ``x[2]`` (periods
-``base-1`` to ``base+2``) are aligned to the largest exponent ``E`` of the
-four, ``x_k = mantissa_k >>> (E - e_k)``. The Lagrange coefficients are formed
+Both lanes are interpolated from the same base and fraction in the same
+cycles, with one set of weights. In each lane the four support samples
+``x[-1]``, ``x[0]``, ``x[1]``, ``x[2]`` (periods ``base-1`` to ``base+2``)
+are aligned to that lane's own largest exponent ``E`` of the four,
+``x_k = mantissa_k >>> (E - e_k)``. The Lagrange coefficients are formed
 in Q16 from ``m = mu << 2`` (``>>>`` rounds toward minus infinity)::
 
     A   = (m * (m - 65536)) >>> 16
@@ -184,10 +213,33 @@ each of I and Q is::
     y1 = (S + 2**15) >>> 16
     y2 = (S + 2**16) >>> 17
 
-If ``y1`` of both I and Q fits in 16 bits, the symbol is ``y1`` with exponent
+If ``y1`` of both I and Q fits in 16 bits, the lane is ``y1`` with exponent
 ``E``. Otherwise, if ``E < 7``, it is ``y2`` with exponent ``E + 1``, and if
 ``E == 7`` it is ``y1`` saturated to 16 bits with exponent 7. ``y2`` always
-fits, because the weights sum to at most 1.3 in magnitude.
+fits, because the weights sum to at most 1.3 in magnitude. Each lane makes
+this choice on its own, so the two lanes of a symbol can have different
+exponents. A lane whose support is all zero, as on a disabled antenna, gives
+a zero symbol.
+
+Running power
+-------------
+
+After the interpolator, each antenna's running power is updated on every
+symbol, per channel and in symbol order. With ``P = i*i + q*q`` of the symbol
+lane and its exponent ``e``, ``p`` is the log power of the burst detector
+(``log_power()`` of the package, 256 per octave), and the channel keeps per
+antenna an 18-bit average ``v`` with 4 fraction bits::
+
+    burst_start symbol:   v = p << 4
+    other symbols:        v = v + (((p << 4) - v) >>> 2)
+    power                 = v >> 4
+
+``v`` never exceeds ``11775 << 4``. The symbol carries both powers after its
+own update. For example a lane of ``(3000, 4000)`` with exponent 2 has
+``P = 25,000,000``, whose leading one is bit 24, so ``p = 24*256 + 2*512 +
+125 = 7293``. The powers of a disabled antenna are 0, because its symbols are
+zero. Nothing in the average is cleared at a channel disable, because the
+next burst's first symbol sets it anew.
 
 Scheduling
 ----------
@@ -220,9 +272,10 @@ A real-time symbol appears at ``o_valid`` at most 25 cycles after the
 ``i_valid`` cycle of its last support sample, when ``i_ready`` is high, the
 FIFO is empty and its estimate moved by less than a quarter symbol from its
 predecessor's. A larger step can move the symbol back by two samples, and it
-then waits for its estimate, which gives a bound of 52 cycles.
+then waits for its estimate, which gives a bound of 53 cycles. Both bounds
+hold with two antennas, because the lanes share every cycle of the path.
 
-The replay of a burst begins 29 cycles after the ``i_valid`` cycle of its
+The replay of a burst begins 30 cycles after the ``i_valid`` cycle of its
 96th sample. Its oldest sample, ``P0 - 17`` at most, is overwritten by the
 sample ``P0 + 111``, which comes at least 15 channel samples (600 cycles when
 a single channel is enabled) after the 96th, and the estimate history also
@@ -236,27 +289,34 @@ a buffer length and every history read against the history depth.
 Per-channel state
 -----------------
 
-==================  =====  ======================================================
-Register            Width  Meaning
-==================  =====  ======================================================
-newest              8      Period of the channel's newest written sample
-written             1      At least one sample written since enable
-fill                8      Estimator window fill, 0 to 128
-re, im              2x48   Estimator window sums
-acquire, count      1, 7   Acquisition running, samples added since the start
-pending             1      Burst start seen, not yet applied to a sample
-start period/power  8, 16  Period and power of the latest burst start
-run                 1      The channel's symbol stream is running
-base, mu            8, 14  Position of the next symbol (nominal until resolved)
-resolved            1      The next symbol's position is final
-timing, power       16,16  Estimate and power of the running burst
-acquired period     8      ``P0 + 96`` of the running burst
-tracking            1      The stream has passed the acquisition point
-estimated           8      Period of the newest sliding estimate
-history             16x16  Sliding estimates by period modulo 16
-first               1      The next symbol is the burst's first
-stop, stop period   1, 8   End rule of the running stream after a new start
-==================  =====  ======================================================
+====================  ======  ====================================================
+Register              Width   Meaning
+====================  ======  ====================================================
+newest                8       Period of the channel's newest written sample
+written               1       At least one sample written since enable
+fill                  8       Estimator window fill, 0 to 128, both antennas
+re_a, im_a            4x48    Estimator window sums of antennas A and B
+acquire, count        1, 7    Acquisition running, samples added since the start
+pending               1       Burst start seen, not yet applied to a sample
+start period/weights  8, 6    Period and weights of the latest burst start
+window weights        6       Weights of the burst start that cleared the window
+run                   1       The channel's symbol stream is running
+base, mu              8, 14   Position of the next symbol (nominal until resolved)
+resolved              1       The next symbol's position is final
+timing, weights       16, 6   Estimate and weights of the running burst
+acquired period       8       ``P0 + 96`` of the running burst
+tracking              1       The stream has passed the acquisition point
+estimated             8       Period of the newest sliding estimate
+history               16x16   Sliding estimates by period modulo 16
+first                 1       The next symbol is the burst's first
+stop, stop period     1, 8    End rule of the running stream after a new start
+power average         2x18    Running power ``v`` of antennas A and B
+====================  ======  ====================================================
+
+The window weights are needed beside the start weights because a burst start
+can arrive while the old stream still takes estimates of samples up to its
+period. Those estimates keep the old burst's weights, and the new weights
+apply from the sample that the new start clears.
 
 Reset clears the control state. A channel whose ``i_enable`` bit is low holds
 its state cleared and its samples are ignored. Symbols of a disabled channel
@@ -268,12 +328,24 @@ Pipeline
 An accepted sample passes through the RAM access (cycles ``t+1`` and ``t+2``),
 the registered old word, the squares, the sums of squares, the exponent
 shift, the difference with the old term (with the fill count update) and the
-window sum update, which is written at the end of cycle ``t+7``. The
-normalization takes two more cycles and the CORDIC 18, so every estimate is
-known 27 cycles after the ``i_valid`` cycle of its sample. The interpolator
-takes 8 cycles after its fourth read. The channel state is read and written in one cycle per stage, and the
-next sample of any channel is at least 40 cycles behind, so no forwarding is
-needed. The scheduler's ready flags are one cycle old, which is safe because
+window sum update, which is written at the end of cycle ``t+7``. Both lanes go
+through these stages side by side. The combine with the weights and the
+redundant sign count take one cycle, the normalizing shift one more and the
+CORDIC 18, so every estimate is known 28 cycles after the ``i_valid`` cycle
+of its sample, 12 cycles before the channel's next sample can arrive. The
+combine stage was added for diversity and is the unit's longest path at
+synthesis.
+
+The interpolator takes 6 cycles after its fourth read. Its fifth stage adds
+the four products and the rounding constant in one adder tree at each scale,
+and its sixth selects the result and squares it for the running power. The
+power takes 2 more cycles (the sum of squares and its leading one, then the
+log power and the average), so a symbol reaches the FIFO 8 cycles after its
+fourth read, as in release 1.0. The channel state is read and written in one
+cycle per stage, and the next sample of any channel is at least 40 cycles
+behind, so no forwarding is needed. The power average is read and written in
+one cycle as well, and the symbols of one channel come at least five cycles
+apart. The scheduler's ready flags are one cycle old, which is safe because
 a channel's position moves only when it starts a symbol and no symbol starts
 within five cycles of the previous one.
 
@@ -289,3 +361,12 @@ Assertions
 * The FIFO is never pushed when full, and the number of symbols in flight
   plus the FIFO level never exceeds its depth.
 * ``o_symbol`` is stable while ``o_valid`` is high and ``i_ready`` low.
+* The old word is read and the new one written at one address, so both lanes
+  stay on one channel and address.
+* The weights of a window change only at the sample a burst start clears, the
+  weights of a stream only at its acquisition, and every symbol of a burst
+  carries the weights of its first symbol.
+* An antenna outside the mask adds zero to the combined sums, and one antenna
+  alone without a shift gives exactly its own sums.
+* An all-zero support gives a zero lane, and the running power never exceeds
+  the largest log power.

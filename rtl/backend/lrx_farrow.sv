@@ -1,7 +1,9 @@
-// Cubic Lagrange interpolator for one complex symbol. The four support
-// samples are aligned to their largest exponent while the weights are built
-// from the fraction mu, then the weighted sum is rounded back to a 16-bit
-// mantissa, moving up one exponent step when the result does not fit.
+// Cubic Lagrange interpolator for one complex symbol on both antennas. The
+// weights are built once from the fraction mu and shared by the two lanes.
+// Each lane aligns its four support samples to its own largest exponent, and
+// its weighted sum is rounded back to a 16-bit mantissa, moving up one
+// exponent step when the result does not fit. The squares of the result go
+// out with it for the running power.
 
 module lrx_farrow
   import lrx_pkg::*;
@@ -9,23 +11,20 @@ module lrx_farrow
     parameter int MU_W   = 14,
     parameter int META_W = 8
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_valid,
-    input  exponent_t                   i_exponent[4],
-    input  logic signed [MF_MANT_W-1:0] i_i       [4],
-    input  logic signed [MF_MANT_W-1:0] i_q       [4],
-    input  logic        [     MU_W-1:0] i_mu,
-    input  logic        [   META_W-1:0] i_meta,
-    output logic                        o_valid,
-    output exponent_t                   o_exponent,
-    output logic signed [    SYM_W-1:0] o_i,
-    output logic signed [    SYM_W-1:0] o_q,
-    output logic        [   META_W-1:0] o_meta
+    input  logic                                                i_clk,
+    input  logic                                                i_rst_n,
+    input  logic                                                i_valid,
+    input  mf_lane_t  [NUM_ANTENNAS-1:0]                        i_taps  [4],
+    input  logic      [        MU_W-1:0]                        i_mu,
+    input  logic      [      META_W-1:0]                        i_meta,
+    output logic                                                o_valid,
+    output sym_lane_t [NUM_ANTENNAS-1:0]                        o_lane,
+    output logic      [NUM_ANTENNAS-1:0][1:0][SQUARE_SUM_W-1:0] o_square,
+    output logic      [      META_W-1:0]                        o_meta
 );
 
   localparam int TAPS = 4;
-  localparam int STAGES = 8;
+  localparam int STAGES = 6;
   localparam int Q = 16;
   localparam int M_W = Q + 3;
   localparam int COEF_W = 18;
@@ -36,75 +35,61 @@ module lrx_farrow
   localparam logic signed [M_W-1:0] TWO = M_W'(2) <<< Q;
   localparam logic signed [M_W-1:0] SIXTH = M_W'(21845);
   localparam exponent_t EXP_MAX = '1;
-  localparam logic signed [SUM_W-1:0] MANT_MAX = SUM_W'((1 << (MF_MANT_W - 1)) - 1);
-  localparam logic signed [SUM_W-1:0] MANT_MIN = -SUM_W'(1 << (MF_MANT_W - 1));
+  localparam logic signed [SUM_W-1:0] MANT_MAX = SUM_W'((1 << (SYM_W - 1)) - 1);
+  localparam logic signed [SUM_W-1:0] MANT_MIN = -SUM_W'(1 << (SYM_W - 1));
 
   typedef logic signed [MF_MANT_W-1:0] mant_t;
+  typedef logic signed [SYM_W-1:0] sym_t;
   typedef logic signed [M_W-1:0] q_t;
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [WIDE_W-1:0] wide_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  logic      [STAGES-1:0] valid_r;
-  logic      [META_W-1:0] meta_r         [STAGES];
+  logic      [      STAGES-1:0] valid_r;
+  logic      [      META_W-1:0] meta_r         [      STAGES];
 
-  // Stage 1: largest exponent, A = mu * (mu - 1)
-  q_t                     m1_r;
-  q_t                     a1_r;
-  exponent_t              exp1_r;
-  exponent_t              e1_r           [  TAPS];
-  mant_t                  i1_r           [  TAPS];
-  mant_t                  q1_r           [  TAPS];
-  q_t                     m_in;
-  exponent_t              exp_max;
-  wide_t                  a_product;
-  q_t                     m_in_minus_one;
+  // Stage 1: largest exponent of each lane, A = mu * (mu - 1)
+  q_t                           m1_r;
+  q_t                           a1_r;
+  exponent_t                    exp1_r         [NUM_ANTENNAS];
+  mf_lane_t                     taps1_r        [NUM_ANTENNAS] [TAPS];
+  q_t                           m_in;
+  exponent_t                    exp_max        [NUM_ANTENNAS];
+  wide_t                        a_product;
+  q_t                           m_in_minus_one;
 
   // Stage 2: alignment, A/6 and B/2
-  q_t                     m2_r;
-  q_t                     a6_r;
-  q_t                     b2_r;
-  exponent_t              exp2_r;
-  mant_t                  i2_r           [  TAPS];
-  mant_t                  q2_r           [  TAPS];
-  wide_t                  a6_product;
+  q_t                           m2_r;
+  q_t                           a6_r;
+  q_t                           b2_r;
+  exponent_t                    exp2_r         [NUM_ANTENNAS];
+  mant_t                        i2_r           [NUM_ANTENNAS] [TAPS];
+  mant_t                        q2_r           [NUM_ANTENNAS] [TAPS];
+  wide_t                        a6_product;
 
   // Stage 3: weights
-  coef_t                  h3_r           [  TAPS];
-  exponent_t              exp3_r;
-  mant_t                  i3_r           [  TAPS];
-  mant_t                  q3_r           [  TAPS];
-  wide_t                  h_product      [  TAPS];
-  q_t                     m_factor       [  TAPS];
+  coef_t                        h3_r           [        TAPS];
+  exponent_t                    exp3_r         [NUM_ANTENNAS];
+  mant_t                        i3_r           [NUM_ANTENNAS] [TAPS];
+  mant_t                        q3_r           [NUM_ANTENNAS] [TAPS];
+  wide_t                        h_product      [        TAPS];
+  q_t                           m_factor       [        TAPS];
 
   // Stage 4: products
-  product_t               pi4_r          [  TAPS];
-  product_t               pq4_r          [  TAPS];
-  exponent_t              exp4_r;
+  product_t                     pi4_r          [NUM_ANTENNAS] [TAPS];
+  product_t                     pq4_r          [NUM_ANTENNAS] [TAPS];
+  exponent_t                    exp4_r         [NUM_ANTENNAS];
 
-  // Stage 5: pair sums
-  sum_t                   si5_r          [     2];
-  sum_t                   sq5_r          [     2];
-  exponent_t              exp5_r;
+  // Stage 5: sums rounded at two scales
+  sum_t                         yi1_r          [NUM_ANTENNAS];
+  sum_t                         yq1_r          [NUM_ANTENNAS];
+  sum_t                         yi2_r          [NUM_ANTENNAS];
+  sum_t                         yq2_r          [NUM_ANTENNAS];
+  exponent_t                    exp5_r         [NUM_ANTENNAS];
 
-  // Stage 6: total
-  sum_t                   si6_r;
-  sum_t                   sq6_r;
-  exponent_t              exp6_r;
-
-  // Stage 7: rounding at two scales
-  sum_t                   yi1_r;
-  sum_t                   yq1_r;
-  sum_t                   yi2_r;
-  sum_t                   yq2_r;
-  exponent_t              exp7_r;
-
-  // Stage 8: output select
-  logic                   fits;
-  mant_t                  sel_i;
-  mant_t                  sel_q;
-  exponent_t              sel_exp;
+  // Stage 6: output select and squares
+  sym_lane_t [NUM_ANTENNAS-1:0] sel_lane;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -127,10 +112,12 @@ module lrx_farrow
   assign a_product = wide_t'(m_in) * wide_t'(m_in_minus_one);
 
   always_comb begin
-    exp_max = i_exponent[0];
-    for (int tap = 1; tap < TAPS; tap++) begin
-      if (i_exponent[tap] > exp_max) begin
-        exp_max = i_exponent[tap];
+    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+      exp_max[antenna] = i_taps[0][antenna].exponent;
+      for (int tap = 1; tap < TAPS; tap++) begin
+        if (i_taps[tap][antenna].exponent > exp_max[antenna]) begin
+          exp_max[antenna] = i_taps[tap][antenna].exponent;
+        end
       end
     end
   end
@@ -139,9 +126,11 @@ module lrx_farrow
     m1_r   <= m_in;
     a1_r   <= q_t'(a_product >>> Q);
     exp1_r <= exp_max;
-    e1_r   <= i_exponent;
-    i1_r   <= i_i;
-    q1_r   <= i_q;
+    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+      for (int tap = 0; tap < TAPS; tap++) begin
+        taps1_r[antenna][tap] <= i_taps[tap][antenna];
+      end
+    end
   end
 
   // Stage 2
@@ -152,9 +141,13 @@ module lrx_farrow
     a6_r   <= q_t'(a6_product >>> (Q + 1));
     b2_r   <= (a1_r >>> 1) - ONE;
     exp2_r <= exp1_r;
-    for (int tap = 0; tap < TAPS; tap++) begin
-      i2_r[tap] <= i1_r[tap] >>> (exp1_r - e1_r[tap]);
-      q2_r[tap] <= q1_r[tap] >>> (exp1_r - e1_r[tap]);
+    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+      for (int tap = 0; tap < TAPS; tap++) begin
+        i2_r[antenna][tap] <= taps1_r[antenna][tap].i
+                              >>> (exp1_r[antenna] - taps1_r[antenna][tap].exponent);
+        q2_r[antenna][tap] <= taps1_r[antenna][tap].q
+                              >>> (exp1_r[antenna] - taps1_r[antenna][tap].exponent);
+      end
     end
   end
 
@@ -180,66 +173,72 @@ module lrx_farrow
 
   // Stage 4
   always_ff @(posedge i_clk) begin
-    for (int tap = 0; tap < TAPS; tap++) begin
-      pi4_r[tap] <= product_t'(i3_r[tap]) * product_t'(h3_r[tap]);
-      pq4_r[tap] <= product_t'(q3_r[tap]) * product_t'(h3_r[tap]);
+    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+      for (int tap = 0; tap < TAPS; tap++) begin
+        pi4_r[antenna][tap] <= product_t'(i3_r[antenna][tap]) * product_t'(h3_r[tap]);
+        pq4_r[antenna][tap] <= product_t'(q3_r[antenna][tap]) * product_t'(h3_r[tap]);
+      end
     end
     exp4_r <= exp3_r;
   end
 
-  // Stages 5 and 6
+  // Stage 5: the four products and the rounding constant go into one adder
+  // tree per scale, which keeps the interpolator at six stages
+  function automatic sum_t rounded(product_t products[TAPS], int shift);
+    sum_t total;
+    total = sum_t'(1) <<< (shift - 1);
+    for (int tap = 0; tap < TAPS; tap++) begin
+      total = total + sum_t'(products[tap]);
+    end
+    return total >>> shift;
+  endfunction
+
   always_ff @(posedge i_clk) begin
-    si5_r[0] <= sum_t'(pi4_r[0]) + sum_t'(pi4_r[1]);
-    si5_r[1] <= sum_t'(pi4_r[2]) + sum_t'(pi4_r[3]);
-    sq5_r[0] <= sum_t'(pq4_r[0]) + sum_t'(pq4_r[1]);
-    sq5_r[1] <= sum_t'(pq4_r[2]) + sum_t'(pq4_r[3]);
-    exp5_r   <= exp4_r;
-    si6_r    <= si5_r[0] + si5_r[1];
-    sq6_r    <= sq5_r[0] + sq5_r[1];
-    exp6_r   <= exp5_r;
+    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+      yi1_r[antenna] <= rounded(pi4_r[antenna], Q);
+      yq1_r[antenna] <= rounded(pq4_r[antenna], Q);
+      yi2_r[antenna] <= rounded(pi4_r[antenna], Q + 1);
+      yq2_r[antenna] <= rounded(pq4_r[antenna], Q + 1);
+    end
+    exp5_r <= exp4_r;
   end
 
-  // Stage 7
-  always_ff @(posedge i_clk) begin
-    yi1_r  <= (si6_r + sum_t'(1 << (Q - 1))) >>> Q;
-    yq1_r  <= (sq6_r + sum_t'(1 << (Q - 1))) >>> Q;
-    yi2_r  <= (si6_r + sum_t'(1 << Q)) >>> (Q + 1);
-    yq2_r  <= (sq6_r + sum_t'(1 << Q)) >>> (Q + 1);
-    exp7_r <= exp6_r;
-  end
-
-  // Stage 8
-  function automatic mant_t saturate(sum_t value);
+  // Stage 6
+  function automatic sym_t saturate(sum_t value);
     if (value > MANT_MAX) begin
-      return mant_t'(MANT_MAX);
+      return sym_t'(MANT_MAX);
     end
     if (value < MANT_MIN) begin
-      return mant_t'(MANT_MIN);
+      return sym_t'(MANT_MIN);
     end
-    return mant_t'(value);
+    return sym_t'(value);
   endfunction
 
   function automatic logic in_range(sum_t value);
-    return value == sum_t'(mant_t'(value));
+    return value == sum_t'(sym_t'(value));
   endfunction
 
-  assign fits = in_range(yi1_r) && in_range(yq1_r);
-
   always_comb begin
-    sel_i   = saturate(yi1_r);
-    sel_q   = saturate(yq1_r);
-    sel_exp = exp7_r;
-    if (!fits && exp7_r != EXP_MAX) begin
-      sel_i   = saturate(yi2_r);
-      sel_q   = saturate(yq2_r);
-      sel_exp = exp7_r + 1'b1;
+    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+      logic fits;
+      fits                       = in_range(yi1_r[antenna]) && in_range(yq1_r[antenna]);
+      sel_lane[antenna].i        = saturate(yi1_r[antenna]);
+      sel_lane[antenna].q        = saturate(yq1_r[antenna]);
+      sel_lane[antenna].exponent = exp5_r[antenna];
+      if (!fits && exp5_r[antenna] != EXP_MAX) begin
+        sel_lane[antenna].i        = saturate(yi2_r[antenna]);
+        sel_lane[antenna].q        = saturate(yq2_r[antenna]);
+        sel_lane[antenna].exponent = exp5_r[antenna] + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_i        <= sel_i;
-    o_q        <= sel_q;
-    o_exponent <= sel_exp;
+    o_lane <= sel_lane;
+    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+      o_square[antenna][0] <= SQUARE_SUM_W'(sel_lane[antenna].i * sel_lane[antenna].i);
+      o_square[antenna][1] <= SQUARE_SUM_W'(sel_lane[antenna].q * sel_lane[antenna].q);
+    end
   end
 
   assign o_valid = valid_r[STAGES-1];
@@ -251,13 +250,25 @@ module lrx_farrow
                    valid_r[2] |-> h3_r[1] >= 0 && h3_r[2] >= 0 && h3_r[0] <= 0 && h3_r[3] <= 0)
   else $error("lrx_farrow: Lagrange weight with the wrong sign");
 
-  half_scale_fits_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[6] |-> in_range(
-      yi2_r
-  ) && in_range(
-      yq2_r
-  ))
-  else $error("lrx_farrow: half-scale result does not fit");
+  for (genvar antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin : gen_lane_checks
+    half_scale_fits_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[4] |-> in_range(
+        yi2_r[antenna]
+    ) && in_range(
+        yq2_r[antenna]
+    ))
+    else $error("lrx_farrow: half-scale result does not fit");
+
+    // A lane whose support is all zero, such as a disabled antenna, stays zero
+    zero_lane_stays_zero_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_valid && i_taps[0][antenna].i == '0 && i_taps[0][antenna].q == '0
+                     && i_taps[1][antenna].i == '0 && i_taps[1][antenna].q == '0
+                     && i_taps[2][antenna].i == '0 && i_taps[2][antenna].q == '0
+                     && i_taps[3][antenna].i == '0 && i_taps[3][antenna].q == '0
+                     |-> ##STAGES o_lane[antenna].i == '0 && o_lane[antenna].q == '0)
+    else $error("lrx_farrow: zero support gave a nonzero symbol");
+  end
 `endif
 
 endmodule

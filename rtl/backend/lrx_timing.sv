@@ -1,10 +1,11 @@
-// Timing recovery for all sixteen channels. Every matched filter sample is
-// written into its channel's 128-sample circular buffer and feeds the timing
-// estimator. When an acquisition completes, the channel's symbol stream starts
-// four symbols before the detection point: buffered symbols are replayed at
-// full speed, and afterwards each symbol is interpolated as soon as its last
-// support sample is written. Real-time symbols are started ahead of replays.
-// After the acquisition every symbol moves with the newest sliding estimate.
+// Timing recovery for all sixteen channels and both antennas. Every matched
+// filter sample, with both lanes in one word, is written into its channel's
+// 128-sample circular buffer and feeds the timing estimator. When an
+// acquisition completes, the channel's symbol stream starts four symbols
+// before the detection point: buffered symbols are replayed at full speed,
+// and afterwards each symbol is interpolated as soon as its last support
+// sample is written. Real-time symbols are started ahead of replays. After
+// the acquisition every symbol moves with the newest sliding estimate.
 
 module lrx_timing
   import lrx_pkg::*;
@@ -25,7 +26,7 @@ module lrx_timing
   localparam int BUFFER_SAMPLES = 1 << BUFFER_LOG2;
   localparam int RAM_DEPTH = NUM_CHANNELS * BUFFER_SAMPLES;
   localparam int RAM_ADDR_W = CHAN_W + BUFFER_LOG2;
-  localparam int WORD_W = EXP_W + 2 * MF_MANT_W;
+  localparam int WORD_W = NUM_ANTENNAS * $bits(mf_lane_t);
   localparam int MU_W = TIMING_W - 2;
   localparam int PRE_SAMPLES = 16;
   localparam int TAPS = 4;
@@ -37,133 +38,139 @@ module lrx_timing
   localparam int HISTORY = 1 << HISTORY_LOG2;
   localparam int POSITION_W = PERIOD_W + MU_W;
 
+  localparam weights_t WEIGHTS_RESET = '{
+      mask: antenna_mask_t'(1 << ANTENNA_A),
+      shifted: 1'b0,
+      shift: '0
+  };
+
   typedef struct packed {
-    chan_t   channel;
-    logic    burst_start;
-    period_t period;
-    timing_t timing;
-    power_t  power;
+    chan_t    channel;
+    logic     burst_start;
+    period_t  period;
+    timing_t  timing;
+    weights_t weights;
   } job_meta_t;
 
   localparam int META_W = $bits(job_meta_t);
   localparam int SYMBOL_W = $bits(symbol_t);
 
-  typedef struct packed {
-    exponent_t                   exponent;
-    logic signed [MF_MANT_W-1:0] i;
-    logic signed [MF_MANT_W-1:0] q;
-  } word_t;
+  // Both antennas' lanes share one word and one address
+  typedef mf_lane_t [NUM_ANTENNAS-1:0] word_t;
+  typedef logic [NUM_ANTENNAS-1:0][1:0][SQUARE_SUM_W-1:0] squares_t;
 
   // Input stages: read the old word, then write the new one
-  logic                           in_valid_r;
-  mf_sample_t                     in_sample_r;
-  logic                           in_clear_r;
-  logic                           write_valid_r;
-  mf_sample_t                     write_sample_r;
-  logic                           write_clear_r;
-  logic                           in_accept;
+  logic                          in_valid_r;
+  mf_sample_t                    in_sample_r;
+  logic                          in_clear_r;
+  weights_t                      in_weights_r;
+  logic                          write_valid_r;
+  mf_sample_t                    write_sample_r;
+  logic                          write_clear_r;
+  weights_t                      write_weights_r;
+  logic                          in_accept;
 
   // RAM port
-  logic                           ram_en;
-  logic                           ram_we;
-  logic        [  RAM_ADDR_W-1:0] ram_addr;
-  word_t                          ram_wdata;
-  word_t                          ram_rdata;
-  logic                           port_busy;
+  logic                          ram_en;
+  logic                          ram_we;
+  logic       [  RAM_ADDR_W-1:0] ram_addr;
+  word_t                         ram_wdata;
+  word_t                         ram_rdata;
+  logic                          port_busy;
 
   // Per-channel state
-  period_t                        newest_r                 [NUM_CHANNELS];
-  chan_mask_t                     written_r;
-  chan_mask_t                     pending_r;
-  chan_mask_t                     estimate_wait_r;
-  period_t                        start_period_r           [NUM_CHANNELS];
-  power_t                         start_power_r            [NUM_CHANNELS];
-  chan_mask_t                     run_r;
-  chan_mask_t                     stop_r;
-  period_t                        stop_period_r            [NUM_CHANNELS];
-  period_t                        base_r                   [NUM_CHANNELS];
-  logic        [        MU_W-1:0] mu_r                     [NUM_CHANNELS];
-  timing_t                        timing_r                 [NUM_CHANNELS];
-  power_t                         power_r                  [NUM_CHANNELS];
-  chan_mask_t                     first_r;
+  period_t                       newest_r                 [NUM_CHANNELS];
+  chan_mask_t                    written_r;
+  chan_mask_t                    pending_r;
+  chan_mask_t                    estimate_wait_r;
+  period_t                       start_period_r           [NUM_CHANNELS];
+  weights_t                      start_weights_r          [NUM_CHANNELS];
+  weights_t                      window_weights_r         [NUM_CHANNELS];
+  chan_mask_t                    run_r;
+  chan_mask_t                    stop_r;
+  period_t                       stop_period_r            [NUM_CHANNELS];
+  period_t                       base_r                   [NUM_CHANNELS];
+  logic       [        MU_W-1:0] mu_r                     [NUM_CHANNELS];
+  timing_t                       timing_r                 [NUM_CHANNELS];
+  weights_t                      weights_r                [NUM_CHANNELS];
+  chan_mask_t                    first_r;
 
   // Estimator result
-  logic                           estimate_valid;
-  logic                           estimate_acquired;
-  chan_t                          estimate_channel;
-  period_t                        estimate_period;
-  timing_t                        estimate_timing;
-  logic                           estimate_accept;
-  logic                           track_accept;
-  period_t                        track_to_stop;
+  logic                          estimate_valid;
+  logic                          estimate_acquired;
+  chan_t                         estimate_channel;
+  period_t                       estimate_period;
+  timing_t                       estimate_timing;
+  logic                          estimate_accept;
+  logic                          track_accept;
+  period_t                       track_to_stop;
 
   // Tracking: estimate history and the position of the next symbol
-  period_t                        acquired_period_r        [NUM_CHANNELS];
-  period_t                        estimated_r              [NUM_CHANNELS];
-  timing_t                        history_r                [NUM_CHANNELS] [HISTORY];
-  chan_mask_t                     resolved_r;
-  chan_mask_t                     tracking_r;
-  logic                           resolve_check_r;
-  logic                           track_resolve;
-  logic                           history_resolve;
-  logic                           trivial_resolve;
-  period_t                        resolve_from_acquisition;
-  logic                           before_acquisition;
-  period_t                        resolve_age;
-  logic        [  POSITION_W-1:0] track_position;
-  logic        [  POSITION_W-1:0] history_position;
-  timing_t                        history_timing;
-  period_t                        first_base;
-  logic        [             1:0] grid_offset;
+  period_t                       acquired_period_r        [NUM_CHANNELS];
+  period_t                       estimated_r              [NUM_CHANNELS];
+  timing_t                       history_r                [NUM_CHANNELS] [HISTORY];
+  chan_mask_t                    resolved_r;
+  chan_mask_t                    tracking_r;
+  logic                          resolve_check_r;
+  logic                          track_resolve;
+  logic                          history_resolve;
+  logic                          trivial_resolve;
+  period_t                       resolve_from_acquisition;
+  logic                          before_acquisition;
+  period_t                       resolve_age;
+  logic       [  POSITION_W-1:0] track_position;
+  logic       [  POSITION_W-1:0] history_position;
+  timing_t                       history_timing;
+  period_t                       first_base;
+  logic       [             1:0] grid_offset;
 
   // Scheduler
-  chan_mask_t                     ready_r;
-  chan_mask_t                     realtime_r;
-  chan_mask_t                     ready_nxt;
-  chan_mask_t                     realtime_nxt;
-  chan_t                          rr_realtime_r;
-  chan_t                          rr_replay_r;
-  chan_t                          pick_realtime;
-  chan_t                          pick_replay;
-  logic                           found_realtime;
-  logic                           found_replay;
-  chan_t                          pick;
-  logic                           issue;
-  logic                           engine_free;
-  logic        [FIFO_COUNT_W-1:0] in_flight_r;
-  logic        [FIFO_COUNT_W-1:0] fifo_level;
-  logic        [  FIFO_COUNT_W:0] occupancy;
-  logic                           credit;
+  chan_mask_t                    ready_r;
+  chan_mask_t                    realtime_r;
+  chan_mask_t                    ready_nxt;
+  chan_mask_t                    realtime_nxt;
+  chan_t                         rr_realtime_r;
+  chan_t                         rr_replay_r;
+  chan_t                         pick_realtime;
+  chan_t                         pick_replay;
+  logic                          found_realtime;
+  logic                          found_replay;
+  chan_t                         pick;
+  logic                          issue;
+  logic                          engine_free;
+  logic       [FIFO_COUNT_W-1:0] in_flight_r;
+  logic       [FIFO_COUNT_W-1:0] fifo_level;
+  logic       [  FIFO_COUNT_W:0] occupancy;
+  logic                          credit;
 
   // Read engine
-  logic                           job_active_r;
-  chan_t                          job_channel_r;
-  period_t                        job_base_r;
-  logic        [        MU_W-1:0] job_mu_r;
-  job_meta_t                      job_meta_r;
-  logic        [         TAP_W:0] job_reads_r;
-  logic                           capture_r;
-  logic        [       TAP_W-1:0] capture_tap_r;
-  word_t                          taps_r                   [        TAPS];
-  logic                           engine_read;
-  period_t                        read_period;
-  logic                           last_capture;
+  logic                          job_active_r;
+  chan_t                         job_channel_r;
+  period_t                       job_base_r;
+  logic       [        MU_W-1:0] job_mu_r;
+  job_meta_t                     job_meta_r;
+  logic       [         TAP_W:0] job_reads_r;
+  logic                          capture_r;
+  logic       [       TAP_W-1:0] capture_tap_r;
+  word_t                         taps_r                   [        TAPS];
+  logic                          engine_read;
+  period_t                       read_period;
+  logic                          last_capture;
 
   // Interpolator and output
-  logic                           farrow_valid;
-  exponent_t                      farrow_exponent_in       [        TAPS];
-  logic signed [   MF_MANT_W-1:0] farrow_i_in              [        TAPS];
-  logic signed [   MF_MANT_W-1:0] farrow_q_in              [        TAPS];
-  logic                           farrow_out_valid;
-  exponent_t                      farrow_exponent;
-  logic signed [       SYM_W-1:0] farrow_i;
-  logic signed [       SYM_W-1:0] farrow_q;
-  job_meta_t                      farrow_meta;
-  symbol_t                        push_symbol;
-  logic                           fifo_full;
-  logic                           fifo_empty;
-  logic        [    SYMBOL_W-1:0] fifo_head;
-  logic                           pop;
+  logic                          farrow_valid;
+  word_t                         farrow_taps              [        TAPS];
+  logic                          farrow_out_valid;
+  sym_lane_t  [NUM_ANTENNAS-1:0] farrow_lane;
+  squares_t                      farrow_square;
+  job_meta_t                     farrow_meta;
+  symbol_t                       farrow_symbol;
+  logic                          push;
+  symbol_t                       push_symbol;
+  logic                          fifo_full;
+  logic                          fifo_empty;
+  logic       [    SYMBOL_W-1:0] fifo_head;
+  logic                          pop;
 
   // Input stages
   assign in_accept = i_valid && i_enable[i_sample.channel];
@@ -179,10 +186,13 @@ module lrx_timing
   end
 
   always_ff @(posedge i_clk) begin
-    in_sample_r    <= i_sample;
-    in_clear_r     <= pending_r[i_sample.channel];
+    in_sample_r <= i_sample;
+    in_clear_r <= pending_r[i_sample.channel];
+    in_weights_r    <= pending_r[i_sample.channel] ? start_weights_r[i_sample.channel]
+                                                   : window_weights_r[i_sample.channel];
     write_sample_r <= in_sample_r;
-    write_clear_r  <= in_clear_r;
+    write_clear_r <= in_clear_r;
+    write_weights_r <= in_weights_r;
   end
 
   // RAM port: the input sample's read and write always win
@@ -194,7 +204,7 @@ module lrx_timing
     ram_en    = 1'b0;
     ram_we    = 1'b0;
     ram_addr  = {job_channel_r, read_period[BUFFER_LOG2-1:0]};
-    ram_wdata = {write_sample_r.exponent, write_sample_r.i, write_sample_r.q};
+    ram_wdata = write_sample_r.lane;
     if (in_valid_r) begin
       ram_en   = 1'b1;
       ram_addr = {in_sample_r.channel, in_sample_r.period[BUFFER_LOG2-1:0]};
@@ -221,20 +231,19 @@ module lrx_timing
 
   // Estimator
   lrx_timing_estimator u_estimator (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_enable      (i_enable),
-      .i_valid       (write_valid_r),
-      .i_sample      (write_sample_r),
-      .i_clear       (write_clear_r),
-      .i_old_exponent(ram_rdata.exponent),
-      .i_old_i       (ram_rdata.i),
-      .i_old_q       (ram_rdata.q),
-      .o_valid       (estimate_valid),
-      .o_acquired    (estimate_acquired),
-      .o_channel     (estimate_channel),
-      .o_period      (estimate_period),
-      .o_timing      (estimate_timing)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_enable  (i_enable),
+      .i_valid   (write_valid_r),
+      .i_sample  (write_sample_r),
+      .i_clear   (write_clear_r),
+      .i_weights (write_weights_r),
+      .i_old_lane(ram_rdata),
+      .o_valid   (estimate_valid),
+      .o_acquired(estimate_acquired),
+      .o_channel (estimate_channel),
+      .o_period  (estimate_period),
+      .o_timing  (estimate_timing)
   );
 
   // First symbol: four symbols before the detection point, on the estimated grid
@@ -306,12 +315,13 @@ module lrx_timing
         estimated_r[channel]       <= '0;
         newest_r[channel]          <= '0;
         start_period_r[channel]    <= '0;
-        start_power_r[channel]     <= '0;
+        start_weights_r[channel]   <= WEIGHTS_RESET;
+        window_weights_r[channel]  <= WEIGHTS_RESET;
         stop_period_r[channel]     <= '0;
         base_r[channel]            <= '0;
         mu_r[channel]              <= '0;
         timing_r[channel]          <= '0;
-        power_r[channel]           <= '0;
+        weights_r[channel]         <= WEIGHTS_RESET;
       end
     end else begin
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
@@ -331,10 +341,12 @@ module lrx_timing
             written_r[channel] <= 1'b1;
           end
 
-          // A pending burst start is applied to the next sample
+          // A pending burst start is applied to the next sample, which opens a
+          // window with the burst's weights
           if (in_accept && i_sample.channel == chan_t'(channel) && pending_r[channel]) begin
-            pending_r[channel]       <= 1'b0;
-            estimate_wait_r[channel] <= 1'b1;
+            pending_r[channel]        <= 1'b0;
+            estimate_wait_r[channel]  <= 1'b1;
+            window_weights_r[channel] <= start_weights_r[channel];
           end
 
           // Symbol started, the next one is at its nominal place until resolved
@@ -383,7 +395,7 @@ module lrx_timing
             base_r[channel]                                       <= first_base;
             mu_r[channel]                                         <= estimate_timing[MU_W-1:0];
             timing_r[channel]                                     <= estimate_timing;
-            power_r[channel]                                      <= start_power_r[channel];
+            weights_r[channel]                                    <= window_weights_r[channel];
           end
 
           // Burst start: end the running stream at its period
@@ -391,7 +403,7 @@ module lrx_timing
             pending_r[channel]       <= 1'b1;
             estimate_wait_r[channel] <= 1'b0;
             start_period_r[channel]  <= i_burst_start.period;
-            start_power_r[channel]   <= i_burst_start.power;
+            start_weights_r[channel] <= i_burst_start.weights;
             if (run_r[channel] && !stop_r[channel]) begin
               stop_r[channel]        <= 1'b1;
               stop_period_r[channel] <= i_burst_start.period;
@@ -501,18 +513,14 @@ module lrx_timing
       job_meta_r.burst_start <= first_r[pick];
       job_meta_r.period      <= base_r[pick];
       job_meta_r.timing      <= timing_r[pick];
-      job_meta_r.power       <= power_r[pick];
+      job_meta_r.weights     <= weights_r[pick];
     end
   end
 
   // Interpolator input: the last tap comes straight from the RAM
   always_comb begin
     for (int tap = 0; tap < TAPS; tap++) begin
-      word_t word;
-      word                    = (tap == TAPS - 1) ? ram_rdata : taps_r[tap];
-      farrow_exponent_in[tap] = word.exponent;
-      farrow_i_in[tap]        = word.i;
-      farrow_q_in[tap]        = word.q;
+      farrow_taps[tap] = (tap == TAPS - 1) ? ram_rdata : taps_r[tap];
     end
   end
 
@@ -522,19 +530,35 @@ module lrx_timing
       .MU_W  (MU_W),
       .META_W(META_W)
   ) u_farrow (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_valid   (farrow_valid),
-      .i_exponent(farrow_exponent_in),
-      .i_i       (farrow_i_in),
-      .i_q       (farrow_q_in),
-      .i_mu      (job_mu_r),
-      .i_meta    (job_meta_r),
-      .o_valid   (farrow_out_valid),
-      .o_exponent(farrow_exponent),
-      .o_i       (farrow_i),
-      .o_q       (farrow_q),
-      .o_meta    (farrow_meta)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(farrow_valid),
+      .i_taps (farrow_taps),
+      .i_mu   (job_mu_r),
+      .i_meta (job_meta_r),
+      .o_valid(farrow_out_valid),
+      .o_lane (farrow_lane),
+      .o_square(farrow_square),
+      .o_meta (farrow_meta)
+  );
+
+  // Running power of both antennas
+  assign farrow_symbol.channel     = farrow_meta.channel;
+  assign farrow_symbol.burst_start = farrow_meta.burst_start;
+  assign farrow_symbol.period      = farrow_meta.period;
+  assign farrow_symbol.lane        = farrow_lane;
+  assign farrow_symbol.timing      = farrow_meta.timing;
+  assign farrow_symbol.power       = '0;
+  assign farrow_symbol.weights     = farrow_meta.weights;
+
+  lrx_timing_power u_power (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (farrow_out_valid),
+      .i_symbol(farrow_symbol),
+      .i_square(farrow_square),
+      .o_valid (push),
+      .o_symbol(push_symbol)
   );
 
   // Credits: symbols started and not yet in the FIFO
@@ -542,20 +566,11 @@ module lrx_timing
     if (!i_rst_n) begin
       in_flight_r <= '0;
     end else begin
-      in_flight_r <= in_flight_r + FIFO_COUNT_W'(issue) - FIFO_COUNT_W'(farrow_out_valid);
+      in_flight_r <= in_flight_r + FIFO_COUNT_W'(issue) - FIFO_COUNT_W'(push);
     end
   end
 
-  assign push_symbol.channel     = farrow_meta.channel;
-  assign push_symbol.burst_start = farrow_meta.burst_start;
-  assign push_symbol.period      = farrow_meta.period;
-  assign push_symbol.exponent    = farrow_exponent;
-  assign push_symbol.i           = farrow_i;
-  assign push_symbol.q           = farrow_q;
-  assign push_symbol.timing      = farrow_meta.timing;
-  assign push_symbol.power       = farrow_meta.power;
-
-  assign pop                     = o_valid && i_ready;
+  assign pop = o_valid && i_ready;
 
   lrx_fifo #(
       .WIDTH(SYMBOL_W),
@@ -563,7 +578,7 @@ module lrx_timing
   ) u_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (farrow_out_valid),
+      .i_push (push),
       .i_data (push_symbol),
       .o_full (fifo_full),
       .i_pop  (pop),
@@ -576,7 +591,7 @@ module lrx_timing
   assign o_symbol = symbol_t'(fifo_head);
 
 `ifndef SYNTHESIS
-  period_t read_age;
+  period_t    read_age;
   chan_mask_t lagging;
   assign read_age = newest_r[job_channel_r] - read_period;
 
@@ -629,13 +644,58 @@ module lrx_timing
   else $error("lrx_timing: interpolator read a sample that was already overwritten");
 
   fifo_no_overflow_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) farrow_out_valid |-> !fifo_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !fifo_full)
   else $error("lrx_timing: symbol FIFO overflow");
 
   credit_bound_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    occupancy <= (FIFO_COUNT_W + 1)'(FIFO_DEPTH))
   else $error("lrx_timing: symbols in flight exceed the FIFO room");
+
+  // Both lanes of a sample are read and written at one address
+  lanes_one_address_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   in_valid_r |=> write_valid_r && ram_we && ram_addr == $past(
+      ram_addr
+  ))
+  else $error("lrx_timing: the old word and the new one are at different addresses");
+
+  // Weights change only at an acquisition and stay the same on every symbol of a burst
+  chan_mask_t pushed_r;
+  weights_t   pushed_weights_r[NUM_CHANNELS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pushed_r <= '0;
+    end else if (push) begin
+      pushed_r[push_symbol.channel]         <= 1'b1;
+      pushed_weights_r[push_symbol.channel] <= push_symbol.weights;
+    end
+  end
+
+  burst_weights_fixed_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   push && !push_symbol.burst_start && pushed_r[push_symbol.channel]
+                   |-> push_symbol.weights == pushed_weights_r[push_symbol.channel])
+  else $error("lrx_timing: weights changed within a burst");
+
+  logic       settled_r;
+  chan_mask_t accepted_r;
+  weights_t   weights_before_r[NUM_CHANNELS];
+
+  always_ff @(posedge i_clk) begin
+    settled_r        <= i_rst_n;
+    accepted_r       <= estimate_accept ? chan_mask_t'(1) << estimate_channel : '0;
+    weights_before_r <= weights_r;
+  end
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : gen_channel_checks
+    weights_only_at_acquisition_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     settled_r && !accepted_r[channel]
+                     |-> weights_r[channel] == weights_before_r[channel])
+    else $error("lrx_timing: stream weights changed outside an acquisition");
+  end
 
   output_stable_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -341,10 +341,10 @@ package lrx_pkg;
 
   function automatic power_t log_power(input logic [SQUARE_SUM_W-1:0] value,
                                        input logic [LEAD_W-1:0] lead, input exponent_t exponent);
-    logic [SQUARE_SUM_W+7:0] aligned;
+    logic [7:0] fraction;
     if (value == '0) return '0;
-    aligned = {value, 8'd0} >> lead;
-    return power_t'({lead, 8'd0}) + power_t'({exponent, 9'd0}) + power_t'(aligned[7:0]);
+    fraction = 8'({value, 8'd0} >> lead);
+    return power_t'({lead, 8'd0}) + power_t'({exponent, 9'd0}) + power_t'(fraction);
   endfunction
 
 endpackage

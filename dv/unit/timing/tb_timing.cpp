@@ -1,5 +1,6 @@
-// Timing unit testbench: shaped D8PSK bursts in, symbols checked against a
-// model written from the timing unit's design section.
+// Timing unit testbench: shaped D8PSK bursts on two antennas in, every symbol
+// checked against the bit-true model and against a reference written from the
+// timing unit's design section.
 #include <verilated.h>
 
 #include <algorithm>
@@ -15,15 +16,19 @@
 #include <vector>
 
 #include "Vlrx_timing.h"
+#include "lrx_model.h"
 
 namespace {
 
 constexpr int kChannels = 16;
+constexpr int kAntennas = 2;
+constexpr int kPowerFraction = 4;
+constexpr int kPowerAverageShift = 2;
 constexpr int kSpacing = 40;
 constexpr int kPre = 16;
 constexpr int kAcq = 96;
 constexpr int kLatencyBound = 25;
-constexpr int kLatencyBoundLargeStep = 52;  // estimate step of a quarter symbol or more
+constexpr int kLatencyBoundLargeStep = 53;  // estimate step of a quarter symbol or more
 constexpr int kTimingTolerance = 8;  // CORDIC against atan2 of the exact sums
 constexpr double kRolloff = 0.6;
 constexpr uint64_t kWatchdog = 20000000;
@@ -55,40 +60,69 @@ double raised_cosine(double t) {
 struct Burst {
   int64_t start;     // sample index of symbol 0 (before the timing offset)
   double tau;        // timing offset in symbols, [0, 1)
-  double amplitude;  // peak symbol amplitude in LSB
+  double amplitude;  // peak symbol amplitude in LSB on antenna A
   int symbols;
   double drift = 0.0;  // symbol period is 4 * (1 + drift) samples
+  double amplitude_b = 0.0;  // on antenna B
+  double tau_b = 0.0;        // extra timing offset on antenna B, in symbols
 };
 
-// One channel's matched filter output, built from its bursts and noise
+// One channel's matched filter output on both antennas, built from its bursts
+// and independent noise
 struct ChannelSignal {
-  std::vector<Sample> samples;
+  std::vector<Sample> samples[kAntennas];
 
-  void build(int64_t length, const std::vector<Burst> &bursts, double noise, std::mt19937_64 &rng) {
-    std::vector<double> re(length, 0.0), im(length, 0.0);
-    std::normal_distribution<double> gauss(0.0, noise);
-    for (int64_t n = 0; n < length; n++) {
-      re[n] = gauss(rng);
-      im[n] = gauss(rng);
+  void build(int64_t length, const std::vector<Burst> &bursts, const double noise[kAntennas],
+             std::mt19937_64 &rng) {
+    std::vector<double> re[kAntennas], im[kAntennas];
+    for (int a = 0; a < kAntennas; a++) {
+      re[a].assign(length, 0.0);
+      im[a].assign(length, 0.0);
+      if (noise[a] <= 0.0) continue;
+      std::normal_distribution<double> gauss(0.0, noise[a]);
+      for (int64_t n = 0; n < length; n++) {
+        re[a][n] = gauss(rng);
+        im[a][n] = gauss(rng);
+      }
     }
     std::uniform_int_distribution<int> step(0, 7);
+    std::uniform_real_distribution<double> turn(0.0, 2.0 * M_PI);
     for (const Burst &burst : bursts) {
       double phase = 0.0;
+      double carrier_b = turn(rng);
       for (int k = 0; k < burst.symbols; k++) {
         phase += step(rng) * M_PI / 4.0;
         double ramp = k < 4 ? (k + 1) / 5.0 : 1.0;
-        double a = burst.amplitude * ramp;
-        double centre = burst.start + 4.0 * (k * (1.0 + burst.drift) + burst.tau);
-        int64_t lo = std::max<int64_t>(0, (int64_t)std::floor(centre - 24));
-        int64_t hi = std::min<int64_t>(length - 1, (int64_t)std::ceil(centre + 24));
-        for (int64_t n = lo; n <= hi; n++) {
-          double g = raised_cosine((n - centre) / 4.0);
-          re[n] += a * g * std::cos(phase);
-          im[n] += a * g * std::sin(phase);
+        for (int a = 0; a < kAntennas; a++) {
+          double amplitude = a == 0 ? burst.amplitude : burst.amplitude_b;
+          if (amplitude <= 0.0) continue;
+          double tau = a == 0 ? burst.tau : burst.tau + burst.tau_b;
+          double theta = a == 0 ? phase : phase + carrier_b;
+          add_symbol(re[a], im[a], burst, k, tau, amplitude * ramp, theta);
         }
       }
     }
-    // Block exponent over 16 samples
+    for (int a = 0; a < kAntennas; a++) quantize(re[a], im[a], samples[a]);
+  }
+
+ private:
+  static void add_symbol(std::vector<double> &re, std::vector<double> &im, const Burst &burst,
+                         int k, double tau, double a, double phase) {
+    int64_t length = (int64_t)re.size();
+    double centre = burst.start + 4.0 * (k * (1.0 + burst.drift) + tau);
+    int64_t lo = std::max<int64_t>(0, (int64_t)std::floor(centre - 24));
+    int64_t hi = std::min<int64_t>(length - 1, (int64_t)std::ceil(centre + 24));
+    for (int64_t n = lo; n <= hi; n++) {
+      double g = raised_cosine((n - centre) / 4.0);
+      re[n] += a * g * std::cos(phase);
+      im[n] += a * g * std::sin(phase);
+    }
+  }
+
+  // Block exponent over 16 samples
+  static void quantize(const std::vector<double> &re, const std::vector<double> &im,
+                       std::vector<Sample> &samples) {
+    int64_t length = (int64_t)re.size();
     samples.assign(length, Sample());
     for (int64_t block = 0; block < length; block += 16) {
       double peak = 0.0;
@@ -120,6 +154,18 @@ struct Sums {
   int64_t im = 0;
 };
 
+struct Weights {
+  int mask = 1;
+  int shifted = 0;
+  int shift = 0;
+  int bits() const { return (mask << 4) | (shifted << 3) | shift; }
+  // Right shift of antenna a, or -1 when it takes no part
+  int shift_of(int a) const {
+    if (!(mask >> a & 1)) return -1;
+    return a == shifted ? shift : 0;
+  }
+};
+
 Sums window_sums(const std::vector<Sample> &samples, int64_t first, int64_t last) {
   Sums sums;
   for (int64_t n = first; n <= last; n++) {
@@ -134,14 +180,28 @@ Sums window_sums(const std::vector<Sample> &samples, int64_t first, int64_t last
   return sums;
 }
 
+// Each antenna's exact window, combined with the burst's weights
+Sums combined_sums(const ChannelSignal &signal, const Weights &weights, int64_t first,
+                   int64_t last) {
+  Sums combined;
+  for (int a = 0; a < kAntennas; a++) {
+    int shift = weights.shift_of(a);
+    if (shift < 0) continue;
+    Sums sums = window_sums(signal.samples[a], first, last);
+    combined.re += floor_shift(sums.re, shift);
+    combined.im += floor_shift(sums.im, shift);
+  }
+  return combined;
+}
+
 int timing_from_sums(const Sums &sums) {
   double angle = std::atan2((double)sums.im, (double)sums.re) / (2.0 * M_PI) * 65536.0;
   long t = std::lround(-angle);
   return (int)(((t % 65536) + 65536) % 65536);
 }
 
-int sliding_timing(const std::vector<Sample> &samples, int64_t p0, int64_t r) {
-  return timing_from_sums(window_sums(samples, std::max(p0 + 1, r - 127), r));
+int sliding_timing(const ChannelSignal &signal, const Weights &weights, int64_t p0, int64_t r) {
+  return timing_from_sums(combined_sums(signal, weights, std::max(p0 + 1, r - 127), r));
 }
 
 int signed_step(int from, int to) {
@@ -154,18 +214,23 @@ int circular_distance(int a, int b) {
   return std::min(d, 65536 - d);
 }
 
+struct Lane {
+  int exponent = 0;
+  int i = 0;
+  int q = 0;
+};
+
 struct Symbol {
   int channel = 0;
   int burst_start = 0;
   int period = 0;
-  int exponent = 0;
-  int i = 0;
-  int q = 0;
+  Lane lane[kAntennas];
   int timing = 0;
-  int power = 0;
+  int power[kAntennas] = {};
+  int weights = 0;
 };
 
-Symbol interpolate(const std::vector<Sample> &samples, int64_t base, int timing) {
+Lane interpolate(const std::vector<Sample> &samples, int64_t base, int timing) {
   int64_t m = (int64_t)(timing & 0x3FFF) << 2;
   int64_t a = floor_shift(m * (m - 65536), 16);
   int64_t a6 = floor_shift(a * 21845, 17);
@@ -188,7 +253,7 @@ Symbol interpolate(const std::vector<Sample> &samples, int64_t base, int timing)
   auto sat = [](int64_t v) { return (int)std::clamp<int64_t>(v, -32768, 32767); };
   int64_t yi1 = floor_shift(si + (1 << 15), 16), yq1 = floor_shift(sq + (1 << 15), 16);
   int64_t yi2 = floor_shift(si + (1 << 16), 17), yq2 = floor_shift(sq + (1 << 16), 17);
-  Symbol out;
+  Lane out;
   if (fits(yi1) && fits(yq1)) {
     out.i = (int)yi1;
     out.q = (int)yq1;
@@ -206,10 +271,24 @@ Symbol interpolate(const std::vector<Sample> &samples, int64_t base, int timing)
   return out;
 }
 
+// Log power of the burst detector, 256 per octave
+int log_power_of(const Lane &lane) {
+  uint64_t power = (uint64_t)((int64_t)lane.i * lane.i + (int64_t)lane.q * lane.q);
+  if (power == 0) return 0;
+  int lead = 63 - __builtin_clzll(power);
+  int fraction = (int)(((power << 8) >> lead) & 255);
+  return 256 * lead + 512 * lane.exponent + fraction;
+}
+
+int next_average(int average, int p, bool first) {
+  if (first) return p << kPowerFraction;
+  return average + (int)floor_shift((int64_t)(p << kPowerFraction) - average, kPowerAverageShift);
+}
+
 // One burst start as the checker sees it
 struct Expected {
   int64_t p0;           // firing sample (absolute index)
-  int power;
+  Weights weights;
   int64_t limit;        // last support sample allowed (next start), -1 for open end
   bool acquires = true; // 96 samples follow before the next start
   bool truncated = false;
@@ -220,6 +299,7 @@ struct Expected {
   int64_t next = 0;     // symbols received
   int64_t last_base = 0;
   int last_timing = 0;
+  int average[kAntennas] = {};
   double tau = -1.0;    // true timing of the burst it should lock to, -1 when unknown
 };
 
@@ -253,12 +333,15 @@ class Bench {
   int64_t stall_at_sample = -1;
   int stall_cycles = 0;
   int stall_channel = 0;
+  int model_checked = 0;
+  int powers_checked[kAntennas] = {};
 
   struct Event {
     int channel;
     int64_t p0;
     int delay;
     double tau;
+    Weights weights;
   };
   std::vector<Event> events;   // sorted by p0 per channel order of use
   std::vector<int64_t> resets; // reset before the sample of this period index (all channels)
@@ -341,13 +424,11 @@ class Bench {
       }
       for (int c = 0; c < kChannels; c++) {
         if (!(enable >> c & 1)) continue;
-        const Sample &s = signal[c].samples[n];
         top_->i_enable = enable;
         drive_ready();
         top_->i_valid = 1;
-        top_->i_sample = ((uint64_t)c << 43) | ((uint64_t)(n & 255) << 35) |
-                         ((uint64_t)s.exponent << 32) | ((uint64_t)(uint16_t)s.i << 16) |
-                         (uint64_t)(uint16_t)s.q;
+        drive_sample(c, n);
+        model_push(c, n);
         sample_cycle[c][n] = cycle_;
         newest_[c] = n;
         if (stall_at_sample == n && c == stall_channel) stall_left_ = stall_cycles;
@@ -360,13 +441,18 @@ class Bench {
           if (!pending[c].empty() && pending[c].front().p0 == n && g + 1 == pending[c].front().delay) {
             Event e = pending[c].front();
             pending[c].pop_front();
-            const Sample &fs = signal[c].samples[n];
-            (void)fs;
-            int power = std::uniform_int_distribution<int>(0, 65535)(rng_);
             top_->i_burst_start_valid = 1;
-            top_->i_burst_start = ((uint32_t)c << 24) | ((uint32_t)(n & 255) << 16) | (uint32_t)power;
+            top_->i_burst_start =
+                ((uint32_t)c << 14) | ((uint32_t)(n & 255) << 6) | (uint32_t)e.weights.bits();
+            lrx::BurstStart start;
+            start.channel = c;
+            start.period = (int)(n & 255);
+            start.weights.mask = e.weights.mask;
+            start.weights.shifted = e.weights.shifted;
+            start.weights.shift = e.weights.shift;
+            model_.burst_start(start);
             count_crossing(c);
-            add_expected(c, n, power, e.tau);
+            add_expected(c, n, e.weights, e.tau);
           }
           drive_ready();
           tick();
@@ -383,6 +469,12 @@ class Bench {
       tick();
     }
     close_all(length - 1);
+    for (int c = 0; c < kChannels; c++) {
+      if (!model_symbols_[c].empty()) {
+        fail("ch " + std::to_string(c) + ": " + std::to_string(model_symbols_[c].size()) +
+             " symbols of the model never came out");
+      }
+    }
   }
 
   void finish() {
@@ -410,6 +502,78 @@ class Bench {
   bool first_after_reset_ = false;
   int64_t newest_[kChannels] = {};
   int epoch_ = 0;
+  lrx::Timing model_;
+  std::deque<lrx::Symbol> model_symbols_[kChannels];
+
+  // Sample fields: lane 0 in bits 34:0, lane 1 in 69:35, period 77:70, channel 81:78
+  void drive_sample(int c, int64_t n) {
+    uint32_t *w = top_->i_sample.data();
+    for (int k = 0; k < 3; k++) w[k] = 0;
+    auto put = [&](int lsb, int width, uint64_t value) {
+      for (int b = 0; b < width; b++) {
+        int pos = lsb + b;
+        if (value >> b & 1) w[pos / 32] |= 1u << (pos % 32);
+      }
+    };
+    for (int a = 0; a < kAntennas; a++) {
+      const Sample &s = signal[c].samples[a][n];
+      int lsb = 35 * a;
+      put(lsb, 16, (uint16_t)s.q);
+      put(lsb + 16, 16, (uint16_t)s.i);
+      put(lsb + 32, 3, (uint64_t)s.exponent);
+    }
+    put(70, 8, (uint64_t)(n & 255));
+    put(78, 4, (uint64_t)c);
+  }
+
+  void model_push(int c, int64_t n) {
+    lrx::MfSample sample;
+    sample.channel = c;
+    sample.period = (int)(n & 255);
+    for (int a = 0; a < kAntennas; a++) {
+      const Sample &s = signal[c].samples[a][n];
+      sample.lane[a].exponent = s.exponent;
+      sample.lane[a].i = s.i;
+      sample.lane[a].q = s.q;
+    }
+    std::vector<lrx::Symbol> out;
+    model_.push(sample, out);
+    for (const lrx::Symbol &symbol : out) model_symbols_[symbol.channel].push_back(symbol);
+  }
+
+  void check_model(const Symbol &got) {
+    char msg[400];
+    std::deque<lrx::Symbol> &queue = model_symbols_[got.channel];
+    if (queue.empty()) {
+      std::snprintf(msg, sizeof msg, "ch %d symbol at period %d that the model did not produce",
+                    got.channel, got.period);
+      fail(msg);
+      return;
+    }
+    lrx::Symbol want = queue.front();
+    queue.pop_front();
+    model_checked++;
+    int want_weights = (want.weights.mask << 4) | (want.weights.shifted << 3) | want.weights.shift;
+    bool same = got.burst_start == (int)want.burst_start && got.period == want.period &&
+                got.timing == want.timing && got.weights == want_weights;
+    for (int a = 0; a < kAntennas; a++) {
+      same = same && got.lane[a].exponent == want.lane[a].exponent &&
+             got.lane[a].i == want.lane[a].i && got.lane[a].q == want.lane[a].q &&
+             got.power[a] == want.power[a];
+    }
+    if (!same) {
+      std::snprintf(msg, sizeof msg,
+                    "ch %d model: got bs %d per %d A e%d (%d,%d) B e%d (%d,%d) t %d p %d/%d w %02x, "
+                    "model bs %d per %d A e%d (%d,%d) B e%d (%d,%d) t %d p %d/%d w %02x",
+                    got.channel, got.burst_start, got.period, got.lane[0].exponent, got.lane[0].i,
+                    got.lane[0].q, got.lane[1].exponent, got.lane[1].i, got.lane[1].q, got.timing,
+                    got.power[0], got.power[1], got.weights, (int)want.burst_start, want.period,
+                    want.lane[0].exponent, want.lane[0].i, want.lane[0].q, want.lane[1].exponent,
+                    want.lane[1].i, want.lane[1].q, want.timing, want.power[0], want.power[1],
+                    want_weights);
+      fail(msg);
+    }
+  }
 
   // A burst start while another channel is still replaying its buffer
   void count_crossing(int channel) {
@@ -424,7 +588,7 @@ class Bench {
     }
   }
 
-  void add_expected(int c, int64_t p0, int power, double tau) {
+  void add_expected(int c, int64_t p0, const Weights &weights, double tau) {
     ChannelCheck &cc = check[c];
     if (!cc.bursts.empty() && cc.bursts.back().epoch == epoch_) {
       Expected &prev = cc.bursts.back();
@@ -433,7 +597,7 @@ class Bench {
     }
     Expected e;
     e.p0 = p0;
-    e.power = power;
+    e.weights = weights;
     e.limit = -1;
     e.tau = tau;
     e.epoch = epoch_;
@@ -447,8 +611,10 @@ class Bench {
         if (e.limit < 0 || e.limit > newest_[c]) e.limit = newest_[c];
       }
       check[c].any = false;
+      model_symbols_[c].clear();
     }
     epoch_++;
+    model_.reset();
     reset_dut(5);
   }
 
@@ -469,20 +635,27 @@ class Bench {
       }
       return (uint32_t)v;
     };
+    // weights 5:0, power A 21:6, power B 37:22, timing 53:38, lane A 88:54,
+    // lane B 123:89, period 131:124, burst_start 132, channel 136:133
     Symbol got;
-    got.power = bits(0, 16);
-    got.timing = bits(16, 16);
-    got.q = (int16_t)bits(32, 16);
-    got.i = (int16_t)bits(48, 16);
-    got.exponent = bits(64, 3);
-    got.period = bits(67, 8);
-    got.burst_start = bits(75, 1);
-    got.channel = bits(76, 4);
+    got.weights = bits(0, 6);
+    for (int a = 0; a < kAntennas; a++) {
+      got.power[a] = bits(6 + 16 * a, 16);
+      int lsb = 54 + 35 * a;
+      got.lane[a].q = (int16_t)bits(lsb, 16);
+      got.lane[a].i = (int16_t)bits(lsb + 16, 16);
+      got.lane[a].exponent = bits(lsb + 32, 3);
+    }
+    got.timing = bits(38, 16);
+    got.period = bits(124, 8);
+    got.burst_start = bits(132, 1);
+    got.channel = bits(133, 4);
+    check_model(got);
     check_symbol(got);
   }
 
   void check_symbol(const Symbol &got) {
-    char msg[256];
+    char msg[400];
     ChannelCheck &cc = check[got.channel];
     if (got.burst_start) {
       // Move to the next burst that acquires
@@ -507,8 +680,8 @@ class Bench {
       cc.any = true;
       Expected &e = cc.bursts[next];
       e.seen = true;
-      // Estimate against the model
-      Sums sums = window_sums(signal[got.channel].samples, e.p0 + 1, e.p0 + kAcq);
+      // Estimate against the exact combined sums
+      Sums sums = combined_sums(signal[got.channel], e.weights, e.p0 + 1, e.p0 + kAcq);
       int model = timing_from_sums(sums);
       if (circular_distance(model, got.timing) > kTimingTolerance) {
         std::snprintf(msg, sizeof msg, "ch %d p0 %ld timing %d, model %d", got.channel, (long)e.p0,
@@ -541,7 +714,7 @@ class Bench {
       int64_t nominal = e.last_base + 4;
       base = nominal;
       if (nominal > e.p0 + kAcq) {
-        int model = sliding_timing(signal[got.channel].samples, e.p0, nominal);
+        int model = sliding_timing(signal[got.channel], e.weights, e.p0, nominal);
         if (circular_distance(model, got.timing) > kTimingTolerance) {
           std::snprintf(msg, sizeof msg, "ch %d symbol %ld sliding timing %d, model %d", got.channel,
                         (long)e.next, got.timing, model);
@@ -558,21 +731,35 @@ class Bench {
                     got.channel, (long)base, (long)e.limit, (long)e.p0);
       fail(msg);
     }
-    Symbol want = interpolate(signal[got.channel].samples, base, e.timing);
+    Symbol want;
     want.channel = got.channel;
     want.burst_start = e.next == 0;
     want.period = (int)(base & 255);
     want.timing = e.timing;
-    want.power = e.power;
-    if (got.burst_start != want.burst_start || got.period != want.period ||
-        got.exponent != want.exponent || got.i != want.i || got.q != want.q ||
-        got.timing != want.timing || got.power != want.power) {
+    want.weights = e.weights.bits();
+    for (int a = 0; a < kAntennas; a++) {
+      want.lane[a] = interpolate(signal[got.channel].samples[a], base, e.timing);
+      e.average[a] = next_average(e.average[a], log_power_of(want.lane[a]), want.burst_start);
+      want.power[a] = e.average[a] >> kPowerFraction;
+      if (want.power[a] != 0) powers_checked[a]++;
+    }
+    bool same = got.burst_start == want.burst_start && got.period == want.period &&
+                got.timing == want.timing && got.weights == want.weights;
+    for (int a = 0; a < kAntennas; a++) {
+      same = same && got.lane[a].exponent == want.lane[a].exponent &&
+             got.lane[a].i == want.lane[a].i && got.lane[a].q == want.lane[a].q &&
+             got.power[a] == want.power[a];
+    }
+    if (!same) {
       std::snprintf(msg, sizeof msg,
-                    "ch %d symbol %ld: got bs %d per %d e %d (%d,%d) t %d p %d, want bs %d per %d e %d "
-                    "(%d,%d) t %d p %d",
-                    got.channel, (long)e.next, got.burst_start, got.period, got.exponent, got.i,
-                    got.q, got.timing, got.power, want.burst_start, want.period, want.exponent,
-                    want.i, want.q, want.timing, want.power);
+                    "ch %d symbol %ld: got bs %d per %d A e%d (%d,%d) B e%d (%d,%d) t %d p %d/%d "
+                    "w %02x, want bs %d per %d A e%d (%d,%d) B e%d (%d,%d) t %d p %d/%d w %02x",
+                    got.channel, (long)e.next, got.burst_start, got.period, got.lane[0].exponent,
+                    got.lane[0].i, got.lane[0].q, got.lane[1].exponent, got.lane[1].i,
+                    got.lane[1].q, got.timing, got.power[0], got.power[1], got.weights,
+                    want.burst_start, want.period, want.lane[0].exponent, want.lane[0].i,
+                    want.lane[0].q, want.lane[1].exponent, want.lane[1].i, want.lane[1].q,
+                    want.timing, want.power[0], want.power[1], want.weights);
       fail(msg);
     }
     // Latency from the last support sample, real-time symbols without a stall
@@ -603,8 +790,8 @@ class Bench {
     int64_t nominal = e.last_base + 4;
     if (nominal <= e.p0 + kAcq) return nominal + 2 <= limit;
     if (nominal + 2 - 2 > limit) return false;
-    if (nominal >= (int64_t)signal[channel].samples.size()) return false;
-    int model = sliding_timing(signal[channel].samples, e.p0, nominal);
+    if (nominal >= (int64_t)signal[channel].samples[0].size()) return false;
+    int model = sliding_timing(signal[channel], e.weights, e.p0, nominal);
     int64_t position = nominal * 16384 + (e.last_timing & 0x3FFF) + signed_step(e.last_timing, model);
     int fraction = (int)(position & 0x3FFF);
     if (fraction < 16 || fraction > 16384 - 16) return false;  // too close to call
@@ -612,7 +799,7 @@ class Bench {
   }
 
   void close_all(int64_t last_sample) {
-    char msg[256];
+    char msg[400];
     for (int c = 0; c < kChannels; c++) {
       ChannelCheck &cc = check[c];
       for (size_t b = 0; b < cc.bursts.size(); b++) {
@@ -646,27 +833,50 @@ struct Plan {
   std::vector<Burst> bursts[kChannels];
 };
 
-void add_burst(Bench &bench, Plan &plan, int channel, int64_t start, double tau, double amplitude,
-               int symbols, int delay, bool know_tau = true, double drift = 0.0) {
-  plan.bursts[channel].push_back({start, tau, amplitude, symbols, drift});
-  int64_t p0 = start + 8 + 2;  // two symbols into the ramp
-  double truth = std::fmod(tau + (double)(start % 4) / 4.0, 1.0);
-  bench.events.push_back({channel, p0, delay, know_tau ? truth : -1.0});
+// Antenna B of a burst and the weights its burst start carries. The default is
+// antenna B silent and the weights of antenna A alone.
+struct Diversity {
+  double amplitude_b = 0.0;
+  double tau_b = 0.0;
+  Weights weights;
+};
+
+Weights weights_of(int mask, int shifted, int shift) {
+  Weights weights;
+  weights.mask = mask;
+  weights.shifted = shifted;
+  weights.shift = shift;
+  return weights;
 }
 
-void build(Bench &bench, Plan &plan, int64_t length, double noise, std::mt19937_64 &rng) {
+void add_burst(Bench &bench, Plan &plan, int channel, int64_t start, double tau, double amplitude,
+               int symbols, int delay, bool know_tau = true, double drift = 0.0,
+               const Diversity &diversity = Diversity()) {
+  plan.bursts[channel].push_back(
+      {start, tau, amplitude, symbols, drift, diversity.amplitude_b, diversity.tau_b});
+  int64_t p0 = start + 8 + 2;  // two symbols into the ramp
+  double truth = std::fmod(tau + (double)(start % 4) / 4.0, 1.0);
+  bench.events.push_back({channel, p0, delay, know_tau ? truth : -1.0, diversity.weights});
+}
+
+void build(Bench &bench, Plan &plan, int64_t length, double noise, std::mt19937_64 &rng,
+           double noise_b = 0.0) {
+  const double noise_levels[kAntennas] = {noise, noise_b};
   for (int c = 0; c < kChannels; c++) {
-    if (bench.enable >> c & 1) bench.signal[c].build(length, plan.bursts[c], noise, rng);
+    if (bench.enable >> c & 1) bench.signal[c].build(length, plan.bursts[c], noise_levels, rng);
   }
 }
 
 void report(Bench &bench, const char *name) {
-  std::printf("%s: cycles %llu, %d slips or stuffs, %d starts during a replay, latency checked on %d "
-              "symbols, max by grid position:",
-              name, (unsigned long long)bench.cycle(), bench.slips, bench.starts_during_replay,
-              bench.latency_checked);
+  std::printf("%s: cycles %llu, %d symbols against the model, %d and %d nonzero powers on A and B, "
+              "%d slips or stuffs, %d starts during a replay, latency checked on %d symbols, max by "
+              "grid position:",
+              name, (unsigned long long)bench.cycle(), bench.model_checked,
+              bench.powers_checked[0], bench.powers_checked[1], bench.slips,
+              bench.starts_during_replay, bench.latency_checked);
   for (auto &kv : bench.latency_max) std::printf(" [%d] %d", kv.first, kv.second);
   std::printf("\n");
+  if (bench.model_checked == 0) fail("no symbol compared with the model");
 }
 
 }  // namespace
@@ -796,6 +1006,52 @@ int main(int argc, char **argv) {
     bench.run(length);
     report(bench, "drift");
     if (bench.slips < 8) fail("too few slips and stuffs to test the tracking");
+  } else if (scenario == "diversity") {
+    // Both antennas with independent noise on four channels: equal antennas,
+    // B weaker and shifted, A weaker and shifted, B alone, and A alone while B
+    // carries a stronger burst half a symbol away, which must not move the timing
+    int64_t length = 1500;
+    bench.enable = (1u << 1) | (1u << 6) | (1u << 9) | (1u << 14);
+    double b_weak = 1.0 / std::sqrt(8.0);  // 9 dB below A
+    add_burst(bench, plan, 1, 100, unit(rng), weak, 110, delay(rng), true, 0.0,
+              {weak, 0.0, weights_of(3, 1, 0)});
+    add_burst(bench, plan, 1, 100 + 4 * 130, unit(rng), strong, 120, delay(rng), true, 0.0,
+              {strong * b_weak, 0.0, weights_of(3, 1, 3)});
+    add_burst(bench, plan, 6, 140, unit(rng), weak, 150, delay(rng), true, 0.0,
+              {strong, 0.0, weights_of(3, 0, 2)});
+    add_burst(bench, plan, 6, 140 + 4 * 170, unit(rng), strong, 100, delay(rng), true, 0.0,
+              {strong, 0.0, weights_of(3, 1, 7)});
+    add_burst(bench, plan, 9, 180, unit(rng), weak / 4.0, 120, delay(rng), true, 0.0,
+              {strong, 0.0, weights_of(2, 0, 0)});
+    add_burst(bench, plan, 9, 180 + 4 * 140, unit(rng), strong, 100, delay(rng), true, 0.0,
+              {weak, 0.0, weights_of(1, 0, 0)});
+    add_burst(bench, plan, 14, 220, unit(rng), weak, 120, delay(rng), true, 0.0,
+              {strong, 0.5, weights_of(1, 0, 0)});
+    add_burst(bench, plan, 14, 220 + 4 * 140, unit(rng), strong, 100, delay(rng), true, 0.0,
+              {strong, 0.0, weights_of(2, 0, 0)});
+    bench.ready_low_probability = 0.1;
+    bench.ready_low_run_max = 30;
+    build(bench, plan, length, 30.0, rng, 60.0);
+    bench.run(length);
+    report(bench, "diversity");
+    if (bench.powers_checked[1] == 0) fail("no nonzero power on antenna B");
+  } else if (scenario == "diversity16") {
+    // Sixteen simultaneous acquisitions on both antennas with every kind of weights
+    int64_t length = 760;
+    bench.enable = 0xFFFF;
+    for (int c = 0; c < kChannels; c++) {
+      double tau = (c % 4) * 0.25 + 0.1 * unit(rng);
+      int mask = 1 + c % 3;
+      int shift = mask == 3 ? c % 8 : 0;
+      Diversity diversity{c % 2 ? weak : strong, 0.0, weights_of(mask, c / 8, shift)};
+      add_burst(bench, plan, c, 120, tau, c % 2 ? strong : weak, 100, 7, true, 0.0, diversity);
+      diversity.weights = weights_of(3, 1 - c / 8, (c + 3) % 8);
+      add_burst(bench, plan, c, 120 + 4 * 110, unit(rng), strong, 30, 7, true, 0.0, diversity);
+    }
+    build(bench, plan, length, 30.0, rng, 45.0);
+    bench.run(length);
+    report(bench, "diversity16");
+    if (bench.powers_checked[1] == 0) fail("no nonzero power on antenna B");
   } else {
     fail("unknown scenario " + scenario);
   }

@@ -2,13 +2,17 @@ TESTS += timing
 
 TIMING_SOURCES := rtl/pkg/lrx_pkg.sv rtl/common/lrx_ram_sp.sv rtl/common/lrx_fifo.sv \
   rtl/common/lrx_cordic.sv rtl/macros/fakeram7_2048x39.sv rtl/backend/lrx_farrow.sv \
-  rtl/backend/lrx_timing_estimator.sv rtl/backend/lrx_timing.sv
-TIMING_SCENARIOS := multi all16 single reset grid drift crossing
+  rtl/backend/lrx_timing_estimator.sv rtl/backend/lrx_timing_power.sv \
+  rtl/backend/lrx_timing.sv
+TIMING_MODEL := $(CURDIR)/dv/model/lrx_timing.cpp $(CURDIR)/dv/model/lrx_burst_detect.cpp \
+  $(CURDIR)/dv/model/lrx_common.cpp
+TIMING_SCENARIOS := multi all16 single reset grid drift crossing diversity diversity16
 
 test-timing:
 	@mkdir -p build/timing
 	$(VERILATOR) $(VL_FLAGS) --cc --exe --build --top-module lrx_timing \
-	  $(TIMING_SOURCES) dv/unit/timing/tb_timing.cpp --Mdir build/timing -o sim
+	  $(TIMING_SOURCES) dv/unit/timing/tb_timing.cpp $(TIMING_MODEL) \
+	  -CFLAGS "-std=c++20 -I$(CURDIR)/dv/model" --Mdir build/timing -o sim
 	@status=0; \
 	for scenario in $(TIMING_SCENARIOS); do \
 	  for seed in 1 2; do \

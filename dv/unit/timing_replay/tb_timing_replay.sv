@@ -1,5 +1,6 @@
 // Timing unit replays of several channels at once against the round robin of
-// the scheduler: while the channels all replay, each one in turn gets a symbol
+// the scheduler: while the channels all replay, each one in turn gets a symbol.
+// Both antennas carry data, and each channel's burst has its own weights.
 module tb_timing_replay;
   import lrx_pkg::*;
 
@@ -46,19 +47,26 @@ module tb_timing_replay;
       .i_ready            (1'b1)
   );
 
-  // Replaying channels in increasing channel order
+  // Replaying channels in increasing channel order, with the weights of their bursts
   int replay_channels[NUM_REPLAYS] = '{2, 6, 11};
+  weights_t replay_weights[NUM_REPLAYS] = '{
+      '{mask: 2'b01, shifted: 1'b0, shift: 3'd0},
+      '{mask: 2'b11, shifted: 1'b1, shift: 3'd3},
+      '{mask: 2'b10, shifted: 1'b0, shift: 3'd0}
+  };
 
   // Output symbols in order
   int symbol_channel[$];
   int symbol_base[$];
   int symbol_first[$];
+  weights_t symbol_weights[$];
 
   always @(posedge clk) begin
     if (rst_n && symbol_valid) begin
       symbol_channel.push_back(int'(symbol.channel));
       symbol_base.push_back(int'(symbol.period));
       symbol_first.push_back(int'(symbol.burst_start));
+      symbol_weights.push_back(symbol.weights);
     end
   end
 
@@ -75,13 +83,17 @@ module tb_timing_replay;
     for (int period = 0; period <= LAST_PERIOD; period++) begin
       foreach (replay_channels[k]) begin
         logic [31:0] value = next_random();
+        logic [31:0] value_b = next_random();
         @(negedge clk);
         sample_valid = 1'b1;
         sample.channel = chan_t'(replay_channels[k]);
         sample.period = period_t'(period);
-        sample.exponent = '0;
-        sample.i = MF_MANT_W'(value[15:0]);
-        sample.q = MF_MANT_W'(value[31:16]);
+        sample.lane[ANTENNA_A].exponent = '0;
+        sample.lane[ANTENNA_A].i = MF_MANT_W'(value[15:0]);
+        sample.lane[ANTENNA_A].q = MF_MANT_W'(value[31:16]);
+        sample.lane[ANTENNA_B].exponent = exponent_t'(value_b[2:0]);
+        sample.lane[ANTENNA_B].i = MF_MANT_W'(value_b[15:0]);
+        sample.lane[ANTENNA_B].q = MF_MANT_W'(value_b[31:16]);
         @(negedge clk);
         sample_valid = 1'b0;
         repeat (DETECT_DELAY - 1) @(negedge clk);
@@ -89,7 +101,7 @@ module tb_timing_replay;
           burst_start_valid   = 1'b1;
           burst_start.channel = chan_t'(replay_channels[k]);
           burst_start.period  = period_t'(period);
-          burst_start.power   = power_t'(next_random());
+          burst_start.weights = replay_weights[k];
         end
         @(negedge clk);
         burst_start_valid = 1'b0;
@@ -137,6 +149,13 @@ module tb_timing_replay;
         end
       end
       if (is_replay(symbol_base[index])) last_replay[k] = index;
+      if (symbol_weights[index] != replay_weights[k]) begin
+        if (errors < 20) begin
+          $display("FAIL: symbol %0d of channel %0d has weights %b, its burst %b", index,
+                   symbol_channel[index], symbol_weights[index], replay_weights[k]);
+        end
+        errors++;
+      end
     end
     foreach (first_index[k]) begin
       if (first_index[k] < 0 || last_replay[k] < 0) begin
