@@ -134,11 +134,11 @@ decoder already holds one full-length job of another channel.
 Stage                                                      Budget      Bound
 =========================================================  ==========  ========
 Timing unit, last symbol interpolated                      20          25
-Detector                                                   30          48
+Detector                                                   30          50
 Frame sync, last payload bits out                          20          9
 Payload unit and decoder, one searched job ahead           200         186
 DMA, final burst and header with their responses           370         389
-Total                                                      640         657
+Total                                                      640         659
 =========================================================  ==========  ========
 
 The total stays inside the 720 cycles (2 us) of the one-channel target. When

@@ -2,10 +2,12 @@
 Detector
 ========
 
-The detector turns each interpolated symbol into three hard bits. It forms
-the differential product of the symbol with the previous symbol of the same
-channel, takes its angle with a CORDIC and subtracts a frequency estimate
-before slicing the angle into one of eight sectors. The frequency estimate is
+The detector turns each interpolated symbol into three hard bits. For each
+antenna it forms the differential product of the symbol lane with the previous
+symbol of the same antenna and channel, and it combines the products of the
+antennas that take part in the burst into one product. It takes the angle of
+that product with a CORDIC and subtracts a frequency estimate before slicing
+the angle into one of eight sectors. The frequency estimate is
 an eighth-power estimate: eight times every differential angle is turned into
 a unit vector, the vectors of the last 32 symbols of the channel are summed,
 and the angle of the sum divided by 8 is the rotation per symbol. The estimate
@@ -46,22 +48,49 @@ shift.
 Differential product
 --------------------
 
-Let ``s = (i, q)`` be the mantissas of the symbol. The reference ``r`` is the
-previous symbol of the channel, or the constant ``(16384, 0)`` when the symbol
-carries ``burst_start`` or when no symbol of the channel has been stored since
-reset or the last channel disable. The products are exact 33-bit values::
+Let ``s_a = (i_a, q_a)`` be the mantissas of lane ``a`` of the symbol and
+``e_a`` its exponent. The reference ``r_a`` of that lane is the previous
+symbol of antenna ``a`` on the channel, with its exponent ``eref_a``, or the
+constant ``(16384, 0)`` with exponent 0 when the symbol carries
+``burst_start`` or when no symbol of the channel has been stored since reset
+or the last channel disable. Each antenna's product is an exact 33-bit value::
 
-    zi = i * ri + q * rq
-    zq = q * ri - i * rq
+    zi_a = i_a * ri_a + q_a * rq_a
+    zq_a = q_a * ri_a - i_a * rq_a
 
-Both symbols carry their own exponent, but the product exponent is common to
-``zi`` and ``zq`` and does not change the angle, so we drop it.
+Every lane is stored as the next reference, whether or not its antenna is in
+the mask, so an antenna that joins at the next burst start already has its
+own previous symbol.
+
+Combining
+---------
+
+The products are combined with the weights the symbol carries (mask, shifted
+antenna and shift, fixed for the burst). The scale of antenna ``a`` is::
+
+    t_a = e_a + eref_a - shift_a                 (-7 to 14)
+
+where ``shift_a`` is the weight shift for the shifted antenna and 0 for the
+other. Every product in the mask is aligned to the largest scale ``T`` in the
+mask and the aligned products are summed into 34 bits::
+
+    zi = sum over a in mask of (zi_a >>> (T - t_a))
+    zq = sum over a in mask of (zq_a >>> (T - t_a))
+
+An antenna outside the mask adds nothing. With antenna A alone and no shift,
+``(zi, zq)`` is antenna A's product, which is the release 1.0 product, because
+release 1.0 dropped the common exponent and so does a single-antenna sum.
+
+For example, take lane A with ``e_A = 3`` against a reference with
+``eref_A = 3``, lane B with ``e_B = 1`` and ``eref_B = 2``, and weights that
+shift B by 2. Then ``t_A = 6``, ``t_B = 1`` and ``T = 6``, so antenna B's
+product is shifted right by 5 before it is added to antenna A's.
 
 Scaling to the CORDIC
 ---------------------
 
-The pair is scaled by a common power of two so that the wider of the two just
-fits 18 bits. Let ``w(v)`` be the smallest two's complement width that holds
+The combined pair is scaled by a common power of two so that the wider of the
+two just fits 18 bits. Let ``w(v)`` be the smallest two's complement width that holds
 ``v`` (1 for 0 and -1), ``b = max(w(zi), w(zq))`` and ``n = b - 18``. Then::
 
     x = zi >>> n,  y = zq >>> n     (n >= 0)
@@ -133,8 +162,8 @@ so sector ``k`` covers ``k * 8192 - 4096`` up to but not including
 ``k * 8192 + 4096``.
 
 The decision carries ``bits``, ``diff_phase = theta`` (not corrected),
-``frequency``, and the channel, ``burst_start``, ``period``, ``timing`` and
-``power`` of the symbol unchanged.
+``frequency``, and the channel, ``burst_start``, ``period``, ``timing``,
+both antennas' ``power`` and the ``weights`` of the symbol unchanged.
 
 The first symbol of a burst
 ---------------------------
@@ -150,7 +179,8 @@ Per-channel state
 ================  ======  ========================================  ===========
 State             Bits    Contents                                  Reset value
 ================  ======  ========================================  ===========
-previous symbol   2 x 16  Mantissas of the last symbol              none
+previous symbol   2 x 35  Mantissas and exponent of the last        none
+                          symbol, per antenna
 stored            1       A previous symbol is held                 0
 history           32 x 6  Rotor indices of the window               none
 pos               5       Next history position                     0
@@ -159,7 +189,9 @@ sx, sy            2 x 17  Window sums                               0
 fprev             16      Last estimate                             0
 ================  ======  ========================================  ===========
 
-These are register arrays of 16 entries (the history is 3,072 bits). While a
+These are register arrays of 16 entries (the history is 3,072 bits). Both
+antennas' previous symbols of a channel are one 70-bit word, written together
+by every symbol of the channel. While a
 channel is disabled its state is held at the reset values, and symbols of a
 disabled channel are taken from the input and dropped. Symbols of that channel
 already inside the pipeline complete with whatever state they find. The timing
@@ -171,13 +203,14 @@ Timing
 
 The pipeline takes one symbol per cycle with no restriction on channel order.
 The latency from a symbol taken at the input to its decision at ``o_valid`` is
-48 cycles when the output is not stalled:
+50 cycles when the output is not stalled:
 
 =========================================  ======
 Step                                       Cycles
 =========================================  ======
 Input register, reference selection        2
-Products and their sums                    2
+Products and their scales, product sums    2
+Alignment, combined sum                    2
 Scaling                                    2
 Differential angle (CORDIC)                18
 Rotor index and history, table, sums       3
@@ -185,6 +218,12 @@ Scaling                                    2
 Estimate angle (CORDIC)                    18
 Unwrapping and decision                    1
 =========================================  ======
+
+The two antennas' products are computed side by side (eight 16 x 16
+multipliers). The multipliers, the 33-bit sums, the alignment shifts and the
+34-bit combined sum each have a stage of their own, so that no stage holds
+more than one multiplier or one wide adder in the 2,778 ps period. ``T`` and the alignment distances are 5-bit
+values, formed beside the multipliers and the sums.
 
 The output is a register with one skid slot behind it. When a decision
 cannot leave, the next one waits in the skid slot, and while the slot is
@@ -201,3 +240,7 @@ Assertions
 * ``fill`` never exceeds 32 and ``pos`` equals ``fill mod 32`` until the
   window is full.
 * Decisions leave with known bits, frequency and channel.
+* An antenna outside the mask adds zero to the combined product, and every
+  alignment distance is at most 21.
+* The weights of a channel do not change between its burst starts, the mask
+  is never empty, and a shift is only given when both antennas take part.

@@ -92,17 +92,19 @@ Offset  Bytes  Content
 ======  =====  ============================================================
 0       8      ``time_stamp``
 8       2      ``length`` (bits 15:12 zero)
-10      1      ``frame_type`` (bits 7:4 zero)
+10      1      ``frame_type`` (bits 3:0), ``weights.shift`` (bits 6:4),
+                 ``weights.shifted`` (bit 7)
 11      1      ``frame_sequence``
-12      1      channel (bits 7:4 zero)
+12      1      channel (bits 3:0), ``weights.mask`` (bits 5:4, bit 4 is
+                 antenna A), zero in bits 7:6
 13      1      status
-14      2      ``power``
+14      2      ``power`` of antenna A
 16      2      ``timing``
 18      2      ``frequency``
 20      2      ``corrected_bytes`` of the RECORD_CLOSE
 22      2      ``failed_codewords`` of the RECORD_CLOSE
 24      2      payload bytes written
-26      2      zero
+26      2      ``power`` of antenna B
 28      4      record sequence number
 ======  =====  ============================================================
 
@@ -171,7 +173,7 @@ open (receiving data), closed (waiting for responses) or in header (header
 issued, its data not read yet). The bank holds the slot index and address,
 the count of bursts not yet answered, the close status, the corrected bytes,
 the failed codewords, the payload byte count and the data error bit. The
-header fields of the RECORD_OPEN go into a 32 x 136 RAM at address
+header fields of the RECORD_OPEN go into a 32 x 158 RAM at address
 ``channel * 2 + bank``.
 
 At RECORD_CLOSE the open bank becomes closed and the channel moves to its

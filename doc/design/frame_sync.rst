@@ -137,7 +137,7 @@ symbols of the channel, the checking decision and the 13 before it, whose
 
 The queue holds up to 4 candidates per channel. An entry contains the check
 counter value (mod 16), ``f_frame``, the strong flag (see Header decision),
-and the ``period``, ``timing`` and ``power`` of the candidate's decision. A candidate that arrives when the
+and the ``period``, ``timing``, both antennas' ``power`` and the ``weights`` of the candidate's decision. A candidate that arrives when the
 queue holds 4 entries (after this decision's own check) is dropped and raises
 ``o_candidate_overflow``.
 
@@ -295,7 +295,7 @@ Lock and payload
 A passing candidate locks the channel. The queue is cleared, ``o_sync_lock``
 pulses, ``o_frame_open`` rises and the unit emits a ``FRAME_OPEN`` token with
 the header fields, the time stamp, ``f_frame`` as the frequency and the candidate's
-timing and power. The payload bit count is ``8 * C`` with ``C = L + 6 * w``
+timing, powers and weights. The payload bit count is ``8 * C`` with ``C = L + 6 * w``
 coded bytes, where ``w`` is the number of codewords, ``w = ceil(L / 249)``,
 computed as the count of ``i`` in 0 to 8 with ``L > 249 * i``.
 
@@ -367,7 +367,7 @@ symbol counter         4               Decisions since the burst start, mod 16  
 mode                   2               Idle, searching or open                     idle
 search counter         8               Symbols of the current search               0
 release pending        1               The search began with a burst start         0
-queue                  4 x 61          Candidates waiting for their check          none
+queue                  4 x 83          Candidates waiting for their check          none
 queue head, count      2, 3            Queue pointers                              0
 frame reference        16              ``f_frame + 4096`` of the open frame        none
 remaining bits         15              Payload bits still to send                  none
@@ -377,8 +377,8 @@ abort pending          1               Disabled with a frame open, abort not sen
 All are register arrays of 16 entries. The phase history, the fill count and
 the symbol counter belong to the input stage, where every decision reads and
 writes them, and the rest belongs to the control stage. A queue entry holds the
-check count (4 bits), ``f_frame`` (16), ``period`` (8), ``timing`` (16) and
-``power`` (16). The frame reference is kept half a sector up, so that
+check count (4 bits), ``f_frame`` (16), ``period`` (8), ``timing`` (16),
+``power`` of each antenna (2 x 16) and the ``weights`` (6). The frame reference is kept half a sector up, so that
 ``k_sym`` is the top three bits of the reference minus ``g``.
 
 The phase history and the queue entries are not reset. A header is checked
@@ -496,3 +496,5 @@ Assertions
 * When the syndrome is zero no single or pair passes, and a single and a pair
   never pass together.
 * A header corrected by a pattern flips one to three symbols.
+* The weights of a channel's decisions do not change between its burst
+  starts, and a ``FRAME_OPEN`` token never has an empty mask.

@@ -110,6 +110,7 @@ module lrx_backend
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_enable           (i_cfg.enable),
+      .i_antenna_enable   (i_cfg.antenna_enable),
       .i_ramp_delta       (i_cfg.ramp_delta),
       .i_squelch_open     (i_cfg.squelch_open),
       .i_squelch_close    (i_cfg.squelch_close),
@@ -295,6 +296,15 @@ module lrx_backend
   ))
   else $error("record token changed while stalled");
 
+  // Every burst has an antenna, and only a pair of antennas takes a shift
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    burst_start_valid |-> burst_start.weights.mask != '0)
+  else $error("burst start with no antenna in its mask");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    burst_start_valid && burst_start.weights.shift != '0 |-> burst_start.weights.mask == '1)
+  else $error("burst start shifts a single antenna");
+
   // The matched filter output is never closer than the boundary spacing
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mf_valid |=> !mf_valid)
   else $error("matched filter outputs in consecutive cycles");
@@ -302,8 +312,8 @@ module lrx_backend
   // Cover points of the test plan
   localparam int unsigned SYMBOL_SPACING = 5;
 
-  logic [2:0] symbol_since_r;
-  chan_t      symbol_channel_r;
+  logic  [2:0] symbol_since_r;
+  chan_t       symbol_channel_r;
 
   // The timing unit starts a symbol at most every five cycles, so a channel's
   // tokens are closest when two of them leave at exactly that spacing.

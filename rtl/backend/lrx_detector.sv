@@ -1,10 +1,12 @@
 // Differential D8PSK detector with an eighth-power frequency estimate. Each
-// symbol is multiplied by the conjugate of the channel's previous symbol and a
-// first CORDIC gives the differential angle. Eight times that angle feeds a
-// 32-symbol window of unit vectors per channel, and a second CORDIC on the
-// window sum gives the estimate, which is unwrapped and subtracted from the
-// next symbol's angle before the sector decision. Every per-channel state is
-// read and written in one stage, so same-channel symbols may come back to back.
+// antenna's symbol is multiplied by the conjugate of that antenna's previous
+// symbol, and the products of the antennas in the burst's mask are aligned to
+// a common scale and summed before a first CORDIC gives the differential
+// angle. Eight times that angle feeds a 32-symbol window of unit vectors per
+// channel, and a second CORDIC on the window sum gives the estimate, which is
+// unwrapped and subtracted from the next symbol's angle before the sector
+// decision. Every per-channel state is read and written in one stage, so
+// same-channel symbols may come back to back.
 
 module lrx_detector
   import lrx_pkg::*;
@@ -23,6 +25,7 @@ module lrx_detector
   import lrx_tables_pkg::SECTOR_TO_GRAY;
 
   localparam int PRODUCT_W = 2 * SYM_W + 1;
+  localparam int COMBINED_W = PRODUCT_W + 1;
   localparam int CORDIC_W = 18;
   localparam int WINDOW = 32;
   localparam int WINDOW_W = $clog2(WINDOW);
@@ -32,18 +35,22 @@ module lrx_detector
   localparam int SUM_W = ROTOR_W + WINDOW_W;
   localparam int SECTOR_W = 3;
   localparam int BRANCH_W = ANGLE_W - SECTOR_W;
-  localparam logic signed [SYM_W-1:0] REFERENCE_I = SYM_W'(16384);
+  // Product scale e + eref - shift, offset by WEIGHT_CAP so that it is never negative
+  localparam int SCALE_MAX = 2 * (2 ** EXP_W - 1) + WEIGHT_CAP;
+  localparam int SCALE_W = $clog2(SCALE_MAX + 1);
+  localparam sym_lane_t REFERENCE_LANE = '{exponent: '0, i: SYM_W'(16384), q: '0};
   localparam logic [FILL_W-1:0] FULL_FILL = FILL_W'(WINDOW);
   localparam angle_t HALF_SECTOR = angle_t'(4096);
   localparam angle_t ROTOR_ROUND = angle_t'(64);
 
   // Fields that ride along with a symbol
   typedef struct packed {
-    chan_t   channel;
-    logic    burst_start;
-    period_t period;
-    timing_t timing;
-    power_t  power;
+    chan_t                     channel;
+    logic                      burst_start;
+    period_t                   period;
+    timing_t                   timing;
+    power_t [NUM_ANTENNAS-1:0] power;
+    weights_t                  weights;
   } side_t;
 
   typedef struct packed {
@@ -59,33 +66,44 @@ module lrx_detector
 
   // Input register
   logic in_valid_r;
-  // The exponent drops out of the angle
-  /* verilator lint_off UNUSEDSIGNAL */
   symbol_t in_symbol_r;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Reference selection
-  logic signed [SYM_W-1:0] previous_i_r[NUM_CHANNELS];
-  logic signed [SYM_W-1:0] previous_q_r[NUM_CHANNELS];
+  // Reference selection, one word of both lanes per channel
+  sym_lane_t [NUM_ANTENNAS-1:0] previous_r[NUM_CHANNELS];
   chan_mask_t stored_r;
   logic reference_valid_r;
-  logic signed [SYM_W-1:0] symbol_i_r;
-  logic signed [SYM_W-1:0] symbol_q_r;
-  logic signed [SYM_W-1:0] reference_i_r;
-  logic signed [SYM_W-1:0] reference_q_r;
+  sym_lane_t [NUM_ANTENNAS-1:0] symbol_lane_r;
+  sym_lane_t [NUM_ANTENNAS-1:0] reference_lane_r;
   side_t reference_side_r;
 
-  // Products and sums
+  // Products and their scales
   logic product_valid_r;
-  logic signed [2*SYM_W-1:0] product_ii_r;
-  logic signed [2*SYM_W-1:0] product_qq_r;
-  logic signed [2*SYM_W-1:0] product_qi_r;
-  logic signed [2*SYM_W-1:0] product_iq_r;
+  logic signed [2*SYM_W-1:0] product_ii_r[NUM_ANTENNAS];
+  logic signed [2*SYM_W-1:0] product_qq_r[NUM_ANTENNAS];
+  logic signed [2*SYM_W-1:0] product_qi_r[NUM_ANTENNAS];
+  logic signed [2*SYM_W-1:0] product_iq_r[NUM_ANTENNAS];
+  logic [SCALE_W-1:0] product_scale_r[NUM_ANTENNAS];
   side_t product_side_r;
+
+  // Per-antenna sums and alignment distances
+  logic [SCALE_W-1:0] top_scale;
   logic sum_valid_r;
-  logic signed [PRODUCT_W-1:0] z_i_r;
-  logic signed [PRODUCT_W-1:0] z_q_r;
+  logic signed [PRODUCT_W-1:0] z_i_r[NUM_ANTENNAS];
+  logic signed [PRODUCT_W-1:0] z_q_r[NUM_ANTENNAS];
+  logic [SCALE_W-1:0] align_r[NUM_ANTENNAS];
   side_t z_side_r;
+
+  // Aligned products and their sum
+  logic aligned_valid_r;
+  logic signed [PRODUCT_W-1:0] aligned_i_r[NUM_ANTENNAS];
+  logic signed [PRODUCT_W-1:0] aligned_q_r[NUM_ANTENNAS];
+  side_t aligned_side_r;
+  logic signed [COMBINED_W-1:0] combined_i;
+  logic signed [COMBINED_W-1:0] combined_q;
+  logic combined_valid_r;
+  logic signed [COMBINED_W-1:0] combined_i_r;
+  logic signed [COMBINED_W-1:0] combined_q_r;
+  side_t combined_side_r;
 
   // Differential angle
   logic scaled_z_valid;
@@ -195,10 +213,11 @@ module lrx_detector
     end
   end
 
+  // Every lane is stored, in the mask or not, so an antenna that joins at the
+  // next burst start has its own previous symbol
   always_ff @(posedge i_clk) begin
     if (!hold && in_valid_r) begin
-      previous_i_r[in_symbol_r.channel] <= in_symbol_r.i;
-      previous_q_r[in_symbol_r.channel] <= in_symbol_r.q;
+      previous_r[in_symbol_r.channel] <= in_symbol_r.lane;
     end
   end
 
@@ -212,61 +231,121 @@ module lrx_detector
 
   always_ff @(posedge i_clk) begin
     if (!hold) begin
-      symbol_i_r <= in_symbol_r.i;
-      symbol_q_r <= in_symbol_r.q;
+      symbol_lane_r <= in_symbol_r.lane;
       if (in_symbol_r.burst_start || !stored_r[in_symbol_r.channel]) begin
-        reference_i_r <= REFERENCE_I;
-        reference_q_r <= '0;
+        reference_lane_r <= {NUM_ANTENNAS{REFERENCE_LANE}};
       end else begin
-        reference_i_r <= previous_i_r[in_symbol_r.channel];
-        reference_q_r <= previous_q_r[in_symbol_r.channel];
+        reference_lane_r <= previous_r[in_symbol_r.channel];
       end
       reference_side_r <= '{
           channel: in_symbol_r.channel,
           burst_start: in_symbol_r.burst_start,
           period: in_symbol_r.period,
           timing: in_symbol_r.timing,
-          power: in_symbol_r.power
+          power: in_symbol_r.power,
+          weights: in_symbol_r.weights
       };
     end
   end
 
-  // Differential product
+  // Differential products
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      product_valid_r <= 1'b0;
-      sum_valid_r     <= 1'b0;
+      product_valid_r  <= 1'b0;
+      sum_valid_r      <= 1'b0;
+      aligned_valid_r  <= 1'b0;
+      combined_valid_r <= 1'b0;
     end else if (!hold) begin
-      product_valid_r <= reference_valid_r;
-      sum_valid_r     <= product_valid_r;
+      product_valid_r  <= reference_valid_r;
+      sum_valid_r      <= product_valid_r;
+      aligned_valid_r  <= sum_valid_r;
+      combined_valid_r <= aligned_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!hold) begin
-      product_ii_r   <= symbol_i_r * reference_i_r;
-      product_qq_r   <= symbol_q_r * reference_q_r;
-      product_qi_r   <= symbol_q_r * reference_i_r;
-      product_iq_r   <= symbol_i_r * reference_q_r;
+      for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+        product_ii_r[antenna] <= symbol_lane_r[antenna].i * reference_lane_r[antenna].i;
+        product_qq_r[antenna] <= symbol_lane_r[antenna].q * reference_lane_r[antenna].q;
+        product_qi_r[antenna] <= symbol_lane_r[antenna].q * reference_lane_r[antenna].i;
+        product_iq_r[antenna] <= symbol_lane_r[antenna].i * reference_lane_r[antenna].q;
+        product_scale_r[antenna] <= SCALE_W'(symbol_lane_r[antenna].exponent) +
+            SCALE_W'(reference_lane_r[antenna].exponent) + SCALE_W'(WEIGHT_CAP) -
+            ((reference_side_r.weights.shifted == 1'(antenna)) ?
+            SCALE_W'(reference_side_r.weights.shift) : '0);
+      end
       product_side_r <= reference_side_r;
-      z_i_r          <= PRODUCT_W'(product_ii_r) + PRODUCT_W'(product_qq_r);
-      z_q_r          <= PRODUCT_W'(product_qi_r) - PRODUCT_W'(product_iq_r);
-      z_side_r       <= product_side_r;
+    end
+  end
+
+  // Largest scale among the antennas in the mask
+  always_comb begin
+    top_scale = '0;
+    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+      if (product_side_r.weights.mask[antenna] && product_scale_r[antenna] > top_scale) begin
+        top_scale = product_scale_r[antenna];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!hold) begin
+      for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+        z_i_r[antenna]   <= PRODUCT_W'(product_ii_r[antenna]) + PRODUCT_W'(product_qq_r[antenna]);
+        z_q_r[antenna]   <= PRODUCT_W'(product_qi_r[antenna]) - PRODUCT_W'(product_iq_r[antenna]);
+        align_r[antenna] <= top_scale - product_scale_r[antenna];
+      end
+      z_side_r <= product_side_r;
+    end
+  end
+
+  // Alignment to the largest scale, antennas outside the mask add zero
+  always_ff @(posedge i_clk) begin
+    if (!hold) begin
+      for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+        if (z_side_r.weights.mask[antenna]) begin
+          aligned_i_r[antenna] <= z_i_r[antenna] >>> align_r[antenna];
+          aligned_q_r[antenna] <= z_q_r[antenna] >>> align_r[antenna];
+        end else begin
+          aligned_i_r[antenna] <= '0;
+          aligned_q_r[antenna] <= '0;
+        end
+      end
+      aligned_side_r <= z_side_r;
+    end
+  end
+
+  // Combined product
+  always_comb begin
+    combined_i = '0;
+    combined_q = '0;
+    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+      combined_i = combined_i + COMBINED_W'(aligned_i_r[antenna]);
+      combined_q = combined_q + COMBINED_W'(aligned_q_r[antenna]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!hold) begin
+      combined_i_r    <= combined_i;
+      combined_q_r    <= combined_q;
+      combined_side_r <= aligned_side_r;
     end
   end
 
   lrx_detector_scale #(
-      .IN_W (PRODUCT_W),
+      .IN_W (COMBINED_W),
       .OUT_W(CORDIC_W),
       .TAG_W(SIDE_W)
   ) u_scale_product (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_hold (hold),
-      .i_valid(sum_valid_r),
-      .i_x    (z_i_r),
-      .i_y    (z_q_r),
-      .i_tag  (z_side_r),
+      .i_valid(combined_valid_r),
+      .i_x    (combined_i_r),
+      .i_y    (combined_q_r),
+      .i_tag  (combined_side_r),
       .o_valid(scaled_z_valid),
       .o_x    (scaled_z_x),
       .o_y    (scaled_z_y),
@@ -492,7 +571,8 @@ module lrx_detector
           diff_phase: estimate_tag.theta,
           frequency: previous_estimate,
           timing: estimate_tag.side.timing,
-          power: estimate_tag.side.power
+          power: estimate_tag.side.power,
+          weights: estimate_tag.side.weights
       };
 
   // Output register with a skid slot, so the hold never depends on i_ready
@@ -569,6 +649,67 @@ module lrx_detector
                      FILL_W'(position_r[channel]) == fill_r[channel])
     else $error("lrx_detector: history position lost");
   end
+
+  // Weights of each channel's latest burst start
+  weights_t   burst_weights_r[NUM_CHANNELS];
+  chan_mask_t burst_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      burst_seen_r <= '0;
+    end else begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (!i_enable[channel]) begin
+          burst_seen_r[channel] <= 1'b0;
+        end else if (!hold && in_valid_r && in_symbol_r.burst_start &&
+                     in_symbol_r.channel == chan_t'(channel)) begin
+          burst_seen_r[channel] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!hold && in_valid_r && in_symbol_r.burst_start) begin
+      burst_weights_r[in_symbol_r.channel] <= in_symbol_r.weights;
+    end
+  end
+
+  weights_fixed_in_burst_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   in_valid_r && !in_symbol_r.burst_start && burst_seen_r[in_symbol_r.channel]
+                   |-> in_symbol_r.weights == burst_weights_r[in_symbol_r.channel])
+  else $error("lrx_detector: weights changed inside a burst");
+
+  mask_not_empty_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   in_valid_r |-> in_symbol_r.weights.mask != '0)
+  else $error("lrx_detector: symbol with no antenna in its mask");
+
+  shift_needs_both_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   in_valid_r && in_symbol_r.weights.shift != '0 |->
+                   in_symbol_r.weights.mask == '1)
+  else $error("lrx_detector: weight shift with a single antenna");
+
+  for (genvar antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin : gen_antenna_checks
+    excluded_antenna_adds_zero_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     aligned_valid_r && !aligned_side_r.weights.mask[antenna] |->
+                     aligned_i_r[antenna] == '0 && aligned_q_r[antenna] == '0)
+    else $error("lrx_detector: antenna outside the mask added to the product");
+
+    align_in_range_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     sum_valid_r && z_side_r.weights.mask[antenna] |->
+                     align_r[antenna] <= SCALE_W'(SCALE_MAX))
+    else $error("lrx_detector: alignment shift out of range");
+  end
+
+  cover_antennas_aligned :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+                  sum_valid_r && z_side_r.weights.mask == '1 &&
+                  align_r[ANTENNA_A] != align_r[ANTENNA_B]);
 
   // Inside the back end the frame sync never holds long enough to stall the
   // symbol stream, so this handshake is reached where a test stalls the

@@ -184,10 +184,13 @@ module lrx_dma_write
     header_low[63:0] = i_header_fields.time_stamp;
     header_low[64+:LENGTH_W] = i_header_fields.length;
     header_low[80+:TYPE_W] = i_header_fields.frame_type;
+    header_low[84+:WEIGHT_SHIFT_W] = i_header_fields.weights.shift;
+    header_low[87] = i_header_fields.weights.shifted;
     header_low[88+:SEQ_W] = i_header_fields.frame_sequence;
     header_low[96+:CHAN_W] = inflight_channel_r;
+    header_low[100+:NUM_ANTENNAS] = i_header_fields.weights.mask;
     header_low[104+:STATUS_BYTE_W] = status_byte;
-    header_low[112+:POWER_W] = i_header_fields.power;
+    header_low[112+:POWER_W] = i_header_fields.power[ANTENNA_A];
 
     header_high = '0;
     header_high[0+:TIMING_W] = i_header_fields.timing;
@@ -195,6 +198,7 @@ module lrx_dma_write
     header_high[32+:16] = inflight_info_r.corrected_bytes;
     header_high[48+:16] = inflight_info_r.failed_codewords;
     header_high[64+:PAYLOAD_BYTES_W] = inflight_info_r.payload_bytes;
+    header_high[80+:POWER_W] = i_header_fields.power[ANTENNA_B];
     header_high[96+:RECORD_SEQ_W] = inflight_sequence_r;
   end
 

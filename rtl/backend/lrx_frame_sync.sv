@@ -62,12 +62,13 @@ module lrx_frame_sync
   } mode_e;
 
   typedef struct packed {
-    logic [INDEX_W-1:0] due;
-    period_t            period;
-    angle_t             frequency;
-    logic               strong_sync;
-    timing_t            timing;
-    power_t             power;
+    logic [INDEX_W-1:0]        due;
+    period_t                   period;
+    angle_t                    frequency;
+    logic                      strong_sync;
+    timing_t                   timing;
+    power_t [NUM_ANTENNAS-1:0] power;
+    weights_t                  weights;
   } candidate_t;
 
   logic hold;
@@ -401,6 +402,7 @@ module lrx_frame_sync
       token_first.header.timing         = head.timing;
       token_first.header.frequency      = head.frequency;
       token_first.header.power          = head.power;
+      token_first.header.weights        = head.weights;
       token_first_valid                 = 1'b1;
       token_second.kind                 = FRAME_BITS;
       token_second.bit_count            = 2'd2;
@@ -467,6 +469,7 @@ module lrx_frame_sync
         queue_r[channel][tail].period <= decision_r.period;
         queue_r[channel][tail].timing <= decision_r.timing;
         queue_r[channel][tail].power  <= decision_r.power;
+        queue_r[channel][tail].weights <= decision_r.weights;
 
         queue_r[channel][tail].frequency <= frame_frequency_r;
         queue_r[channel][tail].strong_sync <= strong_sync_r;
@@ -648,6 +651,43 @@ module lrx_frame_sync
     assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r[index] <= QUEUE_FULL)
     else $error("lrx_frame_sync: candidate queue count above its depth");
   end
+
+  // Weights of each channel's latest burst start
+  weights_t   burst_weights_r[NUM_CHANNELS];
+  chan_mask_t burst_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      burst_seen_r <= '0;
+    end else begin
+      for (int index = 0; index < NUM_CHANNELS; index++) begin
+        if (!i_enable[index]) begin
+          burst_seen_r[index] <= 1'b0;
+        end else if (!hold && in_valid_r && in_decision_r.burst_start &&
+                     in_decision_r.channel == chan_t'(index)) begin
+          burst_seen_r[index] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!hold && in_valid_r && in_decision_r.burst_start) begin
+      burst_weights_r[in_decision_r.channel] <= in_decision_r.weights;
+    end
+  end
+
+  weights_fixed_in_burst_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   in_valid_r && !in_decision_r.burst_start &&
+                   burst_seen_r[in_decision_r.channel] |->
+                   in_decision_r.weights == burst_weights_r[in_decision_r.channel])
+  else $error("lrx_frame_sync: weights changed inside a burst");
+
+  header_weights_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_valid && o_token.kind == FRAME_OPEN |-> o_token.header.weights.mask != '0)
+  else $error("lrx_frame_sync: frame opened with no antenna in its mask");
 
   // The header was decided with the frequency of the entry that the control
   // stage pops, on phases written since the burst start

@@ -1,6 +1,7 @@
 // Reference model of the detector, written from the Detector section of the design specification
 #pragma once
 
+#include <array>
 #include <cmath>
 #include <cstdint>
 
@@ -8,15 +9,32 @@
 
 namespace lrx_model {
 
+constexpr int kAntennas = 2;
+
+struct Lane {
+  int exponent = 0;
+  int i = 0;
+  int q = 0;
+};
+
+// Antenna a takes part when bit a of mask is set, the shifted antenna gets 2**-shift
+struct Weights {
+  int mask = 1;
+  int shifted = 0;
+  int shift = 0;
+  bool operator==(const Weights &other) const {
+    return mask == other.mask && shifted == other.shifted && shift == other.shift;
+  }
+};
+
 struct Symbol {
   int channel = 0;
   bool burst_start = false;
   int period = 0;
-  int exponent = 0;
-  int i = 0;
-  int q = 0;
+  std::array<Lane, kAntennas> lane{};
   int timing = 0;
-  int power = 0;
+  std::array<int, kAntennas> power{};
+  Weights weights;
 };
 
 struct Decision {
@@ -27,7 +45,8 @@ struct Decision {
   int diff_phase = 0;
   int frequency = 0;
   int timing = 0;
-  int power = 0;
+  std::array<int, kAntennas> power{};
+  Weights weights;
   // Model-only: branch step taken by the unwrapping, in sectors
   int unwrap_step = 0;
   int raw_estimate = 0;
@@ -96,18 +115,36 @@ class DetectorModel {
   Decision process(const Symbol &symbol) {
     Channel &state = channels_[symbol.channel];
 
-    int64_t ref_i = 16384;
-    int64_t ref_q = 0;
-    if (!symbol.burst_start && state.stored) {
-      ref_i = state.previous_i;
-      ref_q = state.previous_q;
+    // Each antenna's product against its own reference and the product's scale
+    // t = e + eref - shift, then every product in the mask is aligned to the
+    // largest scale and summed
+    const bool fresh = symbol.burst_start || !state.stored;
+    int64_t product_i[kAntennas];
+    int64_t product_q[kAntennas];
+    int scale[kAntennas];
+    for (int a = 0; a < kAntennas; a++) {
+      const Lane reference = fresh ? Lane{0, 16384, 0} : state.previous[a];
+      const Lane &lane = symbol.lane[a];
+      product_i[a] = int64_t(lane.i) * reference.i + int64_t(lane.q) * reference.q;
+      product_q[a] = int64_t(lane.q) * reference.i - int64_t(lane.i) * reference.q;
+      const int shift = symbol.weights.shifted == a ? symbol.weights.shift : 0;
+      scale[a] = lane.exponent + reference.exponent - shift;
     }
-    state.previous_i = symbol.i;
-    state.previous_q = symbol.q;
+    for (int a = 0; a < kAntennas; a++) state.previous[a] = symbol.lane[a];
     state.stored = true;
 
-    int64_t z_i = int64_t(symbol.i) * ref_i + int64_t(symbol.q) * ref_q;
-    int64_t z_q = int64_t(symbol.q) * ref_i - int64_t(symbol.i) * ref_q;
+    int top = -1000;
+    for (int a = 0; a < kAntennas; a++)
+      if (symbol.weights.mask >> a & 1) top = std::max(top, scale[a]);
+    int64_t z_i = 0;
+    int64_t z_q = 0;
+    for (int a = 0; a < kAntennas; a++) {
+      if (!(symbol.weights.mask >> a & 1)) continue;
+      z_i += arith_shift_right(product_i[a], top - scale[a]);
+      z_q += arith_shift_right(product_q[a], top - scale[a]);
+    }
+    last_product_i_ = z_i;
+    last_product_q_ = z_q;
     scale_to(z_i, z_q, 18);
     const int theta = cordic_angle(z_i, z_q);
 
@@ -152,18 +189,21 @@ class DetectorModel {
     decision.frequency = previous;
     decision.timing = symbol.timing;
     decision.power = symbol.power;
+    decision.weights = symbol.weights;
     decision.raw_estimate = raw;
     decision.unwrap_step = int(wrap_signed(unwrapped - raw, 16)) / 8192;
     return decision;
   }
 
   int estimate(int channel) const { return channels_[channel].estimate; }
+  // Combined product of the last symbol, before the scaling to the CORDIC
+  int64_t last_product_i() const { return last_product_i_; }
+  int64_t last_product_q() const { return last_product_q_; }
 
  private:
   struct Channel {
     bool stored = false;
-    int64_t previous_i = 0;
-    int64_t previous_q = 0;
+    Lane previous[kAntennas];
     int history[kWindow] = {};
     int position = 0;
     int fill = 0;
@@ -175,6 +215,8 @@ class DetectorModel {
   Channel channels_[kChannels];
   int rotor_cos_[64];
   int rotor_sin_[64];
+  int64_t last_product_i_ = 0;
+  int64_t last_product_q_ = 0;
 };
 
 }  // namespace lrx_model

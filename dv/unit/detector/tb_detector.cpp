@@ -1,4 +1,4 @@
-// Detector unit test: D8PSK bursts at fixed frequency offsets on all channels
+// Detector unit test: D8PSK bursts at fixed frequency offsets on all channels, one antenna then two
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -13,7 +13,10 @@
 #include "verilated.h"
 
 using lrx_model::Decision;
+using lrx_model::Lane;
 using lrx_model::Symbol;
+using lrx_model::Weights;
+using lrx_model::kAntennas;
 
 namespace {
 
@@ -49,46 +52,88 @@ int to_signed(uint64_t value, int width) {
   return int(lrx_model::wrap_signed(int64_t(value), width));
 }
 
-// symbol_t, LSB first: power 16, timing 16, q 16, i 16, exponent 3, period 8, burst_start 1, channel 4
+// weights_t, LSB first: shift 3, shifted 1, mask 2
+constexpr int kWeightsW = 6;
+constexpr int kLaneW = 35;
+
 template <typename Wide>
-void pack_symbol(Wide &word, const Symbol &s) {
-  set_field(word, 0, 16, s.power);
-  set_field(word, 16, 16, s.timing);
-  set_field(word, 32, 16, uint16_t(s.q));
-  set_field(word, 48, 16, uint16_t(s.i));
-  set_field(word, 64, 3, s.exponent);
-  set_field(word, 67, 8, s.period);
-  set_field(word, 75, 1, s.burst_start);
-  set_field(word, 76, 4, s.channel);
+void pack_weights(Wide &word, int lsb, const Weights &w) {
+  set_field(word, lsb, 3, w.shift);
+  set_field(word, lsb + 3, 1, w.shifted);
+  set_field(word, lsb + 4, 2, w.mask);
 }
 
-// decision_t, LSB first: power 16, timing 16, frequency 16, diff_phase 16, bits 3, period 8, burst_start 1, channel 4
+template <typename Wide>
+Weights unpack_weights(const Wide &word, int lsb) {
+  Weights w;
+  w.shift = int(get_field(word, lsb, 3));
+  w.shifted = int(get_field(word, lsb + 3, 1));
+  w.mask = int(get_field(word, lsb + 4, 2));
+  return w;
+}
+
+// symbol_t, LSB first: weights 6, power A 16, power B 16, timing 16, lane A (q 16, i 16,
+// exponent 3), lane B, period 8, burst_start 1, channel 4
+template <typename Wide>
+void pack_symbol(Wide &word, const Symbol &s) {
+  pack_weights(word, 0, s.weights);
+  for (int a = 0; a < kAntennas; a++) set_field(word, kWeightsW + 16 * a, 16, s.power[a]);
+  set_field(word, 38, 16, s.timing);
+  for (int a = 0; a < kAntennas; a++) {
+    const int lsb = 54 + kLaneW * a;
+    set_field(word, lsb, 16, uint16_t(s.lane[a].q));
+    set_field(word, lsb + 16, 16, uint16_t(s.lane[a].i));
+    set_field(word, lsb + 32, 3, s.lane[a].exponent);
+  }
+  set_field(word, 124, 8, s.period);
+  set_field(word, 132, 1, s.burst_start);
+  set_field(word, 133, 4, s.channel);
+}
+
+// decision_t, LSB first: weights 6, power A 16, power B 16, timing 16, frequency 16,
+// diff_phase 16, bits 3, period 8, burst_start 1, channel 4
 template <typename Wide>
 Decision unpack_decision(const Wide &word) {
   Decision d;
-  d.power = int(get_field(word, 0, 16));
-  d.timing = int(get_field(word, 16, 16));
-  d.frequency = to_signed(get_field(word, 32, 16), 16);
-  d.diff_phase = to_signed(get_field(word, 48, 16), 16);
-  d.bits = int(get_field(word, 64, 3));
-  d.period = int(get_field(word, 67, 8));
-  d.burst_start = get_field(word, 75, 1);
-  d.channel = int(get_field(word, 76, 4));
+  d.weights = unpack_weights(word, 0);
+  for (int a = 0; a < kAntennas; a++) d.power[a] = int(get_field(word, kWeightsW + 16 * a, 16));
+  d.timing = int(get_field(word, 38, 16));
+  d.frequency = to_signed(get_field(word, 54, 16), 16);
+  d.diff_phase = to_signed(get_field(word, 70, 16), 16);
+  d.bits = int(get_field(word, 86, 3));
+  d.period = int(get_field(word, 89, 8));
+  d.burst_start = get_field(word, 97, 1);
+  d.channel = int(get_field(word, 98, 4));
   return d;
 }
 
+// Release 1.0 differential product of antenna A alone, exponents ignored
+void release_product(const Lane &symbol, const Lane &reference, bool fresh, int64_t &z_i,
+                     int64_t &z_q) {
+  const int64_t ref_i = fresh ? 16384 : reference.i;
+  const int64_t ref_q = fresh ? 0 : reference.q;
+  z_i = int64_t(symbol.i) * ref_i + int64_t(symbol.q) * ref_q;
+  z_q = int64_t(symbol.q) * ref_i - int64_t(symbol.i) * ref_q;
+}
+
 // One burst on one channel: a known frequency offset and a transmitted sector per symbol
+// Antenna set-ups of the two-antenna bursts
+enum Scenario { kSingle, kEqual, kShifted, kOutsideMask, kScenarios };
+const char *const kScenarioNames[kScenarios] = {"antenna A alone", "equal branches",
+                                                "shifted branch", "branch outside the mask"};
+
 struct Burst {
   double frequency_hz = 0;
-  double phase = 0;
-  double amplitude = 20000;
-  int exponent = 0;
+  double phase[kAntennas] = {};
+  double amplitude[kAntennas] = {20000, 20000};
+  int exponent[kAntennas] = {};
   int symbols_sent = 0;
   int length = 0;
-  int power = 0;
+  int power[kAntennas] = {};
   int period = 0;
+  Scenario scenario = kSingle;
+  Weights weights;
   bool active = false;
-  std::deque<int> sent_sectors;
 };
 
 struct ChannelStats {
@@ -99,6 +144,12 @@ struct ChannelStats {
   int last_offset = -1;
   int unwrap_steps = 0;
   int estimate_misses = 0;
+};
+
+// Decisions checked per scenario, and two-antenna symbols whose product scales differ
+struct ScenarioStats {
+  uint64_t decisions = 0;
+  uint64_t scale_differences = 0;
 };
 
 const double kOffsets[] = {0.0, 500.0, -500.0, 600.0, -600.0, 650.0, -650.0};
@@ -130,6 +181,10 @@ int main(int argc, char **argv) {
   bool first_after_reset = false;
   std::deque<int> truth[kChannels];
   std::deque<double> truth_frequency[kChannels];
+  std::deque<Scenario> truth_scenario[kChannels];
+  Lane previous_a[kChannels];
+  Lane previous_b[kChannels];
+  bool previous_stored[kChannels] = {};
   Burst bursts[kChannels];
   ChannelStats stats[kChannels];
   int offset_index = 0;
@@ -151,17 +206,48 @@ int main(int argc, char **argv) {
     failures++;
   };
 
+  // The first kSingleSymbols symbols are release 1.0 traffic: antenna A alone,
+  // antenna B disabled with zero samples and power
+  const uint64_t kSingleSymbols = 120000;
+  const uint64_t total_symbols = 200000;
+  ScenarioStats scenario_stats[kScenarios];
+  uint64_t release_products = 0;
+
   auto start_burst = [&](int channel) {
     Burst &b = bursts[channel];
     b.frequency_hz = kOffsets[offset_index++ % 7];
-    b.phase = std::uniform_real_distribution<double>(0, 2 * M_PI)(rng);
-    b.amplitude = uniform(3000, 30000);
-    b.exponent = uniform(0, 7);
     b.symbols_sent = 0;
     b.length = uniform(60, 200);
-    b.power = uniform(0, 65535);
     b.period = uniform(0, 255);
     b.active = true;
+    b.scenario = accepted < kSingleSymbols ? kSingle : Scenario(uniform(kEqual, kScenarios - 1));
+    b.weights = Weights{};
+    for (int a = 0; a < kAntennas; a++) {
+      b.phase[a] = std::uniform_real_distribution<double>(0, 2 * M_PI)(rng);
+      b.amplitude[a] = uniform(3000, 30000);
+      b.exponent[a] = uniform(0, 7);
+      b.power[a] = uniform(0, 65535);
+    }
+    switch (b.scenario) {
+      case kSingle:
+        b.amplitude[1] = 0;
+        b.exponent[1] = 0;
+        b.power[1] = 0;
+        break;
+      case kEqual:
+        b.weights.mask = 3;
+        b.weights.shifted = uniform(0, 1);
+        break;
+      case kShifted:
+        b.weights.mask = 3;
+        b.weights.shifted = uniform(0, 1);
+        b.weights.shift = uniform(1, 7);
+        break;
+      default:
+        // The other antenna carries large random values, which must not count
+        b.weights.mask = 1 << uniform(0, 1);
+        break;
+    }
     stats[channel].last_offset = -1;
   };
 
@@ -171,22 +257,34 @@ int main(int argc, char **argv) {
     Symbol s;
     s.channel = channel;
     s.burst_start = b.symbols_sent == 0;
+    s.weights = b.weights;
     const int sector = uniform(0, 7);
-    if (!s.burst_start) {
-      b.phase += sector * M_PI / 4.0 + 2.0 * M_PI * b.frequency_hz / kSymbolRate;
+    for (int a = 0; a < kAntennas; a++) {
+      if (!s.burst_start) {
+        b.phase[a] += sector * M_PI / 4.0 + 2.0 * M_PI * b.frequency_hz / kSymbolRate;
+      }
+      // The block exponent moves now and then inside a two-antenna burst
+      if (b.scenario != kSingle && uniform(0, 15) == 0) b.exponent[a] = uniform(0, 7);
+      Lane &lane = s.lane[a];
+      if (b.scenario == kOutsideMask && !(b.weights.mask >> a & 1)) {
+        lane.i = uniform(-32768, 32767);
+        lane.q = uniform(-32768, 32767);
+      } else {
+        const double noise = 0.02 * b.amplitude[a];
+        const double i = b.amplitude[a] * std::cos(b.phase[a]) + noise * gauss(rng);
+        const double q = b.amplitude[a] * std::sin(b.phase[a]) + noise * gauss(rng);
+        lane.i = std::max(-32768, std::min(32767, int(std::lround(i))));
+        lane.q = std::max(-32768, std::min(32767, int(std::lround(q))));
+      }
+      lane.exponent = b.exponent[a];
+      s.power[a] = b.power[a];
     }
-    const double noise = 0.02 * b.amplitude;
-    double i = b.amplitude * std::cos(b.phase) + noise * gauss(rng);
-    double q = b.amplitude * std::sin(b.phase) + noise * gauss(rng);
-    s.i = std::max(-32768, std::min(32767, int(std::lround(i))));
-    s.q = std::max(-32768, std::min(32767, int(std::lround(q))));
-    s.exponent = b.exponent;
     s.period = (b.period + 4 * b.symbols_sent) & 255;
     s.timing = uniform(0, 65535);
-    s.power = b.power;
     b.symbols_sent++;
     truth[channel].push_back(s.burst_start ? -1 : sector);
     truth_frequency[channel].push_back(b.frequency_hz);
+    truth_scenario[channel].push_back(b.scenario);
     return s;
   };
 
@@ -195,7 +293,6 @@ int main(int argc, char **argv) {
   bool pending_valid = false;
   int run_channel = 0;
   int run_left = 0;
-  const uint64_t total_symbols = 120000;
   uint64_t reset_at = 40000;
   uint64_t disable_at = 70000;
   int reset_cycles = 0;
@@ -209,7 +306,9 @@ int main(int argc, char **argv) {
       accept_cycle[c].clear();
       truth[c].clear();
       truth_frequency[c].clear();
+      truth_scenario[c].clear();
       bursts[c].active = false;
+      previous_stored[c] = false;
     }
     pending_valid = false;
     run_left = 0;
@@ -257,7 +356,8 @@ int main(int argc, char **argv) {
     // Channel disable: symbols of the channel are dropped, state cleared
     if (accepted == disable_at && disable_left == 0 && dut->i_rst_n) {
       disable_left = 400;
-      disable_at = 0;
+      // Once among antenna A alone and once among two-antenna bursts
+      disable_at = disable_at < kSingleSymbols ? kSingleSymbols + 30000 : 0;
       // Symbols already inside the pipeline meet the cleared state: not defined, not checked
       for (Decision &d : expected[disabled_channel]) d.unwrap_step = kUnchecked;
       // The timing unit restarts a channel with a burst start after an enable
@@ -315,19 +415,28 @@ int main(int argc, char **argv) {
         accept_cycle[got.channel].pop_front();
         const int sector_truth = truth[got.channel].front();
         const double f_truth = truth_frequency[got.channel].front();
+        const Scenario scenario = truth_scenario[got.channel].front();
         truth[got.channel].pop_front();
         truth_frequency[got.channel].pop_front();
+        truth_scenario[got.channel].pop_front();
         const bool check = want.unwrap_step != kUnchecked;
-        if (check) compared++;
+        if (check) {
+          compared++;
+          scenario_stats[scenario].decisions++;
+        }
         if (check && (got.bits != want.bits || got.diff_phase != want.diff_phase ||
             got.frequency != want.frequency || got.burst_start != want.burst_start ||
-            got.period != want.period || got.timing != want.timing || got.power != want.power)) {
-          char text[256];
+            got.period != want.period || got.timing != want.timing || got.power != want.power ||
+            !(got.weights == want.weights))) {
+          char text[320];
           std::snprintf(text, sizeof text,
-                        "ch %d mismatch: bits %d/%d phase %d/%d freq %d/%d bs %d/%d period %d/%d",
-                        got.channel, got.bits, want.bits, got.diff_phase, want.diff_phase,
-                        got.frequency, want.frequency, got.burst_start, want.burst_start,
-                        got.period, want.period);
+                        "ch %d %s mismatch: bits %d/%d phase %d/%d freq %d/%d bs %d/%d period %d/%d "
+                        "power %d,%d/%d,%d mask %d/%d shift %d/%d",
+                        got.channel, kScenarioNames[scenario], got.bits, want.bits, got.diff_phase,
+                        want.diff_phase, got.frequency, want.frequency, got.burst_start,
+                        want.burst_start, got.period, want.period, got.power[0], got.power[1],
+                        want.power[0], want.power[1], got.weights.mask, want.weights.mask,
+                        got.weights.shift, want.weights.shift);
           fail(text);
         }
 
@@ -361,6 +470,29 @@ int main(int argc, char **argv) {
       if (last_accepted && last_channel == pending.channel) back_to_back++;
       if (enable & (1u << pending.channel)) {
         Decision d = model.process(pending);
+        // Antenna A alone with no shift must give the release 1.0 product
+        const int c = pending.channel;
+        if (pending.weights.mask == 1 && pending.weights.shift == 0) {
+          int64_t z_i = 0;
+          int64_t z_q = 0;
+          release_product(pending.lane[0], previous_a[c],
+                          pending.burst_start || !previous_stored[c], z_i, z_q);
+          release_products++;
+          if (z_i != model.last_product_i() || z_q != model.last_product_q())
+            fail("model product differs from the release 1.0 product on channel " +
+                 std::to_string(c));
+        }
+        if (pending.weights.mask == 3) {
+          const bool fresh = pending.burst_start || !previous_stored[c];
+          const int scale_a = pending.lane[0].exponent + (fresh ? 0 : previous_a[c].exponent) -
+                              (pending.weights.shifted == 0 ? pending.weights.shift : 0);
+          const int scale_b = pending.lane[1].exponent + (fresh ? 0 : previous_b[c].exponent) -
+                              (pending.weights.shifted == 1 ? pending.weights.shift : 0);
+          if (scale_a != scale_b) scenario_stats[bursts[c].scenario].scale_differences++;
+        }
+        previous_a[c] = pending.lane[0];
+        previous_b[c] = pending.lane[1];
+        previous_stored[c] = true;
         if (d.unwrap_step != 0) unwrap_events++;
         expected[pending.channel].push_back(d);
         accept_cycle[pending.channel].push_back(cycle);
@@ -368,6 +500,7 @@ int main(int argc, char **argv) {
       } else {
         truth[pending.channel].pop_back();
         truth_frequency[pending.channel].pop_back();
+        truth_scenario[pending.channel].pop_back();
         bursts[pending.channel].active = false;
         dropped_disabled++;
       }
@@ -378,8 +511,12 @@ int main(int argc, char **argv) {
     if (dut->i_rst_n) first_after_reset = false;
 
     // Disabled channel: the model state is cleared, as in the design
-    for (int c = 0; c < kChannels; c++)
-      if (!(enable & (1u << c))) model.clear_channel(c);
+    for (int c = 0; c < kChannels; c++) {
+      if (!(enable & (1u << c))) {
+        model.clear_channel(c);
+        previous_stored[c] = false;
+      }
+    }
 
     dut->i_clk = 1;
     dut->eval();
@@ -408,6 +545,19 @@ int main(int argc, char **argv) {
               total_checked, total_estimate_misses, total_bit_errors, total_offset_changes);
   std::printf("detector: latency %llu cycles from the input handshake to the output handshake, %d mid-traffic resets\n",
               (unsigned long long)min_latency, resets_done);
+  for (int n = 0; n < kScenarios; n++) {
+    std::printf("detector: %-24s %7llu decisions compared, %6llu with unequal product scales\n",
+                kScenarioNames[n], (unsigned long long)scenario_stats[n].decisions,
+                (unsigned long long)scenario_stats[n].scale_differences);
+    if (scenario_stats[n].decisions < 10000)
+      fail(std::string("too few decisions with ") + kScenarioNames[n]);
+  }
+  std::printf("detector: %llu model products equal to the release 1.0 product\n",
+              (unsigned long long)release_products);
+  if (release_products < 100000) fail("too few products checked against release 1.0");
+  for (Scenario n : {kEqual, kShifted})
+    if (scenario_stats[n].scale_differences < 1000)
+      fail(std::string("too few unequal product scales with ") + kScenarioNames[n]);
   if (resets_done != 1) fail("the mid-traffic reset did not happen");
   if (back_to_back < 1000) fail("too few back-to-back same-channel symbols");
   if (stalls < 1000) fail("too little backpressure");

@@ -71,7 +71,9 @@ struct Record {
   uint64_t time_stamp = 0;
   uint16_t length = 0;
   uint8_t frame_type = 0, frame_sequence = 0;
-  uint16_t timing = 0, frequency = 0, power = 0;
+  uint16_t timing = 0, frequency = 0, power = 0, power_b = 0;
+  // weights_t: mask 2, shifted 1, shift 3
+  uint8_t mask = 1, shifted = 0, shift = 0;
   uint8_t close_status = 0;
   uint16_t corrected = 0, failed = 0;
   std::vector<uint8_t> payload;
@@ -109,6 +111,12 @@ std::unique_ptr<Record> make_record(Rng& rng, int channel, int payload_bytes, bo
   rec->timing = static_cast<uint16_t>(rng.below(65536));
   rec->frequency = static_cast<uint16_t>(rng.below(65536));
   rec->power = static_cast<uint16_t>(rng.below(65536));
+  rec->power_b = static_cast<uint16_t>(rng.below(65536));
+  rec->mask = static_cast<uint8_t>(1 + rng.below(3));
+  if (rec->mask == 3) {
+    rec->shifted = static_cast<uint8_t>(rng.below(2));
+    rec->shift = static_cast<uint8_t>(rng.below(8));
+  }
   rec->close_status = static_cast<uint8_t>((complete || rng.chance(0.8)) ? 0 : 1 + rng.below(2));
   rec->corrected = static_cast<uint16_t>(rng.below(65536));
   rec->failed = static_cast<uint16_t>(rng.chance(0.7) ? 0 : rng.below(65536));
@@ -259,6 +267,8 @@ struct Generator {
     top->i_timing = rec->timing;
     top->i_frequency = rec->frequency;
     top->i_power = rec->power;
+    top->i_power_b = rec->power_b;
+    top->i_weights = rec->mask << 4 | rec->shifted << 3 | rec->shift;
     top->i_status = rec->close_status;
     top->i_corrected_bytes = rec->corrected;
     top->i_failed_codewords = rec->failed;
@@ -631,17 +641,18 @@ struct Bench {
     } fields[] = {
         {"time stamp", time_stamp, rec->time_stamp},
         {"length", get16(8), static_cast<uint64_t>(rec->length & 0xFFF)},
-        {"frame type", slot[10], rec->frame_type},
+        {"frame type and weight", slot[10],
+         static_cast<uint64_t>(rec->frame_type | rec->shift << 4 | rec->shifted << 7)},
         {"frame sequence", slot[11], rec->frame_sequence},
-        {"channel", slot[12], static_cast<uint64_t>(c)},
+        {"channel and antennas", slot[12], static_cast<uint64_t>(c | rec->mask << 4)},
         {"status", slot[13], status},
-        {"power", get16(14), rec->power},
+        {"power A", get16(14), rec->power},
         {"timing", get16(16), rec->timing},
         {"frequency", get16(18), rec->frequency},
         {"corrected", get16(20), aborted ? 0u : rec->corrected},
         {"failed", get16(22), aborted ? 0u : rec->failed},
         {"payload bytes", get16(24), static_cast<uint64_t>(payload_bytes)},
-        {"reserved", get16(26), 0},
+        {"power B", get16(26), rec->power_b},
     };
     for (auto& field : fields)
       if (field.got != field.want)

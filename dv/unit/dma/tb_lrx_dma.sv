@@ -17,26 +17,28 @@ module tb_lrx_dma
     input logic [NUM_CHANNELS-1:0] i_ring_reset,
 
     // Token
-    input  logic                     i_valid,
-    input  logic [              1:0] i_kind,
-    input  logic [       CHAN_W-1:0] i_channel,
-    input  logic [SLOT_OFFSET_W-1:0] i_offset,
-    input  logic                     i_burst_first,
-    input  logic                     i_burst_last,
-    input  logic                     i_final_codeword,
-    input  logic [   AXI_STRB_W-1:0] i_strobe,
-    input  logic [   AXI_DATA_W-1:0] i_data,
-    input  logic [              1:0] i_status,
-    input  logic [             15:0] i_corrected_bytes,
-    input  logic [             15:0] i_failed_codewords,
-    input  logic [       TIME_W-1:0] i_time_stamp,
-    input  logic [     LENGTH_W-1:0] i_length,
-    input  logic [       TYPE_W-1:0] i_frame_type,
-    input  logic [        SEQ_W-1:0] i_frame_sequence,
-    input  logic [     TIMING_W-1:0] i_timing,
-    input  logic [      ANGLE_W-1:0] i_frequency,
-    input  logic [      POWER_W-1:0] i_power,
-    output logic                     o_ready,
+    input  logic                         i_valid,
+    input  logic     [              1:0] i_kind,
+    input  logic     [       CHAN_W-1:0] i_channel,
+    input  logic     [SLOT_OFFSET_W-1:0] i_offset,
+    input  logic                         i_burst_first,
+    input  logic                         i_burst_last,
+    input  logic                         i_final_codeword,
+    input  logic     [   AXI_STRB_W-1:0] i_strobe,
+    input  logic     [   AXI_DATA_W-1:0] i_data,
+    input  logic     [              1:0] i_status,
+    input  logic     [             15:0] i_corrected_bytes,
+    input  logic     [             15:0] i_failed_codewords,
+    input  logic     [       TIME_W-1:0] i_time_stamp,
+    input  logic     [     LENGTH_W-1:0] i_length,
+    input  logic     [       TYPE_W-1:0] i_frame_type,
+    input  logic     [        SEQ_W-1:0] i_frame_sequence,
+    input  logic     [     TIMING_W-1:0] i_timing,
+    input  logic     [      ANGLE_W-1:0] i_frequency,
+    input  logic     [      POWER_W-1:0] i_power,
+    input  logic     [      POWER_W-1:0] i_power_b,
+    input  weights_t                     i_weights,
+    output logic                         o_ready,
 
     // AXI
     output logic [  AXI_ID_W-1:0] o_awid,
@@ -118,7 +120,9 @@ module tb_lrx_dma
     token.header.frame_sequence = i_frame_sequence;
     token.header.timing = i_timing;
     token.header.frequency = i_frequency;
-    token.header.power = i_power;
+    token.header.power[ANTENNA_A] = i_power;
+    token.header.power[ANTENNA_B] = i_power_b;
+    token.header.weights = i_weights;
   end
 
   assign o_ring_full_drop_valid = ring_full_drop.valid;

@@ -233,7 +233,13 @@ module tb_dma_issue;
     record.header.frame_sequence = SEQ_W'(next_random());
     record.header.timing = timing_t'(next_random());
     record.header.frequency = angle_t'(next_random());
-    record.header.power = power_t'(next_random());
+    record.header.power[ANTENNA_A] = power_t'(next_random());
+    record.header.power[ANTENNA_B] = power_t'(next_random());
+    record.header.weights.mask = antenna_mask_t'(1 + next_random() % 3);
+    if (record.header.weights.mask == '1) begin
+      record.header.weights.shifted = 1'(next_random());
+      record.header.weights.shift   = WEIGHT_SHIFT_W'(next_random());
+    end
     allocated[channel]++;
     records.push_back(record);
     value = '0;
@@ -324,14 +330,16 @@ module tb_dma_issue;
       expect_field(record.channel, record.index, "time stamp high", slot + 4, 4,
                    int'(record.header.time_stamp[63:32]));
       expect_field(record.channel, record.index, "length", slot + 8, 2, int'(record.header.length));
-      expect_field(record.channel, record.index, "frame type", slot + 10, 1,
-                   int'(record.header.frame_type));
+      expect_field(
+          record.channel, record.index, "frame type and weight", slot + 10, 1, int'({
+          record.header.weights.shifted, record.header.weights.shift, record.header.frame_type}));
       expect_field(record.channel, record.index, "frame sequence", slot + 11, 1,
                    int'(record.header.frame_sequence));
-      expect_field(record.channel, record.index, "channel", slot + 12, 1, record.channel);
+      expect_field(record.channel, record.index, "channel and antennas", slot + 12, 1, int'({
+                   2'b00, record.header.weights.mask, 4'(record.channel)}));
       expect_field(record.channel, record.index, "status", slot + 13, 1, 0);
-      expect_field(record.channel, record.index, "power", slot + 14, 2, int'({
-                   16'd0, record.header.power}));
+      expect_field(record.channel, record.index, "power A", slot + 14, 2, int'({
+                   16'd0, record.header.power[ANTENNA_A]}));
       expect_field(record.channel, record.index, "timing", slot + 16, 2, int'({
                    16'd0, record.header.timing}));
       expect_field(record.channel, record.index, "frequency", slot + 18, 2, int'({
@@ -339,7 +347,8 @@ module tb_dma_issue;
       expect_field(record.channel, record.index, "corrected bytes", slot + 20, 2, 0);
       expect_field(record.channel, record.index, "failed codewords", slot + 22, 2, 0);
       expect_field(record.channel, record.index, "payload bytes", slot + 24, 2, payload);
-      expect_field(record.channel, record.index, "reserved", slot + 26, 2, 0);
+      expect_field(record.channel, record.index, "power B", slot + 26, 2, int'({
+                   16'd0, record.header.power[ANTENNA_B]}));
       expect_field(record.channel, record.index, "record sequence", slot + 28, 4, record.index + 1);
       for (int offset = HEADER_BYTES; offset < HEADER_BYTES + payload; offset++) begin
         int value = read_field(slot + offset, 1);

@@ -28,6 +28,9 @@ struct FsDecision {
   int frequency = 0;
   int timing = 0;
   int power = 0;
+  int power_b = 0;
+  // weights_t as packed: mask << 4 | shifted << 3 | shift
+  int weights = 0x10;
 };
 
 struct Token {
@@ -43,12 +46,15 @@ struct Token {
   int timing = 0;
   int frequency = 0;
   int power = 0;
+  int power_b = 0;
+  int weights = 0;
 
   bool operator==(const Token &o) const {
     return kind == o.kind && channel == o.channel && bit_count == o.bit_count && bits == o.bits &&
            last == o.last && time_stamp == o.time_stamp && length == o.length &&
            frame_type == o.frame_type && frame_sequence == o.frame_sequence &&
-           timing == o.timing && frequency == o.frequency && power == o.power;
+           timing == o.timing && frequency == o.frequency && power == o.power &&
+           power_b == o.power_b && weights == o.weights;
   }
 };
 
@@ -324,6 +330,8 @@ class FrameSyncModel {
           open.timing = head.timing;
           open.frequency = head.f_frame;
           open.power = head.power;
+          open.power_b = head.power_b;
+          open.weights = head.weights;
           tokens.push_back(open);
           Token first;
           first.kind = kBits;
@@ -351,6 +359,8 @@ class FrameSyncModel {
           entry.strong = last_strong;
           entry.timing = d.timing;
           entry.power = d.power;
+          entry.power_b = d.power_b;
+          entry.weights = d.weights;
           s.queue.push_back(entry);
         }
       }
@@ -405,6 +415,8 @@ class FrameSyncModel {
     int period = 0;
     int timing = 0;
     int power = 0;
+    int power_b = 0;
+    int weights = 0;
   };
 
   struct Channel {

@@ -32,36 +32,48 @@ uint64_t get_field(const Wide &word, int lsb, int width) {
   return value;
 }
 
-// decision_t, LSB first: power 16, timing 16, frequency 16, diff_phase 16, bits 3, period 8, burst_start 1, channel 4
-template <typename Wide>
-void pack_decision(Wide &word, const FsDecision &d) {
-  set_field(word, 0, 16, uint16_t(d.power));
-  set_field(word, 16, 16, uint16_t(d.timing));
-  set_field(word, 32, 16, uint16_t(d.frequency));
-  set_field(word, 48, 16, uint16_t(d.diff_phase));
-  set_field(word, 64, 3, d.bits);
-  set_field(word, 67, 8, d.period);
-  set_field(word, 75, 1, d.burst_start);
-  set_field(word, 76, 4, d.channel);
+// Packed weights_t of a mask, shifted antenna and shift; a single antenna takes no shift
+inline int weights_code(int mask, int shifted, int shift) {
+  if (mask != 3) shifted = shift = 0;
+  return mask << 4 | shifted << 3 | shift;
 }
 
-// frame_token_t, LSB first: power 16, frequency 16, timing 16, sequence 8, type 4, length 12,
-// time stamp 64, last 1, bits 3, bit_count 2, channel 4, kind 2
+// weights_t is 6 bits (mask 2, shifted 1, shift 3), carried here as one code.
+// decision_t, LSB first: weights 6, power A 16, power B 16, timing 16, frequency 16,
+// diff_phase 16, bits 3, period 8, burst_start 1, channel 4
+template <typename Wide>
+void pack_decision(Wide &word, const FsDecision &d) {
+  set_field(word, 0, 6, d.weights);
+  set_field(word, 6, 16, uint16_t(d.power));
+  set_field(word, 22, 16, uint16_t(d.power_b));
+  set_field(word, 38, 16, uint16_t(d.timing));
+  set_field(word, 54, 16, uint16_t(d.frequency));
+  set_field(word, 70, 16, uint16_t(d.diff_phase));
+  set_field(word, 86, 3, d.bits);
+  set_field(word, 89, 8, d.period);
+  set_field(word, 97, 1, d.burst_start);
+  set_field(word, 98, 4, d.channel);
+}
+
+// frame_token_t, LSB first: weights 6, power A 16, power B 16, frequency 16, timing 16,
+// sequence 8, type 4, length 12, time stamp 64, last 1, bits 3, bit_count 2, channel 4, kind 2
 template <typename Wide>
 Token unpack_token(const Wide &word) {
   Token t;
-  t.power = int(get_field(word, 0, 16));
-  t.frequency = int(wrap_signed(int64_t(get_field(word, 16, 16)), 16));
-  t.timing = int(get_field(word, 32, 16));
-  t.frame_sequence = int(get_field(word, 48, 8));
-  t.frame_type = int(get_field(word, 56, 4));
-  t.length = int(get_field(word, 60, 12));
-  t.time_stamp = get_field(word, 72, 64);
-  t.last = get_field(word, 136, 1);
-  t.bits = int(get_field(word, 137, 3));
-  t.bit_count = int(get_field(word, 140, 2));
-  t.channel = int(get_field(word, 142, 4));
-  t.kind = int(get_field(word, 146, 2));
+  t.weights = int(get_field(word, 0, 6));
+  t.power = int(get_field(word, 6, 16));
+  t.power_b = int(get_field(word, 22, 16));
+  t.frequency = int(wrap_signed(int64_t(get_field(word, 38, 16)), 16));
+  t.timing = int(get_field(word, 54, 16));
+  t.frame_sequence = int(get_field(word, 70, 8));
+  t.frame_type = int(get_field(word, 78, 4));
+  t.length = int(get_field(word, 82, 12));
+  t.time_stamp = get_field(word, 94, 64);
+  t.last = get_field(word, 158, 1);
+  t.bits = int(get_field(word, 159, 3));
+  t.bit_count = int(get_field(word, 162, 2));
+  t.channel = int(get_field(word, 164, 4));
+  t.kind = int(get_field(word, 168, 2));
   return t;
 }
 
@@ -70,6 +82,7 @@ inline Token normalize(Token t) {
   if (t.kind != kOpen) {
     t.time_stamp = 0;
     t.length = t.frame_type = t.frame_sequence = t.timing = t.frequency = t.power = 0;
+    t.power_b = t.weights = 0;
   }
   if (t.kind != kBits) {
     t.bit_count = 0;
@@ -80,12 +93,13 @@ inline Token normalize(Token t) {
 }
 
 inline std::string describe(const Token &t) {
-  char text[200];
+  char text[240];
   std::snprintf(text, sizeof text,
                 "kind %d ch %d count %d bits %d last %d len %d type %d seq %d freq %d timing %d "
-                "power %d stamp %llu",
+                "power %d,%d weights %02x stamp %llu",
                 t.kind, t.channel, t.bit_count, t.bits, t.last, t.length, t.frame_type,
-                t.frame_sequence, t.frequency, t.timing, t.power, (unsigned long long)t.time_stamp);
+                t.frame_sequence, t.frequency, t.timing, t.power, t.power_b, t.weights,
+                (unsigned long long)t.time_stamp);
   return text;
 }
 

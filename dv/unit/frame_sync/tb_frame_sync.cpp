@@ -314,6 +314,9 @@ int main(int argc, char **argv) {
     }
   };
 
+  int burst_weights[kChannels];
+  for (int &code : burst_weights) code = weights_code(1, 0, 0);
+
   // Decision from a step, as the detector would have made it
   auto make_decision = [&](int channel, const Step &s, int period) {
     FsDecision d;
@@ -330,6 +333,10 @@ int main(int argc, char **argv) {
     d.bits = kSectorToGray[sector];
     d.timing = uniform(0, 65535);
     d.power = uniform(0, 65535);
+    d.power_b = uniform(0, 65535);
+    // The weights hold from one burst start of the channel to the next
+    if (s.burst_start) burst_weights[channel] = weights_code(uniform(1, 3), uniform(0, 1), uniform(0, 7));
+    d.weights = burst_weights[channel];
     return d;
   };
 

@@ -26,6 +26,14 @@ constexpr int kChannels = 16;
 constexpr uint64_t kWatchdogCycles = 400000;
 constexpr int kSector = 8192;
 
+// Each channel keeps one set of weights for the whole run
+int channel_weights(int channel) {
+  static const int kCodes[8] = {weights_code(1, 0, 0), weights_code(2, 0, 0), weights_code(3, 0, 0),
+                                weights_code(3, 0, 1),  weights_code(3, 0, 7), weights_code(3, 1, 0),
+                                weights_code(3, 1, 3),  weights_code(3, 1, 7)};
+  return kCodes[channel % 8];
+}
+
 // Decision with checks on the model before or after it is processed
 enum Mark { kNoMark = 0, kQueueBefore = 1, kMagnitudeAfter = 2 };
 
@@ -280,6 +288,8 @@ class Bench {
           pending = script[run_channel].front();
           script[run_channel].pop_front();
           pending.d.period = (mf_period - std::min(uniform(0, 5), periods_seen)) & 255;
+          pending.d.power_b = uniform(0, 65535);
+          pending.d.weights = channel_weights(run_channel);
           pending_valid = true;
           run_left--;
         }
@@ -415,6 +425,8 @@ class Bench {
       if (!offering && next_offer < line.offers.size() && line.offers[next_offer].cycle <= cycle) {
         offered = line.offers[next_offer].d;
         offered.period = mf_period;
+        offered.weights = channel_weights(offered.channel);
+        offered.power_b = int((next_offer * 7919 + 13) & 0xFFFF);
         offering = true;
       }
       dut_->i_valid = offering;

@@ -56,7 +56,7 @@ struct Frame {
   int channel = 0;
   int length = 0, type = 0, sequence = 0;
   uint64_t time = 0;
-  int timing = 0, frequency = 0, power = 0;
+  int timing = 0, frequency = 0, power = 0, power_b = 0, weights = 0;
   std::vector<std::vector<Beat>> beats;  // per codeword
   std::vector<int> corrections;          // per codeword, 0 when failed
   std::vector<bool> fails;
@@ -134,6 +134,8 @@ Frame make_frame(int channel, int length, int error_percent, int fail_percent) {
   fr.timing = rand_int(0, 65535);
   fr.frequency = rand_int(0, 65535);
   fr.power = rand_int(0, 65535);
+  fr.power_b = rand_int(0, 65535);
+  fr.weights = rand_int(0, 63);  // weights_t as packed: mask 2, shifted 1, shift 3
 
   std::vector<uint8_t> payload(length);
   for (auto& b : payload) b = static_cast<uint8_t>(rand_int(0, 255));
@@ -255,7 +257,7 @@ struct Record {
   int kind, channel, offset, first, last, final_codeword, strobe, status, corrected, failed;
   uint8_t data[16];
   uint64_t time;
-  int length, type, sequence, timing, frequency, power;
+  int length, type, sequence, timing, frequency, power, power_b, weights;
 };
 
 void check_record(Scoreboard& sb, const Record& r) {
@@ -278,7 +280,8 @@ void check_record(Scoreboard& sb, const Record& r) {
     Frame* fr = c.sent.front();
     c.sent.pop_front();
     if (r.time != fr->time || r.length != fr->length || r.type != fr->type || r.timing != fr->timing ||
-        r.frequency != fr->frequency || r.power != fr->power) {
+        r.frequency != fr->frequency || r.power != fr->power || r.power_b != fr->power_b ||
+        r.weights != fr->weights) {
       error("channel %d: OPEN header differs for frame %d", r.channel, fr->id);
     }
     c.current = fr;
@@ -420,6 +423,8 @@ struct Bench {
       dut->i_header_timing = fr->timing;
       dut->i_header_frequency = fr->frequency;
       dut->i_header_power = fr->power;
+      dut->i_header_power_b = fr->power_b;
+      dut->i_header_weights = fr->weights;
     }
     dut->i_record_ready = chance(ready_percent);
   }
@@ -457,6 +462,8 @@ struct Bench {
     r.timing = dut->o_record_timing;
     r.frequency = dut->o_record_frequency;
     r.power = dut->o_record_power;
+    r.power_b = dut->o_record_power_b;
+    r.weights = dut->o_record_weights;
     return r;
   }
 

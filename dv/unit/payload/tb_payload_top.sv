@@ -2,47 +2,51 @@
 module tb_payload_top
   import lrx_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_frame_valid,
-    input  logic [              1:0] i_frame_kind,
-    input  logic [       CHAN_W-1:0] i_frame_channel,
-    input  logic [              1:0] i_frame_bit_count,
-    input  logic [              2:0] i_frame_bits,
-    input  logic                     i_frame_last,
-    input  logic [       TIME_W-1:0] i_header_time,
-    input  logic [     LENGTH_W-1:0] i_header_length,
-    input  logic [       TYPE_W-1:0] i_header_type,
-    input  logic [        SEQ_W-1:0] i_header_sequence,
-    input  logic [     TIMING_W-1:0] i_header_timing,
-    input  logic [      ANGLE_W-1:0] i_header_frequency,
-    input  logic [      POWER_W-1:0] i_header_power,
-    output logic                     o_frame_ready,
-    output logic                     o_record_valid,
-    output logic [              1:0] o_record_kind,
-    output logic [       CHAN_W-1:0] o_record_channel,
-    output logic [SLOT_OFFSET_W-1:0] o_record_offset,
-    output logic                     o_record_first,
-    output logic                     o_record_last,
-    output logic                     o_record_final,
-    output logic [   AXI_STRB_W-1:0] o_record_strobe,
-    output logic [   AXI_DATA_W-1:0] o_record_data,
-    output logic [              1:0] o_record_status,
-    output logic [             15:0] o_record_corrected,
-    output logic [             15:0] o_record_failed,
-    output logic [       TIME_W-1:0] o_record_time,
-    output logic [     LENGTH_W-1:0] o_record_length,
-    output logic [       TYPE_W-1:0] o_record_type,
-    output logic [        SEQ_W-1:0] o_record_sequence,
-    output logic [     TIMING_W-1:0] o_record_timing,
-    output logic [      ANGLE_W-1:0] o_record_frequency,
-    output logic [      POWER_W-1:0] o_record_power,
-    input  logic                     i_record_ready,
-    output logic                     o_overrun,
-    output logic [       CHAN_W-1:0] o_overrun_channel,
-    output logic                     o_failed,
-    output logic [       CHAN_W-1:0] o_failed_channel,
-    output logic                     o_job_fire
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_frame_valid,
+    input  logic     [              1:0] i_frame_kind,
+    input  logic     [       CHAN_W-1:0] i_frame_channel,
+    input  logic     [              1:0] i_frame_bit_count,
+    input  logic     [              2:0] i_frame_bits,
+    input  logic                         i_frame_last,
+    input  logic     [       TIME_W-1:0] i_header_time,
+    input  logic     [     LENGTH_W-1:0] i_header_length,
+    input  logic     [       TYPE_W-1:0] i_header_type,
+    input  logic     [        SEQ_W-1:0] i_header_sequence,
+    input  logic     [     TIMING_W-1:0] i_header_timing,
+    input  logic     [      ANGLE_W-1:0] i_header_frequency,
+    input  logic     [      POWER_W-1:0] i_header_power,
+    input  logic     [      POWER_W-1:0] i_header_power_b,
+    input  weights_t                     i_header_weights,
+    output logic                         o_frame_ready,
+    output logic                         o_record_valid,
+    output logic     [              1:0] o_record_kind,
+    output logic     [       CHAN_W-1:0] o_record_channel,
+    output logic     [SLOT_OFFSET_W-1:0] o_record_offset,
+    output logic                         o_record_first,
+    output logic                         o_record_last,
+    output logic                         o_record_final,
+    output logic     [   AXI_STRB_W-1:0] o_record_strobe,
+    output logic     [   AXI_DATA_W-1:0] o_record_data,
+    output logic     [              1:0] o_record_status,
+    output logic     [             15:0] o_record_corrected,
+    output logic     [             15:0] o_record_failed,
+    output logic     [       TIME_W-1:0] o_record_time,
+    output logic     [     LENGTH_W-1:0] o_record_length,
+    output logic     [       TYPE_W-1:0] o_record_type,
+    output logic     [        SEQ_W-1:0] o_record_sequence,
+    output logic     [     TIMING_W-1:0] o_record_timing,
+    output logic     [      ANGLE_W-1:0] o_record_frequency,
+    output logic     [      POWER_W-1:0] o_record_power,
+    output logic     [      POWER_W-1:0] o_record_power_b,
+    output weights_t                     o_record_weights,
+    input  logic                         i_record_ready,
+    output logic                         o_overrun,
+    output logic     [       CHAN_W-1:0] o_overrun_channel,
+    output logic                         o_failed,
+    output logic     [       CHAN_W-1:0] o_failed_channel,
+    output logic                         o_job_fire
 );
 
   frame_token_t  frame;
@@ -69,7 +73,9 @@ module tb_payload_top
     frame.header.frame_sequence = i_header_sequence;
     frame.header.timing = i_header_timing;
     frame.header.frequency = i_header_frequency;
-    frame.header.power = i_header_power;
+    frame.header.power[ANTENNA_A] = i_header_power;
+    frame.header.power[ANTENNA_B] = i_header_power_b;
+    frame.header.weights = i_header_weights;
   end
 
   lrx_payload u_payload (
@@ -119,7 +125,9 @@ module tb_payload_top
   assign o_record_sequence = record.header.frame_sequence;
   assign o_record_timing = record.header.timing;
   assign o_record_frequency = record.header.frequency;
-  assign o_record_power = record.header.power;
+  assign o_record_power = record.header.power[ANTENNA_A];
+  assign o_record_power_b = record.header.power[ANTENNA_B];
+  assign o_record_weights = record.header.weights;
   assign o_overrun = overrun.valid;
   assign o_overrun_channel = overrun.channel;
   assign o_failed = failed.valid;
