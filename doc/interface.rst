@@ -83,7 +83,9 @@ channel enable. Its reset value is antenna A alone on every channel, so
 software written for release 1.0 sees release 1.0 behaviour, and the antenna B
 words are then ignored whatever they carry. A disabled antenna is forced to
 zero at its channel's mixer output from the next ADC word on, which has
-exactly the effect of zero words on that antenna for that channel. A channel
+exactly the effect of zero words on that antenna for that channel. Like a
+phase increment, a write that lands inside the tuner slots of a word can take
+effect on that word for the channels served later in the slots. A channel
 with both antennas disabled behaves like zero input, and its squelch stays
 closed.
 

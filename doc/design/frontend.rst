@@ -10,6 +10,14 @@ exponent. All sixteen channels share one small datapath, so the state of every
 unit is kept in register arrays or in one RAM indexed by the channel number
 that travels with the data.
 
+Each channel receives on two antennas, A and B. Antenna B is a second lane of
+the same datapath, computed in the same cycle, for the same channel and at the
+same RAM address as antenna A, with the oscillator, the coefficients and the
+decimation shared. Each lane keeps its own filter state and block exponent.
+To keep them apart from the two mixer lanes of the tuner, we call these the
+antenna lanes. Antenna lane 0 is A and antenna lane 1 is B. With antenna B
+disabled the lane A arithmetic is exactly that of release 1.0.
+
 The sub-top ``lrx_frontend`` contains three units in a chain:
 ``lrx_tuner`` (input check, oscillators and mixers), ``lrx_cic`` and
 ``lrx_chan_filter`` (FIR, normalization and output).
@@ -17,18 +25,20 @@ The sub-top ``lrx_frontend`` contains three units in a chain:
 Ports
 -----
 
-=================  =========  ==============  =========================================
-Port               Direction  Type            Meaning
-=================  =========  ==============  =========================================
-i_clk              in         1 bit           360 MHz clock
-i_rst_n            in         1 bit           Synchronous reset, active low
-i_adc_valid        in         1 bit           ADC word present
-i_adc_i, i_adc_q   in         16 bits signed  ADC word
-i_cfg              in         frontend_cfg_t  Enable mask and 16 phase increments
-o_cf_valid         out        1 bit           Output sample present
-o_cf_sample        out        cf_sample_t     Channel, period, exponent, i, q
-o_input_overrun    out        1 bit           One-cycle pulse, an ADC word was dropped
-=================  =========  ==============  =========================================
+=================  =========  =====================  ===============================================
+Port               Direction  Type                   Meaning
+=================  =========  =====================  ===============================================
+i_clk              in         1 bit                  360 MHz clock
+i_rst_n            in         1 bit                  Synchronous reset, active low
+i_adc_valid        in         1 bit                  ADC words present, both antennas
+i_adc_i, i_adc_q   in         ``adc_word_t [2]``     ADC word of each antenna, index 0 is A
+i_cfg              in         ``frontend_cfg_t``     Channel enables, effective antenna enables
+                                                     and 16 phase increments
+o_cf_valid         out        1 bit                  Output sample present
+o_cf_sample        out        ``cf_sample_t``        Channel, period, and exponent, i and q
+                                                     of each antenna lane
+o_input_overrun    out        1 bit                  One-cycle pulse, the ADC words were dropped
+=================  =========  =====================  ===============================================
 
 In the arithmetic below ``>>>`` is an arithmetic right shift (rounding toward
 minus infinity) on a two's complement value, and all sums are exact unless a
@@ -41,8 +51,9 @@ An ADC word is accepted when ``i_adc_valid`` is high and no word was accepted
 in the 13 cycles before. A valid cycle fewer than 14 cycles after the previous
 accepted word is dropped and ``o_input_overrun`` is high for one cycle, in the
 cycle after the dropped valid. The first valid after reset is always accepted,
-also in the first cycle after reset ends. Accepted words are numbered
-``n = 0, 1, 2, ...`` from reset.
+also in the first cycle after reset ends. Both antennas' words share the valid,
+so a dropped valid drops both. Accepted words are numbered ``n = 0, 1, 2, ...``
+from reset.
 
 Tuner
 -----
@@ -52,8 +63,10 @@ cycles ``t+1`` to ``t+8``. It has two mixer lanes. In slot ``k`` lane 0 serves
 channel ``k`` and lane 1 serves channel ``8+k``, so every channel is served
 once per word and the eight slots end well before the next word can arrive.
 
-In its slot, channel ``c`` samples ``i_cfg.enable[c]`` and
-``i_cfg.phase_increment[c]`` and uses two state registers, which reset clears:
+In its slot, channel ``c`` samples ``i_cfg.enable[c]``,
+``i_cfg.antenna_enable[a][c]`` of both antennas and
+``i_cfg.phase_increment[c]``, and uses two state registers, which reset
+clears:
 
 ================  =====  ===================================================
 Register          Width  Meaning
@@ -90,12 +103,24 @@ bits of the phase, ``m = phi[31:20]``, with quadrant ``q = m[11:10]`` and index
 and ``sin = S(m)``, ``cos = S((m + 1024) mod 4096)``. The mixer multiplies by
 ``exp(-j*phi)``, so a tone at ``+f`` ends at 0 Hz when the increment is
 ``round(f / 25.2e6 * 2**32)`` taken modulo ``2**32``. With the 16-bit input
-words ``I`` and ``Q`` the output is
+words ``I`` and ``Q`` of an antenna whose enable is high in the slot, the
+output of that lane is
 
 ::
 
    re = (I*cos + Q*sin + 2**16) >>> 17
    im = (Q*cos - I*sin + 2**16) >>> 17
+
+and a lane whose antenna enable is low in the slot is 0. Each mixer lane has
+eight multipliers, four per antenna, fed by the same sine and cosine. We zero
+a disabled antenna's words in the register before the multipliers, which gives
+exactly the zero output because ``(0 + 2**16) >>> 17`` is 0, and keeps the
+mux off the adder path. Nothing else in the front end is cleared by an antenna
+enable. The CIC and the channel filter just see zero input on that lane, so a
+lane disabled from word ``n`` on is exactly zero at the output from period
+``floor(n / 600) + 41`` on. The CIC output is zero from decimation word
+``n + 745`` on, the FIR output 24 periods after that and the normalization
+adds its 16 periods.
 
 Because ``T[j] + T[1023 - j]`` never exceeds 46,340, ``|re|`` and ``|im|``
 never exceed 11,585. The results are 15 bits wide (``TUNER_OUT_W``) and are
@@ -110,18 +135,22 @@ modulo ``2**52``. This is safe because the gain ``150**5`` times the largest
 tuner output stays below ``2**51``. The decimation is common to all channels:
 word ``n`` is a decimation word when ``n mod 150 = 149``.
 
-==================  =====  =================================================
-Register            Width  Meaning
-==================  =====  =================================================
-``integ_r[s][c]``   52     Integrator ``s = 1..5``, I and Q
-``comb_r[s][c]``    52     Comb delay ``s = 1..5``, I and Q
-``fresh_r[c]``      1      Restart seen since the last output, reset to 1
-==================  =====  =================================================
+=====================  =====  =================================================
+Register               Width  Meaning
+=====================  =====  =================================================
+``integ_r[s][a][c]``   52     Integrator ``s = 1..5`` of antenna ``a``, I and Q
+``comb_r[s][a][c]``    52     Comb delay ``s = 1..5`` of antenna ``a``, I and Q
+``fresh_r[c]``         1      Restart seen since the last output, reset to 1
+=====================  =====  =================================================
+
+Both antennas' state sits side by side in the same register arrays and is
+read and written with the same index, so the token's restart and decimation
+flags apply to both antennas.
 
 Reset does not clear the adder arrays. It clears ``enabled_r`` in the tuner,
 so the first enabled word of every channel after reset is a restart and the
 old contents are never used. For a token with the enable low nothing changes.
-For an enabled token with input ``x`` (I and Q alike):
+For an enabled token with input ``x`` (I and Q of both antennas alike):
 
 ::
 
@@ -163,22 +192,25 @@ burst ends, so the channels of a burst are processed one after the other in
 increasing channel order.
 
 The sample history and the normalization delay line live in one single-port
-RAM of 2,048 words of 38 bits (19-bit I in the upper half, 19-bit Q below it),
-which maps to the ``fakeram7_2048x39`` macro. Channel ``c`` owns addresses
+RAM of 2,048 words of 76 bits. Antenna ``a`` takes bits ``38a+37`` to ``38a``,
+19-bit I in the upper half and 19-bit Q below it, so the low 38 bits hold the
+release 1.0 word. ``lrx_ram_sp`` places two ``fakeram7_2048x39`` macros side by
+side for it, and both antennas' words are read and written at the same
+address in the same cycle. Channel ``c`` owns addresses
 ``128*c`` to ``128*c + 127``. The 96 history entries are at offsets 0 to 95,
 the 16 delay-line entries at offsets 96 to 111, and offsets 112 to 127 are
 unused.
 
-================  =====  =================================================
-Register          Width  Meaning
-================  =====  =================================================
-``wptr_r[c]``     7      Next history offset, 0 to 95
-``fill_r[c]``     7      History entries written, 0 to 96
-``dfill_r[c]``    5      Delay-line entries written, 0 to 16
-``exp_r[c]``      3      Exponent of the last completed block
-``bmax_r[c]``     19     Largest I or Q of the current block
-``bmin_r[c]``     19     Smallest I or Q of the current block
-================  =====  =================================================
+==================  =====  ====================================================
+Register            Width  Meaning
+==================  =====  ====================================================
+``wptr_r[c]``       7      Next history offset, 0 to 95
+``fill_r[c]``       7      History entries written, 0 to 96
+``dfill_r[c]``      5      Delay-line entries written, 0 to 16
+``exp_r[a][c]``     3      Exponent of antenna ``a`` in the last completed block
+``bmax_r[a][c]``    19     Largest I or Q of antenna ``a`` in the current block
+``bmin_r[a][c]``    19     Smallest I or Q of antenna ``a`` in the current block
+==================  =====  ====================================================
 
 Reset clears all of these. A CIC token with its restart flag set clears them
 too, before the token is used. For every CIC token ``x`` of channel ``c``:
@@ -190,8 +222,9 @@ too, before the token is used. For every CIC token ``x`` of channel ``c``:
    wptr = (wptr + 1) mod 96
    fill = min(fill + 1, 96)
 
-In a burst with ``b mod 4 = 3`` the FIR then runs on I and Q alike, with the
-18-bit coefficients ``CF_COEF``:
+In a burst with ``b mod 4 = 3`` the FIR then runs on I and Q of both antennas
+alike, with the 18-bit coefficients ``CF_COEF``. Two complex MACs take the
+same coefficient and the same RAM word in each tap cycle:
 
 ::
 
@@ -208,8 +241,11 @@ coefficients can reach the clamp.
 Normalization
 -------------
 
-Every output period one filter output enters the channel's delay line and the
-one from 16 periods earlier leaves it. The delay-line entry is ``p mod 16``,
+Each antenna lane is normalized on its own, with its own delay line, block
+peak and exponent, so a strong signal on one antenna never costs the other
+one resolution. The rules below apply to each lane. Every output period one
+filter output enters the channel's delay line and the one from 16 periods
+earlier leaves it. The delay-line entry is ``p mod 16``,
 so the leaving value is read and the new one written at the same address.
 
 ::
@@ -220,7 +256,8 @@ so the leaving value is read and the new one written at the same address.
    e = exp
    mant = (e == 0) ? old : (old + 2**(e-1)) >>> e
 
-The output sample is ``(channel c, period p, exponent e, mant I, mant Q)``.
+The output sample carries the channel ``c`` and the period ``p`` once, and
+``(exponent e, mant I, mant Q)`` for each lane.
 After it, the block state is updated. Blocks are aligned to the period
 counter, a block being the 16 periods with the same ``floor(p / 16)``:
 
@@ -239,9 +276,12 @@ is clipped. Every sample has the same delay of 16 periods. For example, the
 filter output of period 37 (block 2) leaves in period 53, shifted by the
 exponent that was chosen in period 47 from periods 32 to 47.
 
-After a restart the channel emits zeros with exponent 0 for 16 periods, then
-its first filter outputs with the exponent of the (possibly partial) block in
-which they entered.
+After a restart the channel emits zeros with exponent 0 on both antennas for 16
+periods, then its first filter outputs with the exponent of the (possibly
+partial) block in which they entered. For example, with a full-scale tone on
+antenna B and a weak signal on antenna A of the same channel, lane B leaves
+with exponent 7 while lane A keeps exponent 0 and exactly the values it would
+have with antenna B disabled.
 
 Timing
 ------
@@ -290,14 +330,18 @@ Module             Checks
 =================  ===============================================================
 lrx_tuner          Accepted words at least 14 cycles apart, the eight slots of a
                    word done before the next word, token channels belong to their
-                   lane, mixer output without overflow, overrun after a drop
+                   lane, both antennas leave on the token of their slot, mixer
+                   output without overflow, a disabled antenna zero at the mixer
+                   output, overrun after a drop
 lrx_cic            Both lanes in step, tokens belong to their lane at every
                    adder position, no two tokens of one channel in flight, output
-                   within 19 bits, slot-0 tokens at least 14 cycles apart
+                   of both antennas within 19 bits, slot-0 tokens at least 14
+                   cycles apart
 lrx_chan_filter    Burst done before the next burst ends, no capture onto a waiting
                    channel, job channel held during its job, no present tap or
                    delay-line word read before it was written (a simulation-only
-                   written map cleared on restart), mantissa never clipped, output
+                   written map cleared on restart), mantissa never clipped, an
+                   antenna fed only zeros since the restart leaves zeros, output
                    spacing at least 40 cycles
 lrx_frontend       Output spacing at least 40 cycles
 =================  ===============================================================

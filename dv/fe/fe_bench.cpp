@@ -19,6 +19,29 @@ constexpr uint64_t MAX_PRINTED_ERRORS = 20;
 
 uint64_t parse_number(const std::string& text) { return std::strtoull(text.c_str(), nullptr, 0); }
 
+// Lane a of a flat port holding NUM_ANTENNAS fields of width bits, sign-extended
+int32_t lane_field(uint64_t port, int a, int width, bool is_signed) {
+  const uint64_t bits = (port >> (a * width)) & ((uint64_t(1) << width) - 1);
+  if (is_signed && (bits >> (width - 1)) & 1) return int32_t(int64_t(bits) - (int64_t(1) << width));
+  return int32_t(bits);
+}
+
+bool read_words(const std::string& path, std::vector<std::array<int16_t, 4>>& words, int first) {
+  std::ifstream adc(path, std::ios::binary);
+  if (!adc) return false;
+  int16_t pair[2];
+  size_t k = 0;
+  while (adc.read(reinterpret_cast<char*>(pair), sizeof pair)) {
+    if (first == 0) words.push_back({pair[0], pair[1], 0, 0});
+    if (first != 0 && k < words.size()) {
+      words[k][first] = pair[0];
+      words[k][first + 1] = pair[1];
+    }
+    k++;
+  }
+  return first == 0 || k == words.size();
+}
+
 }  // namespace
 
 bool read_case(const std::string& path, Case& spec) {
@@ -39,6 +62,10 @@ bool read_case(const std::string& path, Case& spec) {
       spec.increment.at(parse_number(a)) = uint32_t(parse_number(b));
     } else if (key == "adc") {
       spec.adc_path = a;
+    } else if (key == "adc_b") {
+      spec.adc_b_path = a;
+    } else if (key == "antenna_enable") {
+      spec.antenna_enable = {uint16_t(parse_number(a)), uint16_t(parse_number(b))};
     } else if (key == "dump") {
       spec.dump_path = a;
     } else if (key == "initial_reset") {
@@ -59,6 +86,10 @@ bool read_case(const std::string& path, Case& spec) {
       spec.early.push_back({parse_number(a), int(parse_number(b))});
     } else if (key == "enable_at") {
       spec.enables.push_back({parse_number(a), uint16_t(parse_number(b))});
+    } else if (key == "antenna_at") {
+      std::string c;
+      fields >> c;
+      spec.antenna_enables.push_back({parse_number(a), {uint16_t(parse_number(b)), uint16_t(parse_number(c))}});
     } else {
       std::fprintf(stderr, "unknown case line: %s\n", line.c_str());
       return false;
@@ -106,6 +137,9 @@ void Bench::drive(uint64_t cycle) {
   for (const EnableEvent& event : spec.enables) {
     if (cycle == event.cycle) enable_ = event.enable;
   }
+  for (const AntennaEvent& event : spec.antenna_enables) {
+    if (cycle == event.cycle) antenna_enable_ = event.enable;
+  }
 
   valid_ = false;
   if (cycle >= spec.first_word_cycle && (spec.adc_during_reset || !reset_low_)) {
@@ -113,14 +147,15 @@ void Bench::drive(uint64_t cycle) {
     const uint64_t word = (offset * WORDS_PER_WINDOW + WORDS_PER_WINDOW - 1) / CYCLES_PER_WINDOW;
     if (word < words_.size() && word_cycle(spec, word) == cycle) {
       valid_ = true;
-      adc_i_ = words_[word][0];
-      adc_q_ = words_[word][1];
+      adc_ = words_[word];
     }
     for (const EarlyWord& early : spec.early) {
       if (early.word < words_.size() && word_cycle(spec, early.word) + early.spacing == cycle) {
         valid_ = true;
-        adc_i_ = int16_t(0x5A5A ^ (early.word * 7919 + early.spacing * 131));
-        adc_q_ = int16_t(0xA5A5 ^ (early.word * 104729 + early.spacing * 17));
+        adc_[0] = int16_t(0x5A5A ^ (early.word * 7919 + early.spacing * 131));
+        adc_[1] = int16_t(0xA5A5 ^ (early.word * 104729 + early.spacing * 17));
+        adc_[2] = int16_t(0x3C3C ^ (early.word * 6007 + early.spacing * 71));
+        adc_[3] = int16_t(0xC3C3 ^ (early.word * 3001 + early.spacing * 29));
       }
     }
   }
@@ -130,9 +165,12 @@ void Bench::drive(uint64_t cycle) {
 
   top_->i_rst_n = !reset_low_;
   top_->i_adc_valid = valid_;
-  top_->i_adc_i = uint16_t(adc_i_);
-  top_->i_adc_q = uint16_t(adc_q_);
+  top_->i_adc_i = uint16_t(adc_[0]);
+  top_->i_adc_q = uint16_t(adc_[1]);
+  top_->i_adc_b_i = uint16_t(adc_[2]);
+  top_->i_adc_b_q = uint16_t(adc_[3]);
   top_->i_enable = enable_;
+  top_->i_antenna_enable = uint32_t(antenna_enable_[0]) | (uint32_t(antenna_enable_[1]) << 16);
   for (int c = 0; c < lrx::NUM_CHANNELS; c++) top_->i_phase_increment[c] = spec.increment[c];
 }
 
@@ -154,14 +192,17 @@ void Bench::model_step(uint64_t cycle) {
     return;
   }
   frontend_.config.enable = enable_;
+  frontend_.config.antenna_enable = antenna_enable_;
   for (int c = 0; c < lrx::NUM_CHANNELS; c++) frontend_.config.phase_increment[c] = spec_->increment[c];
 
   dropped_prev_ = false;
   if (!valid_) return;
   lrx::AdcWord word;
   word.cycle = cycle;
-  word.i = adc_i_;
-  word.q = adc_q_;
+  word.i = adc_[0];
+  word.q = adc_[1];
+  word.b_i = adc_[2];
+  word.b_q = adc_[3];
   const uint64_t overruns = frontend_.input_overruns;
   std::vector<lrx::CfSample> out;
   frontend_.push(word, out);
@@ -177,9 +218,7 @@ void Bench::model_step(uint64_t cycle) {
     expect.due = cycle + CF_FIRST_LATENCY + CF_JOB_CYCLES * j;
     expect.channel = cf.channel;
     expect.period = cf.period;
-    expect.exponent = cf.exponent;
-    expect.i = cf.i;
-    expect.q = cf.q;
+    expect.lane = cf.lane;
     cf_expected_.push_back(expect);
 
     const lrx::MfSample mf = matched_filter_.push(cf);
@@ -187,9 +226,7 @@ void Bench::model_step(uint64_t cycle) {
     expect.due += MF_LATENCY;
     expect.channel = mf.channel;
     expect.period = mf.period;
-    expect.exponent = mf.exponent;
-    expect.i = mf.i;
-    expect.q = mf.q;
+    expect.lane = mf.lane;
     mf_expected_.push_back(expect);
   }
 }
@@ -197,9 +234,11 @@ void Bench::model_step(uint64_t cycle) {
 void Bench::compare(bool mf, uint64_t cycle, const Seen& seen) {
   const char* unit = mf ? "matched filter" : "front end";
   std::deque<Expected>& queue = mf ? mf_expected_ : cf_expected_;
+  const lrx::Lane& a = seen.lane[lrx::ANTENNA_A];
+  const lrx::Lane& b = seen.lane[lrx::ANTENNA_B];
   if (dump_) {
-    std::fprintf(dump_, "%s %" PRIu64 " %d %d %d %d %d\n", mf ? "mf" : "cf", cycle, seen.channel, seen.period,
-                 seen.exponent, seen.i, seen.q);
+    std::fprintf(dump_, "%s %" PRIu64 " %d %d %d %d %d %d %d %d\n", mf ? "mf" : "cf", cycle, seen.channel,
+                 seen.period, a.exponent, a.i, a.q, b.exponent, b.i, b.q);
   }
   if (queue.empty()) {
     error(cycle, "%s output ch %d period %d not expected", unit, seen.channel, seen.period);
@@ -207,12 +246,20 @@ void Bench::compare(bool mf, uint64_t cycle, const Seen& seen) {
   }
   const Expected expect = queue.front();
   queue.pop_front();
-  if (seen.channel != expect.channel || seen.period != expect.period || seen.exponent != expect.exponent ||
-      seen.i != expect.i || seen.q != expect.q) {
+  bool same = seen.channel == expect.channel && seen.period == expect.period;
+  for (int k = 0; k < lrx::NUM_ANTENNAS; k++) {
+    same = same && seen.lane[k].exponent == expect.lane[k].exponent && seen.lane[k].i == expect.lane[k].i &&
+           seen.lane[k].q == expect.lane[k].q;
+  }
+  if (!same) {
     value_errors_++;
-    error(cycle, "%s output: seen ch %d period %d exp %d (%d, %d), model ch %d period %d exp %d (%d, %d)", unit,
-          seen.channel, seen.period, seen.exponent, seen.i, seen.q, expect.channel, expect.period, expect.exponent,
-          expect.i, expect.q);
+    const lrx::Lane& ea = expect.lane[lrx::ANTENNA_A];
+    const lrx::Lane& eb = expect.lane[lrx::ANTENNA_B];
+    error(cycle,
+          "%s output: seen ch %d period %d A exp %d (%d, %d) B exp %d (%d, %d), model ch %d period %d "
+          "A exp %d (%d, %d) B exp %d (%d, %d)",
+          unit, seen.channel, seen.period, a.exponent, a.i, a.q, b.exponent, b.i, b.q, expect.channel, expect.period,
+          ea.exponent, ea.i, ea.q, eb.exponent, eb.i, eb.q);
   } else {
     (mf ? mf_matched_ : cf_matched_)++;
   }
@@ -229,10 +276,13 @@ void Bench::compare(bool mf, uint64_t cycle, const Seen& seen) {
 void Bench::restart_check(bool mf, const Seen& seen) {
   int& count = (mf ? mf_since_reset_ : cf_since_reset_)[seen.channel];
   if (count < lrx::CF_BLOCK) {
-    if (seen.period != count || seen.exponent != 0 || seen.i != 0 || seen.q != 0) {
-      error(0, "%s output %d of ch %d after reset: period %d exp %d (%d, %d), specified period %d and zero",
-            mf ? "matched filter" : "front end", count, seen.channel, seen.period, seen.exponent, seen.i, seen.q,
-            count);
+    for (int k = 0; k < lrx::NUM_ANTENNAS; k++) {
+      const lrx::Lane& lane = seen.lane[k];
+      if (seen.period != count || lane.exponent != 0 || lane.i != 0 || lane.q != 0) {
+        error(0, "%s output %d of ch %d after reset: period %d lane %c exp %d (%d, %d), specified period %d and zero",
+              mf ? "matched filter" : "front end", count, seen.channel, seen.period, 'A' + k, lane.exponent, lane.i,
+              lane.q, count);
+      }
     }
   }
   count++;
@@ -249,13 +299,25 @@ void Bench::sample(uint64_t cycle) {
   if (reset_low_) return;
 
   if (top_->o_cf_valid) {
-    Seen seen{top_->o_cf_channel, top_->o_cf_period, top_->o_cf_exponent, int16_t(top_->o_cf_i << 4) >> 4,
-              int16_t(top_->o_cf_q << 4) >> 4};
+    Seen seen;
+    seen.channel = top_->o_cf_channel;
+    seen.period = top_->o_cf_period;
+    for (int k = 0; k < lrx::NUM_ANTENNAS; k++) {
+      seen.lane[k].exponent = lane_field(top_->o_cf_exponent, k, 3, false);
+      seen.lane[k].i = lane_field(top_->o_cf_i, k, 12, true);
+      seen.lane[k].q = lane_field(top_->o_cf_q, k, 12, true);
+    }
     compare(false, cycle, seen);
   }
   if (top_->o_mf_valid) {
-    Seen seen{top_->o_mf_channel, top_->o_mf_period, top_->o_mf_exponent, int16_t(top_->o_mf_i),
-              int16_t(top_->o_mf_q)};
+    Seen seen;
+    seen.channel = top_->o_mf_channel;
+    seen.period = top_->o_mf_period;
+    for (int k = 0; k < lrx::NUM_ANTENNAS; k++) {
+      seen.lane[k].exponent = lane_field(top_->o_mf_exponent, k, 3, false);
+      seen.lane[k].i = lane_field(top_->o_mf_i, k, 16, true);
+      seen.lane[k].q = lane_field(top_->o_mf_q, k, 16, true);
+    }
     compare(true, cycle, seen);
   }
   for (const std::deque<Expected>* queue : {&cf_expected_, &mf_expected_}) {
@@ -271,16 +333,18 @@ void Bench::sample(uint64_t cycle) {
 int Bench::run(const Case& spec) {
   spec_ = &spec;
   enable_ = spec.enable;
+  antenna_enable_ = spec.antenna_enable;
 
-  std::ifstream adc(spec.adc_path, std::ios::binary);
-  if (!adc) {
+  if (!read_words(spec.adc_path, words_, 0)) {
     std::printf("FAIL: cannot read ADC words %s\n", spec.adc_path.c_str());
     return 1;
   }
-  int16_t pair[2];
-  while (adc.read(reinterpret_cast<char*>(pair), sizeof pair)) words_.push_back({pair[0], pair[1]});
   if (words_.empty()) {
     std::printf("FAIL: no ADC words in %s\n", spec.adc_path.c_str());
+    return 1;
+  }
+  if (!spec.adc_b_path.empty() && !read_words(spec.adc_b_path, words_, 2)) {
+    std::printf("FAIL: antenna B words %s missing or not as many as antenna A's\n", spec.adc_b_path.c_str());
     return 1;
   }
   if (!spec.dump_path.empty()) {

@@ -43,12 +43,20 @@ struct EnableEvent {
   uint16_t enable = 0;
 };
 
+// New ANT_ENABLE fields from a cycle on
+struct AntennaEvent {
+  uint64_t cycle = 0;
+  std::array<uint16_t, lrx::NUM_ANTENNAS> enable{};
+};
+
 // A test case as written by fe_cases.py
 struct Case {
   std::string name;
   uint16_t enable = 0;
+  std::array<uint16_t, lrx::NUM_ANTENNAS> antenna_enable{0xFFFF, 0};
   std::array<uint32_t, lrx::NUM_CHANNELS> increment{};
   std::string adc_path;
+  std::string adc_b_path;  // antenna B words, zero without it
   std::string dump_path;
   uint64_t initial_reset = 8;
   uint64_t first_word_cycle = 8;
@@ -59,6 +67,7 @@ struct Case {
   std::vector<ResetEvent> resets;
   std::vector<EarlyWord> early;
   std::vector<EnableEvent> enables;
+  std::vector<AntennaEvent> antenna_enables;
 };
 
 bool read_case(const std::string& path, Case& spec);
@@ -68,8 +77,8 @@ uint64_t word_cycle(const Case& spec, uint64_t word);
 struct Expected {
   bool mf = false;
   uint64_t due = 0;
-  int channel = 0, period = 0, exponent = 0;
-  int32_t i = 0, q = 0;
+  int channel = 0, period = 0;
+  std::array<lrx::Lane, lrx::NUM_ANTENNAS> lane{};
 };
 
 class Bench {
@@ -80,8 +89,8 @@ class Bench {
 
  private:
   struct Seen {
-    int channel = 0, period = 0, exponent = 0;
-    int32_t i = 0, q = 0;
+    int channel = 0, period = 0;
+    std::array<lrx::Lane, lrx::NUM_ANTENNAS> lane{};
   };
 
   void drive(uint64_t cycle);
@@ -95,19 +104,21 @@ class Bench {
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtb_lrx_fe_chain> top_;
   const Case* spec_ = nullptr;
-  std::vector<std::array<int16_t, 2>> words_;
+  // A in-phase and quadrature, then B
+  std::vector<std::array<int16_t, 4>> words_;
   FILE* dump_ = nullptr;
 
   lrx::Frontend frontend_;
   lrx::MatchedFilter matched_filter_;
   std::deque<Expected> cf_expected_, mf_expected_;
   uint16_t enable_ = 0;
+  std::array<uint16_t, lrx::NUM_ANTENNAS> antenna_enable_{};
 
   // Inputs of the cycle being driven
   bool reset_low_ = true;
   bool reset_prev_ = false;
   bool valid_ = false;
-  int16_t adc_i_ = 0, adc_q_ = 0;
+  std::array<int16_t, 4> adc_{};
   bool dropped_prev_ = false;
 
   // Restart check: outputs of each channel since the last reset

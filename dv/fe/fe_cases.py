@@ -4,8 +4,9 @@
     fe_cases.py gen --test channels --out build/fe_channels
     fe_cases.py check --test channels --dir build/fe_channels
 
-gen writes case.txt (read by fe_sim), adc.bin and plan.json. check reads the
-simulation dump and compares it with the floating-point model.
+gen writes case.txt (read by fe_sim), adc.bin and adc_b.bin (antennas A and
+B) and plan.json. check reads the simulation dump and compares it with the
+floating-point model.
 """
 
 import argparse
@@ -330,6 +331,58 @@ def word_cycle(first, word):
     return first + (word * 100 + 6) // 7
 
 
+def disabled_b(words, seed):
+    """Antenna B words of a test that leaves antenna B disabled: strong tones and noise that must not show."""
+    rng = np.random.default_rng(seed)
+    x = 2000 * (rng.normal(size=words) + 1j * rng.normal(size=words))
+    for raster in rng.integers(-504, 504, size=6):
+        x += tone(words, centre(int(raster)) + rng.uniform(-5000, 5000), 3000.0, rng.uniform(0, 2 * np.pi))
+    return x
+
+
+# Both antennas: B on some channels only, enables changed in mid-stream, and a
+# full-scale tone on B in channel 3 beside a weak A. Events are (paced word,
+# cycles after it, lane, channel, on). They land between the tuner slots of
+# one word and the next word, because the bit-true model takes one
+# configuration per word (changes inside the slots are the unit test's part).
+ANTENNAS_B_ENABLE = 0x5A5B
+ANTENNAS_STRONG_CHANNEL = 3
+ANTENNAS_EVENTS = [
+    (20 * WORDS_PER_PERIOD + 31, 13, 1, 2, True),
+    (40 * WORDS_PER_PERIOD + 77, 9, 1, 9, False),
+    (50 * WORDS_PER_PERIOD + 5, 10, 0, 12, False),
+    (60 * WORDS_PER_PERIOD + 149, 11, 0, 14, False),
+    (60 * WORDS_PER_PERIOD + 149, 11, 1, 14, False),
+    (100 * WORDS_PER_PERIOD + 2, 12, 1, 9, True),
+]
+# A lane off from word w is exact zeros at the channel-filter output from
+# period w // 600 + 41 (Design specification, section Front end) and at the
+# matched filter 32 periods later
+SETTLE_PERIODS = 41
+MF_SETTLE_PERIODS = SETTLE_PERIODS + 32
+
+
+def case_antennas():
+    words = 150 * WORDS_PER_PERIOD
+    rng = np.random.default_rng(2323)
+    a = np.zeros(words, dtype=complex)
+    b = np.zeros(words, dtype=complex)
+    channels, increments = [], []
+    for ch in range(NUM_CHANNELS):
+        raster = -490 + 61 * ch
+        if ch == ANTENNAS_STRONG_CHANNEL:
+            a += tone(words, centre(raster) + 900.0, 40.0, rng.uniform(0, 2 * np.pi))
+            b += tone(words, centre(raster) - 1700.0, 30000.0, rng.uniform(0, 2 * np.pi))
+        else:
+            a += tone(words, centre(raster) + rng.uniform(-6000, 6000), 300.0 + 60 * ch, rng.uniform(0, 2 * np.pi))
+            b += tone(words, centre(raster) + rng.uniform(-6000, 6000), 120.0, rng.uniform(0, 2 * np.pi))
+        channels.append(dict(channel=ch, raster=raster))
+        increments.append(increment(centre(raster)))
+    a += 200 * (rng.normal(size=words) + 1j * rng.normal(size=words))
+    b += 20 * (rng.normal(size=words) + 1j * rng.normal(size=words))
+    return dict(words=a, words_b=b, channels=channels, increments=increments)
+
+
 CASES = {
     "channels": case_channels,
     "adjacent": case_adjacent,
@@ -338,6 +391,7 @@ CASES = {
     "timestamp_records": case_timestamp_records,
     "reset": case_reset,
     "overrun": case_overrun,
+    "antennas": case_antennas,
 }
 
 INITIAL_RESET = 8
@@ -388,15 +442,18 @@ def generate(test, out):
     stim = CASES[test]()
     words, peak = quantize(stim["words"])
     words.astype("<i2").tofile(out / "adc.bin")
+    words_b, peak_b = quantize(stim["words_b"] if "words_b" in stim else disabled_b(len(words), 4747))
+    words_b.astype("<i2").tofile(out / "adc_b.bin")
     # The reset test sends words during the first reset too, word 1 coming in
     # the first cycle after it
     first, initial = (0, word_cycle(0, 1)) if test == "reset" else (INITIAL_RESET, INITIAL_RESET)
-    lines = [f"case fe_{test}", "enable 0xffff", f"adc {out / 'adc.bin'}", f"dump {out / 'dump.txt'}",
-             f"initial_reset {initial}", f"first_word_cycle {first}", f"drain_cycles {DRAIN_CYCLES}"]
+    lines = [f"case fe_{test}", "enable 0xffff", f"adc {out / 'adc.bin'}", f"adc_b {out / 'adc_b.bin'}",
+             f"dump {out / 'dump.txt'}", f"initial_reset {initial}", f"first_word_cycle {first}",
+             f"drain_cycles {DRAIN_CYCLES}"]
     for ch, inc in enumerate(stim["increments"]):
         lines.append(f"increment {ch} {inc:#010x}")
-    plan = dict(test=test, words=len(words), adc_peak=float(peak), channels=stim["channels"],
-                increments=stim["increments"], first_word_cycle=first)
+    plan = dict(test=test, words=len(words), adc_peak=float(peak), adc_b_peak=float(peak_b),
+                channels=stim["channels"], increments=stim["increments"], first_word_cycle=first)
     if test == "reset":
         lines += ["adc_during_reset 1", "check_restart 1"]
         events = reset_events(first, 1)
@@ -409,6 +466,22 @@ def generate(test, out):
             lines.append(f"early {word} {spacing}")
         plan["early"] = events
     lines.append(f"max_cycles {word_cycle(first, len(words)) + DRAIN_CYCLES + 100}")
+    if test == "antennas":
+        # The same words again with antenna B disabled, for the A-only run
+        enables = [0xFFFF, ANTENNAS_B_ENABLE]
+        alone = [0xFFFF, 0]
+        lines.append(f"antenna_enable {enables[0]:#06x} {enables[1]:#06x}")
+        alone_lines = [line.replace("dump.txt", "dump_alone.txt") for line in lines]
+        alone_lines.append(f"antenna_enable {alone[0]:#06x} {alone[1]:#06x}")
+        for word, offset, lane, ch, on in ANTENNAS_EVENTS:
+            cycle = word_cycle(first, word) + offset
+            for masks, text in ((enables, lines), (alone, alone_lines)):
+                if lane == 0 or masks is enables:
+                    masks[lane] = masks[lane] | (1 << ch) if on else masks[lane] & ~(1 << ch)
+                text.append(f"antenna_at {cycle} {masks[0]:#06x} {masks[1]:#06x}")
+        (out / "case_alone.txt").write_text("\n".join(alone_lines) + "\n")
+        plan["b_enable"] = ANTENNAS_B_ENABLE
+        plan["events"] = ANTENNAS_EVENTS
     # The top-level test reads its own description
     if test == "timestamp_records":
         lines = [f"case fe_{test}", f"words {len(words)}"]
@@ -420,7 +493,7 @@ def generate(test, out):
     if "components" in stim:
         np.savez(out / "components.npz", **stim["components"])
     (out / "plan.json").write_text(json.dumps(plan, indent=1))
-    print(f"fe_{test}: {len(words)} words, ADC peak {peak:.0f}")
+    print(f"fe_{test}: {len(words)} words, ADC peak {peak:.0f} on A and {peak_b:.0f} on B")
 
 
 # Checks
@@ -436,13 +509,15 @@ class Result:
         return condition
 
 
-def read_dump(path):
+def read_dump(path, lane=0):
+    """Rows (cycle, period, exponent, i, q) of one antenna lane per channel, 0 is A and 1 is B."""
     cf = {c: [] for c in range(NUM_CHANNELS)}
     mf = {c: [] for c in range(NUM_CHANNELS)}
     for line in path.read_text().splitlines():
         f = line.split()
         if f[0] in ("cf", "mf"):
-            cycle, ch, period, exp, i, q = (int(v) for v in f[1:7])
+            cycle, ch, period = (int(v) for v in f[1:4])
+            exp, i, q = (int(v) for v in f[4 + 3 * lane:7 + 3 * lane])
             (cf if f[0] == "cf" else mf)[ch].append((cycle, period, exp, i, q))
     for table in (cf, mf):
         for ch in table:
@@ -455,8 +530,8 @@ def values(rows):
     return (rows[:, 3] + 1j * rows[:, 4]) * 2.0 ** rows[:, 2]
 
 
-def adc_complex(out):
-    words = np.fromfile(out / "adc.bin", dtype="<i2").astype(np.int64).reshape(-1, 2)
+def adc_complex(out, lane=0):
+    words = np.fromfile(out / ("adc.bin", "adc_b.bin")[lane], dtype="<i2").astype(np.int64).reshape(-1, 2)
     return words[:, 0] + 1j * words[:, 1]
 
 
@@ -555,7 +630,7 @@ def align(reference, count):
     return out
 
 
-def accuracy(out, plan, channels, result, label):
+def accuracy(out, plan, channels, result, label, lane=0):
     """Bit-true against float matched-filter output, per channel, with the error budget.
 
     The budget is the rounding noise of every quantizer plus the error of the
@@ -563,8 +638,8 @@ def accuracy(out, plan, channels, result, label):
     taken through the float chain exactly. The bound is the SNR of that budget
     less SNR_MARGIN_DB.
     """
-    cf, mf = read_dump(out / "dump.txt")
-    adc = adc_complex(out)
+    cf, mf = read_dump(out / "dump.txt", lane)
+    adc = adc_complex(out, lane)
     responses = noise_responses()
     print(f"{label}: SNR of the matched-filter output against the float model (dB)")
     print("  ch  raster  measured  table only  budget  bound")
@@ -779,6 +854,80 @@ def check_overrun(out, plan, result):
     result.check(summary["accepted"] + dropped == len(valids), "accepted and dropped words do not add up")
 
 
+def check_b_disabled(out, result):
+    """Antenna B is disabled in every test but fe_antennas, so its lanes are zero whatever its words carry."""
+    cf, mf = read_dump(out / "dump.txt", 1)
+    nonzero = sum(int(np.count_nonzero(rows[:, 2:])) for table in (cf, mf) for rows in table.values())
+    outputs = sum(len(rows) for table in (cf, mf) for rows in table.values())
+    print(f"  antenna B disabled: {outputs} outputs, {nonzero} nonzero lane B fields")
+    result.check(outputs > 0 and nonzero == 0, "a disabled antenna B reached the output")
+
+
+def lane_windows(plan):
+    """Per (lane, channel): the enable changes as (first word, on), starting with the enable at word 0."""
+    windows = {}
+    for lane in range(2):
+        initial = 0xFFFF if lane == 0 else plan["b_enable"]
+        for ch in range(NUM_CHANNELS):
+            windows[(lane, ch)] = [(0, bool((initial >> ch) & 1))]
+    for word, _, lane, ch, on in plan["events"]:
+        windows[(lane, ch)].append((word, on))
+    return windows
+
+
+def check_antennas(out, plan, result):
+    windows = lane_windows(plan)
+    steady = {lane: [ch for ch in range(NUM_CHANNELS) if len(windows[(lane, ch)]) == 1 and windows[(lane, ch)][0][1]]
+              for lane in range(2)}
+
+    # Antenna A equals the run with antenna B disabled, output for output
+    for unit in ("cf", "mf"):
+        rows = [line.split()[:7] for line in (out / "dump.txt").read_text().splitlines() if line.startswith(unit)]
+        alone = [line.split()[:7] for line in (out / "dump_alone.txt").read_text().splitlines()
+                 if line.startswith(unit)]
+        differ = sum(1 for x, y in zip(rows, alone) if x != y)
+        print(f"fe_antennas: {len(rows)} {unit} outputs, {differ} whose lane A differs from the antenna A run")
+        result.check(len(rows) == len(alone) and len(rows) > 0 and differ == 0,
+                     f"{unit}: lane A differs from the antenna A run")
+
+    # Lanes switched off settle to exact zeros, and lanes never enabled carry none
+    settled = 0
+    for lane in range(2):
+        cf, mf = read_dump(out / "dump.txt", lane)
+        for ch in range(NUM_CHANNELS):
+            changes = windows[(lane, ch)]
+            for k, (word, on) in enumerate(changes):
+                if on:
+                    continue
+                end = changes[k + 1][0] // WORDS_PER_PERIOD if k + 1 < len(changes) else 1 << 30
+                for table, settle in ((cf, SETTLE_PERIODS), (mf, MF_SETTLE_PERIODS)):
+                    first = word // WORDS_PER_PERIOD + settle if word > 0 else 0
+                    if first >= end:
+                        continue
+                    rows = table[ch][(table[ch][:, 1] >= first) & (table[ch][:, 1] < end)]
+                    settled += len(rows)
+                    result.check(len(rows) > 0 and not np.any(rows[:, 3:]),
+                                 f"lane {'AB'[lane]} of channel {ch} off from word {word}: "
+                                 f"{len(rows)} outputs from period {first}, {int(np.count_nonzero(rows[:, 3:]))} "
+                                 "nonzero fields")
+        live = [ch for ch in range(NUM_CHANNELS) if np.any(mf[ch][:, 3:])]
+        print(f"  lane {'AB'[lane]}: signal on channels {live}")
+    print(f"  {settled} outputs of disabled or settled lanes checked zero")
+    result.check(settled >= 1000, f"only {settled} outputs of disabled lanes checked")
+
+    # The full-scale tone on B leaves A's exponent at the weak signal's own
+    cf_a, _ = read_dump(out / "dump.txt", 0)
+    cf_b, _ = read_dump(out / "dump.txt", 1)
+    ch = ANTENNAS_STRONG_CHANNEL
+    top_a, top_b = int(cf_a[ch][:, 2].max()), int(cf_b[ch][:, 2].max())
+    print(f"  channel {ch}: largest exponent {top_a} on A (weak tone) and {top_b} on B (full-scale tone)")
+    result.check(top_b == 7 and top_a == 0, f"channel {ch}: exponents {top_a} on A and {top_b} on B, "
+                 "specified 0 and 7")
+
+    accuracy(out, plan, steady[0], result, "fe_antennas lane A", 0)
+    accuracy(out, plan, steady[1], result, "fe_antennas lane B", 1)
+
+
 CHECKS = {
     "channels": check_channels,
     "adjacent": check_adjacent,
@@ -786,6 +935,7 @@ CHECKS = {
     "timestamp": check_timestamp,
     "reset": check_reset,
     "overrun": check_overrun,
+    "antennas": check_antennas,
 }
 
 
@@ -806,6 +956,8 @@ def main():
     plan = json.loads((out / "plan.json").read_text())
     result = Result()
     CHECKS[args.test](out, plan, result)
+    if args.test != "antennas":
+        check_b_disabled(out, result)
     if result.failures:
         print(f"FAIL: fe_{args.test}: {len(result.failures)} checks not met, first: {result.failures[0]}")
         return 1

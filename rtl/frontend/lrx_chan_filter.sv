@@ -1,8 +1,10 @@
 // Channel FIR with decimation by 4 and block normalization for sixteen channels.
 // The CIC burst of each decimation word is captured per channel and then
-// processed channel by channel in increasing order on one complex MAC. Every
-// fourth burst the 96-tap FIR runs and its output passes a 16-period delay
-// line in the same RAM, leaving scaled by the exponent of its own block.
+// processed channel by channel in increasing order. Both antennas' histories
+// share one RAM word, and two complex MACs run in lockstep on one coefficient
+// read. Every fourth burst the 96-tap FIR runs and each antenna's output passes
+// a 16-period delay line in the same RAM, leaving scaled by the exponent of
+// that antenna's own block.
 
 module lrx_chan_filter
   import lrx_pkg::*;
@@ -12,14 +14,15 @@ module lrx_chan_filter
     input  logic        [NUM_LANES-1:0] i_valid,
     input  chan_t                       i_channel  [NUM_LANES],
     input  logic        [NUM_LANES-1:0] i_restart,
-    input  logic signed [CIC_OUT_W-1:0] i_i        [NUM_LANES],
-    input  logic signed [CIC_OUT_W-1:0] i_q        [NUM_LANES],
+    input  logic signed [CIC_OUT_W-1:0] i_i        [NUM_LANES][NUM_ANTENNAS],
+    input  logic signed [CIC_OUT_W-1:0] i_q        [NUM_LANES][NUM_ANTENNAS],
     input  logic                        i_burst_end,
     output logic                        o_valid,
     output cf_sample_t                  o_sample
 );
 
-  localparam int WORD_W = 2 * CIC_OUT_W;
+  localparam int NUM_PARTS = 2 * NUM_ANTENNAS;
+  localparam int WORD_W = NUM_PARTS * CIC_OUT_W;
   localparam int CHANNEL_WORDS = 128;
   localparam int OFFSET_W = $clog2(CHANNEL_WORDS);
   localparam int RAM_DEPTH = NUM_CHANNELS * CHANNEL_WORDS;
@@ -33,7 +36,6 @@ module lrx_chan_filter
   localparam int PRODUCT_W = CIC_OUT_W + CF_COEF_W;
   localparam int ACC_W = PRODUCT_W + $clog2(CF_TAPS);
   localparam int CF_SHIFT = 20;
-  localparam int NUM_PARTS = 2;
   localparam int MAX_EXP = 2 ** EXP_W - 1;
   localparam int NORM_W = CIC_OUT_W + 1;
 
@@ -89,7 +91,7 @@ module lrx_chan_filter
     ST_STORE
   } state_e;
 
-  // Burst capture
+  // Burst capture, part 2a is I and part 2a+1 is Q of antenna a
   logic signed [CIC_OUT_W-1:0] capture_r[NUM_PARTS][NUM_CHANNELS];
   chan_mask_t capture_restart_r;
   chan_mask_t pending_r;
@@ -97,8 +99,10 @@ module lrx_chan_filter
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (i_valid[lane]) begin
-        capture_r[0][i_channel[lane]] <= i_i[lane];
-        capture_r[1][i_channel[lane]] <= i_q[lane];
+        for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+          capture_r[2*antenna][i_channel[lane]]   <= i_i[lane][antenna];
+          capture_r[2*antenna+1][i_channel[lane]] <= i_q[lane][antenna];
+        end
         capture_restart_r[i_channel[lane]] <= i_restart[lane];
       end
     end
@@ -166,9 +170,9 @@ module lrx_chan_filter
   logic [TAP_W-1:0] wptr_r[NUM_CHANNELS];
   logic [FILL_W-1:0] fill_r[NUM_CHANNELS];
   logic [DFILL_W-1:0] dfill_r[NUM_CHANNELS];
-  exponent_t exp_r[NUM_CHANNELS];
-  logic signed [CIC_OUT_W-1:0] bmax_r[NUM_CHANNELS];
-  logic signed [CIC_OUT_W-1:0] bmin_r[NUM_CHANNELS];
+  exponent_t exp_r[NUM_ANTENNAS][NUM_CHANNELS];
+  logic signed [CIC_OUT_W-1:0] bmax_r[NUM_ANTENNAS][NUM_CHANNELS];
+  logic signed [CIC_OUT_W-1:0] bmin_r[NUM_ANTENNAS][NUM_CHANNELS];
 
   // Job registers
   logic [TAP_W-1:0] job_pos_r;
@@ -250,13 +254,25 @@ module lrx_chan_filter
   logic [RAM_ADDR_W-1:0] ram_addr;
   logic [WORD_W-1:0] ram_wdata;
   logic [WORD_W-1:0] ram_rdata;
+  logic [WORD_W-1:0] capture_word;
+  logic [WORD_W-1:0] y_word;
+  logic signed [CIC_OUT_W-1:0] ram_part[NUM_PARTS];
   logic signed [CIC_OUT_W-1:0] y_r[NUM_PARTS];
+
+  // RAM word fields: each antenna owns 38 bits with I above Q, so part p sits in field p^1
+  always_comb begin
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      capture_word[(part^1)*CIC_OUT_W+:CIC_OUT_W] = capture_r[part][job_channel_r];
+      y_word[(part^1)*CIC_OUT_W+:CIC_OUT_W] = y_r[part];
+      ram_part[part] = $signed(ram_rdata[(part^1)*CIC_OUT_W+:CIC_OUT_W]);
+    end
+  end
 
   always_comb begin
     ram_en = 1'b0;
     ram_we = 1'b0;
     ram_offset = OFFSET_W'(start_pos);
-    ram_wdata = {capture_r[0][job_channel_r], capture_r[1][job_channel_r]};
+    ram_wdata = capture_word;
     case (state_r)
       ST_WRITE: begin
         ram_en = 1'b1;
@@ -274,7 +290,7 @@ module lrx_chan_filter
         ram_en = 1'b1;
         ram_we = 1'b1;
         ram_offset = OFFSET_W'(DELAY_BASE) + OFFSET_W'(delay_slot);
-        ram_wdata = {y_r[0], y_r[1]};
+        ram_wdata = y_word;
       end
       default: begin
       end
@@ -345,8 +361,9 @@ module lrx_chan_filter
     m2_first_r <= m1_first_r;
     m2_last_r  <= m1_last_r;
     m2_coef_r  <= m1_coef_r;
-    m2_x_r[0]  <= m1_keep_r ? $signed(ram_rdata[WORD_W-1-:CIC_OUT_W]) : '0;
-    m2_x_r[1]  <= m1_keep_r ? $signed(ram_rdata[CIC_OUT_W-1:0]) : '0;
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      m2_x_r[part] <= m1_keep_r ? ram_part[part] : '0;
+    end
 
     // Products
     m3_first_r <= m2_first_r;
@@ -374,51 +391,51 @@ module lrx_chan_filter
 
     // Leaving delay-line word
     if (delay_read_r) begin
-      old_r[0] <= $signed(ram_rdata[WORD_W-1-:CIC_OUT_W]);
-      old_r[1] <= $signed(ram_rdata[CIC_OUT_W-1:0]);
+      old_r <= ram_part;
     end
   end
 
-  // Normalization of the leaving word
-  exponent_t job_exp;
+  // Normalization of the leaving words, each antenna by its own exponent
+  exponent_t job_exp[NUM_ANTENNAS];
   logic job_delay_full;
-  logic signed [NORM_W-1:0] norm_half;
+  logic signed [NORM_W-1:0] norm_half[NUM_ANTENNAS];
   logic signed [NORM_W-1:0] norm_sum[NUM_PARTS];
   logic signed [NORM_W-1:0] norm_shifted[NUM_PARTS];
   logic signed [CF_MANT_W-1:0] mantissa[NUM_PARTS];
 
-  assign job_exp = exp_r[job_channel_r];
   assign job_delay_full = (dfill_r[job_channel_r] == FULL_DFILL);
-  assign norm_half = (job_exp == '0) ? '0 : NORM_W'(1) <<< (job_exp - EXP_W'(1));
 
   always_comb begin
+    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+      job_exp[antenna] = exp_r[antenna][job_channel_r];
+      norm_half[antenna] = (job_exp[antenna] == '0) ? '0 :
+          NORM_W'(1) <<< (job_exp[antenna] - EXP_W'(1));
+    end
     for (int part = 0; part < NUM_PARTS; part++) begin
-      norm_sum[part] = job_delay_full ? NORM_W'(old_r[part]) + norm_half : '0;
-      norm_shifted[part] = norm_sum[part] >>> job_exp;
+      norm_sum[part] = job_delay_full ? NORM_W'(old_r[part]) + norm_half[part/2] : '0;
+      norm_shifted[part] = norm_sum[part] >>> job_exp[part/2];
       mantissa[part] = CF_MANT_W'(norm_shifted[part]);
     end
   end
 
-  // Block peak
+  // Block peaks
   logic block_start;
-  logic signed [CIC_OUT_W-1:0] base_max;
-  logic signed [CIC_OUT_W-1:0] base_min;
-  logic signed [CIC_OUT_W-1:0] new_max;
-  logic signed [CIC_OUT_W-1:0] new_min;
+  logic signed [CIC_OUT_W-1:0] new_max[NUM_ANTENNAS];
+  logic signed [CIC_OUT_W-1:0] new_min[NUM_ANTENNAS];
 
   assign block_start = (delay_slot == '0);
-  assign base_max = block_start ? '0 : bmax_r[job_channel_r];
-  assign base_min = block_start ? '0 : bmin_r[job_channel_r];
 
   always_comb begin
-    new_max = base_max;
-    new_min = base_min;
-    for (int part = 0; part < NUM_PARTS; part++) begin
-      if (y_r[part] > new_max) begin
-        new_max = y_r[part];
-      end
-      if (y_r[part] < new_min) begin
-        new_min = y_r[part];
+    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+      new_max[antenna] = block_start ? '0 : bmax_r[antenna][job_channel_r];
+      new_min[antenna] = block_start ? '0 : bmin_r[antenna][job_channel_r];
+      for (int part = 2 * antenna; part < 2 * antenna + 2; part++) begin
+        if (y_r[part] > new_max[antenna]) begin
+          new_max[antenna] = y_r[part];
+        end
+        if (y_r[part] < new_min[antenna]) begin
+          new_min[antenna] = y_r[part];
+        end
       end
     end
   end
@@ -426,19 +443,21 @@ module lrx_chan_filter
   // Exponent choice, one cycle after the last period of a block
   logic exp_update_r;
   chan_t exp_channel_r;
-  logic signed [CIC_OUT_W-1:0] exp_max_r;
-  logic signed [CIC_OUT_W-1:0] exp_min_r;
-  exponent_t exp_choice;
+  logic signed [CIC_OUT_W-1:0] exp_max_r[NUM_ANTENNAS];
+  logic signed [CIC_OUT_W-1:0] exp_min_r[NUM_ANTENNAS];
+  exponent_t exp_choice[NUM_ANTENNAS];
 
   always_comb begin
-    exp_choice = exponent_t'(MAX_EXP);
-    for (int exponent = MAX_EXP; exponent >= 0; exponent--) begin
-      if (NORM_W'(exp_max_r) <= high_limit(
-              exponent
-          ) && NORM_W'(exp_min_r) >= low_limit(
-              exponent
-          )) begin
-        exp_choice = exponent_t'(exponent);
+    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+      exp_choice[antenna] = exponent_t'(MAX_EXP);
+      for (int exponent = MAX_EXP; exponent >= 0; exponent--) begin
+        if (NORM_W'(exp_max_r[antenna]) <= high_limit(
+                exponent
+            ) && NORM_W'(exp_min_r[antenna]) >= low_limit(
+                exponent
+            )) begin
+          exp_choice[antenna] = exponent_t'(exponent);
+        end
       end
     end
   end
@@ -461,9 +480,11 @@ module lrx_chan_filter
         wptr_r[channel]  <= '0;
         fill_r[channel]  <= '0;
         dfill_r[channel] <= '0;
-        exp_r[channel]   <= '0;
-        bmax_r[channel]  <= '0;
-        bmin_r[channel]  <= '0;
+        for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+          exp_r[antenna][channel]  <= '0;
+          bmax_r[antenna][channel] <= '0;
+          bmin_r[antenna][channel] <= '0;
+        end
       end
     end else begin
       if (state_r == ST_WRITE) begin
@@ -471,20 +492,26 @@ module lrx_chan_filter
         fill_r[job_channel_r] <= new_fill;
         if (restart) begin
           dfill_r[job_channel_r] <= '0;
-          exp_r[job_channel_r]   <= '0;
-          bmax_r[job_channel_r]  <= '0;
-          bmin_r[job_channel_r]  <= '0;
+          for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+            exp_r[antenna][job_channel_r]  <= '0;
+            bmax_r[antenna][job_channel_r] <= '0;
+            bmin_r[antenna][job_channel_r] <= '0;
+          end
         end
       end
       if (state_r == ST_STORE) begin
         if (!job_delay_full) begin
           dfill_r[job_channel_r] <= dfill_r[job_channel_r] + DFILL_W'(1);
         end
-        bmax_r[job_channel_r] <= new_max;
-        bmin_r[job_channel_r] <= new_min;
+        for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+          bmax_r[antenna][job_channel_r] <= new_max[antenna];
+          bmin_r[antenna][job_channel_r] <= new_min[antenna];
+        end
       end
       if (exp_update_r) begin
-        exp_r[exp_channel_r] <= exp_choice;
+        for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+          exp_r[antenna][exp_channel_r] <= exp_choice[antenna];
+        end
       end
     end
   end
@@ -501,10 +528,12 @@ module lrx_chan_filter
     end
     if (state_r == ST_STORE) begin
       out_sample_r.channel <= job_channel_r;
-      out_sample_r.period <= work_period_r;
-      out_sample_r.exponent <= job_exp;
-      out_sample_r.i <= mantissa[0];
-      out_sample_r.q <= mantissa[1];
+      out_sample_r.period  <= work_period_r;
+      for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+        out_sample_r.lane[antenna].exponent <= job_exp[antenna];
+        out_sample_r.lane[antenna].i <= mantissa[2*antenna];
+        out_sample_r.lane[antenna].q <= mantissa[2*antenna+1];
+      end
     end
   end
 
@@ -562,6 +591,29 @@ module lrx_chan_filter
       m1_valid_r && m1_keep_r |-> written_r[tap_read_addr_r]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       delay_read_r && job_delay_full |-> written_r[tap_read_addr_r]);
+
+  // An antenna fed only zeros since the restart leaves zeros, whatever the other one carries
+  logic [NUM_ANTENNAS-1:0] quiet_r[NUM_CHANNELS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        quiet_r[channel] <= '0;
+      end
+    end else if (state_r == ST_WRITE) begin
+      for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+        quiet_r[job_channel_r][antenna] <= (restart || quiet_r[job_channel_r][antenna]) &&
+            capture_r[2*antenna][job_channel_r] == '0 && capture_r[2*antenna+1][job_channel_r] == '0;
+      end
+    end
+  end
+
+  for (genvar antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin : gen_quiet_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r == ST_STORE && quiet_r[job_channel_r][antenna] |->
+        y_r[2*antenna] == '0 && y_r[2*antenna+1] == '0 &&
+        mantissa[2*antenna] == '0 && mantissa[2*antenna+1] == '0);
+  end
 `endif
 
 endmodule

@@ -1,9 +1,10 @@
 // Five-stage CIC decimator by 150 for sixteen channels on the two tuner lanes.
 // Tokens run through a chain of ten 52-bit adders (five integrators, then
 // five combs), each split into a low and a high half with a registered carry,
-// so the halves of consecutive stages are skewed by one cycle. All state is
-// kept in per-lane register arrays indexed by the channel in the token. Every
-// 150th word is a decimation word; its enabled tokens leave as a burst.
+// so the halves of consecutive stages are skewed by one cycle. Every token
+// carries I and Q of both antennas, whose state sits side by side in per-lane
+// register arrays indexed by the channel. Every 150th word is a decimation
+// word, and its enabled tokens leave as a burst.
 
 module lrx_cic
   import lrx_pkg::*;
@@ -14,13 +15,13 @@ module lrx_cic
     input  chan_t                         i_channel  [NUM_LANES],
     input  logic        [  NUM_LANES-1:0] i_enable,
     input  logic        [  NUM_LANES-1:0] i_restart,
-    input  logic signed [TUNER_OUT_W-1:0] i_i        [NUM_LANES],
-    input  logic signed [TUNER_OUT_W-1:0] i_q        [NUM_LANES],
+    input  logic signed [TUNER_OUT_W-1:0] i_i        [NUM_LANES][NUM_ANTENNAS],
+    input  logic signed [TUNER_OUT_W-1:0] i_q        [NUM_LANES][NUM_ANTENNAS],
     output logic        [  NUM_LANES-1:0] o_valid,
     output chan_t                         o_channel  [NUM_LANES],
     output logic        [  NUM_LANES-1:0] o_restart,
-    output logic signed [  CIC_OUT_W-1:0] o_i        [NUM_LANES],
-    output logic signed [  CIC_OUT_W-1:0] o_q        [NUM_LANES],
+    output logic signed [  CIC_OUT_W-1:0] o_i        [NUM_LANES][NUM_ANTENNAS],
+    output logic signed [  CIC_OUT_W-1:0] o_q        [NUM_LANES][NUM_ANTENNAS],
     output logic                          o_burst_end
 );
 
@@ -30,7 +31,7 @@ module lrx_cic
   localparam int OUT_POS = NUM_ADDERS + 1;
   localparam int OUT_SHIFT = 32;
   localparam int ROUND_W = CIC_STATE_W - OUT_SHIFT + 1;
-  localparam int NUM_PARTS = 2;
+  localparam int NUM_PARTS = 2 * NUM_ANTENNAS;
   localparam int COUNT_W = $clog2(CIC_DECIM);
   localparam logic [COUNT_W-1:0] LAST_COUNT = COUNT_W'(CIC_DECIM - 1);
   localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(LANE_CHANNELS - 1);
@@ -72,7 +73,7 @@ module lrx_cic
     logic [LANE_CHANNELS-1:0] fresh_r;
     logic [SLOT_W-1:0] fresh_index;
 
-    // Adder state and pipeline halves, part 0 is I and part 1 is Q
+    // Adder state and pipeline halves, part 2a is I and part 2a+1 is Q of antenna a
     logic [NUM_ADDERS:1][NUM_PARTS-1:0][HALF_W-1:0] state_lo;
     logic [NUM_ADDERS:1][NUM_PARTS-1:0][HALF_W-1:0] state_hi;
     logic [HALF_W-1:0] lo_r[1:NUM_ADDERS][NUM_PARTS];
@@ -91,8 +92,10 @@ module lrx_cic
     logic out_last_r;
     logic signed [CIC_OUT_W-1:0] out_r[NUM_PARTS];
 
-    assign input_word[0] = CIC_STATE_W'(i_i[lane]);
-    assign input_word[1] = CIC_STATE_W'(i_q[lane]);
+    for (genvar antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin : gen_input
+      assign input_word[2*antenna]   = CIC_STATE_W'(i_i[lane][antenna]);
+      assign input_word[2*antenna+1] = CIC_STATE_W'(i_q[lane][antenna]);
+    end
 
     // Input token
     always_comb begin
@@ -260,8 +263,10 @@ module lrx_cic
     assign o_valid[lane] = out_valid_r;
     assign o_channel[lane] = out_channel_r;
     assign o_restart[lane] = out_restart_r;
-    assign o_i[lane] = out_r[0];
-    assign o_q[lane] = out_r[1];
+    for (genvar antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin : gen_output
+      assign o_i[lane][antenna] = out_r[2*antenna];
+      assign o_q[lane][antenna] = out_r[2*antenna+1];
+    end
 
 `ifndef SYNTHESIS
     // Every token in the chain belongs to this lane
@@ -279,6 +284,32 @@ module lrx_cic
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           tag[OUT_POS].valid && tag[OUT_POS].enable && tag[OUT_POS].decimate |->
           rounded[part][ROUND_W-1] == rounded[part][ROUND_W-2]);
+    end
+
+    // An antenna fed only zeros since the restart leaves zeros, whatever the other one carries.
+    // The flag of a token is read at the output before the next token of its channel can enter.
+    logic [NUM_ANTENNAS-1:0] quiet_r[LANE_CHANNELS];
+    logic [SLOT_W-1:0] quiet_index;
+
+    assign quiet_index = tag[0].channel[SLOT_W-1:0];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        for (int slot = 0; slot < LANE_CHANNELS; slot++) begin
+          quiet_r[slot] <= '0;
+        end
+      end else if (tag[0].valid && tag[0].enable) begin
+        for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+          quiet_r[quiet_index][antenna] <= (tag[0].restart || quiet_r[quiet_index][antenna]) &&
+              input_word[2*antenna] == '0 && input_word[2*antenna+1] == '0;
+        end
+      end
+    end
+
+    for (genvar antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin : gen_quiet_check
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          out_valid_r && quiet_r[out_channel_r[SLOT_W-1:0]][antenna] |->
+          out_r[2*antenna] == '0 && out_r[2*antenna+1] == '0);
     end
 `endif
   end

@@ -3,15 +3,15 @@
 module lrx_frontend
   import lrx_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_adc_valid,
-    input  logic signed   [ADC_W-1:0] i_adc_i,
-    input  logic signed   [ADC_W-1:0] i_adc_q,
-    input  frontend_cfg_t             i_cfg,
-    output logic                      o_cf_valid,
-    output cf_sample_t                o_cf_sample,
-    output logic                      o_input_overrun
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_adc_valid,
+    input  adc_word_t     [NUM_ANTENNAS-1:0] i_adc_i,
+    input  adc_word_t     [NUM_ANTENNAS-1:0] i_adc_q,
+    input  frontend_cfg_t                    i_cfg,
+    output logic                             o_cf_valid,
+    output cf_sample_t                       o_cf_sample,
+    output logic                             o_input_overrun
 );
 
   // Tuner to CIC
@@ -19,15 +19,15 @@ module lrx_frontend
   chan_t tuner_channel[NUM_LANES];
   logic [NUM_LANES-1:0] tuner_enable;
   logic [NUM_LANES-1:0] tuner_restart;
-  logic signed [TUNER_OUT_W-1:0] tuner_i[NUM_LANES];
-  logic signed [TUNER_OUT_W-1:0] tuner_q[NUM_LANES];
+  logic signed [TUNER_OUT_W-1:0] tuner_i[NUM_LANES][NUM_ANTENNAS];
+  logic signed [TUNER_OUT_W-1:0] tuner_q[NUM_LANES][NUM_ANTENNAS];
 
   // CIC to channel filter
   logic [NUM_LANES-1:0] cic_valid;
   chan_t cic_channel[NUM_LANES];
   logic [NUM_LANES-1:0] cic_restart;
-  logic signed [CIC_OUT_W-1:0] cic_i[NUM_LANES];
-  logic signed [CIC_OUT_W-1:0] cic_q[NUM_LANES];
+  logic signed [CIC_OUT_W-1:0] cic_i[NUM_LANES][NUM_ANTENNAS];
+  logic signed [CIC_OUT_W-1:0] cic_q[NUM_LANES][NUM_ANTENNAS];
   logic cic_burst_end;
 
   lrx_tuner u_tuner (

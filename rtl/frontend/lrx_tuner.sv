@@ -1,25 +1,26 @@
 // Input check, per-channel oscillators and complex mixers.
-// Every accepted ADC word is mixed down for all sixteen channels in eight slot
-// cycles on two lanes (lane 0 channels 0-7, lane 1 channels 8-15). Each lane
-// reads and advances its channel's phase accumulator in the slot, looks up sine
-// and cosine in the quarter-wave table and multiplies by exp(-j*phase).
+// Every accepted pair of ADC words is mixed down for all sixteen channels in
+// eight slot cycles on two lanes (lane 0 channels 0-7, lane 1 channels 8-15).
+// Each lane reads and advances its channel's phase accumulator in the slot,
+// looks up sine and cosine in the quarter-wave table and multiplies both
+// antennas' words by the same exp(-j*phase).
 
 module lrx_tuner
   import lrx_pkg::*;
 (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  logic                            i_adc_valid,
-    input  logic signed   [      ADC_W-1:0] i_adc_i,
-    input  logic signed   [      ADC_W-1:0] i_adc_q,
-    input  frontend_cfg_t                   i_cfg,
-    output logic                            o_input_overrun,
-    output logic          [  NUM_LANES-1:0] o_valid,
-    output chan_t                           o_channel      [NUM_LANES],
-    output logic          [  NUM_LANES-1:0] o_enable,
-    output logic          [  NUM_LANES-1:0] o_restart,
-    output logic signed   [TUNER_OUT_W-1:0] o_i            [NUM_LANES],
-    output logic signed   [TUNER_OUT_W-1:0] o_q            [NUM_LANES]
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_adc_valid,
+    input  adc_word_t     [NUM_ANTENNAS-1:0] i_adc_i,
+    input  adc_word_t     [NUM_ANTENNAS-1:0] i_adc_q,
+    input  frontend_cfg_t                    i_cfg,
+    output logic                             o_input_overrun,
+    output logic          [   NUM_LANES-1:0] o_valid,
+    output chan_t                            o_channel      [NUM_LANES],
+    output logic          [   NUM_LANES-1:0] o_enable,
+    output logic          [   NUM_LANES-1:0] o_restart,
+    output logic signed   [ TUNER_OUT_W-1:0] o_i            [NUM_LANES][NUM_ANTENNAS],
+    output logic signed   [ TUNER_OUT_W-1:0] o_q            [NUM_LANES][NUM_ANTENNAS]
 );
 
   localparam int SLOT_W = $clog2(LANE_CHANNELS);
@@ -56,11 +57,11 @@ module lrx_tuner
 
   assign o_input_overrun = overrun_r;
 
-  // Slot sequencer and held ADC word
+  // Slot sequencer and held ADC words
   logic slot_active_r;
   logic [SLOT_W-1:0] slot_r;
-  logic signed [ADC_W-1:0] adc_i_r;
-  logic signed [ADC_W-1:0] adc_q_r;
+  adc_word_t adc_i_r[NUM_ANTENNAS];
+  adc_word_t adc_q_r[NUM_ANTENNAS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -77,14 +78,17 @@ module lrx_tuner
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      adc_i_r <= i_adc_i;
-      adc_q_r <= i_adc_q;
+      for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+        adc_i_r[antenna] <= i_adc_i[antenna];
+        adc_q_r[antenna] <= i_adc_q[antenna];
+      end
     end
   end
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : gen_lane
     chan_t slot_channel;
     logic slot_enable;
+    logic [NUM_ANTENNAS-1:0] slot_antenna_enable;
     logic [PHASE_W-1:0] slot_increment;
 
     logic [PHASE_W-1:0] phase_r[LANE_CHANNELS];
@@ -96,8 +100,8 @@ module lrx_tuner
     logic s1_enable_r;
     logic s1_restart_r;
     logic [ANGLE_BITS-1:0] s1_angle_r;
-    logic signed [ADC_W-1:0] s1_i_r;
-    logic signed [ADC_W-1:0] s1_q_r;
+    adc_word_t s1_i_r[NUM_ANTENNAS];
+    adc_word_t s1_q_r[NUM_ANTENNAS];
 
     // Stage 2 table magnitudes
     logic s2_valid_r;
@@ -108,8 +112,8 @@ module lrx_tuner
     logic [TUNER_LUT_W-1:0] s2_cos_mag_r;
     logic s2_sin_neg_r;
     logic s2_cos_neg_r;
-    logic signed [ADC_W-1:0] s2_i_r;
-    logic signed [ADC_W-1:0] s2_q_r;
+    adc_word_t s2_i_r[NUM_ANTENNAS];
+    adc_word_t s2_q_r[NUM_ANTENNAS];
 
     // Stage 3 signed sine and cosine
     logic s3_valid_r;
@@ -118,30 +122,34 @@ module lrx_tuner
     logic s3_restart_r;
     logic signed [TABLE_W-1:0] s3_sin_r;
     logic signed [TABLE_W-1:0] s3_cos_r;
-    logic signed [ADC_W-1:0] s3_i_r;
-    logic signed [ADC_W-1:0] s3_q_r;
+    adc_word_t s3_i_r[NUM_ANTENNAS];
+    adc_word_t s3_q_r[NUM_ANTENNAS];
 
     // Stage 4 products
     logic s4_valid_r;
     chan_t s4_channel_r;
     logic s4_enable_r;
     logic s4_restart_r;
-    logic signed [PRODUCT_W-1:0] s4_i_cos_r;
-    logic signed [PRODUCT_W-1:0] s4_q_sin_r;
-    logic signed [PRODUCT_W-1:0] s4_q_cos_r;
-    logic signed [PRODUCT_W-1:0] s4_i_sin_r;
+    logic signed [PRODUCT_W-1:0] s4_i_cos_r[NUM_ANTENNAS];
+    logic signed [PRODUCT_W-1:0] s4_q_sin_r[NUM_ANTENNAS];
+    logic signed [PRODUCT_W-1:0] s4_q_cos_r[NUM_ANTENNAS];
+    logic signed [PRODUCT_W-1:0] s4_i_sin_r[NUM_ANTENNAS];
 
     // Stage 5 mixer output
     logic s5_valid_r;
     chan_t s5_channel_r;
     logic s5_enable_r;
     logic s5_restart_r;
-    logic signed [TUNER_OUT_W-1:0] s5_i_r;
-    logic signed [TUNER_OUT_W-1:0] s5_q_r;
+    logic signed [TUNER_OUT_W-1:0] s5_i_r[NUM_ANTENNAS];
+    logic signed [TUNER_OUT_W-1:0] s5_q_r[NUM_ANTENNAS];
 
     assign slot_channel = chan_t'(lane * LANE_CHANNELS) | chan_t'(slot_r);
     assign slot_enable = i_cfg.enable[slot_channel];
     assign slot_increment = i_cfg.phase_increment[slot_channel];
+
+    for (genvar antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin : gen_antenna_enable
+      assign slot_antenna_enable[antenna] = i_cfg.antenna_enable[antenna][slot_channel];
+    end
 
     // Phase accumulators
     always_ff @(posedge i_clk) begin
@@ -164,11 +172,14 @@ module lrx_tuner
         s1_valid_r <= slot_active_r;
       end
       s1_channel_r <= slot_channel;
-      s1_enable_r <= slot_enable;
+      s1_enable_r  <= slot_enable;
       s1_restart_r <= slot_enable && !enabled_r[slot_r];
-      s1_angle_r <= phase_r[slot_r][PHASE_W-1-:ANGLE_BITS];
-      s1_i_r <= adc_i_r;
-      s1_q_r <= adc_q_r;
+      s1_angle_r   <= phase_r[slot_r][PHASE_W-1-:ANGLE_BITS];
+      // A disabled antenna mixes zero words, which leave the mixer as exact zeros
+      for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+        s1_i_r[antenna] <= slot_antenna_enable[antenna] ? adc_i_r[antenna] : '0;
+        s1_q_r[antenna] <= slot_antenna_enable[antenna] ? adc_q_r[antenna] : '0;
+      end
     end
 
     // Quarter-wave lookup
@@ -225,18 +236,24 @@ module lrx_tuner
       s4_channel_r <= s3_channel_r;
       s4_enable_r  <= s3_enable_r;
       s4_restart_r <= s3_restart_r;
-      s4_i_cos_r   <= s3_i_r * s3_cos_r;
-      s4_q_sin_r   <= s3_q_r * s3_sin_r;
-      s4_q_cos_r   <= s3_q_r * s3_cos_r;
-      s4_i_sin_r   <= s3_i_r * s3_sin_r;
+      for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+        s4_i_cos_r[antenna] <= s3_i_r[antenna] * s3_cos_r;
+        s4_q_sin_r[antenna] <= s3_q_r[antenna] * s3_sin_r;
+        s4_q_cos_r[antenna] <= s3_q_r[antenna] * s3_cos_r;
+        s4_i_sin_r[antenna] <= s3_i_r[antenna] * s3_sin_r;
+      end
     end
 
     // Sums and rounding
-    logic signed [MIX_W-1:0] mix_i;
-    logic signed [MIX_W-1:0] mix_q;
+    logic signed [MIX_W-1:0] mix_i[NUM_ANTENNAS];
+    logic signed [MIX_W-1:0] mix_q[NUM_ANTENNAS];
 
-    assign mix_i = MIX_W'(s4_i_cos_r) + MIX_W'(s4_q_sin_r) + MIX_HALF;
-    assign mix_q = MIX_W'(s4_q_cos_r) - MIX_W'(s4_i_sin_r) + MIX_HALF;
+    always_comb begin
+      for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+        mix_i[antenna] = MIX_W'(s4_i_cos_r[antenna]) + MIX_W'(s4_q_sin_r[antenna]) + MIX_HALF;
+        mix_q[antenna] = MIX_W'(s4_q_cos_r[antenna]) - MIX_W'(s4_i_sin_r[antenna]) + MIX_HALF;
+      end
+    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -245,10 +262,12 @@ module lrx_tuner
         s5_valid_r <= s4_valid_r;
       end
       s5_channel_r <= s4_channel_r;
-      s5_enable_r <= s4_enable_r;
+      s5_enable_r  <= s4_enable_r;
       s5_restart_r <= s4_restart_r;
-      s5_i_r <= TUNER_OUT_W'(mix_i >>> MIX_SHIFT);
-      s5_q_r <= TUNER_OUT_W'(mix_q >>> MIX_SHIFT);
+      for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+        s5_i_r[antenna] <= TUNER_OUT_W'(mix_i[antenna] >>> MIX_SHIFT);
+        s5_q_r[antenna] <= TUNER_OUT_W'(mix_q[antenna] >>> MIX_SHIFT);
+      end
     end
 
     assign o_valid[lane] = s5_valid_r;
@@ -265,10 +284,37 @@ module lrx_tuner
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         s5_valid_r |-> s5_channel_r[CHAN_W-1-:CHAN_W-SLOT_W] == (CHAN_W - SLOT_W)'(lane));
 
-    // Mixer output never needs saturation
+    // Slot channel and antenna enables, delayed to the mixer output
+    localparam int MIX_DELAY = 5;
+    chan_t slot_channel_r[1:MIX_DELAY];
+    logic [NUM_ANTENNAS-1:0] slot_antenna_enable_r[1:MIX_DELAY];
+
+    always_ff @(posedge i_clk) begin
+      slot_channel_r[1] <= slot_channel;
+      slot_antenna_enable_r[1] <= slot_antenna_enable;
+      for (int stage = 2; stage <= MIX_DELAY; stage++) begin
+        slot_channel_r[stage] <= slot_channel_r[stage-1];
+        slot_antenna_enable_r[stage] <= slot_antenna_enable_r[stage-1];
+      end
+    end
+
+    // Both antennas leave on the token of their own slot
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        s4_valid_r |-> (mix_i >>> MIX_SHIFT) == MIX_W'(TUNER_OUT_W'(mix_i >>> MIX_SHIFT)) &&
-                       (mix_q >>> MIX_SHIFT) == MIX_W'(TUNER_OUT_W'(mix_q >>> MIX_SHIFT)));
+        s5_valid_r |-> s5_channel_r == slot_channel_r[MIX_DELAY]);
+
+    for (genvar antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin : gen_antenna_check
+      // Mixer output never needs saturation
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          s4_valid_r |-> (mix_i[antenna] >>> MIX_SHIFT) ==
+                         MIX_W'(TUNER_OUT_W'(mix_i[antenna] >>> MIX_SHIFT)) &&
+                         (mix_q[antenna] >>> MIX_SHIFT) ==
+                         MIX_W'(TUNER_OUT_W'(mix_q[antenna] >>> MIX_SHIFT)));
+
+      // A disabled antenna is zero at the mixer output
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          s5_valid_r && !slot_antenna_enable_r[MIX_DELAY][antenna] |->
+          s5_i_r[antenna] == '0 && s5_q_r[antenna] == '0);
+    end
 `endif
   end
 

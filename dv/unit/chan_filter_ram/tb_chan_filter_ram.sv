@@ -37,8 +37,8 @@ module tb_chan_filter_ram;
 
   // Device under test
   logic adc_valid = 1'b0;
-  logic signed [ADC_W-1:0] adc_i = '0;
-  logic signed [ADC_W-1:0] adc_q = '0;
+  adc_word_t [NUM_ANTENNAS-1:0] adc_i = '0;
+  adc_word_t [NUM_ANTENNAS-1:0] adc_q = '0;
   frontend_cfg_t cfg;
   logic cf_valid;
   cf_sample_t cf_sample;
@@ -177,10 +177,13 @@ module tb_chan_filter_ram;
   task automatic run(input int total_words);
     while (words < total_words) begin
       logic [31:0] value = next_random();
+      logic [31:0] value_b = next_random();
       @(negedge clk);
       adc_valid = 1'b1;
-      adc_i = ADC_W'(value[15:0]);
-      adc_q = ADC_W'(value[31:16]);
+      adc_i[ANTENNA_A] = ADC_W'(value[15:0]);
+      adc_q[ANTENNA_A] = ADC_W'(value[31:16]);
+      adc_i[ANTENNA_B] = ADC_W'(value_b[15:0]);
+      adc_q[ANTENNA_B] = ADC_W'(value_b[31:16]);
       if (words % DECIMATION == DECIMATION - 1) begin
         schedule_burst(cycle, words / DECIMATION);
       end
@@ -194,12 +197,16 @@ module tb_chan_filter_ram;
 
   initial begin
     logic [31:0] mask;
+    logic [31:0] antenna_b_mask;
     int total_words;
     if (!$value$plusargs("mask=%h", mask)) mask = 32'hFFFF;
+    if (!$value$plusargs("antenna_b=%h", antenna_b_mask)) antenna_b_mask = '0;
     if (!$value$plusargs("words=%d", total_words)) total_words = 40 * DECIMATION;
     enable_mask = NUM_CHANNELS'(mask);
     cfg = '0;
     cfg.enable = enable_mask;
+    cfg.antenna_enable[ANTENNA_A] = enable_mask;
+    cfg.antenna_enable[ANTENNA_B] = enable_mask & NUM_CHANNELS'(antenna_b_mask);
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       cfg.phase_increment[channel] = next_random();
       seen_token[channel] = 1'b0;
@@ -212,8 +219,9 @@ module tb_chan_filter_ram;
       $display("FAIL: nothing was checked");
       errors++;
     end
-    $display("chan_filter_ram: mask %04h, %0d words, %0d RAM accesses and %0d outputs checked",
-             enable_mask, words, checked_accesses, checked_outputs);
+    $display(
+        "chan_filter_ram: mask %04h, antenna B %04h, %0d words, %0d RAM accesses and %0d outputs checked",
+        enable_mask, cfg.antenna_enable[ANTENNA_B], words, checked_accesses, checked_outputs);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");
     $finish;

@@ -10,3 +10,4 @@ test-chan_filter_ram:
 	  dv/unit/chan_filter_ram/tb_chan_filter_ram.sv --Mdir build/chan_filter_ram -o sim
 	build/chan_filter_ram/sim $(VL_RUN_ARGS) +mask=ffff
 	build/chan_filter_ram/sim $(VL_RUN_ARGS) +mask=8189
+	build/chan_filter_ram/sim $(VL_RUN_ARGS) +mask=ffff +antenna_b=c3a5

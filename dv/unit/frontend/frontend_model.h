@@ -6,12 +6,19 @@
 #include <deque>
 #include <vector>
 
-struct CfSample {
-    int channel;
-    int period;
+// Antenna lanes: 0 is antenna A, 1 is antenna B
+constexpr int kAntennas = 2;
+
+struct CfLane {
     int exponent;
     int i;
     int q;
+};
+
+struct CfSample {
+    int channel;
+    int period;
+    CfLane lane[kAntennas];
 };
 
 class FrontendModel {
@@ -35,7 +42,7 @@ class FrontendModel {
     struct CicOut {
         int channel;
         bool restart;
-        int64_t value[2];
+        int64_t value[kAntennas][2];
     };
 
     // One CIC burst into the channel filter, channels in increasing order
@@ -58,23 +65,26 @@ class FrontendModel {
             phase_[c] = 0;
             enabled_[c] = false;
             fresh_[c] = true;
-            wptr_[c] = fill_[c] = dfill_[c] = exp_[c] = 0;
-            bmax_[c] = bmin_[c] = 0;
+            wptr_[c] = fill_[c] = dfill_[c] = 0;
+            for (int a = 0; a < kAntennas; a++) exp_[c][a] = bmax_[c][a] = bmin_[c][a] = 0;
         }
     }
 
     // One clock cycle with the inputs of that cycle; returns true when the valid
     // is dropped (overrun in the next cycle). The word accepted in cycle t is
     // mixed in slots t+1..t+8 with the configuration of each slot cycle.
-    bool cycle(bool rst_n, bool valid, int adc_i, int adc_q, uint16_t enable,
-               const uint32_t* increment) {
+    // antenna_enable holds the effective enables, bit c of entry a.
+    bool cycle(bool rst_n, bool valid, const int* adc_i, const int* adc_q, uint16_t enable,
+               const uint16_t* antenna_enable, const uint32_t* increment) {
         if (!rst_n) {
             reset();
             return false;
         }
         if (slot_ >= 0) {
             for (int c : {slot_, slot_ + kChannels / 2}) {
-                channel_slot(c, (enable >> c) & 1, increment[c]);
+                bool lane_enable[kAntennas];
+                for (int a = 0; a < kAntennas; a++) lane_enable[a] = (antenna_enable[a] >> c) & 1;
+                channel_slot(c, (enable >> c) & 1, lane_enable, increment[c]);
             }
             if (++slot_ == kChannels / 2) {
                 slot_ = -1;
@@ -96,20 +106,21 @@ class FrontendModel {
     long table_[1024];
     int gap_;
     int slot_;
-    int adc_i_ = 0;
-    int adc_q_ = 0;
+    int adc_i_[kAntennas] = {};
+    int adc_q_[kAntennas] = {};
     bool decimate_ = false;
     uint64_t word_;
     uint64_t bursts_;
     uint32_t phase_[kChannels];
     bool enabled_[kChannels];
     bool fresh_[kChannels];
-    int64_t integ_[kStages][kChannels][2];
-    int64_t comb_[kStages][kChannels][2];
-    int64_t hist_[kChannels][kTaps][2];
-    int64_t dline_[kChannels][kBlock][2];
-    int wptr_[kChannels], fill_[kChannels], dfill_[kChannels], exp_[kChannels];
-    int64_t bmax_[kChannels], bmin_[kChannels];
+    int64_t integ_[kStages][kChannels][kAntennas][2];
+    int64_t comb_[kStages][kChannels][kAntennas][2];
+    int64_t hist_[kChannels][kTaps][kAntennas][2];
+    int64_t dline_[kChannels][kBlock][kAntennas][2];
+    int wptr_[kChannels], fill_[kChannels], dfill_[kChannels];
+    int exp_[kChannels][kAntennas];
+    int64_t bmax_[kChannels][kAntennas], bmin_[kChannels][kAntennas];
 
     static int64_t wrap52(int64_t value) {
         uint64_t bits = static_cast<uint64_t>(value) & ((1ull << 52) - 1);
@@ -134,9 +145,11 @@ class FrontendModel {
     };
     SlotOut slot_out_[kChannels];
 
-    void start_word(int adc_i, int adc_q) {
-        adc_i_ = adc_i;
-        adc_q_ = adc_q;
+    void start_word(const int* adc_i, const int* adc_q) {
+        for (int a = 0; a < kAntennas; a++) {
+            adc_i_[a] = adc_i[a];
+            adc_q_[a] = adc_q[a];
+        }
         decimate_ = (word_ % kDecim) == kDecim - 1;
         word_++;
         accepted_words++;
@@ -153,27 +166,32 @@ class FrontendModel {
         channel_filter(burst);
     }
 
-    void channel_slot(int c, bool en, uint32_t increment) {
+    void channel_slot(int c, bool en, const bool* lane_enable, uint32_t increment) {
         bool restart = en && !enabled_[c];
         uint32_t phi = phase_[c];
         phase_[c] = en ? phi + increment : 0;
         enabled_[c] = en;
         if (!en) return;
 
-        // Mixer
+        // Mixer, a disabled antenna leaves it as zero
         int m = phi >> 20;
         int64_t s = full_wave(m);
         int64_t co = full_wave((m + 1024) & 4095);
-        int64_t x[2];
-        x[0] = (int64_t(adc_i_) * co + int64_t(adc_q_) * s + 65536) >> 17;
-        x[1] = (int64_t(adc_q_) * co - int64_t(adc_i_) * s + 65536) >> 17;
+        int64_t v[kAntennas][2];
+        for (int a = 0; a < kAntennas; a++) {
+            int64_t wi = adc_i_[a];
+            int64_t wq = adc_q_[a];
+            v[a][0] = lane_enable[a] ? (wi * co + wq * s + 65536) >> 17 : 0;
+            v[a][1] = lane_enable[a] ? (wq * co - wi * s + 65536) >> 17 : 0;
+        }
 
         // Integrators
-        int64_t v[2] = {x[0], x[1]};
         for (int st = 0; st < kStages; st++) {
-            for (int p = 0; p < 2; p++) {
-                integ_[st][c][p] = wrap52((restart ? 0 : integ_[st][c][p]) + v[p]);
-                v[p] = integ_[st][c][p];
+            for (int a = 0; a < kAntennas; a++) {
+                for (int p = 0; p < 2; p++) {
+                    integ_[st][c][a][p] = wrap52((restart ? 0 : integ_[st][c][a][p]) + v[a][p]);
+                    v[a][p] = integ_[st][c][a][p];
+                }
             }
         }
         if (!decimate_) {
@@ -183,20 +201,22 @@ class FrontendModel {
 
         // Combs
         bool f = fresh_[c] || restart;
-        int64_t u[2] = {v[0], v[1]};
-        for (int st = 0; st < kStages; st++) {
+        CicOut& out = slot_out_[c].out;
+        for (int a = 0; a < kAntennas; a++) {
             for (int p = 0; p < 2; p++) {
-                int64_t in = u[p];
-                u[p] = wrap52(in - (f ? 0 : comb_[st][c][p]));
-                comb_[st][c][p] = in;
+                int64_t u = v[a][p];
+                for (int st = 0; st < kStages; st++) {
+                    int64_t in = u;
+                    u = wrap52(in - (f ? 0 : comb_[st][c][a][p]));
+                    comb_[st][c][a][p] = in;
+                }
+                out.value[a][p] = (u + (1ll << 31)) >> 32;
             }
         }
         fresh_[c] = false;
-        CicOut& out = slot_out_[c].out;
         slot_out_[c].present = true;
         out.channel = c;
         out.restart = f;
-        for (int p = 0; p < 2; p++) out.value[p] = (u[p] + (1ll << 31)) >> 32;
     }
 
     static bool fits(int64_t high, int64_t low, int e) {
@@ -212,57 +232,63 @@ class FrontendModel {
         for (const CicOut& token : burst) {
             int c = token.channel;
             if (token.restart) {
-                wptr_[c] = fill_[c] = dfill_[c] = exp_[c] = 0;
-                bmax_[c] = bmin_[c] = 0;
+                wptr_[c] = fill_[c] = dfill_[c] = 0;
+                for (int a = 0; a < kAntennas; a++) exp_[c][a] = bmax_[c][a] = bmin_[c][a] = 0;
             }
             int pos = wptr_[c];
-            hist_[c][pos][0] = token.value[0];
-            hist_[c][pos][1] = token.value[1];
+            for (int a = 0; a < kAntennas; a++) {
+                hist_[c][pos][a][0] = token.value[a][0];
+                hist_[c][pos][a][1] = token.value[a][1];
+            }
             wptr_[c] = (wptr_[c] + 1) % kTaps;
             fill_[c] = std::min(fill_[c] + 1, kTaps);
             if (!output) continue;
 
-            int64_t y[2];
-            for (int part = 0; part < 2; part++) {
-                int64_t acc = 0;
-                for (int k = 0; k < kTaps; k++) {
-                    int64_t x = k < fill_[c] ? hist_[c][(pos - k + kTaps) % kTaps][part] : 0;
-                    acc += coef_[k] * x;
+            int64_t y[kAntennas][2];
+            for (int a = 0; a < kAntennas; a++) {
+                for (int part = 0; part < 2; part++) {
+                    int64_t acc = 0;
+                    for (int k = 0; k < kTaps; k++) {
+                        int64_t x = k < fill_[c] ? hist_[c][(pos - k + kTaps) % kTaps][a][part] : 0;
+                        acc += coef_[k] * x;
+                    }
+                    int64_t r = (acc + (1ll << (kShift - 1))) >> kShift;
+                    y[a][part] = std::min<int64_t>(std::max<int64_t>(r, kYMin), kYMax);
+                    if (y[a][part] != r) clamps++;
                 }
-                int64_t r = (acc + (1ll << (kShift - 1))) >> kShift;
-                y[part] = std::min<int64_t>(std::max<int64_t>(r, kYMin), kYMax);
-                if (y[part] != r) clamps++;
             }
 
-            // Normalization
+            // Normalization, every antenna with its own exponent and block peak
             int slot = p % kBlock;
-            int e = exp_[c];
             CfSample out;
             out.channel = c;
             out.period = p;
-            out.exponent = e;
-            int mant[2];
-            for (int part = 0; part < 2; part++) {
-                int64_t old = dfill_[c] == kBlock ? dline_[c][slot][part] : 0;
-                dline_[c][slot][part] = y[part];
-                mant[part] = static_cast<int>(e == 0 ? old : (old + (1ll << (e - 1))) >> e);
+            for (int a = 0; a < kAntennas; a++) {
+                int e = exp_[c][a];
+                int mant[2];
+                for (int part = 0; part < 2; part++) {
+                    int64_t old = dfill_[c] == kBlock ? dline_[c][slot][a][part] : 0;
+                    dline_[c][slot][a][part] = y[a][part];
+                    mant[part] = static_cast<int>(e == 0 ? old : (old + (1ll << (e - 1))) >> e);
+                }
+                out.lane[a] = {e, mant[0], mant[1]};
             }
-            out.i = mant[0];
-            out.q = mant[1];
             dfill_[c] = std::min(dfill_[c] + 1, kBlock);
             expected.push_back(out);
 
-            if (slot == 0) bmax_[c] = bmin_[c] = 0;
-            for (int part = 0; part < 2; part++) {
-                bmax_[c] = std::max(bmax_[c], y[part]);
-                bmin_[c] = std::min(bmin_[c], y[part]);
-            }
-            if (slot == kBlock - 1) {
-                int chosen = 7;
-                for (int ex = 7; ex >= 0; ex--) {
-                    if (fits(bmax_[c], bmin_[c], ex)) chosen = ex;
+            for (int a = 0; a < kAntennas; a++) {
+                if (slot == 0) bmax_[c][a] = bmin_[c][a] = 0;
+                for (int part = 0; part < 2; part++) {
+                    bmax_[c][a] = std::max(bmax_[c][a], y[a][part]);
+                    bmin_[c][a] = std::min(bmin_[c][a], y[a][part]);
                 }
-                exp_[c] = chosen;
+                if (slot == kBlock - 1) {
+                    int chosen = 7;
+                    for (int ex = 7; ex >= 0; ex--) {
+                        if (fits(bmax_[c][a], bmin_[c][a], ex)) chosen = ex;
+                    }
+                    exp_[c][a] = chosen;
+                }
             }
         }
     }

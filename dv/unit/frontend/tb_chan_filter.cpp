@@ -1,5 +1,6 @@
-// Channel-filter testbench: lrx_chan_filter driven with CIC bursts over the full
-// 19-bit range, against the channel-filter part of the front-end model
+// Channel-filter testbench: lrx_chan_filter driven with CIC bursts of both
+// antennas over the full 19-bit range, against the channel-filter part of the
+// front-end model
 
 #include <cstdio>
 #include <cstring>
@@ -50,7 +51,8 @@ class Bench {
         if (!failed_) {
             if (compared_ < 1500) fail("only %llu samples compared", static_cast<unsigned long long>(compared_));
             if (clamped_ < 2) fail("clamp reached only %d times", clamped_);
-            if (max_exponent_ != 7) fail("exponent 7 never seen");
+            if (max_exponent_[0] != 7 || max_exponent_[1] != 7) fail("exponent 7 not seen on both antennas");
+            if (quiet_ == 0) fail("no zero lane beside a live one");
         }
         top_->final();
 #if VM_COVERAGE
@@ -61,8 +63,9 @@ class Bench {
 #endif
         if (failed_) return 1;
         std::printf("PASS: chan_filter, %d bursts, %llu samples compared, clamp reached %d times, "
-                    "exponents 0..%d\n",
-                    kBursts, static_cast<unsigned long long>(compared_), clamped_, max_exponent_);
+                    "exponents 0..%d on A and 0..%d on B, %llu zero B lanes beside a live A\n",
+                    kBursts, static_cast<unsigned long long>(compared_), clamped_, max_exponent_[0],
+                    max_exponent_[1], static_cast<unsigned long long>(quiet_));
         return 0;
     }
 
@@ -77,7 +80,8 @@ class Bench {
     bool present_[kChannels] = {};
     uint64_t compared_ = 0;
     int clamped_ = 0;
-    int max_exponent_ = 0;
+    int max_exponent_[kAntennas] = {};
+    uint64_t quiet_ = 0;
 
     template <typename... Args>
     void fail(const char* format, Args... args) {
@@ -94,8 +98,10 @@ class Bench {
         top_->i_burst_end = 0;
         for (int lane = 0; lane < 2; lane++) {
             top_->i_channel[lane] = 0;
-            top_->i_i[lane] = 0;
-            top_->i_q[lane] = 0;
+            for (int antenna = 0; antenna < kAntennas; antenna++) {
+                top_->i_i[lane][antenna] = 0;
+                top_->i_q[lane][antenna] = 0;
+            }
         }
     }
 
@@ -112,16 +118,22 @@ class Bench {
         if (top_->o_valid) check(top_->o_sample);
     }
 
-    // Value of a channel in burst b: random, small, or the coefficient sign
-    // pattern that drives the FIR to the clamp at burst 399 or 403
-    long value(int c, int b, int part) {
-        int target = (c == 3) ? 399 : (c == 12 ? 403 : -1);
+    // Value of a channel and antenna in burst b: random, small, zero, or the
+    // coefficient sign pattern that drives the FIR to the clamp at burst 399
+    // or 403 on A and 407 on B
+    long value(int c, int antenna, int b, int part) {
+        int target = -1;
+        if (antenna == 0) target = (c == 3) ? 399 : (c == 12 ? 403 : -1);
+        if (antenna == 1) target = (c == 6) ? 407 : -1;
         if (target >= 0 && b <= target && b > target - 96) {
             long sign = coef_[target - b] >= 0 ? 1 : -1;
             if (c == 12) sign = -sign;
             return sign > 0 ? kInMax : kInMin;
         }
-        switch ((c + b / 64) % 4) {
+        // Antenna B of every fourth channel is silent, and the others run
+        // through the patterns out of step with antenna A
+        if (antenna == 1 && c % 4 == 0) return 0;
+        switch ((c + b / 64 + 2 * antenna) % 4) {
             case 0: return static_cast<long>(random_() % (kInMax - kInMin + 1)) + kInMin;
             case 1: return static_cast<long>(random_() % 4001) - 2000;
             case 2: return part == 0 ? 150000 : -150000;
@@ -140,8 +152,10 @@ class Bench {
             FrontendModel::CicOut token;
             token.channel = c;
             token.restart = !was || (random_() % 97 == 0 && c != 3 && c != 12);
-            token.value[0] = value(c, b, 0);
-            token.value[1] = value(c, b, 1);
+            for (int antenna = 0; antenna < kAntennas; antenna++) {
+                token.value[antenna][0] = value(c, antenna, b, 0);
+                token.value[antenna][1] = value(c, antenna, b, 1);
+            }
             tokens.push_back(token);
         }
         model_.burst(tokens);
@@ -156,8 +170,10 @@ class Bench {
                 valid |= 1 << lane;
                 if (token.restart) restart |= 1 << lane;
                 top_->i_channel[lane] = token.channel;
-                top_->i_i[lane] = static_cast<uint32_t>(token.value[0]) & 0x7ffff;
-                top_->i_q[lane] = static_cast<uint32_t>(token.value[1]) & 0x7ffff;
+                for (int antenna = 0; antenna < kAntennas; antenna++) {
+                    top_->i_i[lane][antenna] = static_cast<uint32_t>(token.value[antenna][0]) & 0x7ffff;
+                    top_->i_q[lane][antenna] = static_cast<uint32_t>(token.value[antenna][1]) & 0x7ffff;
+                }
             }
             top_->i_valid = valid;
             top_->i_restart = restart;
@@ -168,28 +184,53 @@ class Bench {
         for (int k = 9; k < kBurstSpacing && !failed_; k++) step(true);
     }
 
-    void check(uint64_t word) {
-        int channel = (word >> 35) & 0xf;
-        int period = (word >> 27) & 0xff;
-        int exponent = (word >> 24) & 0x7;
-        int i = static_cast<int>((word >> 12) & 0xfff);
-        int q = static_cast<int>(word & 0xfff);
-        if (i & 0x800) i -= 0x1000;
-        if (q & 0x800) q -= 0x1000;
+    // Bits of the 66-bit o_sample: channel, period, then lane B and lane A
+    // with exponent, i and q each
+    static int field(const VlWide<3>& word, int low, int width, bool is_signed = false) {
+        uint32_t bits = 0;
+        for (int k = 0; k < width; k++) {
+            int at = low + k;
+            bits |= ((word[at / 32] >> (at % 32)) & 1u) << k;
+        }
+        if (is_signed && (bits >> (width - 1)) & 1u) return static_cast<int>(bits) - (1 << width);
+        return static_cast<int>(bits);
+    }
+
+    void check(const VlWide<3>& word) {
+        const int channel = field(word, 62, 4);
+        const int period = field(word, 54, 8);
+        CfLane lane[kAntennas];
+        for (int a = 0; a < kAntennas; a++) {
+            lane[a] = {field(word, 27 * a + 24, 3), field(word, 27 * a + 12, 12, true), field(word, 27 * a, 12, true)};
+        }
         if (model_.expected.empty()) {
             fail("unexpected sample channel %d period %d", channel, period);
             return;
         }
         CfSample want = model_.expected.front();
         model_.expected.pop_front();
-        if (channel != want.channel || period != want.period || exponent != want.exponent ||
-            i != want.i || q != want.q) {
-            fail("sample %llu: got ch %d per %d exp %d i %d q %d, expected ch %d per %d exp %d i %d q %d",
-                 static_cast<unsigned long long>(compared_), channel, period, exponent, i, q,
-                 want.channel, want.period, want.exponent, want.i, want.q);
+        bool same = channel == want.channel && period == want.period;
+        for (int a = 0; a < kAntennas; a++) {
+            same = same && lane[a].exponent == want.lane[a].exponent && lane[a].i == want.lane[a].i &&
+                   lane[a].q == want.lane[a].q;
+        }
+        if (!same) {
+            fail("sample %llu: got ch %d per %d A exp %d (%d, %d) B exp %d (%d, %d), expected ch %d per %d "
+                 "A exp %d (%d, %d) B exp %d (%d, %d)",
+                 static_cast<unsigned long long>(compared_), channel, period, lane[0].exponent, lane[0].i,
+                 lane[0].q, lane[1].exponent, lane[1].i, lane[1].q, want.channel, want.period,
+                 want.lane[0].exponent, want.lane[0].i, want.lane[0].q, want.lane[1].exponent, want.lane[1].i,
+                 want.lane[1].q);
         }
         compared_++;
-        max_exponent_ = std::max(max_exponent_, exponent);
+        for (int a = 0; a < kAntennas; a++) max_exponent_[a] = std::max(max_exponent_[a], lane[a].exponent);
+        if (channel % 4 == 0 && (lane[0].i != 0 || lane[0].q != 0)) {
+            if (lane[1].i != 0 || lane[1].q != 0 || lane[1].exponent != 0) {
+                fail("ch %d per %d: silent antenna B carries exp %d (%d, %d)", channel, period, lane[1].exponent,
+                     lane[1].i, lane[1].q);
+            }
+            quiet_++;
+        }
     }
 };
 

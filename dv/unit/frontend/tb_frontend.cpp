@@ -38,6 +38,16 @@ struct Tone {
     double amplitude;
 };
 
+// Lane A is antenna A and lane B antenna B
+constexpr int kAntennas = 2;
+constexpr int kLaneA = 0;
+constexpr int kLaneB = 1;
+
+// A lane disabled from a word of period P is exact zeros at the output from
+// period P + 41 on (CIC, FIR and normalization delay, Design specification,
+// section Front end)
+constexpr int kSettlePeriods = 41;
+
 // One change of configuration or stimulus, applied a number of cycles after a
 // word was accepted (10 is after its slots, 1 to 8 inside them)
 struct Event {
@@ -48,7 +58,10 @@ struct Event {
 class Bench {
   public:
     Bench(const std::string& scenario, const std::string& tables)
-        : scenario_(scenario), model_(read_table(tables, "CF_COEF")), random_(7 + scenario.size()) {
+        : scenario_(scenario),
+          model_(read_table(tables, "CF_COEF")),
+          alone_(read_table(tables, "CF_COEF")),
+          random_(7 + scenario.size()) {
         context_ = std::make_unique<VerilatedContext>();
         top_ = std::make_unique<Vlrx_frontend>(context_.get());
     }
@@ -63,7 +76,8 @@ class Bench {
         top_->eval();
 
         // Reset for a few cycles
-        for (int k = 0; k < 4; k++) step(false, false, 0, 0);
+        const int zero[kAntennas] = {};
+        for (int k = 0; k < 4; k++) step(false, false, zero, zero);
 
         const uint64_t total_words = static_cast<uint64_t>(periods_) * kWordsPerPeriod;
         uint64_t schedule = 0;
@@ -103,8 +117,8 @@ class Bench {
                 next_valid = cycle_ + (schedule * 100 / 7 - (schedule - 1) * 100 / 7);
             }
 
-            int adc_i = 0;
-            int adc_q = 0;
+            int adc_i[kAntennas] = {};
+            int adc_q[kAntennas] = {};
             if (valid) sample(adc_i, adc_q);
             uint64_t before = model_.accepted_words;
             step(rst_n, valid, adc_i, adc_q);
@@ -134,9 +148,12 @@ class Bench {
         }
 
         // Drain
-        for (uint64_t k = 0; k < kDrainCycles && !failed_; k++) step(true, false, 0, 0);
+        for (uint64_t k = 0; k < kDrainCycles && !failed_; k++) step(true, false, zero, zero);
         if (!failed_ && !model_.expected.empty()) {
             fail("%zu expected samples never came out", model_.expected.size());
+        }
+        if (!failed_ && check_alone_ && !alone_.expected.empty()) {
+            fail("%zu samples of the antenna A run left over", alone_.expected.size());
         }
         if (!failed_) final_checks();
         top_->final();
@@ -148,11 +165,16 @@ class Bench {
         context_->coveragep()->write(file);
 #endif
         if (failed_) return 1;
-        std::printf("PASS: %s, %llu words, %llu samples compared (%llu nonzero, exponents 0..%d), "
-                    "%llu overruns, %d resets, output %llu to %llu cycles after the decimation word\n",
+        std::printf("PASS: %s, %llu words, %llu samples compared (%llu nonzero on A, %llu on B, "
+                    "exponents 0..%d on A, 0..%d on B), %llu samples of settled lanes checked zero, "
+                    "%llu A lanes equal to the antenna A run, %llu overruns, %d resets, output %llu to "
+                    "%llu cycles after the decimation word\n",
                     scenario_.c_str(), static_cast<unsigned long long>(model_.accepted_words),
                     static_cast<unsigned long long>(compared_),
-                    static_cast<unsigned long long>(nonzero_), max_exponent_,
+                    static_cast<unsigned long long>(nonzero_[kLaneA]),
+                    static_cast<unsigned long long>(nonzero_[kLaneB]), max_exponent_[kLaneA],
+                    max_exponent_[kLaneB], static_cast<unsigned long long>(settled_zero_),
+                    static_cast<unsigned long long>(alone_compared_),
                     static_cast<unsigned long long>(overruns_), resets_,
                     static_cast<unsigned long long>(min_latency_),
                     static_cast<unsigned long long>(max_latency_));
@@ -162,22 +184,30 @@ class Bench {
   private:
     std::string scenario_;
     FrontendModel model_;
+    // The same antenna A words with antenna B disabled everywhere
+    FrontendModel alone_;
+    bool check_alone_ = false;
     std::mt19937 random_;
     std::unique_ptr<VerilatedContext> context_;
     std::unique_ptr<Vlrx_frontend> top_;
     uint64_t cycle_ = 0;
     bool failed_ = false;
     uint16_t enable_ = 0;
+    uint16_t antenna_enable_[kAntennas] = {0xffff, 0};
     uint32_t increment_[16] = {};
-    Tone tone_[16] = {};
-    double tone_phase_[16] = {};
+    Tone tone_[kAntennas][16] = {};
+    double tone_phase_[kAntennas][16] = {};
+    // Period from which a lane of a channel must be exact zeros, or -1
+    int settle_period_[kAntennas][16];
     int periods_ = 0;
     std::map<uint64_t, std::vector<Event>> plan_;
     std::map<uint64_t, std::vector<Event>> events_at_cycle_;
     std::set<uint64_t> violation_words_;
     std::set<uint64_t> reset_words_;
     uint64_t compared_ = 0;
-    uint64_t nonzero_ = 0;
+    uint64_t nonzero_[kAntennas] = {};
+    uint64_t settled_zero_ = 0;
+    uint64_t alone_compared_ = 0;
     uint64_t overruns_ = 0;
     uint64_t expected_overruns_ = 0;
     uint64_t last_output_cycle_ = 0;
@@ -186,9 +216,11 @@ class Bench {
     uint64_t max_latency_ = 0;
     uint64_t last_valid_cycle_ = 0;
     bool seen_valid_ = false;
-    int max_exponent_ = 0;
+    int max_exponent_[kAntennas] = {};
+    int max_exponent_b_[16] = {};
+    int max_exponent_a_[16] = {};
     int resets_ = 0;
-    std::set<int> channels_seen_;
+    std::set<int> channels_seen_[kAntennas];
 
     template <typename... Args>
     void fail(const char* format, Args... args) {
@@ -201,7 +233,21 @@ class Bench {
 
     void set_channel(int c, double hertz, double offset, double amplitude) {
         increment_[c] = increment_for(hertz);
-        tone_[c] = {hertz + offset, amplitude};
+        tone_[kLaneA][c] = {hertz + offset, amplitude};
+        // Antenna B: its own offset and level, so the lanes never match by chance
+        tone_[kLaneB][c] = {hertz - 0.7 * offset + 150.0, 0.6 * amplitude + 80.0};
+    }
+
+    // Lane of channel c disabled in the slots of this word: its samples are
+    // exact zeros from kSettlePeriods on, until it is enabled again
+    void lane_off(int lane, int c, uint64_t word) {
+        antenna_enable_[lane] &= static_cast<uint16_t>(~(1u << c));
+        settle_period_[lane][c] = static_cast<int>(word / kWordsPerPeriod) + kSettlePeriods;
+    }
+
+    void lane_on(int lane, int c) {
+        antenna_enable_[lane] |= static_cast<uint16_t>(1u << c);
+        settle_period_[lane][c] = -1;
     }
 
     void setup() {
@@ -213,6 +259,7 @@ class Bench {
                                       1700, 150,  2200, 700, 1100, 90,  1300, 500};
         for (int c = 0; c < 16; c++) {
             set_channel(c, centre[c], 400.0 * (c + 1) - 3000.0, amplitude[c]);
+            settle_period_[kLaneA][c] = settle_period_[kLaneB][c] = -1;
         }
 
         if (scenario_ == "traffic") {
@@ -241,15 +288,18 @@ class Bench {
                  6});
             plan_[39 * kWordsPerPeriod + 299].push_back({[this] { enable_ |= 0x0800; }, 4});
             // Power step on channel 7
-            plan_[34 * kWordsPerPeriod + 250].push_back({[this] { tone_[7].amplitude = 2600; }});
+            plan_[34 * kWordsPerPeriod + 250].push_back({[this] { tone_[kLaneA][7].amplitude = 2600; }});
             // ADC spacing violations
             for (uint64_t word : {5000ull, 12345ull, 20001ull, 30150ull}) violation_words_.insert(word);
         } else if (scenario_ == "reset") {
             periods_ = 60;
             enable_ = 0xffff;
             // One strong channel to reach the top exponents
-            for (int c = 0; c < 16; c++) tone_[c].amplitude = 100.0;
-            tone_[4].amplitude = 30600.0;
+            for (int c = 0; c < 16; c++) tone_[kLaneA][c].amplitude = 100.0;
+            tone_[kLaneA][4].amplitude = 30600.0;
+            // Antenna B disabled but full scale, which must not reach any output
+            for (int c = 0; c < 16; c++) tone_[kLaneB][c].amplitude = 0.0;
+            tone_[kLaneB][9].amplitude = 32000.0;
             // Reset in mid-traffic, in the middle of an output burst
             reset_words_.insert(22 * kWordsPerPeriod + 1);
             violation_words_.insert(9000);
@@ -277,39 +327,91 @@ class Bench {
                 }
             }
             plan_[26100].push_back({[this] { enable_ = 0xffff; }});
+        } else if (scenario_ == "antennas") {
+            // Independent signals on both antennas, B on some channels only
+            periods_ = 96;
+            enable_ = 0xffff;
+            antenna_enable_[kLaneB] = 0x0f0f;
+            plan_[8 * kWordsPerPeriod + 33].push_back({[this] { lane_on(kLaneB, 4); }});
+            plan_[12 * kWordsPerPeriod + 101].push_back(
+                {[this] { lane_off(kLaneB, 9, 12 * kWordsPerPeriod + 101); }, 3});
+            // A off with B on, then both off on a channel that stays enabled
+            plan_[15 * kWordsPerPeriod + 7].push_back({[this] { lane_off(kLaneA, 2, 15 * kWordsPerPeriod + 7); }});
+            plan_[20 * kWordsPerPeriod + 149].push_back({[this] { lane_on(kLaneB, 14); }, 5});
+            plan_[24 * kWordsPerPeriod + 300].push_back({[this] { enable_ &= ~0x0800; }});
+            plan_[27 * kWordsPerPeriod + 300].push_back({[this] { enable_ |= 0x0800; }, 7});
+            plan_[30 * kWordsPerPeriod + 450].push_back({[this] {
+                lane_off(kLaneA, 3, 30 * kWordsPerPeriod + 450);
+                lane_off(kLaneB, 3, 30 * kWordsPerPeriod + 450);
+            }});
+            plan_[45 * kWordsPerPeriod].push_back({[this] { lane_off(kLaneB, 0, 45 * kWordsPerPeriod); }, 1});
+            plan_[70 * kWordsPerPeriod + 10].push_back({[this] { lane_on(kLaneB, 9); }, 6});
+            plan_[72 * kWordsPerPeriod + 10].push_back({[this] { lane_on(kLaneA, 2); }});
+        } else if (scenario_ == "strong_b") {
+            // A full-scale tone on B beside a weak signal on A, which must
+            // come out exactly as in a run with antenna B disabled
+            periods_ = 64;
+            enable_ = 0xffff;
+            antenna_enable_[kLaneB] = 0x8001;
+            check_alone_ = true;
+            for (int c = 0; c < 16; c++) tone_[kLaneB][c].amplitude = 0.0;
+            tone_[kLaneA][5].amplitude = 40.0;
+            tone_[kLaneB][5] = {tone_[kLaneA][5].hertz + 2300.0, 31000.0};
+            tone_[kLaneB][0].amplitude = 500.0;
+            tone_[kLaneB][15].amplitude = 300.0;
+            plan_[6 * kWordsPerPeriod + 200].push_back({[this] { lane_on(kLaneB, 5); }, 4});
+            plan_[12 * kWordsPerPeriod + 77].push_back({[this] { lane_off(kLaneB, 15, 12 * kWordsPerPeriod + 77); }});
         } else {
             std::printf("FAIL: unknown scenario %s\n", scenario_.c_str());
             std::exit(1);
         }
     }
 
-    void sample(int& adc_i, int& adc_q) {
-        double re = 0.0;
-        double im = 0.0;
-        for (int c = 0; c < 16; c++) {
-            re += tone_[c].amplitude * std::cos(tone_phase_[c]);
-            im += tone_[c].amplitude * std::sin(tone_phase_[c]);
-            tone_phase_[c] = std::fmod(tone_phase_[c] + 2.0 * M_PI * tone_[c].hertz / kAdcRate,
-                                       2.0 * M_PI);
-        }
+    void sample(int* adc_i, int* adc_q) {
         std::uniform_int_distribution<int> noise(-16, 16);
-        adc_i = std::max(-32768, std::min(32767, static_cast<int>(std::lround(re)) + noise(random_)));
-        adc_q = std::max(-32768, std::min(32767, static_cast<int>(std::lround(im)) + noise(random_)));
+        for (int lane = 0; lane < kAntennas; lane++) {
+            double re = 0.0;
+            double im = 0.0;
+            for (int c = 0; c < 16; c++) {
+                const Tone& tone = tone_[lane][c];
+                double& phase = tone_phase_[lane][c];
+                re += tone.amplitude * std::cos(phase);
+                im += tone.amplitude * std::sin(phase);
+                phase = std::fmod(phase + 2.0 * M_PI * tone.hertz / kAdcRate, 2.0 * M_PI);
+            }
+            adc_i[lane] = std::max(-32768, std::min(32767, static_cast<int>(std::lround(re)) + noise(random_)));
+            adc_q[lane] = std::max(-32768, std::min(32767, static_cast<int>(std::lround(im)) + noise(random_)));
+        }
     }
 
+    // Effective antenna enables, as the register block forms them
+    uint16_t effective(int lane) const { return enable_ & antenna_enable_[lane]; }
+
+    // i_cfg: 16 increments, then the effective enables of A and B, then the channel enables
     void drive_cfg() {
         for (int c = 0; c < 16; c++) top_->i_cfg[c] = increment_[c];
-        top_->i_cfg[16] = enable_;
+        top_->i_cfg[16] = static_cast<uint32_t>(effective(kLaneA)) | (static_cast<uint32_t>(effective(kLaneB)) << 16);
+        top_->i_cfg[17] = enable_;
     }
 
-    void step(bool rst_n, bool valid, int adc_i, int adc_q) {
+    static uint32_t pack(const int* words) {
+        return static_cast<uint32_t>(static_cast<uint16_t>(words[kLaneA])) |
+               (static_cast<uint32_t>(static_cast<uint16_t>(words[kLaneB])) << 16);
+    }
+
+    void step(bool rst_n, bool valid, const int* adc_i, const int* adc_q) {
         drive_cfg();
         top_->i_rst_n = rst_n;
         top_->i_adc_valid = valid;
-        top_->i_adc_i = static_cast<uint16_t>(adc_i);
-        top_->i_adc_q = static_cast<uint16_t>(adc_q);
+        top_->i_adc_i = pack(adc_i);
+        top_->i_adc_q = pack(adc_q);
         uint64_t words_before = model_.accepted_words;
-        bool dropped = model_.cycle(rst_n, valid, adc_i, adc_q, enable_, increment_);
+        const uint16_t lanes[kAntennas] = {effective(kLaneA), effective(kLaneB)};
+        bool dropped = model_.cycle(rst_n, valid, adc_i, adc_q, enable_, lanes, increment_);
+        if (check_alone_) {
+            const uint16_t alone_lanes[kAntennas] = {effective(kLaneA), 0};
+            alone_.cycle(rst_n, valid, adc_i, adc_q, enable_, alone_lanes, increment_);
+        }
         if (model_.accepted_words != words_before && (model_.words_since_reset() % 150) == 0) {
             decimation_cycle_ = cycle_;
         }
@@ -347,40 +449,118 @@ class Bench {
         }
     }
 
-    void check(uint64_t word) {
-        int channel = (word >> 35) & 0xf;
-        int period = (word >> 27) & 0xff;
-        int exponent = (word >> 24) & 0x7;
-        int i = static_cast<int>((word >> 12) & 0xfff);
-        int q = static_cast<int>(word & 0xfff);
-        if (i & 0x800) i -= 0x1000;
-        if (q & 0x800) q -= 0x1000;
+    // Bits of the 66-bit o_cf_sample: channel, period, then lane B and lane A
+    // with exponent, i and q each
+    static uint32_t field(const VlWide<3>& word, int low, int width) {
+        uint64_t bits = 0;
+        for (int k = 0; k < width; k++) {
+            int at = low + k;
+            bits |= static_cast<uint64_t>((word[at / 32] >> (at % 32)) & 1u) << k;
+        }
+        return static_cast<uint32_t>(bits);
+    }
+
+    static int mantissa(uint32_t bits) {
+        return (bits & 0x800) ? static_cast<int>(bits) - 0x1000 : static_cast<int>(bits);
+    }
+
+    void check(const VlWide<3>& word) {
+        const int channel = static_cast<int>(field(word, 62, 4));
+        const int period = static_cast<int>(field(word, 54, 8));
+        CfLane lane[kAntennas];
+        for (int a = 0; a < kAntennas; a++) {
+            const int low = 27 * a;
+            lane[a] = {static_cast<int>(field(word, low + 24, 3)), mantissa(field(word, low + 12, 12)),
+                       mantissa(field(word, low, 12))};
+        }
         if (model_.expected.empty()) {
             fail("unexpected sample channel %d period %d", channel, period);
             return;
         }
         CfSample want = model_.expected.front();
         model_.expected.pop_front();
-        if (channel != want.channel || period != want.period || exponent != want.exponent ||
-            i != want.i || q != want.q) {
-            fail("sample %llu: got ch %d per %d exp %d i %d q %d, expected ch %d per %d exp %d i %d q %d",
-                 static_cast<unsigned long long>(compared_), channel, period, exponent, i, q,
-                 want.channel, want.period, want.exponent, want.i, want.q);
+        bool same = channel == want.channel && period == want.period;
+        for (int a = 0; a < kAntennas; a++) {
+            same = same && lane[a].exponent == want.lane[a].exponent && lane[a].i == want.lane[a].i &&
+                   lane[a].q == want.lane[a].q;
+        }
+        if (!same) {
+            fail("sample %llu: got ch %d per %d A exp %d (%d, %d) B exp %d (%d, %d), expected ch %d per %d "
+                 "A exp %d (%d, %d) B exp %d (%d, %d)",
+                 static_cast<unsigned long long>(compared_), channel, period, lane[0].exponent, lane[0].i,
+                 lane[0].q, lane[1].exponent, lane[1].i, lane[1].q, want.channel, want.period,
+                 want.lane[0].exponent, want.lane[0].i, want.lane[0].q, want.lane[1].exponent, want.lane[1].i,
+                 want.lane[1].q);
         }
         compared_++;
-        if (i != 0 || q != 0) {
-            nonzero_++;
-            channels_seen_.insert(channel);
+
+        // Antenna A against the run without antenna B
+        if (check_alone_) {
+            if (alone_.expected.empty()) {
+                fail("sample %llu has no counterpart in the antenna A run", static_cast<unsigned long long>(compared_));
+                return;
+            }
+            CfSample alone = alone_.expected.front();
+            alone_.expected.pop_front();
+            const CfLane& mine = lane[kLaneA];
+            const CfLane& theirs = alone.lane[kLaneA];
+            if (channel != alone.channel || period != alone.period || mine.exponent != theirs.exponent ||
+                mine.i != theirs.i || mine.q != theirs.q) {
+                fail("ch %d per %d: antenna A exp %d (%d, %d), in the antenna A run exp %d (%d, %d)", channel,
+                     period, mine.exponent, mine.i, mine.q, theirs.exponent, theirs.i, theirs.q);
+            }
+            alone_compared_++;
         }
-        max_exponent_ = std::max(max_exponent_, exponent);
+
+        for (int a = 0; a < kAntennas; a++) {
+            // A lane disabled long enough is exact zeros
+            const int settle = settle_period_[a][channel];
+            if (settle >= 0 && period >= settle) {
+                if (lane[a].i != 0 || lane[a].q != 0) {
+                    fail("ch %d per %d: lane %c disabled since period %d carries (%d, %d)", channel, period,
+                         'A' + a, settle - kSettlePeriods, lane[a].i, lane[a].q);
+                }
+                settled_zero_++;
+            }
+            if (lane[a].i != 0 || lane[a].q != 0) {
+                nonzero_[a]++;
+                channels_seen_[a].insert(channel);
+            }
+            max_exponent_[a] = std::max(max_exponent_[a], lane[a].exponent);
+        }
+        max_exponent_a_[channel] = std::max(max_exponent_a_[channel], lane[kLaneA].exponent);
+        max_exponent_b_[channel] = std::max(max_exponent_b_[channel], lane[kLaneB].exponent);
     }
 
     void final_checks() {
         if (compared_ < 300) fail("only %llu samples compared", static_cast<unsigned long long>(compared_));
-        if (nonzero_ < compared_ / 3) fail("only %llu nonzero samples", static_cast<unsigned long long>(nonzero_));
-        if (channels_seen_.size() != 16) fail("signal seen on %zu channels only", channels_seen_.size());
+        if (nonzero_[kLaneA] < compared_ / 3) {
+            fail("only %llu nonzero samples on A", static_cast<unsigned long long>(nonzero_[kLaneA]));
+        }
+        if (channels_seen_[kLaneA].size() != 16) {
+            fail("signal seen on %zu channels only", channels_seen_[kLaneA].size());
+        }
         int want_exponent = scenario_ == "reset" ? 7 : 3;
-        if (max_exponent_ < want_exponent) fail("exponent never above %d", max_exponent_);
+        if (max_exponent_[kLaneA] < want_exponent) fail("exponent never above %d", max_exponent_[kLaneA]);
+        if (scenario_ == "traffic" || scenario_ == "reset" || scenario_ == "slots") {
+            // Antenna B disabled everywhere, whatever its words carry
+            if (nonzero_[kLaneB] != 0) fail("%llu nonzero samples on the disabled antenna B",
+                                            static_cast<unsigned long long>(nonzero_[kLaneB]));
+        } else if (scenario_ == "antennas") {
+            if (channels_seen_[kLaneB].size() != 10) {
+                fail("antenna B seen on %zu channels, 10 enabled", channels_seen_[kLaneB].size());
+            }
+            if (max_exponent_[kLaneB] < 2) fail("antenna B exponent never above %d", max_exponent_[kLaneB]);
+            if (settled_zero_ < 50) {
+                fail("only %llu settled samples checked", static_cast<unsigned long long>(settled_zero_));
+            }
+        } else if (scenario_ == "strong_b") {
+            if (max_exponent_b_[5] != 7) fail("antenna B of channel 5 reached exponent %d only", max_exponent_b_[5]);
+            if (max_exponent_a_[5] != 0) fail("antenna A of channel 5 reached exponent %d", max_exponent_a_[5]);
+            if (alone_compared_ != compared_) fail("%llu of %llu samples compared with the antenna A run",
+                                                   static_cast<unsigned long long>(alone_compared_),
+                                                   static_cast<unsigned long long>(compared_));
+        }
         if (overruns_ != expected_overruns_) {
             fail("%llu overruns, %llu violations driven", static_cast<unsigned long long>(overruns_),
                  static_cast<unsigned long long>(expected_overruns_));

@@ -1,5 +1,6 @@
-# Front-end unit test against the C++ reference model: three scenarios of the
-# whole front end, then the channel filter alone over its full input range
+# Front-end unit test against the C++ reference model: five scenarios of the
+# whole front end (the last two with antenna B enabled), then the channel
+# filter alone over its full input range
 
 FRONTEND_SOURCES := rtl/pkg/lrx_pkg.sv rtl/pkg/lrx_tables_pkg.sv rtl/common/lrx_ram_sp.sv \
   -F rtl/sim_macros.f rtl/frontend/lrx_tuner.sv rtl/frontend/lrx_cic.sv \
@@ -16,6 +17,8 @@ test-frontend:
 	build/frontend/sim $(VL_RUN_ARGS) +scenario=traffic
 	build/frontend/sim $(VL_RUN_ARGS) +scenario=reset
 	build/frontend/sim $(VL_RUN_ARGS) +scenario=slots
+	build/frontend/sim $(VL_RUN_ARGS) +scenario=antennas
+	build/frontend/sim $(VL_RUN_ARGS) +scenario=strong_b
 	@mkdir -p build/frontend/chan_filter
 	$(VERILATOR) $(VL_FLAGS) --cc --exe --build --top-module lrx_chan_filter $(FRONTEND_SOURCES) \
 	  dv/unit/frontend/tb_chan_filter.cpp -CFLAGS -I$(CURDIR)/dv/unit/frontend \
