@@ -5,6 +5,7 @@ namespace lrx {
 
 Backend::Backend(const BackendConfig& config) {
   burst_detect.config = config.burst;
+  antenna_enable_ = config.antenna_enable;
   frame_sync.sync_threshold = config.sync_threshold;
   frame_sync.search_length = config.search_length;
   dma.config = config.dma;
@@ -31,6 +32,18 @@ void Backend::set_enable(uint16_t enable) {
     detector.clear_channel(c);
   }
   enable_ = enable;
+  update_antenna_enable();
+}
+
+void Backend::set_antenna_enable(const std::array<uint16_t, NUM_ANTENNAS>& enable) {
+  antenna_enable_ = enable;
+  update_antenna_enable();
+}
+
+void Backend::update_antenna_enable() {
+  std::array<uint16_t, NUM_ANTENNAS> effective{};
+  for (int a = 0; a < NUM_ANTENNAS; a++) effective[a] = uint16_t(enable_ & antenna_enable_[a]);
+  burst_detect.set_antenna_enable(effective);
 }
 
 void Backend::set_dma_enable(bool enable) {
@@ -109,6 +122,7 @@ void Backend::push(const CfSample& sample, uint64_t station_time) {
     if (trace.keep) {
       trace.bursts.push_back(start);
       trace.burst_samples.push_back(samples_[mf.channel]);
+      trace.burst_powers.push_back(burst_detect.last.short_term[ANTENNA_A]);
     }
     timing.burst_start(start);
   }

@@ -1,5 +1,6 @@
 // Burst detector: log power, short-term average, noise floor, squelch and arming
 #include <algorithm>
+#include <cstdlib>
 
 #include "lrx_model.h"
 
@@ -21,31 +22,84 @@ int log_power(int32_t i, int32_t q, int exponent) {
   return 256 * (k + 2 * exponent) + fraction;
 }
 
+Weights decide_weights(const std::array<bool, NUM_ANTENNAS>& warm, const std::array<int, NUM_ANTENNAS>& floor,
+                       const std::array<bool, NUM_ANTENNAS>& above) {
+  std::array<bool, NUM_ANTENNAS> valid{};
+  for (int a = 0; a < NUM_ANTENNAS; a++) valid[a] = warm[a] && floor[a] >= FLOOR_MIN;
+  Weights weights;
+  weights.shifted = ANTENNA_A;
+  weights.shift = 0;
+  if (valid[ANTENNA_A] && valid[ANTENNA_B]) {
+    const int d = (std::abs(floor[ANTENNA_A] - floor[ANTENNA_B]) + 128) >> 8;
+    weights.shifted = floor[ANTENNA_B] >= floor[ANTENNA_A] ? ANTENNA_B : ANTENNA_A;
+    if (d <= WEIGHT_CAP) {
+      weights.mask = 3;
+      weights.shift = d;
+    } else {
+      weights.mask = 1 << (1 - weights.shifted);
+    }
+  } else if (valid[ANTENNA_A] || valid[ANTENNA_B]) {
+    weights.mask = valid[ANTENNA_A] ? 1 : 2;
+  } else {
+    weights.mask = (above[ANTENNA_B] ? 2 : 0) | (above[ANTENNA_A] ? 1 : 0);
+  }
+  return weights;
+}
+
 void BurstDetect::reset() {
   for (auto& state : state_) state = State{};
 }
 
+void BurstDetect::set_antenna_enable(const std::array<uint16_t, NUM_ANTENNAS>& enable) {
+  config.antenna_enable = enable;
+  for (int c = 0; c < NUM_CHANNELS; c++)
+    for (int a = 0; a < NUM_ANTENNAS; a++)
+      if (!((enable[a] >> c) & 1)) state_[c].antenna[a] = AntennaState{};
+}
+
 bool BurstDetect::push(const MfSample& sample, bool frame_open, BurstStart& start) {
   State& st = state_[sample.channel];
-  const int p = log_power(sample.i, sample.q, sample.exponent);
-  const int s = (p + st.history[0] + st.history[1] + st.history[2]) >> 2;
-  st.history[2] = st.history[1];
-  st.history[1] = st.history[0];
-  st.history[0] = p;
+  BurstObservation seen;
+  seen.channel = sample.channel;
 
-  const int n = st.count;
-  const bool warm = n >= WARM_UP;
-  const int floor_before = int(st.noise >> 16);
-  const bool above = warm && s > floor_before + config.ramp_delta;
-  const bool low = s <= floor_before + (config.ramp_delta >> 1);
+  // per antenna power, averages and floor before the update
+  std::array<int, NUM_ANTENNAS> p{}, s{}, floor_before{};
+  for (int a = 0; a < NUM_ANTENNAS; a++) {
+    AntennaState& antenna = st.antenna[a];
+    const bool enable = (config.antenna_enable[a] >> sample.channel) & 1;
+    if (!enable) antenna = AntennaState{};
+    const Lane& lane = sample.lane[a];
+    p[a] = log_power(lane.i, lane.q, lane.exponent);
+    s[a] = (p[a] + antenna.history[0] + antenna.history[1] + antenna.history[2]) >> 2;
+    antenna.history[2] = antenna.history[1];
+    antenna.history[1] = antenna.history[0];
+    antenna.history[0] = p[a];
+    floor_before[a] = int(antenna.noise >> 16);
+    seen.enable[a] = enable;
+    seen.count[a] = antenna.count;
+    seen.warm[a] = enable && antenna.count >= WARM_UP;
+    seen.above[a] = seen.warm[a] && s[a] > floor_before[a] + config.ramp_delta;
+    seen.low[a] = s[a] <= floor_before[a] + (config.ramp_delta >> 1);
+    seen.valid[a] = seen.warm[a] && floor_before[a] >= FLOOR_MIN;
+  }
+  const bool warm = seen.warm[ANTENNA_A] || seen.warm[ANTENNA_B];
+  const bool above = seen.above[ANTENNA_A] || seen.above[ANTENNA_B];
+  bool low = true;
+  for (int a = 0; a < NUM_ANTENNAS; a++) low = low && (seen.low[a] || !seen.warm[a]);
 
-  // squelch
+  // squelch on the enabled antennas, warm or not
+  bool open_level = false, close_level = true;
+  for (int a = 0; a < NUM_ANTENNAS; a++) {
+    if (!seen.enable[a]) continue;
+    open_level = open_level || s[a] >= config.squelch_open;
+    close_level = close_level && s[a] < config.squelch_close;
+  }
   if (!st.squelch) {
-    if (s >= config.squelch_open) {
+    if (open_level) {
       st.squelch = true;
       st.below = 0;
     }
-  } else if (s < config.squelch_close) {
+  } else if (close_level) {
     st.below = std::min(st.below + 1, COUNTER_MAX);
     if (st.below >= std::max(config.squelch_hang, 1)) {
       st.squelch = false;
@@ -56,14 +110,20 @@ bool BurstDetect::push(const MfSample& sample, bool frame_open, BurstStart& star
   }
   st.quiet = st.squelch ? 0 : std::min(st.quiet + 1, COUNTER_MAX);
 
-  // noise floor
-  if (n >= SEED_START && n < WARM_UP) {
-    st.noise += uint32_t(p) << 10;
-  } else if (warm && !st.squelch) {
-    int shift = config.noise_shift;
-    if (above) shift += 4;
-    const int64_t difference = (int64_t(s) << 16) - int64_t(st.noise);
-    st.noise = uint32_t(int64_t(st.noise) + (difference >> shift));
+  // noise floor of each antenna
+  for (int a = 0; a < NUM_ANTENNAS; a++) {
+    AntennaState& antenna = st.antenna[a];
+    if (!seen.enable[a]) continue;
+    const int n = antenna.count;
+    if (n >= SEED_START && n < WARM_UP) {
+      antenna.noise += uint32_t(p[a]) << 10;
+    } else if (n >= WARM_UP && !st.squelch) {
+      int shift = config.noise_shift;
+      if (seen.above[a]) shift += 4;
+      const int64_t difference = (int64_t(s[a]) << 16) - int64_t(antenna.noise);
+      antenna.noise = uint32_t(int64_t(antenna.noise) + (difference >> shift));
+    }
+    antenna.count = std::min(n + 1, WARM_UP);
   }
 
   // ramp after a calm spell or a frame's release, and arming
@@ -86,23 +146,31 @@ bool BurstDetect::push(const MfSample& sample, bool frame_open, BurstStart& star
   st.release_pending = false;
   st.release_frame = false;
   st.frame_seen = frame_open;
-  st.count = std::min(n + 1, WARM_UP);
 
-  last.channel = sample.channel;
-  last.power = p;
-  last.short_term = s;
-  last.floor = floor_before;
-  last.noise = st.noise;
-  last.above = above;
-  last.squelch = st.squelch;
-  last.armed = st.armed;
-  last.calm = st.calm;
+  // a disabled antenna leaves no state behind
+  for (int a = 0; a < NUM_ANTENNAS; a++)
+    if (!seen.enable[a]) st.antenna[a] = AntennaState{};
 
+  for (int a = 0; a < NUM_ANTENNAS; a++) {
+    seen.power[a] = p[a];
+    seen.short_term[a] = s[a];
+    seen.floor[a] = floor_before[a];
+    seen.noise[a] = st.antenna[a].noise;
+  }
+  seen.warm_any = warm;
+  seen.above_any = above;
+  seen.low_all = low;
+  seen.squelch = st.squelch;
+  seen.armed = st.armed;
+  seen.calm = st.calm;
+  seen.fire = fire;
   if (fire) {
+    seen.weights = decide_weights(seen.warm, floor_before, seen.above);
     start.channel = sample.channel;
     start.period = sample.period;
-    start.power = s;
+    start.weights = seen.weights;
   }
+  last = seen;
   return fire;
 }
 

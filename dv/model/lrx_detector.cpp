@@ -1,5 +1,6 @@
 // Detector: differential angle, eighth-power frequency window, unwrapping, sector decision
 #include <algorithm>
+#include <climits>
 #include <cmath>
 
 #include "lrx_model.h"
@@ -39,6 +40,30 @@ int unwrap_estimate(int previous, int raw) {
   return int(wrap_signed(previous + wrap_signed(raw - previous, 13), 16));
 }
 
+void combine_products(const std::array<Lane, NUM_ANTENNAS>& symbol, const std::array<Lane, NUM_ANTENNAS>& reference,
+                      const Weights& weights, int64_t& zi, int64_t& zq) {
+  std::array<int64_t, NUM_ANTENNAS> zi_a{}, zq_a{};
+  std::array<int, NUM_ANTENNAS> scale{};
+  int top = INT32_MIN;
+  for (int a = 0; a < NUM_ANTENNAS; a++) {
+    const int shift = weights.shift_of(a);
+    if (shift < 0) continue;
+    const Lane& s = symbol[a];
+    const Lane& r = reference[a];
+    zi_a[a] = int64_t(s.i) * r.i + int64_t(s.q) * r.q;
+    zq_a[a] = int64_t(s.q) * r.i - int64_t(s.i) * r.q;
+    scale[a] = s.exponent + r.exponent - shift;
+    top = std::max(top, scale[a]);
+  }
+  zi = 0;
+  zq = 0;
+  for (int a = 0; a < NUM_ANTENNAS; a++) {
+    if (weights.shift_of(a) < 0) continue;
+    zi += zi_a[a] >> (top - scale[a]);
+    zq += zq_a[a] >> (top - scale[a]);
+  }
+}
+
 int rotor_cos(int index) { return rotor.cosine[index]; }
 int rotor_sin(int index) { return rotor.sine[index]; }
 
@@ -49,13 +74,12 @@ void Detector::reset() {
 Decision Detector::push(const Symbol& symbol) {
   State& st = state_[symbol.channel];
   const bool fresh = symbol.burst_start || !st.stored;
-  const int64_t ri = fresh ? REFERENCE : st.prev_i;
-  const int64_t rq = fresh ? 0 : st.prev_q;
-  const int64_t zi = int64_t(symbol.i) * ri + int64_t(symbol.q) * rq;
-  const int64_t zq = int64_t(symbol.q) * ri - int64_t(symbol.i) * rq;
+  std::array<Lane, NUM_ANTENNAS> reference = st.previous;
+  if (fresh) reference.fill(Lane{0, REFERENCE, 0});
+  int64_t zi = 0, zq = 0;
+  combine_products(symbol.lane, reference, symbol.weights, zi, zq);
   const int theta = scaled_angle(zi, zq);
-  st.prev_i = symbol.i;
-  st.prev_q = symbol.q;
+  st.previous = symbol.lane;
   st.stored = true;
 
   const int frequency = symbol.burst_start ? 0 : st.fprev;
@@ -91,6 +115,7 @@ Decision Detector::push(const Symbol& symbol) {
   decision.frequency = frequency;
   decision.timing = symbol.timing;
   decision.power = symbol.power;
+  decision.weights = symbol.weights;
   return decision;
 }
 

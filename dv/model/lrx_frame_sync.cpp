@@ -252,6 +252,7 @@ void FrameSync::push(const Decision& decision, std::vector<FrameToken>& out, Fra
         open.header.timing = head.timing;
         open.header.frequency = head.f_frame;
         open.header.power = head.power;
+        open.header.weights = head.weights;
         out.push_back(open);
         FrameToken bits;
         bits.kind = FrameKind::Bits;
@@ -273,6 +274,7 @@ void FrameSync::push(const Decision& decision, std::vector<FrameToken>& out, Fra
         entry.period = decision.period;
         entry.timing = decision.timing;
         entry.power = decision.power;
+        entry.weights = decision.weights;
         st.queue.push_back(entry);
       }
     }

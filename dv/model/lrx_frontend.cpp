@@ -51,6 +51,8 @@ bool Tuner::accept(const AdcWord& word) {
 }
 
 void Tuner::mix(const AdcWord& word, const FrontendConfig& config, std::array<TunerToken, NUM_CHANNELS>& out) {
+  const std::array<int64_t, NUM_ANTENNAS> word_i{word.i, word.b_i};
+  const std::array<int64_t, NUM_ANTENNAS> word_q{word.q, word.b_q};
   for (int c = 0; c < NUM_CHANNELS; c++) {
     TunerToken& token = out[c];
     const bool enable = (config.enable >> c) & 1;
@@ -60,8 +62,11 @@ void Tuner::mix(const AdcWord& word, const FrontendConfig& config, std::array<Tu
     token.channel = c;
     token.enable = enable;
     token.restart = enable && !enabled_[c];
-    token.i = int32_t((word.i * cosine + word.q * sine + (1 << 16)) >> 17);
-    token.q = int32_t((word.q * cosine - word.i * sine + (1 << 16)) >> 17);
+    for (int a = 0; a < NUM_ANTENNAS; a++) {
+      const bool antenna = enable && ((config.antenna_enable[a] >> c) & 1);
+      token.i[a] = antenna ? int32_t((word_i[a] * cosine + word_q[a] * sine + (1 << 16)) >> 17) : 0;
+      token.q[a] = antenna ? int32_t((word_q[a] * cosine - word_i[a] * sine + (1 << 16)) >> 17) : 0;
+    }
     phase_[c] = enable ? phase_[c] + config.phase_increment[c] : 0;
     enabled_[c] = enable;
   }
@@ -70,11 +75,13 @@ void Tuner::mix(const AdcWord& word, const FrontendConfig& config, std::array<Tu
 // CIC
 void Cic::reset() {
   word_ = 0;
-  for (int c = 0; c < NUM_CHANNELS; c++) {
-    integ_i_[c].fill(0);
-    integ_q_[c].fill(0);
-    comb_i_[c].fill(0);
-    comb_q_[c].fill(0);
+  for (int a = 0; a < NUM_ANTENNAS; a++) {
+    for (int c = 0; c < NUM_CHANNELS; c++) {
+      integ_i_[a][c].fill(0);
+      integ_q_[a][c].fill(0);
+      comb_i_[a][c].fill(0);
+      comb_q_[a][c].fill(0);
+    }
   }
   fresh_.fill(true);
 }
@@ -85,33 +92,40 @@ bool Cic::push(const std::array<TunerToken, NUM_CHANNELS>& tokens, std::vector<C
   for (int c = 0; c < NUM_CHANNELS; c++) {
     const TunerToken& token = tokens[c];
     if (!token.enable) continue;
-    int64_t vi = token.i, vq = token.q;
-    for (int s = 0; s < CIC_STAGES; s++) {
-      integ_i_[c][s] = wrap52((token.restart ? 0 : integ_i_[c][s]) + vi);
-      integ_q_[c][s] = wrap52((token.restart ? 0 : integ_q_[c][s]) + vq);
-      vi = integ_i_[c][s];
-      vq = integ_q_[c][s];
-    }
-    if (!decimate) {
-      fresh_[c] = fresh_[c] || token.restart;
-      continue;
-    }
     const bool flag = fresh_[c] || token.restart;
-    int64_t ui = vi, uq = vq;
-    for (int s = 0; s < CIC_STAGES; s++) {
-      const int64_t next_i = wrap52(ui - (flag ? 0 : comb_i_[c][s]));
-      const int64_t next_q = wrap52(uq - (flag ? 0 : comb_q_[c][s]));
-      comb_i_[c][s] = ui;
-      comb_q_[c][s] = uq;
-      ui = next_i;
-      uq = next_q;
-    }
-    fresh_[c] = false;
     CicToken result;
     result.channel = c;
     result.restart = flag;
-    result.i = int32_t((ui + (int64_t(1) << 31)) >> 32);
-    result.q = int32_t((uq + (int64_t(1) << 31)) >> 32);
+    for (int a = 0; a < NUM_ANTENNAS; a++) {
+      auto& integ_i = integ_i_[a][c];
+      auto& integ_q = integ_q_[a][c];
+      int64_t vi = token.i[a], vq = token.q[a];
+      for (int s = 0; s < CIC_STAGES; s++) {
+        integ_i[s] = wrap52((token.restart ? 0 : integ_i[s]) + vi);
+        integ_q[s] = wrap52((token.restart ? 0 : integ_q[s]) + vq);
+        vi = integ_i[s];
+        vq = integ_q[s];
+      }
+      if (!decimate) continue;
+      auto& comb_i = comb_i_[a][c];
+      auto& comb_q = comb_q_[a][c];
+      int64_t ui = vi, uq = vq;
+      for (int s = 0; s < CIC_STAGES; s++) {
+        const int64_t next_i = wrap52(ui - (flag ? 0 : comb_i[s]));
+        const int64_t next_q = wrap52(uq - (flag ? 0 : comb_q[s]));
+        comb_i[s] = ui;
+        comb_q[s] = uq;
+        ui = next_i;
+        uq = next_q;
+      }
+      result.i[a] = int32_t((ui + (int64_t(1) << 31)) >> 32);
+      result.q[a] = int32_t((uq + (int64_t(1) << 31)) >> 32);
+    }
+    if (!decimate) {
+      fresh_[c] = flag;
+      continue;
+    }
+    fresh_[c] = false;
     out.push_back(result);
   }
   return decimate;
@@ -130,57 +144,65 @@ void ChannelFilter::push_burst(const std::vector<CicToken>& burst, std::vector<C
   for (const CicToken& token : burst) {
     State& st = state_[token.channel];
     if (token.restart) {
-      const auto hist_i = st.hist_i, hist_q = st.hist_q;
-      const auto dline_i = st.dline_i, dline_q = st.dline_q;
-      st = State{};
       // RAM contents survive a restart, the fill counts hide them
-      st.hist_i = hist_i;
-      st.hist_q = hist_q;
-      st.dline_i = dline_i;
-      st.dline_q = dline_q;
+      State cleared;
+      for (int a = 0; a < NUM_ANTENNAS; a++) {
+        cleared.lane[a].hist_i = st.lane[a].hist_i;
+        cleared.lane[a].hist_q = st.lane[a].hist_q;
+        cleared.lane[a].dline_i = st.lane[a].dline_i;
+        cleared.lane[a].dline_q = st.lane[a].dline_q;
+      }
+      st = cleared;
     }
     const int pos = st.wptr;
-    st.hist_i[pos] = token.i;
-    st.hist_q[pos] = token.q;
+    for (int a = 0; a < NUM_ANTENNAS; a++) {
+      st.lane[a].hist_i[pos] = token.i[a];
+      st.lane[a].hist_q[pos] = token.q[a];
+    }
     st.wptr = (st.wptr + 1) % CF_TAPS;
     st.fill = std::min(st.fill + 1, CF_TAPS);
     if (!output) continue;
 
-    int64_t acc_i = 0, acc_q = 0;
-    for (int k = 0; k < st.fill; k++) {
-      const int index = (pos - k + CF_TAPS) % CF_TAPS;
-      acc_i += int64_t(CF_COEF[k]) * st.hist_i[index];
-      acc_q += int64_t(CF_COEF[k]) * st.hist_q[index];
-    }
-    const int32_t yi = int32_t(std::clamp<int64_t>(round_shift(acc_i, CF_SHIFT), CF_CLAMP_LOW, CF_CLAMP_HIGH));
-    const int32_t yq = int32_t(std::clamp<int64_t>(round_shift(acc_q, CF_SHIFT), CF_CLAMP_LOW, CF_CLAMP_HIGH));
-
-    // normalization delay line
     const int slot = period % CF_BLOCK;
-    const int32_t old_i = st.dfill == CF_BLOCK ? st.dline_i[slot] : 0;
-    const int32_t old_q = st.dfill == CF_BLOCK ? st.dline_q[slot] : 0;
-    st.dline_i[slot] = yi;
-    st.dline_q[slot] = yq;
+    const bool delayed = st.dfill == CF_BLOCK;
     st.dfill = std::min(st.dfill + 1, CF_BLOCK);
     CfSample sample;
     sample.channel = token.channel;
     sample.period = period;
-    sample.exponent = st.exp;
-    sample.i = int32_t(round_shift(old_i, st.exp));
-    sample.q = int32_t(round_shift(old_q, st.exp));
-    out.push_back(sample);
+    for (int a = 0; a < NUM_ANTENNAS; a++) {
+      LaneState& lane = st.lane[a];
+      int64_t acc_i = 0, acc_q = 0;
+      for (int k = 0; k < st.fill; k++) {
+        const int index = (pos - k + CF_TAPS) % CF_TAPS;
+        acc_i += int64_t(CF_COEF[k]) * lane.hist_i[index];
+        acc_q += int64_t(CF_COEF[k]) * lane.hist_q[index];
+      }
+      const int32_t yi = int32_t(std::clamp<int64_t>(round_shift(acc_i, CF_SHIFT), CF_CLAMP_LOW, CF_CLAMP_HIGH));
+      const int32_t yq = int32_t(std::clamp<int64_t>(round_shift(acc_q, CF_SHIFT), CF_CLAMP_LOW, CF_CLAMP_HIGH));
 
-    if (slot == 0) {
-      st.bmax = 0;
-      st.bmin = 0;
+      // normalization delay line
+      const int32_t old_i = delayed ? lane.dline_i[slot] : 0;
+      const int32_t old_q = delayed ? lane.dline_q[slot] : 0;
+      lane.dline_i[slot] = yi;
+      lane.dline_q[slot] = yq;
+      sample.lane[a].exponent = lane.exp;
+      sample.lane[a].i = int32_t(round_shift(old_i, lane.exp));
+      sample.lane[a].q = int32_t(round_shift(old_q, lane.exp));
+
+      // block exponent of this lane alone
+      if (slot == 0) {
+        lane.bmax = 0;
+        lane.bmin = 0;
+      }
+      lane.bmax = std::max({lane.bmax, yi, yq});
+      lane.bmin = std::min({lane.bmin, yi, yq});
+      if (slot == CF_BLOCK - 1) {
+        int e = 0;
+        while (e < 7 && !(lane.bmin >= block_limit_low(e) && lane.bmax <= block_limit_high(e))) e++;
+        lane.exp = e;
+      }
     }
-    st.bmax = std::max({st.bmax, yi, yq});
-    st.bmin = std::min({st.bmin, yi, yq});
-    if (slot == CF_BLOCK - 1) {
-      int e = 0;
-      while (e < 7 && !(st.bmin >= block_limit_low(e) && st.bmax <= block_limit_high(e))) e++;
-      st.exp = e;
-    }
+    out.push_back(sample);
   }
 }
 

@@ -46,8 +46,20 @@ struct Weights {
   int mask = 1;      // bit a set: antenna a takes part
   int shifted = 0;   // antenna that gets the shift
   int shift = 0;     // 0 to WEIGHT_CAP
-  bool operator==(const Weights&) const = default;
+  bool operator==(const Weights& other) const {
+    return mask == other.mask && shifted == other.shifted && shift == other.shift;
+  }
+  bool operator!=(const Weights& other) const { return !(*this == other); }
+  // Right shift of antenna a's contribution, or -1 when it does not take part
+  int shift_of(int antenna) const {
+    if (!((mask >> antenna) & 1)) return -1;
+    return antenna == shifted ? shift : 0;
+  }
 };
+
+// Weights of a burst from the two floors before the firing sample's update
+Weights decide_weights(const std::array<bool, NUM_ANTENNAS>& warm, const std::array<int, NUM_ANTENNAS>& floor,
+                       const std::array<bool, NUM_ANTENNAS>& above);
 
 // Channel filter output shift
 inline constexpr int CF_SHIFT = 20;
@@ -257,9 +269,10 @@ class Cic {
   void reset();
 
  private:
+  using Stages = std::array<std::array<int64_t, CIC_STAGES>, NUM_CHANNELS>;
   uint64_t word_ = 0;
-  std::array<std::array<int64_t, CIC_STAGES>, NUM_CHANNELS> integ_i_{}, integ_q_{};
-  std::array<std::array<int64_t, CIC_STAGES>, NUM_CHANNELS> comb_i_{}, comb_q_{};
+  std::array<Stages, NUM_ANTENNAS> integ_i_{}, integ_q_{};
+  std::array<Stages, NUM_ANTENNAS> comb_i_{}, comb_q_{};
   std::array<bool, NUM_CHANNELS> fresh_{};
 };
 
@@ -271,11 +284,15 @@ class ChannelFilter {
   void reset();
 
  private:
-  struct State {
+  struct LaneState {
     std::array<int32_t, CF_TAPS> hist_i{}, hist_q{};
     std::array<int32_t, CF_BLOCK> dline_i{}, dline_q{};
-    int wptr = 0, fill = 0, dfill = 0, exp = 0;
+    int exp = 0;
     int32_t bmax = 0, bmin = 0;
+  };
+  struct State {
+    std::array<LaneState, NUM_ANTENNAS> lane;
+    int wptr = 0, fill = 0, dfill = 0;
   };
   uint64_t burst_ = 0;
   std::array<State, NUM_CHANNELS> state_;
@@ -312,14 +329,26 @@ int log_power(int32_t i, int32_t q, int exponent);
 // The burst detector's figures of one sample, for the tests
 struct BurstObservation {
   int channel = 0;
-  int power = 0;        // p
-  int short_term = 0;   // s
-  int floor = 0;        // N before the sample
-  uint32_t noise = 0;   // accumulator after the sample
-  bool above = false;
+  // per antenna
+  std::array<bool, NUM_ANTENNAS> enable{};  // effective enable at the sample
+  std::array<int, NUM_ANTENNAS> power{};       // p
+  std::array<int, NUM_ANTENNAS> short_term{};  // s
+  std::array<int, NUM_ANTENNAS> floor{};       // N before the sample
+  std::array<uint32_t, NUM_ANTENNAS> noise{};  // accumulator after the sample
+  std::array<int, NUM_ANTENNAS> count{};       // n before the sample
+  std::array<bool, NUM_ANTENNAS> warm{};
+  std::array<bool, NUM_ANTENNAS> above{};
+  std::array<bool, NUM_ANTENNAS> low{};
+  std::array<bool, NUM_ANTENNAS> valid{};      // floor valid for the weights
+  // per channel
+  bool warm_any = false;
+  bool above_any = false;
+  bool low_all = false;
   bool squelch = false;  // after the sample
   bool armed = false;    // after the sample
   int calm = 0;          // after the sample
+  bool fire = false;
+  Weights weights;       // at a fire
 };
 
 class BurstDetect {
@@ -337,15 +366,22 @@ class BurstDetect {
     state_[channel].release_pending = true;
   }
   void clear_channel(int channel) { state_[channel] = State{}; }
+  // New effective antenna enables: a low enable clears that antenna's floor state
+  void set_antenna_enable(const std::array<uint16_t, NUM_ANTENNAS>& enable);
   bool squelch_open(int channel) const { return state_[channel].squelch; }
-  int noise_floor(int channel) const { return int(state_[channel].noise >> 16); }
+  int noise_floor(int channel, int antenna = ANTENNA_A) const {
+    return int(state_[channel].antenna[antenna].noise >> 16);
+  }
   void reset();
 
  private:
-  struct State {
+  struct AntennaState {
     std::array<int, 3> history{};
     uint32_t noise = 0;
     int count = 0;
+  };
+  struct State {
+    std::array<AntennaState, NUM_ANTENNAS> antenna;
     bool squelch = false;
     int below = 0;
     int quiet = 0;
@@ -374,7 +410,7 @@ class Detector {
 
  private:
   struct State {
-    int32_t prev_i = 0, prev_q = 0;
+    std::array<Lane, NUM_ANTENNAS> previous{};
     bool stored = false;
     std::array<uint8_t, 32> history{};
     int pos = 0, fill = 0;
@@ -396,28 +432,27 @@ class Timing {
   void reset();
   // Acquisition figures of the latest acquisition, for the tests
   struct Acquisition {
-    int64_t re = 0, im = 0;
+    int64_t re = 0, im = 0;  // the combined 49-bit sums
+    std::array<int64_t, NUM_ANTENNAS> re_antenna{}, im_antenna{};
     int timing = 0;
     int start_period = 0;
+    Weights weights;
   };
   const Acquisition& last_acquisition(int channel) const { return state_[channel].acquisition; }
 
  private:
-  struct Entry {
-    int exponent = 0;
-    int32_t i = 0, q = 0;
-  };
+  using Entry = std::array<Lane, NUM_ANTENNAS>;
   struct State {
     std::array<Entry, 128> buffer{};
     bool written = false;
     int64_t newest = 0;  // unwrapped period of the newest sample
     int fill = 0;
-    int64_t re = 0, im = 0;
+    std::array<int64_t, NUM_ANTENNAS> re{}, im{};
     bool acquire = false;
     int count = 0;
     bool pending = false;
     int start_period = 0;
-    int start_power = 0;
+    Weights start_weights;                 // of the latest burst start
     int64_t start_abs = 0;
     bool run = false;
     bool estimating = false;
@@ -427,15 +462,25 @@ class Timing {
     int64_t base = 0;
     int mu = 0;
     int timing = 0;
-    int power = 0;
+    Weights weights;                       // of the running burst
+    std::array<int, NUM_ANTENNAS> average{};  // running log power, 4 fraction bits
     bool first = false;
     Acquisition acquisition;
   };
-  Symbol interpolate(const State& st) const;
+  Symbol interpolate(State& st);
   std::array<State, NUM_CHANNELS> state_;
 };
 
 int timing_from_sums(int64_t re, int64_t im);
+// The same for sums combined with a burst's weights, normalized as 49-bit values
+void combine_sums(const std::array<int64_t, NUM_ANTENNAS>& re, const std::array<int64_t, NUM_ANTENNAS>& im,
+                  const Weights& weights, int64_t& re_combined, int64_t& im_combined);
+int timing_from_combined(int64_t re, int64_t im);
+// Running log power of one antenna: v after a symbol of log power p
+int running_power_step(int average, int p, bool burst_start);
+// The detector's combined differential product of the antennas in the mask
+void combine_products(const std::array<Lane, NUM_ANTENNAS>& symbol, const std::array<Lane, NUM_ANTENNAS>& reference,
+                      const Weights& weights, int64_t& zi, int64_t& zq);
 void lagrange_weights(int mu, std::array<int64_t, 4>& h);
 
 // Matched filter
@@ -449,8 +494,7 @@ class MatchedFilter {
 
  private:
   struct State {
-    std::array<int, 64> exponent{};
-    std::array<int32_t, 64> i{}, q{};
+    std::array<std::array<Lane, 64>, NUM_ANTENNAS> history{};
     int wptr = 0;
     int fill = 0;
   };
@@ -525,7 +569,8 @@ class FrameSync {
     bool strong = false;
     int period = 0;
     int timing = 0;
-    int power = 0;
+    std::array<int, NUM_ANTENNAS> power{};
+    Weights weights;
   };
   struct State {
     std::array<uint16_t, SYNC_LEN - 1> phase{};
@@ -624,6 +669,8 @@ class Dma {
 // Back end chain from the channel-filter boundary to the records
 struct BackendConfig {
   uint16_t enable = 0xFFFF;
+  // ANT_ENABLE fields; the back end hands the burst detector the effective enables in place of burst.antenna_enable
+  std::array<uint16_t, NUM_ANTENNAS> antenna_enable{0xFFFF, 0};
   BurstDetectConfig burst;
   int sync_threshold = 0xC0;
   int search_length = 0x40;
@@ -639,6 +686,7 @@ struct Trace {
   std::vector<BurstObservation> detector;
   std::vector<BurstStart> bursts;
   std::vector<uint64_t> burst_samples;  // the channel's sample count at each burst start
+  std::vector<int> burst_powers;        // antenna A's short-term power at each burst start
   std::vector<Symbol> symbols;
   std::vector<Decision> decisions;
   std::vector<FrameToken> frame_tokens;
@@ -653,6 +701,8 @@ class Backend {
   // The same with the station time of that cycle given, for a station clock that is not a cycle count
   void push(const CfSample& sample, uint64_t station_time);
   void set_enable(uint16_t enable);
+  // ANT_ENABLE fields, effective together with the channel enables
+  void set_antenna_enable(const std::array<uint16_t, NUM_ANTENNAS>& enable);
   void set_dma_enable(bool enable);
   // Enters the chain at the payload unit
   void push_frame_token(const FrameToken& token);
@@ -670,7 +720,9 @@ class Backend {
  private:
   void symbols_out(std::vector<Symbol>& symbols);
   void frame_tokens_out(std::vector<FrameToken>& tokens, const FrameSyncEvents& events, int channel);
+  void update_antenna_enable();
   uint16_t enable_ = 0;
+  std::array<uint16_t, NUM_ANTENNAS> antenna_enable_{0xFFFF, 0};
   uint64_t station_time_base_ = 0;
   std::array<uint64_t, NUM_CHANNELS> samples_{};
   std::vector<Symbol> symbols_;
@@ -682,8 +734,10 @@ class Backend {
 struct RecordHeader {
   uint64_t time_stamp = 0;
   int length = 0, frame_type = 0, frame_sequence = 0, channel = 0, status = 0;
-  int power = 0, timing = 0, frequency = 0;
-  int corrected_bytes = 0, failed_codewords = 0, payload_bytes = 0, reserved = 0;
+  std::array<int, NUM_ANTENNAS> power{};
+  Weights weights;
+  int timing = 0, frequency = 0;
+  int corrected_bytes = 0, failed_codewords = 0, payload_bytes = 0;
   uint32_t sequence = 0;
 };
 RecordHeader parse_record_header(const std::vector<uint8_t>& bytes);

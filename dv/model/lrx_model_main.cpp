@@ -5,6 +5,7 @@
 #include <cstring>
 #include <fstream>
 #include <iostream>
+#include <array>
 #include <map>
 #include <sstream>
 #include <string>
@@ -17,14 +18,18 @@ namespace {
 const char* const USAGE =
     "usage: lrx_model <frontend|backend|chain|payload|frame-sync> [options]\n"
     "inputs:\n"
-    "  --adc FILE             ADC words, text lines 'cycle i q', and 'enable MASK' or 'phase-inc CH VALUE'\n"
+    "  --adc FILE             ADC words, text lines 'cycle i q [b_i b_q]', and 'enable MASK', 'ant-enable VALUE'\n"
+    "                         or 'phase-inc CH VALUE'\n"
     "  --adc-bin FILE         ADC words, little-endian int16 I and Q pairs, word n at cycle floor(100*n/7)\n"
-    "  --cf FILE              channel-filter samples, text lines 'cycle channel period exponent i q',\n"
-    "                         and 'enable MASK', 'dma 0|1' or 'free CH INDEX'\n"
+    "  --adc-b-bin FILE       antenna B words of --adc-bin in the same format (zero without it)\n"
+    "  --cf FILE              channel-filter samples, text lines 'cycle channel period exponent i q\n"
+    "                         [exponent_b i_b q_b]', and 'enable MASK', 'ant-enable VALUE', 'dma 0|1' or\n"
+    "                         'free CH INDEX'\n"
     "  --frame-tokens FILE    frame tokens for the payload unit, lines as written by --out-frame-tokens\n"
     "  --decisions FILE       decisions for the frame sync, lines as written by --out-decisions\n"
     "configuration (register values):\n"
-    "  --enable MASK --phase-inc CH=VALUE --ramp-delta V --squelch-open V --squelch-close V\n"
+    "  --enable MASK --ant-enable VALUE (ANT_ENABLE, A in bits 15:0 and B in 31:16, default 0xFFFF)\n"
+    "  --phase-inc CH=VALUE --ramp-delta V --squelch-open V --squelch-close V\n"
     "  --squelch-hang V --bridge-time V --noise-shift V --sync-threshold V --search-length V\n"
     "  --ring-log2 CH=L|all=L --no-auto-free --dma-disable\n"
     "  --station-offset N     ring entry of a period = the boundary cycle of its first sample + N (default 41,\n"
@@ -33,9 +38,21 @@ const char* const USAGE =
     "outputs (text, one item a line, in production order):\n"
     "  --out-cf --out-mf --out-detector --out-bursts --out-symbols --out-decisions --out-frame-tokens\n"
     "  --out-record-tokens --out-records --out-counters FILE\n"
-    "  detector: channel p s floor accumulator above squelch armed calm, one line per matched filter sample of an\n"
-    "            enabled channel, the floor before the sample and the rest after it\n"
-    "  bursts: channel period power sample, the sample being the channel's sample count since the start\n";
+    "  Antenna A takes the columns of a single-antenna line, and antenna B and the weights (mask shifted shift)\n"
+    "  follow at the end of the line:\n"
+    "  cf: cycle channel period exponent i q, then exponent_b i_b q_b\n"
+    "  mf: channel period exponent i q, then exponent_b i_b q_b\n"
+    "  detector: channel p s floor accumulator above squelch armed calm, then p_b s_b floor_b accumulator_b\n"
+    "            above_a above_b valid_a valid_b, one line per matched filter sample of an enabled channel, the\n"
+    "            floors before the sample and the rest after it, above being either antenna's\n"
+    "  bursts: channel period power sample, then mask shifted shift, the power being antenna A's short-term\n"
+    "          power and the sample the channel's sample count since the start\n"
+    "  symbols: channel burst_start period exponent i q timing power, then exponent_b i_b q_b power_b mask\n"
+    "           shifted shift\n"
+    "  decisions: channel burst_start period bits diff_phase frequency timing power, then power_b mask shifted\n"
+    "             shift (the --decisions input takes the same, and the B fields default to antenna A alone)\n"
+    "  frame-tokens: OPEN channel time length type sequence timing frequency power, then power_b mask shifted\n"
+    "                shift (the --frame-tokens input likewise)\n";
 
 [[noreturn]] void fail(const std::string& message) {
   std::fprintf(stderr, "lrx_model: %s\n%s", message.c_str(), USAGE);
@@ -56,9 +73,27 @@ std::pair<int, long long> channel_value(const std::string& text) {
   return {channel == "all" ? -1 : int(number(channel)), number(text.substr(equals + 1))};
 }
 
+// ANT_ENABLE register value: antenna A in bits 15:0, antenna B in bits 31:16
+std::array<uint16_t, lrx::NUM_ANTENNAS> antenna_enable(long long value) {
+  return {uint16_t(value & 0xFFFF), uint16_t((value >> 16) & 0xFFFF)};
+}
+
+// Optional trailing fields of a line: antenna B's power and the weights
+void read_antenna_b(std::istringstream& fields, std::array<int, lrx::NUM_ANTENNAS>& power, lrx::Weights& weights) {
+  int power_b = 0;
+  lrx::Weights read;
+  if (!(fields >> power_b)) {
+    fields.clear();
+    return;
+  }
+  if (!(fields >> read.mask >> read.shifted >> read.shift)) fail("antenna B fields without the weights");
+  power[lrx::ANTENNA_B] = power_b;
+  weights = read;
+}
+
 struct Options {
   std::string command;
-  std::string adc, adc_bin, cf, frame_tokens, decisions;
+  std::string adc, adc_bin, adc_b_bin, cf, frame_tokens, decisions;
   std::map<std::string, std::string> out;
   lrx::FrontendConfig frontend;
   lrx::BackendConfig backend;
@@ -81,6 +116,12 @@ Options parse(int argc, char** argv) {
       options.adc = value();
     } else if (flag == "--adc-bin") {
       options.adc_bin = value();
+    } else if (flag == "--adc-b-bin") {
+      options.adc_b_bin = value();
+    } else if (flag == "--ant-enable") {
+      const auto enable = antenna_enable(number(value()));
+      options.frontend.antenna_enable = enable;
+      options.backend.antenna_enable = enable;
     } else if (flag == "--cf") {
       options.cf = value();
     } else if (flag == "--decisions") {
@@ -156,21 +197,32 @@ class AdcSource {
     } else if (!options.adc_bin.empty()) {
       binary_ = std::fopen(options.adc_bin.c_str(), "rb");
       if (!binary_) fail("cannot read " + options.adc_bin);
+      if (!options.adc_b_bin.empty()) {
+        binary_b_ = std::fopen(options.adc_b_bin.c_str(), "rb");
+        if (!binary_b_) fail("cannot read " + options.adc_b_bin);
+      }
     } else {
       fail("no ADC input");
     }
   }
   ~AdcSource() {
     if (binary_) std::fclose(binary_);
+    if (binary_b_) std::fclose(binary_b_);
   }
-  // Configuration lines between words ('enable MASK', 'phase-inc CH VALUE') apply from the next word
-  bool next(lrx::AdcWord& word, lrx::FrontendConfig& config) {
+  // Configuration lines between words ('enable MASK', 'ant-enable VALUE', 'phase-inc CH VALUE') apply from the
+  // next word, and an antenna enable line sets antenna_changed
+  bool next(lrx::AdcWord& word, lrx::FrontendConfig& config, bool& antenna_changed) {
     if (binary_) {
       int16_t pair[2];
       if (std::fread(pair, sizeof(int16_t), 2, binary_) != 2) return false;
       word.cycle = count_ * 100 / 7;
       word.i = pair[0];
       word.q = pair[1];
+      word.b_i = word.b_q = 0;
+      if (binary_b_ && std::fread(pair, sizeof(int16_t), 2, binary_b_) == 2) {
+        word.b_i = pair[0];
+        word.b_q = pair[1];
+      }
       count_++;
       return true;
     }
@@ -178,11 +230,14 @@ class AdcSource {
     while (std::getline(text_, line)) {
       if (line.empty() || line[0] == '#') continue;
       std::istringstream fields(line);
-      if (line[0] == 'e' || line[0] == 'p') {
+      if (line[0] == 'e' || line[0] == 'p' || line[0] == 'a') {
         std::string key, a, b;
         fields >> key >> a >> b;
         if (key == "enable") {
           config.enable = uint16_t(number(a));
+        } else if (key == "ant-enable") {
+          config.antenna_enable = antenna_enable(number(a));
+          antenna_changed = true;
         } else if (key == "phase-inc") {
           config.phase_increment[number(a) & 15] = uint32_t(number(b));
         } else {
@@ -190,11 +245,16 @@ class AdcSource {
         }
         continue;
       }
-      long long cycle, i, q;
+      long long cycle, i, q, b_i = 0, b_q = 0;
       if (!(fields >> cycle >> i >> q)) fail("bad ADC line: " + line);
+      if (fields >> b_i) {
+        if (!(fields >> b_q)) fail("bad ADC line: " + line);
+      }
       word.cycle = uint64_t(cycle);
       word.i = int32_t(i);
       word.q = int32_t(q);
+      word.b_i = int32_t(b_i);
+      word.b_q = int32_t(b_q);
       return true;
     }
     return false;
@@ -203,6 +263,7 @@ class AdcSource {
  private:
   std::ifstream text_;
   FILE* binary_ = nullptr;
+  FILE* binary_b_ = nullptr;
   uint64_t count_ = 0;
 };
 
@@ -231,29 +292,40 @@ void write_records(const Options& options, lrx::Backend& backend) {
 
   auto trace_file = [&](const char* key) { return Writer(options.out.count(key) ? options.out.at(key) : ""); };
   const lrx::Trace& trace = backend.trace;
+  constexpr int A = lrx::ANTENNA_A, B = lrx::ANTENNA_B;
   if (Writer f = trace_file("mf"))
-    for (const auto& s : trace.mf) std::fprintf(f.get(), "%d %d %d %d %d\n", s.channel, s.period, s.exponent, s.i, s.q);
+    for (const auto& s : trace.mf)
+      std::fprintf(f.get(), "%d %d %d %d %d %d %d %d\n", s.channel, s.period, s.lane[A].exponent, s.lane[A].i, s.lane[A].q,
+                   s.lane[B].exponent, s.lane[B].i, s.lane[B].q);
   if (Writer f = trace_file("detector"))
     for (const auto& d : trace.detector)
-      std::fprintf(f.get(), "%d %d %d %d %u %d %d %d %d\n", d.channel, d.power, d.short_term, d.floor, unsigned(d.noise),
-                   int(d.above), int(d.squelch), int(d.armed), d.calm);
+      std::fprintf(f.get(), "%d %d %d %d %u %d %d %d %d %d %d %d %u %d %d %d %d\n", d.channel, d.power[A], d.short_term[A],
+                   d.floor[A], unsigned(d.noise[A]), int(d.above_any), int(d.squelch), int(d.armed), d.calm, d.power[B],
+                   d.short_term[B], d.floor[B], unsigned(d.noise[B]), int(d.above[A]), int(d.above[B]), int(d.valid[A]),
+                   int(d.valid[B]));
   if (Writer f = trace_file("bursts"))
-    for (size_t k = 0; k < trace.bursts.size(); k++)
-      std::fprintf(f.get(), "%d %d %d %" PRIu64 "\n", trace.bursts[k].channel, trace.bursts[k].period,
-                   trace.bursts[k].power, trace.burst_samples[k]);
+    for (size_t k = 0; k < trace.bursts.size(); k++) {
+      const lrx::BurstStart& b = trace.bursts[k];
+      std::fprintf(f.get(), "%d %d %d %" PRIu64 " %d %d %d\n", b.channel, b.period, trace.burst_powers[k],
+                   trace.burst_samples[k], b.weights.mask, b.weights.shifted, b.weights.shift);
+    }
   if (Writer f = trace_file("symbols"))
     for (const auto& s : trace.symbols)
-      std::fprintf(f.get(), "%d %d %d %d %d %d %d %d\n", s.channel, int(s.burst_start), s.period, s.exponent, s.i, s.q,
-                   s.timing, s.power);
+      std::fprintf(f.get(), "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n", s.channel, int(s.burst_start), s.period,
+                   s.lane[A].exponent, s.lane[A].i, s.lane[A].q, s.timing, s.power[A], s.lane[B].exponent, s.lane[B].i,
+                   s.lane[B].q, s.power[B], s.weights.mask, s.weights.shifted, s.weights.shift);
   if (Writer f = trace_file("decisions"))
     for (const auto& d : trace.decisions)
-      std::fprintf(f.get(), "%d %d %d %d %d %d %d %d\n", d.channel, int(d.burst_start), d.period, d.bits, d.diff_phase,
-                   d.frequency, d.timing, d.power);
+      std::fprintf(f.get(), "%d %d %d %d %d %d %d %d %d %d %d %d\n", d.channel, int(d.burst_start), d.period, d.bits,
+                   d.diff_phase, d.frequency, d.timing, d.power[A], d.power[B], d.weights.mask, d.weights.shifted,
+                   d.weights.shift);
   if (Writer f = trace_file("frame-tokens")) {
     for (const auto& t : trace.frame_tokens) {
       if (t.kind == lrx::FrameKind::Open)
-        std::fprintf(f.get(), "OPEN %d %" PRIu64 " %d %d %d %d %d %d\n", t.channel, t.header.time_stamp, t.header.length,
-                     t.header.frame_type, t.header.frame_sequence, t.header.timing, t.header.frequency, t.header.power);
+        std::fprintf(f.get(), "OPEN %d %" PRIu64 " %d %d %d %d %d %d %d %d %d %d\n", t.channel, t.header.time_stamp,
+                     t.header.length, t.header.frame_type, t.header.frame_sequence, t.header.timing, t.header.frequency,
+                     t.header.power[A], t.header.power[B], t.header.weights.mask, t.header.weights.shifted,
+                     t.header.weights.shift);
       else if (t.kind == lrx::FrameKind::Bits)
         std::fprintf(f.get(), "BITS %d %d %d %d\n", t.channel, t.bit_count, t.bits, int(t.last));
       else
@@ -308,8 +380,10 @@ int main(int argc, char** argv) {
       std::istringstream fields(line);
       lrx::Decision d;
       int start = 0;
-      if (!(fields >> d.channel >> start >> d.period >> d.bits >> d.diff_phase >> d.frequency >> d.timing >> d.power))
+      if (!(fields >> d.channel >> start >> d.period >> d.bits >> d.diff_phase >> d.frequency >> d.timing >>
+            d.power[lrx::ANTENNA_A]))
         fail("bad decision line: " + line);
+      read_antenna_b(fields, d.power, d.weights);
       d.burst_start = start != 0;
       std::vector<lrx::FrameToken> tokens;
       lrx::FrameSyncEvents events;
@@ -333,7 +407,9 @@ int main(int argc, char** argv) {
       if (kind == "OPEN") {
         token.kind = lrx::FrameKind::Open;
         fields >> token.header.time_stamp >> token.header.length >> token.header.frame_type >>
-            token.header.frame_sequence >> token.header.timing >> token.header.frequency >> token.header.power;
+            token.header.frame_sequence >> token.header.timing >> token.header.frequency >>
+            token.header.power[lrx::ANTENNA_A];
+        if (fields) read_antenna_b(fields, token.header.power, token.header.weights);
       } else if (kind == "BITS") {
         int last = 0;
         token.kind = lrx::FrameKind::Bits;
@@ -358,11 +434,18 @@ int main(int argc, char** argv) {
     AdcSource source(options);
     lrx::AdcWord word;
     std::vector<lrx::CfSample> samples;
-    while (source.next(word, frontend.config)) {
+    bool antenna_changed = false;
+    while (source.next(word, frontend.config, antenna_changed)) {
+      // the back end takes a new antenna enable with the front end, ahead of the samples still in flight
+      if (antenna_changed) backend.set_antenna_enable(frontend.config.antenna_enable);
+      antenna_changed = false;
       samples.clear();
       frontend.push(word, samples);
       for (const lrx::CfSample& s : samples) {
-        if (cf_out) std::fprintf(cf_out.get(), "%" PRIu64 " %d %d %d %d %d\n", s.cycle, s.channel, s.period, s.exponent, s.i, s.q);
+        if (cf_out)
+          std::fprintf(cf_out.get(), "%" PRIu64 " %d %d %d %d %d %d %d %d\n", s.cycle, s.channel, s.period,
+                       s.lane[lrx::ANTENNA_A].exponent, s.lane[lrx::ANTENNA_A].i, s.lane[lrx::ANTENNA_A].q,
+                       s.lane[lrx::ANTENNA_B].exponent, s.lane[lrx::ANTENNA_B].i, s.lane[lrx::ANTENNA_B].q);
         if (run_backend) backend.push(s);
       }
     }
@@ -374,12 +457,14 @@ int main(int argc, char** argv) {
     while (std::getline(input, line)) {
       if (line.empty() || line[0] == '#') continue;
       std::istringstream fields(line);
-      if (line[0] == 'e' || line[0] == 'd' || line[0] == 'f') {
-        // 'enable MASK', 'dma 0|1', 'free CH INDEX' apply from the next sample
+      if (line[0] == 'e' || line[0] == 'd' || line[0] == 'f' || line[0] == 'a') {
+        // 'enable MASK', 'ant-enable VALUE', 'dma 0|1', 'free CH INDEX' apply from the next sample
         std::string key, a, b;
         fields >> key >> a >> b;
         if (key == "enable") {
           backend.set_enable(uint16_t(number(a)));
+        } else if (key == "ant-enable") {
+          backend.set_antenna_enable(antenna_enable(number(a)));
         } else if (key == "dma") {
           backend.set_dma_enable(number(a) != 0);
         } else if (key == "free") {
@@ -391,7 +476,12 @@ int main(int argc, char** argv) {
       }
       long long cycle;
       lrx::CfSample s;
-      if (!(fields >> cycle >> s.channel >> s.period >> s.exponent >> s.i >> s.q)) fail("bad sample line: " + line);
+      lrx::Lane& a = s.lane[lrx::ANTENNA_A];
+      lrx::Lane& b = s.lane[lrx::ANTENNA_B];
+      if (!(fields >> cycle >> s.channel >> s.period >> a.exponent >> a.i >> a.q)) fail("bad sample line: " + line);
+      if (fields >> b.exponent) {
+        if (!(fields >> b.i >> b.q)) fail("bad sample line: " + line);
+      }
       s.cycle = uint64_t(cycle);
       backend.push(s);
     }

@@ -1,6 +1,7 @@
 // Self-test of the bit-true model against the worked examples and rules of the specification
 #include <algorithm>
 #include <cmath>
+#include <cstdint>
 #include <cstdio>
 #include <fstream>
 #include <random>
@@ -15,11 +16,12 @@ namespace {
 int failures = 0;
 int checks = 0;
 
-void check(bool condition, const std::string& message) {
+bool check(bool condition, const std::string& message) {
   checks++;
-  if (condition) return;
+  if (condition) return true;
   failures++;
   if (failures <= 30) std::printf("  not met: %s\n", message.c_str());
+  return false;
 }
 
 std::vector<uint8_t> bytes_of(const std::string& hex) {
@@ -235,6 +237,149 @@ void test_input_check() {
   for (uint64_t n = 1; n < 1000; n++) check(n * 100 / 7 - (n - 1) * 100 / 7 >= 14, "nominal spacing");
 }
 
+// Front end and matched filter with two lanes: the disabled lane is zero at the mixer, and each lane is
+// computed on its own words with its own block exponent
+struct FrontendRun {
+  std::vector<lrx::CfSample> samples;
+  std::vector<lrx::MfSample> filtered;
+};
+
+FrontendRun run_frontend(const std::vector<lrx::AdcWord>& words, uint16_t enable, std::array<uint16_t, 2> antenna,
+                         size_t change_at = SIZE_MAX, std::array<uint16_t, 2> changed = {0xFFFF, 0}) {
+  lrx::Frontend frontend;
+  frontend.reset();
+  frontend.config.enable = enable;
+  frontend.config.antenna_enable = antenna;
+  frontend.config.phase_increment[1] = 0x01234567;
+  frontend.config.phase_increment[5] = 0xF0000000;
+  FrontendRun run;
+  for (size_t n = 0; n < words.size(); n++) {
+    if (n == change_at) frontend.config.antenna_enable = changed;
+    frontend.push(words[n], run.samples);
+  }
+  lrx::MatchedFilter filter;
+  for (const auto& sample : run.samples) run.filtered.push_back(filter.push(sample));
+  return run;
+}
+
+bool same_lane(const lrx::Lane& a, const lrx::Lane& b) { return a.exponent == b.exponent && a.i == b.i && a.q == b.q; }
+
+void test_frontend_two_lanes() {
+  std::printf("front end and matched filter with two lanes\n");
+  const int A = lrx::ANTENNA_A, B = lrx::ANTENNA_B;
+  const uint16_t channels = 0x0022;
+  const uint16_t all = 0xFFFF;
+
+  // the tuner: a disabled antenna is zero at the mixer on both parts, and A's arithmetic is unchanged
+  {
+    lrx::Tuner tuner;
+    tuner.reset();
+    lrx::FrontendConfig config;
+    config.enable = 0x0003;
+    config.antenna_enable = {0x0001, 0x0003};
+    config.phase_increment[1] = 0x40000000;
+    std::array<lrx::TunerToken, lrx::NUM_CHANNELS> tokens;
+    lrx::AdcWord word{0, 12000, -7000, -5000, 9000};
+    tuner.mix(word, config, tokens);
+    // phase 0: sin = T[0] = 25, cos = T[1023] = 32767
+    const int32_t re = int32_t((12000LL * 32767 + -7000LL * 25 + 65536) >> 17);
+    const int32_t im = int32_t((-7000LL * 32767 - 12000LL * 25 + 65536) >> 17);
+    const int32_t re_b = int32_t((-5000LL * 32767 + 9000LL * 25 + 65536) >> 17);
+    const int32_t im_b = int32_t((9000LL * 32767 - -5000LL * 25 + 65536) >> 17);
+    check(tokens[0].i[A] == re && tokens[0].q[A] == im && tokens[0].i[B] == re_b && tokens[0].q[B] == im_b,
+          "channel 0 mixes both antennas with the same oscillator");
+    check(tokens[1].i[A] == 0 && tokens[1].q[A] == 0 && tokens[1].i[B] == re_b && tokens[1].q[B] == im_b,
+          "channel 1 without antenna A: lane A is zero");
+    check(tokens[1].enable && tokens[1].restart, "an antenna enable does not change the channel's restart");
+    tuner.mix(word, config, tokens);
+    // phase 0x40000000: m = 1024, sin = S(1024) = T[1023], cos = S(2048) = -T[0]
+    check(tokens[1].i[B] == int32_t((-5000LL * -25 + 9000LL * 32767 + 65536) >> 17) &&
+              tokens[1].q[B] == int32_t((9000LL * -25 - -5000LL * 32767 + 65536) >> 17),
+          "antenna B follows the channel's phase");
+    check(tokens[2].i[A] == 0 && tokens[2].i[B] == 0 && !tokens[2].enable, "a disabled channel has no antenna");
+  }
+
+  std::mt19937 rng(53);
+  std::normal_distribution<double> noise(0.0, 1.0);
+  std::vector<lrx::AdcWord> words;
+  for (int n = 0; n < 600 * 60; n++) {
+    lrx::AdcWord word;
+    word.cycle = uint64_t(n) * 100 / 7;
+    // A strong, B 40 dB weaker and of another shape, so the lanes take different exponents
+    // a tone 4 kHz above channel 1's oscillator
+    const double phase = (2 * M_PI * 0x01234567 / 4294967296.0 + 0.001) * n;
+    word.i = int32_t(std::lround(9000 * std::cos(phase) + 300 * noise(rng)));
+    word.q = int32_t(std::lround(9000 * std::sin(phase) + 300 * noise(rng)));
+    word.b_i = int32_t(std::lround(90 * noise(rng)));
+    word.b_q = int32_t(std::lround(90 * noise(rng)));
+    words.push_back(word);
+  }
+  const FrontendRun single = run_frontend(words, channels, {all, 0});
+  const FrontendRun both = run_frontend(words, channels, {all, all});
+  check(single.samples.size() == 2 * 60 && both.samples.size() == single.samples.size(), "one sample per channel and period");
+  bool b_zero = true, a_same = true, exponents_differ = false, b_live = false;
+  for (size_t k = 0; k < single.samples.size(); k++) {
+    b_zero &= same_lane(single.samples[k].lane[B], lrx::Lane{}) && same_lane(single.filtered[k].lane[B], lrx::Lane{});
+    a_same &= same_lane(single.samples[k].lane[A], both.samples[k].lane[A]) &&
+              same_lane(single.filtered[k].lane[A], both.filtered[k].lane[A]);
+    exponents_differ |= both.samples[k].lane[A].exponent != both.samples[k].lane[B].exponent;
+    b_live |= both.samples[k].lane[B].i != 0;
+  }
+  check(b_zero, "antenna B disabled: lane B is exactly zero at the boundary and after the matched filter");
+  check(a_same, "lane A does not depend on antenna B");
+  check(exponents_differ && b_live, "each lane takes its own block exponent");
+
+  // the same words on both antennas give the same lanes
+  std::vector<lrx::AdcWord> twins = words;
+  for (auto& word : twins) {
+    word.b_i = word.i;
+    word.b_q = word.q;
+  }
+  const FrontendRun twin = run_frontend(twins, channels, {all, all});
+  bool lanes_equal = true;
+  for (size_t k = 0; k < twin.samples.size(); k++)
+    lanes_equal &= same_lane(twin.samples[k].lane[A], twin.samples[k].lane[B]) &&
+                   same_lane(twin.filtered[k].lane[A], twin.filtered[k].lane[B]) &&
+                   same_lane(twin.samples[k].lane[A], single.samples[k].lane[A]);
+  check(lanes_equal, "equal words give equal lanes, as release 1.0 gave for antenna A");
+
+  // B on its own equals a single-antenna run of B's words on lane A
+  std::vector<lrx::AdcWord> swapped = words;
+  for (auto& word : swapped) {
+    std::swap(word.i, word.b_i);
+    std::swap(word.q, word.b_q);
+  }
+  const FrontendRun moved = run_frontend(swapped, channels, {all, 0});
+  bool b_alone = true;
+  for (size_t k = 0; k < moved.samples.size(); k++)
+    b_alone &= same_lane(moved.samples[k].lane[A], both.samples[k].lane[B]) &&
+               same_lane(moved.filtered[k].lane[A], both.filtered[k].lane[B]);
+  check(b_alone, "lane B computes release 1.0 arithmetic on antenna B's words");
+
+  // B disabled after 30 periods: the lane drains like zero input and settles to exact zeros, A is untouched
+  const FrontendRun fade = run_frontend(words, channels, {all, all}, 600 * 30, {all, 0});
+  bool drained = true, unchanged = true;
+  int last_nonzero = -1;
+  for (size_t k = 0; k < fade.samples.size(); k++) {
+    const int period = int(k / 2);
+    unchanged &= same_lane(fade.samples[k].lane[A], both.samples[k].lane[A]);
+    if (period < 30) drained &= same_lane(fade.samples[k].lane[B], both.samples[k].lane[B]);
+    if (fade.filtered[k].lane[B].i || fade.filtered[k].lane[B].q) last_nonzero = period;
+  }
+  check(drained && unchanged, "before the disable lane B is unchanged, and lane A never changes");
+  std::vector<lrx::AdcWord> zeroed = words;
+  for (size_t n = 600 * 30; n < zeroed.size(); n++) zeroed[n].b_i = zeroed[n].b_q = 0;
+  const FrontendRun zero = run_frontend(zeroed, channels, {all, all});
+  bool like_zero = true;
+  for (size_t k = 0; k < fade.samples.size(); k++)
+    like_zero &= same_lane(fade.samples[k].lane[B], zero.samples[k].lane[B]) &&
+                 same_lane(fade.filtered[k].lane[B], zero.filtered[k].lane[B]);
+  check(like_zero, "a disabled antenna has exactly the effect of zero words from that word on");
+  // the CIC, the 96-tap filter, the 16-period delay and the 33-tap matched filter: well inside 30 periods
+  check(last_nonzero >= 30 && last_nonzero < 30 + 16 + 24 + 9, "the lane settles to exact zeros (last non-zero period " +
+                                                                    std::to_string(last_nonzero) + ")");
+}
+
 // Station-time ring: the entry of a period is the station time when its first sample leaves the matched filter
 void test_station_time() {
   std::printf("station-time ring\n");
@@ -394,8 +539,8 @@ void test_detector_rules() {
     phase += dphase * M_PI / 4 + (k ? step : 0);
     lrx::Symbol symbol;
     symbol.burst_start = k == 0;
-    symbol.i = int32_t(std::lround(20000 * std::cos(phase)));
-    symbol.q = int32_t(std::lround(20000 * std::sin(phase)));
+    symbol.lane[lrx::ANTENNA_A].i = int32_t(std::lround(20000 * std::cos(phase)));
+    symbol.lane[lrx::ANTENNA_A].q = int32_t(std::lround(20000 * std::sin(phase)));
     const lrx::Decision d = detector.push(symbol);
     if (k >= 40 && d.bits != lrx::SECTOR_TO_GRAY[dphase]) wrong++;
     // without noise every rotor index is the same, so the estimate sits on the 128-unit rotor grid
@@ -417,11 +562,6 @@ void test_worked_example() {
   lrx::Backend backend(config);
   backend.frame_sync.station_time(17, 123456789);
   backend.trace.keep = true;
-  lrx::Symbol start;
-  start.burst_start = true;
-  start.period = 1;
-  start.i = 16384;
-  (void)start;
   // decisions straight into the frame sync
   std::vector<lrx::FrameToken> tokens;
   lrx::FrameSyncEvents events;
@@ -435,7 +575,8 @@ void test_worked_example() {
     d.bits = lrx::SECTOR_TO_GRAY[dphases[k]];
     d.diff_phase = int(lrx::wrap_signed(dphases[k] * 8192, 16));
     d.timing = 1000;
-    d.power = 2000;
+    d.power = {2000, 1500};
+    d.weights = lrx::Weights{3, lrx::ANTENNA_B, 5};
     backend.frame_sync.push(d, tokens, events);
   }
   int opens = 0, bits = 0, lasts = 0;
@@ -446,7 +587,10 @@ void test_worked_example() {
     if (t.kind == lrx::FrameKind::Open) {
       check(t.header.length == 1 && t.header.frame_type == 2 && t.header.frame_sequence == 0x35, "header fields 1, 2, 0x35");
       check(t.header.time_stamp == 123456789, "time stamp from the ring entry of the candidate's period");
-      check(t.header.frequency == 0 && t.header.timing == 1000 && t.header.power == 2000, "estimates of the candidate");
+      check(t.header.frequency == 0 && t.header.timing == 1000 && t.header.power[lrx::ANTENNA_A] == 2000 &&
+                t.header.power[lrx::ANTENNA_B] == 1500,
+            "estimates of the candidate");
+      check(t.header.weights == lrx::Weights{3, lrx::ANTENNA_B, 5}, "weights of the candidate");
     }
   }
   check(opens == 1 && bits == 56 && lasts == 1, "one open, 56 payload bits, one last token");
@@ -458,8 +602,14 @@ void test_worked_example() {
   check(record.bytes.size() == 33 && record.bytes[32] == 0xA5, "payload byte 0xA5");
   check(h.length == 1 && h.frame_type == 2 && h.frame_sequence == 0x35 && h.channel == 0 && h.status == 0,
         "record header fields");
-  check(h.corrected_bytes == 0 && h.failed_codewords == 0 && h.payload_bytes == 1 && h.reserved == 0 && h.sequence == 1,
+  check(h.corrected_bytes == 0 && h.failed_codewords == 0 && h.payload_bytes == 1 && h.sequence == 1,
         "record counts and sequence 1");
+  // type 2 with shift 5 of antenna B, channel 0 with both antennas, powers 0x07D0 and 0x05DC
+  check(record.bytes[10] == 0xD2 && record.bytes[12] == 0x30, "weight bytes 0xD2 and 0x30");
+  check(record.bytes[14] == 0xD0 && record.bytes[15] == 0x07 && record.bytes[26] == 0xDC && record.bytes[27] == 0x05,
+        "power bytes of antennas A and B");
+  check(h.power[lrx::ANTENNA_A] == 2000 && h.power[lrx::ANTENNA_B] == 1500 && h.weights == lrx::Weights{3, 1, 5},
+        "parsed powers and weights");
 }
 
 // Beat layout of codeword 1 (payload section example)
@@ -565,24 +715,25 @@ void test_burst_warm_up() {
       lrx::MfSample sample;
       sample.channel = 2;
       sample.period = n & 255;
+      lrx::Lane& lane = sample.lane[lrx::ANTENNA_A];
       if (n < step) {
-        sample.i = 6 + int(rng() % 9);
-        sample.q = int(rng() % 7) - 3;
+        lane.i = 6 + int(rng() % 9);
+        lane.q = int(rng() % 7) - 3;
       } else {
-        sample.i = 3200;
-        sample.exponent = 4;
+        lane.i = 3200;
+        lane.exponent = 4;
       }
       lrx::BurstStart start;
       if (detector.push(sample, false, start)) fires.push_back(n);
-      powers.push_back(detector.last.power);
-      above_in_warm_up |= n < 128 && detector.last.above;
-      floor_early |= n < 64 && detector.last.noise != 0;
+      powers.push_back(detector.last.power[lrx::ANTENNA_A]);
+      above_in_warm_up |= n < 128 && detector.last.above_any;
+      floor_early |= n < 64 && detector.last.noise[lrx::ANTENNA_A] != 0;
       if (n == 127) {
         int64_t sum = 0;
         for (int k = 64; k < 128; k++) sum += powers[k];
         check(detector.noise_floor(2) == int(sum / 64),
               "floor after sample 128 is the mean log power of samples 65 to 128 (step " + std::to_string(step) + ")");
-        check(detector.last.noise == uint32_t(sum) << 10, "seed sum is exact");
+        check(detector.last.noise[lrx::ANTENNA_A] == uint32_t(sum) << 10, "seed sum is exact");
       }
     }
     check(!above_in_warm_up, "no ramp condition in the warm-up (step " + std::to_string(step) + ")");
@@ -601,15 +752,15 @@ void test_burst_warm_up() {
   detector.config = config;
   lrx::BurstStart start;
   lrx::MfSample quiet;
-  quiet.i = 10;
+  quiet.lane[lrx::ANTENNA_A].i = 10;
   for (int n = 0; n < 300; n++) detector.push(quiet, false, start);
   detector.clear_channel(0);
   int fires = 0;
   for (int n = 0; n < 140; n++) {
     lrx::MfSample sample = quiet;
     if (n >= 120) {
-      sample.i = 3200;
-      sample.exponent = 4;
+      sample.lane[lrx::ANTENNA_A].i = 3200;
+      sample.lane[lrx::ANTENNA_A].exponent = 4;
     }
     fires += detector.push(sample, false, start);
   }
@@ -641,7 +792,7 @@ std::vector<int> calm_fires(const std::vector<CalmRun>& runs) {
       lrx::MfSample sample;
       sample.channel = 6;
       sample.period = n & 255;
-      sample.i = run.level;
+      sample.lane[lrx::ANTENNA_A].i = run.level;
       lrx::BurstStart start;
       if (detector.push(sample, run.frame_open, start)) fires.push_back(n);
     }
@@ -744,7 +895,7 @@ lrx::Decision decide(int channel, int dphase, int offset, int estimate) {
   const int sector = int(std::floor((dphase * 8192.0 + offset - estimate) / 8192 + 0.5)) & 7;
   d.bits = lrx::SECTOR_TO_GRAY[sector];
   d.timing = 500;
-  d.power = 3000;
+  d.power = {3000, 0};
   return d;
 }
 
@@ -1497,6 +1648,558 @@ void test_record_sequence() {
 
 }  // namespace
 
+// Diversity weights from the two floors (Design specification, section Two-antenna diversity, Weights)
+lrx::Weights weights_of(int floor_a, int floor_b, bool warm_a = true, bool warm_b = true, bool above_a = true,
+                        bool above_b = false) {
+  return lrx::decide_weights({warm_a, warm_b}, {floor_a, floor_b}, {above_a, above_b});
+}
+
+std::string text(const lrx::Weights& w) {
+  return "mask " + std::to_string(w.mask) + " shifted " + std::to_string(w.shifted) + " shift " + std::to_string(w.shift);
+}
+
+void test_weight_table() {
+  std::printf("diversity weight table\n");
+  const int A = lrx::ANTENNA_A, B = lrx::ANTENNA_B;
+  // the worked example: |1200 - 2900| = 1700, (1700 + 128) >> 8 = 7, so B is weighted 1/128
+  lrx::Weights w = weights_of(1200, 2900);
+  check(w == lrx::Weights{3, B, 7}, "N_A 1200, N_B 2900: both, B shifted by 7 (" + text(w) + ")");
+  // |1200 - 3100| = 1900 and (1900 + 128) >> 8 = 7 by the formula, still inside the cap
+  w = weights_of(1200, 3100);
+  check(w == lrx::Weights{3, B, 7}, "N_A 1200, N_B 3100: (1900 + 128) >> 8 = 7, both (" + text(w) + ")");
+  // the cap is passed from a difference of 1920: (1920 + 128) >> 8 = 8, so B is left out and A stays alone
+  w = weights_of(1200, 3119);
+  check(w == lrx::Weights{3, B, 7}, "difference 1919 gives d = 7 (" + text(w) + ")");
+  w = weights_of(1200, 3120);
+  check(w == lrx::Weights{1, B, 0}, "difference 1920 gives d = 8: B left out (" + text(w) + ")");
+  w = weights_of(1200, 3200);
+  check(w == lrx::Weights{1, B, 0}, "N_A 1200, N_B 3200: d = 8, B left out (" + text(w) + ")");
+  w = weights_of(4000, 1000);
+  check(w == lrx::Weights{2, A, 0}, "A noisier by 3000: d = 12, A left out and B alone (" + text(w) + ")");
+
+  // rounding half up: 128 of 256 rounds up to one octave, 127 down to none
+  w = weights_of(1000, 1128);
+  check(w == lrx::Weights{3, B, 1}, "difference 128 gives d = 1 (" + text(w) + ")");
+  w = weights_of(1000, 1127);
+  check(w == lrx::Weights{3, B, 0}, "difference 127 gives d = 0 (" + text(w) + ")");
+  w = weights_of(1384, 1000);
+  check(w == lrx::Weights{3, A, 2}, "A noisier by 384 (1.5 octaves) gives d = 2 on A (" + text(w) + ")");
+  w = weights_of(1000, 1000);
+  check(w == lrx::Weights{3, B, 0}, "equal floors: both, B is the shifted antenna with shift 0 (" + text(w) + ")");
+
+  // a dead antenna: its floor is below the minimum, so the live one is alone
+  w = weights_of(1500, 255);
+  check(w == lrx::Weights{1, A, 0}, "B floor 255 is not valid: A alone (" + text(w) + ")");
+  w = weights_of(255, 256, true, true, false, true);
+  check(w == lrx::Weights{2, A, 0}, "A floor 255 and B floor 256: B alone (" + text(w) + ")");
+  w = weights_of(1500, 3000, true, false);
+  check(w == lrx::Weights{1, A, 0}, "B not warm: A alone (" + text(w) + ")");
+  // no valid floor: the antennas whose ramp fired
+  w = weights_of(10, 20, true, true, false, true);
+  check(w == lrx::Weights{2, A, 0}, "none valid, B fired: mask B (" + text(w) + ")");
+  w = weights_of(10, 20, true, true, true, true);
+  check(w == lrx::Weights{3, A, 0}, "none valid, both fired: both, no shift (" + text(w) + ")");
+  w = weights_of(3000, 3000, false, false, true, false);
+  check(w == lrx::Weights{1, A, 0}, "none warm: mask from the ramp alone (" + text(w) + ")");
+
+  // shift of each antenna
+  const lrx::Weights both{3, B, 5};
+  check(both.shift_of(A) == 0 && both.shift_of(B) == 5, "B shifted by 5, A unshifted");
+  const lrx::Weights alone{1, B, 0};
+  check(alone.shift_of(A) == 0 && alone.shift_of(B) < 0, "B left out takes no part");
+}
+
+// Burst detector with two antennas: per-antenna floors, the squelch of either and the weights at a fire
+struct TwoAntennaRun {
+  lrx::BurstDetect detector;
+  lrx::BurstStart start;
+  int fires = 0;
+  int n = 0;
+  void push(int level_a, int level_b, int exponent_a = 0, int exponent_b = 0) {
+    lrx::MfSample sample;
+    sample.channel = 4;
+    sample.period = n & 255;
+    sample.lane[lrx::ANTENNA_A] = lrx::Lane{exponent_a, level_a, 0};
+    sample.lane[lrx::ANTENNA_B] = lrx::Lane{exponent_b, level_b, 0};
+    n++;
+    lrx::BurstStart fired;
+    if (detector.push(sample, false, fired)) {
+      fires++;
+      start = fired;
+    }
+  }
+};
+
+void test_burst_two_antennas() {
+  std::printf("burst detector with two antennas\n");
+  const int A = lrx::ANTENNA_A, B = lrx::ANTENNA_B;
+  const uint16_t both = uint16_t(1 << 4);
+
+  // i = 64 gives p = 3072 and i = 181 gives p = 3839 (P = 32761, k = 14, f = 255). The burst level 16384 with
+  // exponent 7 gives p = 256 * (28 + 14) = 10752, so one sample lifts s from 3072 to 4992, above 3072 + 0x4C0.
+  check(lrx::log_power(64, 0, 0) == 3072 && lrx::log_power(181, 0, 0) == 3839 && lrx::log_power(16384, 0, 7) == 10752,
+        "log powers of the levels used below");
+  const int burst = 16384;
+  {
+    // A at 3072 and B at 3839: after the warm-up the floors are 3072 and 3839, d = (767 + 128) >> 8 = 3 on B
+    TwoAntennaRun run;
+    run.detector.config.squelch_open = 0x3000;
+    run.detector.config.squelch_close = 0x2E00;
+    run.detector.set_antenna_enable({both, both});
+    for (int k = 0; k < 200; k++) run.push(64, 181);
+    const auto& seen = run.detector.last;
+    check(seen.floor[A] == 3072 && seen.floor[B] == 3839, "each antenna keeps its own floor");
+    check(seen.valid[A] && seen.valid[B] && seen.warm[A] && seen.warm[B], "both floors valid after the warm-up");
+    run.push(burst, burst, 7, 7);
+    check(run.fires == 1 && run.start.weights == lrx::Weights{3, B, 3},
+          "a ramp on both fires with B shifted by 3 (" + text(run.start.weights) + ")");
+    check(run.detector.last.fire && run.detector.last.weights == run.start.weights, "the observation shows the fire");
+  }
+  {
+    // a dead antenna B (zero input): its floor stays 0, so A alone takes part, and A alone fires the ramp
+    TwoAntennaRun run;
+    run.detector.config.squelch_open = 0x3000;
+    run.detector.config.squelch_close = 0x2E00;
+    run.detector.set_antenna_enable({both, both});
+    for (int k = 0; k < 200; k++) run.push(64, 0);
+    check(run.detector.last.floor[B] == 0 && run.detector.last.warm[B] && !run.detector.last.valid[B],
+          "dead antenna: warm with floor 0, not valid");
+    run.push(burst, 0, 7, 0);
+    check(run.fires == 1 && run.start.weights == lrx::Weights{1, A, 0}, "dead B: A alone (" + text(run.start.weights) + ")");
+  }
+  {
+    // a dead antenna A: B alone, and B's ramp alone fires the channel
+    TwoAntennaRun run;
+    run.detector.config.squelch_open = 0x3000;
+    run.detector.config.squelch_close = 0x2E00;
+    run.detector.set_antenna_enable({both, both});
+    for (int k = 0; k < 200; k++) run.push(0, 64);
+    run.push(0, burst, 0, 7);
+    check(run.fires == 1 && run.start.weights == lrx::Weights{2, A, 0}, "dead A: B alone (" + text(run.start.weights) + ")");
+  }
+  {
+    // both floors below the minimum (i = 1 gives p = 0): the antennas whose ramp fired
+    TwoAntennaRun run;
+    run.detector.config.squelch_open = 0x3000;
+    run.detector.config.squelch_close = 0x2E00;
+    run.detector.set_antenna_enable({both, both});
+    for (int k = 0; k < 200; k++) run.push(1, 1);
+    run.push(1, burst, 0, 7);
+    check(run.fires == 1 && run.start.weights == lrx::Weights{2, A, 0},
+          "none valid, B's ramp: mask B (" + text(run.start.weights) + ")");
+    TwoAntennaRun again;
+    again.detector.config = run.detector.config;
+    again.detector.set_antenna_enable({both, both});
+    for (int k = 0; k < 200; k++) again.push(1, 1);
+    again.push(burst, burst, 7, 7);
+    check(again.fires == 1 && again.start.weights == lrx::Weights{3, A, 0},
+          "none valid, both ramps: both unshifted (" + text(again.start.weights) + ")");
+  }
+  {
+    // the squelch opens on B alone and closes only when both are below the close level
+    TwoAntennaRun run;
+    run.detector.set_antenna_enable({both, both});
+    for (int k = 0; k < 10; k++) run.push(64, 64);
+    check(!run.detector.squelch_open(4), "squelch closed at 3072 on both");
+    // i = 4096 gives p = 6144 (0x1800), above SQUELCH_OPEN 0x1000 once s passes it
+    for (int k = 0; k < 4; k++) run.push(64, 4096);
+    check(run.detector.squelch_open(4), "squelch opened by B alone");
+    for (int k = 0; k < 40; k++) run.push(4096, 64);
+    check(run.detector.squelch_open(4), "squelch held open by A while B is low");
+    for (int k = 0; k < 20; k++) run.push(64, 64);
+    check(!run.detector.squelch_open(4), "squelch closed after both stay below the close level for the hang time");
+  }
+  {
+    // a disabled B is ignored by the squelch whatever it carries
+    TwoAntennaRun run;
+    for (int k = 0; k < 10; k++) run.push(64, 4096);
+    check(!run.detector.squelch_open(4) && run.detector.last.power[B] == 6144,
+          "antenna B disabled by default: its power does not open the squelch");
+    check(run.detector.last.noise[B] == 0 && run.detector.last.count[B] == 0, "a disabled antenna's state stays cleared");
+  }
+  {
+    // both antennas disabled: the squelch stays closed and the channel never fires
+    TwoAntennaRun run;
+    run.detector.set_antenna_enable({0, 0});
+    for (int k = 0; k < 300; k++) run.push(k < 250 ? 64 : 4096, 4096);
+    check(run.fires == 0 && !run.detector.squelch_open(4) && !run.detector.last.warm_any,
+          "both antennas disabled: closed squelch, never warm, no fire");
+  }
+  {
+    // a rising antenna enable restarts its floor: B joins after its own 128 samples
+    TwoAntennaRun run;
+    run.detector.config.squelch_open = 0x3000;
+    run.detector.config.squelch_close = 0x2E00;
+    for (int k = 0; k < 200; k++) run.push(64, 181);
+    check(run.detector.last.count[B] == 0 && run.detector.noise_floor(4, B) == 0, "B disabled: no floor");
+    run.detector.set_antenna_enable({both, both});
+    for (int k = 0; k < 127; k++) run.push(64, 181);
+    check(run.detector.last.count[B] == 126 && !run.detector.last.warm[B], "B counts from its own enable");
+    run.push(burst, burst, 7, 7);
+    check(run.fires == 1 && run.start.weights == lrx::Weights{1, A, 0},
+          "a fire on B's 128th sample since its enable finds B still warming up (" + text(run.start.weights) + ")");
+    // the next burst after B's warm-up takes B as well
+    for (int k = 0; k < 40; k++) run.push(64, 181);
+    check(run.detector.last.warm[B] && run.detector.last.valid[B], "B warm and valid after its warm-up");
+    const int before = run.fires;
+    run.push(burst, burst, 7, 7);
+    check(run.fires == before + 1 && run.start.weights.mask == 3, "the next burst takes both (" + text(run.start.weights) + ")");
+    // an enable that falls and rises again between two samples clears the floor as well
+    run.detector.set_antenna_enable({both, 0});
+    run.detector.set_antenna_enable({both, both});
+    run.push(64, 181);
+    check(run.detector.last.count[B] == 0 && run.detector.last.floor[B] == 0, "a short antenna disable restarts the floor");
+  }
+  {
+    // antenna A disabled, B enabled: B drives the channel on its own
+    TwoAntennaRun run;
+    run.detector.config.squelch_open = 0x3000;
+    run.detector.config.squelch_close = 0x2E00;
+    run.detector.set_antenna_enable({0, both});
+    for (int k = 0; k < 200; k++) run.push(4096, 64);
+    run.push(0, burst, 0, 7);
+    check(run.fires == 1 && run.start.weights == lrx::Weights{2, A, 0}, "B alone on a channel without A (" +
+                                                                           text(run.start.weights) + ")");
+  }
+}
+
+// Timing estimate: the 49-bit combine against the 48-bit single-antenna normalization
+void test_timing_combine() {
+  std::printf("timing combine of two antennas\n");
+  const int A = lrx::ANTENNA_A, B = lrx::ANTENNA_B;
+  std::mt19937_64 rng(41);
+  int same = 0, trials = 0;
+  for (int k = 0; k < 20000; k++) {
+    const int width = 1 + int(rng() % 48);
+    auto draw = [&]() { return lrx::wrap_signed(int64_t(rng()), width); };
+    const int64_t re = draw(), im = draw();
+    const int64_t other_re = draw(), other_im = draw();
+    for (int a = 0; a < 2; a++) {
+      std::array<int64_t, 2> res{}, ims{};
+      res[a] = re;
+      ims[a] = im;
+      res[1 - a] = other_re;  // the antenna outside the mask adds nothing
+      ims[1 - a] = other_im;
+      int64_t cre = 0, cim = 0;
+      lrx::combine_sums(res, ims, lrx::Weights{1 << a, lrx::ANTENNA_A, 0}, cre, cim);
+      trials++;
+      same += cre == re && cim == im && lrx::timing_from_combined(cre, cim) == lrx::timing_from_sums(re, im);
+    }
+  }
+  check(same == trials, "one antenna without shift gives the 48-bit result (" + std::to_string(trials - same) + " differ)");
+
+  // shifts round toward minus infinity: -9 >>> 3 = -2, 1000 + (-2) = 998
+  int64_t cre = 0, cim = 0;
+  lrx::combine_sums({1000, -9}, {77, 100}, lrx::Weights{3, B, 3}, cre, cim);
+  check(cre == 1000 + (-9 >> 3) && cre == 998 && cim == 77 + 12, "combine with B shifted by 3: 998 and 89");
+  lrx::combine_sums({-9, 1000}, {100, 77}, lrx::Weights{3, A, 3}, cre, cim);
+  check(cre == 998 && cim == 12 + 77, "combine with A shifted by 3: 998 and 89");
+
+  // two full-scale sums need the 49th bit: 2 * (2**47 - 1) normalizes with no shift to x = 2**17 - 1
+  const int64_t top = (int64_t(1) << 47) - 1;
+  lrx::combine_sums({top, top}, {0, 0}, lrx::Weights{3, B, 0}, cre, cim);
+  check(cre == 2 * top && lrx::timing_from_combined(cre, cim) == 0, "the combined sum 2**48 - 2 has timing 0");
+  check(lrx::timing_from_combined(0, 2 * top) == ((-lrx::cordic_angle(0, 131071)) & 0xFFFF),
+        "a full-scale imaginary sum of 49 bits normalizes to y = 131071");
+  check(lrx::timing_from_combined(0, -(int64_t(1) << 48)) == ((-lrx::cordic_angle(0, -131072)) & 0xFFFF),
+        "-2**48 normalizes to y = -131072");
+  // 3 * 2**20 has 26 redundant sign bits in 49 bits and 2**20 has 27, so sh = 26, x = 3 * 2**15 and y = 2**15
+  check(lrx::timing_from_combined(3 << 20, 1 << 20) == ((-lrx::cordic_angle(3 << 15, 1 << 15)) & 0xFFFF),
+        "small sums are normalized up to the top of 49 bits");
+}
+
+// Running symbol power per antenna: v = p << 4 at the burst start, then v += ((p << 4) - v) >>> 2
+void test_running_power() {
+  std::printf("running symbol power\n");
+  check(lrx::running_power_step(12345, 7168, true) == 114688, "burst start: v = p << 4");
+  check(lrx::running_power_step(114688, 0, false) == 86016, "a zero symbol takes a quarter off");
+  check(lrx::running_power_step(86016, 5120, false) == 84992, "81920 - 86016 = -4096, a quarter of it is -1024");
+  check(lrx::running_power_step(100, 0, false) == 75 && lrx::running_power_step(75, 0, false) == 56,
+        "-75 >>> 2 is -19");
+  int v = 16;
+  int steps = 0;
+  while (v > 0 && steps < 20) {
+    v = lrx::running_power_step(v, 0, false);
+    steps++;
+  }
+  check(v == 0 && steps == 8, "a faded antenna drains to 0 (16, 12, 9, 6, 4, 3, 2, 1, 0)");
+  v = 0;
+  for (int k = 0; k < 100; k++) v = lrx::running_power_step(v, 11775, k == 0);
+  check(v == 11775 << 4, "the average stays within 11775 << 4");
+  v = 0;
+  for (int k = 0; k < 100; k++) v = lrx::running_power_step(v, 11775, false);
+  check(v <= 11775 << 4 && (v >> 4) >= 11774, "rising from 0 the average converges to the top");
+}
+
+// Timing unit with two lanes: per-lane symbols, the running power of each and the weights of the burst
+void test_timing_two_lanes() {
+  std::printf("timing unit with two lanes\n");
+  const int A = lrx::ANTENNA_A, B = lrx::ANTENNA_B;
+  std::mt19937 rng(43);
+  lrx::Timing timing;
+  std::vector<lrx::Symbol> symbols;
+  std::vector<lrx::MfSample> samples;
+  const lrx::Weights weights{3, B, 2};
+  for (int n = 0; n < 400; n++) {
+    lrx::MfSample sample;
+    sample.channel = 9;
+    sample.period = n & 255;
+    // A is a symbol-rate envelope with exponent 1, B the same at a quarter of the level with its own exponent
+    const double envelope = 2000 + 1500 * std::cos(2 * M_PI * (n - 1.3) / 4);
+    const double phase = 0.01 * n;
+    sample.lane[A] = lrx::Lane{1, int32_t(envelope * std::cos(phase)) + int32_t(rng() % 5),
+                               int32_t(envelope * std::sin(phase))};
+    sample.lane[B] = lrx::Lane{n < 200 ? 0 : 3, int32_t(envelope / (n < 200 ? 4 : 32) * std::sin(phase)),
+                               -int32_t(envelope / (n < 200 ? 4 : 32) * std::cos(phase))};
+    samples.push_back(sample);
+    timing.push(sample, symbols);
+    if (n == 20) {
+      lrx::BurstStart start;
+      start.channel = 9;
+      start.period = n & 255;
+      start.weights = weights;
+      timing.burst_start(start);
+    }
+  }
+  check(symbols.size() > 60, "symbols come out");
+  // the acquisition combined the window sums with the weights of the burst
+  const auto& acquisition = timing.last_acquisition(9);
+  int64_t re = 0, im = 0;
+  lrx::combine_sums(acquisition.re_antenna, acquisition.im_antenna, weights, re, im);
+  check(acquisition.weights == weights && acquisition.re == re && acquisition.im == im &&
+            acquisition.re == acquisition.re_antenna[A] + (acquisition.re_antenna[B] >> 2),
+        "the acquisition sums are A plus B >>> 2");
+  check(acquisition.timing == lrx::timing_from_combined(re, im), "acquisition timing from the combined sums");
+
+  // every symbol carries the burst's weights, and its powers follow the recurrence on its own lanes
+  std::array<int, 2> average{};
+  bool powers_right = true, weights_right = true, lanes_differ = false;
+  for (size_t k = 0; k < symbols.size(); k++) {
+    const lrx::Symbol& s = symbols[k];
+    weights_right &= s.weights == weights;
+    for (int a = 0; a < 2; a++) {
+      average[a] = lrx::running_power_step(average[a], lrx::log_power(s.lane[a].i, s.lane[a].q, s.lane[a].exponent),
+                                           s.burst_start);
+      powers_right &= s.power[a] == average[a] >> 4;
+    }
+    lanes_differ |= s.lane[A].exponent != s.lane[B].exponent;
+  }
+  check(symbols[0].burst_start, "the first symbol starts the burst");
+  check(weights_right, "every symbol carries the weights of its burst");
+  check(powers_right, "both running powers follow the recurrence on their own lanes");
+  check(lanes_differ, "each lane keeps its own exponent");
+
+  // each lane alone gives the same symbols as a single-lane run of that lane
+  for (int a = 0; a < 2; a++) {
+    lrx::Timing single;
+    std::vector<lrx::Symbol> alone;
+    for (size_t n = 0; n < samples.size(); n++) {
+      lrx::MfSample sample = samples[n];
+      sample.lane[1 - a] = lrx::Lane{};
+      single.push(sample, alone);
+      if (n == 20) {
+        lrx::BurstStart start;
+        start.channel = 9;
+        start.period = int(n);
+        start.weights = weights;
+        single.burst_start(start);
+      }
+    }
+    bool same = alone.size() == symbols.size();
+    for (size_t k = 0; same && k < alone.size(); k++)
+      same = alone[k].lane[a].i == symbols[k].lane[a].i && alone[k].lane[a].q == symbols[k].lane[a].q &&
+             alone[k].lane[a].exponent == symbols[k].lane[a].exponent && alone[k].power[a] == symbols[k].power[a] &&
+             alone[k].power[1 - a] == 0;
+    check(same, std::string("lane ") + "AB"[a] + " does not depend on the other lane's samples");
+  }
+}
+
+// Detector: per-antenna products, aligned to the largest scale in the mask
+void test_detector_combine() {
+  std::printf("detector combine of two antennas\n");
+  const int A = lrx::ANTENNA_A, B = lrx::ANTENNA_B;
+  int64_t zi = 0, zq = 0;
+  // A: (1000, 0) e 2 against (2000, 0) e 1, t_A = 3. B: (0, 500) e 0 against (401, 0) e 1 shifted by 2, t_B = -1.
+  // zi = 2000000 + (0 >>> 4), zq = 0 + (200500 >>> 4) = 12531
+  const std::array<lrx::Lane, 2> symbol{lrx::Lane{2, 1000, 0}, lrx::Lane{0, 0, 500}};
+  const std::array<lrx::Lane, 2> reference{lrx::Lane{1, 2000, 0}, lrx::Lane{1, 401, 0}};
+  lrx::combine_products(symbol, reference, lrx::Weights{3, B, 2}, zi, zq);
+  check(zi == 2000000 && zq == 12531, "worked example 2000000 and 12531");
+  // the same with B negative: -200500 >>> 4 = -12532 (toward minus infinity)
+  lrx::combine_products({lrx::Lane{2, 1000, 0}, lrx::Lane{0, 0, -500}}, reference, lrx::Weights{3, B, 2}, zi, zq);
+  check(zi == 2000000 && zq == -12532, "negative term rounds toward minus infinity");
+  // A shifted instead: t_A = 3 - 2 = 1, t_B = 1, T = 1, no alignment
+  lrx::combine_products(symbol, reference, lrx::Weights{3, A, 2}, zi, zq);
+  check(zi == 2000000 && zq == 200500, "A shifted by 2: both at scale 1, 2000000 and 200500");
+  // B larger in scale: A (1000, 0) e 0 against (2000, 0) e 0, t_A = 0, B e 7 and 7, t_B = 14, T = 14
+  lrx::combine_products({lrx::Lane{0, 1000, 0}, lrx::Lane{7, 3, 0}}, {lrx::Lane{0, 2000, 0}, lrx::Lane{7, 5, 0}},
+                        lrx::Weights{3, B, 0}, zi, zq);
+  check(zi == 15 + (2000000 >> 14) && zi == 137 && zq == 0, "A aligned down by 14: 15 + 122 = 137");
+  // the antenna outside the mask adds nothing
+  lrx::combine_products(symbol, reference, lrx::Weights{1, B, 0}, zi, zq);
+  check(zi == 2000000 && zq == 0, "A alone: A's product");
+  lrx::combine_products(symbol, reference, lrx::Weights{2, A, 0}, zi, zq);
+  check(zi == 0 && zq == 200500, "B alone: B's product");
+  // with A alone and no shift the product is release 1.0's, whatever the exponents
+  std::mt19937 rng(47);
+  bool same = true;
+  for (int k = 0; k < 10000; k++) {
+    auto lane = [&]() { return lrx::Lane{int(rng() % 8), int32_t(rng() % 65536) - 32768, int32_t(rng() % 65536) - 32768}; };
+    const std::array<lrx::Lane, 2> s{lane(), lane()}, r{lane(), lane()};
+    lrx::combine_products(s, r, lrx::Weights{1, A, 0}, zi, zq);
+    same &= zi == int64_t(s[A].i) * r[A].i + int64_t(s[A].q) * r[A].q && zq == int64_t(s[A].q) * r[A].i - int64_t(s[A].i) * r[A].q;
+  }
+  check(same, "A alone gives the single-antenna product");
+
+  // through the detector: the burst start symbol takes (16384, 0) with exponent 0 on both lanes, then each
+  // antenna's previous symbol, stored also while the antenna is outside the mask
+  lrx::Detector detector;
+  lrx::Symbol first;
+  first.burst_start = true;
+  first.channel = 3;
+  first.lane = {lrx::Lane{0, 0, 100}, lrx::Lane{1, 300, 0}};
+  first.weights = lrx::Weights{1, A, 0};
+  first.power = {1111, 2222};
+  lrx::Decision d = detector.push(first);
+  // zi = 0, zq = 100 * 16384 = 1638400 (22 bits), n = 4: x = 0, y = 102400
+  check(d.diff_phase == lrx::cordic_angle(0, 102400), "burst start: A against (16384, 0)");
+  check(d.power[A] == 1111 && d.power[B] == 2222 && d.weights == first.weights, "powers and weights pass through");
+  lrx::Symbol next;
+  next.channel = 3;
+  next.lane = {lrx::Lane{1, 0, 100}, lrx::Lane{0, 0, 600}};
+  next.weights = lrx::Weights{3, B, 1};
+  d = detector.push(next);
+  // A: (0, 100) e 1 against (0, 100) e 0: zi = 10000, zq = 0, t_A = 1
+  // B: (0, 600) e 0 against (300, 0) e 1: zi = 0, zq = 180000, t_B = 0 + 1 - 1 = 0, aligned by 1: 90000
+  // (10000, 90000) is 18 bits wide, n = 0
+  check(d.diff_phase == lrx::cordic_angle(10000, 90000), "second symbol: B's stored reference joins with shift 1");
+
+  // maximal-ratio behaviour: symbol errors of A alone, of two equal branches, and of a branch 4 octaves noisier
+  // combined with and without its weight
+  auto errors = [](double sigma_b, const lrx::Weights& weights) {
+    std::mt19937 rng(61);
+    std::normal_distribution<double> noise(0.0, 1.0);
+    lrx::Detector detector;
+    double phase = 0.2;
+    int wrong = 0;
+    for (int k = 0; k < 20000; k++) {
+      const int dphase = k == 0 ? 0 : int(rng() % 8);
+      phase += dphase * M_PI / 4;
+      lrx::Symbol symbol;
+      symbol.burst_start = k == 0;
+      symbol.weights = weights;
+      const double sigma[2] = {1300.0, sigma_b};
+      for (int a = 0; a < 2; a++) {
+        symbol.lane[a].i = int32_t(std::lround(8000 * std::cos(phase) + sigma[a] * noise(rng)));
+        symbol.lane[a].q = int32_t(std::lround(8000 * std::sin(phase) + sigma[a] * noise(rng)));
+      }
+      // the sector of the differential angle itself, so that a slip of the frequency estimate does not count
+      const lrx::Decision decision = detector.push(symbol);
+      if (k > 0 && (((decision.diff_phase + 4096) & 0xFFFF) >> 13) != dphase) wrong++;
+    }
+    return wrong;
+  };
+  const int alone = errors(1300.0, lrx::Weights{1, A, 0});
+  const int equal = errors(1300.0, lrx::Weights{3, B, 0});
+  const int weighted = errors(5200.0, lrx::Weights{3, B, 4});
+  const int unweighted = errors(5200.0, lrx::Weights{3, B, 0});
+  std::printf("  symbol errors in 19999: A alone %d, two equal branches %d, B 12 dB noisier weighted %d, unweighted %d\n",
+              alone, equal, weighted, unweighted);
+  check(alone > 200 && equal * 4 < alone, "two equal branches cut the symbol errors by more than 4");
+  check(weighted < unweighted && weighted <= alone, "the weight of a noisy branch keeps it from costing errors");
+}
+
+// The back end with two identical lanes decides exactly as with antenna A alone: equal floors give d = 0, the
+// doubled window sums and products normalize to the same CORDIC inputs, and the record differs only in the
+// weight bits and in antenna B's power
+struct TwinRun {
+  std::vector<lrx::Record> records;
+  lrx::Trace trace;
+};
+
+TwinRun run_twin(const std::vector<std::array<lrx::Lane, 2>>& lanes, std::array<uint16_t, 2> antenna) {
+  lrx::BackendConfig config;
+  config.antenna_enable = antenna;
+  lrx::Backend backend(config);
+  backend.trace.keep = true;
+  for (size_t n = 0; n < lanes.size(); n++) {
+    lrx::CfSample sample;
+    sample.channel = 0;
+    sample.period = int(n & 255);
+    sample.cycle = 1000 * n;
+    sample.lane = lanes[n];
+    backend.push(sample);
+  }
+  return TwinRun{backend.records, backend.trace};
+}
+
+void test_chain_twin_lanes() {
+  std::printf("back end with two identical lanes\n");
+  const int A = lrx::ANTENNA_A, B = lrx::ANTENNA_B;
+  std::mt19937 rng(59);
+  std::vector<uint8_t> payload(60);
+  for (auto& byte : payload) byte = uint8_t(rng());
+  const std::vector<int> dphases = frame_dphases(int(payload.size()), 3, 0x42, payload);
+
+  // symbols shaped with the matched filter's own pulse at 4 samples per symbol, after 100 symbols of noise
+  const int lead = 400, length = lead + 4 * int(dphases.size()) + 200;
+  std::normal_distribution<double> noise(0.0, 8.0);
+  std::vector<double> re(length), im(length);
+  for (int n = 0; n < length; n++) {
+    re[n] = noise(rng);
+    im[n] = noise(rng);
+  }
+  double phase = 0.7;
+  for (size_t k = 0; k < dphases.size(); k++) {
+    phase += dphases[k] * M_PI / 4;
+    for (int t = 0; t < lrx::MF_TAPS; t++) {
+      const int n = lead + 4 * int(k) + t;
+      re[n] += 600.0 * std::cos(phase) * lrx::MF_COEF[t] / lrx::MF_COEF[16];
+      im[n] += 600.0 * std::sin(phase) * lrx::MF_COEF[t] / lrx::MF_COEF[16];
+    }
+  }
+  std::vector<std::array<lrx::Lane, 2>> single(length), twins(length);
+  for (int n = 0; n < length; n++) {
+    const lrx::Lane lane{0, int32_t(std::clamp(std::lround(re[n]), -2048L, 2047L)),
+                         int32_t(std::clamp(std::lround(im[n]), -2048L, 2047L))};
+    single[n] = {lane, lrx::Lane{}};
+    twins[n] = {lane, lane};
+  }
+  const TwinRun one = run_twin(single, {0xFFFF, 0});
+  const TwinRun two = run_twin(twins, {0xFFFF, 0xFFFF});
+
+  if (!check(one.records.size() == 1 && two.records.size() == 1, "one record from each run")) return;
+  const auto& r1 = one.records[0].bytes;
+  const auto& r2 = two.records[0].bytes;
+  const lrx::RecordHeader h1 = lrx::parse_record_header(r1), h2 = lrx::parse_record_header(r2);
+  check(h1.status == 0 && h1.failed_codewords == 0 && h1.length == 60 && h1.frame_type == 3 && h1.frame_sequence == 0x42 &&
+            std::equal(payload.begin(), payload.end(), r1.begin() + 32),
+        "antenna A alone receives the frame");
+  check(r1[12] == 0x10 && r1[10] == 0x03 && h1.power[B] == 0 && h1.power[A] > 0, "A alone: mask A, no shift, power B 0");
+  check(r2[12] == 0x30 && r2[10] == 0x83 && h2.weights == lrx::Weights{3, B, 0}, "twins: both, B shifted by 0");
+  check(h2.power[A] == h1.power[A] && h2.power[B] == h1.power[A], "twins: both powers are antenna A's");
+  bool rest_same = r1.size() == r2.size();
+  for (size_t k = 0; rest_same && k < r1.size(); k++)
+    if (k != 10 && k != 12 && k != 26 && k != 27) rest_same = r1[k] == r2[k];
+  check(rest_same, "twins: every other record byte is the same");
+
+  bool decisions_same = one.trace.decisions.size() == two.trace.decisions.size();
+  for (size_t k = 0; decisions_same && k < one.trace.decisions.size(); k++) {
+    const lrx::Decision& d1 = one.trace.decisions[k];
+    const lrx::Decision& d2 = two.trace.decisions[k];
+    decisions_same = d1.diff_phase == d2.diff_phase && d1.frequency == d2.frequency && d1.timing == d2.timing &&
+                     d1.bits == d2.bits && d2.power[B] == d1.power[A];
+  }
+  check(decisions_same, "twins: every decision is antenna A's");
+  bool lanes_same = one.trace.symbols.size() == two.trace.symbols.size();
+  for (size_t k = 0; lanes_same && k < one.trace.symbols.size(); k++) {
+    const lrx::Symbol& s2 = two.trace.symbols[k];
+    lanes_same = same_lane(one.trace.symbols[k].lane[A], s2.lane[A]) && same_lane(s2.lane[A], s2.lane[B]) &&
+                 same_lane(one.trace.symbols[k].lane[B], lrx::Lane{});
+  }
+  check(lanes_same, "twins: both symbol lanes are antenna A's, and a disabled B's symbols are zero");
+}
+
 int main(int argc, char** argv) {
   const std::string vectors = argc > 1 ? argv[1] : "dv/tests/cases/rs_vectors.txt";
   const std::string registers = argc > 2 ? argv[2] : "rtl/pkg/lrx_regs_pkg.sv";
@@ -1505,6 +2208,7 @@ int main(int argc, char** argv) {
   test_rs_collapsed_locator();
   test_rs_vectors(vectors);
   test_input_check();
+  test_frontend_two_lanes();
   test_station_time();
   test_log_power();
   test_timing_arithmetic();
@@ -1522,6 +2226,13 @@ int main(int argc, char** argv) {
   test_strong_gate();
   test_burst_start_rules();
   test_record_sequence();
+  test_weight_table();
+  test_burst_two_antennas();
+  test_timing_combine();
+  test_running_power();
+  test_timing_two_lanes();
+  test_detector_combine();
+  test_chain_twin_lanes();
   std::printf("%d checks, %d failed\n", checks, failures);
   if (failures) {
     std::printf("FAIL: %d model unit checks failed\n", failures);
