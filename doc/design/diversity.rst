@@ -114,7 +114,9 @@ the maximal-ratio weight for equal signal powers. Beyond the cap (21 dB) its
 share of the combined signal to noise is below 1 %, and a saturated shift
 would let its noise dominate, so it is left out. For example ``N_A = 1200``
 and ``N_B = 2900`` give ``d = 7`` (``(1700 + 128) >> 8``) and weights 1 and
-1/128, while ``N_B = 3100`` gives ``d = 8`` and B is left out.
+1/128, while ``N_B = 3200`` gives ``d = 8`` (``2128 >> 8``) and B is left
+out. ``shifted`` names the noisier antenna also when it is left out, and
+when both floors are equal it names B.
 
 The weights go out on the burst start event and the timing unit puts them on
 every symbol token of that burst, so they are fixed from the burst start to
@@ -127,11 +129,13 @@ Timing unit
 ~~~~~~~~~~~
 
 The sample buffer word holds both lanes, and the unit keeps release 1.0's
-window sums ``re_a`` and ``im_a`` and their fill count per antenna, each
+window sums ``re_a`` and ``im_a`` per antenna, each
 unweighted and exact, because every sum subtracts a term recomputed from the
 overwritten sample and must compute it the same way on entry and exit. The
 fill count and the clearing at reset, enable and burst start are common to
-both antennas. An estimate combines the sums when it is read, with the
+both antennas. The weights of a burst start take effect with its clearing of
+the sums, at the channel's next sample, so the estimate of the firing sample
+itself still uses the previous burst's weights. An estimate combines the sums when it is read, with the
 weights of the burst start that began the window, as 49-bit signed values::
 
     re = sum over a in mask of (re_a >>> shift_a)
@@ -158,8 +162,10 @@ the channel keeps, per antenna, an 18-bit average ``v`` with 4 fraction bits::
 
 ``>>>`` rounds toward minus infinity and ``v`` never exceeds ``11775 << 4``.
 Every symbol token carries ``power`` of both antennas after its own update,
-with the weights of its burst. The symbols of a disabled antenna are zero and
-its power is 0.
+with the weights of its burst. The back end looks at the antenna enables
+only in the burst detector, so a disabled antenna's symbols are zero once the
+front end's filters have drained, and its power then falls to 0 within a few
+symbols.
 
 Combining in the detector
 ~~~~~~~~~~~~~~~~~~~~~~~~~
