@@ -10,6 +10,14 @@ in the Interface specification, so it decides when a ramp may start a new
 burst. All sixteen channels share one pipeline, and the per-channel state is
 kept in register arrays indexed by the channel number of the sample.
 
+Every sample carries both antennas, and the two lanes go through the pipeline
+side by side in the same cycles. Each antenna has its own log history, noise
+floor and sample count, while the squelch, the counters, the arming state, the
+calm spell and the release state belong to the channel. The Design
+specification, section Two-antenna diversity, gives the rules that combine the
+antennas and the weights that a burst start carries. With antenna B disabled
+they reduce to the single-antenna rules below.
+
 Ports
 -----
 
@@ -19,6 +27,7 @@ Port                     Direction  Type             Meaning
 i_clk                    in         1                360 MHz clock
 i_rst_n                  in         1                Synchronous reset, active low
 i_enable                 in         chan_mask_t      Channel enable, low clears the channel
+i_antenna_enable         in         2 x chan_mask_t  Effective antenna enables, index 0 is A, low clears that antenna
 i_ramp_delta             in         power_t          Ramp threshold above the noise floor
 i_squelch_open           in         power_t          Squelch open level
 i_squelch_close          in         power_t          Squelch close level
@@ -26,11 +35,11 @@ i_squelch_hang           in         16               Squelch hang time, samples
 i_bridge_time            in         16               Bridge time, samples
 i_noise_shift            in         4                Noise floor time constant, ``2**shift`` samples
 i_valid                  in         1                Matched filter sample present
-i_sample                 in         mf_sample_t      Matched filter sample
+i_sample                 in         mf_sample_t      Matched filter sample, both lanes
 i_frame_open             in         chan_mask_t      A frame is open on the channel (frame sync)
 i_release                in         chan_event_t     The frame sync has released the channel's burst
 o_burst_start_valid      out        1                Burst start event present (one cycle)
-o_burst_start            out        burst_start_t    Channel, period and power of the burst start
+o_burst_start            out        burst_start_t    Channel, period and weights of the burst start
 o_burst_event            out        chan_event_t     The same event for the counters
 o_squelch_open           out        chan_mask_t      Squelch state per channel
 =======================  =========  ===============  ===========================================
@@ -39,12 +48,14 @@ The configuration inputs are sampled when a sample uses them and may change at
 any time. The defaults of the register block are ``RAMP_DELTA`` 0x4C0 (14.3 dB),
 ``SQUELCH_OPEN`` 0x1000, ``SQUELCH_CLOSE`` 0xE00, ``SQUELCH_HANG`` 16,
 ``BRIDGE_TIME`` 256 and ``NOISE_SHIFT`` 8, and the tests use these values
-unless a test says otherwise.
+unless a test says otherwise. The back end connects ``i_antenna_enable`` to
+``antenna_enable`` of its configuration, which the register block forms from
+``CHAN_ENABLE`` and ``ANT_ENABLE``. The unit also ANDs it with ``i_enable``.
 
 Sample power
 ------------
 
-For a sample with mantissas ``i``, ``q`` and exponent ``e`` the detector forms
+For a sample lane with mantissas ``i``, ``q`` and exponent ``e`` the detector forms
 the exact power of the mantissas, ``P = i*i + q*q`` (at most ``2**31``, 32
 bits unsigned). The power in power units is a piecewise-linear log2 that is
 exact at every power of two::
@@ -58,22 +69,27 @@ For example ``i = 300``, ``q = -400``, ``e = 2`` gives ``P = 250000``,
 ``k = 17``, ``f = 232`` and ``p = 256 * 21 + 232 = 5608``, while the exact
 value of ``256 * log2(250000 * 16)`` is 5609.4. The error of this
 approximation is between 0 and -0.090 in log2 units (about -0.26 dB), and the
-largest value is ``256 * 45 + 255 = 11775``.
+largest value is ``256 * 45 + 255 = 11775``. The unit calls ``leading_one()``
+and ``log_power()`` of ``lrx_pkg`` in two pipeline stages, and the timing unit
+uses the same functions for its symbol power.
 
 Averages
 --------
 
-The short-term power ``s`` is the mean of the log powers of the channel's last
-four samples, the current one included::
+Everything in this section is done for each antenna on its own, with that
+antenna's log powers, history, count and floor. The short-term power ``s`` is
+the mean of the log powers of the antenna's last four samples, the current one
+included::
 
     s = (p + h0 + h1 + h2) >> 2        (floor)
     h2 = h1, h1 = h0, h0 = p           (after the sample)
 
 The noise floor ``N`` is kept as a 32-bit unsigned accumulator ``acc`` with 16
 fraction bits, ``N = acc >> 16``. Let ``n`` be the number of samples of the
-channel processed before the current one since the last enable or reset
-(saturating at 128). Then, with ``squelch`` the squelch state after this
-sample's update and ``above`` as defined below::
+channel processed before the current one since the antenna's last effective
+enable or reset (saturating at 128). Then, with ``squelch`` the channel's
+squelch state after this sample's update and ``above`` the antenna's own
+``above_a`` as defined below::
 
     if n < 64:                           acc unchanged (0 after enable)
     elif n < 128:                        acc = acc + (p << 10)    (seed)
@@ -118,12 +134,15 @@ Squelch
 -------
 
 The squelch has a state (closed after enable) and a counter ``below`` of
-consecutive samples under the close level::
+consecutive samples under the close level. It looks at the enabled antennas
+through ``open_level`` and ``close_level`` of the Two-antenna diversity
+section, which are ``s >= squelch_open`` and ``s < squelch_close`` when only
+antenna A is enabled::
 
-    closed and s >= squelch_open:        open, below = 0
-    open and s < squelch_close:          below = below + 1,
+    closed and open_level:               open, below = 0
+    open and close_level:                below = below + 1,
                                          and if below >= max(squelch_hang, 1): closed, below = 0
-    open and s >= squelch_close:         below = 0
+    open and not close_level:            below = 0
 
 With ``squelch_hang`` samples of hang the squelch closes on the
 ``squelch_hang``-th consecutive sample below the close level. A second counter
@@ -135,14 +154,16 @@ enabled channel.
 Ramp detection and arming
 -------------------------
 
-The ramp condition is ``above = warm and s > N + ramp_delta`` (17-bit compare,
-``N`` before this sample's update, ``warm`` as below), so ``above`` is 0 during
-the warm-up. A rise across the threshold counts as a ramp only after a calm
+The ramp condition of an antenna is ``above_a = warm_a and s > N + ramp_delta``
+(17-bit compare, ``N`` before this sample's update), so ``above_a`` is 0 during
+the antenna's warm-up. The channel terms ``warm``, ``above`` and ``low`` used
+below combine the antennas as the Two-antenna diversity section gives them.
+With antenna B disabled they are antenna A's terms. A rise across the threshold counts as a ramp only after a calm
 spell, which is 16 consecutive samples (four symbols) whose short-term power
 lies at or below the floor plus half the ramp delta. The counter ``calm``
 (0 to 16) tracks the spell::
 
-    low     = s <= N + (ramp_delta >> 1)     (17-bit compare, N before the update)
+    low_a   = s <= N + (ramp_delta >> 1)     (17-bit compare, N before the update)
     ended   = after_frame or (release_pending and release_frame)
 
     not warm:                    calm = 16
@@ -177,7 +198,7 @@ and it is cleared with ``release_pending`` by the sample that uses it.
 A channel is armed by the first of its samples that meets the rule below, and
 ``armed`` is then held until the channel fires::
 
-    warm      = n >= 128
+    warm_a    = en_a and n >= 128
     arm_rule  = not frame_open ? (squelch closed after this sample) or release_pending
                                : quiet >= max(bridge_time, 1)
     armed     = fire ? 0 : armed or (warm and arm_rule)
@@ -211,9 +232,11 @@ a search that expired, a burst that follows within four symbols of noise
 cannot complete a spell, and the frame sync finds its frame in the continuing
 stream, as the Interface specification describes for back-to-back bursts.
 
-The warm-up is 128 samples (32 symbols, about 3 ms) after reset or channel
-enable. The first sample that can arm the channel is its 129th, so the
-earliest burst start is on the channel's 130th sample. A retune clears
+The warm-up is 128 samples (32 symbols, about 3 ms) after reset or the
+antenna's effective enable. The first sample that can arm the channel is the
+129th of its first enabled antenna, so the earliest burst start is on the
+130th. An antenna enabled later warms up on its own while the other one keeps
+the channel running, and it can take part in a burst only after its warm-up. A retune clears
 nothing here, and the floor follows the new noise level with its normal time
 constant.
 
@@ -257,20 +280,32 @@ Burst start
 -----------
 
 When a sample fires, the detector sends one event with the channel, the
-sample's period and ``power = s``. ``o_burst_start_valid`` and
+sample's period and the weights of the burst, decided from both floors before
+the sample's update by the table of the Two-antenna diversity section
+(subsection Weights). With antenna B disabled the mask is always antenna A
+alone and the shift is 0. ``o_burst_start_valid`` and
 ``o_burst_event.valid`` are high for one cycle, 7 cycles after the ``i_valid``
 cycle of the firing sample. This is less than the minimum sample spacing, so
 the event always reaches the timing unit before the channel's next sample.
 
-Per-channel state
------------------
+Per-antenna and per-channel state
+---------------------------------
+
+Each channel ``c`` holds these registers for each antenna ``a``:
+
+====================  =====  ======================================================
+Register              Width  Meaning
+====================  =====  ======================================================
+``history_r[a][c]``   3x16   Log powers of the antenna's last three samples
+``noise_r[a][c]``     32     Noise floor accumulator, 16.16
+``count_r[a][c]``     8      Samples since the antenna's enable, saturating at 128
+====================  =====  ======================================================
+
+and these for the channel:
 
 ==================  =====  ======================================================
 Register            Width  Meaning
 ==================  =====  ======================================================
-history             3x16   Log powers of the last three samples
-noise               32     Noise floor accumulator, 16.16
-count               8      Samples since enable, saturating at 128
 squelch             1      Squelch open
 below               16     Consecutive samples below the close level
 quiet               16     Consecutive samples with the squelch closed
@@ -286,27 +321,85 @@ Reset clears every register. A channel whose ``i_enable`` bit is low holds its
 state cleared, and samples of a disabled channel are ignored, so a channel
 starts from the cleared state when it is enabled. A sample already in the
 pipeline when its channel is disabled is not written back and fires no event.
+In the same way an antenna whose effective enable is low holds its three
+registers cleared, and its lane of a sample is not written back, so a rising
+antenna enable restarts that floor with the 64-sample skip and the 64-sample
+seed. A floor step computed while the antenna was disabled is dropped even if
+the enable rises again before the step is written. A disabled antenna adds
+nothing to ``warm``, ``above``, ``low``, the squelch levels or the weights.
 
 Pipeline and timing
 -------------------
 
-The pipeline has seven register stages: input, squares, sum, leading-one
-position, log power, short-term average and the noise floor step. The log
-history is read while the short-term average is formed. The rest of the
-channel state is read and written in the following cycle, when the event
-register is loaded, and the noise floor accumulator is written one cycle
-later, 8 cycles after ``i_valid``. Samples arrive at least 40 cycles apart, so
-a sample of the same channel at the minimum spacing always finds the state of
-the previous one written back, and no forwarding is needed. An assertion
-checks that no sample arrives while another is in the pipeline.
+The pipeline has eight register stages: input, squares, sum, leading-one
+position, log power, short-term average, the noise floor difference and the
+shifted noise floor step. Both lanes take the same stages. The log history is
+read while the short-term average is formed. In the same cycle we copy both
+floors of the channel and the absolute difference of the two, so the
+evaluation cycle needs only a 16-bit add and compare for the octaves of the
+weights. The copy is exact, because a channel's floors change only in its own
+floor step, 40 cycles or more before, or while the antenna is disabled, in
+which case the antenna is not warm in the evaluation cycle.
 
-Assertions
-----------
+The rest of the channel state is read and written in the following cycle,
+6 cycles after ``i_valid``, when the event register is loaded, so the event
+still leaves 7 cycles after ``i_valid`` as in release 1.0. The floor step is
+shifted in the next cycle and added to the accumulator in the one after, which
+writes it 9 cycles after ``i_valid`` (8 in release 1.0). The extra stage keeps
+the barrel shift out of the accumulator write-back. Samples arrive at least 40
+cycles apart, so a sample of the same channel at the minimum spacing always
+finds the state of the previous one written back, and no forwarding is needed.
+An assertion checks that no sample arrives while another is in the pipeline.
+
+Assertions and cover points
+---------------------------
 
 * No ``i_valid`` while a sample is still in the pipeline.
 * A channel fires only when it was armed, and it is disarmed after firing.
 * The calm count never exceeds 16, and a channel fires only after a complete
   calm spell, which the firing sample clears.
 * A release is marked as the end of a frame only while it is pending.
-* The log power and the noise floor never exceed the largest log power (11775).
-* The noise floor is 0 until the seed starts.
+* The log power and the noise floor of each antenna never exceed the largest
+  log power (11775), and each floor is 0 until its seed starts.
+* The floor copied a cycle early equals the live floor of every warm antenna.
+* A disabled antenna keeps its history, floor and count cleared, is never warm
+  and has no ``above``, squelch or floor step term.
+* The count of an enabled antenna changes only in the write-back of a sample
+  of its own channel, so both lanes move in lockstep.
+* The mask of a fire is never empty and holds only enabled, warm antennas.
+  The shift equals the octaves of the floor difference and is at most 7 when
+  both antennas take part, and it is 0 otherwise.
+
+The cover points are ``cover_both_antennas`` (a burst start with both antennas
+in the mask), ``cover_weight_cap_zero`` (a valid noisier antenna left out by the
+cap), ``cover_floor_invalid`` (a warm, enabled antenna whose floor is below
+``FLOOR_MIN`` at a burst start) and ``cover_antenna_enable_mid_frame`` (an
+antenna enable changes while ``i_frame_open`` of that channel is high).
+
+Tests
+-----
+
+The unit test drives the scenarios above with antenna B disabled, as in
+release 1.0, and these with both antennas. Every event, its weights and the
+squelch state are compared with the bit-true model, which is also compared
+sample by sample with a reference written from this section.
+
+====================  ==============================================================
+Scenario              Stimulus
+====================  ==============================================================
+``diversity``         Bursts on both antennas over independent noise, per channel:
+                      equal noise, B 20 dB noisier, B enabled with zero input, B
+                      36 dB noisier, B enabled inside an open frame, B alone, a
+                      strong tone on B, and B disabled with signal on its input
+``antenna_enable``    Random ``ANT_ENABLE`` fields every 250 samples, differing per
+                      channel, with open frames and random releases
+``noise_both``        Independent noise on both antennas of every channel, at the
+                      default thresholds, with no burst start allowed
+====================  ==============================================================
+
+In ``diversity`` the squelch levels are raised by 0x200 and antenna A carries
+3 LSB rms of noise, so that antenna B 36 dB noisier stays under the squelch.
+The test also checks from the table of the Weights subsection that B is left
+out when dead, disabled or 36 dB noisier, takes part with a shift of at least 5
+when 20 dB noisier, joins only after its own warm-up, and that the tone on B
+stops every burst start while it lasts, because it keeps ``above`` high.

@@ -7,7 +7,7 @@ products. From the tuner to the detector's differential product antenna B is
 a second lane of the same datapath. The two lanes run in lockstep on the same
 cycle, channel and RAM address, and each keeps its own scale, exponent, power,
 noise floor and timing sums up to the combiner, so a broken or noisy antenna
-never costs the other one resolution or detection. Lane 0 of every token is
+costs the other one no resolution and never hides a ramp on it. Lane 0 of every token is
 antenna A and lane 1 is antenna B. Release 1.0 behaviour is the case of
 antenna B disabled on every channel, and the rules below reduce to the
 release 1.0 arithmetic bit for bit in that case.
@@ -72,7 +72,13 @@ in release 1.0. The squelch uses the enabled antennas, warm or not, as release
 A closed squelch opens on ``open_level``, and an open squelch counts
 ``below`` on ``close_level`` and clears it otherwise. With both antennas
 disabled ``close_level`` is 1 and ``open_level`` is 0, so the squelch stays
-closed, and no antenna is warm, so the channel never fires. Each antenna's
+closed, and no antenna is warm, so the channel never fires. The squelch
+levels are absolute, as in release 1.0, so they must sit above the noise of
+every enabled antenna. An antenna whose noise alone holds the squelch open
+keeps the channel from arming, exactly as a noisy input does with one antenna.
+For example, with antenna B 20 dB noisier than A, ``SQUELCH_OPEN`` and
+``SQUELCH_CLOSE`` are set above B's noise floor, and A's bursts then fire on
+A's ramp whether or not they open the squelch. Each antenna's
 floor update follows release 1.0 with its own ``n_a``, ``s_a`` and
 ``above_a`` and the channel's squelch state after this sample's update.
 

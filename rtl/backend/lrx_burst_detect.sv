@@ -1,36 +1,34 @@
-// Burst detector. Every matched filter sample goes through a short pipeline
-// that forms its log2 power, the one-symbol average and the noise floor of its
-// channel, runs the squelch, and fires a burst start on an armed channel whose
-// short-term power crosses the ramp threshold after a calm spell near the
-// floor. Channel state lives in register arrays; samples are at least 40
-// cycles apart, which is longer than the pipeline, so every sample sees the
-// state of the previous one written back.
+// Burst detector. Every matched filter sample runs through a short pipeline
+// that forms each antenna's log power, one-symbol average and noise floor, runs
+// the channel's squelch over the enabled antennas, and fires a burst start on an
+// armed channel when a warm antenna crosses its ramp threshold after a calm
+// spell. A fire also carries the diversity weights decided from the two floors.
+// Samples are at least 40 cycles apart, longer than the pipeline, so every
+// sample finds the state of the previous one written back.
 
 module lrx_burst_detect
   import lrx_pkg::*;
 (
-    input  logic                i_clk,
-    input  logic                i_rst_n,
-    input  chan_mask_t          i_enable,
-    input  power_t              i_ramp_delta,
-    input  power_t              i_squelch_open,
-    input  power_t              i_squelch_close,
-    input  logic         [15:0] i_squelch_hang,
-    input  logic         [15:0] i_bridge_time,
-    input  logic         [ 3:0] i_noise_shift,
-    input  logic                i_valid,
-    input  mf_sample_t          i_sample,
-    input  chan_mask_t          i_frame_open,
-    input  chan_event_t         i_release,
-    output logic                o_burst_start_valid,
-    output burst_start_t        o_burst_start,
-    output chan_event_t         o_burst_event,
-    output chan_mask_t          o_squelch_open
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  chan_mask_t                      i_enable,
+    input  chan_mask_t   [NUM_ANTENNAS-1:0] i_antenna_enable,
+    input  power_t                          i_ramp_delta,
+    input  power_t                          i_squelch_open,
+    input  power_t                          i_squelch_close,
+    input  logic         [            15:0] i_squelch_hang,
+    input  logic         [            15:0] i_bridge_time,
+    input  logic         [             3:0] i_noise_shift,
+    input  logic                            i_valid,
+    input  mf_sample_t                      i_sample,
+    input  chan_mask_t                      i_frame_open,
+    input  chan_event_t                     i_release,
+    output logic                            o_burst_start_valid,
+    output burst_start_t                    o_burst_start,
+    output chan_event_t                     o_burst_event,
+    output chan_mask_t                      o_squelch_open
 );
 
-  localparam int SQUARE_W = 2 * MF_MANT_W;
-  localparam int LEAD_W = $clog2(SQUARE_W);
-  localparam int FRAC_W = 8;
   localparam int SUM4_W = POWER_W + 2;
   localparam int NOISE_FRAC_W = 16;
   localparam int NOISE_W = POWER_W + NOISE_FRAC_W;
@@ -38,19 +36,25 @@ module lrx_burst_detect
   localparam int SHIFT_W = 5;
   localparam int COUNT_W = 16;
   localparam int SEED_START = 64;
-  localparam int WARMUP = 128;
   localparam int WARM_W = 8;
   localparam int SEED_SCALE = 10;
   localparam int SLOW_EXTRA_SHIFT = 4;
   localparam int CALM_SAMPLES = 16;
   localparam int CALM_W = $clog2(CALM_SAMPLES + 1);
-  localparam int PIPE_STAGES = 7;
-  localparam logic [POWER_W-1:0] MAX_POWER = POWER_W'(256 * 45 + 255);
+  localparam int PIPE_STAGES = 8;
+  localparam int OCTAVE_W = 8;
+  localparam int GAP_W = POWER_W + 1;
+  localparam int OCTAVES_W = GAP_W - OCTAVE_W;
+  localparam power_t MAX_POWER = power_t'(LOG_POWER_MAX);
+  localparam power_t FLOOR_LIMIT = power_t'(FLOOR_MIN);
+  localparam logic [GAP_W-1:0] GAP_HALF_OCTAVE = GAP_W'(2 ** (OCTAVE_W - 1));
+  localparam antenna_mask_t BOTH_ANTENNAS = '1;
 
   typedef logic [WARM_W-1:0] warm_count_t;
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [NOISE_W-1:0] noise_t;
   typedef logic [CALM_W-1:0] calm_t;
+  typedef logic [SQUARE_SUM_W-1:0] square_t;
 
   typedef enum logic {
     NOISE_HOLD,
@@ -58,111 +62,97 @@ module lrx_burst_detect
   } noise_mode_e;
 
   // Stage 1: input
-  logic                             s1_valid_r;
-  chan_t                            s1_channel_r;
-  period_t                          s1_period_r;
-  exponent_t                        s1_exponent_r;
-  logic signed [     MF_MANT_W-1:0] s1_i_r;
-  logic signed [     MF_MANT_W-1:0] s1_q_r;
+  logic s1_valid_r;
+  chan_t s1_channel_r;
+  period_t s1_period_r;
+  mf_lane_t [NUM_ANTENNAS-1:0] s1_lane_r;
 
   // Stage 2: squares
-  logic                             s2_valid_r;
-  chan_t                            s2_channel_r;
-  period_t                          s2_period_r;
-  exponent_t                        s2_exponent_r;
-  logic        [      SQUARE_W-1:0] s2_ii_r;
-  logic        [      SQUARE_W-1:0] s2_qq_r;
+  logic s2_valid_r;
+  chan_t s2_channel_r;
+  period_t s2_period_r;
+  exponent_t s2_exponent_r[NUM_ANTENNAS];
+  square_t s2_ii_r[NUM_ANTENNAS];
+  square_t s2_qq_r[NUM_ANTENNAS];
 
   // Stage 3: sum of squares
-  logic                             s3_valid_r;
-  chan_t                            s3_channel_r;
-  period_t                          s3_period_r;
-  exponent_t                        s3_exponent_r;
-  logic        [      SQUARE_W-1:0] s3_power_r;
+  logic s3_valid_r;
+  chan_t s3_channel_r;
+  period_t s3_period_r;
+  exponent_t s3_exponent_r[NUM_ANTENNAS];
+  square_t s3_power_r[NUM_ANTENNAS];
 
   // Stage 4: leading one
-  logic                             s4_valid_r;
-  chan_t                            s4_channel_r;
-  period_t                          s4_period_r;
-  exponent_t                        s4_exponent_r;
-  logic        [      SQUARE_W-1:0] s4_power_r;
-  logic        [        LEAD_W-1:0] s4_lead_r;
-  logic                             s4_nonzero_r;
-  logic        [        LEAD_W-1:0] lead_nxt;
+  logic s4_valid_r;
+  chan_t s4_channel_r;
+  period_t s4_period_r;
+  exponent_t s4_exponent_r[NUM_ANTENNAS];
+  square_t s4_power_r[NUM_ANTENNAS];
+  logic [LEAD_W-1:0] s4_lead_r[NUM_ANTENNAS];
 
-  // Stage 5: log power
-  logic                             s5_valid_r;
-  chan_t                            s5_channel_r;
-  period_t                          s5_period_r;
-  power_t                           s5_log_r;
-  power_t                           log_nxt;
-  logic        [        FRAC_W-1:0] frac_nxt;
-  logic        [POWER_W-FRAC_W-1:0] log_int;
+  // Stage 5: log power, floors read
+  logic s5_valid_r;
+  chan_t s5_channel_r;
+  period_t s5_period_r;
+  power_t s5_log_r[NUM_ANTENNAS];
+  logic [SUM4_W-1:0] sum4[NUM_ANTENNAS];
+  power_t floor_read[NUM_ANTENNAS];
+  logic b_noisier;
+  power_t floor_gap;
 
-  // Stage 6: short-term average
-  logic                             s6_valid_r;
-  chan_t                            s6_channel_r;
-  period_t                          s6_period_r;
-  power_t                           s6_log_r;
-  power_t                           s6_short_r;
-  logic        [        SUM4_W-1:0] sum4;
+  // Stage 6: short-term average and floors of the channel
+  logic s6_valid_r;
+  chan_t s6_channel_r;
+  period_t s6_period_r;
+  power_t s6_log_r[NUM_ANTENNAS];
+  power_t s6_short_r[NUM_ANTENNAS];
+  power_t s6_floor_r[NUM_ANTENNAS];
+  logic s6_b_noisier_r;
+  power_t s6_floor_gap_r;
 
   // Stage 7: noise floor update
-  logic                             s7_valid_r;
-  chan_t                            s7_channel_r;
-  noise_mode_e                      s7_mode_r;
-  logic signed [        DIFF_W-1:0] s7_diff_r;
-  logic        [       SHIFT_W-1:0] s7_shift_r;
+  logic s7_valid_r;
+  chan_t s7_channel_r;
+  logic s7_step_r[NUM_ANTENNAS];
+  logic signed [DIFF_W-1:0] s7_diff_r[NUM_ANTENNAS];
+  logic [SHIFT_W-1:0] s7_shift_r[NUM_ANTENNAS];
+
+  // Stage 8: noise floor write
+  logic s8_valid_r;
+  chan_t s8_channel_r;
+  logic s8_step_r[NUM_ANTENNAS];
+  noise_t s8_delta_r[NUM_ANTENNAS];
+
+  // Per-antenna state
+  power_t history_r[NUM_ANTENNAS][NUM_CHANNELS][3];
+  noise_t noise_r[NUM_ANTENNAS][NUM_CHANNELS];
+  warm_count_t count_r[NUM_ANTENNAS][NUM_CHANNELS];
 
   // Per-channel state
-  power_t                           history_r         [NUM_CHANNELS] [3];
-  noise_t                           noise_r           [NUM_CHANNELS];
-  warm_count_t                      warm_r            [NUM_CHANNELS];
-  chan_mask_t                       squelch_r;
-  count_t                           below_r           [NUM_CHANNELS];
-  count_t                           quiet_r           [NUM_CHANNELS];
-  chan_mask_t                       armed_r;
-  calm_t                            calm_r            [NUM_CHANNELS];
-  chan_mask_t                       release_pending_r;
-  chan_mask_t                       release_frame_r;
-  chan_mask_t                       frame_seen_r;
-  chan_mask_t                       after_frame_r;
+  chan_mask_t squelch_r;
+  count_t below_r[NUM_CHANNELS];
+  count_t quiet_r[NUM_CHANNELS];
+  chan_mask_t armed_r;
+  calm_t calm_r[NUM_CHANNELS];
+  chan_mask_t release_pending_r;
+  chan_mask_t release_frame_r;
+  chan_mask_t frame_seen_r;
+  chan_mask_t after_frame_r;
 
-  // Stage 7 decisions for the channel in stage 6
-  warm_count_t                      warm_now;
-  logic                             warm;
-  logic                             seeding;
-  logic                             floor_seeded;
-  power_t                           floor_now;
-  logic        [         POWER_W:0] threshold;
-  logic                             above;
-  logic        [         POWER_W:0] calm_level;
-  logic                             low;
-  logic                             primed;
-  calm_t                            calm_nxt;
-  logic                             squelch_nxt;
-  count_t                           below_nxt;
-  count_t                           quiet_nxt;
-  logic                             fire;
-  logic                             arm_rule;
-  logic                             armed_nxt;
-  noise_mode_e                      mode_nxt;
-  logic        [       SHIFT_W-1:0] shift_nxt;
-  logic signed [        DIFF_W-1:0] diff_nxt;
-  noise_t                           target;
-  noise_t                           seed_step;
-  count_t                           hang_limit;
-  count_t                           bridge_limit;
-  logic                             s6_accept;
-  logic                             s7_accept;
-  logic                             release_used;
-  logic                             frame_release;
-  chan_mask_t                       release_hit;
-  chan_mask_t                       frame_seen;
-  logic                             after_frame_now;
-  logic                             after_frame_nxt;
+  // Effective enables, also cleared with the channel
+  chan_mask_t lane_enable[NUM_ANTENNAS];
 
-  // Input and squares
+  always_comb begin
+    for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
+      lane_enable[lane] = i_antenna_enable[lane] & i_enable;
+    end
+  end
+
+  // Pipeline valids
+  logic s6_accept;
+  logic s7_accept;
+  logic s8_accept;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
@@ -172,6 +162,7 @@ module lrx_burst_detect
       s5_valid_r <= 1'b0;
       s6_valid_r <= 1'b0;
       s7_valid_r <= 1'b0;
+      s8_valid_r <= 1'b0;
     end else begin
       s1_valid_r <= i_valid && i_enable[i_sample.channel];
       s2_valid_r <= s1_valid_r;
@@ -180,73 +171,122 @@ module lrx_burst_detect
       s5_valid_r <= s4_valid_r;
       s6_valid_r <= s5_valid_r;
       s7_valid_r <= s6_accept;
+      s8_valid_r <= s7_accept;
     end
   end
 
+  // Log power of both lanes
   always_ff @(posedge i_clk) begin
-    s1_channel_r  <= i_sample.channel;
-    s1_period_r   <= i_sample.period;
-    s1_exponent_r <= i_sample.exponent;
-    s1_i_r        <= i_sample.i;
-    s1_q_r        <= i_sample.q;
+    s1_channel_r <= i_sample.channel;
+    s1_period_r  <= i_sample.period;
+    s1_lane_r    <= i_sample.lane;
 
-    s2_channel_r  <= s1_channel_r;
-    s2_period_r   <= s1_period_r;
-    s2_exponent_r <= s1_exponent_r;
-    s2_ii_r       <= SQUARE_W'(s1_i_r * s1_i_r);
-    s2_qq_r       <= SQUARE_W'(s1_q_r * s1_q_r);
+    s2_channel_r <= s1_channel_r;
+    s2_period_r  <= s1_period_r;
+    s3_channel_r <= s2_channel_r;
+    s3_period_r  <= s2_period_r;
+    s4_channel_r <= s3_channel_r;
+    s4_period_r  <= s3_period_r;
+    s5_channel_r <= s4_channel_r;
+    s5_period_r  <= s4_period_r;
+    s6_channel_r <= s5_channel_r;
+    s6_period_r  <= s5_period_r;
 
-    s3_channel_r  <= s2_channel_r;
-    s3_period_r   <= s2_period_r;
-    s3_exponent_r <= s2_exponent_r;
-    s3_power_r    <= s2_ii_r + s2_qq_r;
+    for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
+      s2_exponent_r[lane] <= s1_lane_r[lane].exponent;
+      s2_ii_r[lane] <= square_t'(s1_lane_r[lane].i * s1_lane_r[lane].i);
+      s2_qq_r[lane] <= square_t'(s1_lane_r[lane].q * s1_lane_r[lane].q);
 
-    s4_channel_r  <= s3_channel_r;
-    s4_period_r   <= s3_period_r;
-    s4_exponent_r <= s3_exponent_r;
-    s4_power_r    <= s3_power_r;
-    s4_lead_r     <= lead_nxt;
-    s4_nonzero_r  <= s3_power_r != '0;
+      s3_exponent_r[lane] <= s2_exponent_r[lane];
+      s3_power_r[lane] <= s2_ii_r[lane] + s2_qq_r[lane];
 
-    s5_channel_r  <= s4_channel_r;
-    s5_period_r   <= s4_period_r;
-    s5_log_r      <= log_nxt;
+      s4_exponent_r[lane] <= s3_exponent_r[lane];
+      s4_power_r[lane] <= s3_power_r[lane];
+      s4_lead_r[lane] <= leading_one(s3_power_r[lane]);
 
-    s6_channel_r  <= s5_channel_r;
-    s6_period_r   <= s5_period_r;
-    s6_log_r      <= s5_log_r;
-    s6_short_r    <= POWER_W'(sum4 >> 2);
-  end
+      s5_log_r[lane] <= log_power(s4_power_r[lane], s4_lead_r[lane], s4_exponent_r[lane]);
 
-  // Leading one
-  always_comb begin
-    lead_nxt = '0;
-    for (int bit_index = 0; bit_index < SQUARE_W; bit_index++) begin
-      if (s3_power_r[bit_index]) begin
-        lead_nxt = LEAD_W'(bit_index);
-      end
+      s6_log_r[lane] <= s5_log_r[lane];
+      s6_short_r[lane] <= POWER_W'(sum4[lane] >> 2);
+      s6_floor_r[lane] <= floor_read[lane];
     end
+    s6_b_noisier_r <= b_noisier;
+    s6_floor_gap_r <= floor_gap;
   end
-
-  // Log power: integer part from the leading one, eight bits below it as fraction
-  assign frac_nxt = FRAC_W'({s4_power_r, FRAC_W'(0)} >> s4_lead_r);
-  assign log_int = (POWER_W - FRAC_W)'(s4_lead_r) + (POWER_W - FRAC_W)'({s4_exponent_r, 1'b0});
-  assign log_nxt = s4_nonzero_r ? {log_int, frac_nxt} : '0;
 
   // Short-term average over the last four samples
-  assign sum4 = SUM4_W'(s5_log_r) + SUM4_W'(history_r[s5_channel_r][0])
-                + SUM4_W'(history_r[s5_channel_r][1]) + SUM4_W'(history_r[s5_channel_r][2]);
+  always_comb begin
+    for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
+      sum4[lane] = SUM4_W'(s5_log_r[lane]) + SUM4_W'(history_r[lane][s5_channel_r][0])
+                   + SUM4_W'(history_r[lane][s5_channel_r][1])
+                   + SUM4_W'(history_r[lane][s5_channel_r][2]);
+    end
+  end
 
-  // Squelch, ramp and arming
+  // Floors and their gap, read a cycle early
+  // The floors of a channel change only in its own stage 7 or while its
+  // antenna is disabled, and in the second case the antenna is not warm in
+  // stage 6, so the copy taken here is the floor before this sample's update.
+  always_comb begin
+    for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
+      floor_read[lane] = noise_r[lane][s5_channel_r][NOISE_W-1-:POWER_W];
+    end
+    b_noisier = floor_read[ANTENNA_B] >= floor_read[ANTENNA_A];
+    floor_gap = b_noisier ? floor_read[ANTENNA_B] - floor_read[ANTENNA_A]
+                          : floor_read[ANTENNA_A] - floor_read[ANTENNA_B];
+  end
+
+  // Antenna terms of the sample in stage 6
+  logic [NUM_ANTENNAS-1:0] lane_on;
+  warm_count_t count_now[NUM_ANTENNAS];
+  logic [NUM_ANTENNAS-1:0] warm_lane;
+  logic [NUM_ANTENNAS-1:0] seeding_lane;
+  logic [NUM_ANTENNAS-1:0] above_lane;
+  logic [NUM_ANTENNAS-1:0] low_lane;
+  logic [NUM_ANTENNAS-1:0] open_lane;
+  logic [NUM_ANTENNAS-1:0] close_lane;
+  logic [NUM_ANTENNAS-1:0] floor_valid;
+  logic [POWER_W:0] threshold[NUM_ANTENNAS];
+  logic [POWER_W:0] calm_level[NUM_ANTENNAS];
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
+      lane_on[lane] = lane_enable[lane][s6_channel_r];
+      count_now[lane] = count_r[lane][s6_channel_r];
+      warm_lane[lane] = lane_on[lane] && count_now[lane] == WARM_W'(FLOOR_WARMUP);
+      seeding_lane[lane] = lane_on[lane] && count_now[lane] >= WARM_W'(SEED_START)
+                           && !warm_lane[lane];
+      threshold[lane] = {1'b0, s6_floor_r[lane]} + {1'b0, i_ramp_delta};
+      calm_level[lane] = {1'b0, s6_floor_r[lane]} + {2'b0, i_ramp_delta[POWER_W-1:1]};
+      above_lane[lane] = warm_lane[lane] && ({1'b0, s6_short_r[lane]} > threshold[lane]);
+      low_lane[lane] = {1'b0, s6_short_r[lane]} <= calm_level[lane];
+      open_lane[lane] = lane_on[lane] && s6_short_r[lane] >= i_squelch_open;
+      close_lane[lane] = !lane_on[lane] || s6_short_r[lane] < i_squelch_close;
+      floor_valid[lane] = warm_lane[lane] && s6_floor_r[lane] >= FLOOR_LIMIT;
+    end
+  end
+
+  // Channel terms
+  logic warm;
+  logic above;
+  logic low;
+  logic open_level;
+  logic close_level;
+
+  assign warm = |warm_lane;
+  assign above = |above_lane;
+  assign low = &(low_lane | ~warm_lane);
+  assign open_level = |open_lane;
+  assign close_level = &close_lane;
+
+  // Squelch
+  logic   squelch_nxt;
+  count_t below_nxt;
+  count_t quiet_nxt;
+  count_t hang_limit;
+  count_t bridge_limit;
+
   assign s6_accept = s6_valid_r && i_enable[s6_channel_r];
-  assign warm_now = warm_r[s6_channel_r];
-  assign warm = warm_now == WARM_W'(WARMUP);
-  assign seeding = warm_now >= WARM_W'(SEED_START) && !warm;
-  assign floor_now = noise_r[s6_channel_r][NOISE_W-1-:POWER_W];
-  assign threshold = {1'b0, floor_now} + {1'b0, i_ramp_delta};
-  assign above = warm && ({1'b0, s6_short_r} > threshold);
-  assign calm_level = {1'b0, floor_now} + {2'b0, i_ramp_delta[POWER_W-1:1]};
-  assign low = {1'b0, s6_short_r} <= calm_level;
   assign hang_limit = (i_squelch_hang == '0) ? count_t'(1) : i_squelch_hang;
   assign bridge_limit = (i_bridge_time == '0) ? count_t'(1) : i_bridge_time;
 
@@ -254,11 +294,11 @@ module lrx_burst_detect
     squelch_nxt = squelch_r[s6_channel_r];
     below_nxt   = below_r[s6_channel_r];
     if (!squelch_r[s6_channel_r]) begin
-      if (s6_short_r >= i_squelch_open) begin
+      if (open_level) begin
         squelch_nxt = 1'b1;
         below_nxt   = '0;
       end
-    end else if (s6_short_r < i_squelch_close) begin
+    end else if (close_level) begin
       below_nxt = below_r[s6_channel_r] + 1'b1;
       if (below_nxt >= hang_limit) begin
         squelch_nxt = 1'b0;
@@ -276,6 +316,17 @@ module lrx_burst_detect
                                                   : quiet_r[s6_channel_r] + 1'b1;
     end
   end
+
+  // Ramp and arming
+  logic  primed;
+  logic  fire;
+  logic  release_used;
+  logic  frame_release;
+  logic  after_frame_now;
+  logic  after_frame_nxt;
+  calm_t calm_nxt;
+  logic  arm_rule;
+  logic  armed_nxt;
 
   assign release_used = release_pending_r[s6_channel_r];
   assign frame_release = release_used && release_frame_r[s6_channel_r];
@@ -317,40 +368,90 @@ module lrx_burst_detect
     armed_nxt = !fire && (armed_r[s6_channel_r] || (warm && arm_rule));
   end
 
-  // Noise floor step
+  // Diversity weights
+  logic [OCTAVES_W-1:0] octaves;
+  logic capped;
+  weights_t weights_nxt;
+
+  assign octaves = OCTAVES_W'(({1'b0, s6_floor_gap_r} + GAP_HALF_OCTAVE) >> OCTAVE_W);
+  assign capped  = octaves > OCTAVES_W'(WEIGHT_CAP);
+
+  always_comb begin
+    weights_nxt.mask = above_lane;
+    weights_nxt.shifted = 1'(ANTENNA_A);
+    weights_nxt.shift = '0;
+    if (&floor_valid) begin
+      weights_nxt.shifted = s6_b_noisier_r;
+      if (!capped) begin
+        weights_nxt.mask  = BOTH_ANTENNAS;
+        weights_nxt.shift = WEIGHT_SHIFT_W'(octaves);
+      end else if (s6_b_noisier_r) begin
+        weights_nxt.mask = antenna_mask_t'(1 << ANTENNA_A);
+      end else begin
+        weights_nxt.mask = antenna_mask_t'(1 << ANTENNA_B);
+      end
+    end else if (|floor_valid) begin
+      weights_nxt.mask = floor_valid;
+    end
+  end
+
+  // Noise floor steps
   // The seed sums the log powers of samples 64 to 127 scaled by 2**10, so the
   // floor holds their exact mean once they are in. Earlier samples still carry
   // the empty matched filter history and the front end's start-up zeros.
-  assign target    = {s6_short_r, NOISE_FRAC_W'(0)};
-  assign seed_step = noise_t'({s6_log_r, SEED_SCALE'(0)});
-  assign floor_seeded = warm && !squelch_nxt;
+  noise_mode_e mode_nxt[NUM_ANTENNAS];
+  logic signed [DIFF_W-1:0] diff_nxt[NUM_ANTENNAS];
+  logic [SHIFT_W-1:0] shift_nxt[NUM_ANTENNAS];
+  noise_t target[NUM_ANTENNAS];
+  noise_t seed_step[NUM_ANTENNAS];
 
   always_comb begin
-    mode_nxt  = NOISE_HOLD;
-    diff_nxt  = $signed({1'b0, target}) - $signed({1'b0, noise_r[s6_channel_r]});
-    shift_nxt = SHIFT_W'(i_noise_shift);
-    if (seeding) begin
-      mode_nxt  = NOISE_STEP;
-      diff_nxt  = $signed({1'b0, seed_step});
-      shift_nxt = '0;
-    end else if (floor_seeded) begin
-      mode_nxt = NOISE_STEP;
-    end
-    if (above) begin
-      shift_nxt = shift_nxt + SHIFT_W'(SLOW_EXTRA_SHIFT);
+    for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
+      target[lane] = {s6_short_r[lane], NOISE_FRAC_W'(0)};
+      seed_step[lane] = noise_t'({s6_log_r[lane], SEED_SCALE'(0)});
+      mode_nxt[lane] = NOISE_HOLD;
+      diff_nxt[lane] = $signed({1'b0, target[lane]}) - $signed({1'b0, noise_r[lane][s6_channel_r]});
+      shift_nxt[lane] = SHIFT_W'(i_noise_shift);
+      if (seeding_lane[lane]) begin
+        mode_nxt[lane]  = NOISE_STEP;
+        diff_nxt[lane]  = $signed({1'b0, seed_step[lane]});
+        shift_nxt[lane] = '0;
+      end else if (warm_lane[lane] && !squelch_nxt) begin
+        mode_nxt[lane] = NOISE_STEP;
+      end
+      if (above_lane[lane]) begin
+        shift_nxt[lane] = shift_nxt[lane] + SHIFT_W'(SLOW_EXTRA_SHIFT);
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     s7_channel_r <= s6_channel_r;
-    s7_mode_r    <= mode_nxt;
-    s7_diff_r    <= diff_nxt;
-    s7_shift_r   <= shift_nxt;
+    for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
+      s7_step_r[lane]  <= mode_nxt[lane] == NOISE_STEP;
+      s7_diff_r[lane]  <= diff_nxt[lane];
+      s7_shift_r[lane] <= shift_nxt[lane];
+    end
   end
 
   assign s7_accept = s7_valid_r && i_enable[s7_channel_r];
 
+  // The shifted step gets a cycle of its own to keep the barrel shift out of
+  // the accumulator write-back, which fans out to every channel.
+  always_ff @(posedge i_clk) begin
+    s8_channel_r <= s7_channel_r;
+    for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
+      s8_step_r[lane]  <= s7_step_r[lane] && lane_enable[lane][s7_channel_r];
+      s8_delta_r[lane] <= NOISE_W'(s7_diff_r[lane] >>> s7_shift_r[lane]);
+    end
+  end
+
+  assign s8_accept = s8_valid_r && i_enable[s8_channel_r];
+
   // Release pulses and frame activity per channel
+  chan_mask_t release_hit;
+  chan_mask_t frame_seen;
+
   always_comb begin
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       release_hit[channel] = i_release.valid && i_release.channel == chan_t'(channel);
@@ -368,12 +469,9 @@ module lrx_burst_detect
       frame_seen_r      <= '0;
       after_frame_r     <= '0;
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        history_r[channel] <= '{default: '0};
-        noise_r[channel]   <= '0;
-        warm_r[channel]    <= '0;
-        below_r[channel]   <= '0;
-        quiet_r[channel]   <= '0;
-        calm_r[channel]    <= '0;
+        below_r[channel] <= '0;
+        quiet_r[channel] <= '0;
+        calm_r[channel]  <= '0;
       end
     end else begin
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
@@ -384,37 +482,60 @@ module lrx_burst_detect
           release_frame_r[channel]   <= 1'b0;
           frame_seen_r[channel]      <= 1'b0;
           after_frame_r[channel]     <= 1'b0;
-          history_r[channel]         <= '{default: '0};
-          noise_r[channel]           <= '0;
-          warm_r[channel]            <= '0;
           below_r[channel]           <= '0;
           quiet_r[channel]           <= '0;
           calm_r[channel]            <= '0;
+        end else if (s6_accept && s6_channel_r == chan_t'(channel)) begin
+          squelch_r[channel] <= squelch_nxt;
+          below_r[channel] <= below_nxt;
+          quiet_r[channel] <= quiet_nxt;
+          armed_r[channel] <= armed_nxt;
+          calm_r[channel] <= calm_nxt;
+          after_frame_r[channel] <= after_frame_nxt;
+          frame_seen_r[channel] <= i_frame_open[channel];
+          release_pending_r[channel] <= release_hit[channel];
+          release_frame_r[channel] <= release_hit[channel] && frame_seen[channel];
         end else begin
-          if (s6_accept && s6_channel_r == chan_t'(channel)) begin
-            history_r[channel][0] <= s6_log_r;
-            history_r[channel][1] <= history_r[channel][0];
-            history_r[channel][2] <= history_r[channel][1];
-            warm_r[channel] <= (warm_r[channel] == WARM_W'(WARMUP)) ? warm_r[channel]
-                                                                    : warm_r[channel] + 1'b1;
-            squelch_r[channel] <= squelch_nxt;
-            below_r[channel] <= below_nxt;
-            quiet_r[channel] <= quiet_nxt;
-            armed_r[channel] <= armed_nxt;
-            calm_r[channel] <= calm_nxt;
-            after_frame_r[channel] <= after_frame_nxt;
-            frame_seen_r[channel] <= i_frame_open[channel];
-            release_pending_r[channel] <= release_hit[channel];
-            release_frame_r[channel] <= release_hit[channel] && frame_seen[channel];
-          end else begin
-            frame_seen_r[channel] <= frame_seen[channel];
-            if (release_hit[channel]) begin
-              release_pending_r[channel] <= 1'b1;
-              release_frame_r[channel]   <= release_frame_r[channel] || frame_seen[channel];
-            end
+          frame_seen_r[channel] <= frame_seen[channel];
+          if (release_hit[channel]) begin
+            release_pending_r[channel] <= 1'b1;
+            release_frame_r[channel]   <= release_frame_r[channel] || frame_seen[channel];
           end
-          if (s7_accept && s7_channel_r == chan_t'(channel) && s7_mode_r == NOISE_STEP) begin
-            noise_r[channel] <= noise_r[channel] + NOISE_W'(s7_diff_r >>> s7_shift_r);
+        end
+      end
+    end
+  end
+
+  // Antenna state write-back
+  // A step computed while the antenna was disabled in stage 6 or 7 is dropped,
+  // so an enable that rises in between starts from a clean floor.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
+        for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+          history_r[lane][channel] <= '{default: '0};
+          noise_r[lane][channel]   <= '0;
+          count_r[lane][channel]   <= '0;
+        end
+      end
+    end else begin
+      for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
+        for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+          if (!lane_enable[lane][channel]) begin
+            history_r[lane][channel] <= '{default: '0};
+            noise_r[lane][channel]   <= '0;
+            count_r[lane][channel]   <= '0;
+          end else begin
+            if (s6_accept && s6_channel_r == chan_t'(channel)) begin
+              history_r[lane][channel][0] <= s6_log_r[lane];
+              history_r[lane][channel][1] <= history_r[lane][channel][0];
+              history_r[lane][channel][2] <= history_r[lane][channel][1];
+              count_r[lane][channel] <= (count_r[lane][channel] == WARM_W'(FLOOR_WARMUP))
+                                        ? count_r[lane][channel] : count_r[lane][channel] + 1'b1;
+            end
+            if (s8_accept && s8_channel_r == chan_t'(channel) && s8_step_r[lane]) begin
+              noise_r[lane][channel] <= noise_r[lane][channel] + s8_delta_r[lane];
+            end
           end
         end
       end
@@ -433,7 +554,7 @@ module lrx_burst_detect
   always_ff @(posedge i_clk) begin
     o_burst_start.channel <= s6_channel_r;
     o_burst_start.period  <= s6_period_r;
-    o_burst_start.power   <= s6_short_r;
+    o_burst_start.weights <= weights_nxt;
   end
 
   assign o_burst_event.valid = o_burst_start_valid;
@@ -443,7 +564,7 @@ module lrx_burst_detect
 `ifndef SYNTHESIS
   logic [PIPE_STAGES-1:0] in_flight;
   assign in_flight = {
-    s1_valid_r, s2_valid_r, s3_valid_r, s4_valid_r, s5_valid_r, s6_valid_r, s7_valid_r
+    s1_valid_r, s2_valid_r, s3_valid_r, s4_valid_r, s5_valid_r, s6_valid_r, s7_valid_r, s8_valid_r
   };
 
   spacing_a :
@@ -474,18 +595,109 @@ module lrx_burst_detect
                    o_burst_start_valid |-> !armed_r[o_burst_start.channel])
   else $error("lrx_burst_detect: channel still armed after a burst start");
 
-  floor_range_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s6_valid_r |-> floor_now <= MAX_POWER)
-  else $error("lrx_burst_detect: noise floor out of range");
-
-  floor_unseeded_a :
+  fire_mask_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   s6_accept && warm_now <= WARM_W'(SEED_START) |-> noise_r[s6_channel_r] == '0)
-  else $error("lrx_burst_detect: noise floor moved before its seed");
+                   s6_accept && fire |-> weights_nxt.mask != '0 && (weights_nxt.mask & ~warm_lane) == '0)
+  else $error("lrx_burst_detect: burst start with an empty mask or a cold antenna in it");
 
-  log_range_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s5_valid_r |-> s5_log_r <= MAX_POWER)
-  else $error("lrx_burst_detect: log power out of range");
+  fire_shift_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   s6_accept && fire |-> (weights_nxt.mask == BOTH_ANTENNAS)
+                   ? octaves <= OCTAVES_W'(WEIGHT_CAP) && OCTAVES_W'(weights_nxt.shift) == octaves
+                   : weights_nxt.shift == '0)
+  else $error("lrx_burst_detect: shift above the cap or without both antennas");
+
+  chan_mask_t lane_enable_r[NUM_ANTENNAS];
+  chan_mask_t [NUM_ANTENNAS-1:0] antenna_enable_r;
+
+  warm_count_t count_seen_r[NUM_ANTENNAS][NUM_CHANNELS];
+  chan_mask_t written_r;
+
+  always_ff @(posedge i_clk) begin
+    lane_enable_r <= lane_enable;
+    antenna_enable_r <= i_antenna_enable;
+    count_seen_r <= count_r;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      written_r[channel] <= s6_accept && s6_channel_r == chan_t'(channel);
+    end
+  end
+
+  for (genvar lane = 0; lane < NUM_ANTENNAS; lane++) begin : gen_lane_check
+    // The floor copied in stage 5 is the live floor in stage 6 on a warm antenna
+    floor_copy_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     s6_valid_r && warm_lane[lane] |->
+                     s6_floor_r[lane] == noise_r[lane][s6_channel_r][NOISE_W-1-:POWER_W])
+    else $error("lrx_burst_detect: floor copy differs from the floor");
+
+    disabled_terms_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     s6_valid_r && !lane_on[lane] |->
+                     !warm_lane[lane] && !above_lane[lane] && !open_lane[lane] && close_lane[lane]
+                     && !floor_valid[lane] && mode_nxt[lane] == NOISE_HOLD)
+    else $error("lrx_burst_detect: a disabled antenna takes part");
+
+    floor_range_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     s6_valid_r |-> s6_floor_r[lane] <= MAX_POWER)
+    else $error("lrx_burst_detect: noise floor out of range");
+
+    floor_unseeded_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     s6_accept && count_now[lane] <= WARM_W'(SEED_START) |->
+                     noise_r[lane][s6_channel_r] == '0)
+    else $error("lrx_burst_detect: noise floor moved before its seed");
+
+    log_range_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) s5_valid_r |-> s5_log_r[lane] <= MAX_POWER)
+    else $error("lrx_burst_detect: log power out of range");
+
+    // Every antenna state of a channel moves in lockstep with that channel's
+    // sample, and a disabled antenna keeps its state cleared
+    for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : gen_channel_check
+      antenna_cleared_a :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                       !lane_enable_r[lane][channel] |->
+                       count_r[lane][channel] == '0 && noise_r[lane][channel] == '0
+                       && history_r[lane][channel][0] == '0 && history_r[lane][channel][1] == '0
+                       && history_r[lane][channel][2] == '0)
+      else $error("lrx_burst_detect: disabled antenna state not cleared");
+
+      antenna_lockstep_a :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                       lane_enable_r[lane][channel] && count_r[lane][channel] != count_seen_r[lane][channel]
+                       |-> written_r[channel])
+      else $error("lrx_burst_detect: antenna count moved without a sample of its channel");
+    end
+  end
+
+  // Cover points
+  logic [NUM_ANTENNAS-1:0] cold_floor;
+  chan_mask_t antenna_enable_change;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
+      cold_floor[lane] = warm_lane[lane] && s6_floor_r[lane] < FLOOR_LIMIT;
+    end
+    antenna_enable_change = '0;
+    for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
+      antenna_enable_change |= i_antenna_enable[lane] ^ antenna_enable_r[lane];
+    end
+  end
+
+  cover_weight_cap_zero :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    s6_accept && fire && (&floor_valid) && capped);
+
+  cover_floor_invalid :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) s6_accept && fire && |cold_floor);
+
+  cover_both_antennas :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    s6_accept && fire && weights_nxt.mask == BOTH_ANTENNAS);
+
+  cover_antenna_enable_mid_frame :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(antenna_enable_change & i_frame_open));
 `endif
 
 endmodule

@@ -1,8 +1,9 @@
-// Matched filter: 33-tap root-raised-cosine for sixteen channels on one complex MAC.
-// Each input sample is written to its channel's history in RAM and the 33 taps
-// are read back one per cycle. The exponents of the last 33 samples are also
-// kept in registers, so the largest exponent of the span is known before the
-// first tap arrives and every tap is aligned to it ahead of the multiply.
+// Matched filter: 33-tap root-raised-cosine for sixteen channels and both
+// antennas. Each input sample is written to its channel's history in RAM, one
+// word holding both antennas' lanes, and the 33 taps are read back one per
+// cycle into two complex MACs that share the coefficient. The exponents of the
+// last 33 samples of each lane are also kept in registers, so every lane's
+// largest exponent is known before the first tap arrives.
 
 module lrx_matched_filter
   import lrx_pkg::*;
@@ -20,7 +21,8 @@ module lrx_matched_filter
   localparam int POS_W = $clog2(CHANNEL_WORDS);
   localparam int RAM_DEPTH = NUM_CHANNELS * CHANNEL_WORDS;
   localparam int RAM_ADDR_W = $clog2(RAM_DEPTH);
-  localparam int WORD_W = EXP_W + 2 * CF_MANT_W;
+  localparam int LANE_W = $bits(cf_lane_t);
+  localparam int WORD_W = NUM_ANTENNAS * LANE_W;
   localparam int TAP_W = $clog2(MF_TAPS);
   localparam int FILL_W = $clog2(MF_TAPS + 1);
   localparam int NUM_PARTS = 2;
@@ -52,6 +54,7 @@ module lrx_matched_filter
   localparam logic signed [ACC_W-1:0] OUT_MIN = -ACC_W'(2 ** (MF_MANT_W - 1));
 
   typedef logic [MF_TAPS-1:0][EXP_W-1:0] exp_row_t;
+  typedef logic signed [CF_MANT_W-1:0] mantissa_t;
 
   // Input register
   logic in_valid_r;
@@ -73,19 +76,24 @@ module lrx_matched_filter
   logic [FILL_W-1:0] fill_r[NUM_CHANNELS];
   chan_mask_t clear_r;
   chan_mask_t enabled_r;
-  exp_row_t exp_row_r[NUM_CHANNELS];
+  exp_row_t exp_row_r[NUM_ANTENNAS][NUM_CHANNELS];
 
   chan_t in_channel;
   logic [POS_W-1:0] start_pos;
   logic [FILL_W-1:0] start_fill;
   logic [FILL_W-1:0] new_fill;
-  exp_row_t new_row;
+  exp_row_t new_row[NUM_ANTENNAS];
 
   assign in_channel = in_sample_r.channel;
-  assign start_pos = wptr_r[in_channel];
+  assign start_pos  = wptr_r[in_channel];
   assign start_fill = clear_r[in_channel] ? '0 : fill_r[in_channel];
-  assign new_fill = (start_fill == FULL_FILL) ? FULL_FILL : start_fill + FILL_W'(1);
-  assign new_row = {exp_row_r[in_channel][MF_TAPS-2:0], in_sample_r.exponent};
+  assign new_fill   = (start_fill == FULL_FILL) ? FULL_FILL : start_fill + FILL_W'(1);
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
+      new_row[lane] = {exp_row_r[lane][in_channel][MF_TAPS-2:0], in_sample_r.lane[lane].exponent};
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -113,7 +121,9 @@ module lrx_matched_filter
 
   always_ff @(posedge i_clk) begin
     if (in_valid_r) begin
-      exp_row_r[in_channel] <= new_row;
+      for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
+        exp_row_r[lane][in_channel] <= new_row[lane];
+      end
     end
   end
 
@@ -121,7 +131,7 @@ module lrx_matched_filter
   chan_t job_channel_r;
   period_t job_period_r;
   logic [FILL_W-1:0] job_fill_r;
-  exp_row_t job_row_r;
+  exp_row_t job_row_r[NUM_ANTENNAS];
   logic reading_r;
   logic [TAP_W-1:0] tap_r;
   logic [POS_W-1:0] tap_pos_r;
@@ -148,27 +158,31 @@ module lrx_matched_filter
     end
   end
 
-  // Largest exponent of the span
-  logic [NUM_EXPONENTS-1:0] present_r;
-  exponent_t emax_r;
-  exponent_t emax;
+  // Largest exponent of each lane's span
+  logic [NUM_EXPONENTS-1:0] present_r[NUM_ANTENNAS];
+  exponent_t [NUM_ANTENNAS-1:0] emax_r;
+  exponent_t [NUM_ANTENNAS-1:0] emax;
 
   always_ff @(posedge i_clk) begin
-    for (int value = 0; value < NUM_EXPONENTS; value++) begin
-      present_r[value] <= 1'b0;
-      for (int tap = 0; tap < MF_TAPS; tap++) begin
-        if (FILL_W'(tap) < job_fill_r && job_row_r[tap] == exponent_t'(value)) begin
-          present_r[value] <= 1'b1;
+    for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
+      for (int value = 0; value < NUM_EXPONENTS; value++) begin
+        present_r[lane][value] <= 1'b0;
+        for (int tap = 0; tap < MF_TAPS; tap++) begin
+          if (FILL_W'(tap) < job_fill_r && job_row_r[lane][tap] == exponent_t'(value)) begin
+            present_r[lane][value] <= 1'b1;
+          end
         end
       end
     end
   end
 
   always_comb begin
-    emax = '0;
-    for (int value = 0; value < NUM_EXPONENTS; value++) begin
-      if (present_r[value]) begin
-        emax = exponent_t'(value);
+    for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
+      emax[lane] = '0;
+      for (int value = 0; value < NUM_EXPONENTS; value++) begin
+        if (present_r[lane][value]) begin
+          emax[lane] = exponent_t'(value);
+        end
       end
     end
   end
@@ -183,11 +197,13 @@ module lrx_matched_filter
   logic [RAM_ADDR_W-1:0] ram_addr;
   logic [WORD_W-1:0] ram_wdata;
   logic [WORD_W-1:0] ram_rdata;
+  cf_lane_t [NUM_ANTENNAS-1:0] read_lane;
 
   assign ram_en = in_valid_r || reading_r;
   assign ram_we = in_valid_r;
   assign ram_addr = in_valid_r ? {in_channel, start_pos} : {job_channel_r, tap_pos_r};
-  assign ram_wdata = {in_sample_r.exponent, in_sample_r.i, in_sample_r.q};
+  assign ram_wdata = in_sample_r.lane;
+  assign read_lane = ram_rdata;
 
   lrx_ram_sp #(
       .DEPTH(RAM_DEPTH),
@@ -211,35 +227,37 @@ module lrx_matched_filter
   logic a2_first_r;
   logic a2_last_r;
   logic signed [MF_COEF_W-1:0] a2_coef_r;
-  exponent_t a2_exp_r;
-  logic signed [CF_MANT_W-1:0] a2_mant_r[NUM_PARTS];
+  exponent_t a2_exp_r[NUM_ANTENNAS];
+  mantissa_t a2_mant_r[NUM_ANTENNAS][NUM_PARTS];
   logic a3_valid_r;
   logic a3_first_r;
   logic a3_last_r;
   logic signed [MF_COEF_W-1:0] a3_coef_r;
-  logic signed [CF_MANT_W-1:0] a3_aligned_r[NUM_PARTS];
+  mantissa_t a3_aligned_r[NUM_ANTENNAS][NUM_PARTS];
   logic a4_valid_r;
   logic a4_first_r;
   logic a4_last_r;
-  logic signed [PRODUCT_W-1:0] a4_product_r[NUM_PARTS];
+  logic signed [PRODUCT_W-1:0] a4_product_r[NUM_ANTENNAS][NUM_PARTS];
   logic acc_done_r;
-  logic signed [ACC_W-1:0] acc_r[NUM_PARTS];
+  logic signed [ACC_W-1:0] acc_r[NUM_ANTENNAS][NUM_PARTS];
   logic round_done_r;
-  logic signed [ACC_W-1:0] rounded_r[NUM_PARTS];
+  logic signed [ACC_W-1:0] rounded_r[NUM_ANTENNAS][NUM_PARTS];
 
-  // Alignment to the largest exponent
-  exponent_t align_shift;
-  logic signed [ALIGN_W-1:0] align_half;
-  logic signed [ALIGN_W-1:0] align_sum[NUM_PARTS];
-  logic signed [ALIGN_W-1:0] align_shifted[NUM_PARTS];
-
-  assign align_shift = emax_r - a2_exp_r;
-  assign align_half  = (align_shift == '0) ? '0 : ALIGN_W'(1) <<< (align_shift - EXP_W'(1));
+  // Alignment to each lane's largest exponent
+  exponent_t align_shift[NUM_ANTENNAS];
+  logic signed [ALIGN_W-1:0] align_half[NUM_ANTENNAS];
+  logic signed [ALIGN_W-1:0] align_sum[NUM_ANTENNAS][NUM_PARTS];
+  logic signed [ALIGN_W-1:0] align_shifted[NUM_ANTENNAS][NUM_PARTS];
 
   always_comb begin
-    for (int part = 0; part < NUM_PARTS; part++) begin
-      align_sum[part] = ALIGN_W'(a2_mant_r[part]) + align_half;
-      align_shifted[part] = align_sum[part] >>> align_shift;
+    for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
+      align_shift[lane] = emax_r[lane] - a2_exp_r[lane];
+      align_half[lane] = (align_shift[lane] == '0) ? '0
+                                                   : ALIGN_W'(1) <<< (align_shift[lane] - EXP_W'(1));
+      for (int part = 0; part < NUM_PARTS; part++) begin
+        align_sum[lane][part] = ALIGN_W'(a2_mant_r[lane][part]) + align_half[lane];
+        align_shifted[lane][part] = align_sum[lane][part] >>> align_shift[lane];
+      end
     end
   end
 
@@ -261,56 +279,67 @@ module lrx_matched_filter
     end
 
     // Tap and coefficient
-    a1_keep_r <= FILL_W'(tap_r) < job_fill_r;
+    a1_keep_r  <= FILL_W'(tap_r) < job_fill_r;
     a1_first_r <= (tap_r == '0);
-    a1_last_r <= (tap_r == LAST_TAP);
-    a1_coef_r <= COEF_ROM[tap_r];
+    a1_last_r  <= (tap_r == LAST_TAP);
+    a1_coef_r  <= COEF_ROM[tap_r];
 
     // History word, zero where absent
     a2_first_r <= a1_first_r;
-    a2_last_r <= a1_last_r;
-    a2_coef_r <= a1_coef_r;
-    a2_exp_r <= a1_keep_r ? ram_rdata[WORD_W-1-:EXP_W] : '0;
-    a2_mant_r[0] <= a1_keep_r ? $signed(ram_rdata[2*CF_MANT_W-1-:CF_MANT_W]) : '0;
-    a2_mant_r[1] <= a1_keep_r ? $signed(ram_rdata[CF_MANT_W-1:0]) : '0;
+    a2_last_r  <= a1_last_r;
+    a2_coef_r  <= a1_coef_r;
+    for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
+      a2_exp_r[lane] <= a1_keep_r ? read_lane[lane].exponent : '0;
+      a2_mant_r[lane][0] <= a1_keep_r ? read_lane[lane].i : '0;
+      a2_mant_r[lane][1] <= a1_keep_r ? read_lane[lane].q : '0;
+    end
 
     // Aligned mantissas
     a3_first_r <= a2_first_r;
-    a3_last_r <= a2_last_r;
-    a3_coef_r <= a2_coef_r;
-    for (int part = 0; part < NUM_PARTS; part++) begin
-      a3_aligned_r[part] <= CF_MANT_W'(align_shifted[part]);
+    a3_last_r  <= a2_last_r;
+    a3_coef_r  <= a2_coef_r;
+    for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
+      for (int part = 0; part < NUM_PARTS; part++) begin
+        a3_aligned_r[lane][part] <= CF_MANT_W'(align_shifted[lane][part]);
+      end
     end
 
-    // Products
+    // Products on the shared coefficient
     a4_first_r <= a3_first_r;
     a4_last_r  <= a3_last_r;
-    for (int part = 0; part < NUM_PARTS; part++) begin
-      a4_product_r[part] <= a3_aligned_r[part] * a3_coef_r;
+    for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
+      for (int part = 0; part < NUM_PARTS; part++) begin
+        a4_product_r[lane][part] <= a3_aligned_r[lane][part] * a3_coef_r;
+      end
     end
 
     // Accumulate and round
-    for (int part = 0; part < NUM_PARTS; part++) begin
-      if (a4_valid_r) begin
-        acc_r[part] <= (a4_first_r ? '0 : acc_r[part]) + ACC_W'(a4_product_r[part]);
+    for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
+      for (int part = 0; part < NUM_PARTS; part++) begin
+        if (a4_valid_r) begin
+          acc_r[lane][part] <= (a4_first_r ? '0 : acc_r[lane][part])
+                               + ACC_W'(a4_product_r[lane][part]);
+        end
+        rounded_r[lane][part] <= (acc_r[lane][part] + ROUND_HALF) >>> MF_SHIFT;
       end
-      rounded_r[part] <= (acc_r[part] + ROUND_HALF) >>> MF_SHIFT;
     end
   end
 
   // Saturation and output
   logic out_valid_r;
   mf_sample_t out_sample_r;
-  logic signed [MF_MANT_W-1:0] saturated[NUM_PARTS];
+  logic signed [MF_MANT_W-1:0] saturated[NUM_ANTENNAS][NUM_PARTS];
 
   always_comb begin
-    for (int part = 0; part < NUM_PARTS; part++) begin
-      if (rounded_r[part] > OUT_MAX) begin
-        saturated[part] = MF_MANT_W'(OUT_MAX);
-      end else if (rounded_r[part] < OUT_MIN) begin
-        saturated[part] = MF_MANT_W'(OUT_MIN);
-      end else begin
-        saturated[part] = MF_MANT_W'(rounded_r[part]);
+    for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
+      for (int part = 0; part < NUM_PARTS; part++) begin
+        if (rounded_r[lane][part] > OUT_MAX) begin
+          saturated[lane][part] = MF_MANT_W'(OUT_MAX);
+        end else if (rounded_r[lane][part] < OUT_MIN) begin
+          saturated[lane][part] = MF_MANT_W'(OUT_MIN);
+        end else begin
+          saturated[lane][part] = MF_MANT_W'(rounded_r[lane][part]);
+        end
       end
     end
   end
@@ -323,10 +352,12 @@ module lrx_matched_filter
     end
     if (round_done_r) begin
       out_sample_r.channel <= job_channel_r;
-      out_sample_r.period <= job_period_r;
-      out_sample_r.exponent <= emax_r;
-      out_sample_r.i <= saturated[0];
-      out_sample_r.q <= saturated[1];
+      out_sample_r.period  <= job_period_r;
+      for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
+        out_sample_r.lane[lane].exponent <= emax_r[lane];
+        out_sample_r.lane[lane].i <= saturated[lane][0];
+        out_sample_r.lane[lane].q <= saturated[lane][1];
+      end
     end
   end
 
@@ -353,14 +384,43 @@ module lrx_matched_filter
       emax_r
   ));
 
-  // Aligned mantissas fit 12 bits
-  for (genvar part = 0; part < NUM_PARTS; part++) begin : gen_align_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        a2_valid_r |-> align_shifted[part] == ALIGN_W'(CF_MANT_W'(align_shifted[part])));
+  // Tap index and span flags in step with the RAM read
+  logic [TAP_W-1:0] a1_tap_r;
+  logic [TAP_W-1:0] a2_tap_r;
+  logic a2_keep_r;
+  logic [NUM_ANTENNAS-1:0] lane_zero_r;
+
+  always_ff @(posedge i_clk) begin
+    a1_tap_r  <= tap_r;
+    a2_tap_r  <= a1_tap_r;
+    a2_keep_r <= a1_keep_r;
+    for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
+      if (a2_valid_r) begin
+        lane_zero_r[lane] <= (a2_first_r || lane_zero_r[lane])
+                             && a2_mant_r[lane][0] == '0 && a2_mant_r[lane][1] == '0;
+      end
+    end
   end
 
-  // Every present tap has an exponent not above the largest one
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) a2_valid_r |-> a2_exp_r <= emax_r);
+  for (genvar lane = 0; lane < NUM_ANTENNAS; lane++) begin : gen_lane_check
+    // Both lanes of a tap come from the word of one channel and position
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        a2_valid_r && a2_keep_r |-> a2_exp_r[lane] == job_row_r[lane][a2_tap_r]);
+
+    // Every present tap has an exponent not above its lane's largest one
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        a2_valid_r |-> a2_exp_r[lane] <= emax_r[lane]);
+
+    // A lane whose span is all zero, such as a disabled antenna's, gives exact zeros
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        round_done_r && lane_zero_r[lane] |-> rounded_r[lane][0] == '0 && rounded_r[lane][1] == '0);
+
+    // Aligned mantissas fit 12 bits
+    for (genvar part = 0; part < NUM_PARTS; part++) begin : gen_align_check
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          a2_valid_r |-> align_shifted[lane][part] == ALIGN_W'(CF_MANT_W'(align_shifted[lane][part])));
+    end
+  end
 
   // No present tap reads a word not written since the history was emptied
   logic [ RAM_DEPTH-1:0] written_r;

@@ -1,8 +1,9 @@
-// Burst detector testbench: events and squelch states checked against a model
-// written from the burst detector's design section.
+// Burst detector testbench: events, weights and squelch states on both antennas
+// checked against the bit-true model and a reference written from the design
 #include <verilated.h>
 
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -13,12 +14,20 @@
 #include <string>
 #include <vector>
 
+#include "../../model/lrx_model.h"
 #include "../../model/lrx_tables.h"
 #include "Vlrx_burst_detect.h"
+#if VM_COVERAGE
+#include <verilated_cov.h>
+#endif
 
 namespace {
 
 constexpr int kChannels = 16;
+constexpr int kAntennas = 2;
+constexpr int kLaneBits = 35;
+constexpr int kFloorMin = 256;
+constexpr int kWeightCap = 7;
 constexpr int kSpacing = 40;
 constexpr int kEventLatency = 7;
 constexpr int kEvalCycle = 6;  // cycles after i_valid in which the state is written
@@ -50,11 +59,15 @@ struct Sample {
   int q = 0;
 };
 
-// Model of one channel
-struct ChannelModel {
+// Reference of one channel, written from the design specification
+struct AntennaModel {
   int history[3] = {0, 0, 0};
   uint32_t acc = 0;
   int count = 0;
+};
+
+struct ChannelModel {
+  AntennaModel antenna[kAntennas];
   bool squelch = false;
   int below = 0;
   int quiet = 0;
@@ -64,7 +77,7 @@ struct ChannelModel {
   bool release_frame = false;  // the pending release ends a frame
   bool frame_seen = false;     // frame_open of the previous sample
   bool after_frame = false;
-  // Figures of the last sample, for the scenario statistics
+  // Figures of the last sample, for the scenario statistics (floor of antenna A)
   int last_floor = 0;
   bool last_above = false;
   bool last_low = false;
@@ -84,26 +97,39 @@ struct ChannelModel {
     release_frame = release_frame || seen;
   }
 
-  // Returns true when the sample fires; power receives s
-  bool step(const Sample &sample, const Config &cfg, bool frame_open, int &power) {
-    int p = log_power(sample);
-    int s = (p + history[0] + history[1] + history[2]) >> 2;
-    history[2] = history[1];
-    history[1] = history[0];
-    history[0] = p;
-    int n = count;
-    bool warm = n >= kWarmUp;
-    int floor_now = (int)(acc >> 16);
-    bool above = warm && s > floor_now + cfg.ramp_delta;
-    bool low = s <= floor_now + (cfg.ramp_delta >> 1);
+  // One sample on both lanes with the effective enables (bit a for antenna a).
+  // Returns true when the sample fires, with the burst's weights.
+  bool step(const Sample *sample, const Config &cfg, unsigned enabled, bool frame_open, lrx::Weights &weights) {
+    int p[kAntennas], s[kAntennas], floor_now[kAntennas], count[kAntennas];
+    bool on[kAntennas], warm_a[kAntennas], above_a[kAntennas], low_a[kAntennas];
+    for (int a = 0; a < kAntennas; a++) {
+      on[a] = (enabled >> a) & 1;
+      AntennaModel &m = antenna[a];
+      if (!on[a]) m = AntennaModel();
+      p[a] = log_power(sample[a]);
+      s[a] = (p[a] + m.history[0] + m.history[1] + m.history[2]) >> 2;
+      m.history[2] = m.history[1];
+      m.history[1] = m.history[0];
+      m.history[0] = p[a];
+      count[a] = m.count;
+      floor_now[a] = (int)(m.acc >> 16);
+      warm_a[a] = on[a] && count[a] >= kWarmUp;
+      above_a[a] = warm_a[a] && s[a] > floor_now[a] + cfg.ramp_delta;
+      low_a[a] = s[a] <= floor_now[a] + (cfg.ramp_delta >> 1);
+    }
+    bool warm = warm_a[0] || warm_a[1];
+    bool above = above_a[0] || above_a[1];
+    bool low = (low_a[0] || !warm_a[0]) && (low_a[1] || !warm_a[1]);
+    bool open_level = (on[0] && s[0] >= cfg.squelch_open) || (on[1] && s[1] >= cfg.squelch_open);
+    bool close_level = (!on[0] || s[0] < cfg.squelch_close) && (!on[1] || s[1] < cfg.squelch_close);
 
     // Squelch
     if (!squelch) {
-      if (s >= cfg.squelch_open) {
+      if (open_level) {
         squelch = true;
         below = 0;
       }
-    } else if (s < cfg.squelch_close) {
+    } else if (close_level) {
       below = std::min(below + 1, 65535);
       if (below >= std::max(cfg.squelch_hang, 1)) {
         squelch = false;
@@ -135,23 +161,59 @@ struct ChannelModel {
     release_pending = false;
     release_frame = false;
     frame_seen = frame_open;
-    last_floor = floor_now;
+    last_floor = floor_now[0];
     last_above = above;
     last_low = low;
 
-    // Noise floor: seeded from the mean log power of samples 64 to 127
-    if (n < kSeedStart) {
-    } else if (n < kWarmUp) {
-      acc += (uint32_t)p << 10;
-    } else if (!squelch) {
-      int sh = cfg.noise_shift;
-      if (above) sh += 4;
-      int64_t diff = ((int64_t)s << 16) - (int64_t)acc;
-      acc = (uint32_t)((int64_t)acc + (diff >> sh));
+    // Noise floors: seeded from the mean log power of samples 64 to 127
+    for (int a = 0; a < kAntennas; a++) {
+      AntennaModel &m = antenna[a];
+      if (!on[a]) {
+        m = AntennaModel();
+        continue;
+      }
+      int n = count[a];
+      if (n < kSeedStart) {
+      } else if (n < kWarmUp) {
+        m.acc += (uint32_t)p[a] << 10;
+      } else if (!squelch) {
+        int sh = cfg.noise_shift;
+        if (above_a[a]) sh += 4;
+        int64_t diff = ((int64_t)s[a] << 16) - (int64_t)m.acc;
+        m.acc = (uint32_t)((int64_t)m.acc + (diff >> sh));
+      }
+      m.count = std::min(n + 1, kWarmUp);
     }
-    count = std::min(count + 1, kWarmUp);
-    power = s;
+
+    // Weights from the floors before this sample's update
+    if (fire) {
+      bool valid[kAntennas];
+      for (int a = 0; a < kAntennas; a++) valid[a] = warm_a[a] && floor_now[a] >= kFloorMin;
+      weights.shifted = 0;
+      weights.shift = 0;
+      if (valid[0] && valid[1]) {
+        int d = (std::abs(floor_now[0] - floor_now[1]) + 128) >> 8;
+        weights.shifted = floor_now[1] >= floor_now[0] ? 1 : 0;
+        if (d <= kWeightCap) {
+          weights.mask = 3;
+          weights.shift = d;
+        } else {
+          weights.mask = weights.shifted ? 1 : 2;
+        }
+      } else if (valid[0] || valid[1]) {
+        weights.mask = valid[0] ? 1 : 2;
+      } else {
+        weights.mask = (above_a[1] ? 2 : 0) | (above_a[0] ? 1 : 0);
+      }
+    }
     return fire;
+  }
+
+  // Antenna A alone, as in release 1.0
+  bool step(const Sample &sample, const Config &cfg, bool frame_open) {
+    Sample lanes[kAntennas] = {sample, Sample()};
+    lrx::Weights weights;
+    return step(lanes, cfg, 1, frame_open, weights);
   }
 };
 
@@ -294,15 +356,28 @@ void add_d8psk_burst(std::vector<std::pair<double, double>> &x, int64_t start, i
 struct Event {
   int channel;
   int period;
-  int power;
+  lrx::Weights weights;
   int64_t sample;
 };
+
+using Word = unsigned __int128;
+
+std::string describe(const lrx::Weights &w) {
+  char text[64];
+  std::snprintf(text, sizeof text, "mask %d shifted %c shift %d", w.mask, w.shifted ? 'B' : 'A', w.shift);
+  return text;
+}
 
 class Bench {
  public:
   Config cfg;
   uint32_t enable = 0;
   std::vector<Sample> signal[kChannels];
+  // Antenna B input (zero where empty) and the ANT_ENABLE fields per sample
+  std::vector<Sample> signal_b[kChannels];
+  std::function<std::array<uint16_t, kAntennas>(int64_t)> antenna_at = [](int64_t) {
+    return std::array<uint16_t, kAntennas>{0xFFFF, 0};
+  };
   // Test-driven frame sync: frame_open(channel, sample) and release after a sample
   std::function<bool(int, int64_t)> frame_open = [](int, int64_t) { return false; };
   std::function<int(int, int64_t)> release_gap = [](int, int64_t) { return -1; };
@@ -315,9 +390,11 @@ class Bench {
   std::vector<Event> got;
   std::vector<Event> want;
   int squelch_checks = 0;
+  int model_checks = 0;
 
-  Bench() {
+  Bench(int argc, char **argv) {
     context_ = std::make_unique<VerilatedContext>();
+    context_->commandArgs(argc, argv);
     context_->randReset(2);
     top_ = std::make_unique<Vlrx_burst_detect>(context_.get());
   }
@@ -337,7 +414,11 @@ class Bench {
     if (!top_->i_rst_n) {
     } else if (top_->o_burst_start_valid) {
       uint32_t v = top_->o_burst_start;
-      Event e{(int)(v >> 24 & 15), (int)(v >> 16 & 255), (int)(v & 0xFFFF), -1};
+      lrx::Weights w;
+      w.mask = (int)(v >> 4 & 3);
+      w.shifted = (int)(v >> 3 & 1);
+      w.shift = (int)(v & 7);
+      Event e{(int)(v >> 14 & 15), (int)(v >> 6 & 255), w, -1};
       if (cycle_ != last_valid_cycle_ + kEventLatency) fail("burst start not 7 cycles after its sample");
       if (!(top_->o_burst_event & 0x10) || (int)(top_->o_burst_event & 15) != e.channel)
         fail("counter event differs from the burst start");
@@ -363,15 +444,23 @@ class Bench {
     for (int c = 0; c < cycles; c++) tick();
     top_->i_rst_n = 1;
     for (auto &m : model_) m = ChannelModel();
+    bit_true_.reset();
   }
 
   void run(int64_t length) {
     apply_config();
+    bit_true_.config.ramp_delta = cfg.ramp_delta;
+    bit_true_.config.squelch_open = cfg.squelch_open;
+    bit_true_.config.squelch_close = cfg.squelch_close;
+    bit_true_.config.squelch_hang = cfg.squelch_hang;
+    bit_true_.config.bridge_time = cfg.bridge_time;
+    bit_true_.config.noise_shift = cfg.noise_shift;
     top_->i_enable = enable;
     top_->i_frame_open = 0;
     reset_dut(4);
     size_t reset_index = 0;
     std::mt19937_64 rng(99);
+    std::array<uint16_t, kAntennas> effective{};
     for (int64_t n = 0; n < length; n++) {
       bool after_reset = false;
       if (reset_index < resets.size() && resets[reset_index] == n) {
@@ -382,21 +471,35 @@ class Bench {
       if (enable_at) {
         uint32_t next = enable_at(n);
         for (int c = 0; c < kChannels; c++) {
-          if ((enable >> c & 1) && !(next >> c & 1)) model_[c] = ChannelModel();
+          if ((enable >> c & 1) && !(next >> c & 1)) {
+            model_[c] = ChannelModel();
+            bit_true_.clear_channel(c);
+          }
         }
         enable = next;
         top_->i_enable = enable;
       }
+      // Effective antenna enables; a falling one clears that antenna at once
+      std::array<uint16_t, kAntennas> fields = antenna_at(n);
+      for (int a = 0; a < kAntennas; a++) {
+        uint16_t next = fields[a] & enable;
+        for (int c = 0; c < kChannels; c++) {
+          if ((effective[a] >> c & 1) && !(next >> c & 1)) model_[c].antenna[a] = AntennaModel();
+        }
+        effective[a] = next;
+      }
+      bit_true_.set_antenna_enable(effective);
+      top_->i_antenna_enable = (uint32_t)effective[0] | (uint32_t)effective[1] << 16;
+
       for (int c = 0; c < kChannels; c++) {
         if (!(enable >> c & 1)) continue;
-        const Sample &s = signal[c][n];
+        Sample lanes[kAntennas] = {signal[c][n], signal_b[c].empty() ? Sample() : signal_b[c][n]};
         bool open = frame_open(c, n);
         uint32_t mask = top_->i_frame_open;
         mask = open ? (mask | 1u << c) : (mask & ~(1u << c));
         top_->i_frame_open = mask;
         top_->i_valid = 1;
-        top_->i_sample = ((uint64_t)c << 43) | ((uint64_t)(n & 255) << 35) | ((uint64_t)s.exponent << 32) |
-                         ((uint64_t)(uint16_t)s.i << 16) | (uint64_t)(uint16_t)s.q;
+        drive(c, n, lanes);
         last_valid_cycle_ = cycle_;
         last_sample_ = n;
         tick();
@@ -406,14 +509,34 @@ class Bench {
         // the cycle of its evaluation is kept for the next
         int release = release_gap(c, n);
         bool seen_before = model_[c].frame_seen || open;
-        if (release >= 0 && release <= 4) model_[c].release(seen_before);
-        int power = 0;
+        if (release >= 0 && release <= 4) {
+          model_[c].release(seen_before);
+          if (open) bit_true_.frame_open_seen(c);
+          bit_true_.release(c);
+        }
+        unsigned enabled = (effective[0] >> c & 1) | (effective[1] >> c & 1) << 1;
         bool was_armed = model_[c].armed;
         bool was_above = model_[c].last_above;
-        if (model_[c].step(s, cfg, open, power)) want.push_back({c, (int)(n & 255), power, n});
+        lrx::Weights weights;
+        bool fire = model_[c].step(lanes, cfg, enabled, open, weights);
+        lrx::MfSample sample;
+        sample.channel = c;
+        sample.period = (int)(n & 255);
+        for (int a = 0; a < kAntennas; a++) sample.lane[a] = {lanes[a].exponent, lanes[a].i, lanes[a].q};
+        lrx::BurstStart start;
+        bool model_fire = bit_true_.push(sample, open, start);
+        cross_check(c, n, fire, weights, model_fire, start);
+        if (model_fire) want.push_back({c, (int)(n & 255), start.weights, n});
         if (body && body(c, n) && was_armed && model_[c].last_above && !was_above) armed_rises++;
-        if (release == 5) model_[c].release(seen_before);
-        if (release > 5) model_[c].release(open);
+        if (release == 5) {
+          model_[c].release(seen_before);
+          if (seen_before) bit_true_.frame_open_seen(c);
+          bit_true_.release(c);
+        }
+        if (release > 5) {
+          model_[c].release(open);
+          bit_true_.release(c);
+        }
 
         int gap = after_reset ? kSpacing - 1 : kSpacing - 1 + (int)(rng() % 5);
         after_reset = false;
@@ -423,9 +546,9 @@ class Bench {
           top_->i_release = 0;
           if (g == kEvalCycle) {
             bool rtl = top_->o_squelch_open >> c & 1;
-            if (rtl != model_[c].squelch) {
+            if (rtl != bit_true_.squelch_open(c)) {
               fail("ch " + std::to_string(c) + " sample " + std::to_string(n) + " squelch " +
-                   std::to_string(rtl) + ", model " + std::to_string(model_[c].squelch));
+                   std::to_string(rtl) + ", bit-true model " + std::to_string(bit_true_.squelch_open(c)));
             }
             squelch_checks++;
           }
@@ -434,6 +557,39 @@ class Bench {
     }
     for (int k = 0; k < 20; k++) tick();
     compare();
+  }
+
+  // The reference and the bit-true model must agree on every sample
+  void cross_check(int c, int64_t n, bool fire, const lrx::Weights &weights, bool model_fire,
+                   const lrx::BurstStart &start) {
+    model_checks++;
+    std::string where = "ch " + std::to_string(c) + " sample " + std::to_string(n) + ": ";
+    if (fire != model_fire) {
+      fail(where + "reference fire " + std::to_string(fire) + ", bit-true model " + std::to_string(model_fire));
+    } else if (fire && !(weights == start.weights)) {
+      fail(where + "reference weights " + describe(weights) + ", bit-true model " + describe(start.weights));
+    }
+    if (model_[c].squelch != bit_true_.squelch_open(c)) fail(where + "reference and bit-true squelch differ");
+    for (int a = 0; a < kAntennas; a++) {
+      if ((int)(model_[c].antenna[a].acc >> 16) != bit_true_.noise_floor(c, a)) {
+        fail(where + "antenna " + std::to_string(a) + " floor: reference " +
+             std::to_string(model_[c].antenna[a].acc >> 16) + ", bit-true model " +
+             std::to_string(bit_true_.noise_floor(c, a)));
+      }
+    }
+  }
+
+  void drive(int c, int64_t n, const Sample *lanes) {
+    Word word = 0;
+    for (int a = kAntennas - 1; a >= 0; a--) {
+      word = (word << kLaneBits) | (Word(lanes[a].exponent & 7) << 32) | (Word((uint16_t)lanes[a].i) << 16) |
+             Word((uint16_t)lanes[a].q);
+    }
+    word |= Word(n & 255) << (kAntennas * kLaneBits);
+    word |= Word(c & 15) << (kAntennas * kLaneBits + 8);
+    top_->i_sample[0] = (uint32_t)word;
+    top_->i_sample[1] = (uint32_t)(word >> 32);
+    top_->i_sample[2] = (uint32_t)(word >> 64);
   }
 
   void compare() {
@@ -450,12 +606,11 @@ class Bench {
         continue;
       }
       if (got[k].channel != want[k].channel || got[k].period != want[k].period ||
-          got[k].power != want[k].power || got[k].sample != want[k].sample) {
-        char msg[200];
-        std::snprintf(msg, sizeof msg, "burst start %zu: got ch %d per %d pow %d, want ch %d per %d pow %d", k,
-                      got[k].channel, got[k].period, got[k].power, want[k].channel, want[k].period,
-                      want[k].power);
-        fail(msg);
+          !(got[k].weights == want[k].weights) || got[k].sample != want[k].sample) {
+        fail("burst start " + std::to_string(k) + ": got ch " + std::to_string(got[k].channel) + " sample " +
+             std::to_string(got[k].sample) + " " + describe(got[k].weights) + ", bit-true model ch " +
+             std::to_string(want[k].channel) + " sample " + std::to_string(want[k].sample) + " " +
+             describe(want[k].weights));
       }
     }
   }
@@ -469,6 +624,9 @@ class Bench {
 
   void finish() {
     top_->final();
+#if VM_COVERAGE
+    context_->coveragep()->write();
+#endif
     if (failures == 0) {
       std::printf("PASS\n");
       std::exit(0);
@@ -481,6 +639,7 @@ class Bench {
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vlrx_burst_detect> top_;
   ChannelModel model_[kChannels];
+  lrx::BurstDetect bit_true_;
   uint64_t cycle_ = 0;
   uint64_t last_valid_cycle_ = 0;
   int64_t last_sample_ = 0;
@@ -512,7 +671,7 @@ int main(int argc, char **argv) {
   }
   Verilated::commandArgs(argc, argv);
   std::mt19937_64 rng(seed * 1000003 + 11);
-  Bench bench;
+  Bench bench(argc, argv);
   const double noise = 40.0;
   const double strong = 4000.0;
 
@@ -647,10 +806,9 @@ int main(int argc, char **argv) {
       double settled = 0.0;
       int seeded = 0;
       for (int64_t n = 0; n < off_from; n++) {
-        int power = 0;
-        model.step(bench.signal[c][n], bench.cfg, false, power);
-        if (n == kWarmUp - 1) seeded = (int)(model.acc >> 16);
-        if (n >= off_from / 2) settled += (double)(model.acc >> 16) / (off_from / 2);
+        model.step(bench.signal[c][n], bench.cfg, false);
+        if (n == kWarmUp - 1) seeded = (int)(model.antenna[0].acc >> 16);
+        if (n >= off_from / 2) settled += (double)(model.antenna[0].acc >> 16) / (off_from / 2);
       }
       seed_error.push_back((seeded - settled) / 256.0);
     }
@@ -815,8 +973,7 @@ int main(int argc, char **argv) {
       bool open_in_burst = false;
       int floor_at_start = 0;
       for (int64_t n = 0; n < length; n++) {
-        int power = 0;
-        model.step(bench.signal[c][n], bench.cfg, false, power);
+        model.step(bench.signal[c][n], bench.cfg, false);
         if (next < bursts[c].size()) {
           const Burst &b = bursts[c][next];
           if (n == b.start) {
@@ -869,7 +1026,7 @@ int main(int argc, char **argv) {
           std::printf("  ch %d burst %zu from sample %lld, starts at offsets:", c, k, (long long)b.start);
           for (const Event &e : bench.got)
             if (e.channel == c && e.sample >= b.start - 100 && e.sample < until)
-              std::printf(" %lld (power %d)", (long long)(e.sample - b.start), e.power);
+              std::printf(" %lld", (long long)(e.sample - b.start));
           std::printf("\n");
         }
         again += later;
@@ -900,6 +1057,157 @@ int main(int argc, char **argv) {
     if (followers_started != (int)total_bursts - leading)
       fail("a second burst after the release of a frame did not start exactly once at its ramp");
     if (in_noise != 0) fail("burst start on the noise before the first burst");
+  } else if (scenario == "diversity") {
+    // Bursts on both antennas with independent noise. By channel c % 8: 0 equal
+    // noise, 1 B 20 dB noisier, 2 B dead (enabled, zero), 3 B 36 dB noisier,
+    // 4 B enabled at sample 1200 inside an open frame, 5 B alone (A disabled),
+    // 6 a strong tone on B from sample 1500 to 3000 with releases, 7 B disabled
+    // with noise and bursts on its input.
+    const int64_t length = 3800;
+    const int64_t b_on = 1200;
+    const int64_t tone_from = 1500;
+    const int64_t tone_to = 3000;
+    const int64_t burst_at[] = {300, 800, 1250, 1700, 2200, 2700, 3200};
+    // Quiet noise on A and squelch levels two octaves up keep the noisiest B
+    // under the squelch, which it would otherwise hold open
+    const double quiet = 3.0;
+    bench.enable = 0xFFFF;
+    bench.cfg.squelch_open += 0x200;
+    bench.cfg.squelch_close += 0x200;
+    uint16_t field_a = 0;
+    uint16_t field_b = 0;
+    uint16_t late_b = 0;
+    for (int c = 0; c < kChannels; c++) {
+      int kind = c % 8;
+      double noise_b = kind == 1 ? quiet * 10.0 : kind == 3 ? quiet * 63.1 : kind == 7 ? noise * 10.0 : quiet;
+      auto x_a = shaped_noise(length, quiet, rng);
+      auto x_b = kind == 2 ? std::vector<std::pair<double, double>>(length, {0.0, 0.0})
+                           : shaped_noise(length, noise_b, rng);
+      for (int64_t at : burst_at) {
+        int64_t start = at + (int64_t)(rng() % 30);
+        int64_t len = 200 + (int64_t)(rng() % 100);
+        double amplitude = strong * (1 + rng() % 4);
+        add_burst(x_a, start, len, amplitude, rng);
+        if (kind != 2) add_burst(x_b, start, len, amplitude, rng);
+      }
+      if (kind == 6) {
+        for (int64_t n = tone_from; n < tone_to; n++) {
+          x_b[n].first += 8000.0 * std::cos(0.3 * n);
+          x_b[n].second += 8000.0 * std::sin(0.3 * n);
+        }
+      }
+      bench.signal[c] = quantize(x_a);
+      bench.signal_b[c] = quantize(x_b);
+      if (kind != 5) field_a |= 1u << c;
+      if (kind != 7 && kind != 4) field_b |= 1u << c;
+      if (kind == 4) late_b |= 1u << c;
+    }
+    bench.antenna_at = [=](int64_t n) {
+      return std::array<uint16_t, kAntennas>{field_a, (uint16_t)(field_b | (n >= b_on ? late_b : 0))};
+    };
+    bench.frame_open = [=](int c, int64_t n) { return c % 8 == 4 && n >= b_on - 50 && n < b_on + 50; };
+    bench.release_gap = [=](int c, int64_t n) {
+      return (c % 8 == 6 && n >= tone_from && n < tone_to && n % 200 == 0) ? 9 : -1;
+    };
+    bench.run(length);
+
+    int fires[8] = {};
+    int both[8] = {};
+    for (const Event &e : bench.got) {
+      int kind = e.channel % 8;
+      const lrx::Weights &w = e.weights;
+      fires[kind]++;
+      both[kind] += w.mask == 3;
+      std::string what = "ch " + std::to_string(e.channel) + " sample " + std::to_string(e.sample) + " " +
+                         describe(w) + ": ";
+      if (kind == 1 && (!(w.mask & 1) || (w.mask == 3 && (w.shifted != 1 || w.shift < 5))))
+        fail(what + "B 20 dB noisier must take part only with a shift of at least 5");
+      if (kind == 2 && w.mask != 1) fail(what + "a dead antenna B must be left out");
+      if (kind == 3 && (w.mask != 1 || w.shifted != 1)) fail(what + "B 36 dB noisier must be capped out");
+      if (kind == 4 && e.sample < b_on + kWarmUp && w.mask != 1) fail(what + "B joined before its warm-up");
+      if (kind == 5 && w.mask != 2) fail(what + "B alone must be the mask");
+      if (kind == 6 && e.sample >= tone_from + kCalmSamples && e.sample < tone_to)
+        fail(what + "fired while the tone on B held the channel above its threshold");
+      if (kind == 7 && w.mask != 1) fail(what + "a disabled antenna B must be left out");
+    }
+    int shifts[kWeightCap + 1] = {};
+    for (const Event &e : bench.got)
+      if (e.channel % 8 == 1 && e.weights.mask == 3) shifts[e.weights.shift]++;
+    std::printf("diversity: shifts of B 20 dB noisier (0 .. 7):");
+    for (int k = 0; k <= kWeightCap; k++) std::printf(" %d", shifts[k]);
+    std::printf("\n");
+    int late_both = 0;
+    for (const Event &e : bench.got)
+      late_both += e.channel % 8 == 4 && e.sample >= b_on + kWarmUp && e.weights.mask == 3;
+    std::printf("diversity: %zu burst starts, by kind:", bench.got.size());
+    for (int k = 0; k < 8; k++) std::printf(" %d(%d both)", fires[k], both[k]);
+    std::printf(", %d model checks\n", bench.model_checks);
+    for (int k : {0, 1, 2, 3, 4, 5, 7}) {
+      if (fires[k] < 4) fail("kind " + std::to_string(k) + " fired only " + std::to_string(fires[k]) + " times");
+    }
+    if (both[0] == 0) fail("equal noise never gave both antennas");
+    if (late_both == 0) fail("antenna B never joined after its warm-up");
+  } else if (scenario == "antenna_enable") {
+    // Random ANT_ENABLE fields every 250 samples, open frames on odd channels
+    // and random releases, against the bit-true model sample by sample
+    const int64_t length = 4000;
+    bench.enable = 0xFFFF;
+    for (int c = 0; c < kChannels; c++) {
+      auto x_a = shaped_noise(length, noise * (1 + c % 3), rng);
+      auto x_b = shaped_noise(length, noise * (1 + c % 5), rng);
+      int64_t start = 100 + (int64_t)(rng() % 200);
+      while (start < length - 50) {
+        int64_t len = 20 + (int64_t)(rng() % 400);
+        double amplitude = strong * (1 + rng() % 8);
+        add_burst(x_a, start, len, amplitude, rng);
+        add_burst(x_b, start, len, amplitude / (1 + rng() % 4), rng);
+        start += len + 10 + (int64_t)(rng() % 300);
+      }
+      bench.signal[c] = quantize(x_a);
+      bench.signal_b[c] = quantize(x_b);
+    }
+    std::vector<std::array<uint16_t, kAntennas>> fields;
+    for (int64_t k = 0; k * 250 < length; k++) {
+      uint16_t a = (uint16_t)(rng() | 0x00FF);
+      uint16_t b = (uint16_t)rng();
+      fields.push_back({a, b});
+    }
+    int mid_frame = 0;
+    auto open_at = [](int c, int64_t n) { return c % 2 == 1 && n % 500 >= 150 && n % 500 < 400; };
+    for (size_t k = 1; k < fields.size(); k++) {
+      for (int c = 0; c < kChannels; c++) {
+        bool changed = ((fields[k][0] ^ fields[k - 1][0]) | (fields[k][1] ^ fields[k - 1][1])) >> c & 1;
+        mid_frame += changed && open_at(c, (int64_t)k * 250);
+      }
+    }
+    bench.antenna_at = [=](int64_t n) { return fields[(size_t)(n / 250)]; };
+    bench.frame_open = open_at;
+    std::mt19937_64 release_rng(seed);
+    bench.release_gap = [&release_rng](int, int64_t) {
+      return (release_rng() % 97 == 0) ? (int)(release_rng() % 30) : -1;
+    };
+    bench.run(length);
+    int masks[4] = {};
+    for (const Event &e : bench.got) masks[e.weights.mask & 3]++;
+    std::printf("antenna_enable: %zu burst starts (mask A %d, B %d, both %d), %d enable changes in open frames, "
+                "%d model checks\n",
+                bench.got.size(), masks[1], masks[2], masks[3], mid_frame, bench.model_checks);
+    if (bench.got.size() < 20) fail("too few burst starts to be a test");
+    if (masks[1] == 0 || masks[2] == 0 || masks[3] == 0) fail("not every mask was seen");
+    if (mid_frame == 0) fail("no antenna enable changed inside an open frame");
+  } else if (scenario == "noise_both") {
+    // Independent noise on both antennas of every channel at the default thresholds
+    int64_t length = 6000;
+    bench.enable = 0xFFFF;
+    bench.antenna_at = [](int64_t) { return std::array<uint16_t, kAntennas>{0xFFFF, 0xFFFF}; };
+    for (int c = 0; c < kChannels; c++) {
+      bench.signal[c] = quantize(shaped_noise(length, noise * (1 + c % 4), rng));
+      bench.signal_b[c] = quantize(shaped_noise(length, noise * (1 + (c / 4) % 4), rng));
+    }
+    bench.run(length);
+    std::printf("noise_both: %zu burst starts in %d channel samples on two antennas\n", bench.got.size(),
+                16 * 6000);
+    if (!bench.got.empty()) fail("false burst start on noise");
   } else {
     fail("unknown scenario " + scenario);
   }

@@ -1,7 +1,8 @@
 TESTS += burst_detect
 
 BURST_DETECT_SOURCES := rtl/pkg/lrx_pkg.sv rtl/backend/lrx_burst_detect.sv
-BURST_DETECT_SCENARIOS := ramp bridge bridge_edge release noise reset
+BURST_DETECT_MODEL := $(CURDIR)/dv/model/lrx_burst_detect.cpp
+BURST_DETECT_SCENARIOS := ramp bridge bridge_edge release noise reset diversity antenna_enable noise_both
 # Noise and burst runs, one per line of arguments (commas stand for spaces).
 # The weak runs give the signal level per sample, and the noise follows from Es/N0.
 BURST_DETECT_RUNS := \
@@ -22,7 +23,8 @@ BURST_DETECT_RUNS := \
 test-burst_detect:
 	@mkdir -p build/burst_detect
 	$(VERILATOR) $(VL_FLAGS) --cc --exe --build --top-module lrx_burst_detect \
-	  $(BURST_DETECT_SOURCES) dv/unit/burst_detect/tb_burst_detect.cpp --Mdir build/burst_detect -o sim
+	  $(BURST_DETECT_SOURCES) dv/unit/burst_detect/tb_burst_detect.cpp $(BURST_DETECT_MODEL) \
+	  --Mdir build/burst_detect -o sim
 	@status=0; \
 	for scenario in $(BURST_DETECT_SCENARIOS); do \
 	  for seed in 1 2; do \
