@@ -2,20 +2,22 @@
 
 lappet-rx is a sixteen-channel D8PSK burst receiver for VHF air-ground data
 link ground stations, written in SystemVerilog for ASAP7 at 360 MHz. It takes
-25.2 MS/s complex ADC words, tunes and decimates sixteen 25 kHz channels,
-recovers timing and symbols, finds CRC-gated frames, corrects Reed-Solomon
+25.2 MS/s complex ADC words from one or two antennas, tunes and decimates
+sixteen 25 kHz channels, combines the antennas by maximal-ratio combining of
+the differential products, recovers timing and symbols, finds CRC-gated
+frames, corrects Reed-Solomon
 codewords and writes time-stamped frame records into per-channel rings in
 host memory over AXI4. Software configures it over APB.
 
 ```
- ADC 25.2 MS/s                                       lrx_frontend
+ ADC A, B 25.2 MS/s                                  lrx_frontend, antennas A and B in lockstep lanes
  ─────────────► tuner (16 NCOs, 2 mixer lanes) ─► CIC 5 x R150 ─► channel filter 96 taps, /4, block normalization
-                                                                     │ 42 kS/s per channel (channel-filter boundary)
+                                                                     │ 42 kS/s per channel and antenna (channel-filter boundary)
                                                                      ▼                               lrx_backend
-                    matched filter RRC 33 taps ─┬─► burst detector ──(burst start)──┐
-                                                └─► timing unit (Oerder-Meyr, Farrow) ◄┘
-                                                        ▼
-                    detector (differential, CORDIC, 8th-power frequency) ─► frame sync (correlator, header CRC)
+                    matched filter RRC 33 taps ─┬─► burst detector, floor per antenna ──(burst start, weights)──┐
+                                                └─► timing unit (Oerder-Meyr per antenna, Farrow) ◄─────────────┘
+                                                        ▼ symbols of A and B, weights, powers
+                    detector (weighted sum of differential products, CORDIC, 8th-power frequency) ─► frame sync (correlator, header CRC)
                                                         ▼
                     payload unit (descrambler, syndromes, codeword buffers) ◄─► RS(255,249) decoder
                                                         ▼
@@ -26,6 +28,13 @@ host memory over AXI4. Software configures it over APB.
 ## Features
 
 - Sixteen channels anywhere in ±12.6 MHz on the 25 kHz raster, 32-bit NCOs.
+- Two antennas per channel, each enabled per channel, combined by
+  maximal-ratio combining of the differential products. Each antenna keeps
+  its own block exponent, noise floor and timing sums, the weights are fixed
+  per burst from the noise floors in whole octaves, and a dead or far noisier
+  antenna is left out. Each record carries both antennas' powers and the
+  burst's weights. With antenna B disabled (the reset value) the block
+  behaves as release 1.0.
 - 10.5 ksymbol/s D8PSK, differential detection with no carrier loop.
 - Feedforward Oerder-Meyr timing recovery with a cubic Farrow interpolator.
 - Eighth-power frequency estimate, unambiguous to ±656 Hz, and a per-frame
