@@ -95,7 +95,8 @@ whole burst. An antenna takes part only when it is enabled, its floor has
 warmed up for 128 samples (32 symbols) after its enable, and its floor is at
 least 256 power units. When both take part, the noisier one is weighted down
 by the difference of the floors rounded to whole octaves of power, and left
-out when that difference exceeds 7 octaves (21 dB). The Design specification,
+out when that rounded difference exceeds 7 octaves (from 7.5 octaves, about
+22.6 dB). The Design specification,
 section Two-antenna diversity, gives the exact rule, and every record carries
 the outcome (Record layout). Enabling an antenna in mid-frame therefore does
 not add it to that frame, and disabling it in mid-frame lets its contribution
@@ -314,7 +315,11 @@ log domain over about the last four symbols (Design specification, section
 Two-antenna diversity). A disabled antenna's power is 0. Bits 7:6 of byte 12
 are zero. The antennas that take part have weight 1, except the shifted
 antenna, whose weight is ``2**-shift``, and an antenna that does not take
-part has weight 0. The shift is 0 when only one antenna takes part. Timing is a fraction of a symbol, 65,536 per symbol.
+part has weight 0. The shift is 0 when only one antenna takes part.
+Compared with release 1.0, a record made with antenna B disabled differs in
+byte 12 bit 4, which is set, and in the power field at offset 14, which now
+holds antenna A's running power at the last sync symbol instead of the power
+at the burst start. Timing is a fraction of a symbol, 65,536 per symbol.
 Frequency is a phase step per symbol, 65,536 per turn, so the offset in hertz
 is ``frequency * 10500 / 65536``.
 

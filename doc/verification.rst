@@ -613,3 +613,117 @@ The Design review document names, for every review case, the test that covers
 it. At the top level ``test-e2e`` covers case 4 in part (one payload and one
 header error response on different channels) and case 11 (a reset with
 records in four rings, then new records into the same rings, numbered from 1).
+
+Float study of two-antenna diversity
+====================================
+
+Before the RTL of the second antenna runs, we measure with the float model
+what the second antenna buys and what a poor one costs. ``make
+float-diversity-study`` runs ``dv/pymodel/diversity_study.py`` on every core
+and writes its log to ``build/float_diversity/study.log``. It is a plain
+target and not a test, so ``make test`` does not run it, and its figures are
+not limits. The run took 20 minutes on the shared 8-core machine at a load
+average of about 20 (42 minutes of processor time), which suggests about 6
+minutes on an idle machine.
+
+Every burst is set up as in the search for the single-antenna SER point: a
+1,000-byte frame, an offset of +500 or -500 Hz, a uniform random timing phase,
+carrier phase and ramp phase, 100 noise symbols ahead of the ramp,
+``RAMP_DELTA`` 0x4C0, no squelch, and the stream of the latest burst start
+before the sync word. Antenna B receives the same burst with its own carrier
+phase and independent noise. Es/N0 is given per antenna, and the signal is 100
+LSB per unit symbol amplitude at the channel-filter boundary, so that the
+floors lie where the floor minimum of the weight rule expects them. Without
+fading, burst ``n`` has the same frame, phases and antenna A noise in every
+column, so two columns differ only by what antenna B adds. With one antenna
+the bursts are those of the single-antenna search.
+
+A cell gives the symbol error rate over the bursts that were found and did
+not slip, counted from the first sync symbol to the end of the frame. The
+bursts that the burst detector missed (m) and those that slipped (s) follow in
+parentheses. Each point holds at least 2 x 10^5 counted symbols without fading
+and 4 x 10^5 with fading. A point also ends at twice the bursts that its
+symbols need, which cut the single antenna with fading at 12 dB to 2.9 x 10^5.
+
+==========  ============  ============  ============  ============  ============  ============
+Es/N0 (dB)  One antenna   Two equal     B noise       B 20 dB       B 36 dB       B enabled,
+                          branches      only          noisier       noisier       zero input
+==========  ============  ============  ============  ============  ============  ============
+12          1.87e-1       4.01e-2       1.96e-1       1.93e-1       1.87e-1       1.87e-1
+            (45 m, 7 s)   (10 m)        (46 m, 11 s)  (46 m, 11 s)  (45 m, 7 s)   (45 m, 7 s)
+13          1.25e-1       1.90e-2       1.32e-1       1.30e-1       1.25e-1       1.25e-1
+            (8 m, 2 s)    (1 m)         (8 m, 5 s)    (8 m, 3 s)    (8 m, 2 s)    (8 m, 2 s)
+14          7.28e-2       7.95e-3       7.76e-2       7.64e-2       7.28e-2       7.28e-2
+            (1 m)                       (1 m)         (1 m)         (1 m)         (1 m)
+15          3.83e-2       2.80e-3       4.02e-2       3.97e-2       3.83e-2       3.83e-2
+16          1.84e-2       7.55e-4       1.93e-2       1.89e-2       1.84e-2       1.84e-2
+17          7.80e-3       1.88e-4       8.18e-3       7.84e-3       7.80e-3       7.80e-3
+18          2.64e-3       2.96e-5       2.78e-3       2.65e-3       2.64e-3       2.64e-3
+==========  ============  ============  ============  ============  ============  ============
+
+With independent flat Rayleigh fading, each antenna's signal is multiplied by
+its own complex Gaussian gain of unit mean power, drawn once per burst:
+
+==========  ================  ================
+Es/N0 (dB)  One antenna       Two antennas
+==========  ================  ================
+12          9.13e-2           5.66e-2
+            (176 m, 8 s)      (86 m, 3 s)
+16          4.07e-2           1.76e-2
+            (75 m, 8 s)       (15 m, 2 s)
+20          2.15e-2           3.00e-3
+            (27 m)            (3 m)
+24          1.02e-2           1.79e-4
+            (10 m)            (1 m)
+28          3.60e-3           8.45e-5
+            (4 m)
+32          5.89e-4           0
+            (2 m)
+==========  ================  ================
+
+Two equal branches reach an SER of 1e-2 at 13.82 dB per antenna, 2.9 dB
+below the single antenna's 16.74 dB. That is close to the 3 dB of the doubled
+signal energy, and the differential products lose a little of it to the
+noise-times-noise term of each branch. With fading the second antenna moves
+the 1e-2 point from about 24 dB to about 17 dB, and at 24 dB it lowers the SER
+from 1.0e-2 to 1.8e-4.
+
+A poor antenna B costs little. At 36 dB more noise the floors lie 12 octaves
+apart, beyond the cap of 7, and an input at zero has a floor below the floor
+minimum. In both cases B is left out of every burst, and the figures equal the
+single antenna's exactly because antenna A's noise is the same. At 20 dB more
+noise (6.64 octaves) B gets the weight 1/128, or 1/64 in about a third of the
+bursts because the rounding edge at 6.5 octaves is near. It gains nothing and
+loses about 0.05 dB, since at a low SNR of its own the weak branch's best
+weight lies below the noise ratio because of its noise-times-noise term. A
+noise-only antenna B has the same floor as A, so it takes full weight and
+costs 0.05 to 0.1 dB (1.93e-2 against 1.84e-2 at 16 dB).
+
+Below about 13 dB the burst detector limits reception. The ramp must rise
+4.75 octaves above the floor of one antenna, because the detector does not
+combine the antennas. With two branches at 12 dB the chain still decodes at
+an SER of 4e-2, but 10 of 83 bursts are missed. At the SER point of two
+branches the detector missed 1 of 146 bursts.
+
+The SER point of two equal branches is searched as the single-antenna one: a
+bisection between 10 and 18 dB over 10 steps of 10^5 symbols, then a check
+run of 4 x 10^5 symbols with other noise at the result rounded to 0.01 dB,
+which must lie within 0.1 decades of 1e-2. The result is committed in
+``dv/tests/cases/ser_point_diversity.txt``:
+
+==================  ==============================================
+Field               Value
+==================  ==============================================
+``es_n0_db``        13.82
+``ser``             9.5523e-3 (3,845 errors in 402,520 symbols)
+``bursts``          146, of which 1 missed and none slipped
+==================  ==============================================
+
+``test-model`` runs the bit-true model at that point on 16 channels with two
+equal branches, four times, and requires its SER within 25 % of the float
+figure and every burst found. The noise is kept at its level of the
+single-antenna point (71 LSB of signal instead of 100). With 3 dB more noise
+the squelch, which closes only when both antennas are below
+``SQUELCH_CLOSE``, stayed open on 24 of the 64 channels, and they never
+armed. The bit-true model gave 9.70e-3 (1,724 errors in 177,664 symbols) with
+all 64 bursts found.

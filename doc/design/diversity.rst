@@ -116,7 +116,8 @@ The weight of antenna ``a`` is ``2**-shift`` if ``a`` is ``shifted`` and in
 ``mask``, 1 if it is in ``mask`` otherwise, and 0 if it is not in ``mask``. A
 fire needs ``above``, so ``mask`` is never empty. The noisier antenna gets
 ``2**-d``, the ratio of the two noise powers to the nearest octave, which is
-the maximal-ratio weight for equal signal powers. Beyond the cap (21 dB) its
+the maximal-ratio weight for equal signal powers. Beyond the cap (from 7.5
+octaves after the rounding, about 22.6 dB) its
 share of the combined signal to noise is below 1 %, and a saturated shift
 would let its noise dominate, so it is left out. For example ``N_A = 1200``
 and ``N_B = 2900`` give ``d = 7`` (``(1700 + 128) >> 8``) and weights 1 and

@@ -42,10 +42,7 @@ def burst_errors(es_n0_db, seed, index, ramp_delta=RAMP_DELTA):
     of the frame.
     """
     rng = np.random.default_rng([seed, index])
-    frame = fg.Frame(FRAME_BYTES, int(rng.integers(0, 16)), index % 256,
-                     payload_seed=int(rng.integers(0, 2 ** 31)), first_phase=int(rng.integers(0, 8)))
-    delay = rng.uniform(0.0, 1.0)
-    offset = OFFSET_HZ if index % 2 else -OFFSET_HZ
+    frame, delay, offset = random_burst(rng, index)
     baseband = fg.burst(frame, delay=delay, offset_hz=offset, es_n0_db=es_n0_db, rng=rng,
                         carrier_phase=rng.uniform(0.0, 2 * np.pi),
                         lead_symbols=LEAD_SYMBOLS, tail_symbols=TAIL_SYMBOLS)
@@ -53,12 +50,28 @@ def burst_errors(es_n0_db, seed, index, ramp_delta=RAMP_DELTA):
     fires = fm.burst_detect(mf, ramp_delta=ramp_delta / 256, start_index=fm.MF_COEF.size)
 
     # a false start in the lead noise is replaced by the ramp's own start, as in the timing unit
-    first_sync = (fg.RAMP_SYMBOLS + fg.RRC_SPAN / 2 + delay + LEAD_SYMBOLS) * 4 + fm.MF_COEF.size // 2
-    fires = [n for n in fires if n <= first_sync]
+    fires = [n for n in fires if n <= first_sync(delay)]
     if not fires:
         return None
-    result = fm.receive(mf, fires[-1])
+    return symbol_errors(frame, delay, fm.receive(mf, fires[-1]))
 
+
+def random_burst(rng, index):
+    """Frame, timing phase (symbols) and offset (Hz) of burst `index`."""
+    frame = fg.Frame(FRAME_BYTES, int(rng.integers(0, 16)), index % 256,
+                     payload_seed=int(rng.integers(0, 2 ** 31)), first_phase=int(rng.integers(0, 8)))
+    delay = rng.uniform(0.0, 1.0)
+    offset = OFFSET_HZ if index % 2 else -OFFSET_HZ
+    return frame, delay, offset
+
+
+def first_sync(delay):
+    """Matched filter sample at the centre of the first sync symbol."""
+    return (fg.RAMP_SYMBOLS + fg.RRC_SPAN / 2 + delay + LEAD_SYMBOLS) * 4 + fm.MF_COEF.size // 2
+
+
+def symbol_errors(frame, delay, result):
+    """Errors, counted symbols and the slip flag of a received stream, or None without its sync word."""
     # frame symbol index of every interpolated symbol
     centre = result["bases"] + result["mu"]
     sent = np.round((centre - 16) / 4 - fg.RRC_SPAN / 2 - delay - LEAD_SYMBOLS).astype(np.int64)
@@ -86,33 +99,61 @@ def burst_errors(es_n0_db, seed, index, ramp_delta=RAMP_DELTA):
 class Point:
     """Counts of one Es/N0 over at least a given number of symbols in bursts that did not slip."""
 
-    def __init__(self, es_n0_db, symbols, seed, pool):
+    def __init__(self, es_n0_db, symbols, seed, pool, errors=burst_errors, burst_limit=None):
         self.es_n0_db = es_n0_db
         per_burst = fg.frame_symbol_count(FRAME_BYTES) - fg.RAMP_SYMBOLS
         count = -(-symbols // per_burst)
         results = []
         while True:
-            results += pool.map(burst_errors, [es_n0_db] * count, [seed] * count,
+            results += pool.map(errors, [es_n0_db] * count, [seed] * count,
                                 range(len(results), len(results) + count))
             found = [r for r in results if r is not None]
             clean = [r for r in found if not r[2]]
             self.errors = sum(r[0] for r in clean)
             self.counted = sum(r[1] for r in clean)
-            if self.counted >= symbols:
+            if self.counted >= symbols or (burst_limit is not None and len(results) >= burst_limit):
                 break
             count = -(-(symbols - self.counted) // per_burst)
+            if burst_limit is not None:
+                count = min(count, burst_limit - len(results))
+        self.results = results
         self.bursts = len(results)
         self.missed = len(results) - len(found)
         self.slipped = len(found) - len(clean)
         self.all_errors = sum(r[0] for r in found)
         self.all_counted = sum(r[1] for r in found)
-        self.ser = self.errors / self.counted
-        self.all_ser = self.all_errors / self.all_counted
+        self.ser = self.errors / self.counted if self.counted else math.nan
+        self.all_ser = self.all_errors / self.all_counted if self.all_counted else math.nan
 
     def __str__(self):
         return (f"Es/N0 {self.es_n0_db:.3f} dB, SER {self.ser:.4e} ({self.errors}/{self.counted}), "
                 f"bursts {self.bursts}, missed {self.missed}, slipped {self.slipped}, "
                 f"SER with slips {self.all_ser:.4e}")
+
+
+def search(pool, errors, low, high, steps, symbols, check_symbols):
+    """Bisection on log SER with the same noise at every point, then a run with other noise at the result."""
+    for step in range(steps):
+        middle = (low + high) / 2
+        point = Point(middle, symbols, SEARCH_SEED, pool, errors)
+        print(f"step {step}: {point}")
+        if point.ser > TARGET_SER:
+            low = middle
+        else:
+            high = middle
+    check = Point(round((low + high) / 2, 2), check_symbols, CHECK_SEED, pool, errors)
+    print(f"check: {check}")
+    return check
+
+
+def check_point(check):
+    if check.missed:
+        print(f"FAIL: the burst detector missed {check.missed} bursts at the SER point")
+        return False
+    if abs(math.log10(check.ser / TARGET_SER)) > CHECK_DECADES:
+        print(f"FAIL: the check run is more than {CHECK_DECADES} decades from the target")
+        return False
+    return True
 
 
 def main():
@@ -144,24 +185,9 @@ def main():
               f"ratio {check.ser / float(stored['ser']):.4f}")
         return 0
 
-    # bisection on log SER with the same noise at every point
-    low, high = args.low, args.high
     with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
-        for step in range(args.steps):
-            middle = (low + high) / 2
-            point = Point(middle, args.symbols, SEARCH_SEED, pool)
-            print(f"step {step}: {point}")
-            if point.ser > TARGET_SER:
-                low = middle
-            else:
-                high = middle
-        check = Point(round((low + high) / 2, 2), args.check_symbols, CHECK_SEED, pool)
-    print(f"check: {check}")
-    if check.missed:
-        print(f"FAIL: the burst detector missed {check.missed} bursts at the SER point")
-        return 1
-    if abs(math.log10(check.ser / TARGET_SER)) > CHECK_DECADES:
-        print(f"FAIL: the check run is more than {CHECK_DECADES} decades from the target")
+        check = search(pool, burst_errors, args.low, args.high, args.steps, args.symbols, args.check_symbols)
+    if not check_point(check):
         return 1
 
     args.output.parent.mkdir(parents=True, exist_ok=True)

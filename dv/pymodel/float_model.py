@@ -1,6 +1,7 @@
 """Floating-point model of the lappet-rx receive chain, without quantization."""
 
 import itertools
+from typing import NamedTuple
 
 import numpy as np
 import reedsolo
@@ -193,7 +194,11 @@ def track(mf, start, end=None):
     the fractions (samples) and the timing of every symbol (symbols).
     """
     end = len(mf) if end is None else end
-    line = timing_line(mf[:end])
+    return track_line(timing_line(mf[:end]), start, end)
+
+
+def track_line(line, start, end):
+    """Tracking of `track` on a running sum of Oerder-Meyr terms over samples 0 .. end-1."""
     acquired = start + ACQUIRE_SAMPLES
     timing = sliding_timing(line, start, acquired)
     centre = 4 * timing
@@ -234,16 +239,21 @@ def detect(symbols):
     """
     symbols = np.asarray(symbols, dtype=complex)
     reference = np.concatenate([[1.0 + 0j], symbols[:-1]])
-    theta = np.angle(symbols * np.conj(reference))
+    return detect_products(symbols * np.conj(reference))
+
+
+def detect_products(products):
+    """The rest of `detect` on the differential products, products[0] that of the burst_start symbol."""
+    theta = np.angle(products)
     rotor = np.exp(8j * theta)
     rotor[0] = 0
     sums = np.cumsum(rotor)
     sums[WINDOW + 1:] -= sums[1:-WINDOW]
     raw = np.angle(sums) / 8
     step = 2 * np.pi / 8
-    frequency = np.zeros(len(symbols))
+    frequency = np.zeros(len(theta))
     fprev = 0.0
-    for k in range(1, len(symbols)):
+    for k in range(1, len(theta)):
         frequency[k] = fprev
         d = (raw[k] - fprev + step / 2) % step - step / 2
         fprev = fprev + d
@@ -444,6 +454,12 @@ def receive(mf, start, threshold=12.0, search_length=None):
     theta, frequency, corrected, sector = detect(symbols)
     result = {"timing": timing, "bases": bases, "mu": mu, "symbols": symbols, "theta": theta,
               "frequency": frequency, "corrected": corrected, "sector": sector, "frame": None}
+    return frame_search(result, threshold, search_length)
+
+
+def frame_search(result, threshold=12.0, search_length=None):
+    """Frame sync and decoding of a detector stream in `result`, which gets the frame."""
+    theta, frequency, sector = result["theta"], result["frequency"], result["sector"]
     corr = sync_correlation(theta[1:])
     peaks = np.flatnonzero(np.abs(corr) >= threshold)
     for peak in peaks:
@@ -467,4 +483,186 @@ def receive(mf, start, threshold=12.0, search_length=None):
                            "sequence": sequence, "payload": payload, "corrected": cw_corrected,
                            "failed": cw_failed, "frequency": float(wrap(f_frame))}
         break
+    return result
+
+
+# Two antennas
+
+NUM_ANTENNAS = 2
+ANTENNA_A = 0
+ANTENNA_B = 1
+FLOOR_MIN = 1.0      # log2 units, 256 in the detector's eight fraction bits
+WEIGHT_CAP = 7       # octaves
+
+
+class Weights(NamedTuple):
+    """Antennas of a burst and their weights, as the burst start carries them."""
+
+    mask: int = 1 << ANTENNA_A
+    shifted: int = ANTENNA_A
+    shift: int = 0
+
+    def values(self):
+        weight = np.array([float((self.mask >> a) & 1) for a in range(NUM_ANTENNAS)])
+        weight[self.shifted] *= 2.0 ** -self.shift
+        return weight
+
+
+def decide_weights(floors, warm, above):
+    """Weights of a fire from the floors before the firing sample, in log2 units."""
+    valid = [warm[a] and floors[a] >= FLOOR_MIN for a in range(NUM_ANTENNAS)]
+    if all(valid):
+        # whole octaves rounded half up, as (|N_A - N_B| + 128) >> 8 in the detector's units
+        octaves = int(np.floor(abs(floors[ANTENNA_A] - floors[ANTENNA_B]) + 0.5))
+        shifted = ANTENNA_B if floors[ANTENNA_B] >= floors[ANTENNA_A] else ANTENNA_A
+        if octaves <= WEIGHT_CAP:
+            return Weights(3, shifted, octaves)
+        return Weights(1 << (1 - shifted), shifted, 0)
+    if any(valid):
+        return Weights(1 << valid.index(True), ANTENNA_A, 0)
+    return Weights(sum(1 << a for a in range(NUM_ANTENNAS) if above[a]), ANTENNA_A, 0)
+
+
+def log_powers(mf):
+    power = np.abs(np.asarray(mf)) ** 2
+    return np.where(power > 0, np.log2(np.maximum(power, 1e-300)), 0.0)
+
+
+def burst_detect_diversity(lanes, enables=(0, None), ramp_delta=RAMP_DELTA, noise_shift=8, squelch_open=None,
+                           squelch_close=None, squelch_hang=16, trace=None):
+    """The burst detector of `burst_detect` with a floor per antenna and the weights of every fire.
+
+    lanes[a] is antenna a's matched filter output and enables[a] the sample from
+    which the antenna is enabled, None for never. Before it the antenna's state
+    is held cleared. Returns (index, Weights) for every fire. A dict passed as
+    `trace` receives the short-term powers and floors (one row per antenna) and
+    the squelch state.
+    """
+    logp = [log_powers(lane) for lane in lanes]
+    size = min(len(lane) for lane in lanes)
+    begun = [e for e in enables if e is not None]
+    first = min(begun) if begun else size
+    history = [[0.0] * 3 for _ in range(NUM_ANTENNAS)]
+    noise = [0.0] * NUM_ANTENNAS
+    squelch = armed = False
+    below = calm = 0
+    fires = []
+    short = np.zeros((NUM_ANTENNAS, max(size - first, 0)))
+    floor = np.zeros_like(short)
+    open_ = []
+    for n in range(first, size):
+        enabled = [enables[a] is not None and n >= enables[a] for a in range(NUM_ANTENNAS)]
+        count = [n - enables[a] if enabled[a] else 0 for a in range(NUM_ANTENNAS)]
+        s = [0.0] * NUM_ANTENNAS
+        for a in range(NUM_ANTENNAS):
+            if not enabled[a]:
+                history[a], noise[a] = [0.0] * 3, 0.0
+                continue
+            s[a] = (logp[a][n] + sum(history[a])) / 4
+            history[a] = [logp[a][n], history[a][0], history[a][1]]
+        floors = list(noise)
+        short[:, n - first] = s
+        floor[:, n - first] = floors
+
+        # per antenna, then the channel's view of both
+        warm_a = [enabled[a] and count[a] >= WARM_UP for a in range(NUM_ANTENNAS)]
+        above_a = [warm_a[a] and s[a] > floors[a] + ramp_delta for a in range(NUM_ANTENNAS)]
+        low_a = [s[a] <= floors[a] + ramp_delta / 2 for a in range(NUM_ANTENNAS)]
+        warm = any(warm_a)
+        above = any(above_a)
+        low = all(low_a[a] or not warm_a[a] for a in range(NUM_ANTENNAS))
+
+        if squelch_open is not None:
+            open_level = any(enabled[a] and s[a] >= squelch_open for a in range(NUM_ANTENNAS))
+            close_level = all(not enabled[a] or s[a] < squelch_close for a in range(NUM_ANTENNAS))
+            if not squelch and open_level:
+                squelch, below = True, 0
+            elif squelch and close_level:
+                below += 1
+                if below >= max(squelch_hang, 1):
+                    squelch, below = False, 0
+            elif squelch:
+                below = 0
+        open_.append(squelch)
+
+        for a in range(NUM_ANTENNAS):
+            if not enabled[a]:
+                continue
+            if SEED_START <= count[a] < WARM_UP:
+                noise[a] += logp[a][n] / (WARM_UP - SEED_START)
+            elif warm_a[a] and not squelch:
+                shift = noise_shift + (4 if above_a[a] else 0)
+                noise[a] += (s[a] - noise[a]) / 2 ** shift
+
+        fire = armed and above and calm == CALM_SPELL
+        if not warm:
+            calm = CALM_SPELL
+        elif above:
+            calm = 0
+        elif low:
+            calm = min(calm + 1, CALM_SPELL)
+        elif calm < CALM_SPELL:
+            calm = 0
+        armed = False if fire else (armed or (warm and not squelch))
+        if fire:
+            fires.append((n, decide_weights(floors, warm_a, above_a)))
+    if trace is not None:
+        trace.update(short=short, floor=floor, squelch=np.array(open_))
+    return fires
+
+
+def combined_timing_line(lanes, weights, end):
+    """Weighted sum of each antenna's running Oerder-Meyr sums over samples 0 .. end-1."""
+    weight = weights.values()
+    return sum(weight[a] * timing_line(lanes[a][:end]) for a in range(NUM_ANTENNAS) if weight[a])
+
+
+def om_timing_diversity(lanes, start, weights):
+    """Acquisition estimate of `om_timing` on the weighted sums of both antennas."""
+    line = combined_timing_line(lanes, weights, start + ACQUIRE_SAMPLES + 1)
+    return sliding_timing(line, start, start + ACQUIRE_SAMPLES)
+
+
+def running_power(symbols):
+    """Log2 power of every symbol averaged over about four symbols, the first symbol starting it."""
+    p = log_powers(symbols)
+    v = np.empty(p.size)
+    for k in range(p.size):
+        v[k] = p[k] if k == 0 else v[k - 1] + (p[k] - v[k - 1]) / 4
+    return v
+
+
+def combine_products(symbols, weights):
+    """Weighted sum over the mask of each antenna's differential product with its own previous symbol."""
+    weight = weights.values()
+    products = np.zeros(symbols.shape[1], dtype=complex)
+    for a in range(NUM_ANTENNAS):
+        if weight[a]:
+            reference = np.concatenate([[1.0 + 0j], symbols[a, :-1]])
+            products += weight[a] * symbols[a] * np.conj(reference)
+    return products
+
+
+def receive_diversity(lanes, start, weights, threshold=12.0, search_length=None):
+    """`receive` on both antennas with the weights of the burst start.
+
+    Both antennas are interpolated at the positions that the combined timing
+    sums give, and the detector and frame sync work on the weighted sum of the
+    differential products. The result also holds each antenna's symbols and
+    running power (one row per antenna), and a frame found gets the powers at
+    its last sync symbol and the weights.
+    """
+    lanes = [np.asarray(lane, dtype=complex) for lane in lanes]
+    end = min(lane.size for lane in lanes)
+    bases, mu, timing = track_line(combined_timing_line(lanes, weights, end), start, end)
+    symbols = np.stack([interpolate(lane, bases, mu) for lane in lanes])
+    theta, frequency, corrected, sector = detect_products(combine_products(symbols, weights))
+    power = np.stack([running_power(row) for row in symbols])
+    result = {"timing": timing, "bases": bases, "mu": mu, "symbols": symbols, "power": power,
+              "weights": weights, "theta": theta, "frequency": frequency, "corrected": corrected,
+              "sector": sector, "frame": None}
+    frame_search(result, threshold, search_length)
+    if result["frame"] is not None:
+        sync_end = result["frame"]["sync_symbol"]
+        result["frame"].update(power=power[:, sync_end].tolist(), weights=weights)
     return result

@@ -363,6 +363,63 @@ def burst(frame, sps=BACKEND_SPS, delay=0.0, offset_hz=0.0, es_n0_db=None, rng=N
     return signal
 
 
+# Two antennas
+
+@dataclass
+class Branch:
+    """What one antenna receives of a burst.
+
+    `gain_db` is the signal level against the transmitted symbols and `noise_db`
+    the noise level against the noise of the burst's Es/N0. None leaves out the
+    signal or the noise, so a branch with both None carries exact zeros.
+    """
+
+    gain_db: float = 0.0
+    noise_db: float = 0.0
+    carrier_phase: float = 0.0
+
+
+def rayleigh_gain(rng):
+    """Complex gain of unit mean power, Gaussian in I and Q."""
+    return complex(rng.normal(0.0, np.sqrt(0.5)), rng.normal(0.0, np.sqrt(0.5)))
+
+
+def diversity_burst(frame, branches, sps=BACKEND_SPS, delay=0.0, offset_hz=0.0, es_n0_db=None, rng=None,
+                    fading=False, lead_symbols=0, tail_symbols=0):
+    """A frame's baseband on several antennas, one row per antenna (A first).
+
+    Every antenna gets the same burst, timing and frequency offset with its own
+    carrier phase, gain and independent noise. With `fading` each antenna's
+    signal is also multiplied by its own Rayleigh gain, fixed for the burst.
+    Returns the rows and the complex gains actually applied to the unit symbols.
+    """
+    rng = rng if rng is not None else np.random.default_rng()
+    shaped = shape(frame.symbols(), sps, delay)
+    shaped = np.concatenate([np.zeros(lead_symbols * sps, dtype=complex), shaped,
+                             np.zeros(tail_symbols * sps, dtype=complex)])
+    rows = np.zeros((len(branches), shaped.size), dtype=complex)
+    gains = np.zeros(len(branches), dtype=complex)
+
+    # Each antenna draws its fade and then its noise before the next antenna draws anything, so
+    # antenna A gets the same noise whatever follows it.
+    for a, branch in enumerate(branches):
+        fade = rayleigh_gain(rng) if fading else 1.0
+        if branch.gain_db is not None:
+            gains[a] = 10 ** (branch.gain_db / 20) * fade
+            rows[a] = frequency_shift(shaped, offset_hz, SYMBOL_RATE * sps, branch.carrier_phase) * gains[a]
+        if es_n0_db is not None and branch.noise_db is not None:
+            rows[a] = add_noise(rows[a], es_n0_db - branch.noise_db, sps, rng)
+    return rows, gains
+
+
+def adc_diversity_burst(frame, branches, centre_hz, delay=0.0, offset_hz=0.0, es_n0_db=None, rng=None,
+                        fading=False, lead_symbols=0, tail_symbols=0):
+    """The antennas of diversity_burst at 25.2 MS/s on the raster, float, one row per antenna."""
+    rows, gains = diversity_burst(frame, branches, BACKEND_SPS, delay, offset_hz, es_n0_db, rng, fading,
+                                  lead_symbols, tail_symbols)
+    return np.stack([to_adc_rate(row, centre_hz) for row in rows]), gains
+
+
 # ADC rate
 
 def interpolator_taps(factor, taps_per_phase=16, beta=8.0):

@@ -260,10 +260,64 @@ def test_adc_rate():
     check(words.min() >= -32768 and words.max() <= 32767, "ADC words fit 16 bits")
 
 
+def test_two_antennas():
+    print("two-antenna channel")
+    frame = fg.Frame(40, 3, 21, payload_seed=8)
+    options = dict(delay=0.4, offset_hz=-500.0, es_n0_db=12.0, lead_symbols=10, tail_symbols=5)
+
+    # one antenna with no gain is the single-antenna burst, noise included
+    single = fg.burst(frame, carrier_phase=1.3, rng=np.random.default_rng(SEED), **options)
+    rows, gains = fg.diversity_burst(frame, [fg.Branch(carrier_phase=1.3)], rng=np.random.default_rng(SEED),
+                                     **options)
+    check(rows.shape == (1, single.size) and np.array_equal(rows[0], single) and gains[0] == 1,
+          "one branch at 0 dB is the single-antenna burst")
+    rows, _ = fg.diversity_burst(frame, [fg.Branch(carrier_phase=1.3), fg.Branch(carrier_phase=0.2)],
+                                 rng=np.random.default_rng(SEED), **options)
+    check(np.array_equal(rows[0], single), "antenna A is the same whatever antenna B gets")
+
+    # levels and phases without noise
+    clean = dict(options, es_n0_db=None)
+    branches = [fg.Branch(0.0, None, 0.5), fg.Branch(-6.0, None, 2.0), fg.Branch(None, None, 0.0)]
+    rows, gains = fg.diversity_burst(frame, branches, **clean)
+    expected = rows[0] * 10 ** (-6 / 20) * np.exp(1.5j)
+    check(np.allclose(rows[1], expected, rtol=0, atol=1e-12), "antenna B 6 dB down with its own carrier phase")
+    check(not rows[2].any() and gains[2] == 0, "no signal and no noise gives exact zeros")
+
+    # noise levels and independence
+    silence = fg.Frame(2000, 0, 0, payload_seed=1)
+    rng = np.random.default_rng(SEED + 1)
+    rows, _ = fg.diversity_burst(silence, [fg.Branch(None, 0.0), fg.Branch(None, 20.0)], es_n0_db=10.0, rng=rng)
+    power = np.mean(np.abs(rows) ** 2, axis=1)
+    check(abs(power[0] / (fg.BACKEND_SPS / 10.0) - 1) < 0.02, "noise-only antenna at the burst's Es/N0")
+    check(abs(power[1] / power[0] / 100 - 1) < 0.03, "antenna B noise 20 dB above antenna A")
+    correlation = abs(np.vdot(rows[0], rows[1])) / np.sqrt(np.prod(np.sum(np.abs(rows) ** 2, axis=1)))
+    check(correlation < 0.01, f"independent noise on the antennas (correlation {correlation:.4f})")
+
+    # one Rayleigh gain per antenna and burst
+    short = fg.Frame(1, 0, 0, payload_seed=2)
+    for index in range(20):
+        rows, gains = fg.diversity_burst(short, [fg.Branch(), fg.Branch()], es_n0_db=None,
+                                         rng=np.random.default_rng([SEED, index]), fading=True)
+        check(np.allclose(rows, np.outer(gains, fg.burst(short)), rtol=0, atol=1e-12) and gains[0] != gains[1],
+              "a fade is one complex gain per antenna for the whole burst")
+    rng = np.random.default_rng(SEED + 2)
+    power = np.abs(np.array([[fg.rayleigh_gain(rng) for _ in range(2)] for _ in range(20000)])) ** 2
+    check(np.all(np.abs(power.mean(axis=0) - 1) < 0.03), f"fades of unit mean power ({power.mean(axis=0)})")
+    deep = np.mean(power < 0.1, axis=0)
+    check(np.all(np.abs(deep - (1 - np.exp(-0.1))) < 0.01), f"fade power exponential ({deep} below 0.1)")
+    both = np.mean(np.all(power < 0.1, axis=1))
+    check(both < 0.015, f"fades independent between the antennas ({both:.4f} of bursts deep on both)")
+
+    rows, _ = fg.adc_diversity_burst(short, [fg.Branch(), fg.Branch(-3.0, None, 1.0)], fg.channel_centre(5),
+                                     delay=0.2)
+    check(rows.shape == (2, fg.burst(short, delay=0.2).size * int(fg.ADC_RATE / fg.BACKEND_RATE)),
+          "both antennas at 25.2 MS/s")
+
+
 def main():
     tests = (test_crc, test_scrambler, test_round_trip, test_worked_example,
              test_shaped_round_trip, test_noise_level, test_reed_solomon,
-             test_tuner_quadrants, test_sync_word, test_adc_rate)
+             test_tuner_quadrants, test_sync_word, test_adc_rate, test_two_antennas)
     for test in tests:
         test()
     if failures:

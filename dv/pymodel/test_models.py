@@ -30,6 +30,8 @@ MF_NOISE_MARGIN = 1.1         # error power against the output rounding
 SPEED_LIMIT_S = 20.0
 SER_RUNS = 4                  # 16 bursts of 1000 bytes each
 SER_AGREEMENT = 0.25          # about 3% statistical per figure, the rest for the fixed-point loss
+# log2 units times 256: 0.086 of the piecewise-linear log and up to 1/16 of truncation in the average
+POWER_TOLERANCE = 0.15 * 256
 
 # Levels at the boundary: the noise stays below SQUELCH_CLOSE and the burst opens the squelch.
 # The lead of noise covers the burst detector's warm-up of 128 samples three times over.
@@ -96,10 +98,15 @@ def write_boundary(path, streams, commands=None):
     for n in range(length):
         lines += (commands or {}).get(n, [])
         for slot, c in enumerate(channels):
-            mant, exps = streams[c]
+            mant, exps = streams[c][:2]
             if n >= mant.shape[0]:
                 continue
-            lines.append(f"{n * period_cycles + slot * SAMPLE_SPACING} {c} {n % 256} {exps[n]} {mant[n, 0]} {mant[n, 1]}")
+            line = f"{n * period_cycles + slot * SAMPLE_SPACING} {c} {n % 256} {exps[n]} {mant[n, 0]} {mant[n, 1]}"
+            # antenna B's exponent and mantissas follow when the stream has them
+            if len(streams[c]) == 4:
+                mant_b, exps_b = streams[c][2:]
+                line += f" {exps_b[n]} {mant_b[n, 0]} {mant_b[n, 1]}"
+            lines.append(line)
     pathlib.Path(path).write_text("\n".join(lines) + "\n")
     return period_cycles
 
@@ -118,9 +125,13 @@ def parse_records(lines):
         header = {
             "time_stamp": int.from_bytes(raw[0:8], "little"),
             "length": int.from_bytes(raw[8:10], "little"),
-            "frame_type": raw[10],
+            "frame_type": raw[10] & 15,
+            "shift": (raw[10] >> 4) & 7,
+            "shifted": raw[10] >> 7,
             "sequence": raw[11],
-            "channel": raw[12],
+            "channel": raw[12] & 15,
+            "mask": (raw[12] >> 4) & 3,
+            "reserved": raw[12] >> 6,
             "status": raw[13],
             "power": int.from_bytes(raw[14:16], "little"),
             "timing": int.from_bytes(raw[16:18], "little"),
@@ -128,7 +139,7 @@ def parse_records(lines):
             "corrected": int.from_bytes(raw[20:22], "little"),
             "failed": int.from_bytes(raw[22:24], "little"),
             "payload_bytes": int.from_bytes(raw[24:26], "little"),
-            "reserved": int.from_bytes(raw[26:28], "little"),
+            "power_b": int.from_bytes(raw[26:28], "little"),
             "record_sequence": int.from_bytes(raw[28:32], "little"),
         }
         records.append((int(channel), int(index), header, raw[32:]))
@@ -357,9 +368,15 @@ def test_backend_units(model):
         mean = np.mean((dec[inside, 5] - np.round(sent_frequency) + 4096) % 8192 - 4096)
         check(abs(mean) <= TRUE_FREQUENCY_TOLERANCE, f"{label}: estimate inside the frame {mean:+.1f} LSB off the sent")
         check(header["timing"] in sym[:, 6], f"{label}: record timing is one of the stream's estimates")
-        check(header["power"] == starts[-1, 2], f"{label}: record power is the burst start's power")
-        float_power = np.mean(np.log2(np.abs(value[start - 3:start + 1]) ** 2 + 1e-9)) * 256
-        check(abs(header["power"] - float_power) < 0.1 * 256, f"{label}: power near the float log power")
+        check((header["mask"], header["shifted"], header["shift"], header["power_b"]) == (1, 0, 0, 0),
+              f"{label}: antenna A alone in the record")
+        if last_sync.size == 1:
+            j = int(last_sync[0])
+            check(header["power"] == sym[j, 7], f"{label}: record power {header['power']} is the running power "
+                                                f"{sym[j, 7]} of the last sync symbol")
+            float_power = fm.running_power(got)[j] * 256
+            check(abs(header["power"] - float_power) < POWER_TOLERANCE,
+                  f"{label}: record power {header['power']} near the float running power {float_power:.0f}")
 
         # sector-corrected decisions against the sent differential phases, 0 errors
         # each symbol's whole-sector shift against the record frequency, as the frame sync takes it
@@ -369,6 +386,225 @@ def test_backend_units(model):
         decided = (fm.SECTOR_TO_GRAY.argsort()[dec[keep, 3]] - k[keep]) % 8
         errors = int(np.sum(decided != sent_dphases[index[keep] - 1]))
         check(errors == 0, f"{label}: {errors} symbol errors on a clean burst")
+
+
+# Back end with two antennas
+
+# label, antenna A and B as (gain_db, noise_db) against a burst at 30 dB, whether B is enabled, and the
+# weights (mask, shifted, shifts) the floors must give. With equal noise the floors may lie an octave
+# apart by chance, and either antenna may be the shifted one (None). 20 dB is 6.64 octaves, close
+# enough to the rounding edge at 6.5 that the floors' own noise gives 6 or 7.
+DIVERSITY_CHANNELS = [
+    ("equal branches", (0.0, 0.0), (0.0, 0.0), True, (3, None, (0, 1))),
+    ("B 20 dB noisier", (0.0, 0.0), (0.0, 20.0), True, (3, 1, (6, 7))),
+    ("B 36 dB noisier", (0.0, 0.0), (0.0, 36.0), True, (1, 1, (0,))),
+    ("B noise only", (0.0, 0.0), (None, 0.0), True, (3, None, (0, 1))),
+    ("B zero", (0.0, 0.0), (None, None), True, (1, 0, (0,))),
+    ("A zero", (None, None), (0.0, 0.0), True, (2, 0, (0,))),
+    ("A 20 dB noisier", (0.0, 20.0), (0.0, 0.0), True, (3, 0, (6, 7))),
+    ("B disabled", (0.0, 0.0), (0.0, 0.0), False, (1, 0, (0,))),
+    ("B 6 dB weaker", (0.0, 0.0), (-6.0, 0.0), True, (3, None, (0, 1))),
+    ("equal branches", (0.0, 0.0), (0.0, 0.0), True, (3, None, (0, 1))),
+]
+DIVERSITY_OFFSETS = [500.0, -500.0, 600.0, -600.0, 0.0]
+# The noise of B 36 dB up lies near 25 in log2 units, so both squelch levels are raised above it. The
+# squelch then never opens, and the stream of the latest start before the sync word is checked.
+DIVERSITY_SQUELCH_OPEN = 0x1C00
+DIVERSITY_SQUELCH_CLOSE = 0x1B00
+
+
+def make_diversity_bursts(rng, channels, es_n0_db, amplitude=400.0, lead=LEAD_SYMBOLS, tail=20):
+    """One burst per channel on both antennas, each antenna block-quantized on its own."""
+    streams, truth = {}, {}
+    for channel, ((gain_a, noise_a), (gain_b, noise_b), offset, length) in enumerate(channels):
+        frame = fg.Frame(length, int(rng.integers(0, 16)), int(rng.integers(0, 256)),
+                         payload_seed=int(rng.integers(0, 2 ** 31)), first_phase=int(rng.integers(0, 8)),
+                         channel=channel)
+        delay = float(rng.uniform(0, 1))
+        branches = [fg.Branch(gain_a, noise_a, rng.uniform(0, 2 * np.pi)),
+                    fg.Branch(gain_b, noise_b, rng.uniform(0, 2 * np.pi))]
+        rows, _ = fg.diversity_burst(frame, branches, delay=delay, offset_hz=offset, es_n0_db=es_n0_db, rng=rng,
+                                     lead_symbols=lead, tail_symbols=tail)
+        streams[channel] = block_quantize(rows[0] * amplitude) + block_quantize(rows[1] * amplitude)
+        truth[channel] = {"frame": frame, "delay": delay, "offset": offset, "lead": lead}
+    return streams, truth
+
+
+def integer_weights(floor_a, floor_b, valid_a, valid_b, above_a, above_b):
+    """The weight rule of the Design specification, section Two-antenna diversity, in the detector's units."""
+    if valid_a and valid_b:
+        octaves = (abs(floor_a - floor_b) + 128) >> 8
+        shifted = 1 if floor_b >= floor_a else 0
+        return (3, shifted, octaves) if octaves <= fm.WEIGHT_CAP else (1 << (1 - shifted), shifted, 0)
+    if valid_a or valid_b:
+        return (1 if valid_a else 2, 0, 0)
+    return (int(above_a) + 2 * int(above_b), 0, 0)
+
+
+def matched_filter_within_rounding(value_in, exps, emax, value):
+    """Whether a matched filter lane lies within its output and alignment rounding of the float filter."""
+    reference = fm.matched_filter(value_in, 2.0 ** -14)
+    misaligned = np.zeros(value.size)
+    for k, c in enumerate(fm.MF_COEF):
+        shifted = np.concatenate([np.full(k, -1), exps[:value.size - k]])
+        misaligned += np.where((shifted >= 0) & (shifted < emax), abs(c) / 2 ** 14, 0.0)
+    error = value - reference[:value.size]
+    bound = 2.0 ** emax * (0.5 + 0.5 * misaligned) + 1e-9
+    return bool(np.all(np.abs(error.real) <= bound) and np.all(np.abs(error.imag) <= bound))
+
+
+def interpolator_bound(value, bases, mu, exponent):
+    weights = np.abs(fm.lagrange_weights(mu)).sum()
+    support = sum(np.abs(value[bases - 1 + k]) for k in range(4))
+    return 2.0 ** exponent * (0.5 + weights) * np.sqrt(2) + support * 8 / 65536
+
+
+def test_backend_diversity(model):
+    print("back-end units with two antennas against the float model")
+    config = register_defaults()
+    rng = np.random.default_rng(SEED + 11)
+    channels = [(a, b, DIVERSITY_OFFSETS[k % len(DIVERSITY_OFFSETS)], 120)
+                for k, (_, a, b, _, _) in enumerate(DIVERSITY_CHANNELS)]
+    streams, truth = make_diversity_bursts(rng, channels, 30.0)
+    enable_b = sum(1 << c for c, row in enumerate(DIVERSITY_CHANNELS) if row[3])
+    out, _ = run_backend(model, "diversity", streams,
+                         ["--ant-enable", hex(0xFFFF | (enable_b << 16)), "--squelch-open", DIVERSITY_SQUELCH_OPEN,
+                          "--squelch-close", DIVERSITY_SQUELCH_CLOSE])
+    mf = parse_rows(out["mf"], 8)
+    trace = parse_rows(out["detector"], 17)
+    bursts = parse_rows(out["bursts"], 7)
+    symbols = parse_rows(out["symbols"], 15)
+    decisions = parse_rows(out["decisions"], 12)
+    records = parse_records(out["records"])
+
+    for channel, info in truth.items():
+        name, _, _, b_enabled, expected = DIVERSITY_CHANNELS[channel]
+        label = f"channel {channel} ({name}, {info['offset']:+.0f} Hz)"
+        rows = mf[:, 0] == channel
+        value_in, value = [], []
+        for a in range(fm.NUM_ANTENNAS):
+            mant, exps = streams[channel][2 * a:2 * a + 2]
+            value_in.append((mant[:, 0] + 1j * mant[:, 1]) * 2.0 ** exps)
+            value.append((mf[rows, 3 + 3 * a] + 1j * mf[rows, 4 + 3 * a]) * 2.0 ** mf[rows, 2 + 3 * a])
+        if b_enabled:
+            for a, antenna in enumerate("AB"):
+                check(matched_filter_within_rounding(value_in[a], streams[channel][2 * a + 1], mf[rows, 2 + 3 * a],
+                                                     value[a]),
+                      f"{label}: antenna {antenna} matched filter within its output and alignment rounding")
+
+        # burst detector against the float version on the same matched filter output
+        mine = trace[trace[:, 0] == channel]
+        floats = {}
+        float_fires = fm.burst_detect_diversity(value, (0, 0 if b_enabled else None),
+                                                ramp_delta=config["ramp_delta"] / 256,
+                                                noise_shift=config["noise_shift"],
+                                                squelch_open=DIVERSITY_SQUELCH_OPEN / 256,
+                                                squelch_close=DIVERSITY_SQUELCH_CLOSE / 256,
+                                                squelch_hang=config["squelch_hang"], trace=floats)
+        check(not mine[:, 6].any() and not floats["squelch"].any(), f"{label}: the squelch stays closed")
+        for a, column in enumerate((3, 11)):
+            if a == 1 and not b_enabled:
+                check(not mine[:, 11:13].any() and not mine[:, 14].any() and not mine[:, 16].any(),
+                      f"{label}: antenna B disabled holds its floor cleared and is never above or valid")
+                continue
+            gap = floats["floor"][a][128:] - mine[128:, column] / 256
+            check(gap.max() <= FLOAT_FLOOR_BELOW and -gap.min() <= FLOAT_FLOOR_ABOVE,
+                  f"{label}: antenna {'AB'[a]} floor within the log approximation of the float floor "
+                  f"({gap.min():+.4f} to {gap.max():+.4f})")
+
+        starts = bursts[bursts[:, 0] == channel]
+        first_sync = (fg.RAMP_SYMBOLS + fg.RRC_SPAN / 2 + info["delay"] + info["lead"]) * 4 + 16
+        before = np.flatnonzero(starts[:, 3] <= first_sync)
+        float_before = [(n, w) for n, w in float_fires if n <= first_sync]
+        if not check(before.size > 0 and float_before, f"{label}: a burst start before the sync word"):
+            continue
+        start_row = starts[before[-1]]
+        start = int(start_row[3])
+        weights = tuple(int(v) for v in start_row[4:7])
+        check(start == float_before[-1][0], f"{label}: burst start {start}, float {float_before[-1][0]}")
+        at = mine[start]
+        rule = integer_weights(at[3], at[11], at[15], at[16], at[13], at[14])
+        check(weights == rule, f"{label}: weights {weights} follow the rule on the floors {at[3]} and {at[11]} "
+                               f"({rule})")
+        check(weights[0] == expected[0] and weights[2] in expected[2]
+              and (expected[1] is None or weights[1] == expected[1]),
+              f"{label}: weights {weights}, expected {expected}")
+        check(tuple(float_before[-1][1]) == weights, f"{label}: float weights {tuple(float_before[-1][1])}")
+        valid = [bool(at[15]), bool(at[16])]
+        warm = [True, b_enabled]
+        check(valid == [warm[a] and at[3 + 8 * a] >= 256 for a in range(2)], f"{label}: valid flags {valid}")
+        combined = fm.Weights(*weights)
+
+        # the symbol stream of that start: timing, both lanes and their powers
+        sym = symbols[symbols[:, 0] == channel]
+        dec = decisions[decisions[:, 0] == channel]
+        heads = np.flatnonzero(sym[:, 1] == 1)
+        match = [n for n in range(heads.size) if 13 <= (start_row[1] - sym[heads[n], 2]) % 256 <= 16]
+        if not check(len(match) > 0 and sym.shape[0] == dec.shape[0], f"{label}: the stream of the burst start"):
+            continue
+        low = heads[match[-1]]
+        high = heads[match[-1] + 1] if match[-1] + 1 < heads.size else sym.shape[0]
+        sym, dec = sym[low:high], dec[low:high]
+        check(np.all(sym[:, 12:15] == weights) and np.all(dec[:, 9:12] == weights),
+              f"{label}: every symbol and decision carries the burst's weights")
+        timing = int(sym[0, 6])
+        float_timing = fm.om_timing_diversity(value, start, combined)
+        difference = int(wrap16(timing - round(float_timing * 65536)))
+        check(abs(difference) <= TIMING_TOLERANCE, f"{label}: timing {timing} within {TIMING_TOLERANCE} LSB of the "
+                                                   f"float estimate on the weighted sums ({difference})")
+        sent = (4 * info["delay"] + 16) % 4 / 4
+        check(abs((float_timing - sent + 0.5) % 1 - 0.5) < TRUE_TIMING_TOLERANCE,
+              f"{label}: timing {float_timing:.3f} near the sent phase {sent:.3f}")
+        bases = start - (start_row[1] - sym[0, 2]) % 256 + np.concatenate([[0], np.cumsum(np.diff(sym[:, 2]) % 256)])
+        mu = (sym[:, 6] & 0x3FFF) / 16384
+        inside = bases + 2 < value[0].size
+        got = np.zeros((fm.NUM_ANTENNAS, sym.shape[0]), dtype=complex)
+        for a, (exponent, i, q, power) in enumerate(((3, 4, 5, 7), (8, 9, 10, 11))):
+            got[a] = (sym[:, i] + 1j * sym[:, q]) * 2.0 ** sym[:, exponent]
+            exact = fm.interpolate(value[a], bases[inside], mu[inside])
+            bound = interpolator_bound(value[a], bases[inside], mu[inside], sym[inside, exponent])
+            check(np.all(np.abs(got[a, inside] - exact) <= bound),
+                  f"{label}: antenna {'AB'[a]} symbols within the interpolator rounding")
+            float_power = fm.running_power(got[a]) * 256
+            gap = np.abs(sym[:, power] - float_power)
+            check(gap.max() <= POWER_TOLERANCE, f"{label}: antenna {'AB'[a]} running power within "
+                                                f"{POWER_TOLERANCE:.0f} of the float power ({gap.max():.0f})")
+            check(np.array_equal(dec[:, 7 + a], sym[:, power]), f"{label}: decisions carry the symbols' powers")
+
+        # detector on the weighted sum of the differential products of the bit-true symbols, inside the
+        # frame, because after it the truncation of a shifted product is no longer small against the sum
+        frame = info["frame"]
+        index = np.round((bases + mu - 16) / 4 - fg.RRC_SPAN / 2 - info["delay"] - info["lead"]).astype(np.int64)
+        theta = np.angle(fm.combine_products(got, combined))
+        diff_phase = wrap16(np.round(theta / (2 * np.pi) * 65536))
+        framed = (index >= fg.RAMP_SYMBOLS) & (index < frame.phases.size)
+        gap = np.abs(wrap16(dec[framed, 4] - diff_phase[framed]))
+        check(gap.max() <= DIFF_PHASE_TOLERANCE, f"{label}: differential angles within {DIFF_PHASE_TOLERANCE} LSB of "
+                                                 f"the float angle of the combined products ({gap.max()})")
+
+        # the record and the decisions against what was sent
+        last_sync = np.flatnonzero(index == fg.RAMP_SYMBOLS + len(fg.SYNC_WORD) - 1)
+        mine_records = [r for r in records if r[0] == channel]
+        if not check(len(mine_records) == 1 and last_sync.size == 1, f"{label}: one record and its last sync symbol"):
+            continue
+        _, _, header, payload = mine_records[0]
+        j = int(last_sync[0])
+        check(payload == frame.payload and header["status"] == 0, f"{label}: payload as encoded")
+        check((header["mask"], header["shifted"], header["shift"]) == weights,
+              f"{label}: record weights {(header['mask'], header['shifted'], header['shift'])}")
+        check((header["power"], header["power_b"]) == (sym[j, 7], sym[j, 11]),
+              f"{label}: record powers {(header['power'], header['power_b'])} are those of the last sync symbol")
+        check(header["channel"] == channel and header["reserved"] == 0, f"{label}: channel and reserved bits")
+        f_frame = frame_frequency(dec[j - 15:j + 1, 4])
+        check(header["frequency"] == f_frame, f"{label}: record frequency is f_frame of the last sync symbol")
+        shifts = ((f_frame - dec[:, 5] + 4096) % 65536) >> 13
+        sent_dphases = (frame.phases[1:] - frame.phases[:-1]) % 8
+        keep = (np.arange(index.size) >= 1) & (index >= fg.RAMP_SYMBOLS) & (index < frame.phases.size)
+        decided = (np.argsort(fm.SECTOR_TO_GRAY)[dec[keep, 3]] - shifts[keep]) % 8
+        errors = int(np.sum(decided != sent_dphases[index[keep] - 1]))
+        check(errors == 0, f"{label}: {errors} symbol errors on a clean burst")
+        print(f"  {label}: weights {weights}, timing {timing} ({difference:+d} LSB), powers A {sym[j, 7]} "
+              f"B {sym[j, 11]}, angles within {gap.max()} LSB")
 
 
 def test_clean_frames(model):
@@ -409,6 +645,8 @@ def test_clean_frames(model):
                   and header["sequence"] == sent.sequence, f"{label}: header fields")
             check(header["channel"] == channel and header["status"] == 0 and header["reserved"] == 0,
                   f"{label}: channel, status and reserved")
+            check(header["mask"] == 1 and header["shift"] == 0 and header["power_b"] == 0,
+                  f"{label}: antenna A alone")
             check(header["corrected"] == 0 and header["failed"] == 0, f"{label}: nothing corrected or failed")
             check(header["payload_bytes"] == sent.length and payload == sent.payload, f"{label}: payload")
         # time stamp: the station time of the period holding the last sync symbol's support
@@ -813,6 +1051,66 @@ def test_float_receiver():
         check(abs(hz - offset) < 20, f"float: {label} frequency {hz:.1f} Hz")
 
 
+def test_float_diversity():
+    print("float receiver with two antennas")
+    rng = np.random.default_rng(SEED + 12)
+    cases = [("equal branches", (0.0, 0.0), (0.0, 0.0), (3, None, (0, 1))),
+             ("B 20 dB noisier", (0.0, 0.0), (0.0, 20.0), (3, 1, (6, 7))),
+             ("B zero", (0.0, 0.0), (None, None), (1, 0, (0,))),
+             ("A zero", (None, None), (0.0, 0.0), (2, 0, (0,))),
+             ("B noise only", (0.0, 0.0), (None, 0.0), (3, None, (0, 1)))]
+    for k, (name, branch_a, branch_b, expected) in enumerate(cases):
+        offset = [600.0, -600.0, 500.0, -500.0, 0.0][k]
+        frame = fg.Frame(300, 2, k, payload_seed=int(rng.integers(0, 2 ** 31)), first_phase=k)
+        delay = float(rng.uniform(0, 1))
+        branches = [fg.Branch(*branch_a, rng.uniform(0, 2 * np.pi)), fg.Branch(*branch_b, rng.uniform(0, 2 * np.pi))]
+        rows, _ = fg.diversity_burst(frame, branches, delay=delay, offset_hz=offset, es_n0_db=30.0, rng=rng,
+                                     lead_symbols=100, tail_symbols=10)
+        lanes = [fm.matched_filter(row * 100, 2.0 ** -14) for row in rows]
+        first_sync = (fg.RAMP_SYMBOLS + fg.RRC_SPAN / 2 + delay + 100) * 4 + fm.MF_COEF.size // 2
+        fires = [(n, w) for n, w in fm.burst_detect_diversity(lanes, (fm.MF_COEF.size, fm.MF_COEF.size))
+                 if n <= first_sync]
+        label = f"float, {name} at {offset:+.0f} Hz"
+        if not check(len(fires) > 0, f"{label}: detected"):
+            continue
+        start, weights = fires[-1]
+        check(weights.mask == expected[0] and weights.shift in expected[2]
+              and (expected[1] is None or weights.shifted == expected[1]), f"{label}: weights {tuple(weights)}")
+        result = fm.receive_diversity(lanes, start, weights, threshold=10.0)
+        got = result["frame"]
+        if not check(got is not None, f"{label}: locks"):
+            continue
+        check(got["payload"] == frame.payload and not any(got["failed"]), f"{label}: payload")
+        check(got["weights"] == weights, f"{label}: the frame keeps the burst's weights")
+        for a, branch in enumerate((branch_a, branch_b)):
+            if branch == (None, None):
+                check(got["power"][a] == 0, f"{label}: antenna {'AB'[a]} at zero has power 0")
+        hz = got["frequency"] * fg.SYMBOL_RATE / (2 * np.pi)
+        check(abs(hz - offset) < 20, f"{label}: frequency {hz:.1f} Hz")
+
+    # with antenna B disabled the chain is the single-antenna one, whatever B carries
+    for k in range(3):
+        frame = fg.Frame(100, 1, k, payload_seed=k, first_phase=k)
+        delay = float(rng.uniform(0, 1))
+        rows, _ = fg.diversity_burst(frame, [fg.Branch(0.0, 0.0, 1.0), fg.Branch(0.0, 0.0, 2.0)], delay=delay,
+                                     offset_hz=300.0, es_n0_db=14.0, rng=rng, lead_symbols=100, tail_symbols=10)
+        lanes = [fm.matched_filter(row, 1.0) for row in rows]
+        single = fm.burst_detect(lanes[0], start_index=fm.MF_COEF.size)
+        fires = fm.burst_detect_diversity(lanes, (fm.MF_COEF.size, None))
+        same = single == [n for n, _ in fires] and all(w == fm.Weights() for _, w in fires)
+        if same and single:
+            expected = fm.receive(lanes[0], single[-1])
+            got = fm.receive_diversity(lanes, single[-1], fires[-1][1])
+            same = all(np.array_equal(expected[key], got[key])
+                       for key in ("bases", "mu", "timing", "theta", "frequency", "corrected", "sector"))
+            same = same and np.array_equal(expected["symbols"], got["symbols"][0])
+            frames = [r["frame"] for r in (expected, got)]
+            if frames[1] is not None:
+                frames[1] = {key: value for key, value in frames[1].items() if key not in ("power", "weights")}
+            same = same and frames[0] == frames[1]
+        check(same and single, f"float: antenna B disabled gives the single-antenna chain exactly (burst {k})")
+
+
 def header_sectors(length, frame_type, sequence, payload_bits=(1, 0)):
     return fg.bits_to_dphases(np.concatenate([fg.header_bits(length, frame_type, sequence), payload_bits]))
 
@@ -1172,9 +1470,9 @@ def test_frame_sync_agreement(model):
           "frame sync: enough bursts of each kind compared")
 
 
-def read_ser_point():
+def read_ser_point(name="ser_point.txt"):
     values = {}
-    for line in (pathlib.Path(__file__).resolve().parents[2] / "dv/tests/cases/ser_point.txt").read_text().splitlines():
+    for line in (pathlib.Path(__file__).resolve().parents[2] / "dv/tests/cases" / name).read_text().splitlines():
         line = line.split("#", 1)[0].strip()
         if line:
             key, value = line.split(None, 1)
@@ -1182,20 +1480,32 @@ def read_ser_point():
     return values
 
 
-def test_ser_agreement(model):
-    print("bit-true symbol error rate at the float model's SER point")
-    point = read_ser_point()
+def test_ser_agreement(model, antennas=1):
+    point = read_ser_point("ser_point.txt" if antennas == 1 else "ser_point_diversity.txt")
+    print(f"bit-true symbol error rate at the float model's SER point with {antennas} antenna(s)")
     es_n0_db = float(point["es_n0_db"])
     float_ser = float(point["ser"])
     errors = counted = missing = slipped = 0
     for run in range(SER_RUNS):
-        rng = np.random.default_rng(SEED + 100 + run)
+        rng = np.random.default_rng(SEED + 100 + run + 50 * (antennas - 1))
         offsets = [500.0 if c % 2 else -500.0 for c in range(16)]
         # At 100 LSB the noise stays under SQUELCH_CLOSE, and the floor plus RAMP_DELTA lies above
         # SQUELCH_OPEN, so the squelch opens before the ramp fires and the channel cannot re-arm inside
         # the burst (see the life cycle check).
-        streams, truth = make_bursts(rng, offsets, es_n0_db, [int(point["frame_bytes"])] * 16, amplitude=100.0)
-        out, _ = run_backend(model, f"ser{run}", streams, ["--ramp-delta", point["ramp_delta"]])
+        length = int(point["frame_bytes"])
+        options = ["--ramp-delta", point["ramp_delta"]]
+        if antennas == 1:
+            streams, truth = make_bursts(rng, offsets, es_n0_db, [length] * 16, amplitude=100.0)
+        else:
+            # The noise stays at its level of the single-antenna point. At 100 LSB it would lie 3 dB
+            # higher, close enough to SQUELCH_CLOSE that the squelch, which closes only when both
+            # antennas are below that level, stays open on most channels and they never arm.
+            single = float(read_ser_point()["es_n0_db"])
+            channels = [((0.0, 0.0), (0.0, 0.0), offset, length) for offset in offsets]
+            streams, truth = make_diversity_bursts(rng, channels, es_n0_db,
+                                                   amplitude=100.0 * 10 ** ((es_n0_db - single) / 20))
+            options += ["--ant-enable", "0xFFFFFFFF"]
+        out, _ = run_backend(model, f"ser{run}_{antennas}", streams, options)
         bursts = parse_rows(out["bursts"], 4)
         symbols = parse_rows(out["symbols"], 8)
         decisions = parse_rows(out["decisions"], 8)
@@ -1277,9 +1587,11 @@ def main():
     parser.add_argument("--work", type=pathlib.Path)
     parser.add_argument("--life-cycle", action="store_true", help="run only the burst life cycle check")
     parser.add_argument("--float", action="store_true", help="run only the checks of the float model")
+    parser.add_argument("--diversity", action="store_true", help="run only the checks with two antennas")
     args = parser.parse_args()
     if args.float:
         test_float_receiver()
+        test_float_diversity()
         test_float_retry()
         return report()
     if args.model is None or args.work is None:
@@ -1288,18 +1600,25 @@ def main():
     if args.life_cycle:
         test_life_cycle(model)
         return report()
+    if args.diversity:
+        test_backend_diversity(model)
+        test_ser_agreement(model, antennas=2)
+        return report()
     test_frontend(model)
     test_backend_units(model)
+    test_backend_diversity(model)
     test_clean_frames(model)
     test_chain(model)
     test_ring_and_abort(model)
     test_noise_floor(model)
     test_burst_firing(model)
     test_float_receiver()
+    test_float_diversity()
     test_float_retry()
     test_payload_corrections(model)
     test_frame_sync_agreement(model)
     test_ser_agreement(model)
+    test_ser_agreement(model, antennas=2)
     test_speed(model)
     return report()
 
