@@ -62,14 +62,15 @@ module lrx_frame_sync
   } mode_e;
 
   typedef struct packed {
-    logic [INDEX_W-1:0]        due;
-    period_t                   period;
-    angle_t                    frequency;
-    logic                      strong_sync;
-    timing_t                   timing;
-    power_t [NUM_ANTENNAS-1:0] power;
-    weights_t                  weights;
+    logic [INDEX_W-1:0] due;
+    period_t            period;
+    angle_t             frequency;
+    logic               strong_sync;
+    timing_t            timing;
+    weights_t           weights;
   } candidate_t;
+
+  typedef power_t [NUM_ANTENNAS-1:0] antenna_power_t;
 
   logic hold;
   logic output_busy;
@@ -126,7 +127,10 @@ module lrx_frame_sync
   mode_e mode_r[NUM_CHANNELS];
   logic [SEARCH_LEN_W-1:0] search_count_r[NUM_CHANNELS];
   chan_mask_t release_pending_r;
+  // The powers sit in an array of their own to keep each queue array under
+  // the 4,096 bits that synthesis turns into registers
   candidate_t queue_r[NUM_CHANNELS][QUEUE_DEPTH];
+  antenna_power_t queue_power_r[NUM_CHANNELS][QUEUE_DEPTH];
   logic [QUEUE_PTR_W-1:0] head_r[NUM_CHANNELS];
   logic [QUEUE_COUNT_W-1:0] count_r[NUM_CHANNELS];
   angle_t frame_reference_r[NUM_CHANNELS];
@@ -136,6 +140,7 @@ module lrx_frame_sync
   // Control stage
   mode_e mode;
   candidate_t head;
+  antenna_power_t head_power;
   logic [SEARCH_LEN_W-1:0] search_step;
   logic [INDEX_W-1:0] index_nxt;
   logic due;
@@ -309,6 +314,7 @@ module lrx_frame_sync
   assign active = control_valid_r && !hold && i_enable[channel];
   assign mode = mode_r[channel];
   assign head = queue_r[channel][head_r[channel]];
+  assign head_power = queue_power_r[channel][head_r[channel]];
   assign index_nxt = symbol_index_r;
   assign search_step = (search_count_r[channel] == SEARCH_MAX) ? SEARCH_MAX :
       search_count_r[channel] + 1'b1;
@@ -401,7 +407,7 @@ module lrx_frame_sync
       token_first.header.frame_sequence = header_sequence_r;
       token_first.header.timing         = head.timing;
       token_first.header.frequency      = head.frequency;
-      token_first.header.power          = head.power;
+      token_first.header.power          = head_power;
       token_first.header.weights        = head.weights;
       token_first_valid                 = 1'b1;
       token_second.kind                 = FRAME_BITS;
@@ -468,7 +474,7 @@ module lrx_frame_sync
         queue_r[channel][tail].due    <= index_nxt + INDEX_W'(HEADER_SYMBOLS);
         queue_r[channel][tail].period <= decision_r.period;
         queue_r[channel][tail].timing <= decision_r.timing;
-        queue_r[channel][tail].power  <= decision_r.power;
+        queue_power_r[channel][tail]  <= decision_r.power;
         queue_r[channel][tail].weights <= decision_r.weights;
 
         queue_r[channel][tail].frequency <= frame_frequency_r;
