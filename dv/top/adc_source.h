@@ -9,9 +9,12 @@
 
 #include "bench.h"
 
+// One word of each antenna, sampled in the same cycle
 struct AdcWord {
   int16_t i = 0;
   int16_t q = 0;
+  int16_t b_i = 0;
+  int16_t b_q = 0;
 };
 
 class AdcSource : public Agent {
@@ -21,8 +24,11 @@ class AdcSource : public Agent {
   static constexpr int kMinSpacing = 14;
 
   // Words come from a file of little-endian int16 pairs (I then Q), from a
-  // generator called with the word index, or are zero.
+  // generator called with the word index, or are zero. Antenna B's words
+  // come from a second file of the same form, and are zero without one.
   bool load(const std::string &path);
+  bool load_b(const std::string &path);
+  uint64_t words_b_total() const { return words_b_.size(); }
   void set_words(std::vector<AdcWord> words) { words_ = std::move(words); }
   void set_generator(std::function<AdcWord(uint64_t)> generator) { generator_ = std::move(generator); }
   // Called for every word sent outside reset, with its cycle
@@ -60,6 +66,7 @@ class AdcSource : public Agent {
   AdcWord next_word();
 
   std::vector<AdcWord> words_;
+  std::vector<std::pair<int16_t, int16_t>> words_b_;
   std::function<AdcWord(uint64_t)> generator_;
   std::function<void(uint64_t, const AdcWord &)> observer_;
   AdcWord current_;

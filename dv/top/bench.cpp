@@ -29,6 +29,8 @@ Bench::Bench(int argc, char **argv, const std::string &name, uint64_t watchdog_c
   top_->i_adc_valid = 0;
   top_->i_adc_i = 0;
   top_->i_adc_q = 0;
+  top_->i_adc_b_i = 0;
+  top_->i_adc_b_q = 0;
   top_->i_station_time = station_time();
   top_->i_psel = 0;
   top_->i_penable = 0;

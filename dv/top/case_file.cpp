@@ -38,6 +38,16 @@ std::string CaseFile::load(const std::string &path) {
         line >> name;
       } else if (key == "adc_sha256") {
         line >> adc_sha256;
+      } else if (key == "adc_b_sha256") {
+        line >> adc_b_sha256;
+      } else if (key == "reference") {
+        std::string what;
+        line >> what;
+        if (what != "antenna_a" && what != "antenna_a_frames") {
+          return path + ":" + std::to_string(number) + ": unknown reference " + what;
+        }
+        reference_antenna_a = what == "antenna_a";
+        reference_frames = what == "antenna_a_frames";
       } else if (key == "adc_words") {
         line >> adc_words;
       } else if (key == "reset_word") {
@@ -69,6 +79,18 @@ std::string CaseFile::load(const std::string &path) {
         frame.expect_delivered = frame.expect == "delivered" || frame.expect == "aborted" || frame.expect == "garbled";
         frame.error = values.at("error");
         frame.failed_mask = uint16_t(std::stoul(values.at("failed_mask")));
+        if (values.count("mask")) {
+          frame.mask = std::stoi(values.at("mask"));
+          frame.power_zero[0] = values.at("power_a_zero") == "1";
+          frame.power_zero[1] = values.at("power_b_zero") == "1";
+          frame.has_power_difference = values.at("power_difference") != "none";
+          if (frame.has_power_difference) frame.power_difference = std::stoi(values.at("power_difference"));
+          frame.like_antenna_a = values.at("like_antenna_a") == "1";
+        } else {
+          // Antenna B left disabled at its reset value
+          frame.mask = 1;
+          frame.power_zero[1] = true;
+        }
         frames.push_back(frame);
       } else if (key == "register") {
         std::string register_name;
@@ -80,6 +102,7 @@ std::string CaseFile::load(const std::string &path) {
         line >> event.word >> event.action >> event.channel;
         auto values = pairs(line);
         if (values.count("phase_inc")) event.phase_increment = uint32_t(std::stoul(values.at("phase_inc"), nullptr, 16));
+        if (values.count("value")) event.value = uint32_t(std::stoul(values.at("value"), nullptr, 16));
         events.push_back(event);
       } else if (key == "payload" || key == "received") {
         int id = 0;

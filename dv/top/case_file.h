@@ -24,25 +24,38 @@ struct CaseFrame {
   int frame_type = 0;
   int sequence = 0;
   double offset_hz = 0.0;
-  std::string expect = "delivered";  // delivered, lost, aborted, dropped or garbled
+  std::string expect = "delivered";  // delivered, lost, aborted, dropped, garbled or unseen
   bool expect_delivered = true;      // ends in a record
   std::string error = "none";
   uint16_t failed_mask = 0;
   std::vector<uint8_t> payload;   // as sent
   std::vector<uint8_t> received;  // as an uncorrected write of the received codewords gives it
+
+  // Two-antenna cases only
+  int mask = 0;                  // antennas that must take part, 0 where the noise decides
+  bool power_zero[2] = {};       // antenna disabled from before the burst to its last sync symbol
+  bool has_power_difference = false;
+  int power_difference = 0;      // power A less power B from the gains, at a high Es/N0
+  bool like_antenna_a = false;   // the record antenna A alone gives, but for B's power and weight bits
 };
 
 // A register write or a host action at an ADC word boundary
 struct CaseEvent {
   uint64_t word = 0;
-  std::string action;  // disable, enable, retune, hold or free
+  std::string action;  // disable, enable, retune, hold, free, freeze, thaw or antennas
   int channel = 0;
   uint32_t phase_increment = 0;
+  uint32_t value = 0;  // ANT_ENABLE of an antennas event
 };
 
 struct CaseFile {
   std::string name;
   std::string adc_sha256;
+  std::string adc_b_sha256;  // empty when antenna B's words are all zero
+  // The records must also be those of a model fed with antenna A alone, all
+  // of them or those of the frames marked like_antenna_a
+  bool reference_antenna_a = false;
+  bool reference_frames = false;
   uint64_t adc_words = 0;
   uint64_t reset_word = 0;
   int reset_cycles = 0;

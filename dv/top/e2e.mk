@@ -19,11 +19,14 @@ $(E2E_SIM): $(E2E_DEPS)
 	  $(filter-out %_main.cpp,$(wildcard $(CURDIR)/dv/model/*.cpp)) $(CURDIR)/dv/top/case_file.cpp \
 	  $(CURDIR)/dv/top/test_e2e.cpp --Mdir $(E2E_SIM_DIR) -o sim
 
-# Runs one case: $(call e2e_run,<test>,<case>). The ADC words are rebuilt and
-# checked against the committed description first.
+# Runs one case: $(call e2e_run,<test>,<case>). The ADC words of both
+# antennas are rebuilt and checked against the committed description first.
+# A case without antenna B words leaves an empty file for them.
 e2e_run = mkdir -p build/$(1) && \
-  $(PYTHON) dv/top/make_cases.py --case $(2) --check dv/tests/cases/e2e_$(2).txt --adc build/$(1)/e2e_$(2).adc && \
-  $(E2E_SIM) $(VL_RUN_ARGS) +case+dv/tests/cases/e2e_$(2).txt +adc+build/$(1)/e2e_$(2).adc
+  $(PYTHON) dv/top/make_cases.py --case $(2) --check dv/tests/cases/e2e_$(2).txt --adc build/$(1)/e2e_$(2).adc \
+    --adc-b build/$(1)/e2e_$(2).adc_b && \
+  $(E2E_SIM) $(VL_RUN_ARGS) +case+dv/tests/cases/e2e_$(2).txt +adc+build/$(1)/e2e_$(2).adc \
+    +adc_b+build/$(1)/e2e_$(2).adc_b
 
 # Four channels, a reset in mid-traffic, and error responses on a payload and a header
 E2E_CASE ?= basic

@@ -5,13 +5,13 @@
 #include "lrx_regs.h"
 
 std::string Record::describe() const {
-  char text[320];
+  char text[360];
   std::snprintf(text, sizeof text,
-                "ch %d idx %u seq %u: ts 0x%016llX len %u type %u fseq %u chan %u status 0x%02X power %u "
-                "timing %u freq %d corrected %u failed 0x%04X bytes %u reserved %u",
+                "ch %d idx %u seq %u: ts 0x%016llX len %u type %u fseq %u chan %u antennas %u shift %u%s "
+                "status 0x%02X power %u/%u timing %u freq %d corrected %u failed 0x%04X bytes %u",
                 channel, ring_index, sequence, (unsigned long long)time_stamp, length, frame_type, frame_sequence,
-                channel_field, status, power, timing, frequency, corrected_bytes, failed_codewords, payload_bytes,
-                reserved);
+                channel_field, antennas, weight_shift, shifted ? " on B" : "", status, power[0], power[1], timing,
+                frequency, corrected_bytes, failed_codewords, payload_bytes);
   return text;
 }
 
@@ -147,17 +147,23 @@ Record Host::parse(int channel, uint16_t index) {
   for (int n = 0; n < kHeaderBytes; n++) record.header[n] = memory_.read8(slot + n);
   record.time_stamp = memory_.read64(slot + 0);
   record.length = u16(8);
-  record.frame_type = memory_.read8(slot + 10);
+  const uint8_t type_byte = memory_.read8(slot + 10);
+  record.frame_type = type_byte & 0xF;
+  record.weight_shift = (type_byte >> 4) & 7;
+  record.shifted = type_byte >> 7;
   record.frame_sequence = memory_.read8(slot + 11);
-  record.channel_field = memory_.read8(slot + 12);
+  const uint8_t channel_byte = memory_.read8(slot + 12);
+  record.channel_field = channel_byte & 0xF;
+  record.antennas = (channel_byte >> 4) & 3;
+  record.channel_spare = channel_byte >> 6;
   record.status = memory_.read8(slot + 13);
-  record.power = u16(14);
+  record.power[0] = u16(14);
   record.timing = u16(16);
   record.frequency = int16_t(u16(18));
   record.corrected_bytes = u16(20);
   record.failed_codewords = u16(22);
   record.payload_bytes = u16(24);
-  record.reserved = u16(26);
+  record.power[1] = u16(26);
   record.sequence = memory_.read32(slot + kSequenceOffset);
   const size_t room = kSlotBytes - kHeaderBytes;
   const size_t count = record.payload_bytes < room ? record.payload_bytes : room;

@@ -20,17 +20,20 @@ struct Record {
   // Header fields, in layout order
   uint64_t time_stamp = 0;
   uint16_t length = 0;
-  uint8_t frame_type = 0;
+  uint8_t frame_type = 0;      // byte 10 bits 3:0
+  uint8_t weight_shift = 0;    // byte 10 bits 6:4
+  uint8_t shifted = 0;         // byte 10 bit 7, 1 is B
   uint8_t frame_sequence = 0;
-  uint8_t channel_field = 0;
+  uint8_t channel_field = 0;   // byte 12 bits 3:0
+  uint8_t antennas = 0;        // byte 12 bits 5:4, bit 0 A
+  uint8_t channel_spare = 0;   // byte 12 bits 7:6
   uint8_t status = 0;
-  uint16_t power = 0;
+  uint16_t power[2] = {};      // A at offset 14, B at offset 26
   uint16_t timing = 0;
   int16_t frequency = 0;
   uint16_t corrected_bytes = 0;
   uint16_t failed_codewords = 0;
   uint16_t payload_bytes = 0;
-  uint16_t reserved = 0;
   uint32_t sequence = 0;
 
   std::array<uint8_t, 32> header{};

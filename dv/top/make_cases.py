@@ -5,10 +5,14 @@ A case is a description (committed as dv/tests/cases/e2e_<case>.txt) and the
 ADC words it describes (written to the path given with --adc, a little-endian
 int16 I/Q pair per word). The words are rebuilt from the fixed seed on every
 run, and their SHA-256 is part of the description, so --check fails when the
-stimulus is no longer the one that was committed.
+stimulus is no longer the one that was committed. A two-antenna case also
+writes antenna B's words, in the same form, to the path given with --adc-b and
+records their SHA-256 as well. A one-antenna case leaves that file empty.
 
     dv/top/make_cases.py --case basic --out dv/tests/cases/e2e_basic.txt --adc build/e2e/e2e_basic.adc
     dv/top/make_cases.py --case basic --check dv/tests/cases/e2e_basic.txt --adc build/e2e/e2e_basic.adc
+    dv/top/make_cases.py --case diversity --out dv/tests/cases/e2e_diversity.txt \
+        --adc build/e2e_diversity/e2e_diversity.adc --adc-b build/e2e_diversity/e2e_diversity.adc_b
 """
 
 import argparse
@@ -36,6 +40,12 @@ class Channel:
     ring_log2: int
     amplitude: float  # ADC LSBs for a unit symbol
     es_n0_db: float
+    # Antennas enabled at the start, any of "A" and "B"
+    antennas: str = "A"
+    # Noise on antenna B against the noise of A in dB, None for none
+    noise_b_db: float = None
+    # A tone on antenna B in this channel: amplitude in ADC LSBs and offset from the centre in Hz
+    tone_b: tuple = None
 
 
 @dataclass
@@ -52,14 +62,27 @@ class Burst:
     offset_hz: float = None  # random in +-500 Hz when not given
     raster: int = None  # the channel's own raster when not given
     cut_symbol: int = None  # the signal stops before this symbol
+    # Signal level on each antenna in dB against the channel amplitude, None for no signal
+    gain_a_db: float = 0.0
+    gain_b_db: float = None
+    # Antennas that must take part (bit 0 A, bit 1 B) by the rules of the
+    # weights, 0 where the noise decides
+    mask: int = 0
+    # Symbols from the end of the previous burst of the channel to this one's
+    # start, for bursts that follow each other closely
+    gap_symbols: int = None
+    # The record must be the one antenna A alone gives, but for B's power and
+    # the weight bits that name B
+    like_a: bool = False
 
 
 @dataclass
 class Event:
     period: int  # from the first word of phase 1, applied mid-period
-    action: str  # disable, enable, retune, hold, free, freeze or thaw
+    action: str  # disable, enable, retune, hold, free, freeze, thaw, antennas
     channel: int = 0
     raster: int = None  # new raster of a retune
+    antennas: str = None  # antennas enabled from here on
 
 
 def spread_channels(rng, count):
@@ -185,7 +208,146 @@ CASES = {
             Event(960, "thaw"),
         ],
     ),
+    # Two antennas on every channel unless stated, with the same noise on
+    # both. Channel 3 runs at a high Es/N0 with B 6 dB weaker, so the record
+    # powers must differ by that much, and its second frame follows 4 symbols
+    # after the first. The reset comes while channel 8 receives on both
+    # antennas, and the same rings receive again afterwards.
+    "diversity": dict(
+        seed=1201,
+        antennas=True,
+        reset_period=640,
+        reset_cycles=40,
+        end_period=440,
+        channels=[
+            Channel(0, -470, 2, 25.0, 26.0, "AB", 0.0),
+            Channel(1, -405, 2, 24.0, 27.0, "AB", 0.0),
+            Channel(2, -338, 2, 26.0, 25.0, "AB", 0.0),
+            Channel(3, -270, 2, 26.0, 40.0, "AB", 0.0),
+            Channel(4, -201, 2, 24.0, 26.0, "A", 0.0),
+            Channel(5, -133, 2, 25.0, 26.0, "B", 0.0),
+            Channel(6, -64, 2, 25.0, 26.0, "", 0.0),
+            Channel(7, 12, 2, 27.0, 26.0, "AB", 0.0),
+            Channel(8, 77, 2, 25.0, 26.0, "AB", 0.0),
+        ],
+        bursts=[
+            # Equal branches, independent noise and carrier phases
+            Burst(0, 1, 100, 6, gain_b_db=0.0, mask=3),
+            # B 20 dB weaker, and A 20 dB weaker
+            Burst(1, 1, 104, 4, gain_b_db=-20.0, mask=3),
+            Burst(7, 1, 108, 4, gain_a_db=-20.0, gain_b_db=0.0, mask=3),
+            # Noise alone on B
+            Burst(2, 1, 112, 3, gain_b_db=None, mask=3),
+            # Two frames close together at a high Es/N0
+            Burst(3, 1, 102, 1, gain_b_db=-6.0, mask=3),
+            Burst(3, 1, 0, 1, gain_b_db=-6.0, mask=3, gap_symbols=4),
+            # B disabled while its words carry another burst
+            Burst(4, 1, 116, 2, mask=1),
+            Burst(4, 1, 126, 3, gain_a_db=None, gain_b_db=0.0, expect="unseen"),
+            # B alone, and neither antenna
+            Burst(5, 1, 120, 2, gain_b_db=0.0, mask=2),
+            Burst(6, 1, 124, 2, gain_b_db=0.0, expect="unseen"),
+            # Locked on both antennas when the reset comes
+            Burst(8, 1, 375, 1, gain_b_db=0.0, expect="lost"),
+            Burst(0, 2, 100, 2, gain_b_db=0.0, mask=3),
+            Burst(8, 2, 106, 1, gain_b_db=-3.0, mask=3),
+            Burst(5, 2, 112, 1, gain_b_db=0.0, mask=2),
+        ],
+    ),
+    # B much noisier than A, or carrying a full-scale tone. Both squelch levels
+    # lie above every log power, so that B's noise keeps no squelch open and
+    # every channel stays armed between bursts.
+    "diversity_noisy": dict(
+        seed=4409,
+        antennas=True,
+        end_period=0,
+        registers=[("SQUELCH_OPEN", 0x3000), ("SQUELCH_CLOSE", 0x2F00)],
+        channels=[
+            Channel(0, -300, 2, 25.0, 26.0, "AB", 20.0),
+            Channel(1, -152, 2, 25.0, 26.0, "AB", 36.0),
+            Channel(2, 40, 2, 25.0, 15.0, "AB", 0.0, tone_b=(32000.0, 1500.0)),
+            Channel(3, 181, 2, 25.0, 27.0, "AB", 10.0),
+            Channel(4, 263, 2, 25.0, 27.0, "A", 10.0),
+            Channel(5, 392, 2, 25.0, 27.0, "A", 10.0),
+        ],
+        bursts=[
+            # The burst on both antennas, B 20 and 36 dB noisier
+            Burst(0, 1, 100, 4, gain_b_db=0.0),
+            Burst(1, 1, 106, 4, gain_b_db=0.0, mask=1, like_a=True),
+            # A at 15 dB with a tone on B in the channel
+            Burst(2, 1, 112, 3, mask=1, like_a=True),
+            # B disabled and enabled within a frame
+            Burst(3, 1, 104, 4, gain_b_db=0.0, mask=3),
+            Burst(4, 1, 110, 4, gain_b_db=0.0, mask=1),
+            # B enabled shortly before a burst, so its floor is not warm yet
+            Burst(5, 1, 118, 2, gain_b_db=0.0, mask=1),
+        ],
+        events=[
+            Event(150, "antennas", 5, antennas="AB"),
+            Event(250, "antennas", 3, antennas="A"),
+            Event(256, "antennas", 4, antennas="AB"),
+        ],
+    ),
+    # Each antenna of a channel carries its own burst, and only one antenna is
+    # enabled: A on channels 0 to 7 and B on channels 8 to 15
+    "diversity_isolation": dict(
+        seed=7717,
+        antennas=True,
+        end_period=0,
+        channels=lambda rng, count: [
+            Channel(c.number, c.raster, c.ring_log2, c.amplitude, c.es_n0_db, "A" if c.number < 8 else "B", 0.0)
+            for c in spread_channels(rng, count)
+        ],
+        bursts=lambda rng, channels: isolation_bursts(rng, channels),
+    ),
+    # B left disabled at its reset value while its words are full-scale
+    # noise, then enabled on zero words. The records must be those of
+    # antenna A alone throughout.
+    "diversity_off": dict(
+        seed=9001,
+        antennas=True,
+        reference=True,
+        junk_b_period=380,
+        end_period=0,
+        channels=[
+            Channel(2, -260, 2, 25.0, 26.0, "A"),
+            Channel(6, -31, 2, 24.0, 25.0, "A"),
+            Channel(10, 205, 2, 27.0, 27.0, "A"),
+            Channel(13, 431, 2, 23.0, 26.0, "A"),
+        ],
+        bursts=[
+            Burst(2, 1, 100, 3, mask=1),
+            Burst(6, 1, 106, 2, mask=1),
+            Burst(10, 1, 112, 1, mask=1),
+            Burst(13, 1, 118, 1, mask=1),
+            # After B's warm-up, so that its zero floor is warm and too low to count
+            Burst(2, 1, 458, 1, mask=1),
+            Burst(6, 1, 452, 2, mask=1),
+            Burst(10, 1, 446, 3, mask=1),
+            Burst(13, 1, 440, 2, mask=1),
+        ],
+        events=[Event(381, "antennas", channel, antennas="AB") for channel in (2, 6, 10, 13)],
+    ),
 }
+
+
+def isolation_bursts(rng, channels):
+    """A burst on each antenna of every channel, the second a little later."""
+    bursts = []
+    for channel in channels:
+        own = 1 if channel.antennas == "A" else 2
+        first = int(rng.integers(100, 121))
+        second = first + int(rng.integers(4, 25))
+        lengths = [int(rng.integers(1, 5)), int(rng.integers(1, 5))]
+        on_a = Burst(channel.number, 1, first, lengths[0], gain_a_db=0.0, gain_b_db=None)
+        on_b = Burst(channel.number, 1, second, lengths[1], gain_a_db=None, gain_b_db=0.0)
+        if own == 2:
+            on_a, on_b = Burst(channel.number, 1, first, lengths[0], gain_a_db=None, gain_b_db=0.0), \
+                Burst(channel.number, 1, second, lengths[1], gain_a_db=0.0, gain_b_db=None)
+        on_a.mask = own
+        on_b.expect = "unseen"
+        bursts += [on_a, on_b]
+    return bursts
 
 
 def phase_increment(hertz):
@@ -216,6 +378,40 @@ def rebuild(frame, coded):
     frame.phases = fg.differential_encode(frame.dphases, frame.first_phase)
 
 
+def ant_enable_value(state):
+    """ANT_ENABLE from the antennas enabled on each channel, others at their reset value."""
+    value = 0x0000FFFF
+    for number, antennas in state.items():
+        value &= ~(0x10001 << number)
+        value |= ("A" in antennas) << number
+        value |= ("B" in antennas) << (16 + number)
+    return value
+
+
+class AntennaTimeline:
+    """The antennas enabled on each channel from word to word, as the events and the reset leave them."""
+
+    def __init__(self, channel_list, events, reset_word):
+        self.initial = {c.number: c.antennas for c in channel_list}
+        self.reset_word = reset_word
+        self.changes = [(e.period * WORDS_PER_PERIOD + WORDS_PER_PERIOD // 2, e.channel, e.antennas)
+                        for e in events if e.action == "antennas"]
+
+    def at(self, channel, word):
+        antennas = self.initial[channel]
+        for change, number, value in self.changes:
+            if change > word:
+                break
+            if number == channel and not (self.reset_word and change < self.reset_word <= word):
+                antennas = value
+        return antennas
+
+    def off_between(self, channel, antenna, first, last):
+        """True when the antenna stays disabled from word first to word last."""
+        words = [first] + [change for change, number, _ in self.changes if first < change <= last] + [last]
+        return all(antenna not in self.at(channel, word) for word in words)
+
+
 def build(name):
     spec = CASES[name]
     rng = np.random.default_rng(spec["seed"])
@@ -227,6 +423,7 @@ def build(name):
         burst_list = burst_list(rng, channel_list)
     events = spec.get("events", [])
     channels = {c.number: c for c in channel_list}
+    two_antennas = spec.get("antennas", False)
 
     reset_word = spec.get("reset_period", 0) * WORDS_PER_PERIOD
     reset_cycles = spec.get("reset_cycles", 0)
@@ -245,17 +442,34 @@ def build(name):
     lines = [f"# e2e case {name}, written by dv/top/make_cases.py --case {name}", f"case {name}",
              f"seed {spec['seed']}", f"adc_words {total_words}", f"reset_word {reset_word}",
              f"reset_cycles {reset_cycles}"]
+    if spec.get("reference"):
+        lines.append("reference antenna_a")
+    elif any(burst.like_a for burst in burst_list):
+        lines.append("reference antenna_a_frames")
     for channel in channel_list:
         lines.append(f"channel {channel.number} raster {channel.raster} "
                      f"phase_inc 0x{phase_increment(channel.raster * fg.CHANNEL_RASTER):08X} "
                      f"ring_log2 {channel.ring_log2} amplitude {channel.amplitude} es_n0_db {channel.es_n0_db}")
-    for register, value in spec.get("registers", []):
+    registers = list(spec.get("registers", []))
+    timeline = AntennaTimeline(channel_list, events, reset_word)
+    if two_antennas and ant_enable_value(timeline.initial) != 0x0000FFFF:
+        registers.append(("ANT_ENABLE", ant_enable_value(timeline.initial)))
+    for register, value in registers:
         lines.append(f"register {register} 0x{value:X}")
+    # The reset restores ANT_ENABLE, and the harness writes the case's value again
+    state = dict(timeline.initial)
+    before_reset = True
     for event in events:
         word = event.period * WORDS_PER_PERIOD + WORDS_PER_PERIOD // 2
         text = f"event {word} {event.action} {event.channel}"
         if event.action == "retune":
             text += f" phase_inc 0x{phase_increment(event.raster * fg.CHANNEL_RASTER):08X}"
+        if reset_word and before_reset and word >= reset_word:
+            state = dict(timeline.initial)
+            before_reset = False
+        if event.action == "antennas":
+            state[event.channel] = event.antennas
+            text += f" value 0x{ant_enable_value(state):08X}"
         lines.append(text)
 
     # Noise on every raster a channel listens to, at that channel's level
@@ -268,7 +482,15 @@ def build(name):
             channel = channels[event.channel]
             noise = fg.add_noise(np.zeros(samples, dtype=complex), channel.es_n0_db, fg.BACKEND_SPS, rng)
             baseband[event.raster] = (channel, noise)
+    baseband_b = {}
+    if two_antennas:
+        for channel in channel_list:
+            signal = np.zeros(samples, dtype=complex)
+            if channel.noise_b_db is not None:
+                signal = fg.add_noise(signal, channel.es_n0_db - channel.noise_b_db, fg.BACKEND_SPS, rng)
+            baseband_b[channel.raster] = signal
 
+    previous = {}
     for number, burst in enumerate(burst_list):
         channel = channels[burst.channel]
         frame_type = int(rng.integers(0, 16))
@@ -293,7 +515,16 @@ def build(name):
             offset_hz = burst.offset_hz
         delay = float(np.round(rng.uniform(0.0, 1.0), 4))
         carrier_phase = float(np.round(rng.uniform(0.0, 2 * np.pi), 4))
+        carrier_phase_b = float(np.round(rng.uniform(0.0, 2 * np.pi), 4)) if two_antennas else None
         signal = fg.burst(frame, fg.BACKEND_SPS, delay=delay, offset_hz=offset_hz, carrier_phase=carrier_phase)
+        signal_b = None
+        if two_antennas and burst.gain_b_db is not None:
+            signal_b = fg.burst(frame, fg.BACKEND_SPS, delay=delay, offset_hz=offset_hz,
+                                carrier_phase=carrier_phase_b) * 10 ** (burst.gain_b_db / 20)
+        if burst.gain_a_db is None:
+            signal = np.zeros_like(signal)
+        else:
+            signal = signal * 10 ** (burst.gain_a_db / 20)
         if burst.cut_symbol is not None:
             # Fade out over one symbol ahead of the cut
             cut = int((burst.cut_symbol + SPAN / 2 + delay) * fg.BACKEND_SPS)
@@ -303,18 +534,39 @@ def build(name):
 
         origin = 0 if burst.phase == 1 else phase2_word // WORDS_PER_PERIOD + 1
         start = origin + burst.start_period
+        if burst.gap_symbols is not None:
+            # Its first symbol comes gap_symbols after the last symbol of the one before
+            before, symbols = previous[(burst.phase, burst.channel)]
+            start = before + int(round((symbols - 1 + burst.gap_symbols) * fg.BACKEND_SPS))
+        previous[(burst.phase, burst.channel)] = (start, fg.frame_symbol_count(burst.length))
         end = start + signal.size
         if end > samples:
             raise SystemExit(f"burst {number} runs past the end of the case")
         raster = channel.raster if burst.raster is None else burst.raster
         baseband[raster][1][start:end] += signal
+        if signal_b is not None:
+            baseband_b[raster][start:end] += signal_b
         sync_sample = start + (LAST_SYNC_SYMBOL + SPAN / 2 + delay) * fg.BACKEND_SPS
-        lines.append(
-            f"frame {number} phase {burst.phase} channel {burst.channel} start_word {start * WORDS_PER_PERIOD} "
-            f"end_word {end * WORDS_PER_PERIOD} sync_word {sync_sample * WORDS_PER_PERIOD:.1f} "
-            f"length {burst.length} type {frame_type} sequence {sequence} offset_hz {offset_hz} "
-            f"delay {delay} carrier_phase {carrier_phase} expect {burst.expect} error {burst.error} "
-            f"failed_mask {failed_mask}")
+        line = (f"frame {number} phase {burst.phase} channel {burst.channel} start_word {start * WORDS_PER_PERIOD} "
+                f"end_word {end * WORDS_PER_PERIOD} sync_word {sync_sample * WORDS_PER_PERIOD:.1f} "
+                f"length {burst.length} type {frame_type} sequence {sequence} offset_hz {offset_hz} "
+                f"delay {delay} carrier_phase {carrier_phase} expect {burst.expect} error {burst.error} "
+                f"failed_mask {failed_mask}")
+        if two_antennas:
+            # An antenna disabled from before the burst to its last sync
+            # symbol reports power 0. The powers of two antennas that both
+            # carry the burst at a high Es/N0 differ by their gains.
+            settled = max(start - 10, origin) * WORDS_PER_PERIOD
+            last_sync = int(np.ceil(sync_sample * WORDS_PER_PERIOD))
+            zero = [int(timeline.off_between(burst.channel, antenna, settled, last_sync)) for antenna in "AB"]
+            difference = "none"
+            if channel.es_n0_db >= 35 and burst.gain_a_db is not None and burst.gain_b_db is not None \
+                    and not any(zero):
+                difference = str(int(round((burst.gain_a_db - burst.gain_b_db) / 10 * np.log2(10) * 256)))
+            line += (f" carrier_phase_b {carrier_phase_b} gain_a_db {burst.gain_a_db} gain_b_db {burst.gain_b_db}"
+                     f" mask {burst.mask} power_a_zero {zero[0]} power_b_zero {zero[1]}"
+                     f" power_difference {difference} like_antenna_a {int(burst.like_a)}")
+        lines.append(line)
         if positions:
             lines.append(f"corrupted {number} " + " ".join(str(p) for p in positions))
         lines.append(f"payload {number} {frame.payload.hex()}")
@@ -329,7 +581,29 @@ def build(name):
     raw = words.astype("<i2").tobytes()
     lines.insert(4, f"adc_sha256 {hashlib.sha256(raw).hexdigest()}")
     lines.insert(5, f"adc_peak {int(np.abs(words).max())}")
-    return "\n".join(lines) + "\n", raw
+
+    raw_b = b""
+    if two_antennas:
+        adc_b = np.zeros(total_words, dtype=complex)
+        for raster, signal in baseband_b.items():
+            channel = baseband[raster][0]
+            centre = fg.channel_centre(raster)
+            adc_b += channel.amplitude * fg.to_adc_rate(signal, centre)[:total_words]
+            if channel.tone_b is not None:
+                amplitude, offset = channel.tone_b
+                adc_b += fg.frequency_shift(np.full(total_words, amplitude, dtype=complex), centre + offset,
+                                            fg.ADC_RATE)
+        words_b = fg.quantize_adc(adc_b, full_scale=32767.0)
+        if np.abs(words_b).max() >= 32767:
+            raise SystemExit("antenna B words clip")
+        if spec.get("junk_b_period"):
+            # Full-scale noise on every code
+            junk = spec["junk_b_period"] * WORDS_PER_PERIOD
+            words_b[:junk] = rng.integers(-32768, 32768, size=(junk, 2))
+        raw_b = words_b.astype("<i2").tobytes()
+        lines.insert(6, f"adc_b_sha256 {hashlib.sha256(raw_b).hexdigest()}")
+        lines.insert(7, f"adc_b_peak {int(np.abs(words_b).max())}")
+    return "\n".join(lines) + "\n", raw, raw_b
 
 
 def main():
@@ -338,12 +612,18 @@ def main():
     parser.add_argument("--out", help="write the description here")
     parser.add_argument("--check", help="compare the description with this committed one")
     parser.add_argument("--adc", required=True, help="write the ADC words here")
+    parser.add_argument("--adc-b", help="write antenna B's words here, none for a case without them")
     args = parser.parse_args()
 
-    text, raw = build(args.case)
+    text, raw, raw_b = build(args.case)
+    if raw_b and not args.adc_b:
+        parser.error(f"case {args.case} has antenna B words, give --adc-b")
     os.makedirs(os.path.dirname(os.path.abspath(args.adc)), exist_ok=True)
     with open(args.adc, "wb") as handle:
         handle.write(raw)
+    if args.adc_b:
+        with open(args.adc_b, "wb") as handle:
+            handle.write(raw_b)
     if args.out:
         with open(args.out, "w", encoding="utf-8") as handle:
             handle.write(text)

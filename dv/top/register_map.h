@@ -44,6 +44,8 @@ inline const std::vector<RegisterSpec> &register_map() {
       {"HDR_ERR", LRX_HDR_ERR, 0, 1, Access::kWriteOneToClear,
        LRX_HDR_ERR_VALID_MASK | LRX_HDR_ERR_CHANNEL_MASK | LRX_HDR_ERR_INDEX_MASK, 0, LRX_HDR_ERR_VALID_MASK},
       {"HDR_ERR_SEQ", LRX_HDR_ERR_SEQ, 0, 1, Access::kReadOnly, LRX_HDR_ERR_SEQ_SEQUENCE_MASK, 0, 0},
+      {"ANT_ENABLE", LRX_ANT_ENABLE, 0, 1, Access::kReadWrite, LRX_ANT_ENABLE_A_MASK | LRX_ANT_ENABLE_B_MASK,
+       0x0000FFFFu, 0},
       {"PHASE_INC", LRX_PHASE_INC(0), LRX_PHASE_INC(1) - LRX_PHASE_INC(0), 16, Access::kReadWrite,
        LRX_PHASE_INC_VALUE_MASK, 0, 0},
       {"RING_BASE", LRX_RING_BASE(0), LRX_RING_BASE(1) - LRX_RING_BASE(0), 16, Access::kReadWrite,

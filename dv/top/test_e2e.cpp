@@ -29,6 +29,10 @@ constexpr uint32_t kRingStride = 0x00100000u;
 // The exact value comes from the model, and the estimate at the last sync
 // symbol of a short burst at 25 dB can be 60 Hz off.
 constexpr double kFrequencyTolerance = 150.0;
+// Two antennas' powers at 35 dB and above against their gain difference, in
+// units of 1/256 octave (0.75 dB). The log is piecewise linear and the
+// average runs over about four symbols.
+constexpr int kPowerTolerance = 64;
 
 // The matched filter output with period index q is centred on accepted
 // word 600*q - 26098.5 (Design specification, section Front end)
@@ -62,10 +66,11 @@ const char *header_field(int offset) {
   static const struct {
     int end;
     const char *name;
-  } fields[] = {{8, "time stamp"},  {10, "length"},      {11, "frame type"},       {12, "frame sequence"},
-                {13, "channel"},    {14, "status"},      {16, "power"},            {18, "timing"},
-                {20, "frequency"},  {22, "corrected"},   {24, "failed codewords"}, {26, "payload bytes"},
-                {28, "reserved"},   {32, "sequence"}};
+  } fields[] = {{8, "time stamp"},  {10, "length"},         {11, "frame type and weight"},
+                {12, "frame sequence"},       {13, "channel and antennas"}, {14, "status"},
+                {16, "power A"},    {18, "timing"},         {20, "frequency"},
+                {22, "corrected"},  {24, "failed codewords"}, {26, "payload bytes"},
+                {28, "power B"},    {32, "sequence"}};
   for (const auto &field : fields) {
     if (offset < field.end) return field.name;
   }
@@ -73,9 +78,12 @@ const char *header_field(int offset) {
 }
 
 // Bit-true model of the whole chain, fed with every ADC word the block takes
-// and configured at the same word boundaries as the block
+// and configured at the same word boundaries as the block. With antenna A
+// alone it sees zero words on B and keeps B disabled whatever is written.
 class ChainModel {
  public:
+  explicit ChainModel(bool antenna_a_alone = false) : antenna_a_alone_(antenna_a_alone) {}
+
   void reset(const CaseFile &cases) {
     frontend_.reset();
     frontend_.config = lrx::FrontendConfig{};
@@ -87,6 +95,7 @@ class ChainModel {
     // The host frees slots late, and the model follows its RING_FREE writes
     config.dma.auto_free = false;
     backend_ = std::make_unique<lrx::Backend>(config);
+    set_antenna_enable(kAntEnableReset);
   }
   bool set_register(const std::string &name, uint32_t value) {
     lrx::BurstDetectConfig &burst = backend_->burst_detect.config;
@@ -98,8 +107,16 @@ class ChainModel {
     else if (name == "NOISE_SHIFT") burst.noise_shift = int(value);
     else if (name == "SYNC_THRESHOLD") backend_->frame_sync.sync_threshold = int(value);
     else if (name == "SEARCH_LENGTH") backend_->frame_sync.search_length = int(value);
+    else if (name == "ANT_ENABLE") set_antenna_enable(value);
     else return false;
     return true;
+  }
+  // ANT_ENABLE: A enables in bits 15:0, B enables in bits 31:16
+  void set_antenna_enable(uint32_t value) {
+    const std::array<uint16_t, lrx::NUM_ANTENNAS> fields = {uint16_t(value),
+                                                            uint16_t(antenna_a_alone_ ? 0 : value >> 16)};
+    frontend_.config.antenna_enable = fields;
+    backend_->set_antenna_enable(fields);
   }
   void set_free(int channel, uint16_t index) { backend_->dma.set_free_index(channel, index); }
   void set_phase_increment(int channel, uint32_t value) { frontend_.config.phase_increment[channel] = value; }
@@ -113,6 +130,8 @@ class ChainModel {
     input.cycle = cycle;
     input.i = word.i;
     input.q = word.q;
+    input.b_i = antenna_a_alone_ ? 0 : word.b_i;
+    input.b_q = antenna_a_alone_ ? 0 : word.b_q;
     samples_.clear();
     frontend_.push(input, samples_);
     for (const lrx::CfSample &sample : samples_) {
@@ -124,6 +143,9 @@ class ChainModel {
   uint64_t input_overruns() const { return frontend_.input_overruns; }
 
  private:
+  static constexpr uint32_t kAntEnableReset = 0x0000FFFFu;
+
+  bool antenna_a_alone_ = false;
   lrx::Frontend frontend_;
   std::unique_ptr<lrx::Backend> backend_;
   std::vector<lrx::CfSample> samples_;
@@ -133,7 +155,7 @@ uint32_t register_address(const std::string &name) {
   static const std::map<std::string, uint32_t> addresses = {
       {"RAMP_DELTA", LRX_RAMP_DELTA},     {"SQUELCH_OPEN", LRX_SQUELCH_OPEN}, {"SQUELCH_CLOSE", LRX_SQUELCH_CLOSE},
       {"SQUELCH_HANG", LRX_SQUELCH_HANG}, {"BRIDGE_TIME", LRX_BRIDGE_TIME},   {"NOISE_SHIFT", LRX_NOISE_SHIFT},
-      {"SYNC_THRESHOLD", LRX_SYNC_THRESHOLD}, {"SEARCH_LENGTH", LRX_SEARCH_LENGTH}};
+      {"SYNC_THRESHOLD", LRX_SYNC_THRESHOLD}, {"SEARCH_LENGTH", LRX_SEARCH_LENGTH}, {"ANT_ENABLE", LRX_ANT_ENABLE}};
   auto found = addresses.find(name);
   return found == addresses.end() ? 0 : found->second;
 }
@@ -147,7 +169,7 @@ int frame_symbols(int length) {
 
 class E2eTest {
  public:
-  E2eTest(int argc, char **argv, const CaseFile &cases, const std::string &adc_path)
+  E2eTest(int argc, char **argv, const CaseFile &cases, const std::string &adc_path, const std::string &adc_b_path)
       : bench_(argc, argv, cases.name == "basic" ? "e2e" : "e2e_" + cases.name, watchdog(cases)), apb_(bench_),
         memory_(bench_), host_(bench_, apb_, memory_), case_(cases) {
     bench_.add_agent(&adc_);
@@ -155,6 +177,13 @@ class E2eTest {
     bench_.add_agent(&memory_);
     if (!adc_.load(adc_path) || adc_.words_total() != case_.adc_words) {
       bench_.abort_run("ADC words of " + adc_path + " missing or not as many as the case says");
+    }
+    if (!case_.adc_b_sha256.empty() &&
+        (adc_b_path.empty() || !adc_.load_b(adc_b_path) || adc_.words_b_total() != case_.adc_words)) {
+      bench_.abort_run("antenna B words of " + adc_b_path + " missing or not as many as the case says");
+    }
+    if (case_.adc_b_sha256.empty() && !adc_b_path.empty() && adc_.load_b(adc_b_path) && adc_.words_b_total()) {
+      bench_.abort_run("antenna B words given for a case without them");
     }
 
     // Random stalls on every channel, now and then up to 4 us
@@ -169,17 +198,24 @@ class E2eTest {
     memory_.set_data_stalls(data);
     memory_.set_response_stalls(response);
     memory_.set_error_rule([this](const AxiBurst &burst) { return error_wanted(burst); });
-    adc_.set_observer([this](uint64_t cycle, const AdcWord &word) { model_.push(cycle, word); });
+    adc_.set_observer([this](uint64_t cycle, const AdcWord &word) {
+      model_.push(cycle, word);
+      if (case_.reference_antenna_a || case_.reference_frames) reference_.push(cycle, word);
+    });
     host_.set_free_delay(kFreeDelay);
-    host_.set_free_observer([this](int channel, uint16_t index) { model_.set_free(channel, index); });
+    host_.set_free_observer([this](int channel, uint16_t index) {
+      model_.set_free(channel, index);
+      reference_.set_free(channel, index);
+    });
     model_.reset(case_);
+    reference_.reset(case_);
     for (const auto &entry : case_.registers) {
       if (!register_address(entry.first)) bench_.abort_run("case sets unknown register " + entry.first);
     }
     for (const CaseEvent &event : case_.events) {
       const std::string &action = event.action;
       if (action != "disable" && action != "enable" && action != "retune" && action != "hold" && action != "free" &&
-          action != "freeze" && action != "thaw") {
+          action != "freeze" && action != "thaw" && action != "antennas") {
         bench_.abort_run("case has unknown event " + action);
       }
     }
@@ -238,7 +274,10 @@ class E2eTest {
     int index = 0;
     for (const CaseFrame &other : case_.frames) {
       if (other.id == frame.id) break;
-      if (other.phase == frame.phase && other.channel == frame.channel && other.expect != "dropped") index++;
+      if (other.phase == frame.phase && other.channel == frame.channel && other.expect != "dropped" &&
+          other.expect != "unseen") {
+        index++;
+      }
     }
     return index;
   }
@@ -250,13 +289,16 @@ class E2eTest {
     if (!adc_.running()) adc_.start();
     const uint64_t release = bench_.cycle();
     bench_.set_reset(false);
-    auto first = apb_.submit(false, LRX_ID);
+    // Two-antenna cases read ANT_ENABLE, which must be back at antenna A alone
+    const bool antennas = !case_.adc_b_sha256.empty();
+    auto first = apb_.submit(false, antennas ? LRX_ANT_ENABLE : LRX_ID);
     bench_.step();
     bench_.check(first->setup_cycle == release && adc_.last_word_cycle() == release,
                  "no APB setup and ADC word in the first cycle after reset");
     while (!first->done) bench_.step();
-    bench_.check(!first->aborted && !first->slverr && first->rdata == 0x4C525801u,
-                 "ID read in the first cycle after reset returned 0x%08X", first->rdata);
+    bench_.check(!first->aborted && !first->slverr && first->rdata == (antennas ? 0x0000FFFFu : 0x4C525801u),
+                 "%s read in the first cycle after reset returned 0x%08X", antennas ? "ANT_ENABLE" : "ID",
+                 first->rdata);
     origin_word_ = adc_.words_sent() - 1;
     phase_origin_[phase_ + 1] = origin_word_;
     bench_.note("reset released, first word after it is %llu", (unsigned long long)origin_word_);
@@ -281,6 +323,7 @@ class E2eTest {
     for (const auto &entry : case_.registers) {
       apb_.write_ok(register_address(entry.first), entry.second);
       model_.set_register(entry.first, entry.second);
+      reference_.set_register(entry.first, entry.second);
     }
     ramp_delta_ = apb_.read_ok(LRX_RAMP_DELTA);
     uint32_t enable = 0;
@@ -288,15 +331,18 @@ class E2eTest {
       host_.setup_ring(channel.number, ring_base(channel.number), channel.ring_log2);
       apb_.write_ok(LRX_PHASE_INC(channel.number), channel.phase_increment);
       model_.set_phase_increment(channel.number, channel.phase_increment);
+      reference_.set_phase_increment(channel.number, channel.phase_increment);
       enable |= 1u << channel.number;
     }
     apb_.write_ok(LRX_IRQ_ENABLE, LRX_IRQ_STATUS_RECORDS_MASK | LRX_IRQ_STATUS_HEADER_ERROR_MASK |
                                       LRX_IRQ_STATUS_BUS_ERROR_MASK | LRX_IRQ_STATUS_INPUT_OVERRUN_MASK);
     host_.enable_dma(true);
     model_.set_dma(true);
+    reference_.set_dma(true);
 
     write_between_words(LRX_CHAN_ENABLE, enable);
     model_.set_enable(uint16_t(enable));
+    reference_.set_enable(uint16_t(enable));
     enable_ = enable;
   }
 
@@ -320,12 +366,20 @@ class E2eTest {
     if (event.action == "retune") {
       write_between_words(LRX_PHASE_INC(event.channel), event.phase_increment);
       model_.set_phase_increment(event.channel, event.phase_increment);
+      reference_.set_phase_increment(event.channel, event.phase_increment);
+      return;
+    }
+    if (event.action == "antennas") {
+      write_between_words(LRX_ANT_ENABLE, event.value);
+      model_.set_antenna_enable(event.value);
+      reference_.set_antenna_enable(event.value);
       return;
     }
     if (event.action == "enable") enable_ |= 1u << event.channel;
     if (event.action == "disable") enable_ &= ~(1u << event.channel);
     write_between_words(LRX_CHAN_ENABLE, enable_);
     model_.set_enable(uint16_t(enable_));
+    reference_.set_enable(uint16_t(enable_));
   }
 
   void service() {
@@ -387,7 +441,7 @@ class E2eTest {
       const Counts &counts = totals_[phase_][channel.number];
       Counts expected;
       for (const CaseFrame &frame : case_.frames) {
-        if (frame.phase != phase_ || frame.channel != channel.number) continue;
+        if (frame.phase != phase_ || frame.channel != channel.number || frame.expect == "unseen") continue;
         expected.value[0]++;
         expected.value[1]++;
         if (frame.expect_delivered) expected.value[2]++;
@@ -419,7 +473,10 @@ class E2eTest {
     service();
     check_counters();
     check_records();
-    compare_with_model();
+    compare_with_model(model_, "the model");
+    // The same records from antenna A alone
+    if (case_.reference_antenna_a) compare_with_model(reference_, "the model of antenna A alone");
+    if (case_.reference_frames) compare_frames_with_antenna_a();
   }
 
   bool header_error_slot(int channel, int ring_index) const {
@@ -444,8 +501,8 @@ class E2eTest {
   // and not as differences in the records after it. The model knows nothing
   // of the memory's error responses: it has a record where a header write
   // failed, and no data error bit.
-  void compare_with_model() {
-    const lrx::Counters &model = model_.counters();
+  void compare_with_model(const ChainModel &chain, const char *label) {
+    const lrx::Counters &model = chain.counters();
     const std::array<uint64_t, lrx::NUM_CHANNELS> *model_counts[kCounters] = {
         &model.bursts,  &model.locks,   &model.records, &model.crc_fail,  &model.cand_overflow,
         &model.ring_full, &model.overrun, &model.aborted, &model.failed_cw, &model.bus_error};
@@ -453,17 +510,17 @@ class E2eTest {
       for (int n = 0; n < kCounters - 1; n++) {
         const uint64_t expected = (*model_counts[n])[channel.number];
         const uint32_t value = totals_[phase_][channel.number].value[n];
-        bench_.check(value == expected, "phase %d: %s[%d] is %u, the model counts %llu", phase_, kCounterNames[n],
-                     channel.number, value, (unsigned long long)expected);
+        bench_.check(value == expected, "phase %d: %s[%d] is %u, %s counts %llu", phase_, kCounterNames[n],
+                     channel.number, value, label, (unsigned long long)expected);
       }
     }
-    bench_.check(model_.input_overruns() == 0, "the model dropped %llu ADC words",
-                 (unsigned long long)model_.input_overruns());
+    bench_.check(chain.input_overruns() == 0, "%s dropped %llu ADC words", label,
+                 (unsigned long long)chain.input_overruns());
 
     int compared = 0;
     for (const CaseChannel &channel : case_.channels) {
       std::vector<const lrx::Record *> expected;
-      for (const lrx::Record &record : model_.records()) {
+      for (const lrx::Record &record : chain.records()) {
         if (record.channel == channel.number && !header_error_slot(record.channel, record.ring_index)) {
           if (record.bytes.size() < size_t(Host::kHeaderBytes)) {
             bench_.error("channel %d: a record of the model has no header", channel.number);
@@ -486,14 +543,14 @@ class E2eTest {
           }
         }
         if (pick < 0) {
-          bench_.error("channel %d: record at ring index %u is not in the model (%s)", channel.number,
-                       record.ring_index, record.describe().c_str());
+          bench_.error("channel %d: record at ring index %u is not in %s (%s)", channel.number,
+                       record.ring_index, label, record.describe().c_str());
           continue;
         }
         taken[size_t(pick)] = true;
         const lrx::Record &reference = *expected[size_t(pick)];
-        bench_.check(int(record.ring_index) == reference.ring_index, "channel %d record %zu: ring index %u, model %d",
-                     channel.number, n, record.ring_index, reference.ring_index);
+        bench_.check(int(record.ring_index) == reference.ring_index, "channel %d record %zu: ring index %u, %s %d",
+                     channel.number, n, record.ring_index, label, reference.ring_index);
         std::string differences;
         for (int offset = 0; offset < Host::kHeaderBytes; offset++) {
           uint8_t mask = 0xFF;
@@ -515,7 +572,7 @@ class E2eTest {
             std::snprintf(byte, sizeof byte, "%02x", reference.bytes[offset]);
             model_header += byte;
           }
-          bench_.error("channel %d record %zu differs from the model in:%s (%s; model header %s)", channel.number, n,
+          bench_.error("channel %d record %zu differs from %s in:%s (%s; model header %s)", channel.number, n, label,
                        differences.c_str(), record.describe().c_str(), model_header.c_str());
         }
         compared++;
@@ -523,13 +580,56 @@ class E2eTest {
       for (size_t m = 0; m < expected.size(); m++) {
         if (taken[m]) continue;
         const lrx::RecordHeader header = lrx::parse_record_header(expected[m]->bytes);
-        bench_.error("channel %d: the model's record at ring index %d (length %d type %d sequence %d status %d) "
+        bench_.error("channel %d: the record of %s at ring index %d (length %d type %d sequence %d status %d) "
                      "was not delivered",
-                     channel.number, expected[m]->ring_index, header.length, header.frame_type,
+                     channel.number, label, expected[m]->ring_index, header.length, header.frame_type,
                      header.frame_sequence, header.status);
       }
     }
-    bench_.note("phase %d: %d records compared with the model", phase_, compared);
+    bench_.note("phase %d: %d records compared with %s", phase_, compared, label);
+  }
+
+  // Frames on which B is left out must give the record of antenna A alone,
+  // apart from B's power, B's take-part bit and the shifted antenna, which
+  // names the noisier antenna even when the cap leaves it out
+  void compare_frames_with_antenna_a() {
+    for (const CaseFrame &frame : case_.frames) {
+      if (frame.phase != phase_ || !frame.like_antenna_a) continue;
+      const Record *found = nullptr;
+      for (const Record &record : host_.records(frame.channel)) {
+        if (record.length == frame.length && record.frame_type == frame.frame_type &&
+            record.frame_sequence == frame.sequence) {
+          found = &record;
+        }
+      }
+      const lrx::Record *expected = nullptr;
+      for (const lrx::Record &record : reference_.records()) {
+        const lrx::RecordHeader header = lrx::parse_record_header(record.bytes);
+        if (record.channel == frame.channel && header.length == frame.length &&
+            header.frame_type == frame.frame_type && header.frame_sequence == frame.sequence) {
+          expected = &record;
+        }
+      }
+      if (!found || !expected) {
+        bench_.error("frame %d: %s has no record to compare with antenna A alone", frame.id,
+                     found ? "the model of antenna A alone" : "the block");
+        continue;
+      }
+      std::string differences;
+      for (int offset = 0; offset < Host::kHeaderBytes; offset++) {
+        uint8_t mask = 0xFF;
+        if (offset == 10) mask = 0x7F;
+        if (offset == 12) mask = 0xDF;
+        if (offset == 26 || offset == 27) mask = 0;
+        if ((found->header[offset] & mask) == (expected->bytes[offset] & mask)) continue;
+        const std::string name = header_field(offset);
+        if (differences.find(name) == std::string::npos) differences += " " + name;
+      }
+      const std::vector<uint8_t> payload(expected->bytes.begin() + Host::kHeaderBytes, expected->bytes.end());
+      if (found->payload != payload) differences += " payload";
+      bench_.check(differences.empty(), "frame %d differs from the record of antenna A alone in:%s (%s)", frame.id,
+                   differences.c_str(), found->describe().c_str());
+    }
   }
 
   void reset_in_traffic() {
@@ -537,6 +637,7 @@ class E2eTest {
     bench_.set_reset(true);
     bench_.step(uint64_t(case_.reset_cycles));
     model_.reset(case_);
+    reference_.reset(case_);
     host_.block_reset();
     host_.forget_records();
     release_reset();
@@ -571,11 +672,44 @@ class E2eTest {
     return deadline;
   }
 
+  // Weights and powers (Interface specification, sections Antennas and
+  // Record layout)
+  void check_antennas(const CaseFrame &frame, const Record &record, const std::string &what) {
+    const char *names[] = {"A", "B"};
+    bench_.check(record.antennas != 0, "%s: no antenna takes part", what.c_str());
+    if (frame.mask) {
+      bench_.check(record.antennas == frame.mask, "%s: antennas 0x%X take part, expected 0x%X", what.c_str(),
+                   record.antennas, frame.mask);
+    }
+    if (record.antennas != 3) {
+      bench_.check(record.weight_shift == 0, "%s: weight shift %u with one antenna", what.c_str(),
+                   record.weight_shift);
+    }
+    for (int antenna = 0; antenna < 2; antenna++) {
+      if (frame.power_zero[antenna]) {
+        bench_.check(record.power[antenna] == 0, "%s: power %s is %u for a disabled antenna", what.c_str(),
+                     names[antenna], record.power[antenna]);
+      } else if (record.antennas >> antenna & 1) {
+        bench_.check(record.power[antenna] > ramp_delta_, "%s: power %s %u not above the ramp threshold 0x%X",
+                     what.c_str(), names[antenna], record.power[antenna], ramp_delta_);
+      }
+    }
+    if (frame.has_power_difference) {
+      const int difference = int(record.power[0]) - int(record.power[1]);
+      bench_.check(std::abs(difference - frame.power_difference) <= kPowerTolerance,
+                   "%s: power A less power B is %d, the antennas' gains give %d", what.c_str(), difference,
+                   frame.power_difference);
+      bench_.note("frame %d: powers %u and %u, A less B %d against %d from the gains", frame.id, record.power[0],
+                  record.power[1], difference, frame.power_difference);
+    }
+  }
+
   void check_frame(const CaseFrame &frame, const Record &record) {
     const std::string what = "frame " + std::to_string(frame.id) + " (" + record.describe() + ")";
     const bool aborted = frame.expect == "aborted";
     const bool garbled = frame.expect == "garbled";
-    bench_.check(record.channel_field == frame.channel, "%s: channel field", what.c_str());
+    bench_.check(record.channel_field == frame.channel && record.channel_spare == 0, "%s: channel field",
+                 what.c_str());
     bench_.check(record.length == frame.length && record.frame_type == frame.frame_type &&
                      record.frame_sequence == frame.sequence,
                  "%s: header fields, sent length %d type %d sequence %d", what.c_str(), frame.length,
@@ -584,9 +718,8 @@ class E2eTest {
                  record.close_status(), aborted ? 1 : 0);
     bench_.check(record.data_error() == (frame.error == "payload"), "%s: status bit 2, expected %d", what.c_str(),
                  int(frame.error == "payload"));
-    bench_.check(record.reserved == 0 && (record.status & 0xF0) == 0, "%s: reserved bits", what.c_str());
-    bench_.check(record.power > ramp_delta_, "%s: power %u not above the ramp threshold 0x%X", what.c_str(),
-                 record.power, ramp_delta_);
+    bench_.check((record.status & 0xF0) == 0, "%s: reserved bits", what.c_str());
+    check_antennas(frame, record, what);
     bench_.check(record.answered_cycle != 0 && record.answered_cycle <= frame_deadline(frame),
                  "%s: header answered at cycle %llu, after the accounting bound %llu", what.c_str(),
                  (unsigned long long)record.answered_cycle, (unsigned long long)frame_deadline(frame));
@@ -795,6 +928,7 @@ class E2eTest {
   Host host_;
   const CaseFile &case_;
   ChainModel model_;
+  ChainModel reference_{true};
   uint32_t ramp_delta_ = 0;
   uint32_t enable_ = 0;
   size_t next_event_ = 0;
@@ -815,10 +949,12 @@ class E2eTest {
 int main(int argc, char **argv) {
   std::string case_path;
   std::string adc_path;
+  std::string adc_b_path;
   for (int n = 1; n < argc; n++) {
     const std::string arg = argv[n];
     if (arg.rfind("+case+", 0) == 0) case_path = arg.substr(6);
     if (arg.rfind("+adc+", 0) == 0) adc_path = arg.substr(5);
+    if (arg.rfind("+adc_b+", 0) == 0) adc_b_path = arg.substr(7);
   }
   CaseFile cases;
   const std::string problem = case_path.empty() ? "no +case+<file>" : cases.load(case_path);
@@ -826,6 +962,6 @@ int main(int argc, char **argv) {
     std::printf("FAIL: %s\n", problem.empty() ? "no +adc+<file>" : problem.c_str());
     return 1;
   }
-  E2eTest test(argc, argv, cases, adc_path);
+  E2eTest test(argc, argv, cases, adc_path, adc_b_path);
   return test.run();
 }

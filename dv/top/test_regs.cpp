@@ -27,6 +27,7 @@ constexpr int kToneRaster = -173;
 constexpr int kQuietRaster = 302;
 constexpr double kToneOffset = 1000.0;
 constexpr double kToneAmplitude = 1000.0;
+constexpr double kToneAmplitudeB = 30000.0;
 constexpr int kWarmPeriods = 130;
 constexpr int kDetectPeriods = 60;
 
@@ -55,9 +56,10 @@ class RegsTest {
     refused_writes();
     interrupts();
     counters();
-    reset_in_transfer(true, false, "in the setup cycle of a write");
-    reset_in_transfer(true, true, "in the access cycle of a write");
-    reset_in_transfer(false, true, "in the access cycle of a read");
+    antenna_enables();
+    reset_in_transfer(true, false, "in the setup cycle of a write", LRX_DMA_STATUS);
+    reset_in_transfer(true, true, "in the access cycle of a write", LRX_ANT_ENABLE);
+    reset_in_transfer(false, true, "in the access cycle of a read", LRX_DMA_STATUS);
     bench_.check(memory_.bursts() == 0, "%llu AXI bursts in a test without records",
                  (unsigned long long)memory_.bursts());
     return bench_.finish();
@@ -66,9 +68,15 @@ class RegsTest {
  private:
   // Stimulus
 
+  // The tone on A, and from the start a stronger one on B in the quiet
+  // channel, whose B enable stays at its reset value of zero
   AdcWord tone_word(uint64_t index) {
     AdcWord word;
-    if (!tone_on_ || index < tone_start_) return word;
+    if (!tone_on_) return word;
+    const double angle_b = 2.0 * M_PI * quiet_hertz_ * double(index) / kAdcRate;
+    word.b_i = int16_t(std::lround(kToneAmplitudeB * std::cos(angle_b)));
+    word.b_q = int16_t(std::lround(kToneAmplitudeB * std::sin(angle_b)));
+    if (index < tone_start_) return word;
     const double angle = 2.0 * M_PI * tone_hertz_ * double(index) / kAdcRate;
     word.i = int16_t(std::lround(kToneAmplitude * std::cos(angle)));
     word.q = int16_t(std::lround(kToneAmplitude * std::sin(angle)));
@@ -415,8 +423,11 @@ class RegsTest {
   }
 
   void counters() {
-    // Channels start from a cleared state only on a rising enable
+    // Channels start from a cleared state only on a rising enable. Antenna B
+    // stays disabled at its reset value.
     apb_.write_ok(LRX_CHAN_ENABLE, 0);
+    apb_.write_ok(LRX_ANT_ENABLE, 0x0000FFFFu);
+    shadow_[LRX_ANT_ENABLE] = 0x0000FFFFu;
     apb_.write_ok(LRX_PHASE_INC(kToneChannel), phase_increment(kToneRaster * kRaster));
     apb_.write_ok(LRX_PHASE_INC(kQuietChannel), phase_increment(kQuietRaster * kRaster));
     shadow_[LRX_PHASE_INC(kToneChannel)] = phase_increment(kToneRaster * kRaster);
@@ -427,6 +438,7 @@ class RegsTest {
     }
 
     tone_hertz_ = kToneRaster * kRaster + kToneOffset;
+    quiet_hertz_ = kQuietRaster * kRaster + kToneOffset;
     tone_start_ = adc_.words_sent() + uint64_t(kWarmPeriods) * kWordsPerPeriod;
     tone_on_ = true;
     const uint32_t enable = (1u << kToneChannel) | (1u << kQuietChannel);
@@ -463,9 +475,30 @@ class RegsTest {
                  "INPUT_OVERRUN set by a paced ADC stream");
   }
 
-  void reset_in_transfer(bool write, bool in_access, const char *where) {
+  // ANT_ENABLE fields apart and together, and the read of a channel's
+  // enables never depends on CHAN_ENABLE
+  void antenna_enables() {
+    const uint32_t patterns[] = {0x00000000u, 0xFFFFFFFFu, 0xFFFF0000u, 0x0000FFFFu, 0x5A5AA5A5u, 0x00010002u};
+    for (uint32_t chan_enable : {0x0000u, 0xFFFFu}) {
+      apb_.write_ok(LRX_CHAN_ENABLE, chan_enable);
+      shadow_[LRX_CHAN_ENABLE] = chan_enable;
+      for (uint32_t value : patterns) {
+        apb_.write_ok(LRX_ANT_ENABLE, value);
+        const uint32_t read = apb_.read_ok(LRX_ANT_ENABLE);
+        bench_.check(read == value, "ANT_ENABLE reads 0x%08X after writing 0x%08X with CHAN_ENABLE 0x%04X", read,
+                     value, chan_enable);
+        shadow_[LRX_ANT_ENABLE] = value;
+      }
+    }
+    apb_.write_ok(LRX_CHAN_ENABLE, 0);
+    shadow_[LRX_CHAN_ENABLE] = 0;
+    check_all("after the ANT_ENABLE writes");
+  }
+
+  void reset_in_transfer(bool write, bool in_access, const char *where, uint32_t first_read) {
     // Leave state that reset must clear: settings, an interrupt, a pending overrun
     apb_.write_ok(LRX_RAMP_DELTA, 0x1357);
+    apb_.write_ok(LRX_ANT_ENABLE, 0xA5C3005Au);
     apb_.write_ok(LRX_PHASE_INC(9), 0x12345678u);
     apb_.write_ok(LRX_RING_SIZE(2), 5);
     apb_.write_ok(LRX_IRQ_ENABLE, LRX_IRQ_STATUS_INPUT_OVERRUN_MASK);
@@ -484,7 +517,11 @@ class RegsTest {
     if (in_access) bench_.step();
     bench_.set_reset(true);
     bench_.step(kResetCycles);
-    release_reset_with_read(LRX_DMA_STATUS);
+    auto first = release_reset_with_read(first_read);
+    if (first_read == LRX_ANT_ENABLE) {
+      bench_.check(first->rdata == 0x0000FFFFu, "ANT_ENABLE read in the first cycle after reset returned 0x%08X",
+                   first->rdata);
+    }
     bench_.check(transfer->aborted, "APB transfer caught by a reset %s completed", where);
     reset_shadow();
     check_all(std::string("after a reset ") + where);
@@ -500,6 +537,7 @@ class RegsTest {
   bool tone_on_ = false;
   uint64_t tone_start_ = 0;
   double tone_hertz_ = 0.0;
+  double quiet_hertz_ = 0.0;
 };
 
 }  // namespace
