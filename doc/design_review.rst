@@ -7,7 +7,9 @@ part in it and had only the requirements and the plan. They worked concrete
 cases through the plan and recomputed its budgets. A second review of the
 plan added cases 9 to 13. The header decision of the frame sync was later
 redesigned, and a review of that change, by a reviewer who had only the
-requirements, the plan and the changed sections, added cases 14 to 18. Each
+requirements, the plan and the changed sections, added cases 14 to 18. The
+two-antenna diversity change was reviewed the same way and added cases D1 to
+D5. Each
 case below held for the plan or the change as first written.
 The fix is now part of the specification, and the last column names the test
 or run that covers it.
@@ -222,3 +224,64 @@ or run that covers it.
      - Corrected.
      - ``model`` (the triple-and-single case of the bit-true model's
        self-check).
+   * - D1
+     - Antenna B's noise floor is 20 dB above A's and a 15 dB burst arrives on
+       both. The summed power rises only about 2 dB, so no ramp fires, and the
+       timing line from the summed squares has about 18 dB less signal to
+       noise than A alone. With B disabled the burst would be received.
+     - Lost bursts
+     - A ramp fires on either antenna against its own floor, and the squelch
+       opens on either antenna. The timing unit keeps an exact unweighted
+       window sum per antenna and combines them with the burst's weights only
+       when an estimate is read.
+     - ``e2e_diversity_noisy`` (B 20 dB noisier, every frame received with
+       the ramp on A), ``backend_diversity`` and the ``diversity`` scenario of
+       ``burst_detect``. Acquisition at 15 dB against the same run with B
+       disabled is not measured yet.
+   * - D2
+     - A tone about 70 dB above A's noise on B's channel sets a shared block
+       exponent, and A leaves the channel filter with its noise below one
+       LSB, which no weight can restore.
+     - Data loss
+     - Block normalization, exponents and alignment stay per antenna up to
+       the combiner, and the detector folds the exponent difference into each
+       product's shift.
+     - ``fe_antennas`` and the ``strong_b`` scenario of ``frontend`` (antenna
+       A's samples equal those of the run with B disabled under a full-scale
+       tone on B) and ``e2e_diversity_noisy`` (a full-scale tone on B while A
+       carries 15 dB bursts, every frame received).
+   * - D3
+     - With B 36 dB noisier the capped shift lets B's noise outweigh A's, and
+       an enabled antenna with zero input has the lowest floor, so the first
+       weight rule shifted the live antenna down.
+     - Data loss
+     - A branch whose floor difference exceeds the cap gets weight zero, and
+       an antenna whose floor is below 256 power units does not take part.
+     - ``e2e_diversity_noisy`` (B 36 dB noisier, records equal to the model
+       fed with antenna A alone), ``e2e_diversity_off`` (B enabled on zero
+       words, records byte for byte those of A alone) and
+       ``backend_diversity`` (a dead B and B beyond the cap).
+   * - D4
+     - A newly enabled antenna's floor starts near zero and would take the
+       weight at the next burst, and an antenna enabled in mid-frame would
+       join that frame at weight 1 whatever its noise.
+     - Data loss
+     - A floor restarts on enable and is valid only after 128 samples. The
+       mask and the shift are decided at the burst start and travel on every
+       symbol token, so a frame keeps its burst's weights.
+     - ``e2e_diversity_noisy`` (B enabled and disabled in mid-frame with B
+       noisier, and B enabled 50 samples before a burst, every frame
+       received), ``backend_antenna_switch``, ``chain_diversity`` and the
+       ``antenna_enable`` scenario of ``burst_detect``.
+   * - D5
+     - The burst start falls inside the ramp-up, so powers taken there read
+       low, and a frame found later in the running stream would carry the
+       earlier burst's powers.
+     - Corrupt record field
+     - Every symbol token carries each antenna's running power, so a record
+       gives the powers at its last sync symbol. Only the weights stay fixed
+       per burst.
+     - ``e2e_diversity`` (two back-to-back frames at high Es/N0 with B 6 dB
+       weaker, both records' powers against the model and the gains) and
+       ``backend_diversity`` (every record's powers against the model,
+       including the second of two back-to-back frames).

@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <map>
 #include <string>
+#include <utility>
 
 #include "adc_source.h"
 #include "apb_driver.h"
@@ -428,6 +429,19 @@ class RegsTest {
     apb_.write_ok(LRX_CHAN_ENABLE, 0);
     apb_.write_ok(LRX_ANT_ENABLE, 0x0000FFFFu);
     shadow_[LRX_ANT_ENABLE] = 0x0000FFFFu;
+
+    // The field pass left the detector settings at random values, under which
+    // the tone may never clear the ramp threshold. A ramp delta of 0x800 lets
+    // the tone fire on its channel and keeps its leak into the quiet channel,
+    // whose floor is 0 on zero words, below the threshold.
+    const std::pair<uint32_t, uint32_t> detector_settings[] = {
+        {LRX_RAMP_DELTA, 0x800u},      {LRX_SQUELCH_OPEN, 0x1000u}, {LRX_SQUELCH_CLOSE, 0xE00u},
+        {LRX_SQUELCH_HANG, 16u},       {LRX_BRIDGE_TIME, 256u},     {LRX_NOISE_SHIFT, 8u},
+    };
+    for (const auto &[address, value] : detector_settings) {
+      apb_.write_ok(address, value);
+      shadow_[address] = value;
+    }
     apb_.write_ok(LRX_PHASE_INC(kToneChannel), phase_increment(kToneRaster * kRaster));
     apb_.write_ok(LRX_PHASE_INC(kQuietChannel), phase_increment(kQuietRaster * kRaster));
     shadow_[LRX_PHASE_INC(kToneChannel)] = phase_increment(kToneRaster * kRaster);

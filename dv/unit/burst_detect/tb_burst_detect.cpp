@@ -1195,6 +1195,54 @@ int main(int argc, char **argv) {
     if (bench.got.size() < 20) fail("too few burst starts to be a test");
     if (masks[1] == 0 || masks[2] == 0 || masks[3] == 0) fail("not every mask was seen");
     if (mid_frame == 0) fail("no antenna enable changed inside an open frame");
+  } else if (scenario == "silent_warmup") {
+    // Exact zeros on both lanes through the warm-up and well past it, then a
+    // strong tone that starts abruptly. The floors stay at 0, below the floor
+    // minimum, so the weights come from the ramps alone. By channel c % 4: A
+    // alone with the tone on A, both antennas with the tone on both, both
+    // antennas with the tone on A only, and B alone with the tone on B.
+    // Channels 8 to 15 stay silent for longer.
+    const int64_t length = 700;
+    bench.enable = 0xFFFF;
+    uint16_t field_a = 0;
+    uint16_t field_b = 0;
+    int64_t onset[kChannels];
+    unsigned carried[kChannels];
+    std::uniform_real_distribution<double> turn(0.05, 0.45);
+    for (int c = 0; c < kChannels; c++) {
+      int kind = c % 4;
+      onset[c] = (c < 8 ? kWarmUp + 2 : 400) + 7 * (c % 8) + (int64_t)(rng() % 4);
+      carried[c] = kind == 0 || kind == 2 ? 1u : kind == 1 ? 3u : 2u;
+      if (kind != 3) field_a |= 1u << c;
+      if (kind != 0) field_b |= 1u << c;
+      std::vector<std::pair<double, double>> x_a(length, {0.0, 0.0});
+      std::vector<std::pair<double, double>> x_b(length, {0.0, 0.0});
+      double step = 2.0 * M_PI * turn(rng);
+      for (int64_t n = onset[c]; n < length; n++) {
+        double re = strong * std::cos(step * n);
+        double im = strong * std::sin(step * n);
+        if (carried[c] & 1) x_a[n] = {re, im};
+        if (carried[c] & 2) x_b[n] = {re, im};
+      }
+      bench.signal[c] = quantize(x_a);
+      bench.signal_b[c] = quantize(x_b);
+    }
+    bench.antenna_at = [=](int64_t) { return std::array<uint16_t, kAntennas>{field_a, field_b}; };
+    bench.run(length);
+
+    for (int c = 0; c < kChannels; c++) {
+      std::string where = "ch " + std::to_string(c) + ": ";
+      if (bench.count_starts(c, 0, onset[c]) != 0) fail(where + "burst start on the silence");
+      if (bench.count_starts(c, onset[c], length) != 1) fail(where + "the tone did not start exactly one burst");
+      for (const Event &e : bench.got) {
+        if (e.channel != c) continue;
+        if (e.sample >= onset[c] + 4) fail(where + "burst start later than the tone's fourth sample");
+        if (e.weights.mask != (int)carried[c] || e.weights.shifted != 0 || e.weights.shift != 0)
+          fail(where + describe(e.weights) + ", expected the antennas carrying the tone, unshifted");
+      }
+    }
+    std::printf("silent_warmup: %zu burst starts on %d channels, %d model checks\n", bench.got.size(), kChannels,
+                bench.model_checks);
   } else if (scenario == "noise_both") {
     // Independent noise on both antennas of every channel at the default thresholds
     int64_t length = 6000;
