@@ -395,6 +395,9 @@ Scenario              Stimulus
                       channel, with open frames and random releases
 ``noise_both``        Independent noise on both antennas of every channel, at the
                       default thresholds, with no burst start allowed
+``silent_warmup``     Exact zeros on both lanes through the warm-up, then an abrupt
+                      strong tone on A, on B or on both, so that no floor is valid
+                      and the mask comes from the antennas whose ramp fired
 ====================  ==============================================================
 
 In ``diversity`` the squelch levels are raised by 0x200 and antenna A carries
