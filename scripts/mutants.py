@@ -2,7 +2,7 @@
 """Draw and run one-line RTL faults.
 
 draw: picks lines of the unit RTL with shuf (fixed random source), half of
-them control logic, applies the first operator of a fixed list that fits the
+them control logic (with --since, only lines added or changed after a revision), applies the first operator of a fixed list that fits the
 line, and appends the rows to dv/mutants/mutants.tsv. Rows already in the
 table are never redrawn or changed.
 
@@ -103,10 +103,27 @@ def write_table(rows):
             handle.write("\t".join(row.get(c, "") for c in COLUMNS) + "\n")
 
 
-def candidate_lines():
+def changed_lines(since):
+    """Lines of each file that were added or changed after the revision since."""
+    diff = subprocess.run(["git", "diff", "--unified=0", since, "--", "rtl"], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    changed = {}
+    path = None
+    for text in diff.split("\n"):
+        if text.startswith("+++ "):
+            path = text[6:] if text.startswith("+++ b/") else None
+        elif text.startswith("@@") and path:
+            added = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+            first, count = int(added.group(1)), int(added.group(2) or 1)
+            changed.setdefault(path, set()).update(range(first, first + count))
+    return changed
+
+
+def candidate_lines(since=None):
     files = subprocess.run(["git", "ls-files", "rtl/frontend", "rtl/backend", "rtl/top",
                             "rtl/common"], cwd=ROOT, capture_output=True, text=True,
                            check=True).stdout.split()
+    changed = changed_lines(since) if since else None
     lines = []
     for path in sorted(files):
         unit, _ = unit_of(path)
@@ -120,6 +137,8 @@ def candidate_lines():
                 if text.startswith("`endif"):
                     in_checks = False
                 if in_checks or SKIP.match(text) or not text.strip():
+                    continue
+                if changed is not None and number not in changed.get(path, ()):
                     continue
                 lines.append(f"{path}:{number}")
     return lines
@@ -143,12 +162,12 @@ def mutate(text):
     return None
 
 
-def draw(count, seed):
+def draw(count, seed, since=None):
     rows = read_table()
     taken = {(r["file"], r["line"]) for r in rows}
     next_id = 1 + max([int(r["id"][1:]) for r in rows], default=0)
     pools = {"control": [], "data": []}
-    for item in shuffled(candidate_lines(), seed):
+    for item in shuffled(candidate_lines(since), seed):
         path, number = item.rsplit(":", 1)
         if (path, number) in taken:
             continue
@@ -317,6 +336,8 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", default="1")
+    draw_parser.add_argument("--since", default=None,
+                             help="draw only lines added or changed after this revision")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--unit", action="append", default=[])
     run_parser.add_argument("--id", action="append", default=[])
@@ -328,7 +349,7 @@ def main():
                             help="folder of processor slots shared with scripts/run_tests.py (at most --jobs)")
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.count, args.seed)
+        draw(args.count, args.seed, args.since)
         return 0
     return run(args.unit, args.id, args.timeout, args.jobs, args.durations, args.slots)
 
