@@ -332,8 +332,7 @@ Job                      Start                 Depth  What the depth covers
                          free                         token or an abort anywhere,
                                                       channel 1 opening in between and
                                                       the next frame of channel 0
-``lrx_payload_cover``    as                    36     The cover points below
-                         ``lrx_payload_record``
+``lrx_payload_cover``    as the record job     36     The cover points below
 =======================  ====================  =====  ==================================
 
 ==========================================================  =====

@@ -219,7 +219,7 @@ Second header write error while ``HDR_ERR.VALID``  The register keeps the first 
 is set                                             is still answered in its channel's ``RING_DONE``, so the
                                                    host finds it by its sequence word (see Records).
 Channel enable falls while a frame is open         The frame is closed as an aborted record.
-Antenna enable changes while a frame is open      The frame keeps the weights of its burst start. A disabled
+Antenna enable changes while a frame is open       The frame keeps the weights of its burst start. A disabled
                                                    antenna's samples fall to zero from the next ADC word. A
                                                    newly enabled antenna's floor restarts and takes part from
                                                    the next burst start after its warm-up.

@@ -21,25 +21,25 @@ the bit-true model in ``dv/model``, which was written from the specification
 without reading the RTL and is itself checked against the NumPy and SciPy
 float model by ``test-model``.
 
-=========================  =================================================================
-Test                       What it drives and checks
-=========================  =================================================================
-``ram``, ``fifo``,         The RAM wrappers at register and macro shapes (never-written
-``cordic``                 entries, 1R1W collisions), the FIFO (full, empty, push and pop
-                           together, reset mid-traffic) and the CORDIC against ``atan2``
-                           over the whole circle
-``fifo_props``,            The concurrent forms of the formal properties under random
-``job_queue_props``,       traffic (see the Formal proofs document)
+============================  =================================================================
+Test                          What it drives and checks
+============================  =================================================================
+``ram``, ``fifo``,            The RAM wrappers at register and macro shapes (never-written
+``cordic``                    entries, 1R1W collisions), the FIFO (full, empty, push and pop
+                              together, reset mid-traffic) and the CORDIC against ``atan2``
+                              over the whole circle
+``fifo_props``,               The concurrent forms of the formal properties under random
+``job_queue_props``,          traffic (see the Formal proofs document)
 ``dma_props``,
 ``dma_axi_props``
-``framegen``               Frame generator: CRC, scrambler period, Gray round trip, RS
-                           against reedsolo, the worked example, and the generated tables
-``model``,                 Bit-true model against the float model unit by unit, clean frames
-``model_life_cycle``       end to end, RS against reedsolo, burst life cycle on long bursts
-``frontend``,              Each unit against its own reference: every sample, event or token
-``matched_filter``,        exactly, random traffic on fixed seeds, reset mid-traffic, an
-``burst_detect``,          input in the first cycle after reset, back-to-back same-channel
-``timing``,                tokens and backpressure
+``framegen``                  Frame generator: CRC, scrambler period, Gray round trip, RS
+                              against reedsolo, the worked example, and the generated tables
+``model``,                    Bit-true model against the float model unit by unit, clean frames
+``model_life_cycle``          end to end, RS against reedsolo, burst life cycle on long bursts
+``frontend``,                 Each unit against its own reference: every sample, event or token
+``matched_filter``,           exactly, random traffic on fixed seeds, reset mid-traffic, an
+``burst_detect``,             input in the first cycle after reset, back-to-back same-channel
+``timing``,                   tokens and backpressure
 ``timing_replay``,
 ``detector``,
 ``frame_sync``,
@@ -48,27 +48,51 @@ Test                       What it drives and checks
 ``rs_decoder``, ``dma``,
 ``dma_issue``,
 ``chan_filter_ram``
-``fe_*``                   Front end and matched filter against the bit-true model from ADC
-                           words paced at 7 in 100 cycles: all 16 channels, adjacent channel,
-                           power step, time-stamp steps, reset, spacing violations
-``chain_*``                Matched filter to detector against the bit-true model at the full
-                           boundary rate: offsets to 650 Hz, back-to-back bursts, reset
-                           mid-burst, latency at every grid position, fades, all replays
-``backend_*``              The back end at the full boundary rate, every record against the
-                           bit-true model and what was sent: symbol error rate, acquisition
-                           and noise-only windows, latency alone, loaded and with all
-                           channels ending together, load with AXI stalls, symbol clock
-                           drift, a false sync word, back-to-back bursts, three and four byte
-                           errors, offsets to 650 Hz, an aborted frame, an overrun and
-                           ring-full drops. The frequency of every record of a sent frame
-                           must lie within 15 Hz of the sent offset at 30 dB and above and
-                           within 80 Hz at 15 dB, and is only reported at other levels.
-``regs``, ``e2e``,         ``lrx_top``: registers, and bursts from ADC words to records
-``e2e_channels``,          compared with the model and with what was sent, on four
-``e2e_faults``,            channels with a reset, on all sixteen channels, through the
-``e2e_stall``              error paths of the frame accounting and through a long stall
-                           of the write responses
-=========================  =================================================================
+``fe_*``                      Front end and matched filter against the bit-true model from ADC
+                              words paced at 7 in 100 cycles: all 16 channels, adjacent channel,
+                              power step, time-stamp steps, reset, spacing violations
+``chain_*``                   Matched filter to detector against the bit-true model at the full
+                              boundary rate: offsets to 650 Hz, back-to-back bursts, reset
+                              mid-burst, latency at every grid position, fades, all replays
+``backend_*``                 The back end at the full boundary rate, every record against the
+                              bit-true model and what was sent: symbol error rate, acquisition
+                              and noise-only windows, latency alone, loaded and with all
+                              channels ending together, load with AXI stalls, symbol clock
+                              drift, a false sync word, back-to-back bursts, three and four byte
+                              errors, offsets to 650 Hz, an aborted frame, an overrun and
+                              ring-full drops. The frequency of every record of a sent frame
+                              must lie within 15 Hz of the sent offset at 30 dB and above and
+                              within 80 Hz at 15 dB, and is only reported at other levels.
+``regs``, ``e2e``,            ``lrx_top``: registers, and bursts from ADC words to records
+``e2e_channels``,             compared with the model and with what was sent, on four
+``e2e_faults``,               channels with a reset, on all sixteen channels, through the
+``e2e_stall``                 error paths of the frame accounting and through a long stall
+                              of the write responses. These cases leave antenna B at its
+                              reset value (disabled) and drive unrelated words on it.
+                              ``regs`` adds ``ANT_ENABLE`` (reset value, strobed writes,
+                              a read in the first cycle after reset) and a full-scale tone
+                              on the disabled antenna B of a counted channel
+``fe_antennas``               Front end with both antennas: B on some channels, enables
+                              changed in mid-stream, a full-scale tone on B beside a weak A,
+                              and antenna A's samples equal to those of the same words with
+                              B disabled
+``e2e_diversity``,            ``lrx_top`` with both antennas on paced ADC words, every record
+``e2e_diversity_noisy``,      against the model fed the same words and register writes: equal
+``e2e_diversity_off``,        branches with their own noise and carrier phases, one branch
+``e2e_diversity_isolation``   20 dB weaker, noise only on B, B alone, a channel with neither
+                              antenna, B 20 and 36 dB noisier, a full-scale tone on B, B
+                              enabled and disabled in mid-frame and just before a burst, B
+                              enabled on zero words, a reset while both receive, and a
+                              different burst on each antenna of every channel with one of
+                              them enabled. Records of the 36 dB, tone and zero-word cases
+                              equal those of antenna A alone apart from B's fields, and
+                              powers at 35 dB and above lie within 64 units of the gains
+``backend_diversity``,        The back end at the full boundary rate with both antennas: equal
+``backend_antenna_switch``,   branches, B 20 dB noisier, noise on B, a dead B, B beyond the
+``chain_diversity``           weight cap, records' powers and weights at high Es/N0 including
+                              the second of two back-to-back frames, and antenna enables
+                              changed in mid-frame and just before a burst
+============================  =================================================================
 
 Coverage, proofs and mutants
 ============================
