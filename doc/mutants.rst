@@ -149,9 +149,9 @@ M25
    (43 turns). A symbol counts as replay when its last support sample is older
    than the four newest samples at the start of the replay.
 
-M15, M18, M23, M26, M30 and M32
-   Equal operands give the same minimum (M15). The loops of M18, M23, M30 and M32
-   run one index past their arrays, and a write to an index out of range does
+M15, M18, M23, M26, M30, M32, M40, M41 and M42
+   Equal operands give the same minimum (M15). The loops of M18, M23, M30, M32,
+   M40, M41 and M42 run one index past their arrays, and a write to an index out of range does
    nothing. In M26 the cast keeps only bits below the ones where a logical and
    an arithmetic shift differ. eqy proves each of them equivalent over the
    whole unit.
@@ -188,13 +188,18 @@ M31
 Final run
 ---------
 
-The frame sync rows M22 and M29 follow their moved lines. The rows of the
-frame sync (``python3 scripts/mutants.py run --unit frame_sync``) and the two
-new rows (``--id M31 --id M32``) were run on the merged tree: M22 is killed,
-M29 is answered by its miter proof, M31 survives and is waived, and
-``formal/mutants/M32.eqy`` proves M32 equivalent. The other rows were last
-run in full before the header decision changed, and ``make mutants`` in CI
-runs every row again.
+The second antenna moved or rewrote the lines of many rows, and each row
+follows its line: M15, M19 and M20 follow lines that now index the antenna
+(``s7_shift_r`` in place of ``s6_shift_r``, and ``z_i_r[antenna]`` and
+``z_q_r[antenna]`` with their products), with the same operator changed. Rows
+M33 to M42 were drawn with ``scripts/mutants.py draw --count 10 --seed
+diversity --since dc5652c``, only over lines that the second antenna added or
+changed since release 1.0, and committed before they ran. They were run with
+``--id`` on the two-antenna tree: seven are killed by their unit tests, and
+M40, M41 and M42 survived and are proved equivalent by their eqy jobs. The
+copy of M40 indexes out of range in a generate loop, which the simulator
+accepts and the gate read of its proof takes as a warning. ``make mutants`` in
+CI runs every row again.
 
 =====  ==============  ==================  ==============================
 Row    Unit            Test                Outcome
@@ -230,6 +235,16 @@ M29    frame_sync      frame_sync          Proved equivalent
 M30    rs_decoder      rs_decoder          Proved equivalent
 M31    dma             dma                 Waived
 M32    rs_decoder      rs_decoder          Proved equivalent
+M33    detector        detector            Killed
+M34    burst_detect    burst_detect        Killed
+M35    timing          timing              Killed
+M36    burst_detect    burst_detect        Killed
+M37    burst_detect    burst_detect        Killed
+M38    timing          timing              Killed
+M39    matched_filter  matched_filter      Killed
+M40    cic             frontend            Proved equivalent
+M41    matched_filter  matched_filter      Proved equivalent
+M42    matched_filter  matched_filter      Proved equivalent
 =====  ==============  ==================  ==============================
 
-In total 23 rows are killed, 7 are proved equivalent and one is waived.
+In total 30 rows are killed, 10 are proved equivalent and one is waived.
