@@ -10,7 +10,12 @@ their state is visible on each run.
 Missed targets and failing tests
 ================================
 
-No target is missed and no test fails. ``dv/known_issues.txt`` is empty.
+No test fails and ``dv/known_issues.txt`` is empty. The statistical targets
+(accuracy, acquisition, latency and load) were measured with antenna B
+disabled, where the block computes exactly the single-antenna arithmetic, and
+have not yet been measured with both antennas enabled. The two-antenna figures
+of the float model are in the Verification document, section Float study of
+two-antenna diversity.
 
 Weaknesses found by tests, reviews and reasoning
 ================================================
@@ -75,6 +80,30 @@ Weaknesses found by tests, reviews and reasoning
      - The register defaults suit noise below about 60 LSB rms at the
        channel-filter boundary. Above that the squelch stays open and the
        channel cannot arm until software raises the levels.
+   * - Squelch with a noisy antenna
+     - The squelch levels are absolute and either enabled antenna opens the
+       squelch, so an antenna whose noise alone lies above ``SQUELCH_OPEN``
+       keeps its channel from arming, and no burst starts on the other
+       antenna either. Software must set the levels above the noise of every
+       enabled antenna, as it must for one noisy antenna. The tests of a much
+       noisier antenna B raise both levels.
+   * - Burst starts on a near-silent antenna
+     - The ramp rule does not look at the floor minimum, so an antenna whose
+       floor lies below 256 power units can still start a burst on a spike of
+       its own. That burst is then received on the other antenna alone, or
+       on that antenna alone when no floor is valid.
+   * - Weighting against the floor only
+     - The weights follow the noise floors in whole octaves, which is the
+       maximal-ratio rule for equal signal powers on both antennas. With
+       unequal fading the signal powers differ per burst and the rule is then
+       short of maximal-ratio, although each product's own signal power still
+       weights it. The float study gives the figures with independent fading.
+   * - First estimate on the tie of the frequency window
+     - The detector unit test with its own transmitter check fails on some
+       seeds other than the fixed one (7 of 40 seeds in release 1.0), when the
+       first term of a burst's frequency window lands on the -4,096 tie and
+       the estimate starts one branch away. The design matches the model in
+       each of these runs, and the fixed seed of ``make test`` passes.
    * - Bit-true model timing
      - The transaction model delivers frame-open and release to the burst
        detector at once, not after the back-end latency, and does not model
