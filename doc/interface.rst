@@ -315,7 +315,10 @@ log domain over about the last four symbols (Design specification, section
 Two-antenna diversity). A disabled antenna's power is 0. Bits 7:6 of byte 12
 are zero. The antennas that take part have weight 1, except the shifted
 antenna, whose weight is ``2**-shift``, and an antenna that does not take
-part has weight 0. The shift is 0 when only one antenna takes part.
+part has weight 0. The shift is 0 when only one antenna takes part. Bit 7
+of byte 10 names the noisier antenna whenever both floors were valid, also
+when the cap left that antenna out, so software reads it only when both
+antennas take part.
 Compared with release 1.0, a record made with antenna B disabled differs in
 byte 12 bit 4, which is set, and in the power field at offset 14, which now
 holds antenna A's running power at the last sync symbol instead of the power

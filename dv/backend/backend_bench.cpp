@@ -2,6 +2,7 @@
 
 #include "backend_bench.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 #include <fstream>
@@ -91,6 +92,40 @@ bool Scenario::load(const std::string &folder, std::string &error) {
         return false;
       }
       holds.push_back(hold);
+    } else if (kind == "antenna") {
+      AntennaChange change;
+      int enable_a, enable_b;
+      fields >> change.period >> change.channel >> enable_a >> enable_b;
+      if (!fields || change.channel < 0 || change.channel >= kChannels) {
+        error = "bad antenna line: " + line;
+        return false;
+      }
+      change.enable = {enable_a != 0, enable_b != 0};
+      antenna_changes.push_back(change);
+    } else if (kind == "weights" || kind == "power") {
+      int id;
+      fields >> id;
+      if (!fields || id < 0 || id >= int(bursts.size())) {
+        error = kind + " of an unknown burst: " + line;
+        return false;
+      }
+      Burst &burst = bursts[id];
+      if (kind == "weights") {
+        std::string shifted;
+        fields >> burst.expect_mask >> shifted >> burst.shift_low >> burst.shift_high;
+        burst.expect_shifted = shifted.empty() ? '?' : shifted[0];
+        burst.weights_known = true;
+      } else {
+        for (int antenna = 0; antenna < kAntennas; antenna++) {
+          std::string value;
+          fields >> value;
+          burst.expect_power[antenna] = value == "-" ? -1 : std::stoi(value);
+        }
+      }
+      if (!fields) {
+        error = "bad " + kind + " line: " + line;
+        return false;
+      }
     } else if (kind == "payload" || kind == "delivered") {
       int id;
       std::string hex;
@@ -117,13 +152,20 @@ bool Scenario::load(const std::string &folder, std::string &error) {
     error = "truth.txt needs 16 ring sizes";
     return false;
   }
+  if (!has("antenna_enable_a") || !has("antenna_enable_b")) {
+    error = "truth.txt has no antenna enables";
+    return false;
+  }
+  antenna_enable = {uint32_t(integer("antenna_enable_a")), uint32_t(integer("antenna_enable_b"))};
+  std::stable_sort(antenna_changes.begin(), antenna_changes.end(),
+                   [](const AntennaChange &a, const AntennaChange &b) { return a.period < b.period; });
 
   // Boundary samples
   std::ifstream stim(folder + "/stim.bin", std::ios::binary);
   char magic[4];
   uint32_t header[4];
   if (!stim.read(magic, 4) || std::memcmp(magic, "LRXS", 4) != 0 ||
-      !stim.read(reinterpret_cast<char *>(header), sizeof header) || header[0] != 1) {
+      !stim.read(reinterpret_cast<char *>(header), sizeof header) || header[0] != 2) {
     error = "cannot read " + folder + "/stim.bin";
     return false;
   }
@@ -136,7 +178,7 @@ bool Scenario::load(const std::string &folder, std::string &error) {
     error = "stim.bin channel count differs from its enable mask";
     return false;
   }
-  samples.resize(size_t(periods) * enabled.size() * 3);
+  samples.resize(size_t(periods) * enabled.size() * kSampleWords);
   if (!stim.read(reinterpret_cast<char *>(samples.data()), std::streamsize(samples.size() * sizeof(int16_t)))) {
     error = "stim.bin is shorter than its header says";
     return false;

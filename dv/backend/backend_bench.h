@@ -21,6 +21,8 @@ constexpr int kMaxOutstanding = 4;
 constexpr int kCodewordData = 249;
 constexpr int kParity = 6;
 constexpr int kSamplesPerSymbol = 4;
+constexpr int kAntennas = 2;
+constexpr int kSampleWords = 3 * kAntennas;  // i, q and exponent of antennas A and B
 constexpr uint32_t kRingRegion = 0x80000000u;
 constexpr uint32_t kRingStride = 0x00080000u;
 constexpr uint64_t kStationTimeBase = 0x5A00000000000000ull;
@@ -67,6 +69,14 @@ struct Burst {
   std::vector<uint8_t> payload;
   std::vector<uint8_t> delivered;  // data the record must hold, where it differs from the payload
 
+  // Diversity outcome the record must carry, from the levels sent (Design specification, Two-antenna diversity)
+  bool weights_known = false;
+  int expect_mask = 0;
+  char expect_shifted = '-';  // 'A', 'B' or '-' for either
+  int shift_low = 0;
+  int shift_high = 0;
+  std::array<int, kAntennas> expect_power{-1, -1};  // -1: not checked
+
   // Timing steps of the model's symbols inside the frame after its header
   int slips = 0;
   int stuffs = 0;
@@ -84,6 +94,13 @@ struct Hold {
   int last = 0;
 };
 
+// New antenna enables of one channel from a boundary period on
+struct AntennaChange {
+  int period = 0;
+  int channel = 0;
+  std::array<bool, kAntennas> enable{};
+};
+
 // Periods driven at a longer period than their samples need
 struct Stretch {
   int first = 0;
@@ -96,13 +113,15 @@ struct Scenario {
   std::vector<int> ring_log2;
   std::vector<Stretch> stretches;
   std::vector<Hold> holds;
+  std::vector<AntennaChange> antenna_changes;  // in period order
   std::vector<Burst> bursts;
   std::array<std::vector<int>, kChannels> by_channel;  // burst ids in air order
 
   int periods = 0;
   uint32_t enable = 0;
+  std::array<uint32_t, kAntennas> antenna_enable{0xFFFF, 0};  // ANT_ENABLE fields at the start
   std::vector<int> enabled;                // enabled channels in increasing order
-  std::vector<int16_t> samples;            // periods x enabled x (i, q, exponent)
+  std::vector<int16_t> samples;            // periods x enabled x kSampleWords
 
   bool load(const std::string &folder, std::string &error);
   bool has(const std::string &key) const { return config.count(key) != 0; }
@@ -123,15 +142,17 @@ struct Record {
   int length = 0;
   int frame_type = 0;
   int frame_sequence = 0;
-  int channel_field = 0;
+  int channel_field = 0;  // byte 12 bits 3:0
+  int antennas = 0;       // byte 12 bits 5:4, the antennas that take part
+  int shift = 0;          // byte 10 bits 6:4
+  int shifted = 0;        // byte 10 bit 7, 1 is B
   int status = 0;
-  int power = 0;
+  std::array<int, kAntennas> power{};
   int timing = 0;
   int frequency = 0;
   int corrected_bytes = 0;
   int failed_codewords = 0;
   int payload_bytes = 0;
-  int reserved = 0;
   uint32_t sequence = 0;
   std::array<uint8_t, kHeaderBytes> header{};
   std::vector<uint8_t> payload;

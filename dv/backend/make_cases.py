@@ -17,6 +17,7 @@ import lrx_tables  # noqa: E402
 SCENARIOS = ROOT / "dv" / "tests" / "cases" / "backend_scenarios.txt"
 REGISTERS = ROOT / "doc" / "registers.rst"
 SER_POINT = ROOT / "dv" / "tests" / "cases" / "ser_point.txt"
+SER_POINT_DIVERSITY = ROOT / "dv" / "tests" / "cases" / "ser_point_diversity.txt"
 
 NUM_CHANNELS = 16
 SPS = fg.BACKEND_SPS
@@ -31,7 +32,8 @@ CF_MAX = 262079
 MANT_MAX = 2047
 MAX_EXPONENT = 7
 STIM_MAGIC = b"LRXS"
-STIM_VERSION = 1
+STIM_VERSION = 2
+NUM_ANTENNAS = 2
 
 # Levels. The noise sits at 2**20 in matched-filter output units (mantissa
 # squared times 4**exponent), which puts signals at the boundary into the
@@ -46,6 +48,24 @@ NOISE_VARIANCE = 2 ** NOISE_LOG2 / MF_POWER_GAIN
 NOISE_SHORT_TERM_LOG2 = 19.2
 SQUELCH_OPEN = int(round(256 * (NOISE_SHORT_TERM_LOG2 + 3.5)))
 SQUELCH_CLOSE = SQUELCH_OPEN - 0x200
+
+# Diversity. The noisiest antenna of every channel sits at the noise level
+# above, so the squelch levels suit every channel of a run, and a quieter
+# antenna's noise lies that many dB below it. The record power of an antenna
+# is checked against the sent level only where its Es/N0 is 30 dB or more.
+# POWER_TOLERANCE covers the log approximation (up to 0.09 log2 units low),
+# the residual ISI and noise of the symbols and the matched filter's loss at
+# 500 Hz offset.
+DB_PER_OCTAVE = 10 * np.log10(2.0)
+WEIGHT_CAP = 7
+FLOOR_WARMUP = 128
+POWER_CHECK_DB = 30.0
+POWER_TOLERANCE = 64
+# A floor difference this close to half an octave away from a whole one can
+# round either way, so the expected shift is a range
+SHIFT_MARGIN = 0.6
+# Burst starts this close to the end of an antenna's warm-up are not predicted
+WARMUP_MARGIN = 24
 
 # Latency budgets at 360 MHz: 2 us for one channel, 10 us for all sixteen
 BUDGET_ONE_CYCLES = 720
@@ -275,6 +295,11 @@ class Plan:
         self.tail = 200
         self.stretches = []
         self.holds = []
+        # Noise of each channel's antennas in dB below the reference noise (None: no noise)
+        self.noise_db = [[0.0, None] for _ in range(NUM_CHANNELS)]
+        self.antenna_enable = [(1 << NUM_CHANNELS) - 1, 0]
+        self.antenna_events = []  # (boundary period, channel, A enable, B enable)
+        self.antenna_rng = np.random.default_rng([seed, 0xB])
 
     def next_sequence(self, channel):
         value = self.sequence[channel]
@@ -339,38 +364,91 @@ class Plan:
                 "delay": delay, "offset_hz": offset_hz, "phase": float(rng.uniform(0, 2 * np.pi)),
                 "scale": amplitude(es_n0_db), "es_n0_db": es_n0_db, "drift": drift_ppm,
                 "failed": 0, "delivered": None, "status": 0, "check": "strict",
+                # gain of antenna B against A in dB (None: no signal on B) and B's own carrier phase
+                "gain_b_db": None, "phase_b": 0.0,
                 # matched-filter period label of the frame's symbol 0 (after any lead symbols)
                 "centre0": SPS * (slot + delay + (lead * stretch)) + MF_DELAY}
+
+    def add_antenna_b(self, burst, gain_db=0.0):
+        """The burst also reaches antenna B, gain_db against A, with a carrier phase of its own."""
+        burst["gain_b_db"] = gain_db
+        burst["phase_b"] = float(self.antenna_rng.uniform(0, 2 * np.pi))
+
+    def set_antennas(self, period, channel, enable_a, enable_b):
+        """The channel's antenna enables from boundary period 'period' on."""
+        self.antenna_events.append((period, channel, int(enable_a), int(enable_b)))
+
+    def antenna_enabled(self, channel, antenna, period):
+        enabled = bool(self.antenna_enable[antenna] >> channel & 1)
+        for when, event_channel, enable_a, enable_b in sorted(self.antenna_events):
+            if event_channel == channel and when <= period:
+                enabled = bool((enable_a, enable_b)[antenna])
+        return enabled
+
+    def enabled_since(self, channel, antenna, period):
+        """First boundary period of the antenna's current enable, or None when it is off at 'period'."""
+        since = 0 if self.antenna_enable[antenna] >> channel & 1 else None
+        for when, event_channel, enable_a, enable_b in sorted(self.antenna_events):
+            if event_channel != channel or when > period:
+                continue
+            now = bool((enable_a, enable_b)[antenna])
+            if now and since is None:
+                since = when
+            elif not now:
+                since = None
+        return since
 
     def end_slot(self):
         return max(b["slot"] + int(np.ceil(b["symbols"].size * (1 + abs(b["drift"]) * 1e-6))) + 1
                    for b in self.bursts) + self.tail
 
     def render(self):
-        """Boundary samples (periods, channels, 3) of int16 mantissa I, Q and exponent."""
+        """Boundary samples (periods, channels, 6) of int16 mantissa I, Q and exponent of antennas A and B."""
         periods = SPS * self.end_slot()
         periods += (-periods) % BLOCK
-        streams = np.zeros((NUM_CHANNELS, periods), dtype=complex)
+        streams = np.zeros((NUM_ANTENNAS, NUM_CHANNELS, periods), dtype=complex)
         for burst in self.bursts:
             if burst["drift"]:
-                baseband = shape_drift(burst["symbols"], burst["delay"], burst["drift"])
+                shaped = shape_drift(burst["symbols"], burst["delay"], burst["drift"])
             else:
-                baseband = fg.shape(burst["symbols"], SPS, burst["delay"])
-            baseband = fg.frequency_shift(baseband, burst["offset_hz"], SAMPLE_RATE, burst["phase"])
+                shaped = fg.shape(burst["symbols"], SPS, burst["delay"])
             start = SPS * (burst["slot"] - SHAPE_LEAD)
-            stop = min(start + baseband.size, periods)
-            streams[burst["channel"], start:stop] += burst["scale"] * baseband[:stop - start]
+            stop = min(start + shaped.size, periods)
+            baseband = fg.frequency_shift(shaped, burst["offset_hz"], SAMPLE_RATE, burst["phase"])
+            streams[0, burst["channel"], start:stop] += burst["scale"] * baseband[:stop - start]
+            if burst["gain_b_db"] is not None:
+                baseband = fg.frequency_shift(shaped, burst["offset_hz"], SAMPLE_RATE, burst["phase_b"])
+                scale = burst["scale"] * 10 ** (burst["gain_b_db"] / 20)
+                streams[1, burst["channel"], start:stop] += scale * baseband[:stop - start]
+        # antenna A's noise comes from the plan's own generator, as it did with one antenna
         noise_rng = np.random.default_rng(self.rng.integers(0, 2 ** 63))
         sigma = np.sqrt(NOISE_VARIANCE / 2)
-        streams += sigma * (noise_rng.normal(size=streams.shape) + 1j * noise_rng.normal(size=streams.shape))
-        samples = np.zeros((periods, NUM_CHANNELS, 3), dtype=np.int16)
+        noise = noise_rng.normal(size=streams.shape[1:]) + 1j * noise_rng.normal(size=streams.shape[1:])
+        noise_b = self.antenna_rng.normal(size=streams.shape[1:]) + 1j * self.antenna_rng.normal(size=streams.shape[1:])
+        for channel in range(NUM_CHANNELS):
+            for antenna, values in enumerate((noise, noise_b)):
+                level = self.noise_db[channel][antenna]
+                if level is not None:
+                    streams[antenna, channel] += sigma * 10 ** (-level / 20) * values[channel]
+        # the front end forces a disabled antenna's lane to zero
+        for channel in range(NUM_CHANNELS):
+            for antenna in range(NUM_ANTENNAS):
+                enabled = self.antenna_enable[antenna] >> channel & 1
+                changes = sorted((p, (a, b)[antenna]) for p, c, a, b in self.antenna_events if c == channel)
+                edge = 0
+                for period, value in changes + [(periods, None)]:
+                    if not enabled:
+                        streams[antenna, channel, edge:period] = 0
+                    edge, enabled = period, value
+        samples = np.zeros((periods, NUM_CHANNELS, 3 * NUM_ANTENNAS), dtype=np.int16)
         for channel in range(NUM_CHANNELS):
             if not self.enable >> channel & 1:
                 continue
-            mant_i, mant_q, exponent = normalize(streams[channel])
-            samples[:, channel, 0] = mant_i
-            samples[:, channel, 1] = mant_q
-            samples[:, channel, 2] = exponent
+            for antenna in range(NUM_ANTENNAS):
+                mant_i, mant_q, exponent = normalize(streams[antenna, channel])
+                samples[:, channel, 3 * antenna] = mant_i
+                samples[:, channel, 3 * antenna + 1] = mant_q
+                samples[:, channel, 3 * antenna + 2] = exponent
         return samples
 
 
@@ -426,9 +504,12 @@ def normalize(values):
 # Scenarios
 
 def scenario_accuracy(fields, plan):
-    point = read_ser_point()
+    """Frames at the float model's SER point, on antenna A or on two equal branches (antennas=2)."""
+    antennas = int(fields.get("antennas", 1))
+    path = SER_POINT if antennas == 1 else SER_POINT_DIVERSITY
+    point = read_ser_point(path)
     if point is None:
-        raise SystemExit(f"FAIL: {SER_POINT.relative_to(ROOT)} does not exist, so the accuracy "
+        raise SystemExit(f"FAIL: {path.relative_to(ROOT)} does not exist, so the accuracy "
                          "test has no Es/N0 and no model symbol error rate to compare with")
     es_n0 = float(point["es_n0_db"])
     offset = float(point.get("offset_hz", 500))
@@ -436,6 +517,9 @@ def scenario_accuracy(fields, plan):
     plan.config["payload_check"] = "accuracy"
     plan.config["model_ser"] = float(point["ser"])
     plan.config["es_n0"] = es_n0
+    if antennas == 2:
+        plan.noise_db = [[0.0, 0.0] for _ in range(NUM_CHANNELS)]
+        plan.antenna_enable[1] = (1 << NUM_CHANNELS) - 1
     lead = parse_range(fields["lead"])
     gap = parse_range(fields["gap"])
     length = int(fields["length"])
@@ -445,6 +529,8 @@ def scenario_accuracy(fields, plan):
         slot = int(rng.integers(lead[0], lead[1] + 1))
         for _ in range(int(fields["frames"])):
             burst = plan.add_frame(channel, slot, length, es_n0, offset_hz=sign * offset, parity=fields["parity"])
+            if antennas == 2:
+                plan.add_antenna_b(burst)
             sign = -sign
             slot += burst["count"] + int(rng.integers(gap[0], gap[1] + 1))
     plan.tail = int(fields["tail"])
@@ -744,6 +830,173 @@ def scenario_ring_full(fields, plan):
     plan.tail = int(fields["tail"])
 
 
+# Diversity expectations from the Design specification, section Two-antenna
+# diversity, and the levels we sent
+
+def matched_filter_peak():
+    """Matched filter output at the centre of a unit symbol."""
+    pulse = fg.shape(np.array([1.0 + 0j]), SPS, 0.0)
+    response = np.convolve(pulse, np.array(lrx_tables.MF_COEF, dtype=float) / 2 ** 14)
+    return float(np.abs(response).max())
+
+
+MF_PEAK = matched_filter_peak()
+
+
+def round_half_up(value):
+    return int(np.floor(value + 0.5))
+
+
+def fire_period(burst):
+    """Boundary period of the sample that fires on the burst's ramp, about."""
+    return int(round(burst["centre0"])) + 6
+
+
+def antenna_es_n0(plan, burst, antenna):
+    """Es/N0 of the burst on one antenna against that antenna's own noise, None without signal or noise."""
+    noise = plan.noise_db[burst["channel"]]
+    if antenna == 0:
+        return burst["es_n0_db"] if noise[0] is not None else None
+    if burst["gain_b_db"] is None or noise[1] is None:
+        return None
+    return burst["es_n0_db"] + burst["gain_b_db"] + noise[1] - noise[0]
+
+
+def expected_weights(plan, burst):
+    """(mask, shifted, lowest shift, highest shift) the burst start must carry, None where the rule's
+    outcome depends on the noise of the run."""
+    channel = burst["channel"]
+    fire = fire_period(burst)
+    valid = []
+    for antenna in range(NUM_ANTENNAS):
+        since = plan.enabled_since(channel, antenna, fire)
+        if since is None or plan.enabled_since(channel, antenna, fire - WARMUP_MARGIN) != since:
+            valid.append(False)
+            continue
+        if abs(fire - since - FLOOR_WARMUP) < WARMUP_MARGIN:
+            return None
+        # an antenna without noise has a floor of zero, below the floor minimum
+        valid.append(fire - since >= FLOOR_WARMUP and plan.noise_db[channel][antenna] is not None)
+    if valid == [True, True]:
+        noise_a, noise_b = plan.noise_db[channel]
+        octaves = abs(noise_a - noise_b) / DB_PER_OCTAVE
+        low = max(0, round_half_up(octaves - SHIFT_MARGIN))
+        high = round_half_up(octaves + SHIFT_MARGIN)
+        noisier = "B" if noise_b < noise_a else "A"
+        if high <= WEIGHT_CAP:
+            return 3, noisier if low > 0 else "-", low, high
+        if low > WEIGHT_CAP:
+            quieter = 1 if noisier == "B" else 2
+            return quieter, noisier, 0, 0
+        return None
+    if valid == [True, False]:
+        return 1, "A", 0, 0
+    if valid == [False, True]:
+        return 2, "A", 0, 0
+    return None
+
+
+def expected_power(plan, burst, antenna):
+    """Record power of one antenna at the last sync symbol, None where it is not checked."""
+    channel = burst["channel"]
+    first = fire_period(burst) - 64
+    last = int(round(burst["centre0"])) + SPS * 20
+    states = {plan.antenna_enabled(channel, antenna, period) for period in (first, last)}
+    states |= {plan.antenna_enabled(channel, antenna, p) for p, c, _, _ in plan.antenna_events
+               if c == channel and first <= p <= last}
+    if len(states) != 1:
+        return None
+    enabled = states.pop()
+    signal = antenna == 0 or burst["gain_b_db"] is not None
+    if not enabled or (plan.noise_db[channel][antenna] is None and not signal):
+        return 0
+    es_n0 = antenna_es_n0(plan, burst, antenna)
+    if es_n0 is None or es_n0 < POWER_CHECK_DB:
+        return None
+    scale = burst["scale"] * (10 ** (burst["gain_b_db"] / 20) if antenna else 1.0)
+    return int(round(256 * np.log2((MF_PEAK * scale) ** 2)))
+
+
+def diversity_frame(plan, channel, slot, length, es_n0_db, gain_b_db=0.0, **options):
+    """A frame at es_n0_db on antenna A against A's own noise, and on B gain_b_db stronger (None: not on B)."""
+    burst = plan.add_frame(channel, slot, length, es_n0_db, **options)
+    burst["scale"] = amplitude(es_n0_db - plan.noise_db[channel][0])
+    if gain_b_db is not None:
+        plan.add_antenna_b(burst, gain_b_db)
+    return burst
+
+
+def scenario_diversity(fields, plan):
+    """Two antennas per channel at the noise levels and gains of the Weights rules.
+
+    Channel 0 has equal branches, 1 a B 20 dB noisier than A, 2 noise alone on
+    B, 3 a dead B (enabled, zero lane), 4 a B 36 dB noisier than A (beyond the
+    cap), 5 a disabled B, and 6 two back-to-back frames at high Es/N0 whose
+    antennas swap their levels from the first frame to the second.
+    """
+    es_n0 = float(fields["es_n0"])
+    noisier = float(fields["noisier_db"])
+    cap = float(fields["cap_db"])
+    plan.config["es_n0"] = es_n0
+    enable_channels(plan, 7)
+    plan.noise_db[:7] = [[0.0, 0.0], [noisier, 0.0], [0.0, 0.0], [0.0, None], [cap, 0.0], [0.0, None],
+                         [0.0, 0.0]]
+    plan.antenna_enable[1] = 0b1011111
+    length = int(fields["length"])
+    gap = int(fields["gap"])
+    lead = parse_range(fields["lead"])
+    gains = [0.0, 0.0, None, None, 0.0, None]
+    for channel, gain in enumerate(gains):
+        slot = int(plan.rng.integers(lead[0], lead[1] + 1))
+        for _ in range(int(fields["frames"])):
+            burst = diversity_frame(plan, channel, slot, length, es_n0, gain)
+            slot += burst["count"] + gap
+    # back to back, the second frame 4 symbols after the first and half a symbol later
+    high = float(fields["high_es_n0"])
+    step = float(fields["step_db"])
+    slot = int(plan.rng.integers(lead[0], lead[1] + 1))
+    delay = float(plan.rng.uniform(0.0, 0.5))
+    first = diversity_frame(plan, 6, slot, length, high, -step, delay=delay, offset_hz=0.0)
+    diversity_frame(plan, 6, slot + first["count"] + int(fields["back_gap"]), length, high - step, step,
+                    delay=delay + 0.5, offset_hz=0.0)
+    plan.tail = int(fields["tail"])
+
+
+def scenario_antenna_switch(fields, plan):
+    """Antenna enables that change in mid-frame and just before a burst.
+
+    Channel 0 loses B in its first frame, channel 1 gains B in its first frame,
+    channel 2 gains B a few symbols before its first burst, and channel 3 loses
+    A in its first frame. Every frame has equal branches where both antennas
+    are on. The second frame of every channel comes long after the change, when
+    a floor seeded under the first frame has decayed.
+    """
+    es_n0 = float(fields["es_n0"])
+    plan.config["es_n0"] = es_n0
+    enable_channels(plan, 4)
+    plan.noise_db[:4] = [[0.0, 0.0] for _ in range(4)]
+    plan.antenna_enable[1] = 0b1001
+    length = int(fields["length"])
+    gap = int(fields["gap"])
+    switch = int(fields["switch"])
+    early = int(fields["early"])
+    lead = int(fields["lead"])
+    for channel in range(4):
+        slot = lead + 7 * channel
+        first = diversity_frame(plan, channel, slot, length, es_n0, 0.0)
+        change = SPS * (slot + switch)
+        if channel == 0:
+            plan.set_antennas(change, 0, 1, 0)
+        elif channel == 1:
+            plan.set_antennas(change, 1, 1, 1)
+        elif channel == 2:
+            plan.set_antennas(int(round(first["centre0"])) - SPS * early, 2, 1, 1)
+        else:
+            plan.set_antennas(change, 3, 0, 1)
+        diversity_frame(plan, channel, slot + first["count"] + gap, length, es_n0, 0.0)
+    plan.tail = int(fields["tail"])
+
+
 SCENARIO_BUILDERS = {
     "drift": scenario_drift,
     "false_sync": scenario_false_sync,
@@ -756,6 +1009,7 @@ SCENARIO_BUILDERS = {
     "ring_full": scenario_ring_full,
     "accuracy": scenario_accuracy,
     "accuracy_full": scenario_accuracy,
+    "accuracy_diversity": scenario_accuracy,
     "acquisition": scenario_acquisition,
     "load": scenario_load,
     "load_full": scenario_load,
@@ -765,6 +1019,8 @@ SCENARIO_BUILDERS = {
     "latency_loaded_full": scenario_latency_loaded,
     "latency_all16": scenario_latency_all16,
     "latency_all16_full": scenario_latency_all16,
+    "diversity": scenario_diversity,
+    "antenna_switch": scenario_antenna_switch,
 }
 
 
@@ -786,7 +1042,8 @@ def write_truth(path, name, plan, periods):
     config = dict(plan.config)
     config.update(scenario=name, seed=plan.seed, enable=hex(plan.enable), spacing=BOUNDARY_SPACING, periods=periods,
                   period_cycles=period_cycles, budget_one=BUDGET_ONE_CYCLES, budget_all=BUDGET_ALL_CYCLES,
-                  noise_log2=NOISE_LOG2)
+                  noise_log2=NOISE_LOG2, antenna_enable_a=hex(plan.antenna_enable[0]),
+                  antenna_enable_b=hex(plan.antenna_enable[1]), power_tolerance=POWER_TOLERANCE)
     for key, value in config.items():
         lines.append(f"config {key} {value}")
     lines.append("config ring_log2 " + " ".join(str(v) for v in plan.ring_log2))
@@ -803,8 +1060,16 @@ def write_truth(path, name, plan, periods):
             lines.append(f"payload {index} {bytes(burst['payload']).hex()}")
         if burst["delivered"] is not None:
             lines.append(f"delivered {index} {bytes(burst['delivered']).hex()}")
+        if burst["kind"] == "signal":
+            weights = expected_weights(plan, burst)
+            if weights is not None:
+                lines.append("weights {} {} {} {} {}".format(index, *weights))
+            powers = ["-" if p is None else str(p) for p in (expected_power(plan, burst, a) for a in range(2))]
+            lines.append(f"power {index} {powers[0]} {powers[1]}")
     for first, last in plan.holds:
         lines.append(f"hold {first} {last}")
+    for period, channel, enable_a, enable_b in sorted(plan.antenna_events):
+        lines.append(f"antenna {period} {channel} {enable_a} {enable_b}")
     path.write_text("\n".join(lines) + "\n")
 
 
@@ -824,9 +1089,11 @@ def main():
     write_truth(args.out / "truth.txt", args.scenario, plan, samples.shape[0])
     signal = sum(1 for b in plan.bursts if b["kind"] == "signal")
     noise = len(plan.bursts) - signal
-    exponents = np.bincount(samples[:, :, 2].reshape(-1), minlength=8)
+    enabled = [channel for channel in range(NUM_CHANNELS) if plan.enable >> channel & 1]
+    exponents = [np.bincount(samples[:, enabled, 3 * a + 2].reshape(-1), minlength=8).tolist()
+                 for a in range(NUM_ANTENNAS)]
     print(f"{args.scenario}: {samples.shape[0]} periods, {signal} frames, {noise} noise bursts, "
-          f"exponent use {exponents.tolist()}")
+          f"exponent use A {exponents[0]}, B {exponents[1]}")
     return 0
 
 

@@ -30,6 +30,10 @@ constexpr int kQuietCycles = 2000;
 constexpr uint64_t kDrainLimit = 4000000;
 constexpr int kMaxErrors = 40;
 constexpr uint64_t kRefusalWindow = 64;
+// An antenna enable reaches the RTL this many cycles after the boundary sample
+// that the model applies it to. The sample before has left the burst detector
+// by then and this one has not reached it yet.
+constexpr uint64_t kAntennaDelay = 20;
 
 // Frame frequency tolerance in Hz at a burst's Es/N0, 0 where the Design
 // specification (section Frame frequency) states none
@@ -121,6 +125,10 @@ class Testbench {
     // Bit-true model with the same settings, fed every boundary sample in the cycle the RTL takes it
     lrx::BackendConfig config;
     config.enable = uint16_t(scenario_.enable);
+    antenna_fields_ = scenario_.antenna_enable;
+    rtl_antenna_fields_ = scenario_.antenna_enable;
+    config.antenna_enable = {uint16_t(antenna_fields_[0]), uint16_t(antenna_fields_[1])};
+    diversity_ = antenna_fields_[1] != 0 || !scenario_.antenna_changes.empty();
     config.burst.ramp_delta = int(scenario_.integer("ramp_delta"));
     config.burst.squelch_open = int(scenario_.integer("squelch_open"));
     config.burst.squelch_close = int(scenario_.integer("squelch_close"));
@@ -166,6 +174,9 @@ class Testbench {
   void check_record(Record &record);
   void check_payload(Record &record);
   void check_frequency(const Record &record, const Burst &burst);
+  void check_antennas(const Record &record, const Burst *burst);
+  void apply_antenna_changes(int channel, int period);
+  void report_antennas();
   int match_burst(const Record &record);
   int symbol_base(double centre, int timing) const;
   uint64_t sample_cycle(int channel, int period) const {
@@ -266,6 +277,17 @@ class Testbench {
   std::vector<Latency> latencies_;
   std::vector<double> timing_errors_, frequency_errors_;
   std::map<double, FrequencyGroup> frequency_groups_;
+
+  // Antennas: ANT_ENABLE fields of the model and, kAntennaDelay cycles later, of the RTL
+  bool diversity_ = false;
+  std::array<uint32_t, kAntennas> antenna_fields_{};
+  std::array<uint32_t, kAntennas> rtl_antenna_fields_{};
+  size_t antenna_change_ = 0;
+  std::deque<std::pair<uint64_t, std::array<uint32_t, kAntennas>>> rtl_antenna_changes_;
+  uint64_t weights_checked_ = 0, powers_checked_ = 0, powers_zero_ = 0;
+  int worst_power_error_ = 0;
+  std::array<uint64_t, 4> records_by_mask_{};
+  std::array<uint64_t, 8> shifts_seen_{};
 };
 
 void Testbench::error(const char *format, ...) {
@@ -540,17 +562,20 @@ void Testbench::parse_record(int channel, uint16_t index) {
   record.found_cycle = cycle_;
   record.time_stamp = read_le(slot, 8);
   record.length = int(read_le(slot + 8, 2));
-  record.frame_type = slot[10];
+  record.frame_type = slot[10] & 0xF;
+  record.shift = slot[10] >> 4 & 7;
+  record.shifted = slot[10] >> 7;
   record.frame_sequence = slot[11];
   record.channel_field = slot[12];
+  record.antennas = slot[12] >> 4 & 3;
   record.status = slot[13];
-  record.power = int(read_le(slot + 14, 2));
+  record.power[0] = int(read_le(slot + 14, 2));
   record.timing = int(read_le(slot + 16, 2));
   record.frequency = int(int16_t(read_le(slot + 18, 2)));
   record.corrected_bytes = int(read_le(slot + 20, 2));
   record.failed_codewords = int(read_le(slot + 22, 2));
   record.payload_bytes = int(read_le(slot + 24, 2));
-  record.reserved = int(read_le(slot + 26, 2));
+  record.power[1] = int(read_le(slot + 26, 2));
   record.sequence = uint32_t(read_le(slot + 28, 4));
   std::copy(slot, slot + kHeaderBytes, record.header.begin());
   const int bytes = std::min(record.payload_bytes, kSlotBytes - kHeaderBytes);
@@ -606,8 +631,9 @@ int Testbench::symbol_base(double centre, int timing) const {
 
 void Testbench::check_record(Record &record) {
   const int channel = record.channel;
-  if (record.channel_field != channel) error("channel %d: record says channel %d", channel, record.channel_field);
-  if (record.reserved != 0) error("channel %d: reserved bytes 0x%04x", channel, record.reserved);
+  if ((record.channel_field & 0xCF) != channel)
+    error("channel %d: record says channel %d (byte 12 is 0x%02x)", channel, record.channel_field & 0xF,
+          record.channel_field);
   if (record.status & 0xF4) error("channel %d: status 0x%02x", channel, record.status);
   if (bool(record.status & 8) != (record.failed_codewords != 0))
     error("channel %d: status 0x%02x with failed codewords 0x%04x", channel, record.status, record.failed_codewords);
@@ -621,6 +647,7 @@ void Testbench::check_record(Record &record) {
 
   record.burst = match_burst(record);
   const Burst *burst = record.burst >= 0 ? &scenario_.bursts[record.burst] : nullptr;
+  check_antennas(record, burst);
 
   // Frame accounting: the oldest open lock of the channel ends here
   if (locks_[channel].empty()) {
@@ -700,6 +727,86 @@ void Testbench::check_record(Record &record) {
       latencies_.push_back(latency);
     }
   }
+}
+
+// The record's weights and powers against the rules of the Design
+// specification, section Two-antenna diversity, and the levels that were sent
+void Testbench::check_antennas(const Record &record, const Burst *burst) {
+  const int channel = record.channel;
+  records_by_mask_[record.antennas]++;
+  shifts_seen_[record.shift]++;
+  if (record.antennas == 0) error("channel %d: record with no antenna taking part", channel);
+  if (record.antennas != 3 && record.shift != 0)
+    error("channel %d: weight shift %d with one antenna taking part", channel, record.shift);
+  if (!burst) return;
+
+  if (burst->weights_known) {
+    weights_checked_++;
+    const bool shifted_good = burst->expect_shifted == '-' || (burst->expect_shifted == 'B') == (record.shifted == 1);
+    if (record.antennas != burst->expect_mask || !shifted_good || record.shift < burst->shift_low ||
+        record.shift > burst->shift_high)
+      error("channel %d burst %d: antennas %d, shifted %c, shift %d; the levels sent give antennas %d, shifted %c, "
+            "shift %d to %d",
+            channel, burst->id, record.antennas, record.shifted ? 'B' : 'A', record.shift, burst->expect_mask,
+            burst->expect_shifted, burst->shift_low, burst->shift_high);
+  }
+  const int tolerance = int(scenario_.integer("power_tolerance"));
+  for (int antenna = 0; antenna < kAntennas; antenna++) {
+    const int expected = burst->expect_power[antenna];
+    if (expected < 0) continue;
+    const int difference = record.power[antenna] - expected;
+    if (expected == 0) {
+      powers_zero_++;
+      if (difference != 0)
+        error("channel %d burst %d: power %c %d, expected 0 for an antenna that is off or silent", channel,
+              burst->id, 'A' + antenna, record.power[antenna]);
+      continue;
+    }
+    powers_checked_++;
+    if (std::abs(difference) > std::abs(worst_power_error_)) worst_power_error_ = difference;
+    if (std::abs(difference) > tolerance)
+      error("channel %d burst %d: power %c %d, the level sent gives %d (+-%d)", channel, burst->id, 'A' + antenna,
+            record.power[antenna], expected, tolerance);
+  }
+  if (diversity_)
+    std::printf("channel %d burst %d: antennas %d, shifted %c, shift %d, power A %d (sent %d), power B %d (sent %d)\n",
+                channel, burst->id, record.antennas, record.shifted ? 'B' : 'A', record.shift, record.power[0],
+                burst->expect_power[0], record.power[1], burst->expect_power[1]);
+}
+
+void Testbench::report_antennas() {
+  std::printf("antennas: records with A alone %" PRIu64 ", B alone %" PRIu64 ", both %" PRIu64
+              "; weights checked against the sent levels %" PRIu64 ", powers %" PRIu64
+              " (worst %+d), powers of silent antennas %" PRIu64 "\n",
+              records_by_mask_[1], records_by_mask_[2], records_by_mask_[3], weights_checked_, powers_checked_,
+              worst_power_error_, powers_zero_);
+  std::printf("weight shifts seen:");
+  for (int shift = 0; shift < 8; shift++) std::printf(" %d:%" PRIu64, shift, shifts_seen_[shift]);
+  std::printf("\n");
+}
+
+// The antenna enables of a channel change at its sample of the given period,
+// for the model at once and for the RTL a little later
+void Testbench::apply_antenna_changes(int channel, int period) {
+  const auto &changes = scenario_.antenna_changes;
+  bool changed = false;
+  for (size_t k = antenna_change_; k < changes.size() && changes[k].period <= period; k++) {
+    const AntennaChange &change = changes[k];
+    if (change.channel != channel || change.period != period) continue;
+    const uint32_t bit = 1u << channel;
+    for (int antenna = 0; antenna < kAntennas; antenna++) {
+      uint32_t &field = antenna_fields_[antenna];
+      field = change.enable[antenna] ? field | bit : field & ~bit;
+    }
+    changed = true;
+    if (trace_)
+      std::printf("antenna enables of channel %d: A %d B %d from period %d, cycle %" PRIu64 "\n", channel,
+                  int(change.enable[0]), int(change.enable[1]), period, cycle_);
+  }
+  while (antenna_change_ < changes.size() && changes[antenna_change_].period < period) antenna_change_++;
+  if (!changed) return;
+  model_->set_antenna_enable({uint16_t(antenna_fields_[0]), uint16_t(antenna_fields_[1])});
+  rtl_antenna_changes_.push_back({cycle_ + kAntennaDelay, antenna_fields_});
 }
 
 // Frame frequency in the record against the offset that was sent
@@ -786,9 +893,11 @@ void Testbench::model_push(int channel, int period, const int16_t *value) {
   lrx::CfSample sample;
   sample.channel = channel;
   sample.period = period & 0xFF;
-  sample.exponent = value[2];
-  sample.i = value[0];
-  sample.q = value[1];
+  for (int antenna = 0; antenna < kAntennas; antenna++) {
+    sample.lane[antenna].i = value[3 * antenna];
+    sample.lane[antenna].q = value[3 * antenna + 1];
+    sample.lane[antenna].exponent = value[3 * antenna + 2];
+  }
   sample.cycle = cycle_;
   model_->push(sample);
 
@@ -798,6 +907,7 @@ void Testbench::model_push(int channel, int period, const int16_t *value) {
   trace.detector.clear();
   trace.bursts.clear();
   trace.burst_samples.clear();
+  trace.burst_powers.clear();
   trace.symbols.clear();
   trace.decisions.clear();
   trace.frame_tokens.clear();
@@ -956,19 +1066,31 @@ void Testbench::drive() {
   top_->i_rst_n = cycle_ >= kResetCycles;
   top_->i_station_time = kStationTimeBase + cycle_;
 
+  // Antenna enables
+  while (!rtl_antenna_changes_.empty() && rtl_antenna_changes_.front().first <= cycle_) {
+    rtl_antenna_fields_ = rtl_antenna_changes_.front().second;
+    rtl_antenna_changes_.pop_front();
+  }
+  top_->i_antenna_enable_a = rtl_antenna_fields_[0];
+  top_->i_antenna_enable_b = rtl_antenna_fields_[1];
+
   // Boundary
   top_->i_cf_valid = 0;
   if (samples_sent_ < total_samples_ && cycle_ == next_sample_) {
     const size_t row = size_t(samples_sent_);
     const int channel = scenario_.enabled[row % enabled_count_];
     const int period = int(row / enabled_count_);
-    const int16_t *value = &scenario_.samples[row * 3];
+    const int16_t *value = &scenario_.samples[row * kSampleWords];
     top_->i_cf_valid = 1;
     top_->i_cf_channel = channel;
     top_->i_cf_period = period & 0xFF;
-    top_->i_cf_exponent = value[2];
-    top_->i_cf_i = uint16_t(value[0]) & 0xFFF;
-    top_->i_cf_q = uint16_t(value[1]) & 0xFFF;
+    top_->i_cf_a_exponent = value[2];
+    top_->i_cf_a_i = uint16_t(value[0]) & 0xFFF;
+    top_->i_cf_a_q = uint16_t(value[1]) & 0xFFF;
+    top_->i_cf_b_exponent = value[5];
+    top_->i_cf_b_i = uint16_t(value[3]) & 0xFFF;
+    top_->i_cf_b_q = uint16_t(value[4]) & 0xFFF;
+    apply_antenna_changes(channel, period);
     model_push(channel, period, value);
     samples_sent_++;
     const int next_period = int(samples_sent_ / enabled_count_);
@@ -1118,6 +1240,7 @@ int Testbench::run(const std::string &records_path, bool verdict) {
               longest_lock_wait_, longest_end_wait_, end_bound_);
 
   report_frequency();
+  report_antennas();
   if (payload_check_ == "acquisition") report_acquisition();
   if (payload_check_ == "strict" && latency_mode_ == "none") report_load();
   if (latency_mode_ != "none") report_latency();
@@ -1285,7 +1408,7 @@ void Testbench::write_records(const std::string &path) {
     std::fprintf(file, "record %d %u %d %d %d %d %d %d %d %d %d %d %d %" PRIu64 " %" PRIu64 " ", record.channel,
                  record.index, record.burst, record.length, record.frame_type, record.frame_sequence, record.status,
                  record.failed_codewords, record.corrected_bytes, record.payload_bytes, record.timing,
-                 record.frequency, record.power, record.time_stamp - kStationTimeBase, record.header_cycle);
+                 record.frequency, record.power[0], record.time_stamp - kStationTimeBase, record.header_cycle);
     for (uint8_t byte : record.payload) std::fprintf(file, "%02x", byte);
     std::fprintf(file, "\n");
   }

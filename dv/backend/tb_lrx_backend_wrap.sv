@@ -7,34 +7,39 @@ module tb_lrx_backend_wrap
     input logic i_clk,
     input logic i_rst_n,
 
-    // Channel-filter boundary
+    // Channel-filter boundary, antennas A and B
     input logic                        i_cf_valid,
     input logic        [   CHAN_W-1:0] i_cf_channel,
     input logic        [ PERIOD_W-1:0] i_cf_period,
-    input logic        [    EXP_W-1:0] i_cf_exponent,
-    input logic signed [CF_MANT_W-1:0] i_cf_i,
-    input logic signed [CF_MANT_W-1:0] i_cf_q,
+    input logic        [    EXP_W-1:0] i_cf_a_exponent,
+    input logic signed [CF_MANT_W-1:0] i_cf_a_i,
+    input logic signed [CF_MANT_W-1:0] i_cf_a_q,
+    input logic        [    EXP_W-1:0] i_cf_b_exponent,
+    input logic signed [CF_MANT_W-1:0] i_cf_b_i,
+    input logic signed [CF_MANT_W-1:0] i_cf_b_q,
 
     input logic [TIME_W-1:0] i_station_time,
 
     // Configuration
-    input logic [    NUM_CHANNELS-1:0] i_enable,
-    input logic [         POWER_W-1:0] i_ramp_delta,
-    input logic [         POWER_W-1:0] i_squelch_open,
-    input logic [         POWER_W-1:0] i_squelch_close,
-    input logic [                15:0] i_squelch_hang,
-    input logic [                15:0] i_bridge_time,
-    input logic [                 3:0] i_noise_shift,
-    input logic [      SYNC_MAG_W-1:0] i_sync_threshold,
-    input logic [    SEARCH_LEN_W-1:0] i_search_length,
-    input logic                        i_dma_enable,
-    input logic [      AXI_ADDR_W-1:0] i_ring_base      [NUM_CHANNELS],
-    input logic [     RING_LOG2_W-1:0] i_ring_log2_slots[NUM_CHANNELS],
-    input logic [    RING_INDEX_W-1:0] i_free_index     [NUM_CHANNELS],
-    input logic [                 7:0] i_irq_count,
-    input logic [                23:0] i_irq_timeout,
-    input logic                        i_header_error_clear,
-    input logic [    NUM_CHANNELS-1:0] i_ring_reset,
+    input logic [NUM_CHANNELS-1:0] i_enable,
+    input logic [NUM_CHANNELS-1:0] i_antenna_enable_a,
+    input logic [NUM_CHANNELS-1:0] i_antenna_enable_b,
+    input logic [     POWER_W-1:0] i_ramp_delta,
+    input logic [     POWER_W-1:0] i_squelch_open,
+    input logic [     POWER_W-1:0] i_squelch_close,
+    input logic [            15:0] i_squelch_hang,
+    input logic [            15:0] i_bridge_time,
+    input logic [             3:0] i_noise_shift,
+    input logic [  SYNC_MAG_W-1:0] i_sync_threshold,
+    input logic [SEARCH_LEN_W-1:0] i_search_length,
+    input logic                    i_dma_enable,
+    input logic [  AXI_ADDR_W-1:0] i_ring_base         [NUM_CHANNELS],
+    input logic [ RING_LOG2_W-1:0] i_ring_log2_slots   [NUM_CHANNELS],
+    input logic [RING_INDEX_W-1:0] i_free_index        [NUM_CHANNELS],
+    input logic [             7:0] i_irq_count,
+    input logic [            23:0] i_irq_timeout,
+    input logic                    i_header_error_clear,
+    input logic [NUM_CHANNELS-1:0] i_ring_reset,
 
     // AXI4 write master
     output logic [  AXI_ID_W-1:0] o_awid,
@@ -63,8 +68,8 @@ module tb_lrx_backend_wrap
     output logic [     CHAN_W-1:0] o_event_channel[EVENT_COUNT],
 
     // Status
-    output logic [RING_INDEX_W-1:0] o_alloc_index[NUM_CHANNELS],
-    output logic [RING_INDEX_W-1:0] o_done_index [NUM_CHANNELS],
+    output logic [RING_INDEX_W-1:0] o_alloc_index          [NUM_CHANNELS],
+    output logic [RING_INDEX_W-1:0] o_done_index           [NUM_CHANNELS],
     output logic                    o_dma_idle,
     output logic                    o_header_error,
     output logic [      CHAN_W-1:0] o_header_error_channel,
@@ -95,31 +100,37 @@ module tb_lrx_backend_wrap
   backend_cfg_t    cfg;
   backend_events_t events;
   backend_status_t status;
-  chan_event_t     event_list [EVENT_COUNT];
+  chan_event_t     event_list[EVENT_COUNT];
 
   // Boundary sample
-  assign cf_sample.channel  = i_cf_channel;
-  assign cf_sample.period   = i_cf_period;
-  assign cf_sample.exponent = i_cf_exponent;
-  assign cf_sample.i        = i_cf_i;
-  assign cf_sample.q        = i_cf_q;
+  assign cf_sample.channel                  = i_cf_channel;
+  assign cf_sample.period                   = i_cf_period;
+  assign cf_sample.lane[ANTENNA_A].exponent = i_cf_a_exponent;
+  assign cf_sample.lane[ANTENNA_A].i        = i_cf_a_i;
+  assign cf_sample.lane[ANTENNA_A].q        = i_cf_a_q;
+  assign cf_sample.lane[ANTENNA_B].exponent = i_cf_b_exponent;
+  assign cf_sample.lane[ANTENNA_B].i        = i_cf_b_i;
+  assign cf_sample.lane[ANTENNA_B].q        = i_cf_b_q;
 
-  // Configuration
+  // Configuration. The register block hands the back end the effective antenna
+  // enables, so we do the same here.
   always_comb begin
-    cfg.enable             = i_enable;
-    cfg.ramp_delta         = i_ramp_delta;
-    cfg.squelch_open       = i_squelch_open;
-    cfg.squelch_close      = i_squelch_close;
-    cfg.squelch_hang       = i_squelch_hang;
-    cfg.bridge_time        = i_bridge_time;
-    cfg.noise_shift        = i_noise_shift;
-    cfg.sync_threshold     = i_sync_threshold;
-    cfg.search_length      = i_search_length;
-    cfg.dma_enable         = i_dma_enable;
-    cfg.irq_count          = i_irq_count;
-    cfg.irq_timeout        = i_irq_timeout;
-    cfg.header_error_clear = i_header_error_clear;
-    cfg.ring_reset         = i_ring_reset;
+    cfg.enable                    = i_enable;
+    cfg.antenna_enable[ANTENNA_A] = i_enable & i_antenna_enable_a;
+    cfg.antenna_enable[ANTENNA_B] = i_enable & i_antenna_enable_b;
+    cfg.ramp_delta                = i_ramp_delta;
+    cfg.squelch_open              = i_squelch_open;
+    cfg.squelch_close             = i_squelch_close;
+    cfg.squelch_hang              = i_squelch_hang;
+    cfg.bridge_time               = i_bridge_time;
+    cfg.noise_shift               = i_noise_shift;
+    cfg.sync_threshold            = i_sync_threshold;
+    cfg.search_length             = i_search_length;
+    cfg.dma_enable                = i_dma_enable;
+    cfg.irq_count                 = i_irq_count;
+    cfg.irq_timeout               = i_irq_timeout;
+    cfg.header_error_clear        = i_header_error_clear;
+    cfg.ring_reset                = i_ring_reset;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       cfg.ring_base[c]       = i_ring_base[c];
       cfg.ring_log2_slots[c] = i_ring_log2_slots[c];
@@ -193,10 +204,10 @@ module tb_lrx_backend_wrap
   assign o_irq_records           = status.irq_records;
 
   // The symbol and record streams inside the back end, by the names its cover properties use
-  assign o_symbol_taken   = u_backend.symbol_valid && u_backend.symbol_ready;
-  assign o_symbol_stalled = u_backend.symbol_valid && !u_backend.symbol_ready;
-  assign o_symbol_channel = u_backend.symbol.channel;
-  assign o_record_stalled = u_backend.record_valid && !u_backend.record_ready;
+  assign o_symbol_taken          = u_backend.symbol_valid && u_backend.symbol_ready;
+  assign o_symbol_stalled        = u_backend.symbol_valid && !u_backend.symbol_ready;
+  assign o_symbol_channel        = u_backend.symbol.channel;
+  assign o_record_stalled        = u_backend.record_valid && !u_backend.record_ready;
 
 `ifndef SYNTHESIS
   // Our own driver keeps the boundary contract
@@ -222,11 +233,21 @@ module tb_lrx_backend_wrap
   // AXI master rules seen at the ports
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_awvalid && !i_awready |=> o_awvalid && $stable(o_awaddr) && $stable(o_awlen));
+    o_awvalid && !i_awready |=> o_awvalid && $stable(
+      o_awaddr
+  ) && $stable(
+      o_awlen
+  ));
 
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wvalid && !i_wready |=> o_wvalid && $stable(o_wdata) && $stable(o_wstrb) && $stable(o_wlast));
+    o_wvalid && !i_wready |=> o_wvalid && $stable(
+      o_wdata
+  ) && $stable(
+      o_wstrb
+  ) && $stable(
+      o_wlast
+  ));
 
   a_aw_constants :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -238,8 +259,9 @@ module tb_lrx_backend_wrap
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bready);
 
   a_no_unknown :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !$isunknown({o_awvalid, o_wvalid, o_bready, o_event_valid, o_dma_idle}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_awvalid, o_wvalid, o_bready, o_event_valid, o_dma_idle}
+  ));
 `endif
 
 endmodule

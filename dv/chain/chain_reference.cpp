@@ -7,6 +7,7 @@ void ChainReference::reset() {
   matched_filter_.reset();
   burst_detect_.reset();
   burst_detect_.config = config_;
+  burst_detect_.set_antenna_enable(config_.antenna_enable);
   timing_.reset();
   detector_.reset();
 }

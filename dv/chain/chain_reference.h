@@ -29,6 +29,11 @@ class ChainReference {
     config_.noise_shift = shift;
     burst_detect_.config.noise_shift = shift;
   }
+  // Effective antenna enables, channel enable and ANT_ENABLE together
+  void set_antenna_enable(const std::array<uint16_t, lrx::NUM_ANTENNAS>& enable) {
+    config_.antenna_enable = enable;
+    burst_detect_.set_antenna_enable(enable);
+  }
   // One boundary sample with its period counted from the start of the test; whatever it
   // produces is appended
   void push(const lrx::CfSample& sample, int64_t period);

@@ -23,6 +23,8 @@ BLOCK = 16
 MANT_MAX = 2047
 MAX_EXPONENT = 7
 STIM_MAGIC = b"LRXC"
+NUM_ANTENNAS = 2
+SAMPLE_WORDS = 3 * NUM_ANTENNAS
 
 # The noise sits at 2**20 in matched-filter output units, and the squelch
 # levels are raised by 0x800 over their defaults to match (a default noise
@@ -46,6 +48,8 @@ DEFAULTS = {
     "stall_rate": 0,
     "stall_max": 0,
     "latency": 0,
+    "antenna_enable_a": 0xFFFF,
+    "antenna_enable_b": 0,
 }
 
 
@@ -73,6 +77,9 @@ class Plan:
         self.events = []
         self.expects = []
         self.tail = 120
+        # per-antenna noise of each channel in dB below the reference noise, None for none
+        self.noise_db = [[0.0, None] for _ in range(NUM_CHANNELS)]
+        self.antenna_rng = np.random.default_rng([seed, 0xB])
 
     def add_frame(self, channel, slot, length, es_n0_db, delay=None, offset_hz=0.0, check_from=6,
                   check_until=None):
@@ -92,9 +99,24 @@ class Plan:
             "centre0": SPS * (slot + delay) + MF_DELAY,
             "check_from": check_from,
             "check_until": frame.phases.size if check_until is None else check_until,
+            "gain_b_db": None, "carrier_b": 0.0,
         }
         self.bursts.append(burst)
         return burst
+
+    def add_antenna_b(self, burst, gain_db=0.0):
+        """The burst also reaches antenna B, gain_db against A, with its own carrier phase."""
+        burst["gain_b_db"] = gain_db
+        burst["carrier_b"] = float(self.antenna_rng.uniform(0, 2 * np.pi))
+
+    def antenna_changes(self, channel):
+        """(period, A enable, B enable) of every antenna event of the channel, in order."""
+        changes = []
+        for period, event_channel, text in sorted(self.events, key=lambda e: e[0]):
+            kind, *value = text.split()
+            if kind == "antenna" and event_channel == channel:
+                changes.append((period, int(value[0]) & 1, int(value[0]) >> 1 & 1))
+        return changes
 
     def centre(self, burst, k):
         """Matched-filter period of symbol k's centre, rounded down."""
@@ -123,23 +145,49 @@ class Plan:
 
     def render(self):
         periods = self.periods()
-        signal = np.zeros((NUM_CHANNELS, periods), dtype=complex)
+        signal = np.zeros((NUM_ANTENNAS, NUM_CHANNELS, periods), dtype=complex)
         for burst in self.bursts:
-            baseband = fg.shape(burst["symbols"], SPS, burst["delay"])
-            baseband = fg.frequency_shift(baseband, burst["offset_hz"], SAMPLE_RATE, burst["carrier"])
+            shaped = fg.shape(burst["symbols"], SPS, burst["delay"])
             start = SPS * (burst["slot"] - SHAPE_LEAD)
-            stop = min(start + baseband.size, periods)
-            signal[burst["channel"], start:stop] += burst["scale"] * baseband[:stop - start]
+            stop = min(start + shaped.size, periods)
+            baseband = fg.frequency_shift(shaped, burst["offset_hz"], SAMPLE_RATE, burst["carrier"])
+            signal[0, burst["channel"], start:stop] += burst["scale"] * baseband[:stop - start]
+            if burst["gain_b_db"] is not None:
+                baseband = fg.frequency_shift(shaped, burst["offset_hz"], SAMPLE_RATE, burst["carrier_b"])
+                scale = burst["scale"] * 10 ** (burst["gain_b_db"] / 20)
+                signal[1, burst["channel"], start:stop] += scale * baseband[:stop - start]
         # the fade windows are in matched-filter periods, the input is 16 periods ahead
         for channel, start, length in self.fades:
-            signal[channel, max(0, start - MF_DELAY):start - MF_DELAY + length] = 0
+            signal[:, channel, max(0, start - MF_DELAY):start - MF_DELAY + length] = 0
+        # antenna A's noise comes from the plan's own generator, as it did with one antenna
         noise_rng = np.random.default_rng(self.rng.integers(0, 2 ** 63))
         sigma = np.sqrt(NOISE_VARIANCE / 2)
-        streams = signal + sigma * (noise_rng.normal(size=signal.shape) + 1j * noise_rng.normal(size=signal.shape))
-        samples = np.zeros((periods, NUM_CHANNELS, 3), dtype=np.int16)
+        shape = signal.shape[1:]
+        noise = [noise_rng.normal(size=shape) + 1j * noise_rng.normal(size=shape),
+                 self.antenna_rng.normal(size=shape) + 1j * self.antenna_rng.normal(size=shape)]
+        streams = signal.copy()
+        for channel in range(NUM_CHANNELS):
+            for antenna in range(NUM_ANTENNAS):
+                level = self.noise_db[channel][antenna]
+                if level is not None:
+                    streams[antenna, channel] += sigma * 10 ** (-level / 20) * noise[antenna][channel]
+        # the front end forces a disabled antenna's lane to zero
+        for channel in range(NUM_CHANNELS):
+            for antenna in range(NUM_ANTENNAS):
+                enabled = self.config[("antenna_enable_a", "antenna_enable_b")[antenna]] >> channel & 1
+                edge = 0
+                for period, *value in self.antenna_changes(channel) + [(periods, None, None)]:
+                    if not enabled:
+                        streams[antenna, channel, edge:period] = 0
+                    edge, enabled = period, value[antenna]
+        samples = np.zeros((periods, NUM_CHANNELS, SAMPLE_WORDS), dtype=np.int16)
         for channel in range(NUM_CHANNELS):
             if self.enable >> channel & 1:
-                samples[:, channel, 0], samples[:, channel, 1], samples[:, channel, 2] = normalize(streams[channel])
+                for antenna in range(NUM_ANTENNAS):
+                    mant_i, mant_q, exponent = normalize(streams[antenna, channel])
+                    samples[:, channel, 3 * antenna] = mant_i
+                    samples[:, channel, 3 * antenna + 1] = mant_q
+                    samples[:, channel, 3 * antenna + 2] = exponent
         return samples
 
 
@@ -347,6 +395,41 @@ def case_warmup(plan):
             slot += burst["count"] + int(rng.integers(40, 80))
 
 
+def case_diversity(plan):
+    """Two antennas on five channels, with stalls.
+
+    Channel 0 has equal branches, 3 a B 20 dB noisier than A, 5 a dead B
+    (enabled, zero lane), 10 a B 36 dB noisier than A and 14 a B that is
+    enabled in the noise before the first frame, disabled inside the second
+    frame while it is open, and enabled again just before the third, inside
+    its warm-up. The noisiest antenna of a channel sits at the reference
+    noise, so the squelch levels suit every channel.
+    """
+    plan.config.update(stall_rate=40, stall_max=20, antenna_enable_b=mask([0, 3, 5, 10]))
+    rng = plan.rng
+    levels = {0: ([0.0, 0.0], 0.0), 3: ([20.0, 0.0], 0.0), 5: ([0.0, None], None), 10: ([36.0, 0.0], 0.0),
+              14: ([0.0, 0.0], 0.0)}
+    for index, channel in enumerate(channels_of(plan)):
+        noise, gain = levels[channel]
+        plan.noise_db[channel] = noise
+        slot = FIRST_SLOT + 40 + 13 * index
+        if channel == 14:
+            plan.event(SPS * 20, channel, "antenna 3")
+        for frame in range(3):
+            burst = plan.add_frame(channel, slot, int(rng.integers(20, 41)), 30.0,
+                                   offset_hz=float(rng.choice([0.0, 500.0, -500.0])))
+            # the burst is 30 dB above antenna A's own noise
+            burst["scale"] = amplitude(30.0 - noise[0])
+            if gain is not None:
+                plan.add_antenna_b(burst, gain)
+            frame_life(plan, burst)
+            if channel == 14 and frame == 1:
+                plan.event(plan.centre(burst, 60), channel, "antenna 1")
+            slot += burst["count"] + int(rng.integers(100, 141))
+            if channel == 14 and frame == 1:
+                plan.event(SPS * (slot - 8) - MF_DELAY, channel, "antenna 3")
+
+
 def channels_of(plan):
     return [c for c in range(NUM_CHANNELS) if plan.enable >> c & 1]
 
@@ -361,6 +444,7 @@ CASES = {
     "fade": (case_fade, 17, [2, 5, 10, 13]),
     "load": (case_load, 18, list(range(NUM_CHANNELS))),
     "warmup": (case_warmup, 19, [0, 6, 11]),
+    "diversity": (case_diversity, 20, [0, 3, 5, 10, 14]),
 }
 
 
@@ -370,7 +454,7 @@ def write_stimulus(path, samples, plan):
     enabled = channels_of(plan)
     with open(path, "wb") as handle:
         handle.write(STIM_MAGIC)
-        handle.write(struct.pack("<III", samples.shape[0], len(enabled), plan.enable))
+        handle.write(struct.pack("<IIII", samples.shape[0], len(enabled), plan.enable, SAMPLE_WORDS))
         handle.write(np.ascontiguousarray(samples[:, enabled, :]).astype("<i2").tobytes())
 
 
@@ -407,9 +491,10 @@ def main():
     args.out.mkdir(parents=True, exist_ok=True)
     write_stimulus(args.out / "stim.bin", samples, plan)
     write_plan(args.out / "plan.txt", args.case, plan, samples.shape[0])
-    exponents = np.bincount(samples[:, channels, 2].reshape(-1), minlength=8)
+    exponents = [np.bincount(samples[:, channels, 3 * a + 2].reshape(-1), minlength=8).tolist()
+                 for a in range(NUM_ANTENNAS)]
     print(f"{args.case}: {samples.shape[0]} periods, {len(channels)} channels, {len(plan.bursts)} frames, "
-          f"exponent use {exponents.tolist()}")
+          f"exponent use A {exponents[0]}, B {exponents[1]}")
     return 0
 
 

@@ -25,8 +25,8 @@ constexpr int kSpacing = 40;
 constexpr int kMfLatency = 41;
 constexpr int kBurstLatency = 7;
 constexpr int kTimingLatency = 25;
-constexpr int kTimingLatencyLargeStep = 52;
-constexpr int kDetectorLatency = 48;
+constexpr int kTimingLatencyLargeStep = 53;
+constexpr int kDetectorLatency = 50;
 constexpr int kQuarterSymbol = 16384;
 constexpr int kAcquire = 96;
 
@@ -49,6 +49,33 @@ std::string plusarg(VerilatedContext& context, const std::string& name, const st
   const std::string match = context.commandArgsPlusMatch((name + "=").c_str());
   if (match.empty()) return fallback;
   return match.substr(name.size() + 2);
+}
+
+// Weights as the wrapper flattens weights_t: mask, shifted antenna, shift
+lrx::Weights unpack_weights(unsigned value) {
+  lrx::Weights weights;
+  weights.mask = int(value >> 4 & 3);
+  weights.shifted = int(value >> 3 & 1);
+  weights.shift = int(value & 7);
+  return weights;
+}
+
+std::string weights_text(const lrx::Weights& weights) {
+  char text[32];
+  std::snprintf(text, sizeof text, "mask %d shifted %c shift %d", weights.mask, weights.shifted ? 'B' : 'A',
+                weights.shift);
+  return text;
+}
+
+std::string lanes_text(const std::array<lrx::Lane, lrx::NUM_ANTENNAS>& lanes) {
+  std::string text;
+  for (int a = 0; a < lrx::NUM_ANTENNAS; a++) {
+    char part[64];
+    std::snprintf(part, sizeof part, "%s%c exp %d (%d, %d)", a ? ", " : "", 'A' + a, lanes[a].exponent, lanes[a].i,
+                  lanes[a].q);
+    text += part;
+  }
+  return text;
 }
 
 // Plan of a case
@@ -144,7 +171,9 @@ bool read_plan(const std::string& path, Plan& plan) {
   return true;
 }
 
-// Boundary stimulus: periods x enabled channels x (i, q, exponent)
+// Boundary stimulus: periods x enabled channels x (i, q, exponent) of antennas A and B
+constexpr int kSampleWords = 3 * lrx::NUM_ANTENNAS;
+
 struct Stimulus {
   uint32_t periods = 0, enabled = 0, mask = 0;
   std::vector<int16_t> words;
@@ -155,12 +184,12 @@ bool read_stimulus(const std::string& path, Stimulus& stim) {
   std::ifstream input(path, std::ios::binary);
   char magic[4];
   if (!input.read(magic, 4) || std::memcmp(magic, "LRXC", 4)) return false;
-  uint32_t header[3];
-  if (!input.read(reinterpret_cast<char*>(header), sizeof header)) return false;
+  uint32_t header[4];
+  if (!input.read(reinterpret_cast<char*>(header), sizeof header) || header[3] != kSampleWords) return false;
   stim.periods = header[0];
   stim.enabled = header[1];
   stim.mask = header[2];
-  stim.words.resize(size_t(stim.periods) * stim.enabled * 3);
+  stim.words.resize(size_t(stim.periods) * stim.enabled * kSampleWords);
   if (!input.read(reinterpret_cast<char*>(stim.words.data()), stim.words.size() * sizeof(int16_t))) return false;
   for (int c = 0; c < lrx::NUM_CHANNELS; c++)
     if (stim.mask >> c & 1) stim.channels.push_back(c);
@@ -227,6 +256,9 @@ class Testbench {
     config.squelch_hang = int(plan.get("squelch_hang"));
     config.bridge_time = int(plan.get("bridge_time"));
     config.noise_shift = int(plan.get("noise_shift"));
+    const long long enable = plan.get("enable");
+    config.antenna_enable = {uint16_t(enable & plan.get("antenna_enable_a")),
+                             uint16_t(enable & plan.get("antenna_enable_b"))};
     return config;
   }
 
@@ -279,12 +311,14 @@ class Testbench {
   std::array<std::array<int64_t, kHistory>, lrx::NUM_CHANNELS> mf_cycle_{}, mf_period_{};
   std::array<int64_t, lrx::NUM_CHANNELS> newest_{};
   struct Control {
-    enum Kind { FRAME_OPEN, RELEASE, NOISE_SHIFT, STALL } kind;
+    enum Kind { FRAME_OPEN, RELEASE, NOISE_SHIFT, STALL, ANTENNA } kind;
     int channel;
     int value;
   };
   std::multimap<uint64_t, Control> control_;
   uint16_t frame_open_ = 0;
+  std::array<uint16_t, lrx::NUM_ANTENNAS> antenna_fields_{};  // ANT_ENABLE fields as the reference has them
+  std::array<uint16_t, lrx::NUM_ANTENNAS> rtl_antenna_fields_{};
   uint64_t stall_until_ = 0;
   int replay_stall_ = 0;
   int64_t replay_stall_period_ = -(int64_t(1) << 40);
@@ -307,6 +341,7 @@ class Testbench {
   std::vector<std::string> last_symbol_latency_;
   uint64_t stall_cycles_ = 0, held_cycles_ = 0, overlapped_ = 0;
   int replaying_most_ = 0;
+  std::array<uint64_t, 4> weights_seen_{};
 };
 
 void Testbench::tick() {
@@ -321,6 +356,11 @@ void Testbench::tick() {
       top_->i_noise_shift = control.value;
     } else if (control.kind == Control::STALL) {
       stall_until_ = std::max(stall_until_, now_ + uint64_t(control.value));
+    } else if (control.kind == Control::ANTENNA) {
+      for (int a = 0; a < lrx::NUM_ANTENNAS; a++) {
+        const uint16_t bit = uint16_t(1u << control.channel);
+        rtl_antenna_fields_[a] = control.value >> a & 1 ? rtl_antenna_fields_[a] | bit : rtl_antenna_fields_[a] & ~bit;
+      }
     } else if (control.value) {
       frame_open_ = uint16_t(frame_open_ | (1u << control.channel));
     } else {
@@ -329,6 +369,8 @@ void Testbench::tick() {
     it = control_.erase(it);
   }
   top_->i_frame_open = frame_open_;
+  top_->i_antenna_enable_a = rtl_antenna_fields_[0];
+  top_->i_antenna_enable_b = rtl_antenna_fields_[1];
   top_->i_decision_ready = stalls_.ready() && now_ >= stall_until_;
   if (!in_reset_) stall_cycles_ += !top_->i_decision_ready;
   top_->i_clk = 0;
@@ -372,12 +414,18 @@ void Testbench::monitor() {
     } else {
       const auto [want, input] = expected_mf_.front();
       expected_mf_.pop_front();
-      const int got_i = int16_t(top_->o_mf_i), got_q = int16_t(top_->o_mf_q);
-      if (channel != want.channel || top_->o_mf_period != want.period || top_->o_mf_exponent != want.exponent ||
-          got_i != want.i || got_q != want.q)
-        error("mf", "got ch %d period %d exp %d (%d, %d), model ch %d period %d exp %d (%d, %d)", channel,
-              top_->o_mf_period, top_->o_mf_exponent, got_i, got_q, want.channel, want.period, want.exponent,
-              want.i, want.q);
+      std::array<lrx::Lane, lrx::NUM_ANTENNAS> got{};
+      bool same = channel == want.channel && top_->o_mf_period == want.period;
+      for (int a = 0; a < lrx::NUM_ANTENNAS; a++) {
+        got[a].exponent = top_->o_mf_exponent[a];
+        got[a].i = int16_t(top_->o_mf_i[a]);
+        got[a].q = int16_t(top_->o_mf_q[a]);
+        same = same && got[a].exponent == want.lane[a].exponent && got[a].i == want.lane[a].i &&
+               got[a].q == want.lane[a].q;
+      }
+      if (!same)
+        error("mf", "got ch %d period %d %s, model ch %d period %d %s", channel, top_->o_mf_period,
+              lanes_text(got).c_str(), want.channel, want.period, lanes_text(want.lane).c_str());
       if (now_ != input + kMfLatency)
         error("mf latency", "output %" PRIu64 " cycles after its input, specified %d", now_ - input, kMfLatency);
       const int64_t period = unwrap(channel, top_->o_mf_period);
@@ -392,16 +440,19 @@ void Testbench::monitor() {
     const int channel = top_->o_burst_channel;
     const int64_t period = unwrap(channel, top_->o_burst_period);
     rtl_bursts_.push_back({channel, period});
-    if (verbose_) std::printf("  burst start ch %d period %lld power %d\n", channel, (long long)period, top_->o_burst_power);
+    const lrx::Weights weights = unpack_weights(top_->o_burst_weights);
+    weights_seen_[weights.mask]++;
+    if (verbose_)
+      std::printf("  burst start ch %d period %lld %s\n", channel, (long long)period, weights_text(weights).c_str());
     if (expected_bursts_.empty()) {
-      error("burst", "unexpected burst start ch %d period %d power %d", channel, top_->o_burst_period,
-            top_->o_burst_power);
+      error("burst", "unexpected burst start ch %d period %d %s", channel, top_->o_burst_period,
+            weights_text(weights).c_str());
     } else {
       const lrx::BurstStart want = expected_bursts_.front();
       expected_bursts_.pop_front();
-      if (channel != want.channel || top_->o_burst_period != want.period || top_->o_burst_power != want.power)
-        error("burst", "got ch %d period %d power %d, model ch %d period %d power %d", channel,
-              top_->o_burst_period, top_->o_burst_power, want.channel, want.period, want.power);
+      if (channel != want.channel || top_->o_burst_period != want.period || weights != want.weights)
+        error("burst", "got ch %d period %d %s, model ch %d period %d %s", channel, top_->o_burst_period,
+              weights_text(weights).c_str(), want.channel, want.period, weights_text(want.weights).c_str());
     }
     const int64_t seen = mf_period_[channel][period % kHistory] == period ? mf_cycle_[channel][period % kHistory] : -1;
     if (seen < 0 || int64_t(now_) != seen + kBurstLatency)
@@ -427,11 +478,14 @@ void Testbench::monitor() {
     got.channel = channel;
     got.burst_start = top_->o_symbol_burst_start;
     got.period = top_->o_symbol_period;
-    got.exponent = top_->o_symbol_exponent;
-    got.i = int16_t(top_->o_symbol_i);
-    got.q = int16_t(top_->o_symbol_q);
+    for (int a = 0; a < lrx::NUM_ANTENNAS; a++) {
+      got.lane[a].exponent = top_->o_symbol_exponent[a];
+      got.lane[a].i = int16_t(top_->o_symbol_i[a]);
+      got.lane[a].q = int16_t(top_->o_symbol_q[a]);
+      got.power[a] = top_->o_symbol_power[a];
+    }
     got.timing = top_->o_symbol_timing;
-    got.power = top_->o_symbol_power;
+    got.weights = unpack_weights(top_->o_symbol_weights);
     InFlight flight;
     flight.channel = channel;
     flight.taken = now_;
@@ -444,12 +498,17 @@ void Testbench::monitor() {
       flight.meta = expected_symbols_[channel].front();
       expected_symbols_[channel].pop_front();
       const lrx::Symbol& want = flight.meta.symbol;
-      if (got.burst_start != want.burst_start || got.period != want.period || got.exponent != want.exponent ||
-          got.i != want.i || got.q != want.q || got.timing != want.timing || got.power != want.power)
-        error("symbol", "ch %d got start %d period %d exp %d (%d, %d) timing %d power %d, model start %d period %d "
-              "exp %d (%d, %d) timing %d power %d", channel, got.burst_start, got.period, got.exponent, got.i,
-              got.q, got.timing, got.power, want.burst_start, want.period, want.exponent, want.i, want.q,
-              want.timing, want.power);
+      bool same = got.burst_start == want.burst_start && got.period == want.period && got.timing == want.timing &&
+                  got.power == want.power && got.weights == want.weights;
+      for (int a = 0; a < lrx::NUM_ANTENNAS; a++)
+        same = same && got.lane[a].exponent == want.lane[a].exponent && got.lane[a].i == want.lane[a].i &&
+               got.lane[a].q == want.lane[a].q;
+      if (!same)
+        error("symbol", "ch %d got start %d period %d %s timing %d power %d %d %s, model start %d period %d %s "
+              "timing %d power %d %d %s", channel, got.burst_start, got.period, lanes_text(got.lane).c_str(),
+              got.timing, got.power[0], got.power[1], weights_text(got.weights).c_str(), want.burst_start,
+              want.period, lanes_text(want.lane).c_str(), want.timing, want.power[0], want.power[1],
+              weights_text(want.weights).c_str());
       // timing unit latency of a real-time symbol
       const int64_t last = flight.meta.base + 2;
       if (latency_ && flight.meta.start >= 0 && last >= flight.meta.start + kAcquire + kRealTimeMargin &&
@@ -481,7 +540,8 @@ void Testbench::monitor() {
     got.diff_phase = int16_t(top_->o_decision_diff_phase);
     got.frequency = int16_t(top_->o_decision_frequency);
     got.timing = top_->o_decision_timing;
-    got.power = top_->o_decision_power;
+    for (int a = 0; a < lrx::NUM_ANTENNAS; a++) got.power[a] = top_->o_decision_power[a];
+    got.weights = unpack_weights(top_->o_decision_weights);
 
     InFlight flight;
     if (in_detector_.empty()) {
@@ -499,11 +559,12 @@ void Testbench::monitor() {
       expected_decisions_[channel].pop_front();
       if (got.burst_start != want.burst_start || got.period != want.period || got.bits != want.bits ||
           got.diff_phase != want.diff_phase || got.frequency != want.frequency || got.timing != want.timing ||
-          got.power != want.power)
-        error("decision", "ch %d got start %d period %d bits %d phase %d freq %d timing %d power %d, model start %d "
-              "period %d bits %d phase %d freq %d timing %d power %d", channel, got.burst_start, got.period, got.bits,
-              got.diff_phase, got.frequency, got.timing, got.power, want.burst_start, want.period, want.bits,
-              want.diff_phase, want.frequency, want.timing, want.power);
+          got.power != want.power || got.weights != want.weights)
+        error("decision", "ch %d got start %d period %d bits %d phase %d freq %d timing %d power %d %d %s, model "
+              "start %d period %d bits %d phase %d freq %d timing %d power %d %d %s", channel, got.burst_start,
+              got.period, got.bits, got.diff_phase, got.frequency, got.timing, got.power[0], got.power[1],
+              weights_text(got.weights).c_str(), want.burst_start, want.period, want.bits, want.diff_phase,
+              want.frequency, want.timing, want.power[0], want.power[1], weights_text(want.weights).c_str());
     }
 
     // detector and end-to-end latency
@@ -599,13 +660,15 @@ void Testbench::apply_reset(int cycles) {
 
 void Testbench::drive(uint32_t period_index, int slot) {
   const int channel = stim_.channels[slot];
-  const int16_t* word = &stim_.words[(size_t(period_index) * stim_.enabled + slot) * 3];
+  const int16_t* word = &stim_.words[(size_t(period_index) * stim_.enabled + slot) * kSampleWords];
   lrx::CfSample sample;
   sample.channel = channel;
   sample.period = int(period_index & 255);
-  sample.i = word[0];
-  sample.q = word[1];
-  sample.exponent = word[2];
+  for (int a = 0; a < lrx::NUM_ANTENNAS; a++) {
+    sample.lane[a].i = word[3 * a];
+    sample.lane[a].q = word[3 * a + 1];
+    sample.lane[a].exponent = word[3 * a + 2];
+  }
   newest_[channel] = period_index;
   input_cycle_[channel][period_index % kHistory] = int64_t(now_);
   input_period_[channel][period_index % kHistory] = period_index;
@@ -618,9 +681,11 @@ void Testbench::drive(uint32_t period_index, int slot) {
   top_->i_cf_valid = 1;
   top_->i_cf_channel = channel;
   top_->i_cf_period = sample.period;
-  top_->i_cf_exponent = sample.exponent;
-  top_->i_cf_i = sample.i & 0xFFF;
-  top_->i_cf_q = sample.q & 0xFFF;
+  for (int a = 0; a < lrx::NUM_ANTENNAS; a++) {
+    top_->i_cf_exponent[a] = sample.lane[a].exponent;
+    top_->i_cf_i[a] = sample.lane[a].i & 0xFFF;
+    top_->i_cf_q[a] = sample.lane[a].q & 0xFFF;
+  }
   reference_.push(sample, period_index);
   collect();
   tick();
@@ -629,6 +694,8 @@ void Testbench::drive(uint32_t period_index, int slot) {
 
 int Testbench::run() {
   top_->i_enable = stim_.mask;
+  antenna_fields_ = {uint16_t(plan_.get("antenna_enable_a")), uint16_t(plan_.get("antenna_enable_b"))};
+  rtl_antenna_fields_ = antenna_fields_;
   top_->i_ramp_delta = plan_.get("ramp_delta");
   top_->i_squelch_open = plan_.get("squelch_open");
   top_->i_squelch_close = plan_.get("squelch_close");
@@ -677,6 +744,16 @@ int Testbench::run() {
         } else if (e.kind == "noise_shift") {
           reference_.set_noise_shift(e.value);
           control_.insert({now_ + kControlDelay, {Control::NOISE_SHIFT, channel, e.value}});
+        } else if (e.kind == "antenna") {
+          // bit a of the value: antenna a enabled on this channel from this sample on
+          std::array<uint16_t, lrx::NUM_ANTENNAS> effective{};
+          for (int a = 0; a < lrx::NUM_ANTENNAS; a++) {
+            const uint16_t bit = uint16_t(1u << channel);
+            antenna_fields_[a] = e.value >> a & 1 ? antenna_fields_[a] | bit : antenna_fields_[a] & ~bit;
+            effective[a] = uint16_t(antenna_fields_[a] & stim_.mask);
+          }
+          reference_.set_antenna_enable(effective);
+          control_.insert({now_ + kControlDelay, {Control::ANTENNA, channel, e.value}});
         } else if (e.kind != "reset") {
           std::printf("FAIL: unknown event %s\n", e.kind.c_str());
           return 1;
@@ -725,6 +802,8 @@ int Testbench::finish() {
   if (want_replaying > 0 && overlapped_ == 0)
     error("stimulus", "no real-time symbol was taken while another channel replayed");
   if (dropped_at_reset_) std::printf("  %" PRIu64 " model items were in flight at a reset\n", dropped_at_reset_);
+  std::printf("  burst starts with antenna A alone %" PRIu64 ", B alone %" PRIu64 ", both %" PRIu64 "\n",
+              weights_seen_[1], weights_seen_[2], weights_seen_[3]);
 
   // burst start windows
   for (const Expect& e : plan_.expects) {

@@ -7,6 +7,8 @@ module tb_lrx_chain_wrap
 
     // Settings
     input logic [NUM_CHANNELS-1:0] i_enable,
+    input logic [NUM_CHANNELS-1:0] i_antenna_enable_a,
+    input logic [NUM_CHANNELS-1:0] i_antenna_enable_b,
     input logic [     POWER_W-1:0] i_ramp_delta,
     input logic [     POWER_W-1:0] i_squelch_open,
     input logic [     POWER_W-1:0] i_squelch_close,
@@ -14,13 +16,13 @@ module tb_lrx_chain_wrap
     input logic [            15:0] i_bridge_time,
     input logic [             3:0] i_noise_shift,
 
-    // Channel-filter boundary
+    // Channel-filter boundary, lane 0 antenna A and lane 1 antenna B
     input logic                        i_cf_valid,
     input logic        [   CHAN_W-1:0] i_cf_channel,
     input logic        [ PERIOD_W-1:0] i_cf_period,
-    input logic        [    EXP_W-1:0] i_cf_exponent,
-    input logic signed [CF_MANT_W-1:0] i_cf_i,
-    input logic signed [CF_MANT_W-1:0] i_cf_q,
+    input logic        [    EXP_W-1:0] i_cf_exponent[NUM_ANTENNAS],
+    input logic signed [CF_MANT_W-1:0] i_cf_i       [NUM_ANTENNAS],
+    input logic signed [CF_MANT_W-1:0] i_cf_q       [NUM_ANTENNAS],
 
     // Frame sync side of the burst detector, driven by the test
     input logic [NUM_CHANNELS-1:0] i_frame_open,
@@ -37,22 +39,23 @@ module tb_lrx_chain_wrap
     output logic signed [ ANGLE_W-1:0] o_decision_diff_phase,
     output logic signed [ ANGLE_W-1:0] o_decision_frequency,
     output logic        [TIMING_W-1:0] o_decision_timing,
-    output logic        [ POWER_W-1:0] o_decision_power,
+    output logic        [ POWER_W-1:0] o_decision_power      [NUM_ANTENNAS],
+    output weights_t                   o_decision_weights,
 
     // Matched filter output, observed
     output logic                        o_mf_valid,
     output logic        [   CHAN_W-1:0] o_mf_channel,
     output logic        [ PERIOD_W-1:0] o_mf_period,
-    output logic        [    EXP_W-1:0] o_mf_exponent,
-    output logic signed [MF_MANT_W-1:0] o_mf_i,
-    output logic signed [MF_MANT_W-1:0] o_mf_q,
+    output logic        [    EXP_W-1:0] o_mf_exponent[NUM_ANTENNAS],
+    output logic signed [MF_MANT_W-1:0] o_mf_i       [NUM_ANTENNAS],
+    output logic signed [MF_MANT_W-1:0] o_mf_q       [NUM_ANTENNAS],
 
     // Burst starts, observed
-    output logic                    o_burst_valid,
-    output logic [      CHAN_W-1:0] o_burst_channel,
-    output logic [    PERIOD_W-1:0] o_burst_period,
-    output logic [     POWER_W-1:0] o_burst_power,
-    output logic [NUM_CHANNELS-1:0] o_squelch_open,
+    output logic                        o_burst_valid,
+    output logic     [      CHAN_W-1:0] o_burst_channel,
+    output logic     [    PERIOD_W-1:0] o_burst_period,
+    output weights_t                    o_burst_weights,
+    output logic     [NUM_CHANNELS-1:0] o_squelch_open,
 
     // Symbols between the timing unit and the detector, observed
     output logic                       o_symbol_valid,
@@ -60,32 +63,43 @@ module tb_lrx_chain_wrap
     output logic        [  CHAN_W-1:0] o_symbol_channel,
     output logic                       o_symbol_burst_start,
     output logic        [PERIOD_W-1:0] o_symbol_period,
-    output logic        [   EXP_W-1:0] o_symbol_exponent,
-    output logic signed [   SYM_W-1:0] o_symbol_i,
-    output logic signed [   SYM_W-1:0] o_symbol_q,
+    output logic        [   EXP_W-1:0] o_symbol_exponent   [NUM_ANTENNAS],
+    output logic signed [   SYM_W-1:0] o_symbol_i          [NUM_ANTENNAS],
+    output logic signed [   SYM_W-1:0] o_symbol_q          [NUM_ANTENNAS],
     output logic        [TIMING_W-1:0] o_symbol_timing,
-    output logic        [ POWER_W-1:0] o_symbol_power
+    output logic        [ POWER_W-1:0] o_symbol_power      [NUM_ANTENNAS],
+    output weights_t                   o_symbol_weights
 );
 
-  cf_sample_t   cf_sample;
-  mf_sample_t   mf_sample;
-  logic         mf_valid;
-  logic         burst_start_valid;
-  burst_start_t burst_start;
-  chan_event_t  burst_event;
-  chan_mask_t   squelch_open;
-  chan_event_t  release_event;
-  logic         symbol_valid;
-  symbol_t      symbol;
-  logic         symbol_ready;
-  decision_t    decision;
+  cf_sample_t                      cf_sample;
+  mf_sample_t                      mf_sample;
+  logic                            mf_valid;
+  logic                            burst_start_valid;
+  burst_start_t                    burst_start;
+  chan_event_t                     burst_event;
+  chan_mask_t                      squelch_open;
+  chan_event_t                     release_event;
+  logic                            symbol_valid;
+  symbol_t                         symbol;
+  logic                            symbol_ready;
+  decision_t                       decision;
+  chan_mask_t   [NUM_ANTENNAS-1:0] antenna_enable;
 
   // Boundary sample
   assign cf_sample.channel = i_cf_channel;
-  assign cf_sample.period = i_cf_period;
-  assign cf_sample.exponent = i_cf_exponent;
-  assign cf_sample.i = i_cf_i;
-  assign cf_sample.q = i_cf_q;
+  assign cf_sample.period  = i_cf_period;
+
+  always_comb begin
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      cf_sample.lane[a].exponent = i_cf_exponent[a];
+      cf_sample.lane[a].i        = i_cf_i[a];
+      cf_sample.lane[a].q        = i_cf_q[a];
+    end
+  end
+
+  // Effective antenna enables, as the register block forms them
+  assign antenna_enable[ANTENNA_A] = i_enable & i_antenna_enable_a;
+  assign antenna_enable[ANTENNA_B] = i_enable & i_antenna_enable_b;
 
   assign release_event.valid = i_release_valid;
   assign release_event.channel = i_release_channel;
@@ -105,6 +119,7 @@ module tb_lrx_chain_wrap
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_enable           (i_enable),
+      .i_antenna_enable   (antenna_enable),
       .i_ramp_delta       (i_ramp_delta),
       .i_squelch_open     (i_squelch_open),
       .i_squelch_close    (i_squelch_close),
@@ -154,20 +169,17 @@ module tb_lrx_chain_wrap
   assign o_decision_diff_phase = decision.diff_phase;
   assign o_decision_frequency = decision.frequency;
   assign o_decision_timing = decision.timing;
-  assign o_decision_power = decision.power;
+  assign o_decision_weights = decision.weights;
 
   // Observed internals
   assign o_mf_valid = mf_valid;
   assign o_mf_channel = mf_sample.channel;
   assign o_mf_period = mf_sample.period;
-  assign o_mf_exponent = mf_sample.exponent;
-  assign o_mf_i = mf_sample.i;
-  assign o_mf_q = mf_sample.q;
 
   assign o_burst_valid = burst_start_valid;
   assign o_burst_channel = burst_start.channel;
   assign o_burst_period = burst_start.period;
-  assign o_burst_power = burst_start.power;
+  assign o_burst_weights = burst_start.weights;
   assign o_squelch_open = squelch_open;
 
   assign o_symbol_valid = symbol_valid;
@@ -175,11 +187,22 @@ module tb_lrx_chain_wrap
   assign o_symbol_channel = symbol.channel;
   assign o_symbol_burst_start = symbol.burst_start;
   assign o_symbol_period = symbol.period;
-  assign o_symbol_exponent = symbol.exponent;
-  assign o_symbol_i = symbol.i;
-  assign o_symbol_q = symbol.q;
   assign o_symbol_timing = symbol.timing;
-  assign o_symbol_power = symbol.power;
+  assign o_symbol_weights = symbol.weights;
+
+  // Lanes of the matched filter output, the symbol and the decision
+  always_comb begin
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      o_mf_exponent[a]     = mf_sample.lane[a].exponent;
+      o_mf_i[a]            = mf_sample.lane[a].i;
+      o_mf_q[a]            = mf_sample.lane[a].q;
+      o_symbol_exponent[a] = symbol.lane[a].exponent;
+      o_symbol_i[a]        = symbol.lane[a].i;
+      o_symbol_q[a]        = symbol.lane[a].q;
+      o_symbol_power[a]    = symbol.power[a];
+      o_decision_power[a]  = decision.power[a];
+    end
+  end
 
 `ifndef SYNTHESIS
   // The same handshake rules as in lrx_backend

@@ -1,11 +1,13 @@
 # Symbol error rate of the back end at the float model's SER point. The CI run
 # sends one 2,000-byte frame per channel, backend_accuracy_full two.
+# backend_accuracy_diversity sends one frame per channel on two equal branches
+# at the float model's SER point for two antennas, and is not part of make test.
 TESTS += backend_accuracy
 # Measured without coverage instrumentation, coverage from cover-backend_accuracy (see dv/top/backend_common.mk)
 UNINSTRUMENTED_TESTS += backend_accuracy
 COVER_INSTANCES += backend_accuracy
 
-test-backend_accuracy test-backend_accuracy_full: test-backend_%: backend-sim
+test-backend_accuracy test-backend_accuracy_full test-backend_accuracy_diversity: test-backend_%: backend-sim
 	$(BACKEND_CASES) $* --out build/backend_$*
 	$(BACKEND_SIM) $(VL_RUN_ARGS) +case=build/backend_$* +records=build/backend_$*/records.txt +verdict=0
 	$(PYTHON) dv/backend/check_accuracy.py build/backend_$*
