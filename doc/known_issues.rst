@@ -13,9 +13,10 @@ Missed targets and failing tests
 No test fails and ``dv/known_issues.txt`` is empty. The statistical targets
 (accuracy, acquisition, latency and load) were measured with antenna B
 disabled, where the block computes exactly the single-antenna arithmetic, and
-have not yet been measured with both antennas enabled. The two-antenna figures
-of the float model are in the Verification document, section Float study of
-two-antenna diversity.
+have not yet been measured with both antennas enabled. The targets that
+measure them are listed in the Verification document, section Measurements
+with two antennas. The two-antenna figures of the float model are in the
+Verification document, section Float study of two-antenna diversity.
 
 Weaknesses found by tests, reviews and reasoning
 ================================================

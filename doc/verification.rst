@@ -402,6 +402,42 @@ chain tests stall the decisions themselves (``chain_load`` alone hits it
 about 10,000 times). The chain tests write one coverage file per case. The testbench reports the closest symbols and the stalled cycles of
 the symbol and record streams, read from the back end's internal handshakes.
 
+Measurements with two antennas
+------------------------------
+
+The statistical targets are measured with both antennas enabled by the
+targets below. They are plain make targets, and ``make test`` does not run
+them. Their scenarios are those of the single-antenna measurements with
+``antennas=2``, which enables antenna B on every channel at A's noise level.
+Every burst, noise bursts included, reaches B at A's level with a carrier
+phase of its own, and B's noise is independent of A's. Es/N0 is given per
+antenna. The checks and limits are those of the single-antenna runs.
+
+==========================================  ======================================  ==========================================
+Target                                      Scenarios                               Size
+==========================================  ======================================  ==========================================
+``test-backend_acquisition_diversity``      ``acquisition_diversity``               512 bursts and 512 noise bursts at 15 dB
+``test-backend_latency_diversity``          ``latency_realtime_diversity``,         as ``backend_latency``
+                                            ``latency_all16_diversity``
+``test-backend_latency_loaded_diversity``   ``latency_loaded_diversity``            as ``backend_latency_loaded``
+``test-backend_load_diversity``             ``load_diversity``                      8 frames of 250 bytes per channel
+``test-backend_load_full_diversity``        ``load_full_diversity``                 2 frames of 2,000 bytes per channel,
+                                                                                    outside CI
+==========================================  ======================================  ==========================================
+
+``test-backend_acquisition_4096`` measures the acquisition of one antenna
+over 4,096 bursts and 4,096 noise bursts, outside CI. It runs the scenario
+``acquisition_4096`` in eight parts, each the size of ``backend_acquisition``
+and each on its own seed of ``seeds=4141:4148``, with
+``ACQUISITION_PARTS_JOBS`` (8) parts at a time. A part can also be run alone
+as ``test-backend_acquisition_4096_part<n>``. A part makes every check of the
+testbench except the two limits that apply to the whole measurement, the 98 %
+of bursts acquired and the one frequency miss allowed per thousand records,
+and prints its counts instead. ``dv/backend/combine_acquisition.py``
+then sums the counts of the eight parts and checks the sums against these
+limits and against at least 500 noise bursts. It fails when a part is
+missing, has failed or shares its seed with another part.
+
 Top-level testbench
 ===================
 

@@ -517,9 +517,6 @@ def scenario_accuracy(fields, plan):
     plan.config["payload_check"] = "accuracy"
     plan.config["model_ser"] = float(point["ser"])
     plan.config["es_n0"] = es_n0
-    if antennas == 2:
-        plan.noise_db = [[0.0, 0.0] for _ in range(NUM_CHANNELS)]
-        plan.antenna_enable[1] = (1 << NUM_CHANNELS) - 1
     lead = parse_range(fields["lead"])
     gap = parse_range(fields["gap"])
     length = int(fields["length"])
@@ -529,8 +526,6 @@ def scenario_accuracy(fields, plan):
         slot = int(rng.integers(lead[0], lead[1] + 1))
         for _ in range(int(fields["frames"])):
             burst = plan.add_frame(channel, slot, length, es_n0, offset_hz=sign * offset, parity=fields["parity"])
-            if antennas == 2:
-                plan.add_antenna_b(burst)
             sign = -sign
             slot += burst["count"] + int(rng.integers(gap[0], gap[1] + 1))
     plan.tail = int(fields["tail"])
@@ -830,6 +825,31 @@ def scenario_ring_full(fields, plan):
     plan.tail = int(fields["tail"])
 
 
+def equal_branches(plan):
+    """Both antennas of every channel at the same noise level, and every burst on B as well.
+
+    B receives each burst, noise bursts included, at A's level with a carrier
+    phase of its own, and its noise is independent of A's.
+    """
+    plan.noise_db = [[0.0, 0.0] for _ in range(NUM_CHANNELS)]
+    plan.antenna_enable[1] = (1 << NUM_CHANNELS) - 1
+    for burst in plan.bursts:
+        plan.add_antenna_b(burst)
+
+
+def scenario_seed(name, fields, part):
+    """The seed of a scenario, or of one part of a scenario split over seeds=low:high."""
+    if "seeds" not in fields:
+        if part is not None:
+            raise SystemExit(f"FAIL: scenario {name} has one seed and no parts")
+        return int(fields["seed"]), None
+    low, high = parse_range(fields["seeds"])
+    parts = high - low + 1
+    if part is None or not 0 <= part < parts:
+        raise SystemExit(f"FAIL: scenario {name} runs in {parts} parts, give --part 0 to {parts - 1}")
+    return low + part, parts
+
+
 # Diversity expectations from the Design specification, section Two-antenna
 # diversity, and the levels we sent
 
@@ -1011,14 +1031,21 @@ SCENARIO_BUILDERS = {
     "accuracy_full": scenario_accuracy,
     "accuracy_diversity": scenario_accuracy,
     "acquisition": scenario_acquisition,
+    "acquisition_diversity": scenario_acquisition,
+    "acquisition_4096": scenario_acquisition,
     "load": scenario_load,
     "load_full": scenario_load,
+    "load_diversity": scenario_load,
+    "load_full_diversity": scenario_load,
     "latency_alone": scenario_latency_alone,
     "latency_realtime": scenario_latency_alone,
+    "latency_realtime_diversity": scenario_latency_alone,
     "latency_loaded": scenario_latency_loaded,
     "latency_loaded_full": scenario_latency_loaded,
+    "latency_loaded_diversity": scenario_latency_loaded,
     "latency_all16": scenario_latency_all16,
     "latency_all16_full": scenario_latency_all16,
+    "latency_all16_diversity": scenario_latency_all16,
     "diversity": scenario_diversity,
     "antenna_switch": scenario_antenna_switch,
 }
@@ -1077,11 +1104,17 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("scenario", choices=sorted(SCENARIO_BUILDERS))
     parser.add_argument("--out", type=pathlib.Path, required=True, help="output folder")
+    parser.add_argument("--part", type=int, help="part of a scenario that runs on several seeds")
     args = parser.parse_args()
 
     fields = read_scenarios()[args.scenario]
-    plan = Plan(int(fields["seed"]))
+    seed, parts = scenario_seed(args.scenario, fields, args.part)
+    plan = Plan(seed)
     SCENARIO_BUILDERS[args.scenario](fields, plan)
+    if int(fields.get("antennas", 1)) == 2:
+        equal_branches(plan)
+    if parts is not None:
+        plan.config.update(part=args.part, parts=parts)
     stretch_frame_ends(fields, plan)
     samples = plan.render()
     args.out.mkdir(parents=True, exist_ok=True)

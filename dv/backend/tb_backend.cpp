@@ -121,6 +121,7 @@ class Testbench {
     end_bound_ = uint64_t(scenario_.integer("end_bound"));
     if (scenario_.has("stall_bound")) end_bound_ += uint64_t(scenario_.integer("stall_bound"));
     overrun_allowed_ = scenario_.has("expect_overrun");
+    part_of_run_ = scenario_.has("parts");
 
     // Bit-true model with the same settings, fed every boundary sample in the cycle the RTL takes it
     lrx::BackendConfig config;
@@ -252,6 +253,10 @@ class Testbench {
   uint64_t longest_end_wait_ = 0;
   bool overrun_allowed_ = false;
   int host_free_least_ = 0;
+  // One part of a measurement split over several runs. The statistical limits
+  // apply to the sum of the parts, so this run prints its counts for
+  // dv/backend/combine_acquisition.py instead of checking them.
+  bool part_of_run_ = false;
 
   // Model
   std::unique_ptr<lrx::Backend> model_;
@@ -1308,6 +1313,11 @@ void Testbench::report_acquisition() {
               noise, false_records_, bad_codewords_);
   std::printf("timing error at the last sync symbol: rms %.4f, worst %.4f symbol; frequency error rms %.1f Hz, worst %.1f Hz\n",
               rms(timing_errors_), peak(timing_errors_), rms(frequency_errors_), peak(frequency_errors_));
+  if (part_of_run_) {
+    std::printf("part acquisition sent %d acquired %d noise %d false_records %" PRIu64 " bad_codewords %" PRIu64 "\n",
+                sent, acquired, noise, false_records_, bad_codewords_);
+    return;
+  }
   if (share < 0.98) error("acquired %d of %d bursts (%.2f %%), target 98 %%", acquired, sent, 100.0 * share);
 }
 
@@ -1320,6 +1330,12 @@ void Testbench::report_frequency() {
                 group.worst, group.worst_burst);
     if (tolerance == 0) {
       std::printf("no tolerance stated at this Es/N0, not checked\n");
+      continue;
+    }
+    if (part_of_run_) {
+      std::printf("%d beyond +-%.0f Hz, allowance taken over all parts\n", group.misses, tolerance);
+      std::printf("part frequency es_n0 %.2f records %d misses %d tolerance %.0f\n", es_n0, group.records,
+                  group.misses, tolerance);
       continue;
     }
     const int allowed = group.records / 1000;

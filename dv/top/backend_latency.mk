@@ -3,6 +3,11 @@
 # complete codewords in the same symbol, and of sixteen channels ending
 # together. backend_latency_full adds the one channel at the shortened period
 # and measures more timing phases and rounds.
+#
+# The same runs on two equal branches, both antennas on every channel, are not
+# registered with make test. Both are CI-sized:
+#   test-backend_latency_diversity         latency_realtime_diversity, latency_all16_diversity
+#   test-backend_latency_loaded_diversity  latency_loaded_diversity
 TESTS += backend_latency backend_latency_loaded
 # Measured without coverage instrumentation, coverage from cover-<name> (see dv/top/backend_common.mk)
 UNINSTRUMENTED_TESTS += backend_latency backend_latency_loaded
@@ -10,6 +15,7 @@ COVER_INSTANCES += backend_latency backend_latency_loaded
 
 BACKEND_LATENCY_RUNS := latency_realtime latency_all16
 BACKEND_LATENCY_FULL_RUNS := latency_alone latency_realtime latency_loaded_full latency_all16_full
+BACKEND_LATENCY_DIVERSITY_RUNS := latency_realtime_diversity latency_all16_diversity
 
 define backend_latency_runs
 	@status=0; \
@@ -23,9 +29,12 @@ endef
 test-backend_latency: backend-sim
 	$(call backend_latency_runs,backend_latency,$(BACKEND_LATENCY_RUNS))
 
-test-backend_latency_loaded: backend-sim
-	$(BACKEND_CASES) latency_loaded --out build/backend_latency_loaded
-	$(BACKEND_SIM) $(VL_RUN_ARGS) +case=build/backend_latency_loaded
+test-backend_latency_diversity: backend-sim
+	$(call backend_latency_runs,backend_latency_diversity,$(BACKEND_LATENCY_DIVERSITY_RUNS))
+
+test-backend_latency_loaded test-backend_latency_loaded_diversity: test-backend_%: backend-sim
+	$(BACKEND_CASES) $* --out build/backend_$*
+	$(BACKEND_SIM) $(VL_RUN_ARGS) +case=build/backend_$*
 
 test-backend_latency_full: backend-sim
 	$(call backend_latency_runs,backend_latency_full,$(BACKEND_LATENCY_FULL_RUNS))
