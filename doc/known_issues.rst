@@ -11,12 +11,19 @@ Missed targets and failing tests
 ================================
 
 No test fails and ``dv/known_issues.txt`` is empty. The statistical targets
-(accuracy, acquisition, latency and load) were measured with antenna B
-disabled, where the block computes exactly the single-antenna arithmetic, and
-have not yet been measured with both antennas enabled. The targets that
-measure them are listed in the Verification document, section Measurements
-with two antennas. The two-antenna figures of the float model are in the
-Verification document, section Float study of two-antenna diversity.
+were measured again with both antennas enabled (README, Measured results), and
+each is met. The two-antenna load with 2,000-byte frames
+(``make test-backend_load_full_diversity``) has not been run. The
+two-antenna measurements are plain make targets outside ``make test``, so CI
+does not run them. The targets that measure them are listed in the
+Verification document, section Measurements with two antennas, and the float
+model's two-antenna figures in its section Float study of two-antenna
+diversity.
+
+The CI run of the two-antenna tree took about 39 minutes on the 8-core
+machine, over the half hour that CI aims at, while other measurements shared
+the machine. The four new end-to-end cases and the ten new fault rows add
+about 5,000 processor seconds.
 
 Weaknesses found by tests, reviews and reasoning
 ================================================
@@ -115,10 +122,11 @@ Not run
 =======
 
 The layout, equivalence and gate-level targets run outside CI. On the present
-RTL ``make synth``, ``make pnr``, ``make lec``, ``make lec-synth``,
-``make gatelevel-reset`` and ``make gatelevel-regs`` (on the synthesized and
-on the routed netlist) were run and pass, with the figures in the README.
-What they leave out:
+RTL, with two antennas, only ``make synth`` has run (11 ps to spare at the
+slow corner, 476,609 cells). ``make pnr``, ``make lec``, ``make lec-synth``,
+``make gatelevel-reset`` and ``make gatelevel-regs`` were run and passed on
+the RTL of release 1.0, with the figures in the README, and have not been run
+on the present RTL. What they left out on release 1.0:
 
 - The layout has no DRC check beyond the router's own, because the platform
   has no other deck for ASAP7.
