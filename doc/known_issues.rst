@@ -10,7 +10,19 @@ their state is visible on each run.
 Missed targets and failing tests
 ================================
 
-No test fails and ``dv/known_issues.txt`` is empty. The statistical targets
+No test of ``make test`` fails and ``dv/known_issues.txt`` is empty.
+
+``make test-backend_acquisition_4096``, the single-antenna acquisition over
+4,096 bursts outside CI, fails. Its combined figure is 98.99 % (3,041 of
+3,072 bursts) over the six parts whose checks passed, above the 98 % target.
+Parts 0 and 1 (seeds 4141 and 4142) acquired 507 and 506 of their 512 bursts
+but each delivered one codeword of a received frame as good with data that
+was not sent. Every record there equals the bit-true model's, so these are
+the decoder's undetectable errors described below under Undetected decoder
+errors, which the frame format cannot flag, and the testbench counts them as
+failures. The combining script leaves failed parts out of the figure.
+
+The statistical targets
 were measured again with both antennas enabled (README, Measured results), and
 each is met. The two-antenna load with 2,000-byte frames
 (``make test-backend_load_full_diversity``) has not been run. The
