@@ -10,7 +10,32 @@ their state is visible on each run.
 Missed targets and failing tests
 ================================
 
-No target is missed and no test fails. ``dv/known_issues.txt`` is empty.
+No test of ``make test`` fails and ``dv/known_issues.txt`` is empty.
+
+``make test-backend_acquisition_4096``, the single-antenna acquisition over
+4,096 bursts outside CI, fails. Its combined figure is 98.99 % (3,041 of
+3,072 bursts) over the six parts whose checks passed, above the 98 % target.
+Parts 0 and 1 (seeds 4141 and 4142) acquired 507 and 506 of their 512 bursts
+but each delivered one codeword of a received frame as good with data that
+was not sent. Every record there equals the bit-true model's, so these are
+the decoder's undetectable errors described below under Undetected decoder
+errors, which the frame format cannot flag, and the testbench counts them as
+failures. The combining script leaves failed parts out of the figure.
+
+The statistical targets
+were measured again with both antennas enabled (README, Measured results), and
+each is met. The two-antenna load with 2,000-byte frames
+(``make test-backend_load_full_diversity``) has not been run. The
+two-antenna measurements are plain make targets outside ``make test``, so CI
+does not run them. The targets that measure them are listed in the
+Verification document, section Measurements with two antennas, and the float
+model's two-antenna figures in its section Float study of two-antenna
+diversity.
+
+The CI run of the two-antenna tree took about 39 minutes on the 8-core
+machine, over the half hour that CI aims at, while other measurements shared
+the machine. The four new end-to-end cases and the ten new fault rows add
+about 5,000 processor seconds.
 
 Weaknesses found by tests, reviews and reasoning
 ================================================
@@ -75,6 +100,30 @@ Weaknesses found by tests, reviews and reasoning
      - The register defaults suit noise below about 60 LSB rms at the
        channel-filter boundary. Above that the squelch stays open and the
        channel cannot arm until software raises the levels.
+   * - Squelch with a noisy antenna
+     - The squelch levels are absolute and either enabled antenna opens the
+       squelch, so an antenna whose noise alone lies above ``SQUELCH_OPEN``
+       keeps its channel from arming, and no burst starts on the other
+       antenna either. Software must set the levels above the noise of every
+       enabled antenna, as it must for one noisy antenna. The tests of a much
+       noisier antenna B raise both levels.
+   * - Burst starts on a near-silent antenna
+     - The ramp rule does not look at the floor minimum, so an antenna whose
+       floor lies below 256 power units can still start a burst on a spike of
+       its own. That burst is then received on the other antenna alone, or
+       on that antenna alone when no floor is valid.
+   * - Weighting against the floor only
+     - The weights follow the noise floors in whole octaves, which is the
+       maximal-ratio rule for equal signal powers on both antennas. With
+       unequal fading the signal powers differ per burst and the rule is then
+       short of maximal-ratio, although each product's own signal power still
+       weights it. The float study gives the figures with independent fading.
+   * - First estimate on the tie of the frequency window
+     - The detector unit test with its own transmitter check fails on some
+       seeds other than the fixed one (7 of 40 seeds in release 1.0), when the
+       first term of a burst's frequency window lands on the -4,096 tie and
+       the estimate starts one branch away. The design matches the model in
+       each of these runs, and the fixed seed of ``make test`` passes.
    * - Bit-true model timing
      - The transaction model delivers frame-open and release to the burst
        detector at once, not after the back-end latency, and does not model
@@ -85,10 +134,11 @@ Not run
 =======
 
 The layout, equivalence and gate-level targets run outside CI. On the present
-RTL ``make synth``, ``make pnr``, ``make lec``, ``make lec-synth``,
-``make gatelevel-reset`` and ``make gatelevel-regs`` (on the synthesized and
-on the routed netlist) were run and pass, with the figures in the README.
-What they leave out:
+RTL, with two antennas, only ``make synth`` has run (11 ps to spare at the
+slow corner, 476,609 cells). ``make pnr``, ``make lec``, ``make lec-synth``,
+``make gatelevel-reset`` and ``make gatelevel-regs`` were run and passed on
+the RTL of release 1.0, with the figures in the README, and have not been run
+on the present RTL. What they left out on release 1.0:
 
 - The layout has no DRC check beyond the router's own, because the platform
   has no other deck for ASAP7.
