@@ -32,10 +32,10 @@ Verification document, section Measurements with two antennas, and the float
 model's two-antenna figures in its section Float study of two-antenna
 diversity.
 
-The CI run of the two-antenna tree took about 39 minutes on the 8-core
-machine, over the half hour that CI aims at, while other measurements shared
-the machine. The four new end-to-end cases and the ten new fault rows add
-about 5,000 processor seconds.
+``make ci`` on the two-antenna tree took 2,011 s (33.5 minutes) on the idle
+8-core machine, over the half hour that CI aims at. The four new end-to-end
+cases and the ten new fault rows add about 4,500 processor seconds, and the
+fault rows now end last (Verification document, section CI time).
 
 Weaknesses found by tests, reviews and reasoning
 ================================================

@@ -244,29 +244,29 @@ durations table), and the fault rows start their equivalence proofs first
 instances add about 1,100 s of processor time spread over the free cores.
 
 The latest full run (``.ci/run`` in a fresh clone with an empty ``HOME``, at
-commit d61b6c8, which holds the present RTL) passed, while the layout flow
-ran on four of the eight cores beside it:
+the merge of two-antenna diversity, which holds the present RTL) passed with
+no other work on the machine:
 
 ============================  =======  ==========================================
 Step                          Wall     Note
 ============================  =======  ==========================================
-``lint``                      73 s
-``elab``                      4 s
-``formal``                    1,460 s  13 proofs
-``test``                      1,287 s  57 tests in 62 runs, none failed and none
-                                       known to fail; ``e2e`` ended last (985 s)
-``coverage-check``            within   98.8 % of lines (3,499 of 3,540), 96.1 %
-                              test     of branches (14,328 of 14,904), all 11
-                                       cover points hit
-``mutants``                   1,827 s  31 rows: 23 killed, 7 proved equivalent,
+``lint``                      18 s
+``elab``                      1 s
+``formal``                    208 s    13 proofs
+``test``                      1,440 s  65 tests in 70 runs, none failed and none
+                                       known to fail; ``e2e`` ran longest
+                                       (1,000 s)
+``coverage-check``            within   98.8 % of lines, 96.3 % of branches, all
+                              test     16 cover points hit
+``mutants``                   2,011 s  41 rows: 30 killed, 10 proved equivalent,
                                        1 waived
-``make ci``                   1,828 s  30.5 minutes; ``.ci/run`` 30 min 46 s
+``make ci``                   2,011 s  33.5 minutes; ``.ci/run`` about 36 minutes
 ============================  =======  ==========================================
 
-The same run at commit 5a5d130, which holds the same RTL and tests, with no
-other work on the machine, passed in 1,549 s for ``make ci`` (26 min 6 s for
-``.ci/run``): lint 36 s, elab 3 s, test 1,044 s, formal 1,161 s and mutants
-1,549 s.
+This is over the half hour that CI aims at. Against release 1.0 (1,549 s for
+``make ci`` on an idle machine) the four two-antenna end-to-end cases add
+about 2,500 processor seconds and the ten new fault rows, with their three
+equivalence proofs, about 2,000, and the fault rows now end last.
 
 Back-end tests
 ==============

@@ -85,7 +85,7 @@ doc/known_issues.rst.
 | Adjacent-channel rejection at the matched filter output | at least the filter's 70.2 dB less 3 dB | 90.4 to 97.5 dB | yes | `make test-fe_adjacent` |
 | Line and branch coverage of the RTL (macro models excluded) | at least 90 % each, every cover point hit | 98.8 % lines, 96.3 % branches, 16 of 16 cover points hit | yes | `make test COVERAGE=1` then `make coverage-check` |
 | One-line faults (41 rows, ten of them on lines the second antenna added or changed) | every fault killed or proved equivalent, at most 2 waived | 30 killed, 10 proved equivalent, 1 waived | yes | `make mutants` |
-| CI time | about half an hour | 25.8 minutes for `make ci` on 8 cores (30.5 with the layout flow running beside it) | yes | `make ci` |
+| CI time | about half an hour | 33.5 minutes for `make ci` on 8 cores (about 36 for `.ci/run`) | no, 3.5 minutes over | `make ci` |
 | Slow-corner timing at 2,778 ps, full design with two antennas, before layout | no negative slack | 11 ps to spare (476,609 cells, area 94,155 um2; release 1.0 had 60 ps with 346,980 cells) | yes, by estimate | `make synth` |
 | Release 1.0 RTL: layout at 2,778 ps, full design: routing, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, minimum and maximum delays on all ports | 514,528 cells (514,518 standard cells with 14,792 taps, 10 macros; 578,576 fill cells besides), area 77,505 um2, utilization 47.9 %; WC setup +239.4 ps, hold +32.4 ps; BC setup +416.0 ps, hold +2.7 ps; 0 DRC violations, 0 unrouted nets; 161 inputs and 244 outputs with minimum and maximum delays | yes | `make pnr` |
 | Release 1.0 RTL: routed netlist equal to the RTL, macros compared at their pins | proved; undecided or timed out fails | proved in about 300 s | yes | `make lec` |
