@@ -14,6 +14,20 @@ set input_delay_min [expr {0.05 * $clock_period}]
 set output_delay_max [expr {0.40 * $clock_period}]
 set output_delay_min [expr {0.05 * $clock_period}]
 
+# Parent clock insertion
+# The port delays are measured from the clock at our clock port, while our own tree
+# reaches our registers some 500 ps later. The parent's registers on the other side
+# of each port hang on the parent's balanced tree and see a similar insertion, so we
+# move every port budget by 400 ps, a little less than our own insertion. Inputs then
+# arrive later by that much, which spares hold buffers on every input path, and
+# outputs are captured later by that much. Port-to-port paths are unchanged. The
+# clock period and uncertainty stay as they are.
+set parent_insertion 400
+set input_delay_max [expr {$input_delay_max + $parent_insertion}]
+set input_delay_min [expr {$input_delay_min + $parent_insertion}]
+set output_delay_max [expr {$output_delay_max - $parent_insertion}]
+set output_delay_min [expr {$output_delay_min - $parent_insertion}]
+
 set clock_port [get_ports $clock_port_name]
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clock_port]
 
@@ -24,7 +38,7 @@ set_input_delay -clock i_clk -min $input_delay_min $data_inputs
 # our edge. It gates the AXI valids, BREADY, PREADY and the interrupt so they are
 # low from the first cycle of a reset, which makes it a port-to-port path, so we
 # give it a smaller input budget than the other inputs.
-set reset_delay_max [expr {0.15 * $clock_period}]
+set reset_delay_max [expr {0.15 * $clock_period + $parent_insertion}]
 set_input_delay -clock i_clk -max $reset_delay_max [get_ports i_rst_n]
 set_output_delay -clock i_clk -max $output_delay_max [all_outputs]
 set_output_delay -clock i_clk -min $output_delay_min [all_outputs]
