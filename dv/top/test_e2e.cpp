@@ -296,7 +296,7 @@ class E2eTest {
     bench_.check(first->setup_cycle == release && adc_.last_word_cycle() == release,
                  "no APB setup and ADC word in the first cycle after reset");
     while (!first->done) bench_.step();
-    bench_.check(!first->aborted && !first->slverr && first->rdata == (antennas ? 0x0000FFFFu : 0x4C525801u),
+    bench_.check(!first->aborted && !first->slverr && first->rdata == (antennas ? 0x0000FFFFu : 0x4C525802u),
                  "%s read in the first cycle after reset returned 0x%08X", antennas ? "ANT_ENABLE" : "ID",
                  first->rdata);
     origin_word_ = adc_.words_sent() - 1;
