@@ -223,6 +223,17 @@ Antenna enable changes while a frame is open       The frame keeps the weights o
                                                    antenna's samples fall to zero from the next ADC word. A
                                                    newly enabled antenna's floor restarts and takes part from
                                                    the next burst start after its warm-up.
+Antenna enable write meets a burst start on the    The burst detector decides the weights with the enables
+same channel                                       of the cycle in which the firing sample reaches it. A
+                                                   write before that cycle is seen by the decision, a later
+                                                   one applies from the next burst start. The filters hold
+                                                   many ADC words, so a sample reaches the burst detector
+                                                   long after the words it is made of, and the decision can
+                                                   see a new enable with samples mixed before it. A newly
+                                                   enabled antenna cannot take part then,
+                                                   because its floor is not warm, and a disabled one is left
+                                                   out although its last samples still carry signal. The
+                                                   record's mask tells which enables applied.
 DMA disabled while records are open                Open records are closed as aborted. Their header is
                                                    written once their outstanding data responses are in.
                                                    New frames are dropped and counted as ring-full drops.

@@ -86,6 +86,16 @@ std::string CaseFile::load(const std::string &path) {
           frame.has_power_difference = values.at("power_difference") != "none";
           if (frame.has_power_difference) frame.power_difference = std::stoi(values.at("power_difference"));
           frame.like_antenna_a = values.at("like_antenna_a") == "1";
+          if (values.count("shifted")) {
+            const std::string &shift = values.at("shift");
+            frame.shifted = values.at("shifted") == "B" ? 1 : 0;
+            frame.shift_low = std::stoi(shift.substr(0, shift.find(':')));
+            frame.shift_high = std::stoi(shift.substr(shift.find(':') + 1));
+          }
+          if (values.count("floor_difference")) {
+            frame.has_floor_difference = true;
+            frame.floor_difference = std::stoi(values.at("floor_difference"));
+          }
         } else {
           // Antenna B left disabled at its reset value
           frame.mask = 1;

@@ -37,6 +37,11 @@ struct CaseFrame {
   bool has_power_difference = false;
   int power_difference = 0;      // power A less power B from the gains, at a high Es/N0
   bool like_antenna_a = false;   // the record antenna A alone gives, but for B's power and weight bits
+  int shifted = -1;              // noisier antenna, 0 A and 1 B, -1 where the noise decides
+  int shift_low = 0;             // weight shift the floors allow, with shifted given
+  int shift_high = 0;
+  bool has_floor_difference = false;
+  int floor_difference = 0;      // B's floor less A's before the firing sample, in the model
 };
 
 // A register write or a host action at an ADC word boundary

@@ -46,6 +46,8 @@ class Channel:
     noise_b_db: float = None
     # A tone on antenna B in this channel: amplitude in ADC LSBs and offset from the centre in Hz
     tone_b: tuple = None
+    # False leaves antenna A without noise on this raster
+    noise_a: bool = True
 
 
 @dataclass
@@ -74,6 +76,13 @@ class Burst:
     # The record must be the one antenna A alone gives, but for B's power and
     # the weight bits that name B
     like_a: bool = False
+    # The noisier antenna ("A" or "B") and the lowest and highest weight
+    # shift the floors allow, None where the noise decides
+    shifted: str = None
+    shift: tuple = None
+    # B's floor less A's before the firing sample, as the bit-true model
+    # gives it, for a burst placed at an edge of the rule
+    floor_difference: int = None
 
 
 @dataclass
@@ -328,6 +337,45 @@ CASES = {
         ],
         events=[Event(381, "antennas", channel, antennas="AB") for channel in (2, 6, 10, 13)],
     ),
+    # The weight rule on both sides of the cap with either antenna the
+    # noisier, and with one floor or none above the floor minimum. The
+    # squelch never opens, as in diversity_noisy, so the noisy antennas keep
+    # no channel from arming. B's noise levels were chosen with the bit-true
+    # model: before the firing sample, B's floor lies 1,892 above A's on
+    # channel 4 (shift 7) and 1,921 above it on channel 5, one unit past the
+    # rounding to 8 octaves (B left out), and A's lies 1,877 and 1,962 above
+    # B's on channels 0 and 1. The harness checks these differences in its
+    # model, so a change that moves the floors fails the case, and the levels
+    # must then be chosen again.
+    "diversity_weights": dict(
+        seed=6101,
+        antennas=True,
+        end_period=0,
+        registers=[("SQUELCH_OPEN", 0x3000), ("SQUELCH_CLOSE", 0x2F00)],
+        channels=[
+            Channel(0, -430, 2, 25.0, 10.0, "AB", -21.6),
+            Channel(1, -340, 2, 25.0, 10.0, "AB", -25.0),
+            Channel(2, -70, 2, 25.0, 26.0, "AB", 0.0, noise_a=False),
+            Channel(3, 110, 2, 25.0, 26.0, "AB", None, noise_a=False),
+            Channel(4, 290, 2, 25.0, 26.0, "AB", 23.182),
+            Channel(5, 470, 2, 25.0, 26.0, "AB", 24.101),
+            Channel(6, -250, 2, 25.0, 26.0, "AB", 0.0),
+        ],
+        bursts=[
+            # A noisier, at the cap and beyond it, where the shifted bit still names A
+            Burst(0, 1, 100, 1, gain_b_db=0.0, mask=3, shifted="A", shift=(7, 7), floor_difference=-1877),
+            Burst(1, 1, 103, 1, gain_b_db=0.0, mask=2, shifted="A", shift=(0, 0), floor_difference=-1962),
+            # A enabled without noise or signal, so only B's floor is valid
+            Burst(2, 1, 106, 1, gain_a_db=None, gain_b_db=0.0, mask=2, shifted="A", shift=(0, 0)),
+            # No noise on either antenna: no floor is valid, and the ramps decide
+            Burst(3, 1, 109, 1, gain_b_db=0.0, shifted="A", shift=(0, 0)),
+            # B noisier, at the cap and one unit beyond it
+            Burst(4, 1, 112, 1, gain_b_db=0.0, mask=3, shifted="B", shift=(7, 7), floor_difference=1892),
+            Burst(5, 1, 115, 1, gain_b_db=0.0, mask=1, shifted="B", shift=(0, 0), floor_difference=1921),
+            # Equal noise, B's floor 65 above A's
+            Burst(6, 1, 101, 1, gain_b_db=0.0, mask=3, shifted="B", shift=(0, 0), floor_difference=65),
+        ],
+    ),
 }
 
 
@@ -476,6 +524,8 @@ def build(name):
     baseband = {}
     for channel in channel_list:
         noise = fg.add_noise(np.zeros(samples, dtype=complex), channel.es_n0_db, fg.BACKEND_SPS, rng)
+        if not channel.noise_a:
+            noise = np.zeros_like(noise)
         baseband[channel.raster] = (channel, noise)
     for event in events:
         if event.action == "retune" and event.raster not in baseband:
@@ -566,6 +616,10 @@ def build(name):
             line += (f" carrier_phase_b {carrier_phase_b} gain_a_db {burst.gain_a_db} gain_b_db {burst.gain_b_db}"
                      f" mask {burst.mask} power_a_zero {zero[0]} power_b_zero {zero[1]}"
                      f" power_difference {difference} like_antenna_a {int(burst.like_a)}")
+            if burst.shifted is not None:
+                line += f" shifted {burst.shifted} shift {burst.shift[0]}:{burst.shift[1]}"
+            if burst.floor_difference is not None:
+                line += f" floor_difference {burst.floor_difference}"
         lines.append(line)
         if positions:
             lines.append(f"corrupted {number} " + " ".join(str(p) for p in positions))

@@ -95,6 +95,7 @@ class ChainModel {
     // The host frees slots late, and the model follows its RING_FREE writes
     config.dma.auto_free = false;
     backend_ = std::make_unique<lrx::Backend>(config);
+    for (auto &floors : fire_floors_) floors.clear();
     set_antenna_enable(kAntEnableReset);
   }
   bool set_register(const std::string &name, uint32_t value) {
@@ -135,8 +136,16 @@ class ChainModel {
     samples_.clear();
     frontend_.push(input, samples_);
     for (const lrx::CfSample &sample : samples_) {
+      const uint64_t bursts = backend_->counters.bursts[sample.channel];
       backend_->push(sample);
+      if (backend_->counters.bursts[sample.channel] != bursts) {
+        fire_floors_[sample.channel].push_back(backend_->burst_detect.last.floor);
+      }
     }
+  }
+  // Both floors before the firing sample of each burst start, by channel
+  const std::vector<std::array<int, lrx::NUM_ANTENNAS>> &fire_floors(int channel) const {
+    return fire_floors_[channel];
   }
   const std::vector<lrx::Record> &records() const { return backend_->records; }
   const lrx::Counters &counters() const { return backend_->counters; }
@@ -149,6 +158,7 @@ class ChainModel {
   lrx::Frontend frontend_;
   std::unique_ptr<lrx::Backend> backend_;
   std::vector<lrx::CfSample> samples_;
+  std::array<std::vector<std::array<int, lrx::NUM_ANTENNAS>>, lrx::NUM_CHANNELS> fire_floors_;
 };
 
 uint32_t register_address(const std::string &name) {
@@ -684,6 +694,23 @@ class E2eTest {
     if (record.antennas != 3) {
       bench_.check(record.weight_shift == 0, "%s: weight shift %u with one antenna", what.c_str(),
                    record.weight_shift);
+    }
+    if (frame.shifted >= 0) {
+      bench_.check(record.shifted == frame.shifted && record.weight_shift >= frame.shift_low &&
+                       record.weight_shift <= frame.shift_high,
+                   "%s: shift %u on %s, the floors give %d to %d on %s", what.c_str(), record.weight_shift,
+                   names[record.shifted], frame.shift_low, frame.shift_high, names[frame.shifted]);
+      bench_.note("frame %d: antennas %u, shift %u on %s, powers %u and %u", frame.id, record.antennas,
+                  record.weight_shift, names[record.shifted], record.power[0], record.power[1]);
+    }
+    // The case was built for these floors, so a model that puts them elsewhere
+    // no longer tests the edge the case was made for
+    if (frame.has_floor_difference) {
+      const auto &fires = model_.fire_floors(frame.channel);
+      bench_.check(fires.size() == 1 && fires[0][1] - fires[0][0] == frame.floor_difference,
+                   "%s: %zu burst starts in the model, floors %d and %d, the case needs one with B %d above A",
+                   what.c_str(), fires.size(), fires.empty() ? 0 : fires[0][0], fires.empty() ? 0 : fires[0][1],
+                   frame.floor_difference);
     }
     for (int antenna = 0; antenna < 2; antenna++) {
       if (frame.power_zero[antenna]) {

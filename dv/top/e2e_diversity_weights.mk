@@ -1,0 +1,6 @@
+# The weight rule at the cap with either antenna the noisier, one floor or
+# none above the floor minimum, and equal noise on both antennas
+TESTS += e2e_diversity_weights
+
+test-e2e_diversity_weights: e2e-sim
+	$(call e2e_run,e2e_diversity_weights,diversity_weights)
