@@ -230,10 +230,10 @@ same channel                                       of the cycle in which the fir
                                                    many ADC words, so a sample reaches the burst detector
                                                    long after the words it is made of, and the decision can
                                                    see a new enable with samples mixed before it. A newly
-                                                   enabled antenna cannot take part then,
-                                                   because its floor is not warm, and a disabled one is left
-                                                   out although its last samples still carry signal. The
-                                                   record's mask tells which enables applied.
+                                                   enabled antenna cannot take part then, because its floor
+                                                   is not warm, and a disabled one is left out although its
+                                                   last samples still carry signal. The record's mask tells
+                                                   which enables applied.
 DMA disabled while records are open                Open records are closed as aborted. Their header is
                                                    written once their outstanding data responses are in.
                                                    New frames are dropped and counted as ring-full drops.
