@@ -365,14 +365,23 @@ Assertions and cover points
 * A disabled antenna keeps its history, floor and count cleared, is never warm
   and has no ``above``, squelch or floor step term.
 * The count of an enabled antenna changes only in the write-back of a sample
-  of its own channel, so both lanes move in lockstep.
+  of its own channel.
+* While both antennas of a channel are enabled and neither is warm, their
+  counts step in the same cycle, and a sample that found both counts equal
+  steps both floors or neither.
 * The mask of a fire is never empty and holds only enabled, warm antennas.
-  The shift equals the octaves of the floor difference and is at most 7 when
-  both antennas take part, and it is 0 otherwise.
+* The weights of a fire follow the table of the Weights subsection for each
+  floor case, recomputed in the assertions from copies of the floors and the
+  ramp flags. With both floors valid, ``shifted`` names the noisier antenna,
+  the shift equals the octaves of the floor difference within the cap, and
+  beyond it the shift is 0 and the mask is the quieter antenna if its ramp
+  fired and the noisier one if not.
 
 The cover points are ``cover_both_antennas`` (a burst start with both antennas
-in the mask), ``cover_weight_cap_zero`` (a valid noisier antenna left out by the
-cap), ``cover_floor_invalid`` (a warm, enabled antenna whose floor is below
+in the mask), ``cover_weight_cap_zero`` (a burst start with both floors valid
+and their difference beyond the cap), ``cover_weight_cap_noisier`` (the same
+with the quieter antenna's ramp silent, so the noisier antenna takes the burst
+alone), ``cover_floor_invalid`` (a warm, enabled antenna whose floor is below
 ``FLOOR_MIN`` at a burst start) and ``cover_antenna_enable_mid_frame`` (an
 antenna enable changes while ``i_frame_open`` of that channel is high).
 
@@ -398,6 +407,12 @@ Scenario              Stimulus
 ``silent_warmup``     Exact zeros on both lanes through the warm-up, then an abrupt
                       strong tone on A, on B or on both, so that no floor is valid
                       and the mask comes from the antennas whose ramp fired
+``weights_cap``       Noise of 2 LSB rms on one antenna and 32 to 96 LSB rms on the
+                      other, with bursts on the noisier antenna alone or on both, so
+                      that either antenna takes a burst beyond the cap
+``weights_no_floor``  One antenna on zeros and the other on a pattern whose floor is
+                      128 or 192, then a tone on both, so that no floor is valid and
+                      both ramps fire
 ====================  ==============================================================
 
 In ``diversity`` the squelch levels are raised by 0x200 and antenna A carries

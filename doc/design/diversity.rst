@@ -105,7 +105,9 @@ Both valid                  ``d = (|N_A - N_B| + 128) >> 8`` octaves, rounded
                             half up. ``shifted`` is B if ``N_B >= N_A``,
                             otherwise A. If ``d <= WEIGHT_CAP`` (7), ``mask``
                             is both and ``shift = d``. Otherwise ``mask`` is
-                            the other antenna alone and ``shift = 0``.
+                            the quieter antenna alone if its ramp fired
+                            (``above`` of the quieter antenna), and the
+                            noisier antenna alone if not, with ``shift = 0``.
 One valid                   ``mask`` is that antenna, ``shifted`` is A,
                             ``shift = 0``.
 None valid                  ``mask = {above_B, above_A}``, the antennas whose
@@ -124,6 +126,21 @@ and ``N_B = 2900`` give ``d = 7`` (``(1700 + 128) >> 8``) and weights 1 and
 1/128, while ``N_B = 3200`` gives ``d = 8`` (``2128 >> 8``) and B is left
 out. ``shifted`` names the noisier antenna also when it is left out, and
 when both floors are equal it names B.
+
+The floors measure noise alone, so they cannot tell a dead input from a
+quiet live one. A disconnected input still carries its converter's own
+noise, and with 2 LSB rms of it the floor is about 280, above the floor
+minimum. Against a live antenna with 32 LSB rms of noise (floor about 2,200)
+that gives ``d = 8``, and without the ramp test the dead input would take
+the burst alone. The ramp test settles it: with equal signal gains a burst
+lifts the quieter antenna ``d`` octaves further above its own floor than the
+noisier one, so the quieter ramp fires first or in the same sample. A fire
+beyond the cap on the noisier antenna alone therefore means that the quieter
+one carries no signal (a dead input or a deep fade), and the noisier one
+takes the burst alone. Below the cap both antennas stay in, because there
+the two ramps fire at nearly the same time and either can come first. For
+example ``N_A = 283``, ``N_B = 2222`` and a burst on B alone give ``d = 8``
+with only ``above_B`` set, so ``mask`` is B alone and ``shifted`` is B.
 
 The weights go out on the burst start event and the timing unit puts them on
 every symbol token of that burst, so they are fixed from the burst start to

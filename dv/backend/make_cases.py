@@ -365,7 +365,7 @@ class Plan:
                 "scale": amplitude(es_n0_db), "es_n0_db": es_n0_db, "drift": drift_ppm,
                 "failed": 0, "delivered": None, "status": 0, "check": "strict",
                 # gain of antenna B against A in dB (None: no signal on B) and B's own carrier phase
-                "gain_b_db": None, "phase_b": 0.0,
+                "gain_b_db": None, "phase_b": 0.0, "on_a": True,
                 # matched-filter period label of the frame's symbol 0 (after any lead symbols)
                 "centre0": SPS * (slot + delay + (lead * stretch)) + MF_DELAY}
 
@@ -373,6 +373,10 @@ class Plan:
         """The burst also reaches antenna B, gain_db against A, with a carrier phase of its own."""
         burst["gain_b_db"] = gain_db
         burst["phase_b"] = float(self.antenna_rng.uniform(0, 2 * np.pi))
+
+    def drop_antenna_a(self, burst):
+        """The burst reaches antenna B alone, and A carries only its noise."""
+        burst["on_a"] = False
 
     def set_antennas(self, period, channel, enable_a, enable_b):
         """The channel's antenna enables from boundary period 'period' on."""
@@ -415,7 +419,8 @@ class Plan:
             start = SPS * (burst["slot"] - SHAPE_LEAD)
             stop = min(start + shaped.size, periods)
             baseband = fg.frequency_shift(shaped, burst["offset_hz"], SAMPLE_RATE, burst["phase"])
-            streams[0, burst["channel"], start:stop] += burst["scale"] * baseband[:stop - start]
+            if burst["on_a"]:
+                streams[0, burst["channel"], start:stop] += burst["scale"] * baseband[:stop - start]
             if burst["gain_b_db"] is not None:
                 baseband = fg.frequency_shift(shaped, burst["offset_hz"], SAMPLE_RATE, burst["phase_b"])
                 scale = burst["scale"] * 10 ** (burst["gain_b_db"] / 20)
@@ -876,7 +881,7 @@ def antenna_es_n0(plan, burst, antenna):
     """Es/N0 of the burst on one antenna against that antenna's own noise, None without signal or noise."""
     noise = plan.noise_db[burst["channel"]]
     if antenna == 0:
-        return burst["es_n0_db"] if noise[0] is not None else None
+        return burst["es_n0_db"] if noise[0] is not None and burst["on_a"] else None
     if burst["gain_b_db"] is None or noise[1] is None:
         return None
     return burst["es_n0_db"] + burst["gain_b_db"] + noise[1] - noise[0]
@@ -906,8 +911,10 @@ def expected_weights(plan, burst):
         if high <= WEIGHT_CAP:
             return 3, noisier if low > 0 else "-", low, high
         if low > WEIGHT_CAP:
-            quieter = 1 if noisier == "B" else 2
-            return quieter, noisier, 0, 0
+            # the quieter antenna's ramp fires first where it carries the burst, and never where it does not
+            quieter, other = (1, 2) if noisier == "B" else (2, 1)
+            carried = burst["on_a"] if noisier == "B" else burst["gain_b_db"] is not None
+            return quieter if carried else other, noisier, 0, 0
         return None
     if valid == [True, False]:
         return 1, "A", 0, 0
@@ -927,7 +934,7 @@ def expected_power(plan, burst, antenna):
     if len(states) != 1:
         return None
     enabled = states.pop()
-    signal = antenna == 0 or burst["gain_b_db"] is not None
+    signal = burst["on_a"] if antenna == 0 else burst["gain_b_db"] is not None
     if not enabled or (plan.noise_db[channel][antenna] is None and not signal):
         return 0
     es_n0 = antenna_es_n0(plan, burst, antenna)
@@ -1017,6 +1024,37 @@ def scenario_antenna_switch(fields, plan):
     plan.tail = int(fields["tail"])
 
 
+def scenario_dead_antenna(fields, plan):
+    """A dead antenna A whose converter noise alone gives a valid floor, against a live B far noisier.
+
+    Channels 0 to 2 carry every burst on B alone, A holding only its own noise
+    at the levels of dead_db, so B must take every burst alone. Channel 3 is
+    the control with A at the first of those levels and the burst on both
+    antennas at equal gains, so A must take it alone.
+    """
+    es_n0 = float(fields["es_n0"])
+    dead = parse_list(fields["dead_db"], float)
+    plan.config["es_n0"] = es_n0
+    enable_channels(plan, len(dead) + 1)
+    plan.noise_db[:len(dead) + 1] = [[level, 0.0] for level in dead + dead[:1]]
+    plan.antenna_enable[1] = (1 << len(dead) + 1) - 1
+    length = int(fields["length"])
+    gap = int(fields["gap"])
+    lead = parse_range(fields["lead"])
+    for channel in range(len(dead) + 1):
+        slot = int(plan.rng.integers(lead[0], lead[1] + 1))
+        level = plan.noise_db[channel][0]
+        for _ in range(int(fields["frames"])):
+            if channel < len(dead):
+                # B at es_n0 against its own noise, nothing on A
+                burst = diversity_frame(plan, channel, slot, length, es_n0, level)
+                plan.drop_antenna_a(burst)
+            else:
+                burst = diversity_frame(plan, channel, slot, length, es_n0 + level, 0.0)
+            slot += burst["count"] + gap
+    plan.tail = int(fields["tail"])
+
+
 SCENARIO_BUILDERS = {
     "drift": scenario_drift,
     "false_sync": scenario_false_sync,
@@ -1048,6 +1086,7 @@ SCENARIO_BUILDERS = {
     "latency_all16_diversity": scenario_latency_all16,
     "diversity": scenario_diversity,
     "antenna_switch": scenario_antenna_switch,
+    "dead_antenna": scenario_dead_antenna,
 }
 
 

@@ -36,7 +36,9 @@ Weights decide_weights(const std::array<bool, NUM_ANTENNAS>& warm, const std::ar
       weights.mask = 3;
       weights.shift = d;
     } else {
-      weights.mask = 1 << (1 - weights.shifted);
+      // beyond the cap the quieter antenna keeps the burst only if its own ramp fired
+      const int quieter = 1 - weights.shifted;
+      weights.mask = 1 << (above[quieter] ? quieter : weights.shifted);
     }
   } else if (valid[ANTENNA_A] || valid[ANTENNA_B]) {
     weights.mask = valid[ANTENNA_A] ? 1 : 2;

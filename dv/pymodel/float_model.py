@@ -517,7 +517,8 @@ def decide_weights(floors, warm, above):
         shifted = ANTENNA_B if floors[ANTENNA_B] >= floors[ANTENNA_A] else ANTENNA_A
         if octaves <= WEIGHT_CAP:
             return Weights(3, shifted, octaves)
-        return Weights(1 << (1 - shifted), shifted, 0)
+        quieter = 1 - shifted
+        return Weights(1 << (quieter if above[quieter] else shifted), shifted, 0)
     if any(valid):
         return Weights(1 << valid.index(True), ANTENNA_A, 0)
     return Weights(sum(1 << a for a in range(NUM_ANTENNAS) if above[a]), ANTENNA_A, 0)

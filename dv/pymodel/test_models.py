@@ -405,6 +405,8 @@ DIVERSITY_CHANNELS = [
     ("B disabled", (0.0, 0.0), (0.0, 0.0), False, (1, 0, (0,))),
     ("B 6 dB weaker", (0.0, 0.0), (-6.0, 0.0), True, (3, None, (0, 1))),
     ("equal branches", (0.0, 0.0), (0.0, 0.0), True, (3, None, (0, 1))),
+    # converter-level noise alone on A: floors 317 and 3049 at the start, so d = 11 and only B's ramp fires
+    ("A dead, its floor valid", (None, -35.0), (0.0, 0.0), True, (2, 1, (0,))),
 ]
 DIVERSITY_OFFSETS = [500.0, -500.0, 600.0, -600.0, 0.0]
 # The noise of B 36 dB up lies near 25 in log2 units, so both squelch levels are raised above it. The
@@ -435,7 +437,12 @@ def integer_weights(floor_a, floor_b, valid_a, valid_b, above_a, above_b):
     if valid_a and valid_b:
         octaves = (abs(floor_a - floor_b) + 128) >> 8
         shifted = 1 if floor_b >= floor_a else 0
-        return (3, shifted, octaves) if octaves <= fm.WEIGHT_CAP else (1 << (1 - shifted), shifted, 0)
+        if octaves <= fm.WEIGHT_CAP:
+            return (3, shifted, octaves)
+        # masks of the quieter and the noisier antenna alone
+        quieter, noisier = (1, 2) if shifted else (2, 1)
+        quieter_fired = above_a if shifted else above_b
+        return (quieter if quieter_fired else noisier, shifted, 0)
     if valid_a or valid_b:
         return (1 if valid_a else 2, 0, 0)
     return (int(above_a) + 2 * int(above_b), 0, 0)

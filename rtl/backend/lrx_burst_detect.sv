@@ -224,7 +224,7 @@ module lrx_burst_detect
   end
 
   // Floors and their gap, read a cycle early
-  // The floors of a channel change only in its own stage 7 or while its
+  // A floor changes only in stage 8 of its own channel's sample or while its
   // antenna is disabled, and in the second case the antenna is not warm in
   // stage 6, so the copy taken here is the floor before this sample's update.
   always_comb begin
@@ -368,7 +368,7 @@ module lrx_burst_detect
     armed_nxt = !fire && (armed_r[s6_channel_r] || (warm && arm_rule));
   end
 
-  // Diversity weights
+  // Diversity weights, with s6_b_noisier_r also the index of the noisier lane
   logic [OCTAVES_W-1:0] octaves;
   logic capped;
   weights_t weights_nxt;
@@ -385,10 +385,10 @@ module lrx_burst_detect
       if (!capped) begin
         weights_nxt.mask  = BOTH_ANTENNAS;
         weights_nxt.shift = WEIGHT_SHIFT_W'(octaves);
-      end else if (s6_b_noisier_r) begin
-        weights_nxt.mask = antenna_mask_t'(1 << ANTENNA_A);
-      end else begin
-        weights_nxt.mask = antenna_mask_t'(1 << ANTENNA_B);
+      end else if (above_lane[!s6_b_noisier_r]) begin  // the quieter lane's ramp fired
+        weights_nxt.mask = antenna_mask_t'(1 << !s6_b_noisier_r);
+      end else begin  // the noisier lane's ramp fired alone
+        weights_nxt.mask = antenna_mask_t'(1 << s6_b_noisier_r);
       end
     end else if (|floor_valid) begin
       weights_nxt.mask = floor_valid;
@@ -577,7 +577,8 @@ module lrx_burst_detect
   else $error("lrx_burst_detect: calm count out of range");
 
   fire_after_calm_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s6_accept && fire |-> primed && calm_nxt == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   s6_accept && fire |-> primed && calm_nxt == '0)
   else $error("lrx_burst_detect: fired without a calm spell");
 
   frame_release_pending_a :
@@ -597,15 +598,58 @@ module lrx_burst_detect
 
   fire_mask_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   s6_accept && fire |-> weights_nxt.mask != '0 && (weights_nxt.mask & ~warm_lane) == '0)
+                   s6_accept && fire |->
+                   weights_nxt.mask != '0 && (weights_nxt.mask & ~warm_lane) == '0)
   else $error("lrx_burst_detect: burst start with an empty mask or a cold antenna in it");
 
-  fire_shift_a :
+  // Weights formed again from the floor copies and ramps of stage 6, one
+  // property per floor case. Beyond the cap the quieter lane takes the burst
+  // alone if its ramp fired, and the noisier lane if not.
+  localparam antenna_mask_t ONLY_A = antenna_mask_t'(1 << ANTENNA_A);
+  localparam antenna_mask_t ONLY_B = antenna_mask_t'(1 << ANTENNA_B);
+
+  logic spec_b_noisier;
+  logic [GAP_W-1:0] spec_gap;
+  logic [OCTAVES_W-1:0] spec_octaves;
+  antenna_mask_t spec_capped_mask;
+
+  always_comb begin
+    spec_b_noisier = s6_floor_r[ANTENNA_B] >= s6_floor_r[ANTENNA_A];
+    if (spec_b_noisier) begin
+      spec_gap = GAP_W'(s6_floor_r[ANTENNA_B]) - GAP_W'(s6_floor_r[ANTENNA_A]);
+      spec_capped_mask = above_lane[ANTENNA_A] ? ONLY_A : ONLY_B;
+    end else begin
+      spec_gap = GAP_W'(s6_floor_r[ANTENNA_A]) - GAP_W'(s6_floor_r[ANTENNA_B]);
+      spec_capped_mask = above_lane[ANTENNA_B] ? ONLY_B : ONLY_A;
+    end
+    spec_octaves = OCTAVES_W'((spec_gap + GAP_HALF_OCTAVE) >> OCTAVE_W);
+  end
+
+  fire_weights_both_valid_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   s6_accept && fire |-> (weights_nxt.mask == BOTH_ANTENNAS)
-                   ? octaves <= OCTAVES_W'(WEIGHT_CAP) && OCTAVES_W'(weights_nxt.shift) == octaves
-                   : weights_nxt.shift == '0)
-  else $error("lrx_burst_detect: shift above the cap or without both antennas");
+                   s6_accept && fire && floor_valid == BOTH_ANTENNAS |->
+                   weights_nxt.shifted == spec_b_noisier
+                   && ((spec_octaves <= OCTAVES_W'(WEIGHT_CAP)
+                        && weights_nxt.mask == BOTH_ANTENNAS
+                        && OCTAVES_W'(weights_nxt.shift) == spec_octaves)
+                       || (spec_octaves > OCTAVES_W'(WEIGHT_CAP)
+                           && weights_nxt.mask == spec_capped_mask
+                           && weights_nxt.shift == '0)))
+  else $error("lrx_burst_detect: weights of two valid floors differ from the rule");
+
+  fire_weights_one_valid_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   s6_accept && fire && $onehot(floor_valid) |->
+                   weights_nxt.mask == floor_valid && weights_nxt.shifted == 1'(ANTENNA_A)
+                   && weights_nxt.shift == '0)
+  else $error("lrx_burst_detect: weights of one valid floor differ from the rule");
+
+  fire_weights_none_valid_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   s6_accept && fire && floor_valid == '0 |->
+                   weights_nxt.mask == above_lane && weights_nxt.shifted == 1'(ANTENNA_A)
+                   && weights_nxt.shift == '0)
+  else $error("lrx_burst_detect: weights without a valid floor differ from the rule");
 
   chan_mask_t lane_enable_r[NUM_ANTENNAS];
   chan_mask_t [NUM_ANTENNAS-1:0] antenna_enable_r;
@@ -649,11 +693,12 @@ module lrx_burst_detect
     else $error("lrx_burst_detect: noise floor moved before its seed");
 
     log_range_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) s5_valid_r |-> s5_log_r[lane] <= MAX_POWER)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     s5_valid_r |-> s5_log_r[lane] <= MAX_POWER)
     else $error("lrx_burst_detect: log power out of range");
 
-    // Every antenna state of a channel moves in lockstep with that channel's
-    // sample, and a disabled antenna keeps its state cleared
+    // An antenna's state of a channel moves only with that channel's sample,
+    // and a disabled antenna keeps its state cleared
     for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : gen_channel_check
       antenna_cleared_a :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -663,13 +708,53 @@ module lrx_burst_detect
                        && history_r[lane][channel][2] == '0)
       else $error("lrx_burst_detect: disabled antenna state not cleared");
 
-      antenna_lockstep_a :
+      antenna_count_written_a :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                       lane_enable_r[lane][channel] && count_r[lane][channel] != count_seen_r[lane][channel]
+                       lane_enable_r[lane][channel]
+                       && count_r[lane][channel] != count_seen_r[lane][channel]
                        |-> written_r[channel])
       else $error("lrx_burst_detect: antenna count moved without a sample of its channel");
     end
   end
+
+  // Lockstep of the two lanes. Every stage register holds one channel for
+  // both lanes, so what can drift apart is where a lane's state is written.
+  // While both antennas of a channel are enabled, their sample counts step
+  // on the same cycle until one of them is warm, and a sample that found
+  // both counts equal in stage 6 steps both floors in stage 8 or neither.
+  logic count_moved[NUM_ANTENNAS][NUM_CHANNELS];
+  logic count_running[NUM_ANTENNAS][NUM_CHANNELS];
+  logic s7_lanes_level_r;
+  logic s8_lanes_level_r;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        count_moved[lane][channel] = count_r[lane][channel] != count_seen_r[lane][channel];
+        count_running[lane][channel] = lane_enable_r[lane][channel]
+                                       && count_seen_r[lane][channel] != WARM_W'(FLOOR_WARMUP);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s7_lanes_level_r <= &lane_on && count_now[ANTENNA_A] == count_now[ANTENNA_B];
+    s8_lanes_level_r <= s7_lanes_level_r && lane_enable[ANTENNA_A][s7_channel_r]
+                        && lane_enable[ANTENNA_B][s7_channel_r];
+  end
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : gen_lockstep_check
+    antenna_lockstep_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     count_running[ANTENNA_A][channel] && count_running[ANTENNA_B][channel] |->
+                     count_moved[ANTENNA_A][channel] == count_moved[ANTENNA_B][channel])
+    else $error("lrx_burst_detect: the antenna counts of a channel stepped on different cycles");
+  end
+
+  floor_lockstep_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   s8_valid_r && s8_lanes_level_r |-> s8_step_r[ANTENNA_A] == s8_step_r[ANTENNA_B])
+  else $error("lrx_burst_detect: the floors of a sample stepped in one lane only");
 
   // Cover points
   logic [NUM_ANTENNAS-1:0] cold_floor;
@@ -691,6 +776,11 @@ module lrx_burst_detect
 
   cover_floor_invalid :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) s6_accept && fire && |cold_floor);
+
+  cover_weight_cap_noisier :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    s6_accept && fire && (&floor_valid) && capped
+    && weights_nxt.mask == antenna_mask_t'(1 << s6_b_noisier_r));
 
   cover_both_antennas :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)

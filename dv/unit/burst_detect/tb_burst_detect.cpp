@@ -59,6 +59,41 @@ struct Sample {
   int q = 0;
 };
 
+// Figures of one antenna at a sample, before the sample's floor update
+struct LaneFigures {
+  int floor = 0;
+  bool warm = false;
+  bool above = false;
+};
+
+// Weights of the design specification (Two-antenna diversity, Weights) from
+// the floors before the firing sample's update and the ramps that fired
+lrx::Weights spec_weights(const LaneFigures *lane) {
+  lrx::Weights weights;
+  bool valid[kAntennas];
+  for (int a = 0; a < kAntennas; a++) valid[a] = lane[a].warm && lane[a].floor >= kFloorMin;
+  weights.shifted = 0;
+  weights.shift = 0;
+  if (valid[0] && valid[1]) {
+    int d = (std::abs(lane[0].floor - lane[1].floor) + 128) >> 8;
+    int noisier = lane[1].floor >= lane[0].floor ? 1 : 0;
+    int quieter = 1 - noisier;
+    weights.shifted = noisier;
+    if (d <= kWeightCap) {
+      weights.mask = 3;
+      weights.shift = d;
+    } else {
+      // Beyond the cap one antenna alone: the quieter if its ramp fired, else the noisier
+      weights.mask = 1 << (lane[quieter].above ? quieter : noisier);
+    }
+  } else if (valid[0] || valid[1]) {
+    weights.mask = valid[0] ? 1 : 2;
+  } else {
+    weights.mask = (lane[1].above ? 2 : 0) | (lane[0].above ? 1 : 0);
+  }
+  return weights;
+}
+
 // Reference of one channel, written from the design specification
 struct AntennaModel {
   int history[3] = {0, 0, 0};
@@ -81,6 +116,7 @@ struct ChannelModel {
   int last_floor = 0;
   bool last_above = false;
   bool last_low = false;
+  LaneFigures last_lane[kAntennas];  // both antennas at the last sample
 
   static int log_power(const Sample &s) {
     uint64_t p = (uint64_t)((int64_t)s.i * s.i + (int64_t)s.q * s.q);
@@ -164,6 +200,7 @@ struct ChannelModel {
     last_floor = floor_now[0];
     last_above = above;
     last_low = low;
+    for (int a = 0; a < kAntennas; a++) last_lane[a] = {floor_now[a], warm_a[a], above_a[a]};
 
     // Noise floors: seeded from the mean log power of samples 64 to 127
     for (int a = 0; a < kAntennas; a++) {
@@ -186,26 +223,7 @@ struct ChannelModel {
     }
 
     // Weights from the floors before this sample's update
-    if (fire) {
-      bool valid[kAntennas];
-      for (int a = 0; a < kAntennas; a++) valid[a] = warm_a[a] && floor_now[a] >= kFloorMin;
-      weights.shifted = 0;
-      weights.shift = 0;
-      if (valid[0] && valid[1]) {
-        int d = (std::abs(floor_now[0] - floor_now[1]) + 128) >> 8;
-        weights.shifted = floor_now[1] >= floor_now[0] ? 1 : 0;
-        if (d <= kWeightCap) {
-          weights.mask = 3;
-          weights.shift = d;
-        } else {
-          weights.mask = weights.shifted ? 1 : 2;
-        }
-      } else if (valid[0] || valid[1]) {
-        weights.mask = valid[0] ? 1 : 2;
-      } else {
-        weights.mask = (above_a[1] ? 2 : 0) | (above_a[0] ? 1 : 0);
-      }
-    }
+    if (fire) weights = spec_weights(last_lane);
     return fire;
   }
 
@@ -360,6 +378,13 @@ struct Event {
   int64_t sample;
 };
 
+// A fire of the reference with both antennas' figures at the firing sample
+struct Fired {
+  int channel;
+  int64_t sample;
+  LaneFigures lane[kAntennas];
+};
+
 using Word = unsigned __int128;
 
 std::string describe(const lrx::Weights &w) {
@@ -389,6 +414,7 @@ class Bench {
   std::vector<int64_t> resets;
   std::vector<Event> got;
   std::vector<Event> want;
+  std::vector<Fired> fired;
   int squelch_checks = 0;
   int model_checks = 0;
 
@@ -526,6 +552,7 @@ class Bench {
         lrx::BurstStart start;
         bool model_fire = bit_true_.push(sample, open, start);
         cross_check(c, n, fire, weights, model_fire, start);
+        if (fire) fired.push_back({c, n, {model_[c].last_lane[0], model_[c].last_lane[1]}});
         if (model_fire) want.push_back({c, (int)(n & 255), start.weights, n});
         if (body && body(c, n) && was_armed && model_[c].last_above && !was_above) armed_rises++;
         if (release == 5) {
@@ -613,6 +640,13 @@ class Bench {
              describe(want[k].weights));
       }
     }
+  }
+
+  // The reference's figures at a fire, or null if the reference did not fire there
+  const Fired *fired_at(int channel, int64_t sample) const {
+    for (const Fired &f : fired)
+      if (f.channel == channel && f.sample == sample) return &f;
+    return nullptr;
   }
 
   int count_starts(int channel, int64_t from, int64_t to) const {
@@ -1147,6 +1181,189 @@ int main(int argc, char **argv) {
     }
     if (both[0] == 0) fail("equal noise never gave both antennas");
     if (late_both == 0) fail("antenna B never joined after its warm-up");
+  } else if (scenario == "weights_cap") {
+    // Both floors valid and more than WEIGHT_CAP octaves apart: one antenna
+    // carries little noise (a dead input's converter noise), the other much
+    // more. By channel c % 4: 0 bursts on B alone with B noisier, 1 bursts on A
+    // alone with A noisier, 2 bursts on both with B noisier, 3 bursts on both
+    // with A noisier. By c / 4 the noise levels, from the specification's
+    // example (2 and 32 LSB rms, close to d = 8) to well beyond the cap.
+    // The weights of every fire follow from the floors and the ramp flags at
+    // the firing sample: beyond the cap a burst on the noisier antenna alone
+    // gives it alone (quieter silent at its floor), a burst on both gives the
+    // quieter alone, and shifted names the noisier antenna either way.
+    const int64_t length = 3400;
+    const int64_t burst_at[] = {500, 1050, 1600, 2150, 2700};
+    const double quiet_rms[] = {2.0, 2.0, 3.0, 2.0};
+    const double noisy_rms[] = {32.0, 64.0, 96.0, 48.0};
+    bench.enable = 0xFFFF;
+    bench.cfg.squelch_open += 0x400;
+    bench.cfg.squelch_close += 0x400;
+    bench.antenna_at = [](int64_t) { return std::array<uint16_t, kAntennas>{0xFFFF, 0xFFFF}; };
+    std::vector<std::pair<int64_t, int64_t>> bursts[kChannels];
+    for (int c = 0; c < kChannels; c++) {
+      int kind = c % 4;
+      int noisy = kind == 0 || kind == 2 ? 1 : 0;
+      bool both = kind >= 2;
+      std::vector<std::pair<double, double>> x[kAntennas];
+      x[noisy] = shaped_noise(length, noisy_rms[c / 4], rng);
+      x[1 - noisy] = shaped_noise(length, quiet_rms[c / 4], rng);
+      for (int64_t at : burst_at) {
+        int64_t start = at + (int64_t)(rng() % 30);
+        int64_t len = 200 + (int64_t)(rng() % 100);
+        double amplitude = strong * (1 + rng() % 4);
+        add_burst(x[noisy], start, len, amplitude, rng);
+        if (both) add_burst(x[1 - noisy], start, len, amplitude, rng);
+        bursts[c].push_back({start, start + len});
+      }
+      bench.signal[c] = quantize(x[0]);
+      bench.signal_b[c] = quantize(x[1]);
+    }
+    bench.run(length);
+
+    int in_case[4] = {};
+    int below_cap[4] = {};
+    int old_rule_differs = 0;
+    for (const Event &e : bench.got) {
+      int c = e.channel;
+      int kind = c % 4;
+      int noisy = kind == 0 || kind == 2 ? 1 : 0;
+      int quiet = 1 - noisy;
+      bool both = kind >= 2;
+      std::string what = "ch " + std::to_string(c) + " sample " + std::to_string(e.sample) + " " +
+                         describe(e.weights) + ": ";
+      const Fired *f = bench.fired_at(c, e.sample);
+      if (f == nullptr) {
+        fail(what + "burst start where the reference did not fire");
+        continue;
+      }
+      const LaneFigures *lane = f->lane;
+      bool valid_both = lane[0].warm && lane[1].warm && lane[0].floor >= kFloorMin && lane[1].floor >= kFloorMin;
+      int d = (std::abs(lane[0].floor - lane[1].floor) + 128) >> 8;
+      if (!valid_both) {
+        fail(what + "a floor is not valid (" + std::to_string(lane[0].floor) + ", " +
+             std::to_string(lane[1].floor) + ")");
+        continue;
+      }
+      int noisier = lane[1].floor >= lane[0].floor ? 1 : 0;
+      if (noisier != noisy) {
+        fail(what + "the set-up noisy antenna does not have the higher floor");
+        continue;
+      }
+      lrx::Weights expected;
+      if (d <= kWeightCap) {
+        // Below the cap both stay in, whatever fired
+        below_cap[kind]++;
+        expected.mask = 3;
+        expected.shifted = noisier;
+        expected.shift = d;
+      } else {
+        in_case[kind]++;
+        if (!lane[noisy].above && !lane[quiet].above) fail(what + "fired with no ramp above");
+        if (!both && lane[quiet].above) fail(what + "the silent quieter antenna's ramp fired");
+        if (both && !lane[quiet].above) fail(what + "the quieter antenna's ramp did not fire on a burst on both");
+        expected.mask = 1 << (lane[quiet].above ? quiet : noisy);
+        expected.shifted = noisier;
+        expected.shift = 0;
+        // The rule before the review gave the quieter antenna whatever fired
+        old_rule_differs += !lane[quiet].above;
+      }
+      if (!(e.weights == expected)) {
+        fail(what + "expected " + describe(expected) + " from floors " + std::to_string(lane[0].floor) + " and " +
+             std::to_string(lane[1].floor) + " (d = " + std::to_string(d) + "), ramps A " +
+             std::to_string(lane[0].above) + " B " + std::to_string(lane[1].above));
+      }
+    }
+    int started = 0;
+    int total = 0;
+    for (int c = 0; c < kChannels; c++) {
+      for (const auto &b : bursts[c]) {
+        total++;
+        started += bench.count_starts(c, b.first, b.first + 40) == 1;
+      }
+    }
+    std::printf("weights_cap: %zu burst starts, %d of %d bursts started once in their first 40 samples; beyond the "
+                "cap by kind (B alone, A alone, both B noisier, both A noisier): %d %d %d %d, below the cap: %d %d %d "
+                "%d; %d fires where the old rule would have kept the silent antenna; %d model checks\n",
+                bench.got.size(), started, total, in_case[0], in_case[1], in_case[2], in_case[3], below_cap[0],
+                below_cap[1], below_cap[2], below_cap[3], old_rule_differs, bench.model_checks);
+    for (int k = 0; k < 4; k++) {
+      if (in_case[k] < 10) fail("kind " + std::to_string(k) + " fired beyond the cap only " +
+                                std::to_string(in_case[k]) + " times");
+    }
+    if (started != total) fail("a burst did not start exactly once in its first 40 samples");
+  } else if (scenario == "weights_no_floor") {
+    // Both antennas warm with floors below FLOOR_MIN that differ by half an
+    // octave or more, then a strong tone on both. One antenna is exact zeros
+    // (floor 0), the other repeats four samples of which k have a log power
+    // of 256 and the rest 0, so its floor is exactly 64 k. Per channel c: the
+    // pattern on A for even c and on B for odd c, k = 2 or 3 by c / 2. No
+    // floor is valid and both ramps fire on the tone's first sample, so the
+    // mask is both antennas, shifted A and shift 0, although the floors are an
+    // octave apart after the rounding (the old fire_shift_a demanded shift 1).
+    const int64_t length = 600;
+    bench.enable = 0xFFFF;
+    bench.antenna_at = [](int64_t) { return std::array<uint16_t, kAntennas>{0xFFFF, 0xFFFF}; };
+    int64_t onset[kChannels];
+    int floor_set[kChannels][kAntennas];
+    std::uniform_real_distribution<double> turn(0.05, 0.45);
+    for (int c = 0; c < kChannels; c++) {
+      int patterned = c % 2;
+      int k = 2 + (c / 2) % 2;
+      onset[c] = 200 + 13 * (c % 8) + (int64_t)(rng() % 4) + (c >= 8 ? 150 : 0);
+      floor_set[c][patterned] = 64 * k;
+      floor_set[c][1 - patterned] = 0;
+      std::vector<Sample> lanes[kAntennas];
+      for (int a = 0; a < kAntennas; a++) lanes[a].assign(length, Sample());
+      for (int64_t n = 0; n < onset[c]; n++) lanes[patterned][n] = {0, 1, (n % 4) < k ? 1 : 0};
+      std::vector<std::pair<double, double>> tone(length - onset[c]);
+      double step = 2.0 * M_PI * turn(rng);
+      for (int64_t n = 0; n < (int64_t)tone.size(); n++)
+        tone[n] = {strong * std::cos(step * n), strong * std::sin(step * n)};
+      std::vector<Sample> quantized = quantize(tone);
+      for (int a = 0; a < kAntennas; a++)
+        std::copy(quantized.begin(), quantized.end(), lanes[a].begin() + onset[c]);
+      bench.signal[c] = lanes[0];
+      bench.signal_b[c] = lanes[1];
+    }
+    bench.run(length);
+
+    int old_rule_rejects = 0;
+    for (int c = 0; c < kChannels; c++) {
+      std::string where = "ch " + std::to_string(c) + ": ";
+      if (bench.count_starts(c, 0, onset[c]) != 0) fail(where + "burst start before the tone");
+      if (bench.count_starts(c, onset[c], length) != 1) fail(where + "the tone did not start exactly one burst");
+      for (const Event &e : bench.got) {
+        if (e.channel != c) continue;
+        const Fired *f = bench.fired_at(c, e.sample);
+        if (f == nullptr) {
+          fail(where + "burst start where the reference did not fire");
+          continue;
+        }
+        // Expected from the floors set up here and the ramp flags of the reference
+        LaneFigures lane[kAntennas];
+        for (int a = 0; a < kAntennas; a++) {
+          if (f->lane[a].floor != floor_set[c][a]) fail(where + "antenna " + std::to_string(a) + " floor " +
+                                                        std::to_string(f->lane[a].floor) + ", set up " +
+                                                        std::to_string(floor_set[c][a]));
+          if (!f->lane[a].warm) fail(where + "antenna " + std::to_string(a) + " not warm at the tone");
+          if (!f->lane[a].above) fail(where + "antenna " + std::to_string(a) + "'s ramp did not fire");
+          lane[a] = {floor_set[c][a], true, f->lane[a].above};
+        }
+        lrx::Weights expected;
+        expected.mask = (lane[1].above ? 2 : 0) | (lane[0].above ? 1 : 0);
+        expected.shifted = 0;
+        expected.shift = 0;
+        if (!(e.weights == expected))
+          fail(where + describe(e.weights) + ", expected " + describe(expected) + " with no valid floor");
+        int octaves = (std::abs(lane[0].floor - lane[1].floor) + 128) >> 8;
+        old_rule_rejects += expected.mask == 3 && octaves != expected.shift;
+      }
+    }
+    std::printf("weights_no_floor: %zu burst starts on %d channels, %d with both antennas and floors an octave "
+                "apart (rejected by the old fire_shift_a), %d model checks\n",
+                bench.got.size(), kChannels, old_rule_rejects, bench.model_checks);
+    if (old_rule_rejects != kChannels) fail("not every channel gave both antennas with floors an octave apart");
   } else if (scenario == "antenna_enable") {
     // Random ANT_ENABLE fields every 250 samples, open frames on odd channels
     // and random releases, against the bit-true model sample by sample

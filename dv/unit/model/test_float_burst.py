@@ -58,6 +58,11 @@ def check_weights():
         (floors(1200, 3100), both, [True, False], (3, fm.ANTENNA_B, 7)),
         (floors(1200, 3200), both, [True, False], (1, fm.ANTENNA_B, 0)),
         (floors(3200, 1200), both, [False, True], (2, fm.ANTENNA_A, 0)),
+        # beyond the cap a fire on the noisier antenna alone keeps the noisier one
+        (floors(283, 2222), both, [False, True], (2, fm.ANTENNA_B, 0)),
+        (floors(283, 2222), both, [True, True], (1, fm.ANTENNA_B, 0)),
+        (floors(3200, 1200), both, [True, False], (1, fm.ANTENNA_A, 0)),
+        (floors(1200, 3100), both, [False, True], (3, fm.ANTENNA_B, 7)),
         # rounding half up at 6.5 octaves
         (floors(1000, 1000 + 1664), both, [True, False], (3, fm.ANTENNA_B, 7)),
         (floors(1000, 1000 + 1663), both, [True, False], (3, fm.ANTENNA_B, 6)),
@@ -124,6 +129,15 @@ def check_diversity_detector():
     check(found == [(LEAD + 1, fm.Weights(1, fm.ANTENNA_A, 0))], f"antenna B below the floor minimum ({found})")
     found = diversity_fires([(LEAD + 120, 0.0)], [(LEAD + 120, 0.0)])
     check(found == [], "two zero antennas never fire")
+
+    # a dead A with a valid floor (log2 2) and a live B 8.6 octaves noisier
+    dead = [(LEAD + 120, 2.0)]
+    live = [(LEAD, 40.0), (60, HIGH), (60, 40.0)]
+    found = diversity_fires(dead, live)
+    check([w for _, w in found] == [fm.Weights(2, fm.ANTENNA_B, 0)] and LEAD < found[0][0] < LEAD + 8,
+          f"a burst on B alone beyond the cap ({found})")
+    found = diversity_fires([(LEAD, 2.0), (60, HIGH), (60, 2.0)], live)
+    check(found == [(LEAD + 1, fm.Weights(1, fm.ANTENNA_B, 0))], f"the same burst on both takes A alone ({found})")
     trace = {}
     found = diversity_fires(runs, runs, enables=(None, None), squelch_open=0.0, squelch_close=0.0, trace=trace)
     check(found == [] and not trace["squelch"].any(), "both antennas disabled: no fire and the squelch stays closed")

@@ -1674,8 +1674,18 @@ void test_weight_table() {
   check(w == lrx::Weights{1, B, 0}, "difference 1920 gives d = 8: B left out (" + text(w) + ")");
   w = weights_of(1200, 3200);
   check(w == lrx::Weights{1, B, 0}, "N_A 1200, N_B 3200: d = 8, B left out (" + text(w) + ")");
-  w = weights_of(4000, 1000);
+  w = weights_of(4000, 1000, true, true, false, true);
   check(w == lrx::Weights{2, A, 0}, "A noisier by 3000: d = 12, A left out and B alone (" + text(w) + ")");
+
+  // beyond the cap a fire on the noisier antenna alone means the quieter one carries no signal
+  w = weights_of(283, 2222, true, true, false, true);
+  check(w == lrx::Weights{2, B, 0}, "N_A 283, N_B 2222, only B fired: d = 8, B alone (" + text(w) + ")");
+  w = weights_of(283, 2222, true, true, true, true);
+  check(w == lrx::Weights{1, B, 0}, "N_A 283, N_B 2222, both fired: A alone (" + text(w) + ")");
+  w = weights_of(4000, 1000, true, true, true, false);
+  check(w == lrx::Weights{1, A, 0}, "A noisier by 3000, only A fired: A alone (" + text(w) + ")");
+  w = weights_of(1200, 3119, true, true, false, true);
+  check(w == lrx::Weights{3, B, 7}, "d = 7 keeps both whichever ramp fired (" + text(w) + ")");
 
   // rounding half up: 128 of 256 rounds up to one octave, 127 down to none
   w = weights_of(1000, 1128);
