@@ -692,17 +692,57 @@ module lrx_detector
                    in_symbol_r.weights.mask == '1)
   else $error("lrx_detector: weight shift with a single antenna");
 
+  // Scale t_a = e_a + eref_a - shift_a of each antenna's product from the
+  // symbol and reference lanes, and the products one stage on
+  int expected_scale_r[2][NUM_ANTENNAS];
+  logic signed [PRODUCT_W-1:0] z_i_delayed_r[NUM_ANTENNAS];
+  logic signed [PRODUCT_W-1:0] z_q_delayed_r[NUM_ANTENNAS];
+
+  always_ff @(posedge i_clk) begin
+    if (!hold) begin
+      for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+        expected_scale_r[0][antenna] <= int'(symbol_lane_r[antenna].exponent) +
+            int'(reference_lane_r[antenna].exponent) -
+            (reference_side_r.weights.shifted == 1'(antenna) ?
+             int'(reference_side_r.weights.shift) : 0);
+        expected_scale_r[1][antenna] <= expected_scale_r[0][antenna];
+      end
+      z_i_delayed_r <= z_i_r;
+      z_q_delayed_r <= z_q_r;
+    end
+  end
+
+  // Largest scale T among the antennas in the mask, at the sum stage
+  int expected_top_scale;
+
+  always_comb begin
+    expected_top_scale = -WEIGHT_CAP - 1;
+    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+      if (z_side_r.weights.mask[antenna] && expected_scale_r[1][antenna] > expected_top_scale) begin
+        expected_top_scale = expected_scale_r[1][antenna];
+      end
+    end
+  end
+
   for (genvar antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin : gen_antenna_checks
+    localparam int OTHER = NUM_ANTENNAS - 1 - antenna;
+
+    // With this antenna out of the mask the combined product is the other
+    // antenna's own product, which its alignment must leave unshifted
     excluded_antenna_adds_zero_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     aligned_valid_r && !aligned_side_r.weights.mask[antenna] |->
-                     aligned_i_r[antenna] == '0 && aligned_q_r[antenna] == '0)
+                     aligned_valid_r && !aligned_side_r.weights.mask[antenna] &&
+                     aligned_side_r.weights.mask[OTHER] |->
+                     combined_i == COMBINED_W'(z_i_delayed_r[OTHER]) &&
+                     combined_q == COMBINED_W'(z_q_delayed_r[OTHER]))
     else $error("lrx_detector: antenna outside the mask added to the product");
 
+    // The alignment is T - t_a, within the range 0 to 21 of the scales -7 to 14
     align_in_range_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      sum_valid_r && z_side_r.weights.mask[antenna] |->
-                     align_r[antenna] <= SCALE_W'(SCALE_MAX))
+                     int'(align_r[antenna]) == expected_top_scale - expected_scale_r[1][antenna] &&
+                     int'(align_r[antenna]) <= 2 * (2 ** EXP_W - 1) + WEIGHT_CAP)
     else $error("lrx_detector: alignment shift out of range");
   end
 

@@ -252,8 +252,8 @@ module lrx_matched_filter
   always_comb begin
     for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
       align_shift[lane] = emax_r[lane] - a2_exp_r[lane];
-      align_half[lane] = (align_shift[lane] == '0) ? '0
-                                                   : ALIGN_W'(1) <<< (align_shift[lane] - EXP_W'(1));
+      align_half[lane] = (align_shift[lane] == '0) ? '0 :
+          ALIGN_W'(1) <<< (align_shift[lane] - EXP_W'(1));
       for (int part = 0; part < NUM_PARTS; part++) begin
         align_sum[lane][part] = ALIGN_W'(a2_mant_r[lane][part]) + align_half[lane];
         align_shifted[lane][part] = align_sum[lane][part] >>> align_shift[lane];
@@ -402,10 +402,34 @@ module lrx_matched_filter
     end
   end
 
+  // Shadow history: every input word by channel and its own sample count
+  logic [POS_W-1:0] sample_count_r[NUM_CHANNELS];
+  logic [WORD_W-1:0] shadow_r[NUM_CHANNELS][CHANNEL_WORDS];
+  logic [POS_W-1:0] job_count_r;
+  cf_lane_t [NUM_ANTENNAS-1:0] shadow_lane;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        sample_count_r[channel] <= '0;
+      end
+    end else if (in_valid_r) begin
+      sample_count_r[in_channel] <= sample_count_r[in_channel] + POS_W'(1);
+    end
+    if (in_valid_r) begin
+      shadow_r[in_channel][sample_count_r[in_channel]] <= in_sample_r.lane;
+      job_count_r <= sample_count_r[in_channel];
+    end
+  end
+
+  assign shadow_lane = shadow_r[job_channel_r][job_count_r - POS_W'(a2_tap_r)];
+
   for (genvar lane = 0; lane < NUM_ANTENNAS; lane++) begin : gen_lane_check
     // Both lanes of a tap come from the word of one channel and position
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        a2_valid_r && a2_keep_r |-> a2_exp_r[lane] == job_row_r[lane][a2_tap_r]);
+        a2_valid_r && a2_keep_r |->
+        a2_exp_r[lane] == shadow_lane[lane].exponent &&
+        a2_mant_r[lane][0] == shadow_lane[lane].i && a2_mant_r[lane][1] == shadow_lane[lane].q);
 
     // Every present tap has an exponent not above its lane's largest one
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -418,7 +442,8 @@ module lrx_matched_filter
     // Aligned mantissas fit 12 bits
     for (genvar part = 0; part < NUM_PARTS; part++) begin : gen_align_check
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          a2_valid_r |-> align_shifted[lane][part] == ALIGN_W'(CF_MANT_W'(align_shifted[lane][part])));
+          a2_valid_r |->
+          align_shifted[lane][part] == ALIGN_W'(CF_MANT_W'(align_shifted[lane][part])));
     end
   end
 

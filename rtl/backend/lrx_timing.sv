@@ -188,8 +188,8 @@ module lrx_timing
   always_ff @(posedge i_clk) begin
     in_sample_r <= i_sample;
     in_clear_r <= pending_r[i_sample.channel];
-    in_weights_r    <= pending_r[i_sample.channel] ? start_weights_r[i_sample.channel]
-                                                   : window_weights_r[i_sample.channel];
+    in_weights_r <= pending_r[i_sample.channel] ? start_weights_r[i_sample.channel]
+                                                : window_weights_r[i_sample.channel];
     write_sample_r <= in_sample_r;
     write_clear_r <= in_clear_r;
     write_weights_r <= in_weights_r;
@@ -652,13 +652,15 @@ module lrx_timing
                    occupancy <= (FIFO_COUNT_W + 1)'(FIFO_DEPTH))
   else $error("lrx_timing: symbols in flight exceed the FIFO room");
 
-  // Both lanes of a sample are read and written at one address
-  lanes_one_address_a :
+  // Both lanes of a written word come from one input sample, and the word
+  // lands at that sample's channel and period, where its old word was read
+  word_from_one_sample_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   in_valid_r |=> write_valid_r && ram_we && ram_addr == $past(
-      ram_addr
-  ))
-  else $error("lrx_timing: the old word and the new one are at different addresses");
+                   ram_we |-> $past(in_accept, 2) && ram_wdata == $past(i_sample.lane, 2) &&
+                   ram_addr == {$past(i_sample.channel, 2),
+                                $past(i_sample.period[BUFFER_LOG2-1:0], 2)} &&
+                   $past(ram_en && !ram_we) && ram_addr == $past(ram_addr))
+  else $error("lrx_timing: written word is not one input sample at its own address");
 
   // Weights change only at an acquisition and stay the same on every symbol of a burst
   chan_mask_t pushed_r;

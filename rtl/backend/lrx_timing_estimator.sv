@@ -459,10 +459,22 @@ module lrx_timing_estimator
   else $error("lrx_timing_estimator: estimate with no antenna in the mask");
 
   for (genvar antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin : gen_antenna_checks
+    // With this antenna out of the mask the combined sums are the other
+    // antenna's own sums with its weight applied
+    localparam int OTHER = NUM_ANTENNAS - 1 - antenna;
+
+    combined_t other_re;
+    combined_t other_im;
+    int other_shift;
+
+    assign other_shift = s6_weights_r.shifted == 1'(OTHER) ? int'(s6_weights_r.shift) : 0;
+    assign other_re = COMBINED_W'(s6_re_r[OTHER]) >>> other_shift;
+    assign other_im = COMBINED_W'(s6_im_r[OTHER]) >>> other_shift;
+
     outside_mask_adds_nothing_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     s6_valid_r && !s6_weights_r.mask[antenna]
-                     |-> re_part[antenna] == '0 && im_part[antenna] == '0)
+                     s6_valid_r && !s6_weights_r.mask[antenna] && s6_weights_r.mask[OTHER]
+                     |-> re_combined == other_re && im_combined == other_im)
     else $error("lrx_timing_estimator: antenna outside the mask reached the estimate");
 
     single_antenna_exact_a :

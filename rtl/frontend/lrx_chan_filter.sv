@@ -592,27 +592,68 @@ module lrx_chan_filter
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       delay_read_r && job_delay_full |-> written_r[tap_read_addr_r]);
 
-  // An antenna fed only zeros since the restart leaves zeros, whatever the other one carries
+  // An antenna fed only zeros leaves zeros, whatever the other one carries.
+  // The zeros count from the channel's restart, or from a drain: a run of
+  // CF_TAPS zero words flushes the FIR, and CF_BLOCK more output periods
+  // (CF_DECIM words each) flush the delay line, so an antenna disabled
+  // mid-run is zero at the output 160 words after its last live word.
+  localparam int FIR_DRAIN_WORDS = CF_TAPS;
+  localparam int DRAIN_WORDS = CF_TAPS + CF_BLOCK * CF_DECIM;
+  localparam int ZERO_COUNT_W = $clog2(DRAIN_WORDS + 1);
+
   logic [NUM_ANTENNAS-1:0] quiet_r[NUM_CHANNELS];
+  logic [ZERO_COUNT_W-1:0] zero_count_r[NUM_CHANNELS][NUM_ANTENNAS];
+  logic [NUM_ANTENNAS-1:0] zero_word;
+
+  always_comb begin
+    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+      zero_word[antenna] = capture_r[2*antenna][job_channel_r] == '0 &&
+                           capture_r[2*antenna+1][job_channel_r] == '0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
         quiet_r[channel] <= '0;
+        for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+          zero_count_r[channel][antenna] <= '0;
+        end
       end
     end else if (state_r == ST_WRITE) begin
       for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
-        quiet_r[job_channel_r][antenna] <= (restart || quiet_r[job_channel_r][antenna]) &&
-            capture_r[2*antenna][job_channel_r] == '0 && capture_r[2*antenna+1][job_channel_r] == '0;
+        quiet_r[job_channel_r][antenna] <=
+            (restart || quiet_r[job_channel_r][antenna]) && zero_word[antenna];
+        if (!zero_word[antenna]) begin
+          zero_count_r[job_channel_r][antenna] <= '0;
+        end else if (zero_count_r[job_channel_r][antenna] != ZERO_COUNT_W'(DRAIN_WORDS)) begin
+          zero_count_r[job_channel_r][antenna] <= zero_count_r[job_channel_r][antenna] + 1'b1;
+        end
       end
     end
   end
 
   for (genvar antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin : gen_quiet_check
+    logic fir_drained;
+    logic drained;
+
+    assign fir_drained = zero_count_r[job_channel_r][antenna] >= ZERO_COUNT_W'(FIR_DRAIN_WORDS);
+    assign drained = zero_count_r[job_channel_r][antenna] == ZERO_COUNT_W'(DRAIN_WORDS);
+
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         state_r == ST_STORE && quiet_r[job_channel_r][antenna] |->
         y_r[2*antenna] == '0 && y_r[2*antenna+1] == '0 &&
         mantissa[2*antenna] == '0 && mantissa[2*antenna+1] == '0);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r == ST_STORE && fir_drained |-> y_r[2*antenna] == '0 && y_r[2*antenna+1] == '0);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r == ST_STORE && drained |->
+        mantissa[2*antenna] == '0 && mantissa[2*antenna+1] == '0);
+
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r == ST_STORE && drained && !quiet_r[job_channel_r][antenna]);
   end
 `endif
 

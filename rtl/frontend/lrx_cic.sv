@@ -286,30 +286,63 @@ module lrx_cic
           rounded[part][ROUND_W-1] == rounded[part][ROUND_W-2]);
     end
 
-    // An antenna fed only zeros since the restart leaves zeros, whatever the other one carries.
-    // The flag of a token is read at the output before the next token of its channel can enter.
+    // An antenna fed only zeros leaves zeros, whatever the other one carries.
+    // The zeros count from its channel's restart, or from a drain: a run of
+    // DRAIN_WORDS zero words, the length of the CIC impulse response, flushes
+    // any earlier input, such as that of an antenna disabled mid-run. The
+    // flags of a token are read at the output before the next token of its
+    // channel can enter.
+    localparam int DRAIN_WORDS = CIC_STAGES * (CIC_DECIM - 1) + 1;
+    localparam int ZERO_COUNT_W = $clog2(DRAIN_WORDS + 1);
+
     logic [NUM_ANTENNAS-1:0] quiet_r[LANE_CHANNELS];
+    logic [ZERO_COUNT_W-1:0] zero_count_r[LANE_CHANNELS][NUM_ANTENNAS];
     logic [SLOT_W-1:0] quiet_index;
+    logic [NUM_ANTENNAS-1:0] zero_word;
 
     assign quiet_index = tag[0].channel[SLOT_W-1:0];
+
+    for (genvar antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin : gen_zero_word
+      assign zero_word[antenna] = i_i[lane][antenna] == '0 && i_q[lane][antenna] == '0;
+    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         for (int slot = 0; slot < LANE_CHANNELS; slot++) begin
           quiet_r[slot] <= '0;
+          for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+            zero_count_r[slot][antenna] <= '0;
+          end
         end
       end else if (tag[0].valid && tag[0].enable) begin
         for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
-          quiet_r[quiet_index][antenna] <= (tag[0].restart || quiet_r[quiet_index][antenna]) &&
-              input_word[2*antenna] == '0 && input_word[2*antenna+1] == '0;
+          quiet_r[quiet_index][antenna] <=
+              (tag[0].restart || quiet_r[quiet_index][antenna]) && zero_word[antenna];
+          if (!zero_word[antenna]) begin
+            zero_count_r[quiet_index][antenna] <= '0;
+          end else if (zero_count_r[quiet_index][antenna] != ZERO_COUNT_W'(DRAIN_WORDS)) begin
+            zero_count_r[quiet_index][antenna] <= zero_count_r[quiet_index][antenna] + 1'b1;
+          end
         end
       end
     end
 
     for (genvar antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin : gen_quiet_check
+      logic [SLOT_W-1:0] out_slot;
+      logic drained;
+
+      assign out_slot = out_channel_r[SLOT_W-1:0];
+      assign drained = zero_count_r[out_slot][antenna] == ZERO_COUNT_W'(DRAIN_WORDS);
+
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          out_valid_r && quiet_r[out_channel_r[SLOT_W-1:0]][antenna] |->
+          out_valid_r && quiet_r[out_slot][antenna] |->
           out_r[2*antenna] == '0 && out_r[2*antenna+1] == '0);
+
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          out_valid_r && drained |-> out_r[2*antenna] == '0 && out_r[2*antenna+1] == '0);
+
+      cover property (@(posedge i_clk) disable iff (!i_rst_n)
+          out_valid_r && drained && !quiet_r[out_slot][antenna]);
     end
 `endif
   end

@@ -284,23 +284,55 @@ module lrx_tuner
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         s5_valid_r |-> s5_channel_r[CHAN_W-1-:CHAN_W-SLOT_W] == (CHAN_W - SLOT_W)'(lane));
 
-    // Slot channel and antenna enables, delayed to the mixer output
+    // Slot words, angle and antenna enables, delayed to the mixer output
     localparam int MIX_DELAY = 5;
-    chan_t slot_channel_r[1:MIX_DELAY];
+    localparam logic [ANGLE_BITS-1:0] QUARTER_TURN = ANGLE_BITS'(1) << (ANGLE_BITS - 2);
+
+    adc_word_t [NUM_ANTENNAS-1:0] word_i_r;
+    adc_word_t [NUM_ANTENNAS-1:0] word_q_r;
+    adc_word_t slot_i_r[1:MIX_DELAY][NUM_ANTENNAS];
+    adc_word_t slot_q_r[1:MIX_DELAY][NUM_ANTENNAS];
+    logic [ANGLE_BITS-1:0] slot_angle_r[1:MIX_DELAY];
     logic [NUM_ANTENNAS-1:0] slot_antenna_enable_r[1:MIX_DELAY];
 
     always_ff @(posedge i_clk) begin
-      slot_channel_r[1] <= slot_channel;
+      if (accept) begin
+        word_i_r <= i_adc_i;
+        word_q_r <= i_adc_q;
+      end
+      slot_angle_r[1] <= phase_r[slot_r][PHASE_W-1-:ANGLE_BITS];
       slot_antenna_enable_r[1] <= slot_antenna_enable;
+      for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+        slot_i_r[1][antenna] <= slot_antenna_enable[antenna] ? word_i_r[antenna] : '0;
+        slot_q_r[1][antenna] <= slot_antenna_enable[antenna] ? word_q_r[antenna] : '0;
+      end
       for (int stage = 2; stage <= MIX_DELAY; stage++) begin
-        slot_channel_r[stage] <= slot_channel_r[stage-1];
+        slot_angle_r[stage] <= slot_angle_r[stage-1];
         slot_antenna_enable_r[stage] <= slot_antenna_enable_r[stage-1];
+        slot_i_r[stage] <= slot_i_r[stage-1];
+        slot_q_r[stage] <= slot_q_r[stage-1];
       end
     end
 
-    // Both antennas leave on the token of their own slot
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        s5_valid_r |-> s5_channel_r == slot_channel_r[MIX_DELAY]);
+    // Table sine over the full turn, cosine taken a quarter turn on
+    function automatic longint table_sine(logic [ANGLE_BITS-1:0] angle);
+      logic [TUNER_LUT_ADDR_W-1:0] index;
+      longint magnitude;
+      index = angle[TUNER_LUT_ADDR_W-1:0];
+      magnitude = angle[ANGLE_BITS-2] ? longint'(lrx_tables_pkg::TUNER_SINE[~index])
+                                      : longint'(lrx_tables_pkg::TUNER_SINE[index]);
+      return angle[ANGLE_BITS-1] ? -magnitude : magnitude;
+    endfunction
+
+    function automatic longint mixed(longint first, longint second);
+      return (first + second + (longint'(1) <<< (MIX_SHIFT - 1))) >>> MIX_SHIFT;
+    endfunction
+
+    longint reference_sin;
+    longint reference_cos;
+
+    assign reference_sin = table_sine(slot_angle_r[MIX_DELAY]);
+    assign reference_cos = table_sine(slot_angle_r[MIX_DELAY] + QUARTER_TURN);
 
     for (genvar antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin : gen_antenna_check
       // Mixer output never needs saturation
@@ -314,6 +346,20 @@ module lrx_tuner
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           s5_valid_r && !slot_antenna_enable_r[MIX_DELAY][antenna] |->
           s5_i_r[antenna] == '0 && s5_q_r[antenna] == '0);
+
+      // Both antennas leave on the token of their own slot: each lane is its
+      // own word of that slot mixed with that slot's angle
+      longint reference_i;
+      longint reference_q;
+
+      assign reference_i = mixed(slot_i_r[MIX_DELAY][antenna] * reference_cos,
+                                 slot_q_r[MIX_DELAY][antenna] * reference_sin);
+      assign reference_q = mixed(slot_q_r[MIX_DELAY][antenna] * reference_cos,
+                                 -(slot_i_r[MIX_DELAY][antenna] * reference_sin));
+
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          s5_valid_r |-> longint'(s5_i_r[antenna]) == reference_i &&
+                         longint'(s5_q_r[antenna]) == reference_q);
     end
 `endif
   end

@@ -326,7 +326,7 @@ package lrx_pkg;
     logic                                      irq_records;
   } backend_status_t;
 
-  // Log power, 256 per octave, exact at powers of two (Design specification, Burst detector)
+  // Log power, 256 per octave, exact at powers of two
   localparam int SQUARE_SUM_W = 32;
   localparam int LEAD_W = 5;
 
