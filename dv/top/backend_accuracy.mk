@@ -1,10 +1,10 @@
 # Symbol error rate of the back end at the float model's SER point. The CI run
 # sends one 2,000-byte frame per channel, backend_accuracy_full two.
 # backend_accuracy_diversity sends one frame per channel on two equal branches
-# at the float model's SER point for two antennas, and is not part of make test.
-TESTS += backend_accuracy
+# at the float model's SER point for two antennas.
+TESTS += backend_accuracy backend_accuracy_diversity
 # Measured without coverage instrumentation, coverage from cover-backend_accuracy (see dv/top/backend_common.mk)
-UNINSTRUMENTED_TESTS += backend_accuracy
+UNINSTRUMENTED_TESTS += backend_accuracy backend_accuracy_diversity
 COVER_INSTANCES += backend_accuracy
 
 test-backend_accuracy test-backend_accuracy_full test-backend_accuracy_diversity: test-backend_%: backend-sim

@@ -1,16 +1,16 @@
 # Burst acquisition at Es/N0 = 15 dB and noise bursts that must not give good records
 #
-# Two more targets are not registered with make test:
-#   test-backend_acquisition_diversity  the same 512 bursts and 512 noise bursts on two
-#                                       equal branches, 15 dB per antenna (CI-sized)
+# test-backend_acquisition_diversity runs the same 512 bursts and 512 noise
+# bursts on two equal branches, 15 dB per antenna. One target is not
+# registered with make test:
 #   test-backend_acquisition_4096       one antenna, 4,096 bursts and 4,096 noise bursts
 #                                       in eight parts of 512 on their own seeds, checked on
 #                                       the sum of the parts (outside CI)
 # The parts run ACQUISITION_PARTS_JOBS at a time, and each part can also be run
 # alone as test-backend_acquisition_4096_part<n>.
-TESTS += backend_acquisition
+TESTS += backend_acquisition backend_acquisition_diversity
 # Measured without coverage instrumentation, coverage from cover-backend_acquisition (see dv/top/backend_common.mk)
-UNINSTRUMENTED_TESTS += backend_acquisition
+UNINSTRUMENTED_TESTS += backend_acquisition backend_acquisition_diversity
 COVER_INSTANCES += backend_acquisition
 
 test-backend_acquisition test-backend_acquisition_diversity: test-backend_%: backend-sim

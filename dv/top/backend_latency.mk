@@ -4,13 +4,13 @@
 # together. backend_latency_full adds the one channel at the shortened period
 # and measures more timing phases and rounds.
 #
-# The same runs on two equal branches, both antennas on every channel, are not
-# registered with make test. Both are CI-sized:
+# The same runs on two equal branches, both antennas on every channel:
 #   test-backend_latency_diversity         latency_realtime_diversity, latency_all16_diversity
 #   test-backend_latency_loaded_diversity  latency_loaded_diversity
-TESTS += backend_latency backend_latency_loaded
+TESTS += backend_latency backend_latency_loaded backend_latency_diversity backend_latency_loaded_diversity
 # Measured without coverage instrumentation, coverage from cover-<name> (see dv/top/backend_common.mk)
-UNINSTRUMENTED_TESTS += backend_latency backend_latency_loaded
+UNINSTRUMENTED_TESTS += backend_latency backend_latency_loaded backend_latency_diversity \
+                        backend_latency_loaded_diversity
 COVER_INSTANCES += backend_latency backend_latency_loaded
 
 BACKEND_LATENCY_RUNS := latency_realtime latency_all16

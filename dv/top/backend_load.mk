@@ -1,13 +1,12 @@
 # Sixteen channels of back-to-back bursts against a stalling AXI slave. The CI
 # run uses 250-byte frames, backend_load_full the 2,000-byte ones.
 #
-# The same loads on two equal branches, both antennas on every channel, are not
-# registered with make test:
-#   test-backend_load_diversity       250-byte frames (CI-sized)
+# The same loads on two equal branches, both antennas on every channel:
+#   test-backend_load_diversity       250-byte frames, in make test
 #   test-backend_load_full_diversity  2,000-byte frames (outside CI)
-TESTS += backend_load
+TESTS += backend_load backend_load_diversity
 # Measured without coverage instrumentation, coverage from cover-backend_load (see dv/top/backend_common.mk)
-UNINSTRUMENTED_TESTS += backend_load
+UNINSTRUMENTED_TESTS += backend_load backend_load_diversity
 COVER_INSTANCES += backend_load
 
 test-backend_load test-backend_load_full test-backend_load_diversity test-backend_load_full_diversity: \
