@@ -9,7 +9,7 @@ plan added cases 9 to 13. The header decision of the frame sync was later
 redesigned, and a review of that change, by a reviewer who had only the
 requirements, the plan and the changed sections, added cases 14 to 18. The
 two-antenna diversity change was reviewed the same way and added cases D1 to
-D5. Each
+D5, and a review of its RTL against the Design specification added D6. Each
 case below held for the plan or the change as first written.
 The fix is now part of the specification, and the last column names the test
 or run that covers it.
@@ -260,7 +260,9 @@ or run that covers it.
      - ``e2e_diversity_noisy`` (B 36 dB noisier, records equal to the model
        fed with antenna A alone), ``e2e_diversity_off`` (B enabled on zero
        words, records byte for byte those of A alone) and
-       ``backend_diversity`` (a dead B and B beyond the cap).
+       ``backend_diversity`` (a dead B and B beyond the cap) and
+       ``e2e_diversity_weights`` (either antenna noisier, at the cap and
+       one unit beyond it, one floor or none valid, equal floors).
    * - D4
      - A newly enabled antenna's floor starts near zero and would take the
        weight at the next burst, and an antenna enabled in mid-frame would
@@ -285,3 +287,17 @@ or run that covers it.
        weaker, both records' powers against the model and the gains) and
        ``backend_diversity`` (every record's powers against the model,
        including the second of two back-to-back frames).
+   * - D6
+     - A disconnected input still carries its converter's own noise, and
+       2 LSB rms of it gives a floor of about 280, above the floor minimum.
+       Against a live antenna 8 or more octaves noisier the dead input was
+       the quieter one and took every burst alone, so every frame of the
+       channel was lost.
+     - Data loss
+     - Beyond the cap the quieter antenna keeps the burst only if its own
+       ramp fired, and otherwise the noisier antenna takes it alone. With
+       equal signal gains the quieter ramp fires first, so D3 is unchanged.
+     - ``backend_dead_antenna`` (a dead A with a valid floor and bursts on a
+       live B 18 octaves noisier, every frame received on B alone, and a
+       control channel with the bursts on both, received on A alone) and the
+       ``weights_cap`` scenario of ``burst_detect``.
