@@ -79,19 +79,27 @@ Test                          What it drives and checks
 ``e2e_diversity``,            ``lrx_top`` with both antennas on paced ADC words, every record
 ``e2e_diversity_noisy``,      against the model fed the same words and register writes: equal
 ``e2e_diversity_off``,        branches with their own noise and carrier phases, one branch
-``e2e_diversity_isolation``   20 dB weaker, noise only on B, B alone, a channel with neither
+``e2e_diversity_isolation``,  20 dB weaker, noise only on B, B alone, a channel with neither
+``e2e_diversity_weights``
                               antenna, B 20 and 36 dB noisier, a full-scale tone on B, B
                               enabled and disabled in mid-frame and just before a burst, B
                               enabled on zero words, a reset while both receive, and a
                               different burst on each antenna of every channel with one of
                               them enabled. Records of the 36 dB, tone and zero-word cases
                               equal those of antenna A alone apart from B's fields, and
-                              powers at 35 dB and above lie within 64 units of the gains
+                              powers at 35 dB and above lie within 64 units of the gains.
+                              ``e2e_diversity_weights`` sets floor differences on both sides
+                              of the weight cap with either antenna noisier, one floor or
+                              none valid, and equal noise, and checks each record's shifted
+                              antenna and shift against the rule applied to the model's
+                              floors, which must equal those the case was built for
 ``backend_diversity``,        The back end at the full boundary rate with both antennas: equal
 ``backend_antenna_switch``,   branches, B 20 dB noisier, noise on B, a dead B, B beyond the
-``chain_diversity``           weight cap, records' powers and weights at high Es/N0 including
-                              the second of two back-to-back frames, and antenna enables
-                              changed in mid-frame and just before a burst
+``backend_dead_antenna``,     weight cap, records' powers and weights at high Es/N0 including
+``chain_diversity``           the second of two back-to-back frames, antenna enables changed
+                              in mid-frame and just before a burst, and a dead A whose
+                              converter noise gives a valid floor beside a live B far noisier
+                              that carries the bursts alone
 ============================  =================================================================
 
 Coverage, proofs and mutants
@@ -406,8 +414,10 @@ Measurements with two antennas
 ------------------------------
 
 The statistical targets are measured with both antennas enabled by the
-targets below. They are plain make targets, and ``make test`` does not run
-them. Their scenarios are those of the single-antenna measurements with
+targets below. ``make test`` runs all of them but the 2,000-byte load, which
+runs outside CI like its single-antenna twin. Like those, they run without
+coverage instrumentation, and their coverage comes from the single-antenna
+cover instances and the two-antenna unit and end-to-end tests. Their scenarios are those of the single-antenna measurements with
 ``antennas=2``, which enables antenna B on every channel at A's noise level.
 Every burst, noise bursts included, reaches B at A's level with a carrier
 phase of its own, and B's noise is independent of A's. Es/N0 is given per
@@ -416,6 +426,8 @@ antenna. The checks and limits are those of the single-antenna runs.
 ==========================================  ======================================  ==========================================
 Target                                      Scenarios                               Size
 ==========================================  ======================================  ==========================================
+``test-backend_accuracy_diversity``         ``accuracy_diversity``                  one 2,000-byte frame per channel at the
+                                                                                    two-branch SER point (13.82 dB)
 ``test-backend_acquisition_diversity``      ``acquisition_diversity``               512 bursts and 512 noise bursts at 15 dB
 ``test-backend_latency_diversity``          ``latency_realtime_diversity``,         as ``backend_latency``
                                             ``latency_all16_diversity``
