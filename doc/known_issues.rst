@@ -118,6 +118,37 @@ Weaknesses found by tests, reviews and reasoning
        unequal fading the signal powers differ per burst and the rule is then
        short of maximal-ratio, although each product's own signal power still
        weights it. The float study gives the figures with independent fading.
+   * - Dead input within the cap
+     - A dead input whose converter noise gives a valid floor within 7
+       octaves of the live antenna's takes part at weight 1, and the live
+       antenna is weighted down by the difference. The dead input then adds
+       its own noise product, which by the product noise costs about 0.1 dB
+       at 14 dB and 0.2 dB at 10 dB per antenna. This is a figure from
+       reasoning, not a measurement. Beyond the cap the ramp test keeps the
+       dead input out (Design specification, section Two-antenna diversity).
+   * - Ramp test beyond the cap
+     - Beyond the cap the quieter antenna keeps a burst only if its own ramp
+       fired. A burst that reaches the quieter antenna weaker by more than
+       the floor difference, so that only the noisier ramp fires, is received
+       on the noisier antenna alone. No test has such a gain imbalance.
+   * - Antenna enable at a burst start
+     - The Interface specification gives the outcome of an ``ANT_ENABLE``
+       write that meets a burst start on its channel, but no test places a
+       write in the cycles around a burst start. The tests change enables in
+       mid-frame and 50 samples before a burst.
+   * - Weight cap edge at the top level
+     - ``e2e_diversity_weights`` sets B's floor 1,892 and 1,921 above A's,
+       28 units inside the cap and one unit beyond its rounding edge (1,920),
+       because the top-level enable timing moves the floors by a few units
+       from where the model alone put them. The exact edge values are
+       covered by the model's unit test and the burst detector's random
+       floors, not at the top level.
+   * - Drain checks of the channel filter
+     - The channel filter's assertion that a disabled antenna's output
+       mantissa settles to zero was seen to fire only on a fault limited to
+       one channel and late periods, because the tests rarely reach a drained
+       output with a nonzero exponent. The testbench's own comparison
+       catches such faults earlier.
    * - First estimate on the tie of the frequency window
      - The detector unit test with its own transmitter check fails on some
        seeds other than the fixed one (7 of 40 seeds in release 1.0), when the
