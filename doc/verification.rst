@@ -686,6 +686,45 @@ it. At the top level ``test-e2e`` covers case 4 in part (one payload and one
 header error response on different channels) and case 11 (a reset with
 records in four rings, then new records into the same rings, numbered from 1).
 
+Layout
+======
+
+``make pnr`` takes the netlist of ``make synth`` through the OpenROAD flow on
+ASAP7 at 2,778 ps with the slow (WC) and fast (BC) corners. On the release
+RTL it placed 650,108 standard cells and 14 macros against 471,516 cells from
+synthesis, 38 % more. The table sorts the added cells by kind. The counts
+come from the flow's step logs (``build/pnr/logs``) and, where the logs give
+no total, from the instance names of the routed netlist and the cell masters
+of the final DEF, which tell each repair's buffers apart (``hold``,
+``rebuffer``, ``clkbuf``, ``input``, ``output``, ``load_slew``).
+
+====================================  ========  ============================================
+Kind                                  Cells     Where they come from
+====================================  ========  ============================================
+Hold buffers                          126,838   104,656 after clock tree synthesis for
+                                                90,238 endpoints, 21,537 after global
+                                                routing for 15,376, and 645 after detailed
+                                                routing for 3
+Setup repair buffers and inverters     25,234   timing-driven global placement and the
+                                                setup repair after clock tree synthesis
+Gates remapped by setup repair            603
+Tap and end cells                      23,243   14,089 taps and the row-end cells
+Clock tree buffers                      4,037   clock tree synthesis
+Port buffers                              402   183 on inputs and 219 on outputs
+Slew repair buffers                       174
+====================================  ========  ============================================
+
+The sum of the rows exceeds the placed total by 1,939 cells, because the
+repairs also removed buffers of the synthesized netlist (4,098 by their logs)
+and replaced the gates they remapped. Hold repair is nearly three quarters of
+the growth, and almost all of it sits between registers. The clock
+uncertainty of 50 ps applies to hold at the fast corner as well, and the
+short paths between neighbouring registers do not cover it, so most register
+inputs fed straight from another register get a buffer or two. The port
+budgets allow for the parent's clock insertion (the constraints say why), so
+the input paths carry only 276 hold buffers in chains behind the input
+buffers, where release 1.0 gave each input path some 400 ps of them.
+
 Float study of two-antenna diversity
 ====================================
 
