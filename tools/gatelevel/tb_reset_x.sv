@@ -15,6 +15,8 @@ module tb_reset_x;
   logic         i_adc_valid = 1'b0;
   logic [ 15:0] i_adc_i = '0;
   logic [ 15:0] i_adc_q = '0;
+  logic [ 15:0] i_adc_b_i = '0;
+  logic [ 15:0] i_adc_b_q = '0;
   logic [ 63:0] i_station_time = '0;
   logic         i_psel = 1'b0;
   logic         i_penable = 1'b0;
