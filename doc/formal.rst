@@ -32,29 +32,37 @@ Every job uses the ``smtbmc`` engine with Bitwuzla. The times are wall-clock
 times of one ``make formal`` on the eight-core build machine, about 10 minutes
 in total before the payload jobs were added.
 
-========================  ===========================  =============  =====  ========  ======
-Job                       Unit and size                Kind           Depth  Result    Time
-========================  ===========================  =============  =====  ========  ======
-``lrx_fifo``              ``lrx_fifo``, 4 bits x 3     full           12     pass      2 s
-``lrx_job_queue``         ``lrx_job_queue``, full      full           2      pass      138 s
-``lrx_job_queue_cover``   same                         cover          18     reached   8 s
-``lrx_dma_axi``           DMA issue, write, response   full           2      pass      5 s
-``lrx_dma_axi_cover``     same                         cover          23     reached   15 s
-``lrx_dma``               ``lrx_dma``, channels 0, 1   bounded        20     pass      150 s
-``lrx_dma_reuse``         ``lrx_dma``, channel 0       bounded        26     pass      113 s
-``lrx_dma_rings``         ``lrx_dma``, channel 0       bounded        22     pass      96 s
-``lrx_dma_cover``         same as ``lrx_dma_reuse``    cover          20     reached   36 s
-``lrx_dma_ring_reset``    ``lrx_dma``, channel 0       bounded        18     pass      65 s
-``lrx_payload``           ``lrx_payload``, channels    bounded        18     pass      306 s
-                          0, 1, 1- or 2-byte frames
-``lrx_payload_record``    same, fixed opening          bounded        36     pass      164 s
-``lrx_payload_cover``     same as                      cover          36     reached   159 s
-                          ``lrx_payload_record``
-========================  ===========================  =============  =====  ========  ======
+==========================  ===========================  =============  =====  ========  ======
+Job                         Unit and size                Kind           Depth  Result    Time
+==========================  ===========================  =============  =====  ========  ======
+``lrx_fifo``                ``lrx_fifo``, 4 bits x 3     full           12     pass      2 s
+``lrx_job_queue``           ``lrx_job_queue``, full      full           2      pass      138 s
+``lrx_job_queue_cover``     same                         cover          18     reached   8 s
+``lrx_dma_axi``             DMA issue, write, response   full           2      pass      5 s
+``lrx_dma_axi_cover``       same                         cover          23     reached   15 s
+``lrx_dma``                 ``lrx_dma``, channels 0, 1   bounded        20     pass      150 s
+``lrx_dma_reuse``           ``lrx_dma``, channel 0       bounded        26     pass      113 s
+``lrx_dma_rings``           ``lrx_dma``, channel 0       bounded        22     pass      96 s
+``lrx_dma_cover``           same as ``lrx_dma_reuse``    cover          20     reached   36 s
+``lrx_dma_ring_reset``      ``lrx_dma``, channel 0       bounded        18     pass      65 s
+``lrx_payload``             ``lrx_payload``, channels    bounded        18     pass      306 s
+                            0, 1, 1- or 2-byte frames
+``lrx_payload_record``      same, fixed opening          bounded        36     pass      164 s
+``lrx_payload_cover``       same as                      cover          36     reached   159 s
+                            ``lrx_payload_record``
+``lrx_detector_diversity``  ``lrx_detector``, three      full           2      pass      7 s
+                            copies, 16 channels
+``lrx_timing_weights``      ``lrx_timing``, 16           full           2      pass      41 s
+                            channels, estimator and
+                            sample buffer free
+==========================  ===========================  =============  =====  ========  ======
 
 The three payload jobs were timed one at a time with ``make formal-<job>``
 while the machine was shared with other builds (load average about 30). They
-used 112 s, 99 s and 45 s of processor time.
+used 112 s, 99 s and 45 s of processor time. The two diversity jobs were timed
+one at a time with ``make formal-<job>`` held to two cores (``taskset -c
+0,1``) with a load average of about 5 on the machine; the timing job spends
+about 30 s of its time in Yosys.
 
 Job queue
 =========
@@ -262,7 +270,11 @@ and open queue) and check the record stream the DMA sees. The package fixes the
 unit at 16 channels, so the harness keeps the frame tokens to channels 0 and 1
 and every frame to 1 or 2 payload bytes, which is one codeword of 7 or 8 bytes.
 The codeword buffer is replaced by ``formal/lrx_payload_ram_free.sv``, whose
-read word is free in every cycle, because no property looks at the bytes. The
+read word is left undriven. It was meant as a free input, but the
+SystemVerilog frontend drives it with x, which the optimizer can fold to a
+constant, so the proofs cover one read word, not every word. The properties
+look only at record order and the header length, which should not depend on
+the bytes, but this was not shown. The
 script flattens the design and splits its registers by use, so the syndromes,
 the scrambler, the data path and the header fields other than the length drop
 out. About 2,200 of the 8,300 register bits remain.
@@ -365,36 +377,216 @@ checks it, in a wind-down that aborts every frame, keeps the decoder and the
 DMA ready and then requires every record to be closed and every job to be
 answered.
 
+Detector: an antenna outside the mask
+=====================================
+
+The Design specification, section Two-antenna diversity, says that an antenna
+outside the burst's mask adds nothing to the combined differential product.
+The harness ``formal/lrx_detector_diversity_formal.sv`` makes this a miter of
+three copies of the whole ``lrx_detector`` (16 channels). All three see the
+same symbols, enables and ``i_ready``, except that copy ``u_free[x]`` takes
+antenna ``x``'s lane of every symbol from a free input instead of the real
+one. The harness assumes that the copies start in the same state, apart from
+antenna ``x``'s lane data; nothing else is assumed. The symbols
+are free in every field: the weights may change inside a burst and the mask
+may even be empty, which the timing unit never sends but which does not
+weaken the result.
+
+==========================  ===========================================================
+Property                    Check
+==========================  ===========================================================
+Nothing added               When the aligned stage holds a product whose mask leaves
+                            antenna ``x`` out, antenna ``x``'s aligned term is zero in
+                            ``u_ref`` and in ``u_free[x]``
+Nothing changed             When the combined stage holds a product whose mask leaves
+                            antenna ``x`` out, ``combined_i_r`` and ``combined_q_r``
+                            (the 34-bit sum that goes to the scaling and the CORDIC)
+                            are equal in ``u_ref`` and ``u_free[x]``
+==========================  ===========================================================
+
+So the combined product of an excluded antenna depends neither on its symbol,
+its exponent or the shift of its weight, nor on the earlier symbols of its lane
+that serve as its reference. This also catches a mask that is ignored where
+the largest scale ``T`` is taken, which the first property alone would miss:
+the antenna's scale would then set the alignment of the other antenna.
+
+The proof is a k-induction of depth 2 and is complete: it holds for every
+reachable state, with every stall of ``i_ready`` and every enable. The
+induction needs every register of the two copies to be equal except antenna
+``x``'s lane data (the symbol, the stored previous symbols, the reference,
+the products and their scale), and the other antenna's alignment and aligned
+term to be equal wherever antenna ``x`` is left out. Each register pair is its
+own assertion, with no guard, so that Bitwuzla replaces one register by the
+other and the other antenna's multipliers become one. Written as one
+conjunction the same invariant had not finished after ten minutes.
+
+The proof fails when a copy of ``lrx_detector.sv`` takes ``T`` over all
+antennas instead of those in the mask (``product_side_r.weights.mask[antenna]
+&&`` left out of the ``top_scale`` loop): the base case fails at step 1 on the
+alignment invariant, and a bounded search of the properties alone (the
+harness compiled with ``-DLRX_PROPERTIES_ONLY``, which leaves out the
+strengthening) finds unequal combined products at step 7. It also fails when
+the copy keeps an excluded antenna's aligned term instead of clearing it
+(``if (z_side_r.weights.mask[antenna])`` made ``if (1'b1)``): the induction
+fails, and the bounded search of the properties finds a nonzero aligned term
+at step 6. Cover statements in a copy of the harness reach, at steps 5 and 7,
+a product whose mask leaves antenna ``x`` out while the other antenna takes
+part and antenna ``x``'s free lane gives a different product and scale in the
+two copies, so the properties are not vacuous.
+
+The proof says nothing about what an excluded antenna's reference is after
+the burst (the specification has it updated all the same), and nothing after
+the combined product: the window of unit vectors and the estimate carry
+earlier symbols, so the two copies' decisions differ after a burst in which
+antenna ``x`` took part.
+
+Timing unit: the weights of a burst
+===================================
+
+The Design specification says that the weights of a burst go out on the burst
+start event and that the timing unit puts them on every symbol of that burst,
+so that they are fixed from the burst start to the next one on the channel.
+The harness ``formal/lrx_timing_weights_formal.sv`` drives the whole
+``lrx_timing`` at its only size, 16 channels (the package fixes the channel
+count), and keeps a reference per channel:
+
+* the weights of the latest burst start taken at the input (on an enabled
+  channel, where the unit takes it),
+* the weights of the channel's stream, which become the weights of the latest
+  burst start at each acquisition, and
+* whether the stream has started a symbol since its acquisition.
+
+The acquisition, where the unit starts the channel's symbol stream, is the one
+internal event the reference uses (``estimate_accept``). It cannot be seen at
+the ports, and it is what ties a stream to its burst start: symbols of the
+previous stream may still leave after a new burst start has arrived.
+
+Any one symbol can be watched from the cycle it is started. The harness
+follows it through the read engine, the six interpolator stages, the two
+power stages and the 16-entry output FIFO, and counts the symbols ahead of it
+in the FIFO.
+
+==========================  ===========================================================
+Property                    Check
+==========================  ===========================================================
+Started as its stream       A symbol is started with the weights of its channel's
+                            stream and with ``burst_start`` exactly when it is the
+                            first symbol since the acquisition
+Leaves as started           The watched symbol reaches the FIFO head in start order
+                            and leaves with its channel, its ``burst_start`` flag
+                            and the weights of its stream as they were at its start
+==========================  ===========================================================
+
+Because the watched symbol is chosen freely, every symbol leaves in start order
+with the weights of the burst start that began its stream, and only the first
+symbol of each stream carries ``burst_start``. So every symbol between two
+burst start symbols of a channel carries the same weights, those of the burst
+start event of its stream, whatever burst starts arrive in the meantime.
+
+The timing estimator is replaced by ``formal/lrx_timing_estimator_free.sv``,
+whose outputs (estimate, acquisition, channel, period, timing) are free inputs
+of the harness in every cycle, so the proof holds for every acquisition the
+estimator could make, at any time and on any channel. The sample buffer is the
+stand-in of the payload proofs, ``formal/lrx_payload_ram_free.sv``, because no
+property looks at the samples. The only assumption is that samples come at
+least three cycles apart, as the unit's RAM port requires. Enables, burst
+starts (any channel, period and weights), sample fields, reset and the output
+ready are free.
+
+The proof is a k-induction of depth 2 and is complete for this configuration.
+The induction needs the unit's weight registers tied to the reference
+(``start_weights_r`` equal to the latest burst start, ``window_weights_r``
+equal to it while an acquisition is armed, ``weights_r`` and ``first_r`` equal
+to the stream), the watched symbol's fields at its place in the pipeline or
+the FIFO, and the count of symbols in flight: ``in_flight_r`` equals the jobs
+in the read engine, interpolator and power stages, it and the FIFO count
+never exceed 16, the FIFO pointers agree with its count, and a captured read
+belongs to the job in the read engine.
+
+The proof fails on each of three one-line faults in a copy of
+``lrx_timing.sv``. With the stream weights also loaded at the burst start
+event (``weights_r[channel] <= i_burst_start.weights`` added beside
+``start_weights_r``), a bounded search of the properties finds at step 6 a
+burst start on channel 9, its acquisition, a second burst start on channel 9
+with other weights and then a symbol of the running stream started with the
+new weights. With a symbol started with the weights of the next burst's window
+(``window_weights_r[pick]`` for ``weights_r[pick]``) the search finds a watched
+symbol leaving with other weights at step 21, and with the weights of the
+wrong channel (``weights_r[job_channel_r]``) at step 20; each of these searches
+took about six minutes. Cover statements in a copy of the harness reach an
+acquisition at step 3, a watched symbol leaving at step 20, one with both
+antennas weighted and a shift at step 20, and one that leaves after a newer
+burst start of its channel has opened its window with other weights at step
+25.
+
+A first version of the estimator stand-in left its outputs undriven. The
+SystemVerilog frontend drives such an output with x, the optimizer folded the
+acquisition to 0 and the proof passed without a single acquisition; the cover
+run showed it, and the stand-in now reads free harness inputs. The read word
+of ``lrx_payload_ram_free.sv`` is a constant x in the same way, not a free
+value.
+
+The proof does not cover the estimator's own use of the weights (it combines
+the antennas' window sums with the weights of the window, which the unit's
+simulation assertions check), when acquisitions happen, that every symbol
+leaves in the end, or the weights after the timing unit: the detector and the
+frame sync hand them on, and the record header carries them (Interface
+specification, Record layout). Of the header, the payload proofs check only
+the length and the DMA proofs no field, so that the weights and the two
+antenna powers reach the record unchanged is left to the simulation tests.
+
 Simulation twins
 ================
 
-=====================  ============================  ==============================================
-Test                   Harness                       Random stimulus and its coverage check
-=====================  ============================  ==============================================
-``fifo_props``         ``lrx_fifo_formal``           Pushes, pops and resets
-``job_queue_props``    ``lrx_job_queue_formal``      200,000 cycles, jobs mostly on three channels;
-                                                     fails below 1,000 watched jobs or 100 finals
-                                                     passing a mid-frame job
-``dma_axi_props``      ``lrx_dma_axi_formal``        300,000 cycles with stall phases; fails below
-                                                     20,000 bursts or 1,000 cycles with four
-                                                     outstanding
-``dma_props``          ``lrx_dma_formal`` (strict    400,000 cycles, 16 channels, random ring bases
-                       host, full buffer)            and sizes, disables with ring writes; fails
-                                                     below 2,000 records, 10 ring writes or 50
-                                                     writes past the first pass of a ring
-``payload_props``      ``lrx_payload_formal``        400,000 cycles, channels 0 to 3, frames of 1 to
-                       (channels 0 to 3, frames of   1,024 bytes, DMA and decoder stalls of 8,000
-                       1 to 1,024 bytes)             cycles and a reset, then every frame aborted
-                                                     and the unit drained; fails if a record is
-                                                     still open or a job unanswered after that, or
-                                                     below 100 OK closes (20 of two or more
-                                                     codewords), 20 aborted, 8 overrun closes or 4
-                                                     dropped results
-=====================  ============================  ==============================================
+============================  =================================  ==============================================
+Test                          Harness                            Random stimulus and its coverage check
+============================  =================================  ==============================================
+``fifo_props``                ``lrx_fifo_formal``                Pushes, pops and resets
+``job_queue_props``           ``lrx_job_queue_formal``           200,000 cycles, jobs mostly on three channels;
+                                                                 fails below 1,000 watched jobs or 100 finals
+                                                                 passing a mid-frame job
+``dma_axi_props``             ``lrx_dma_axi_formal``             300,000 cycles with stall phases; fails below
+                                                                 20,000 bursts or 1,000 cycles with four
+                                                                 outstanding
+``dma_props``                 ``lrx_dma_formal`` (strict         400,000 cycles, 16 channels, random ring bases
+                              host, full buffer)                 and sizes, disables with ring writes; fails
+                                                                 below 2,000 records, 10 ring writes or 50
+                                                                 writes past the first pass of a ring
+``payload_props``             ``lrx_payload_formal``             400,000 cycles, channels 0 to 3, frames of 1 to
+                              (channels 0 to 3, frames of        1,024 bytes, DMA and decoder stalls of 8,000
+                              1 to 1,024 bytes)                  cycles and a reset, then every frame aborted
+                                                                 and the unit drained; fails if a record is
+                                                                 still open or a job unanswered after that, or
+                                                                 below 100 OK closes (20 of two or more
+                                                                 codewords), 20 aborted, 8 overrun closes or 4
+                                                                 dropped results
+``detector_diversity_props``  ``lrx_detector_diversity_formal``  100,000 cycles, symbols mostly on four channels
+                                                                 with weights fixed per burst, random free
+                                                                 lanes, enable drops, stall phases and a
+                                                                 reset; fails below 5,000 checked products
+                                                                 with each antenna left out, or 500 where the
+                                                                 left-out antenna's free lane has the larger
+                                                                 scale
+``timing_weights_props``      ``lrx_timing_weights_formal``      1,200,000 cycles, the real estimator and
+                                                                 buffer, six channels with consecutive
+                                                                 periods, burst starts after a sample, some
+                                                                 during the replay of the last stream or in an
+                                                                 output stall, disables, short stalls and a
+                                                                 reset; fails below 5,000 watched symbols, 200
+                                                                 burst start symbols, 1,500 with both antennas
+                                                                 weighted and a shift, 200 leaving after a
+                                                                 newer burst start of their channel, or 50
+                                                                 started after the next burst's window opened
+============================  =================================  ==============================================
 
 The tests are registered under ``dv/unit/<name>/test.mk`` and run with ``make
-test``. ``make formal-sva`` runs the same five testbenches in the four-state
+test``. ``make formal-sva`` runs the same seven testbenches in the four-state
 simulator with seed 1.
+
+The timing twin disables a channel only while the read engine is not working
+on one of its symbols. The unit's own assertion ``read_not_overwritten_a``
+fails when a channel's enable falls while its symbol is being read, because
+``written_r`` is cleared at once; the proof above has no such restriction.
 
 Not covered
 ===========

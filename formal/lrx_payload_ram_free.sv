@@ -1,7 +1,7 @@
-// Stand-in for the codeword buffer in the payload proofs. The read word is
-// left undriven, so the proof takes it as a free input in every cycle. The
-// record order does not depend on the bytes, and the solver no longer
-// carries 64 Kbit of memory.
+// Stand-in for the codeword buffer in the payload proofs, so that the solver
+// no longer carries 64 Kbit of memory. The read word is left undriven, which
+// the frontend reads as x and the optimizer may fold to a constant, so the
+// proofs see one read word rather than a free one.
 module lrx_ram_sp #(
     parameter int DEPTH = 256,
     parameter int WIDTH = 32
