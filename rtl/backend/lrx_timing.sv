@@ -638,9 +638,22 @@ module lrx_timing
                    |-> i_sample.period == newest_r[i_sample.channel] + 1'b1)
   else $error("lrx_timing: samples of a channel with non-consecutive periods");
 
+  // A job whose channel has been disabled since its issue finds that
+  // channel's history cleared, and its symbol is dropped downstream
+  logic job_kept_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || issue) begin
+      job_kept_r <= 1'b1;
+    end else if (job_active_r && !i_enable[job_channel_r]) begin
+      job_kept_r <= 1'b0;
+    end
+  end
+
   read_not_overwritten_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   engine_read |-> written_r[job_channel_r] && !read_age[PERIOD_W-1])
+                   engine_read && job_kept_r && i_enable[job_channel_r]
+                   |-> written_r[job_channel_r] && !read_age[PERIOD_W-1])
   else $error("lrx_timing: interpolator read a sample that was already overwritten");
 
   fifo_no_overflow_a :
