@@ -96,6 +96,17 @@ FORMAL_SVA_PAYLOAD := $(FORMAL_SVA_PKG) $(abspath rtl/common/lrx_fifo.sv rtl/com
                         rtl/backend/lrx_job_queue.sv rtl/backend/lrx_payload_drain.sv \
                         rtl/backend/lrx_payload.sv) -F $(abspath $(SIM_MACROS_F)) \
                         $(abspath formal/lrx_payload_formal.sv formal/tb_lrx_payload_formal.sv)
+FORMAL_SVA_DETECTOR_DIVERSITY := $(FORMAL_SVA_PKG) $(abspath rtl/pkg/lrx_tables_pkg.sv \
+                                   rtl/common/lrx_cordic.sv rtl/backend/lrx_detector_rotor.sv \
+                                   rtl/backend/lrx_detector_scale.sv rtl/backend/lrx_detector.sv \
+                                   formal/lrx_detector_diversity_formal.sv \
+                                   formal/tb_lrx_detector_diversity_formal.sv)
+FORMAL_SVA_TIMING_WEIGHTS := $(FORMAL_SVA_PKG) $(abspath rtl/common/lrx_ram_sp.sv rtl/common/lrx_fifo.sv \
+                               rtl/common/lrx_cordic.sv rtl/backend/lrx_farrow.sv \
+                               rtl/backend/lrx_timing_estimator.sv rtl/backend/lrx_timing_power.sv \
+                               rtl/backend/lrx_timing.sv) -F $(abspath $(SIM_MACROS_F)) \
+                               $(abspath formal/lrx_timing_weights_formal.sv \
+                               formal/tb_lrx_timing_weights_formal.sv)
 
 define formal_sva_run
 	cd $(FORMAL_SVA_DIR) && $(POPPY) sim $(2) --top $(3) --seed 1 > $(1).log 2>&1; status=$$?; \
@@ -114,6 +125,8 @@ formal-sva:
 	$(call formal_sva_run,dma_axi,$(FORMAL_SVA_DMA_AXI),tb_lrx_dma_axi_formal)
 	$(call formal_sva_run,dma,$(FORMAL_SVA_DMA),tb_lrx_dma_formal)
 	$(call formal_sva_run,payload,$(FORMAL_SVA_PAYLOAD),tb_lrx_payload_formal)
+	$(call formal_sva_run,detector_diversity,$(FORMAL_SVA_DETECTOR_DIVERSITY),tb_lrx_detector_diversity_formal)
+	$(call formal_sva_run,timing_weights,$(FORMAL_SVA_TIMING_WEIGHTS),tb_lrx_timing_weights_formal)
 
 # Place and route: the OpenROAD flow scripts with laypnr in place of openroad, from the
 # netlist of make synth and the settings of syn/config.mk and syn/lrx_top.sdc.
