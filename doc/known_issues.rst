@@ -143,6 +143,20 @@ Weaknesses found by tests, reviews and reasoning
        from where the model alone put them. The exact edge values are
        covered by the model's unit test and the burst detector's random
        floors, not at the top level.
+   * - Codeword buffer in the payload proofs
+     - The payload proofs replace the codeword buffer by a stand-in whose
+       undriven read word the proof frontend reads as x, which can fold to a
+       constant, so those proofs cover one read word rather than every word.
+       Their properties concern record order and the header length. The
+       weights and powers in the record header are checked by simulation
+       alone.
+   * - Timing unit output stalls
+     - The timing unit's assertion that a symbol's estimate is still in the
+       history fired in the simulation twin of its weight proof under output
+       stalls of 200 to 700 cycles, and not under stalls of 150 to 350. The
+       back end never stalls it that long (the load tests measure no stalled
+       cycle of the symbol stream), but no proof or assertion bounds that
+       stall.
    * - Drain checks of the channel filter
      - The channel filter's assertion that a disabled antenna's output
        mantissa settles to zero was seen to fire only on a fault limited to
@@ -164,25 +178,23 @@ Weaknesses found by tests, reviews and reasoning
 Not run
 =======
 
-The layout, equivalence and gate-level targets run outside CI. On the present
-RTL, with two antennas, only ``make synth`` has run (11 ps to spare at the
-slow corner, 476,609 cells). ``make pnr``, ``make lec``, ``make lec-synth``,
-``make gatelevel-reset`` and ``make gatelevel-regs`` were run and passed on
-the RTL of release 1.0, with the figures in the README, and have not been run
-on the present RTL. What they left out on release 1.0:
+The layout, equivalence and gate-level targets run outside CI. All of them
+ran on the RTL of release 1.1 and passed, with the figures in the README.
+What they leave out:
 
 - The layout has no DRC check beyond the router's own, because the platform
   has no other deck for ASAP7.
 - Hold needs many buffers. The 50 ps clock uncertainty applies to hold as
-  well, and the port minimum delays (139 ps) are measured from the clock at
-  the port while the clock tree reaches the registers some 500 ps later at
-  the slow corner, so each input path carries about 400 ps of hold buffers.
-  The fast-corner hold slack is +2.7 ps, the margin that the repair after
-  routing aims at.
+  well, so layout adds 126,838 hold buffers, nearly all between registers
+  (Verification document, section Layout). The fast-corner hold slack is
+  +6.5 ps, the margin that the repair after routing aims at.
+- The port delays are budgeted for a parent clock insertion of 400 ps. A
+  parent whose tree reaches its registers at the ports much earlier than ours
+  must add hold delay on its side of our inputs.
 - The equivalence proofs hold under these terms: the netlist may power up in
   any state (registers matched freely, not one to one), and an x in the RTL
   may take any value.
-- At gate level the register test runs without its counter phase, which needs
-  some 1.6 million cycles. The whole test passed on the synthesized netlist of
-  an earlier RTL revision and was not run again. Only the reset from an
-  unknown state runs in four states. No end-to-end case runs at gate level.
+- The whole register test ran on the synthesized netlist only. The routed
+  netlist ran it without its counter phase, which needs some 1.6 million
+  cycles. Only the reset from an unknown state runs in four states. No
+  end-to-end case runs at gate level.
