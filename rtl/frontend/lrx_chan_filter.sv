@@ -652,6 +652,7 @@ module lrx_chan_filter
         state_r == ST_STORE && drained |->
         mantissa[2*antenna] == '0 && mantissa[2*antenna+1] == '0);
 
+    cover_antenna_drained :
     cover property (@(posedge i_clk) disable iff (!i_rst_n)
         state_r == ST_STORE && drained && !quiet_r[job_channel_r][antenna]);
   end

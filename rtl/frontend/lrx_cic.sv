@@ -341,6 +341,7 @@ module lrx_cic
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           out_valid_r && drained |-> out_r[2*antenna] == '0 && out_r[2*antenna+1] == '0);
 
+      cover_antenna_drained :
       cover property (@(posedge i_clk) disable iff (!i_rst_n)
           out_valid_r && drained && !quiet_r[out_slot][antenna]);
     end
