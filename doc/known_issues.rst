@@ -13,29 +13,26 @@ Missed targets and failing tests
 No test of ``make test`` fails and ``dv/known_issues.txt`` is empty.
 
 ``make test-backend_acquisition_4096``, the single-antenna acquisition over
-4,096 bursts outside CI, fails. Its combined figure is 98.99 % (3,041 of
-3,072 bursts) over the six parts whose checks passed, above the 98 % target.
-Parts 0 and 1 (seeds 4141 and 4142) acquired 507 and 506 of their 512 bursts
-but each delivered one codeword of a received frame as good with data that
-was not sent. Every record there equals the bit-true model's, so these are
-the decoder's undetectable errors described below under Undetected decoder
-errors, which the frame format cannot flag, and the testbench counts them as
-failures. The combining script leaves failed parts out of the figure.
+4,096 bursts outside CI, fails. Its eight parts acquired 4,054 of 4,096
+bursts (98.97 %, from the part logs), above the 98 % target, and the
+combining script, which sums only the parts whose checks passed, gives
+98.99 % (3,041 of 3,072). Parts 0 and 1 (seeds 4141 and 4142) each delivered
+one codeword of a received frame as good with data that was not sent. Every
+record there equals the bit-true model's, so these are the decoder's
+undetectable errors described below under Undetected decoder errors, which
+the frame format cannot flag, and the testbench counts them as failures.
+Over the 4,096 noise bursts one false header passed its CRC, and its record
+was closed as aborted with no payload, so no noise burst gave good data.
 
-The statistical targets
-were measured again with both antennas enabled (README, Measured results), and
-each is met. The two-antenna load with 2,000-byte frames
-(``make test-backend_load_full_diversity``) has not been run. The
-two-antenna measurements are plain make targets outside ``make test``, so CI
-does not run them. The targets that measure them are listed in the
-Verification document, section Measurements with two antennas, and the float
-model's two-antenna figures in its section Float study of two-antenna
-diversity.
+Every statistical target is met with one antenna and with both antennas
+enabled (README, Measured results). ``make test`` measures all of them but
+the 2,000-byte loads, which run outside CI in both modes and passed.
 
-``make ci`` on the two-antenna tree took 2,011 s (33.5 minutes) on the idle
-8-core machine, over the half hour that CI aims at. The four new end-to-end
-cases and the ten new fault rows add about 4,500 processor seconds, and the
-fault rows now end last (Verification document, section CI time).
+``make ci`` on the release took 2,228 s (37.1 minutes) on the idle 8-core
+machine, 7 minutes over the half hour that CI aims at. The two-antenna
+measurements that it now runs add about 2,100 processor seconds, and the
+fault rows, which share the processor slots with the tests, end last
+(Verification document, section CI time).
 
 Weaknesses found by tests, reviews and reasoning
 ================================================

@@ -49,16 +49,22 @@ host memory over AXI4. Software configures it over APB.
 
 ## Release
 
-Release 1.0 built every unit and feature of the requirements. The present
-RTL adds the first item of the later work, two-antenna diversity, which is
-built in every unit, modelled and tested at the top level, and measured
-against the statistical targets with both antennas in the table below. It is
-not a release yet: of the release checks only synthesis has run on the
-present RTL. The layout, equivalence and gate-level rows below were measured
-on the RTL of release 1.0 and say so. For release 1.0 these were not run: a DRC check beyond the router's own, the
-register test's counter phase at gate level, and any end-to-end case at gate
-level. doc/known_issues.rst lists these and the weaknesses that remain. None of them is a known data
-corruption or hang of the block. Two limits come from the frame format
+This is release 1.1. Release 1.0 built every unit and feature of the
+requirements, and release 1.1 adds the first item of the later work,
+two-antenna diversity, in every unit, both models and the tests. The ID
+register reads revision 2. Every statistical target is measured with one
+antenna and with both antennas enabled, and all the release checks below ran
+on the RTL of this release: synthesis, layout at both corners, both
+equivalence proofs, the whole register test on the synthesized netlist and
+its short form on the routed one, and the reset from an unknown state on
+both netlists. Synthesis, layout and the gate-level runs predate the last
+changes to simulation-only assertions and cover points (timing unit, CIC and
+channel filter), which synthesis does not read. Both equivalence proofs ran
+again after the timing unit's change. Not run: a DRC check beyond the
+router's own (the platform
+has no other deck for ASAP7) and any end-to-end case at gate level.
+doc/known_issues.rst lists every miss and weakness. None of them is a known
+data corruption or hang of the block. Two limits come from the frame format
 itself: a Reed-Solomon decoder cannot flag a word that lies within three
 bytes of another codeword, and a false header passes its CRC with a
 probability of 2^-16.
@@ -66,32 +72,40 @@ probability of 2^-16.
 ## Measured results
 
 Each figure names the make target that measured it. Targets are the
-requirements' figures. Known issues and everything not yet run are listed in
-doc/known_issues.rst.
+requirements' figures, and every target holds with antenna B disabled (one
+antenna) and with both antennas enabled on every channel at equal levels (two
+antennas). Es/N0 is given per antenna. Targets marked outside CI are plain
+make targets that `make ci` does not run.
 
-| Figure | Target | Measured | Target met | Make target |
+### Statistical targets
+
+| Target | Requirement | One antenna | Two antennas | Met | Make targets |
+|---|---|---|---|---|---|
+| Symbol error rate at the float model's 1e-2 point, ±500 Hz, random timing | at most 1.2 x the model's over at least 2 x 10^4 symbols | 9.56e-3 against 1.02e-2 (0.94 x) at 16.74 dB, 68,609 symbols | 9.19e-3 against 9.55e-3 (0.96 x) at 13.82 dB, 70,598 symbols | yes | `make test-backend_accuracy`, `make test-backend_accuracy_diversity` |
+| Bursts acquired at Es/N0 = 15 dB (record with the sent header) | at least 98 % | 98.6 % (505 of 512) | 99.0 % (507 of 512) | yes | `make test-backend_acquisition`, `make test-backend_acquisition_diversity` |
+| Bursts acquired at 15 dB over 4,096 bursts in eight parts (outside CI) | at least 98 % | 98.97 % (4,054 of 4,096); two parts fail another check, one codeword each of a received frame decoded to other data without a flag | measured with one antenna only | rate yes, run fails (doc/known_issues.rst) | `make test-backend_acquisition_4096` |
+| Noise-only windows: frames with a failed check delivered as good | none in at least 500 | none in 512 | none in 512, noise on both antennas | yes | `make test-backend_acquisition`, `make test-backend_acquisition_diversity` |
+| Latency, one channel alone, last symbol to header response, 500 ns AXI response latency | at most 720 cycles (2 us) | 582 cycles | 582 cycles | yes | `make test-backend_latency`, `make test-backend_latency_diversity` |
+| Latency, one channel with 15 channels in mid-frame | at most 720 cycles | 580 cycles | 580 cycles | yes | `make test-backend_latency_loaded`, `make test-backend_latency_loaded_diversity` |
+| Latency, all 16 channels ending on the same sample, last record | at most 3,600 cycles (10 us) | 2,001 cycles from the first channel's end | 2,001 cycles from the first channel's end | yes | `make test-backend_latency`, `make test-backend_latency_diversity` |
+| Load: 16 channels of back-to-back 250-byte frames, AXI stalls up to 4 us | no overflow, no lost frame | 128 of 128 frames, no overrun, no drop | 128 of 128 frames, no overrun, no drop | yes | `make test-backend_load`, `make test-backend_load_diversity` |
+| Load: as above with 2,000-byte frames (outside CI) | no overflow, no lost frame | 32 of 32 frames, no overrun, no drop | 32 of 32 frames, no overrun, no drop | yes | `make test-backend_load_full`, `make test-backend_load_full_diversity` |
+
+### Other checks
+
+| Figure | Target | Measured | Met | Make target |
 |---|---|---|---|---|
-| Symbol error rate at the float model's 1e-2 point (16.74 dB, ±500 Hz, random timing), 68,609 symbols | at most 1.2 x the model's | 9.56e-3 against 1.02e-2 (0.94 x) | yes | `make test-backend_accuracy` |
-| Two antennas: symbol error rate at the float model's 1e-2 point for two equal branches (13.82 dB per antenna), 70,598 symbols | at most 1.2 x the model's | 9.19e-3 against 9.55e-3 (0.96 x) | yes | `make test-backend_accuracy_diversity` (outside CI) |
-| Bursts acquired at Es/N0 = 15 dB (record with the sent header) | at least 98 % | 98.6 % (505 of 512) | yes | `make test-backend_acquisition` |
-| Bursts acquired at Es/N0 = 15 dB, 4,096 bursts in eight parts, one antenna | at least 98 % | 98.99 % (3,041 of 3,072) over the six parts whose checks passed; the other two parts acquired 507 and 506 of 512 but each failed on one codeword of a received frame decoded to other data without a flag | rate yes, but the run fails (doc/known_issues.rst) | `make test-backend_acquisition_4096` (outside CI) |
-| Two antennas: bursts acquired at 15 dB per antenna | at least 98 % | 99.0 % (507 of 512) | yes | `make test-backend_acquisition_diversity` (outside CI) |
-| Noise-only windows: records delivered as good with wrong data | none in 500 | none in 512, and none in 512 with noise on both antennas | yes | `make test-backend_acquisition`, `make test-backend_acquisition_diversity` |
-| Latency, one channel alone, last symbol to header response, 16 timing phases | at most 720 cycles (2 us) | 582 cycles, and 582 with both antennas | yes | `make test-backend_latency`, `make test-backend_latency_diversity` |
-| Latency, one channel with 15 channels in mid-frame | at most 720 cycles | 580 cycles, and 580 with both antennas | yes | `make test-backend_latency_loaded`, `make test-backend_latency_loaded_diversity` |
-| Latency, all 16 channels ending on the same sample, last record | at most 3,600 cycles (10 us) | 2,001 cycles from the first channel's end, the same with both antennas | yes | `make test-backend_latency`, `make test-backend_latency_diversity` |
-| Load: 16 channels of back-to-back 250-byte frames, AXI stalls up to 4 us | no overflow, no lost frame | 128 of 128 frames, no overrun, no drop, the same with both antennas | yes | `make test-backend_load`, `make test-backend_load_diversity` (outside CI) |
-| Load: as above with 2,000-byte frames (outside CI) | no overflow, no lost frame | 32 of 32 frames on release 1.0's RTL; not run with both antennas | yes for one antenna | `make test-backend_load_full`, `make test-backend_load_full_diversity` |
 | Adjacent-channel rejection at the matched filter output | at least the filter's 70.2 dB less 3 dB | 90.4 to 97.5 dB | yes | `make test-fe_adjacent` |
-| Line and branch coverage of the RTL (macro models excluded) | at least 90 % each, every cover point hit | 98.8 % lines, 96.3 % branches, 16 of 16 cover points hit | yes | `make test COVERAGE=1` then `make coverage-check` |
-| One-line faults (41 rows, ten of them on lines the second antenna added or changed) | every fault killed or proved equivalent, at most 2 waived | 30 killed, 10 proved equivalent, 1 waived | yes | `make mutants` |
-| CI time | about half an hour | 33.5 minutes for `make ci` on 8 cores (about 36 for `.ci/run`) | no, 3.5 minutes over | `make ci` |
-| Slow-corner timing at 2,778 ps, full design with two antennas, before layout | no negative slack | 11 ps to spare (476,609 cells, area 94,155 um2; release 1.0 had 60 ps with 346,980 cells) | yes, by estimate | `make synth` |
-| Release 1.0 RTL: layout at 2,778 ps, full design: routing, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, minimum and maximum delays on all ports | 514,528 cells (514,518 standard cells with 14,792 taps, 10 macros; 578,576 fill cells besides), area 77,505 um2, utilization 47.9 %; WC setup +239.4 ps, hold +32.4 ps; BC setup +416.0 ps, hold +2.7 ps; 0 DRC violations, 0 unrouted nets; 161 inputs and 244 outputs with minimum and maximum delays | yes | `make pnr` |
-| Release 1.0 RTL: routed netlist equal to the RTL, macros compared at their pins | proved; undecided or timed out fails | proved in about 300 s | yes | `make lec` |
-| Release 1.0 RTL: synthesized netlist equal to the RTL, macros compared at their pins | proved; undecided or timed out fails | proved in 1,430 s | yes | `make lec-synth` |
-| Release 1.0 RTL: register test on the synthesized and the routed netlist, counter phase left out | pass | 16,265 cycles, no error, on both netlists; the whole test (1,646,308 cycles) passed on the netlist of an earlier RTL revision and was not run again | yes | `make gatelevel-regs` |
-| Release 1.0 RTL: synthesized and routed netlist from unknown state, four-state: PREADY, PSLVERR, AWVALID, WVALID, BREADY and IRQ | known in reset and after it | known from the first clock edge in reset and for 200 cycles after it, on both netlists | yes | `make gatelevel-reset` |
+| Line and branch coverage of the RTL (macro models excluded) | at least 90 % each, every cover point hit | 98.9 % lines, 96.5 % branches, 21 of 21 cover points hit | yes | `make test COVERAGE=1` then `make coverage-check` |
+| One-line faults (41 rows, ten of them on lines the second antenna added or changed, half of those in control logic) | every fault killed or proved equivalent, at most 2 waived | 30 killed, 10 proved equivalent, 1 waived | yes | `make mutants` |
+| CI time | about half an hour | 37.1 minutes for `make ci` on 8 cores, 37.4 for `.ci/run` in a fresh clone | no, 7 minutes over | `make ci` |
+| Slow-corner timing at 2,778 ps, full design, before layout | no negative slack | 15 ps to spare by the synthesis estimate (471,516 cells, area 94,111 um2) | yes | `make synth` |
+| Layout at 2,778 ps, full design: routing, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, minimum and maximum delays on all ports | 650,108 standard cells (23,243 of them taps and row ends) and 14 macros, 841,400 fill cells besides, area 108,756 um2, utilization 46.1 %; WC setup +261.5 ps, hold +32.8 ps; BC setup +379.5 ps, hold +6.5 ps; 0 DRC violations, 0 unrouted nets; 193 inputs and 244 outputs with minimum and maximum delays | yes | `make pnr` |
+| Routed netlist equal to the RTL, macros compared at their pins | proved; undecided or timed out fails | proved in 262 s | yes | `make lec` |
+| Synthesized netlist equal to the RTL, macros compared at their pins | proved; undecided or timed out fails | proved in 264 s | yes | `make lec-synth` |
+| Register test, whole (dv/top/test_regs.cpp), on the synthesized netlist | pass | 1,647,038 cycles, no error, in 29 minutes | yes | `make gatelevel-regs GL_REGS_TEST=dv/top/test_regs.cpp` |
+| Register test without its counter phase on the routed netlist | pass | 16,981 cycles, no error, and the same on the synthesized netlist | yes | `make gatelevel-regs GL_NETLIST=<routed netlist>` |
+| Synthesized and routed netlist from unknown state, four-state: PREADY, PSLVERR, AWVALID, WVALID, BREADY and IRQ | known in reset and after it | known from the first clock edge in reset and for 200 cycles after it, on both netlists | yes | `make gatelevel-reset` |
 
 ## Documents
 
