@@ -1,10 +1,7 @@
 // An antenna outside the burst's mask adds nothing to the detector's combined
-// differential product. Three copies of lrx_detector see the same symbols,
-// enables and ready, except that copy u_free[x] takes antenna x's lane from a
-// free input in every symbol instead of the real one. Whenever the mask of a
-// combined product leaves antenna x out, u_free[x] must give the same product
-// as u_ref, so the product does not depend on antenna x's lane, nor on the
-// previous symbols of that lane that serve as its reference.
+// product. Three copies of lrx_detector see the same inputs, except that copy
+// u_free[x] takes antenna x's lane from a free input, and whenever the mask
+// leaves x out, u_free[x] must give the same product as u_ref.
 module lrx_detector_diversity_formal
   import lrx_pkg::*;
 (

@@ -1,13 +1,7 @@
-// The weights on the symbols of lrx_timing are the weights of the burst start
-// that began their burst. A reference keeps, per channel, the weights of the
-// latest burst start taken at the input and, at each acquisition (where the
-// unit starts the channel's symbol stream, the one internal event it uses),
-// the weights of the stream. Any one symbol can be watched from the cycle it
-// is started: it must leave the unit in start order, as the first symbol of
-// its stream exactly when it carries burst_start, and with its stream's
-// weights. Because the watched symbol is chosen freely, this holds for every
-// symbol, so all symbols between two burst start symbols of a channel carry
-// the same weights, those of the burst start event of their stream.
+// Symbols of lrx_timing carry the weights of the burst start that began their
+// stream. A reference keeps each channel's latest burst-start weights and
+// copies them at the acquisition, and a freely chosen symbol must then leave
+// in start order, flagged as first exactly when it is, with those weights.
 module lrx_timing_weights_formal
   import lrx_pkg::*;
 (
