@@ -28,9 +28,9 @@ Every statistical target is met with one antenna and with both antennas
 enabled (README, Measured results). ``make test`` measures all of them but
 the 2,000-byte loads, which run outside CI in both modes and passed.
 
-``make ci`` on the release took 2,228 s (37.1 minutes) on the idle 8-core
-machine, 7 minutes over the half hour that CI aims at. The two-antenna
-measurements that it now runs add about 2,100 processor seconds, and the
+``make ci`` on the release took 2,106 s (35.1 minutes) on the idle 8-core
+machine, 5 minutes over the half hour that CI aims at. The two-antenna
+measurements that it now runs add about 1,800 processor seconds, and the
 fault rows, which share the processor slots with the tests, end last
 (Verification document, section CI time).
 

@@ -252,29 +252,28 @@ durations table), and the fault rows start their equivalence proofs first
 instances add about 1,100 s of processor time spread over the free cores.
 
 The latest full run (``.ci/run`` in a fresh clone with an empty ``HOME``, at
-the release, with the RTL of release 1.1 apart from the names of two cover
-points) passed with no other work on the machine:
+the release) passed with no other work on the machine:
 
 ============================  =======  ==========================================
 Step                          Wall     Note
 ============================  =======  ==========================================
-``lint``                      14 s
-``elab``                      2 s
-``formal``                    206 s    15 proofs
-``test``                      1,663 s  74 tests in 79 runs, none failed and none
+``lint``                      12 s
+``elab``                      1 s
+``formal``                    239 s    15 proofs
+``test``                      1,596 s  74 tests in 79 runs, none failed and none
                                        known to fail
 ``coverage-check``            within   98.9 % of lines, 96.5 % of branches, all
-                              test     21 cover points hit
-``mutants``                   2,228 s  41 rows: 30 killed, 10 proved equivalent,
+                              test     19 cover points hit
+``mutants``                   2,106 s  41 rows: 30 killed, 10 proved equivalent,
                                        1 waived
-``make ci``                   2,228 s  37.1 minutes; ``.ci/run`` 2,241 s
+``make ci``                   2,106 s  35.1 minutes; ``.ci/run`` 2,117 s
 ============================  =======  ==========================================
 
 This is over the half hour that CI aims at. Against the run at the merge of
 two-antenna diversity (2,011 s) the two-antenna measurements now in ``make
-test`` add about 2,100 processor seconds (accuracy 258 s, acquisition 405 s,
-latency 441 s, loaded latency 601 s and load 314 s in this run), and the
-fault rows, which wait for free slots, end about 220 s later.
+test`` add about 1,800 processor seconds (accuracy 238 s, acquisition 327 s,
+latency 395 s, loaded latency 533 s and load 324 s in this run), and the
+fault rows, which wait for free slots, end about 100 s later.
 
 Back-end tests
 ==============

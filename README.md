@@ -96,9 +96,9 @@ make targets that `make ci` does not run.
 | Figure | Target | Measured | Met | Make target |
 |---|---|---|---|---|
 | Adjacent-channel rejection at the matched filter output | at least the filter's 70.2 dB less 3 dB | 90.4 to 97.5 dB | yes | `make test-fe_adjacent` |
-| Line and branch coverage of the RTL (macro models excluded) | at least 90 % each, every cover point hit | 98.9 % lines, 96.5 % branches, 21 of 21 cover points hit | yes | `make test COVERAGE=1` then `make coverage-check` |
+| Line and branch coverage of the RTL (macro models excluded) | at least 90 % each, every cover point hit | 98.9 % lines, 96.5 % branches, 19 of 19 cover points hit | yes | `make test COVERAGE=1` then `make coverage-check` |
 | One-line faults (41 rows, ten of them on lines the second antenna added or changed, half of those in control logic) | every fault killed or proved equivalent, at most 2 waived | 30 killed, 10 proved equivalent, 1 waived | yes | `make mutants` |
-| CI time | about half an hour | 37.1 minutes for `make ci` on 8 cores, 37.4 for `.ci/run` in a fresh clone | no, 7 minutes over | `make ci` |
+| CI time | about half an hour | 35.1 minutes for `make ci` on 8 cores, 35.3 for `.ci/run` in a fresh clone | no, 5 minutes over | `make ci` |
 | Slow-corner timing at 2,778 ps, full design, before layout | no negative slack | 15 ps to spare by the synthesis estimate (471,516 cells, area 94,111 um2) | yes | `make synth` |
 | Layout at 2,778 ps, full design: routing, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, minimum and maximum delays on all ports | 650,108 standard cells (23,243 of them taps and row ends) and 14 macros, 841,400 fill cells besides, area 108,756 um2, utilization 46.1 %; WC setup +261.5 ps, hold +32.8 ps; BC setup +379.5 ps, hold +6.5 ps; 0 DRC violations, 0 unrouted nets; 193 inputs and 244 outputs with minimum and maximum delays | yes | `make pnr` |
 | Routed netlist equal to the RTL, macros compared at their pins | proved; undecided or timed out fails | proved in 262 s | yes | `make lec` |
