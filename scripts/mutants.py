@@ -203,6 +203,19 @@ def copy_tree(destination):
         shutil.copy2(os.path.join(ROOT, path), target)
 
 
+def keep_only_log(workdir, log):
+    # A row's copy and its simulator build take about 200 MB: forty rows would
+    # fill a small disk, so the copy goes once the row has run and its log stays
+    for name in os.listdir(workdir):
+        path = os.path.join(workdir, name)
+        if os.path.isdir(path) and not os.path.islink(path):
+            shutil.rmtree(path, ignore_errors=True)
+        else:
+            os.remove(path)
+    with open(os.path.join(workdir, "mutant.log"), "w") as handle:
+        handle.write(log)
+
+
 def equivalence_proof(row):
     for suffix in (".eqy", ".sby"):
         path = os.path.join(ROOT, "formal", "mutants", row["id"] + suffix)
@@ -280,10 +293,10 @@ def run_row(row, timeout):
                                 capture_output=True, text=True, timeout=timeout, env=child_env(),
                                 start_new_session=True)
     except subprocess.TimeoutExpired:
+        keep_only_log(workdir, "")
         return "wall time-out"
     log = result.stdout + result.stderr
-    with open(os.path.join(workdir, "mutant.log"), "w") as handle:
-        handle.write(log)
+    keep_only_log(workdir, log)
     if re.search(r"%Error.*(syntax|Cannot find|not found)|error: ", log) and "PASS" not in log \
             and "FAIL" not in log:
         return "does not build"
