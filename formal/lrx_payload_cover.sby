@@ -11,6 +11,7 @@ smtbmc bitwuzla
 
 [script]
 read_slang -DFORMAL lrx_pkg.sv lrx_fifo.sv lrx_payload_ram_free.sv lrx_rs_decoder_pkg.sv lrx_payload_pkg.sv lrx_job_queue.sv lrx_payload_drain.sv lrx_payload.sv lrx_payload_formal.sv --top lrx_payload_formal -G CHANNEL_BITS=1 -G PREFIX=19
+cutpoint a:anyseq
 prep -top lrx_payload_formal
 memory_map
 opt -fast

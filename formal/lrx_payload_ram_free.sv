@@ -1,7 +1,6 @@
-// Stand-in for the codeword buffer in the payload proofs, so that the solver
-// no longer carries 64 Kbit of memory. The read word is left undriven, which
-// the frontend reads as x and the optimizer may fold to a constant, so the
-// proofs see one read word rather than a free one.
+// Codeword buffer stand-in for the payload proofs. It keeps no contents and
+// its read word is free in every cycle, so the proofs hold for any word the
+// buffer returns.
 module lrx_ram_sp #(
     parameter int DEPTH = 256,
     parameter int WIDTH = 32
@@ -13,4 +12,12 @@ module lrx_ram_sp #(
     input  logic [        WIDTH-1:0] i_wdata,
     output logic [        WIDTH-1:0] o_rdata
 );
+
+  // The frontend keeps the attribute but drives the wire with x, which the
+  // optimizer can fold to a constant. Every script that reads this file
+  // therefore runs cutpoint a:anyseq straight after reading the design.
+  (* anyseq *) logic [WIDTH-1:0] free_word;
+
+  assign o_rdata = free_word;
+
 endmodule

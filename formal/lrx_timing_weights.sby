@@ -10,6 +10,7 @@ smtbmc bitwuzla
 
 [script]
 read_slang -DFORMAL lrx_pkg.sv lrx_fifo.sv lrx_payload_ram_free.sv lrx_timing_estimator_free.sv lrx_farrow.sv lrx_timing_power.sv lrx_timing.sv lrx_timing_weights_formal.sv --top lrx_timing_weights_formal
+cutpoint a:anyseq
 prep -top lrx_timing_weights_formal
 memory_map
 opt -fast
