@@ -31,6 +31,7 @@ constexpr int kWeightCap = 7;
 constexpr int kSpacing = 40;
 constexpr int kEventLatency = 7;
 constexpr int kEvalCycle = 6;  // cycles after i_valid in which the state is written
+constexpr int kEvalDelay = 6;  // the evaluation cycle, counted from the i_valid cycle
 constexpr uint64_t kWatchdog = 50000000;
 constexpr int kSeedStart = 64;
 constexpr int kWarmUp = 128;
@@ -387,6 +388,18 @@ struct Fired {
 
 using Word = unsigned __int128;
 
+// An antenna enable change on one channel, placed offset cycles from the
+// i_valid cycle of the channel's given sample (negative is before it). It
+// holds from then on. antennas is bit a for antenna a.
+struct Switch {
+  int channel;
+  int64_t sample;
+  int offset;
+  unsigned antennas;
+  uint64_t cycle = 0;
+  bool scheduled = false;
+};
+
 std::string describe(const lrx::Weights &w) {
   char text[64];
   std::snprintf(text, sizeof text, "mask %d shifted %c shift %d", w.mask, w.shifted ? 'B' : 'A', w.shift);
@@ -412,6 +425,7 @@ class Bench {
   std::function<bool(int, int64_t)> body = nullptr;
   int armed_rises = 0;
   std::vector<int64_t> resets;
+  std::vector<Switch> switches;
   std::vector<Event> got;
   std::vector<Event> want;
   std::vector<Fired> fired;
@@ -435,6 +449,15 @@ class Bench {
   }
 
   void tick() {
+    bool moved = false;
+    for (Switch &s : switches) {
+      if (s.scheduled && s.cycle == cycle_) {
+        override_[s.channel] = (int)s.antennas;
+        moved = true;
+      }
+    }
+    if (moved) drive_antennas();
+    window_ &= top_->i_antenna_enable;
     top_->i_clk = 0;
     top_->eval();
     if (!top_->i_rst_n) {
@@ -484,6 +507,8 @@ class Bench {
     top_->i_enable = enable;
     top_->i_frame_open = 0;
     reset_dut(4);
+    if (!switches.empty() && (!resets.empty() || enable_at)) fail("switches need a run without resets or enable changes");
+    for (int c = 0; c < kChannels; c++) override_[c] = -1;
     size_t reset_index = 0;
     std::mt19937_64 rng(99);
     std::array<uint16_t, kAntennas> effective{};
@@ -506,16 +531,16 @@ class Bench {
         top_->i_enable = enable;
       }
       // Effective antenna enables; a falling one clears that antenna at once
-      std::array<uint16_t, kAntennas> fields = antenna_at(n);
+      fields_ = antenna_at(n);
+      drive_antennas();
       for (int a = 0; a < kAntennas; a++) {
-        uint16_t next = fields[a] & enable;
+        uint16_t next = (uint16_t)(top_->i_antenna_enable >> (16 * a));
         for (int c = 0; c < kChannels; c++) {
           if ((effective[a] >> c & 1) && !(next >> c & 1)) model_[c].antenna[a] = AntennaModel();
         }
         effective[a] = next;
       }
       bit_true_.set_antenna_enable(effective);
-      top_->i_antenna_enable = (uint32_t)effective[0] | (uint32_t)effective[1] << 16;
 
       for (int c = 0; c < kChannels; c++) {
         if (!(enable >> c & 1)) continue;
@@ -528,12 +553,33 @@ class Bench {
         drive(c, n, lanes);
         last_valid_cycle_ = cycle_;
         last_sample_ = n;
+        schedule(c, n, cycle_);
+        window_ = ~0u;
         tick();
         top_->i_valid = 0;
+        int gap = after_reset ? kSpacing - 1 : kSpacing - 1 + (int)(rng() % 5);
+        after_reset = false;
+        std::pair<int, int64_t> next = next_sample(c, n);
+        schedule(next.first, next.second, cycle_ + gap);
 
         // A pulse up to 4 cycles after i_valid is used by this sample, one in
         // the cycle of its evaluation is kept for the next
         int release = release_gap(c, n);
+        for (int g = 0; g <= kEvalDelay - 1; g++) {
+          if (g == release) top_->i_release = 0x10 | c;
+          tick();
+          top_->i_release = 0;
+        }
+
+        // The sample sees an antenna only if it was enabled from its i_valid
+        // cycle to its evaluation
+        for (int a = 0; a < kAntennas; a++) {
+          bool on = window_ >> (16 * a + c) & 1;
+          if ((effective[a] >> c & 1) && !on) model_[c].antenna[a] = AntennaModel();
+          effective[a] = on ? (uint16_t)(effective[a] | 1u << c) : (uint16_t)(effective[a] & ~(1u << c));
+        }
+        bit_true_.set_antenna_enable(effective);
+
         bool seen_before = model_[c].frame_seen || open;
         if (release >= 0 && release <= 4) {
           model_[c].release(seen_before);
@@ -565,9 +611,7 @@ class Bench {
           bit_true_.release(c);
         }
 
-        int gap = after_reset ? kSpacing - 1 : kSpacing - 1 + (int)(rng() % 5);
-        after_reset = false;
-        for (int g = 0; g < gap; g++) {
+        for (int g = kEvalDelay; g < gap; g++) {
           if (g == release) top_->i_release = 0x10 | c;
           tick();
           top_->i_release = 0;
@@ -584,6 +628,41 @@ class Bench {
     }
     for (int k = 0; k < 20; k++) tick();
     compare();
+  }
+
+  // Antenna enables at the ports: the fields of the sample, or a channel's
+  // switched value once its switch has come, gated by the channel enables
+  void drive_antennas() {
+    uint32_t word = 0;
+    for (int c = 0; c < kChannels; c++) {
+      for (int a = 0; a < kAntennas; a++) {
+        bool on = override_[c] >= 0 ? (override_[c] >> a & 1) : (fields_[a] >> c & 1);
+        if (on && (enable >> c & 1)) word |= 1u << (16 * a + c);
+      }
+    }
+    top_->i_antenna_enable = word;
+  }
+
+  // Places the switches of a sample once its i_valid cycle is known
+  void schedule(int c, int64_t n, uint64_t valid_cycle) {
+    for (Switch &s : switches) {
+      if (s.scheduled || s.channel != c || s.sample != n) continue;
+      if ((int64_t)valid_cycle + s.offset < (int64_t)cycle_) {
+        fail("ch " + std::to_string(c) + " sample " + std::to_string(n) + ": switch at offset " +
+             std::to_string(s.offset) + " lies before the previous sample's gap");
+      }
+      s.cycle = (uint64_t)((int64_t)valid_cycle + s.offset);
+      s.scheduled = true;
+    }
+  }
+
+  // The sample driven after this one, with the channel enables held
+  std::pair<int, int64_t> next_sample(int c, int64_t n) const {
+    for (int k = c + 1; k < kChannels; k++)
+      if (enable >> k & 1) return {k, n};
+    for (int k = 0; k < kChannels; k++)
+      if (enable >> k & 1) return {k, n + 1};
+    return {-1, n + 1};
   }
 
   // The reference and the bit-true model must agree on every sample
@@ -677,6 +756,9 @@ class Bench {
   uint64_t cycle_ = 0;
   uint64_t last_valid_cycle_ = 0;
   int64_t last_sample_ = 0;
+  std::array<uint16_t, kAntennas> fields_{};
+  int override_[kChannels];
+  uint32_t window_ = ~0u;
 };
 
 void expect_count(const Bench &bench, int channel, int64_t from, int64_t to, int expected, const char *what) {
@@ -1412,6 +1494,142 @@ int main(int argc, char **argv) {
     if (bench.got.size() < 20) fail("too few burst starts to be a test");
     if (masks[1] == 0 || masks[2] == 0 || masks[3] == 0) fail("not every mask was seen");
     if (mid_frame == 0) fail("no antenna enable changed inside an open frame");
+  } else if (scenario == "enable_at_start") {
+    // Antenna B disabled and enabled again at cycle offsets around the burst
+    // starts of every channel, with A enabled throughout. Both antennas carry
+    // each burst, B two samples later and with twice A's noise, so A's ramp
+    // fires first and the firing sample does not depend on B. Per channel: B disabled at a burst
+    // (D), enabled at the next one (E), then a burst after B's warm-up (C),
+    // twice over. The offsets run from 8 cycles before the firing sample's
+    // i_valid to 23 after it, one channel each.
+    const int64_t length = 1400;
+    const int64_t burst_from[] = {250, 430, 700, 900, 1080, 1320};
+    const unsigned both = 3;
+    const unsigned a_only = 1;
+    bench.enable = 0xFFFF;
+    bench.cfg.squelch_open += 0x400;
+    bench.cfg.squelch_close += 0x400;
+    bench.antenna_at = [](int64_t) { return std::array<uint16_t, kAntennas>{0xFFFF, 0xFFFF}; };
+    struct Plan {
+      int burst;  // index into burst_from
+      int offset;
+      unsigned before;
+      unsigned after;
+      int64_t sample = -1;
+    };
+    std::vector<Plan> plans[kChannels];
+    for (int c = 0; c < kChannels; c++) {
+      auto x_a = shaped_noise(length, noise, rng);
+      auto x_b = shaped_noise(length, 2 * noise, rng);
+      for (int64_t at : burst_from) {
+        int64_t start = at + (int64_t)(rng() % 20);
+        double amplitude = strong * 2;
+        std::mt19937_64 copy = rng;
+        add_burst(x_a, start, 40, amplitude, rng);
+        add_burst(x_b, start + 2, 40, amplitude, copy);
+      }
+      bench.signal[c] = quantize(x_a);
+      bench.signal_b[c] = quantize(x_b);
+      plans[c] = {{0, -8 + c, both, a_only}, {1, 7 - c, a_only, both},
+                  {3, 8 + c, both, a_only}, {4, 23 - c, a_only, both}};
+    }
+
+    // The enables a sample sees when its channel switches at this offset:
+    // the AND over its i_valid cycle to its evaluation cycle
+    auto seen = [](unsigned before, unsigned after, int offset) {
+      if (offset <= 0) return after;
+      if (offset > kEvalDelay) return before;
+      return before & after;
+    };
+
+    // Firing samples from the reference, run with the enables the switches
+    // give. A burst fires where the reference fires with the enables before
+    // the switch, and it must fire there with those the sample sees too.
+    for (int c = 0; c < kChannels; c++) {
+      ChannelModel model;
+      unsigned enabled = both;
+      int64_t n = 0;
+      for (Plan &plan : plans[c]) {
+        for (; n < length && plan.sample < 0; n++) {
+          Sample lanes[kAntennas] = {bench.signal[c][n], bench.signal_b[c][n]};
+          lrx::Weights weights;
+          ChannelModel trial = model;
+          if (trial.step(lanes, bench.cfg, enabled, false, weights) && n >= burst_from[plan.burst]) {
+            std::string where = "ch " + std::to_string(c) + " sample " + std::to_string(n) + ": ";
+            unsigned at_fire = seen(plan.before, plan.after, plan.offset);
+            trial = model;
+            if (!trial.step(lanes, bench.cfg, at_fire, false, weights) || !trial.last_lane[0].above)
+              fail(where + "antenna A's ramp does not fire");
+            plan.sample = n;
+            enabled = plan.after;
+          }
+          model = trial;
+        }
+        if (plan.sample < 0) fail("ch " + std::to_string(c) + ": the reference fires on no burst " +
+                                  std::to_string(plan.burst));
+        bench.switches.push_back({c, plan.sample, plan.offset, plan.after});
+      }
+    }
+    bench.run(length);
+
+    // Each switched burst against the rule, and the burst after it
+    int seen_by_offset[2][40] = {};
+    int switched = 0;
+    for (int c = 0; c < kChannels; c++) {
+      for (const Plan &plan : plans[c]) {
+        bool disable = plan.after == a_only;
+        std::string where = "ch " + std::to_string(c) + (disable ? " B disabled" : " B enabled") + " at offset " +
+                            std::to_string(plan.offset) + " of sample " + std::to_string(plan.sample) + ": ";
+        const Event *start = nullptr;
+        const Event *following = nullptr;
+        for (const Event &e : bench.got) {
+          if (e.channel != c) continue;
+          if (e.sample == plan.sample) start = &e;
+          if (e.sample > plan.sample && (following == nullptr || e.sample < following->sample)) following = &e;
+        }
+        const Fired *fired = bench.fired_at(c, plan.sample);
+        if (start == nullptr || fired == nullptr) {
+          fail(where + "no burst start on the firing sample");
+          continue;
+        }
+        switched++;
+
+        // The decision sees a disable up to the evaluation cycle. A newly
+        // enabled B is never warm, so A stays alone whatever the offset.
+        lrx::Weights expected;
+        if (disable && plan.offset > kEvalDelay) {
+          expected = spec_weights(fired->lane);
+          if (expected.mask != 3) fail(where + "the floors leave B out, " + describe(expected));
+        }
+        if (!disable && fired->lane[1].warm) fail(where + "B is warm in the reference");
+        if (!(start->weights == expected))
+          fail(where + describe(start->weights) + ", expected " + describe(expected));
+        seen_by_offset[disable ? 0 : 1][plan.offset + 8] = start->weights.mask;
+
+        // The next burst has the new enables, and B is warm again by then
+        if (following == nullptr) {
+          fail(where + "no burst start after it");
+          continue;
+        }
+        const Fired *next = bench.fired_at(c, following->sample);
+        lrx::Weights later;
+        if (!disable && next != nullptr) {
+          if (!next->lane[1].warm) fail(where + "B not warm at the next burst");
+          later = spec_weights(next->lane);
+          if (later.mask != 3) fail(where + "the floors leave B out of the next burst, " + describe(later));
+        }
+        if (!(following->weights == later))
+          fail(where + "next burst " + describe(following->weights) + ", expected " + describe(later));
+      }
+    }
+    std::printf("enable_at_start: %d switched burst starts, %zu burst starts in all, %d model checks\n", switched,
+                bench.got.size(), bench.model_checks);
+    for (int d = 0; d < 2; d++) {
+      std::printf("enable_at_start: mask with B %s at offsets -8 .. 23:", d == 0 ? "disabled" : "enabled");
+      for (int k = 0; k < 32; k++) std::printf(" %d", seen_by_offset[d][k]);
+      std::printf("\n");
+    }
+    if (switched != 4 * kChannels) fail("not every switch met its burst start");
   } else if (scenario == "silent_warmup") {
     // Exact zeros on both lanes through the warm-up and well past it, then a
     // strong tone that starts abruptly. The floors stay at 0, below the floor

@@ -2,8 +2,8 @@ TESTS += burst_detect
 
 BURST_DETECT_SOURCES := rtl/pkg/lrx_pkg.sv rtl/backend/lrx_burst_detect.sv
 BURST_DETECT_MODEL := $(CURDIR)/dv/model/lrx_burst_detect.cpp
-BURST_DETECT_SCENARIOS := ramp bridge bridge_edge release noise reset diversity antenna_enable noise_both \
-  silent_warmup weights_cap weights_no_floor
+BURST_DETECT_SCENARIOS := ramp bridge bridge_edge release noise reset diversity antenna_enable enable_at_start \
+  noise_both silent_warmup weights_cap weights_no_floor
 # Noise and burst runs, one per line of arguments (commas stand for spaces).
 # The weak runs give the signal level per sample, and the noise follows from Es/N0.
 BURST_DETECT_RUNS := \
