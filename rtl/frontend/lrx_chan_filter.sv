@@ -592,69 +592,110 @@ module lrx_chan_filter
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       delay_read_r && job_delay_full |-> written_r[tap_read_addr_r]);
 
-  // An antenna fed only zeros leaves zeros, whatever the other one carries.
-  // The zeros count from the channel's restart, or from a drain: a run of
-  // CF_TAPS zero words flushes the FIR, and CF_BLOCK more output periods
-  // (CF_DECIM words each) flush the delay line, so an antenna disabled
-  // mid-run is zero at the output 160 words after its last live word.
-  localparam int FIR_DRAIN_WORDS = CF_TAPS;
-  localparam int DRAIN_WORDS = CF_TAPS + CF_BLOCK * CF_DECIM;
-  localparam int ZERO_COUNT_W = $clog2(DRAIN_WORDS + 1);
+  // Drain of an antenna fed zeros. We count, per channel and antenna, the whole
+  // output periods whose CIC words were all zero, taken from the input ports so
+  // that a fault in the capture cannot hide. After 24 such periods the FIR
+  // history is clear, after 40 the leaving delay-line word is zero, and the
+  // exponent is zero once a whole block of zero outputs has ended, which is 40
+  // periods plus the period's place in its block. A restart on a zero word
+  // makes the antenna quiet, which clears everything at once.
+  localparam int FIR_DRAIN_PERIODS = CF_TAPS / CF_DECIM;
+  localparam int DRAIN_PERIODS = FIR_DRAIN_PERIODS + CF_BLOCK;
+  localparam int EXP_DRAIN_PERIODS = DRAIN_PERIODS + CF_BLOCK - 1;
+  localparam int DRAIN_COUNT_W = $clog2(EXP_DRAIN_PERIODS + 1);
+  localparam logic [DRAIN_COUNT_W-1:0] DRAIN_COUNT_MAX = DRAIN_COUNT_W'(EXP_DRAIN_PERIODS);
 
+  logic [NUM_ANTENNAS-1:0] input_zero_r[NUM_CHANNELS];
+  chan_mask_t input_restart_r;
   logic [NUM_ANTENNAS-1:0] quiet_r[NUM_CHANNELS];
-  logic [ZERO_COUNT_W-1:0] zero_count_r[NUM_CHANNELS][NUM_ANTENNAS];
-  logic [NUM_ANTENNAS-1:0] zero_word;
+  logic [NUM_ANTENNAS-1:0] period_live_r[NUM_CHANNELS];
+  logic [DRAIN_COUNT_W-1:0] drain_count_r[NUM_CHANNELS][NUM_ANTENNAS];
 
-  always_comb begin
-    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
-      zero_word[antenna] = capture_r[2*antenna][job_channel_r] == '0 &&
-                           capture_r[2*antenna+1][job_channel_r] == '0;
+  // Zero input words of each burst
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      input_restart_r <= '0;
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        input_zero_r[channel] <= '0;
+      end
+    end else begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (i_valid[lane]) begin
+          input_restart_r[i_channel[lane]] <= i_restart[lane];
+          for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+            input_zero_r[i_channel[lane]][antenna] <= i_i[lane][antenna] == '0 &&
+                                                      i_q[lane][antenna] == '0;
+          end
+        end
+      end
     end
   end
 
+  // Whole zero periods, counted on the history write
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
         quiet_r[channel] <= '0;
+        period_live_r[channel] <= '0;
         for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
-          zero_count_r[channel][antenna] <= '0;
+          drain_count_r[channel][antenna] <= '0;
         end
       end
     end else if (state_r == ST_WRITE) begin
       for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
         quiet_r[job_channel_r][antenna] <=
-            (restart || quiet_r[job_channel_r][antenna]) && zero_word[antenna];
-        if (!zero_word[antenna]) begin
-          zero_count_r[job_channel_r][antenna] <= '0;
-        end else if (zero_count_r[job_channel_r][antenna] != ZERO_COUNT_W'(DRAIN_WORDS)) begin
-          zero_count_r[job_channel_r][antenna] <= zero_count_r[job_channel_r][antenna] + 1'b1;
+            (input_restart_r[job_channel_r] || quiet_r[job_channel_r][antenna]) &&
+            input_zero_r[job_channel_r][antenna];
+        if (!input_zero_r[job_channel_r][antenna]) begin
+          drain_count_r[job_channel_r][antenna] <= '0;
+          period_live_r[job_channel_r][antenna] <= !work_output_r;
+        end else if (work_output_r) begin
+          period_live_r[job_channel_r][antenna] <= 1'b0;
+          if (!period_live_r[job_channel_r][antenna] &&
+              drain_count_r[job_channel_r][antenna] != DRAIN_COUNT_MAX) begin
+            drain_count_r[job_channel_r][antenna] <= drain_count_r[job_channel_r][antenna] + 1'b1;
+          end
         end
       end
     end
   end
 
   for (genvar antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin : gen_quiet_check
+    logic [DRAIN_COUNT_W-1:0] drain_count;
+    logic quiet;
     logic fir_drained;
     logic drained;
+    logic exp_drained;
 
-    assign fir_drained = zero_count_r[job_channel_r][antenna] >= ZERO_COUNT_W'(FIR_DRAIN_WORDS);
-    assign drained = zero_count_r[job_channel_r][antenna] == ZERO_COUNT_W'(DRAIN_WORDS);
+    assign drain_count = drain_count_r[job_channel_r][antenna];
+    assign quiet = quiet_r[job_channel_r][antenna];
+    assign fir_drained = quiet || drain_count >= DRAIN_COUNT_W'(FIR_DRAIN_PERIODS);
+    assign drained = quiet || drain_count >= DRAIN_COUNT_W'(DRAIN_PERIODS);
+    assign exp_drained = quiet ||
+        drain_count >= DRAIN_COUNT_W'(DRAIN_PERIODS) + DRAIN_COUNT_W'(delay_slot);
 
+    // FIR sum before rounding
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        state_r == ST_STORE && quiet_r[job_channel_r][antenna] |->
-        y_r[2*antenna] == '0 && y_r[2*antenna+1] == '0 &&
-        mantissa[2*antenna] == '0 && mantissa[2*antenna+1] == '0);
+        state_r == ST_STORE && fir_drained |->
+        acc_r[2*antenna] == '0 && acc_r[2*antenna+1] == '0 &&
+        y_r[2*antenna] == '0 && y_r[2*antenna+1] == '0)
+    else $error("FIR not drained, channel %0d period %0d", job_channel_r, work_period_r);
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        state_r == ST_STORE && fir_drained |-> y_r[2*antenna] == '0 && y_r[2*antenna+1] == '0);
-
+    // Leaving word before the shift, so that no exponent can round a residue away
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         state_r == ST_STORE && drained |->
-        mantissa[2*antenna] == '0 && mantissa[2*antenna+1] == '0);
+        (!job_delay_full || (old_r[2*antenna] == '0 && old_r[2*antenna+1] == '0)) &&
+        mantissa[2*antenna] == '0 && mantissa[2*antenna+1] == '0)
+    else $error("delay line not drained, channel %0d period %0d", job_channel_r, work_period_r);
+
+    // Block exponent
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r == ST_STORE && exp_drained |-> job_exp[antenna] == '0)
+    else $error("exponent not drained, channel %0d period %0d", job_channel_r, work_period_r);
 
     cover_antenna_drained :
     cover property (@(posedge i_clk) disable iff (!i_rst_n)
-        state_r == ST_STORE && drained && !quiet_r[job_channel_r][antenna]);
+        state_r == ST_STORE && !quiet && drain_count == DRAIN_COUNT_W'(DRAIN_PERIODS));
   end
 `endif
 

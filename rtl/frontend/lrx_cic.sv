@@ -332,7 +332,7 @@ module lrx_cic
       logic drained;
 
       assign out_slot = out_channel_r[SLOT_W-1:0];
-      assign drained = zero_count_r[out_slot][antenna] == ZERO_COUNT_W'(DRAIN_WORDS);
+      assign drained  = zero_count_r[out_slot][antenna] == ZERO_COUNT_W'(DRAIN_WORDS);
 
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           out_valid_r && quiet_r[out_slot][antenna] |->
@@ -344,6 +344,31 @@ module lrx_cic
       cover_antenna_drained :
       cover property (@(posedge i_clk) disable iff (!i_rst_n)
           out_valid_r && drained && !quiet_r[out_slot][antenna]);
+
+      // The output keeps only the bits above the rounding point, so a residue
+      // below them would pass the checks above. We also check both halves of
+      // the last comb's result, each where it is registered.
+      logic [SLOT_W-1:0] lo_slot;
+      logic [SLOT_W-1:0] hi_slot;
+      logic lo_flushed;
+      logic hi_flushed;
+
+      assign lo_slot = tag[NUM_ADDERS].channel[SLOT_W-1:0];
+      assign hi_slot = tag[OUT_POS].channel[SLOT_W-1:0];
+      assign lo_flushed = quiet_r[lo_slot][antenna] ||
+          zero_count_r[lo_slot][antenna] == ZERO_COUNT_W'(DRAIN_WORDS);
+      assign hi_flushed = quiet_r[hi_slot][antenna] ||
+          zero_count_r[hi_slot][antenna] == ZERO_COUNT_W'(DRAIN_WORDS);
+
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          tag[NUM_ADDERS].valid && tag[NUM_ADDERS].enable && tag[NUM_ADDERS].decimate &&
+          lo_flushed |-> lo_r[NUM_ADDERS][2*antenna] == '0 && lo_r[NUM_ADDERS][2*antenna+1] == '0)
+      else $error("comb low half not drained, channel %0d", tag[NUM_ADDERS].channel);
+
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          tag[OUT_POS].valid && tag[OUT_POS].enable && tag[OUT_POS].decimate &&
+          hi_flushed |-> hi_r[NUM_ADDERS][2*antenna] == '0 && hi_r[NUM_ADDERS][2*antenna+1] == '0)
+      else $error("comb high half not drained, channel %0d", tag[OUT_POS].channel);
     end
 `endif
   end
