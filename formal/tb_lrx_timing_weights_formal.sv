@@ -17,6 +17,7 @@ module tb_lrx_timing_weights_formal;
   localparam int MIN_BOTH = 1500;
   localparam int MIN_OVERLAP = 200;
   localparam int MIN_LATE = 50;
+  localparam int STALL_LIMIT = 400;
 
   logic         clk = 1'b0;
   logic         rst_n = 1'b0;
@@ -32,6 +33,7 @@ module tb_lrx_timing_weights_formal;
   int           since_burst      [CHANNELS];
   int           since_enable     [CHANNELS];
   int           stall_left;
+  int           held;
   int           left;
   int           left_first;
   int           left_both;
@@ -93,6 +95,7 @@ module tb_lrx_timing_weights_formal;
 
   initial begin
     stall_left = 0;
+    held = 0;
     left = 0;
     left_first = 0;
     left_both = 0;
@@ -160,10 +163,13 @@ module tb_lrx_timing_weights_formal;
         watch = ($urandom % 4) != 0;
         // Short stalls of the symbol output, and now and then a spell of a
         // few hundred cycles, so that streams fall behind their samples and
-        // a running stream still starts symbols after a new burst start
+        // a running stream still starts symbols after a new burst start.
+        // Samples come faster here than the unit's input allows, which eats
+        // into its stall margin, so no stall lasts more than 400 cycles.
         if (stall_left > 0) stall_left--;
-        else if ($urandom % 1500 == 0) stall_left = 150 + $urandom % 200;
-        ready = stall_left == 0 && ($urandom % 4) != 0;
+        else if ($urandom % 1500 == 0) stall_left = 150 + $urandom % 251;
+        ready = (stall_left == 0 && ($urandom % 4) != 0) || held == STALL_LIMIT;
+        held = ready ? 0 : held + 1;
         // A channel is disabled now and then for a while, but not while
         // the read engine works on its symbol: the unit's own assertion
         // read_not_overwritten_a does not allow that

@@ -756,6 +756,28 @@ module lrx_detector
   // decisions itself
   cover_symbol_stall :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !o_ready);
+
+  // Input hold against the output stall. The skid slot fills only behind a
+  // decision that was not taken, so the input never waits longer than the
+  // output has waited up to the cycle before.
+  int unsigned input_held_r;
+  int unsigned output_held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      input_held_r  <= 0;
+      output_held_r <= 0;
+    end else begin
+      input_held_r  <= (i_valid && !o_ready) ? input_held_r + 1 : 0;
+      output_held_r <= (o_valid && !i_ready) ? output_held_r + 1 : 0;
+    end
+  end
+
+  input_hold_bound_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid && !o_ready |-> input_held_r < output_held_r)
+  else $error("lrx_detector: input held for %0d cycles after an output stall of %0d",
+              input_held_r + 1, output_held_r);
 `endif
 
 endmodule

@@ -718,6 +718,36 @@ module lrx_timing
       o_symbol
   ))
   else $error("lrx_timing: symbol changed while stalled");
+
+  // Output stall rule, counted in samples of each channel because the
+  // history and the buffer age by samples. A longer stall can let a replay
+  // fall out of the history, and history_kept_a would then fire only later,
+  // at the stream's next resolve.
+  localparam int STALL_SAMPLES = 10;
+  localparam int STALL_COUNT_W = $clog2(STALL_SAMPLES + 1);
+
+  logic                     stalled;
+  logic [STALL_COUNT_W-1:0] stall_samples_r[NUM_CHANNELS];
+
+  assign stalled = o_valid && !i_ready;
+
+  always_ff @(posedge i_clk) begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (!i_rst_n || !stalled) begin
+        stall_samples_r[channel] <= '0;
+      end else if (in_accept && i_sample.channel == chan_t'(channel)
+                   && stall_samples_r[channel] != STALL_COUNT_W'(STALL_SAMPLES)) begin
+        stall_samples_r[channel] <= stall_samples_r[channel] + 1'b1;
+      end
+    end
+  end
+
+  output_stall_bound_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   stalled && in_accept
+                   |-> stall_samples_r[i_sample.channel] != STALL_COUNT_W'(STALL_SAMPLES))
+  else $error("lrx_timing: symbol output stalled over more than %0d samples of channel %0d",
+              STALL_SAMPLES, i_sample.channel);
 `endif
 
 endmodule
