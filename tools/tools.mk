@@ -101,6 +101,11 @@ FORMAL_SVA_DETECTOR_DIVERSITY := $(FORMAL_SVA_PKG) $(abspath rtl/pkg/lrx_tables_
                                    rtl/backend/lrx_detector_scale.sv rtl/backend/lrx_detector.sv \
                                    formal/lrx_detector_diversity_formal.sv \
                                    formal/tb_lrx_detector_diversity_formal.sv)
+FORMAL_SVA_DETECTOR_STALL := $(FORMAL_SVA_PKG) $(abspath rtl/pkg/lrx_tables_pkg.sv \
+                               rtl/common/lrx_cordic.sv rtl/backend/lrx_detector_rotor.sv \
+                               rtl/backend/lrx_detector_scale.sv rtl/backend/lrx_detector.sv \
+                               formal/lrx_detector_stall_formal.sv \
+                               formal/tb_lrx_detector_stall_formal.sv)
 FORMAL_SVA_TIMING_WEIGHTS := $(FORMAL_SVA_PKG) $(abspath rtl/common/lrx_ram_sp.sv rtl/common/lrx_fifo.sv \
                                rtl/common/lrx_cordic.sv rtl/backend/lrx_farrow.sv \
                                rtl/backend/lrx_timing_estimator.sv rtl/backend/lrx_timing_power.sv \
@@ -126,6 +131,7 @@ formal-sva:
 	$(call formal_sva_run,dma,$(FORMAL_SVA_DMA),tb_lrx_dma_formal)
 	$(call formal_sva_run,payload,$(FORMAL_SVA_PAYLOAD),tb_lrx_payload_formal)
 	$(call formal_sva_run,detector_diversity,$(FORMAL_SVA_DETECTOR_DIVERSITY),tb_lrx_detector_diversity_formal)
+	$(call formal_sva_run,detector_stall,$(FORMAL_SVA_DETECTOR_STALL),tb_lrx_detector_stall_formal)
 	$(call formal_sva_run,timing_weights,$(FORMAL_SVA_TIMING_WEIGHTS),tb_lrx_timing_weights_formal)
 
 # Place and route: the OpenROAD flow scripts with laypnr in place of openroad, from the
