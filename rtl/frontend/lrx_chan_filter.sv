@@ -696,6 +696,10 @@ module lrx_chan_filter
     cover_antenna_drained :
     cover property (@(posedge i_clk) disable iff (!i_rst_n)
         state_r == ST_STORE && !quiet && drain_count == DRAIN_COUNT_W'(DRAIN_PERIODS));
+
+    cover_antenna_drained_exponent :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r == ST_STORE && drained && !exp_drained && job_exp[antenna] != '0);
   end
 `endif
 

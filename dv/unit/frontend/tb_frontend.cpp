@@ -10,6 +10,7 @@
 #include <random>
 #include <set>
 #include <string>
+#include <utility>
 
 #include "Vlrx_frontend.h"
 #include "frontend_model.h"
@@ -47,6 +48,10 @@ constexpr int kLaneB = 1;
 // period P + 41 on (CIC, FIR and normalization delay, Design specification,
 // section Front end)
 constexpr int kSettlePeriods = 41;
+
+// Its exponent is 0 from period P + 56 on, once a whole block of zero filter
+// outputs has ended
+constexpr int kExponentSettlePeriods = 56;
 
 // One change of configuration or stimulus, applied a number of cycles after a
 // word was accepted (10 is after its slots, 1 to 8 inside them)
@@ -166,14 +171,16 @@ class Bench {
 #endif
         if (failed_) return 1;
         std::printf("PASS: %s, %llu words, %llu samples compared (%llu nonzero on A, %llu on B, "
-                    "exponents 0..%d on A, 0..%d on B), %llu samples of settled lanes checked zero, "
+                    "exponents 0..%d on A, 0..%d on B), %llu samples of settled lanes checked zero "
+                    "(%d of them with a nonzero exponent), %llu settled exponents checked zero, "
                     "%llu A lanes equal to the antenna A run, %llu overruns, %d resets, output %llu to "
                     "%llu cycles after the decimation word\n",
                     scenario_.c_str(), static_cast<unsigned long long>(model_.accepted_words),
                     static_cast<unsigned long long>(compared_),
                     static_cast<unsigned long long>(nonzero_[kLaneA]),
                     static_cast<unsigned long long>(nonzero_[kLaneB]), max_exponent_[kLaneA],
-                    max_exponent_[kLaneB], static_cast<unsigned long long>(settled_zero_),
+                    max_exponent_[kLaneB], static_cast<unsigned long long>(settled_zero_), drained_exponents(),
+                    static_cast<unsigned long long>(settled_exponent_),
                     static_cast<unsigned long long>(alone_compared_),
                     static_cast<unsigned long long>(overruns_), resets_,
                     static_cast<unsigned long long>(min_latency_),
@@ -207,6 +214,9 @@ class Bench {
     uint64_t compared_ = 0;
     uint64_t nonzero_[kAntennas] = {};
     uint64_t settled_zero_ = 0;
+    uint64_t settled_exponent_ = 0;
+    // Outputs of a settled lane that still carry the last live block's exponent
+    int drained_exponent_[kAntennas][16] = {};
     uint64_t alone_compared_ = 0;
     uint64_t overruns_ = 0;
     uint64_t expected_overruns_ = 0;
@@ -361,11 +371,34 @@ class Bench {
             tone_[kLaneB][15].amplitude = 300.0;
             plan_[6 * kWordsPerPeriod + 200].push_back({[this] { lane_on(kLaneB, 5); }, 4});
             plan_[12 * kWordsPerPeriod + 77].push_back({[this] { lane_off(kLaneB, 15, 12 * kWordsPerPeriod + 77); }});
+        } else if (scenario_ == "late_drain") {
+            // Strong tones on B disabled early in a block, so that their
+            // filter output dies out late in the next one and that block
+            // gets a nonzero exponent. The drained lane then leaves zero
+            // mantissas with that exponent up to the next block boundary.
+            periods_ = 80;
+            enable_ = 0xffff;
+            antenna_enable_[kLaneB] = 0x12fb;
+            check_alone_ = true;
+            for (int c = 0; c < 16; c++) {
+                if (!((antenna_enable_[kLaneB] >> c) & 1)) tone_[kLaneB][c].amplitude = 0.0;
+            }
+            tone_[kLaneB][3].amplitude = 9000.0;
+            tone_[kLaneB][9].amplitude = 16000.0;
+            tone_[kLaneB][12].amplitude = 5000.0;
+            for (const auto& [c, word] : kLateDrains) {
+                plan_[word].push_back({[this, c = c, word = word] { lane_off(kLaneB, c, word); }});
+            }
         } else {
             std::printf("FAIL: unknown scenario %s\n", scenario_.c_str());
             std::exit(1);
         }
     }
+
+    // Channel and disable word of each strong lane of late_drain, at block
+    // positions 3, 5 and 6
+    static constexpr std::pair<int, uint64_t> kLateDrains[] = {
+        {3, 19 * kWordsPerPeriod + 500}, {9, 21 * kWordsPerPeriod + 300}, {12, 22 * kWordsPerPeriod + 40}};
 
     void sample(int* adc_i, int* adc_q) {
         std::uniform_int_distribution<int> noise(-16, 16);
@@ -521,6 +554,14 @@ class Bench {
                          'A' + a, settle - kSettlePeriods, lane[a].i, lane[a].q);
                 }
                 settled_zero_++;
+                if (lane[a].exponent != 0) drained_exponent_[a][channel]++;
+            }
+            if (settle >= 0 && period >= settle - kSettlePeriods + kExponentSettlePeriods) {
+                if (lane[a].exponent != 0) {
+                    fail("ch %d per %d: lane %c disabled since period %d has exponent %d", channel, period,
+                         'A' + a, settle - kSettlePeriods, lane[a].exponent);
+                }
+                settled_exponent_++;
             }
             if (lane[a].i != 0 || lane[a].q != 0) {
                 nonzero_[a]++;
@@ -530,6 +571,14 @@ class Bench {
         }
         max_exponent_a_[channel] = std::max(max_exponent_a_[channel], lane[kLaneA].exponent);
         max_exponent_b_[channel] = std::max(max_exponent_b_[channel], lane[kLaneB].exponent);
+    }
+
+    int drained_exponents() const {
+        int total = 0;
+        for (int a = 0; a < kAntennas; a++) {
+            for (int c = 0; c < 16; c++) total += drained_exponent_[a][c];
+        }
+        return total;
     }
 
     void final_checks() {
@@ -557,6 +606,20 @@ class Bench {
         } else if (scenario_ == "strong_b") {
             if (max_exponent_b_[5] != 7) fail("antenna B of channel 5 reached exponent %d only", max_exponent_b_[5]);
             if (max_exponent_a_[5] != 0) fail("antenna A of channel 5 reached exponent %d", max_exponent_a_[5]);
+            if (alone_compared_ != compared_) fail("%llu of %llu samples compared with the antenna A run",
+                                                   static_cast<unsigned long long>(alone_compared_),
+                                                   static_cast<unsigned long long>(compared_));
+        } else if (scenario_ == "late_drain") {
+            for (const auto& drain : kLateDrains) {
+                const int c = drain.first;
+                if (max_exponent_b_[c] < 4) fail("antenna B of channel %d reached exponent %d only", c, max_exponent_b_[c]);
+                if (drained_exponent_[kLaneB][c] == 0) {
+                    fail("antenna B of channel %d never left a settled sample with a nonzero exponent", c);
+                }
+            }
+            if (settled_exponent_ < 3) {
+                fail("only %llu samples of settled exponents checked", static_cast<unsigned long long>(settled_exponent_));
+            }
             if (alone_compared_ != compared_) fail("%llu of %llu samples compared with the antenna A run",
                                                    static_cast<unsigned long long>(alone_compared_),
                                                    static_cast<unsigned long long>(compared_));

@@ -1,5 +1,5 @@
-# Front-end unit test against the C++ reference model: five scenarios of the
-# whole front end (the last two with antenna B enabled), then the channel
+# Front-end unit test against the C++ reference model: six scenarios of the
+# whole front end (the last three with antenna B enabled), then the channel
 # filter alone over its full input range
 
 FRONTEND_SOURCES := rtl/pkg/lrx_pkg.sv rtl/pkg/lrx_tables_pkg.sv rtl/common/lrx_ram_sp.sv \
@@ -19,6 +19,7 @@ test-frontend:
 	build/frontend/sim $(VL_RUN_ARGS) +scenario=slots
 	build/frontend/sim $(VL_RUN_ARGS) +scenario=antennas
 	build/frontend/sim $(VL_RUN_ARGS) +scenario=strong_b
+	build/frontend/sim $(VL_RUN_ARGS) +scenario=late_drain
 	@mkdir -p build/frontend/chan_filter
 	$(VERILATOR) $(VL_FLAGS) --cc --exe --build --top-module lrx_chan_filter $(FRONTEND_SOURCES) \
 	  dv/unit/frontend/tb_chan_filter.cpp -CFLAGS -I$(CURDIR)/dv/unit/frontend \
