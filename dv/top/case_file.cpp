@@ -54,6 +54,8 @@ std::string CaseFile::load(const std::string &path) {
         line >> reset_word;
       } else if (key == "reset_cycles") {
         line >> reset_cycles;
+      } else if (key == "enable_word") {
+        line >> enable_word;
       } else if (key == "channel") {
         CaseChannel channel;
         line >> channel.number;

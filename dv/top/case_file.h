@@ -64,6 +64,9 @@ struct CaseFile {
   uint64_t adc_words = 0;
   uint64_t reset_word = 0;
   int reset_cycles = 0;
+  // First word of each phase with the channels enabled, counted from the
+  // phase's first word. At 0 they are enabled once the configuration is written.
+  uint64_t enable_word = 0;
   std::vector<CaseChannel> channels;
   std::vector<CaseFrame> frames;
   std::vector<std::pair<std::string, uint32_t>> registers;

@@ -1,5 +1,5 @@
-# The weight rule at the cap with either antenna the noisier, one floor or
-# none above the floor minimum, and equal noise on both antennas
+# The weight rule at the cap's edge and one unit either side of it with either
+# antenna the noisier, one floor or none above the floor minimum, and equal floors
 TESTS += e2e_diversity_weights
 
 test-e2e_diversity_weights: e2e-sim

@@ -337,43 +337,51 @@ CASES = {
         ],
         events=[Event(381, "antennas", channel, antennas="AB") for channel in (2, 6, 10, 13)],
     ),
-    # The weight rule on both sides of the cap with either antenna the
-    # noisier, and with one floor or none above the floor minimum. The
-    # squelch never opens, as in diversity_noisy, so the noisy antennas keep
-    # no channel from arming. B's noise levels were chosen with the bit-true
-    # model: before the firing sample, B's floor lies 1,892 above A's on
-    # channel 4 (shift 7) and 1,921 above it on channel 5, one unit past the
-    # rounding to 8 octaves (B left out), and A's lies 1,877 and 1,962 above
-    # B's on channels 0 and 1. The harness checks these differences in its
-    # model, so a change that moves the floors fails the case, and the levels
-    # must then be chosen again.
+    # The weight rule at the edge of the cap with either antenna the noisier,
+    # and with one floor or none above the floor minimum. The squelch never
+    # opens, as in diversity_noisy, so the noisy antennas keep no channel from
+    # arming. Before the firing sample the noisier floor lies 1,919, 1,920 and
+    # 1,921 above the quieter one, and the rounding reaches 8 octaves at 1,920.
+    # B's noise levels were chosen with the bit-true model with the channels
+    # enabled from word 40, as the harness enables them. The tuner's phase
+    # starts on a channel's first enabled word, and its rounding moves a floor
+    # with that word, by tens of units at amplitude 25. The edge channels run
+    # at amplitude 400, so that a change of the other channels' levels moves
+    # their floors by a few units at most. The harness checks the differences
+    # in its model, so a change that moves the floors fails the case, and the
+    # levels must then be chosen again.
     "diversity_weights": dict(
         seed=6101,
         antennas=True,
         end_period=0,
+        enable_word=40,
         registers=[("SQUELCH_OPEN", 0x3000), ("SQUELCH_CLOSE", 0x2F00)],
         channels=[
-            Channel(0, -430, 2, 25.0, 10.0, "AB", -21.6),
-            Channel(1, -340, 2, 25.0, 10.0, "AB", -25.0),
+            Channel(0, -430, 2, 400.0, 10.0, "AB", -22.8744),
+            Channel(1, -340, 2, 400.0, 10.0, "AB", -23.8538),
             Channel(2, -70, 2, 25.0, 26.0, "AB", 0.0, noise_a=False),
             Channel(3, 110, 2, 25.0, 26.0, "AB", None, noise_a=False),
-            Channel(4, 290, 2, 25.0, 26.0, "AB", 23.182),
-            Channel(5, 470, 2, 25.0, 26.0, "AB", 24.101),
-            Channel(6, -250, 2, 25.0, 26.0, "AB", 0.0),
+            Channel(4, 290, 2, 400.0, 26.0, "AB", 22.3796),
+            Channel(5, 470, 2, 400.0, 26.0, "AB", 24.598),
+            Channel(6, -250, 2, 400.0, 26.0, "AB", 1.357),
+            Channel(7, -160, 2, 400.0, 10.0, "AB", -23.0042),
+            Channel(8, 200, 2, 400.0, 26.0, "AB", 23.5478),
         ],
         bursts=[
-            # A noisier, at the cap and beyond it, where the shifted bit still names A
-            Burst(0, 1, 100, 1, gain_b_db=0.0, mask=3, shifted="A", shift=(7, 7), floor_difference=-1877),
-            Burst(1, 1, 103, 1, gain_b_db=0.0, mask=2, shifted="A", shift=(0, 0), floor_difference=-1962),
+            # A noisier, one unit inside the cap's edge, at it and one beyond
+            Burst(0, 1, 100, 1, gain_b_db=0.0, mask=3, shifted="A", shift=(7, 7), floor_difference=-1919),
+            Burst(1, 1, 103, 1, gain_b_db=0.0, mask=2, shifted="A", shift=(0, 0), floor_difference=-1920),
+            Burst(7, 1, 104, 1, gain_b_db=0.0, mask=2, shifted="A", shift=(0, 0), floor_difference=-1921),
             # A enabled without noise or signal, so only B's floor is valid
             Burst(2, 1, 106, 1, gain_a_db=None, gain_b_db=0.0, mask=2, shifted="A", shift=(0, 0)),
             # No noise on either antenna: no floor is valid, and the ramps decide
             Burst(3, 1, 109, 1, gain_b_db=0.0, shifted="A", shift=(0, 0)),
-            # B noisier, at the cap and one unit beyond it
-            Burst(4, 1, 112, 1, gain_b_db=0.0, mask=3, shifted="B", shift=(7, 7), floor_difference=1892),
-            Burst(5, 1, 115, 1, gain_b_db=0.0, mask=1, shifted="B", shift=(0, 0), floor_difference=1921),
-            # Equal noise, B's floor 65 above A's
-            Burst(6, 1, 101, 1, gain_b_db=0.0, mask=3, shifted="B", shift=(0, 0), floor_difference=65),
+            # B noisier, the same three differences
+            Burst(4, 1, 112, 1, gain_b_db=0.0, mask=3, shifted="B", shift=(7, 7), floor_difference=1919),
+            Burst(5, 1, 115, 1, gain_b_db=0.0, mask=1, shifted="B", shift=(0, 0), floor_difference=1920),
+            Burst(8, 1, 110, 1, gain_b_db=0.0, mask=1, shifted="B", shift=(0, 0), floor_difference=1921),
+            # Equal floors, where the shifted bit names B
+            Burst(6, 1, 101, 1, gain_b_db=0.0, mask=3, shifted="B", shift=(0, 0), floor_difference=0),
         ],
     ),
 }
@@ -490,6 +498,8 @@ def build(name):
     lines = [f"# e2e case {name}, written by dv/top/make_cases.py --case {name}", f"case {name}",
              f"seed {spec['seed']}", f"adc_words {total_words}", f"reset_word {reset_word}",
              f"reset_cycles {reset_cycles}"]
+    if spec.get("enable_word"):
+        lines.append(f"enable_word {spec['enable_word']}")
     if spec.get("reference"):
         lines.append("reference antenna_a")
     elif any(burst.like_a for burst in burst_list):

@@ -350,6 +350,13 @@ class E2eTest {
     model_.set_dma(true);
     reference_.set_dma(true);
 
+    // Floors tuned on the model depend on the word a channel starts on,
+    // because the tuner's phase starts there, so such a case names that word
+    if (case_.enable_word) {
+      const uint64_t first_word = origin_word_ + case_.enable_word;
+      if (adc_.words_sent() >= first_word) bench_.abort_run("configuration not written before the case's enable word");
+      while (adc_.words_sent() < first_word) bench_.step();
+    }
     write_between_words(LRX_CHAN_ENABLE, enable);
     model_.set_enable(uint16_t(enable));
     reference_.set_enable(uint16_t(enable));
