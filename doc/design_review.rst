@@ -261,8 +261,9 @@ or run that covers it.
        fed with antenna A alone), ``e2e_diversity_off`` (B enabled on zero
        words, records byte for byte those of A alone) and
        ``backend_diversity`` (a dead B and B beyond the cap) and
-       ``e2e_diversity_weights`` (either antenna noisier, at the cap and
-       one unit beyond it, one floor or none valid, equal floors).
+       ``e2e_diversity_weights`` (either antenna noisier, at the edge of
+       the cap and one unit either side, one floor or none valid, equal
+       floors).
    * - D4
      - A newly enabled antenna's floor starts near zero and would take the
        weight at the next burst, and an antenna enabled in mid-frame would

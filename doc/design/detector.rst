@@ -231,12 +231,25 @@ full the whole pipeline holds, both CORDICs included (``i_hold``). ``o_ready``
 is low exactly while the skid slot is full, so it comes from a register and
 has no combinational path from ``i_ready``.
 
+The skid slot fills only in a cycle after a decision waited with ``i_ready``
+low, and it drains in the cycle after the waiting decision is taken. ``o_ready``
+is therefore never low for more cycles in a row than ``i_ready`` was low up to
+the cycle before. In the back end the frame sync holds its input while three
+of its four output entries are full or while it inserts a pending abort, and
+the payload unit takes a token at least every third cycle. A hold that begins
+with four entries and an abort pending on each of the 16 channels thus ends
+after at most 3 x (4 - 2 + 16) = 54 cycles, and one without aborts after at
+most 6 cycles. The symbol stream is held for no longer, well inside the
+stall that the timing unit allows (400 cycles at the closest input spacing).
+
 Assertions
 ==========
 
 * ``o_valid`` and ``o_ready`` are never unknown after reset.
 * A decision held with ``o_valid`` and not taken stays stable.
 * The skid slot is used only while the output register is full.
+* ``o_ready`` is never low with ``i_valid`` high for more cycles in a row
+  than ``o_valid`` was held with ``i_ready`` low up to the cycle before.
 * ``fill`` never exceeds 32 and ``pos`` equals ``fill mod 32`` until the
   window is full.
 * Decisions leave with known bits, frequency and channel.

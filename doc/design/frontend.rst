@@ -340,8 +340,15 @@ lrx_cic            Both lanes in step, tokens belong to their lane at every
 lrx_chan_filter    Burst done before the next burst ends, no capture onto a waiting
                    channel, job channel held during its job, no present tap or
                    delay-line word read before it was written (a simulation-only
-                   written map cleared on restart), mantissa never clipped, an
-                   antenna fed only zeros since the restart leaves zeros, output
-                   spacing at least 40 cycles
+                   written map cleared on restart), mantissa never clipped, output
+                   spacing at least 40 cycles. An antenna fed only zeros since a
+                   restart leaves zeros at once. Otherwise the filter counts, per
+                   channel and antenna, the whole output periods whose CIC words
+                   were all zero. From 24 such periods the FIR sum and output
+                   must be zero, from 40 the leaving delay-line word and the
+                   mantissa, and from 40 plus the period's place in its block
+                   the exponent. For an antenna disabled from word ``n`` these
+                   bounds fall on periods ``floor(n / 600) + 25``, ``+ 41`` and
+                   ``+ 56`` at the latest
 lrx_frontend       Output spacing at least 40 cycles
 =================  ===============================================================

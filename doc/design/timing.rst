@@ -45,6 +45,14 @@ consecutive periods (modulo 256). The burst start event of a sample must
 arrive before the channel's next sample, which the burst detector's latency of
 7 cycles guarantees.
 
+Symbols wait at the output while ``i_ready`` is low, but the consumer must
+release a stall before more than 10 samples of any one channel have arrived in
+it (a stall being the cycles in a row with ``o_valid`` high and ``i_ready``
+low). That is about 400 cycles at the closest spacing of one channel's samples
+and 6,400 cycles with sixteen channels at the full input rate. A longer stall
+can lose an estimate or a sample of a replay, as described under Latency and
+stall tolerance.
+
 Sample buffer
 -------------
 
@@ -275,16 +283,47 @@ predecessor's. A larger step can move the symbol back by two samples, and it
 then waits for its estimate, which gives a bound of 53 cycles. Both bounds
 hold with two antennas, because the lanes share every cycle of the path.
 
-The replay of a burst begins 30 cycles after the ``i_valid`` cycle of its
-96th sample. Its oldest sample, ``P0 - 17`` at most, is overwritten by the
-sample ``P0 + 111``, which comes at least 15 channel samples (600 cycles when
-a single channel is enabled) after the 96th, and the estimate history also
-covers 15 samples of lag. The replay needs at most 28 symbols of 5 cycles, so
-``i_ready`` may be held low for up to 400 cycles in total during the 600
-cycles after an acquisition. With more channels enabled the samples of each
-channel are further apart and the margin grows in proportion. Assertions check
-every interpolator read against the overwrite, every stream against a lag of
-a buffer length and every history read against the history depth.
+While ``i_ready`` is low and the FIFO and the interpolator hold 16 symbols,
+no symbol starts, and the next symbol of every channel waits. A wait that
+goes on too long loses something in one of two places. The estimate that
+resolves a position, the one of its nominal base period ``n``, sits in history
+entry ``n mod 16`` and is overwritten by the estimate of period ``n + 16``, 28
+cycles after the ``i_valid`` cycle of that sample. A support sample is
+overwritten in the buffer by the channel's sample 128 periods later.
+
+The replay after an acquisition is the tightest case. Let ``t`` be the
+``i_valid`` cycle of the 96th sample and ``S`` the spacing of the channel's
+samples in cycles. The replay begins at ``t + 30``, and up to 28 symbols must
+start before the first position that needs a sliding estimate (nominal base
+``P0 + 97`` when symbol 0 is at ``P0 - 15``). That estimate leaves the history
+when the estimate of ``P0 + 113`` is written at ``t + 17*S + 28``, so the 28th
+symbol must start by ``t + 17*S + 27``. The oldest sample, ``P0 - 17`` at
+most, is overwritten by ``P0 + 111``, which takes the port from ``t + 15*S +
+1``, and the first symbol reads it in the cycle after its start. Take the FIFO
+full at ``t + 30`` and ``i_ready`` low for ``D`` cycles from then. The first
+symbol starts at ``t + 31 + D`` and the 28th 135 cycles later, plus 2 cycles
+for each of the four input samples at most that take the port in between::
+
+    history:  31 + D + 135 + 8  <=  17*S + 27      so  D <= 17*S - 147
+    buffer:   32 + D            <=  15*S           so  D <= 15*S - 32
+
+For one channel at the closest input spacing (``S = 40``) the history sets the
+limit at 533 cycles, or 13.3 samples, against 568 for the buffer. When ``K``
+channels are enabled at equal rates, their replays share the interpolator, and
+each further replay adds 140 cycles and its share of the port. ``S`` is then
+at least ``40*K``, so the limit never falls below 13.3 samples of a channel.
+In the back end a channel's samples are 8,571 cycles apart (42 kS/s), and the
+buffer sets the limit at about 126,000 cycles with all other channels
+replaying at the same time.
+
+The limit grows with the spacing of a channel's samples, so the output rule
+above is counted in samples. A stall that spans at most 10 samples of each
+channel ends within ``11*S`` cycles, which leaves more than two samples of
+margin (94 cycles at ``S = 40``). In the back end the detector holds the
+symbol stream for at most 54 cycles in a row (Detector section). Assertions
+check every interpolator read against the overwrite, every stream against a
+lag of a buffer length, every history read against the history depth and
+every output stall against the rule.
 
 Per-channel state
 -----------------
@@ -360,7 +399,8 @@ Assertions
   twice in a cycle.
 * The FIFO is never pushed when full, and the number of symbols in flight
   plus the FIFO level never exceeds its depth.
-* ``o_symbol`` is stable while ``o_valid`` is high and ``i_ready`` low.
+* ``o_symbol`` is stable while ``o_valid`` is high and ``i_ready`` low, and
+  no channel has more than 10 samples written during one such stall.
 * The old word is read and the new one written at one address, so both lanes
   stay on one channel and address.
 * The weights of a window change only at the sample a burst start clears, the
