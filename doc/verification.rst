@@ -31,7 +31,8 @@ Test                          What it drives and checks
 ``fifo_props``,               The concurrent forms of the formal properties under random
 ``job_queue_props``,          traffic (see the Formal proofs document)
 ``dma_props``,
-``dma_axi_props``
+``dma_axi_props``,
+``detector_stall_props``
 ``framegen``                  Frame generator: CRC, scrambler period, Gray round trip, RS
                               against reedsolo, the worked example, and the generated tables
 ``model``,                    Bit-true model against the float model unit by unit, clean frames
@@ -76,6 +77,17 @@ Test                          What it drives and checks
                               changed in mid-stream, a full-scale tone on B beside a weak A,
                               and antenna A's samples equal to those of the same words with
                               B disabled
+``frontend``                  The ``late_drain`` scenario puts strong tones on antenna B of
+(``late_drain``)              channels 3, 9 and 12 beside ordinary signals on A and disables
+                              B of each in periods 19, 21 and 22 (block positions 3, 5 and
+                              6). B's filter output then dies out late in the following block,
+                              which gets exponent 2 to 6, and the drained lane leaves zero
+                              mantissas with that exponent for one to four periods before the
+                              next block starts. Every sample must equal the model's, A must
+                              equal a run with B disabled, and each of the three lanes must
+                              leave a zero sample with a nonzero exponent. In every scenario
+                              a lane disabled from word ``n`` must carry exponent 0 from
+                              period ``floor(n / 600) + 56`` on
 ``e2e_diversity``,            ``lrx_top`` with both antennas on paced ADC words, every record
 ``e2e_diversity_noisy``,      against the model fed the same words and register writes: equal
 ``e2e_diversity_off``,        branches with their own noise and carrier phases, one branch
@@ -88,11 +100,37 @@ Test                          What it drives and checks
                               them enabled. Records of the 36 dB, tone and zero-word cases
                               equal those of antenna A alone apart from B's fields, and
                               powers at 35 dB and above lie within 64 units of the gains.
-                              ``e2e_diversity_weights`` sets floor differences on both sides
-                              of the weight cap with either antenna noisier, one floor or
-                              none valid, and equal noise, and checks each record's shifted
-                              antenna and shift against the rule applied to the model's
-                              floors, which must equal those the case was built for
+                              ``e2e_diversity_weights`` puts the noisier floor 1,919, 1,920
+                              and 1,921 units above the quieter one with either antenna the
+                              noisier, so the rounded difference steps from 7 octaves (both
+                              antennas, shift 7) to 8 (the quieter antenna alone), and adds
+                              one floor or none valid and two equal floors, where the shift
+                              names B. Each record's antennas, shifted antenna and shift
+                              must follow the rule applied to the model's floors, and those
+                              floors must equal the ones the case was built for. The case
+                              enables its channels from ADC word 40, because the tuner's
+                              phase starts on a channel's first enabled word and the
+                              mixer's rounding moves a floor by tens of units with that word
+``e2e_antenna_enable``        ``lrx_top`` with both antennas on twelve channels, B 6 dB
+                              noisier than A and warm, and the burst on both. One
+                              ``ANT_ENABLE`` write per channel disables B at its own word,
+                              from 400 words before to 400 words after the first word whose
+                              write the burst's firing sample no longer sees. The burst
+                              start comes from a model run ahead of the test. Every frame
+                              must arrive with the record of a model whose burst detector
+                              takes each write at the cycle the Design specification gives,
+                              with A alone or both antennas in it. Writes 20 words or more
+                              ahead give A alone, those 20 words or more after give both,
+                              and the mask changes once over the sweep
+``burst_detect``              The ``enable_at_start`` scenario disables B at one burst and
+(``enable_at_start``)         enables it at the next on every channel, each at a cycle from
+                              8 before to 23 after the ``i_valid`` cycle of the firing
+                              sample, which the reference finds ahead of the run. The
+                              enables a sample sees are those held from its ``i_valid``
+                              cycle to its evaluation 6 cycles later, so a disable up to the
+                              evaluation leaves A alone, a later one keeps both with the
+                              floors' shift, and a new B, never warm, leaves A alone. The
+                              next burst must use the new enables, with B warm again
 ``backend_diversity``,        The back end at the full boundary rate with both antennas: equal
 ``backend_antenna_switch``,   branches, B 20 dB noisier, noise on B, a dead B, B beyond the
 ``backend_dead_antenna``,     weight cap, records' powers and weights at high Es/N0 including
@@ -113,9 +151,34 @@ wrappers' shape functions are excluded because they run only at elaboration.
 Cover points that no test reaches would be listed with their reasons in
 ``dv/known_cover_points.txt``, which is empty. The measured figures are in the
 section CI time. ``make formal`` runs the proofs of the
-Formal proofs document. ``make mutants`` applies every row of
-``dv/mutants/mutants.tsv`` to its own copy of the tree and runs the row's
-test, as the Mutation table document describes.
+Formal proofs document. The payload proofs take the word read from the
+codeword buffer as a free value in every cycle, so their record order
+properties hold whatever bytes the buffer returns. ``make mutants`` applies
+every row of ``dv/mutants/mutants.tsv`` to its own copy of the tree and runs
+the row's test, as the Mutation table document describes.
+
+The drain assertions of the CIC and the channel filter check that an antenna
+fed zeros, as a disabled one is, settles to exact zeros on every channel. Each
+unit counts the zero words at its own input ports per channel and antenna. The
+CIC requires both halves of the last comb's result and the output to be zero
+once 746 zero words (the length of its impulse response) have entered. The
+channel filter counts the whole output periods whose CIC words were all zero.
+From 24 such periods on it requires a zero FIR sum before rounding, from 40 on
+a zero leaving delay-line word and mantissa, and from 40 plus the period's
+place in its block on a zero exponent, because only then was the exponent
+chosen from a block of zero outputs. For an antenna disabled from word ``n``
+the mantissa bound is period ``floor(n / 600) + 41`` at the latest, as the
+Design specification states, and the exponent bound period
+``floor(n / 600) + 56``. The checks look at the values before the rounding and
+the exponent shift, so a residue that the output would hide still fires them.
+The cover points ``cover_antenna_drained`` of both units are hit by
+``frontend`` and ``fe_antennas``. The channel filter's
+``cover_antenna_drained_exponent`` marks a drained output whose exponent is
+still the nonzero one of the last live block, which only the ``late_drain``
+scenario of ``frontend`` reaches. A block peak of antenna B that is not
+cleared on a zero output passes every other scenario and ``fe_antennas``, and
+there it keeps exponent 2 on channel 3 into period 64, where the exponent
+assertion and the sample comparison both fail.
 
 CI time
 =======
@@ -408,6 +471,22 @@ every third cycle. The cover point of a stalled symbol,
 chain tests stall the decisions themselves (``chain_load`` alone hits it
 about 10,000 times). The chain tests write one coverage file per case. The testbench reports the closest symbols and the stalled cycles of
 the symbol and record streams, read from the back end's internal handshakes.
+
+The output of the timing unit may stall for at most 10 samples of any one
+channel (Design specification, section Timing unit). Its assertion
+``output_stall_bound_a`` checks this rule in every test that simulates the
+unit, so a longer stall is reported as the cause before the history or the
+buffer loses anything. The detector's ``input_hold_bound_a`` checks that its
+input is never held for more cycles in a row than its output waited up to the
+cycle before. The proof ``lrx_detector_stall`` shows the same property of the
+detector by k-induction at depth 2 in about 10 s, and its twin
+``detector_stall_props`` stalls the decisions in spells of up to 300 cycles.
+The frame sync's bound of 54 cycles, and so the back end's, is reasoned in
+the Design specification (section Detector) and not checked by a property of
+its own. The twin of the timing weights proof feeds samples three to five
+times faster than the unit's input allows, so the rule alone does not protect
+it. It caps each stall at 400 cycles instead, and it passed on 16 seeds with
+stalls of up to 399 cycles and 7 samples of a channel.
 
 Measurements with two antennas
 ------------------------------
