@@ -55,6 +55,8 @@ Job                         Unit and size                Kind           Depth  R
 ``lrx_timing_weights``      ``lrx_timing``, 16           full           2      pass      41 s
                             channels, estimator and
                             sample buffer free
+``lrx_detector_stall``      ``lrx_detector``, 16         full           2      pass      10 s
+                            channels
 ==========================  ===========================  =============  =====  ========  ======
 
 The three payload jobs were timed one at a time with ``make formal-<job>``
@@ -173,10 +175,25 @@ The environment is legal but otherwise free:
   the channel, bits 18:11 the slot position), starting at a multiple of its own
   size, so each write address names one channel and one ring position.
 
-The write-data buffer is replaced by ``formal/lrx_dma_buffer_free.sv``, whose
-outputs are free in every cycle. The free list may then run dry at any time and
-entries and links may be anything, which only widens what the DMA can do. The
-data and header RAMs drop out because no property reads the write data.
+The write-data buffer is replaced by ``formal/lrx_dma_buffer_free.sv``, which
+leaves its outputs undriven. They were meant as free inputs, but the frontend
+drives them with x and the optimizer folds them to constants. The free list
+then reads as always empty, the DMA's data write is tied off in the elaborated
+model, and no job ever buffers a data beat. The properties below therefore
+cover the header path and the ring indices of records that send no data
+beat, and only the simulation twin, which runs the real buffer, checks them
+with data beats.
+
+A stand-in with every output a cut point (``anyseq`` wires and ``cutpoint
+a:anyseq``, as the payload proofs use) was run with the scripts also
+flattening the design and splitting its registers by use (about 2,600 of
+7,400 register bits left). Its covers reached a data beat held with the free
+list empty at cycle 3, written when an entry came back at cycle 4 and read out
+for W at cycle 6, and ``lrx_dma_ring_reset`` passed at depth 18 in 1,238 s.
+``lrx_dma`` was still clean after 19 of its 20 steps when it was stopped at 87
+minutes, ``lrx_dma_reuse`` after 25 of 26 steps at 65 minutes and
+``lrx_dma_rings`` after 19 of 22 steps at 13 minutes, so none of those three
+counts as a pass and the cut-point stand-in is not part of ``make formal``.
 
 =========================  ===========================================================
 Property                   Check
@@ -200,9 +217,9 @@ time budget depends on how much of the environment is free.
 =================  ==============================  =====================================
 Job                Configuration                   What the depth covers
 =================  ==============================  =====================================
-``lrx_dma``        Tokens on channels 0 and 1,     A full record with a data burst and
-                   rings of 1 and 2 slots, slave   its header answered, records of two
-                   free                            channels interleaved
+``lrx_dma``        Tokens on channels 0 and 1,     A full record with its header
+                   rings of 1 and 2 slots, slave   answered, records of two channels
+                   free                            interleaved (no data beat, see above)
 ``lrx_dma_reuse``  Tokens on channel 0, one-slot   A record completed, its slot freed
                    ring, slave always ready and    by the host and written again by the
                    answering at once               next record (reached by cycle 18)
@@ -270,14 +287,15 @@ and open queue) and check the record stream the DMA sees. The package fixes the
 unit at 16 channels, so the harness keeps the frame tokens to channels 0 and 1
 and every frame to 1 or 2 payload bytes, which is one codeword of 7 or 8 bytes.
 The codeword buffer is replaced by ``formal/lrx_payload_ram_free.sv``, whose
-read word is left undriven. It was meant as a free input, but the
-SystemVerilog frontend drives it with x, which the optimizer can fold to a
-constant, so the proofs cover one read word, not every word. The properties
-look only at record order and the header length, which should not depend on
-the bytes, but this was not shown. The
-script flattens the design and splits its registers by use, so the syndromes,
-the scrambler, the data path and the header fields other than the length drop
-out. About 2,200 of the 8,300 register bits remain.
+read word is driven from a wire marked ``anyseq``, and the script runs
+``cutpoint a:anyseq`` straight after ``read_slang``, so the word is free in
+every cycle. The frontend does not accept ``$anyseq`` and drives an undriven
+output with x, which the optimizer can fold to a constant, as it did in the
+first stand-in. The properties look only at record order and the header
+length, and they hold for any bytes the buffer returns. The script flattens
+the design and splits its registers by use, so the syndromes, the scrambler,
+the data path and the header fields other than the length drop out. About
+2,200 of the 8,300 register bits remain.
 
 The environment is legal but otherwise free:
 
@@ -440,6 +458,26 @@ the combined product: the window of unit vectors and the estimate carry
 earlier symbols, so the two copies' decisions differ after a burst in which
 antenna ``x`` took part.
 
+Detector: input hold against output stall
+=========================================
+
+The timing unit tolerates an output stall of about 13 samples of a channel
+(Design specification, section Timing unit), and in the back end its output
+is the detector's input. ``formal/lrx_detector_stall_formal.sv`` proves, for
+the whole ``lrx_detector`` with free symbols, enables and ``i_ready``, that
+the input is held (``i_valid`` high and ``o_ready`` low) only inside a run of
+cycles in which the decision output waited, and never for more cycles in a row
+than the output waited up to the cycle before. Both runs are counted exactly up
+to 255. The induction also needs that the skid slot is full only behind a
+full output register and that ``o_ready`` is low only while the output has
+been waiting. It is a k-induction of depth 2. A copy of the detector that
+holds its input one cycle after the skid slot drains fails the induction, and
+a bounded search of depth 60 finds the counterexample at step 53.
+
+The proof bounds the detector's hold by its consumer's. The frame sync's own
+hold of at most 54 cycles in a row is reasoned in the Design specification
+(section Detector) and has no proof.
+
 Timing unit: the weights of a burst
 ===================================
 
@@ -523,8 +561,9 @@ A first version of the estimator stand-in left its outputs undriven. The
 SystemVerilog frontend drives such an output with x, the optimizer folded the
 acquisition to 0 and the proof passed without a single acquisition; the cover
 run showed it, and the stand-in now reads free harness inputs. The read word
-of ``lrx_payload_ram_free.sv`` is a constant x in the same way, not a free
-value.
+of ``lrx_payload_ram_free.sv`` was a constant x in the same way. It is now a
+cut point in this proof as in the payload proofs, so the samples are free in
+every cycle.
 
 The proof does not cover the estimator's own use of the weights (it combines
 the antennas' window sums with the weights of the window, which the unit's
@@ -577,10 +616,15 @@ Test                          Harness                            Random stimulus
                                                                  weighted and a shift, 200 leaving after a
                                                                  newer burst start of their channel, or 50
                                                                  started after the next burst's window opened
+``detector_stall_props``      ``lrx_detector_stall_formal``      200,000 cycles, random symbols on 16 channels,
+                                                                 decision stalls with short gaps and spells of
+                                                                 up to 300 cycles, enable drops and resets;
+                                                                 fails below 20,000 held input cycles or a
+                                                                 longest hold under 200 cycles
 ============================  =================================  ==============================================
 
 The tests are registered under ``dv/unit/<name>/test.mk`` and run with ``make
-test``. ``make formal-sva`` runs the same seven testbenches in the four-state
+test``. ``make formal-sva`` runs the same eight testbenches in the four-state
 simulator with seed 1.
 
 The timing twin disables a channel only while the read engine is not working

@@ -129,37 +129,46 @@ Weaknesses found by tests, reviews and reasoning
        the floor difference, so that only the noisier ramp fires, is received
        on the noisier antenna alone. No test has such a gain imbalance.
    * - Antenna enable at a burst start
-     - The Interface specification gives the outcome of an ``ANT_ENABLE``
-       write that meets a burst start on its channel, but no test places a
-       write in the cycles around a burst start. The tests change enables in
-       mid-frame and 50 samples before a burst.
-   * - Weight cap edge at the top level
-     - ``e2e_diversity_weights`` sets B's floor 1,892 and 1,921 above A's,
-       28 units inside the cap and one unit beyond its rounding edge (1,920),
-       because the top-level enable timing moves the floors by a few units
-       from where the model alone put them. The exact edge values are
-       covered by the model's unit test and the burst detector's random
-       floors, not at the top level.
-   * - Codeword buffer in the payload proofs
-     - The payload proofs replace the codeword buffer by a stand-in whose
-       undriven read word the proof frontend reads as x, which can fold to a
-       constant, so those proofs cover one read word rather than every word.
-       Their properties concern record order and the header length. The
-       weights and powers in the record header are checked by simulation
-       alone.
+     - The burst detector's unit test places enable changes at every cycle
+       around a burst start, but at the top level the writes land between ADC
+       words, 14 or 15 cycles apart. The nearest ones there are seen 13 cycles
+       before and 10 cycles after the evaluation cycle, so no top-level write
+       falls between the firing sample's ``i_valid`` cycle and its
+       evaluation. ``e2e_antenna_enable`` sweeps only disables, one channel
+       per write, because each write on one channel would need its own frame
+       and B's warm-up again, about 3 million cycles each.
+   * - Record contents in the payload proofs
+     - The payload proofs replace the codeword buffer by a stand-in that keeps
+       no contents and returns a free word in every cycle, so they hold for
+       any bytes the buffer gives back but say nothing about the bytes
+       themselves. Their properties concern record order and the header
+       length. The record data and the weights and powers in the record
+       header are checked by simulation alone. The timing weights proof
+       reads the same stand-in with the same free word.
+   * - Data beats in the DMA proofs
+     - The DMA proofs replace the write-data buffer by a stand-in whose
+       undriven outputs fold to constants, so the free list reads as always
+       empty and no proof ever buffers a data beat. The ring and AXI
+       properties are proved for the header path and the ring indices of
+       records without data beats, and the simulation twin with the real
+       buffer checks them with data. With the outputs made cut points, the
+       cover and ring-reset jobs pass, but ``lrx_dma``, ``lrx_dma_reuse`` and
+       ``lrx_dma_rings`` had not finished at their stated depths after 87, 65
+       and 13 minutes (Formal proofs document, section DMA ring ownership).
    * - Timing unit output stalls
-     - The timing unit's assertion that a symbol's estimate is still in the
-       history fired in the simulation twin of its weight proof under output
-       stalls of 200 to 700 cycles, and not under stalls of 150 to 350. The
-       back end never stalls it that long (the load tests measure no stalled
-       cycle of the symbol stream), but no proof or assertion bounds that
-       stall.
-   * - Drain checks of the channel filter
-     - The channel filter's assertion that a disabled antenna's output
-       mantissa settles to zero was seen to fire only on a fault limited to
-       one channel and late periods, because the tests rarely reach a drained
-       output with a nonzero exponent. The testbench's own comparison
-       catches such faults earlier.
+     - A stall of the timing unit's output may now span at most 10 samples
+       of a channel (400 cycles at the closest input spacing, against a loss
+       at 533), and an assertion checks this wherever the unit is simulated.
+       A proof shows that the detector never holds its input longer than its
+       own output waited. The frame sync's longest hold of 54 cycles rests on
+       reasoning alone, with no assertion or proof of its own. The rule also
+       bounds each stall rather than their total, so a consumer that
+       repeated stalls of nearly that length with single ready cycles between
+       them could still starve a replay. The back end is far from either
+       case. The twin of the weight proof feeds samples three to five times
+       faster than the unit's input allows, and there a stall of 578 cycles
+       (9 samples of a channel) soon after one of 348 cycles lost an
+       estimate, so its stalls are capped at 400 cycles.
    * - First estimate on the tie of the frequency window
      - The detector unit test with its own transmitter check fails on some
        seeds other than the fixed one (7 of 40 seeds in release 1.0), when the

@@ -1,8 +1,8 @@
-// Stand-in for lrx_dma_buffer in the DMA proofs. Its outputs are left
-// undriven, so the proof takes them as free inputs in every cycle: the free
-// list may run dry at any time and entries and links may be any value. The
-// ring and AXI properties hold for every such buffer, and the solver no
-// longer carries the free list and link arrays.
+// Stand-in for lrx_dma_buffer in the DMA proofs, so that the solver carries
+// no free list, link array or data RAMs. Its outputs are left undriven. The
+// frontend drives them with x and the optimizer folds them to constants, so
+// the free list reads as always empty and no job ever buffers a data beat
+// (Formal proofs document, section DMA).
 module lrx_dma_buffer
   import lrx_pkg::*;
   import lrx_dma_pkg::*;
