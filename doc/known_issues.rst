@@ -28,11 +28,12 @@ Every statistical target is met with one antenna and with both antennas
 enabled (README, Measured results). ``make test`` measures all of them but
 the 2,000-byte loads, which run outside CI in both modes and passed.
 
-``make ci`` on the release took 2,106 s (35.1 minutes) on the idle 8-core
-machine, 5 minutes over the half hour that CI aims at. The two-antenna
-measurements that it now runs add about 1,800 processor seconds, and the
-fault rows, which share the processor slots with the tests, end last
-(Verification document, section CI time).
+``make ci`` took 2,540 s (42.3 minutes) in its latest run through ``.ci/run``
+on the 8-core machine, 12 minutes over the half hour that CI aims at (2,106 s
+at the release). The two-antenna measurements add about 1,800 processor
+seconds, the new antenna-enable test and scenarios some more, and the fault
+rows, which share the processor slots with the tests, end last (Verification
+document, section CI time).
 
 Weaknesses found by tests, reviews and reasoning
 ================================================

@@ -314,8 +314,8 @@ durations table), and the fault rows start their equivalence proofs first
 (``mutant:<id>`` lines), which shortens the longest step; the coverage
 instances add about 1,100 s of processor time spread over the free cores.
 
-The latest full run (``.ci/run`` in a fresh clone with an empty ``HOME``, at
-the release) passed with no other work on the machine:
+The full run at the release (``.ci/run`` in a fresh clone with an empty
+``HOME``) passed with no other work on the machine:
 
 ============================  =======  ==========================================
 Step                          Wall     Note
@@ -337,6 +337,32 @@ two-antenna diversity (2,011 s) the two-antenna measurements now in ``make
 test`` add about 1,800 processor seconds (accuracy 238 s, acquisition 327 s,
 latency 395 s, loaded latency 533 s and load 324 s in this run), and the
 fault rows, which wait for free slots, end about 100 s later.
+
+The latest full run (``.ci/run`` in a fresh clone with an empty ``HOME``)
+came after the drain, stall and antenna-enable checks were added. For its
+first two minutes the machine also ran seven simulations left over from an
+earlier run, and nothing else after that:
+
+============================  =======  ==========================================
+Step                          Wall     Note
+============================  =======  ==========================================
+``lint``                      89 s
+``elab``                      6 s
+``formal``                    290 s    16 proofs
+``test``                      2,062 s  76 tests in 81 runs, none failed and none
+                                       known to fail
+``coverage-check``            within   98.9 % of lines, 96.5 % of branches, all
+                              test     20 cover points hit
+``mutants``                   2,540 s  41 rows: 30 killed, 10 proved equivalent,
+                                       1 waived
+``make ci``                   2,540 s  42.3 minutes; ``.ci/run`` 2,551 s
+============================  =======  ==========================================
+
+The new top-level test ``e2e_antenna_enable`` builds its own simulation model
+and runs about 4 minutes of processor time, and the burst detector and
+front-end unit tests, which eleven fault rows run, each gained a scenario. The
+fault rows' copies are now deleted once each row has run, after a run on a
+nearly full disk failed in the fault step.
 
 Back-end tests
 ==============

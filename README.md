@@ -51,23 +51,24 @@ host memory over AXI4. Software configures it over APB.
 
 This is release 1.1. Release 1.0 built every unit and feature of the
 requirements, and release 1.1 adds the first item of the later work,
-two-antenna diversity, in every unit, both models and the tests. The ID
-register reads revision 2. Every statistical target is measured with one
-antenna and with both antennas enabled, and all the release checks below ran
-on the RTL of this release: synthesis, layout at both corners, both
-equivalence proofs, the whole register test on the synthesized netlist and
-its short form on the routed one, and the reset from an unknown state on
-both netlists. Synthesis, layout and the gate-level runs predate the last
-changes to simulation-only assertions and cover points (timing unit, CIC and
-channel filter), which synthesis does not read. Both equivalence proofs ran
-again after the timing unit's change. Not run: a DRC check beyond the
-router's own (the platform
+two-antenna diversity, in every unit, both models and the tests. The ID register
+reads revision 2. Every statistical target is measured with one antenna and
+with both antennas enabled, and all the release checks below ran on the RTL of
+this release: synthesis, layout at both corners, both equivalence proofs, the
+whole register test on the synthesized netlist and its short form on the
+routed one, and the reset from an unknown state on both netlists. Since then
+only simulation-only assertions and cover points changed (CIC, channel filter,
+timing unit, detector). On that RTL synthesis and layout were run again and
+gave the same cells and slacks, both equivalence proofs passed again and so
+did the reset from an unknown state on both netlists. The register tests at
+gate level ran on the netlists made before that change, which had the same
+cells and slacks. Not run: a DRC check beyond the router's own (the platform
 has no other deck for ASAP7) and any end-to-end case at gate level.
 doc/known_issues.rst lists every miss and weakness. None of them is a known
 data corruption or hang of the block. Two limits come from the frame format
-itself: a Reed-Solomon decoder cannot flag a word that lies within three
-bytes of another codeword, and a false header passes its CRC with a
-probability of 2^-16.
+itself: a Reed-Solomon decoder cannot flag a word that lies within three bytes
+of another codeword, and a false header passes its CRC with a probability of
+2^-16.
 
 ## Measured results
 
@@ -96,9 +97,9 @@ make targets that `make ci` does not run.
 | Figure | Target | Measured | Met | Make target |
 |---|---|---|---|---|
 | Adjacent-channel rejection at the matched filter output | at least the filter's 70.2 dB less 3 dB | 90.4 to 97.5 dB | yes | `make test-fe_adjacent` |
-| Line and branch coverage of the RTL (macro models excluded) | at least 90 % each, every cover point hit | 98.9 % lines, 96.5 % branches, 19 of 19 cover points hit | yes | `make test COVERAGE=1` then `make coverage-check` |
+| Line and branch coverage of the RTL (macro models excluded) | at least 90 % each, every cover point hit | 98.9 % lines, 96.5 % branches, 20 of 20 cover points hit | yes | `make test COVERAGE=1` then `make coverage-check` |
 | One-line faults (41 rows, ten of them on lines the second antenna added or changed, half of those in control logic) | every fault killed or proved equivalent, at most 2 waived | 30 killed, 10 proved equivalent, 1 waived | yes | `make mutants` |
-| CI time | about half an hour | 35.1 minutes for `make ci` on 8 cores, 35.3 for `.ci/run` in a fresh clone | no, 5 minutes over | `make ci` |
+| CI time | about half an hour | 42.3 minutes for `make ci` through `.ci/run` in a fresh clone on 8 cores (35.1 at the release) | no, 12 minutes over | `make ci` |
 | Slow-corner timing at 2,778 ps, full design, before layout | no negative slack | 15 ps to spare by the synthesis estimate (471,516 cells, area 94,111 um2) | yes | `make synth` |
 | Layout at 2,778 ps, full design: routing, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, minimum and maximum delays on all ports | 650,108 standard cells (23,243 of them taps and row ends) and 14 macros, 841,400 fill cells besides, area 108,756 um2, utilization 46.1 %; WC setup +261.5 ps, hold +32.8 ps; BC setup +379.5 ps, hold +6.5 ps; 0 DRC violations, 0 unrouted nets; 193 inputs and 244 outputs with minimum and maximum delays | yes | `make pnr` |
 | Routed netlist equal to the RTL, macros compared at their pins | proved; undecided or timed out fails | proved in 262 s | yes | `make lec` |
