@@ -189,6 +189,27 @@ Register map
 
 .. include:: registers.rst
 
+Erasure decoding settings
+-------------------------
+
+``ERASURE_CTRL`` switches on erasure decoding and sets how the candidates of
+each codeword are chosen (Design specification, section Erasure decoding).
+Bytes whose reliability is below ``THRESHOLD`` become erasure candidates, and
+at most ``MAX`` of them are kept per codeword. ``MAX`` reads back as stored,
+so a write of 0 reads as 1 and a write of 6 or 7 reads as 5. With ``ENABLE``
+clear, the reset value, every record, counter and interrupt is exactly that
+of release 1.1. The float study recommends ``THRESHOLD`` 2 and ``MAX`` 4
+(Verification document, section Erasure decoding study), so software that
+sets ``ENABLE`` should write those values with it. The reset values, 4 and 5,
+deliver slightly more wrong data as good than errors-only decoding in that
+study.
+
+A channel samples all three fields when its frame opens, in the cycle in
+which the payload unit takes the channel's ``FRAME_OPEN`` token, and keeps
+them to the end of that frame, so every codeword of a record is decoded
+under one setting. A write during a frame therefore applies to each channel
+from its next frame on (see Requests that meet).
+
 Requests that meet
 ==================
 
@@ -219,6 +240,15 @@ Second header write error while ``HDR_ERR.VALID``  The register keeps the first 
 is set                                             is still answered in its channel's ``RING_DONE``, so the
                                                    host finds it by its sequence word (see Records).
 Channel enable falls while a frame is open         The frame is closed as an aborted record.
+``ERASURE_CTRL`` write while frames are open       Each open frame keeps the setting it sampled when it
+                                                   opened. A frame that opens later uses the new value.
+                                                   The register holds the new value from the cycle after
+                                                   the APB access cycle. A ``FRAME_OPEN`` token taken by
+                                                   the payload unit in the access cycle, or earlier, gets
+                                                   the old value, and one taken in any later cycle gets
+                                                   the new one. One write updates all three fields at
+                                                   once, so a frame never sees a mix of old and new
+                                                   fields.
 Antenna enable changes while a frame is open       The frame keeps the weights of its burst start. A disabled
                                                    antenna's samples fall to zero from the next ADC word. A
                                                    newly enabled antenna's floor restarts and takes part from
@@ -300,7 +330,7 @@ Offset  Bytes  Field                     Meaning
 14      2      power A                   Antenna A running power at the last sync symbol
 16      2      timing                    Timing estimate at the last sync symbol
 18      2      frequency                 Corrected frequency estimate, signed
-20      2      corrected bytes           Bytes corrected by the decoder in this record
+20      2      corrected bytes           Corrections with a nonzero value (see below)
 22      2      failed codewords          Bit ``i`` set: codeword ``i`` failed
 24      2      payload bytes             Payload bytes written (the length unless closed early)
 26      2      power B                   Antenna B running power at the last sync symbol
@@ -316,7 +346,10 @@ Bits  Meaning
       open), 2 overrun (a codeword half or the job queue was still busy)
 2     An error response was received for a payload write of this record
 3     At least one codeword failed to decode. Its bytes are written uncorrected.
-7:4   Zero
+4     At least one codeword was corrected by the errata decode
+5     At least one codeword failed because the errors-only and the errata
+      decodes disagreed (a conflict). Bit 3 is then set as well.
+7:6   Zero
 ====  ==========================================================================
 
 Units of the estimates: power is ``256 * log2(P)`` where ``P`` is the squared
@@ -340,7 +373,17 @@ is ``frequency * 10500 / 65536``.
 A failed codeword is written uncorrected with its bit set in the failed
 codewords field and status bit 3. Software must treat its bytes as bad data.
 A record that was closed early (aborted or overrun) holds the codewords
-drained before it closed. The payload bytes field gives how many.
+drained before it closed. The payload bytes field gives how many, and the
+corrected bytes, the failed codewords and status bits 3 to 5 describe those
+codewords. A record closed by a DMA disable is the exception. The DMA closes
+it before the payload unit's close arrives, so its corrected bytes and failed
+codewords are 0 and status bits 3 to 5 are clear.
+
+The corrected bytes field adds up, over the codewords of the record, the
+corrections whose value is not zero, parity positions included. An errata
+correction can have a zero value, when an erased byte was right, and such a
+correction is not counted. Every errors-only correction has a nonzero value,
+so with erasure decoding disabled the field is exactly that of release 1.1.
 
 Ownership and completion
 ------------------------
@@ -445,9 +488,14 @@ of AW, W and B. For example, with stalls of up to 4 us (1,440 cycles) the
 bound is 20,880 cycles after the frame's last symbol. An aborted frame ends
 within the same bound after its abort.
 
-=======================================================  ===========================================  ==================
+The decoder counters count codewords when the payload unit accounts them to
+their record, so a conflict is a failed codeword too and counts in both
+``CNT_FAILED_CW`` and ``CNT_CONFLICT``. ``CNT_ERRATA_CW`` and ``CNT_CONFLICT``
+stay at zero while erasure decoding is disabled.
+
+=======================================================  ===========================================  ===========================
 Event                                                    Action                                       Counter
-=======================================================  ===========================================  ==================
+=======================================================  ===========================================  ===========================
 Header CRC or length check fails                         Candidate dropped, next candidate checked    CNT_CRC_FAIL
 Candidate queue full                                     Newest candidate dropped                     CNT_CAND_OVERFLOW
 Ring full or DMA disabled at lock                        Frame dropped, nothing written               CNT_RING_FULL
@@ -455,10 +503,12 @@ Codeword half still draining, or job queue full          Frame closed as an over
 Frame opens while the channel's previous record is open  Frame refused, nothing written               CNT_OVERRUN
 Burst start or channel disable while a frame is open     Frame closed as an aborted record            CNT_ABORTED
 Decoder failure                                          Codeword written uncorrected and flagged     CNT_FAILED_CW
+Codeword corrected by the errata decode                  Codeword corrected, record status bit 4      CNT_ERRATA_CW
+Errors-only and errata decodes disagree                  Decoder failure, record status bits 3, 5     CNT_FAILED_CW, CNT_CONFLICT
 Error response to a payload write                        Record status bit 2, interrupt               CNT_BUS_ERROR
 Error response to a header write                         ``HDR_ERR`` latched, interrupt               CNT_BUS_ERROR
 ADC valid closer than 14 cycles                          Word dropped                                 INPUT_OVERRUN bit
-=======================================================  ===========================================  ==================
+=======================================================  ===========================================  ===========================
 
 Channel-filter boundary
 =======================

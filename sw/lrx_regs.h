@@ -111,6 +111,15 @@
 #define LRX_ANT_ENABLE_B_SHIFT 16u
 #define LRX_ANT_ENABLE_B_MASK 0xFFFF0000u
 
+/* Erasure decoding. A channel samples the fields when its frame opens and keeps them to the end of the frame. (RW) */
+#define LRX_ERASURE_CTRL 0x04Cu
+#define LRX_ERASURE_CTRL_ENABLE_SHIFT 0u
+#define LRX_ERASURE_CTRL_ENABLE_MASK 0x00000001u
+#define LRX_ERASURE_CTRL_THRESHOLD_SHIFT 4u
+#define LRX_ERASURE_CTRL_THRESHOLD_MASK 0x000000F0u
+#define LRX_ERASURE_CTRL_MAX_SHIFT 8u
+#define LRX_ERASURE_CTRL_MAX_MASK 0x00000700u
+
 /* Tuner phase increment of channel n. (RW) */
 #define LRX_PHASE_INC(n) (0x100u + (n) * 0x4u)
 #define LRX_PHASE_INC_VALUE_SHIFT 0u
@@ -190,5 +199,15 @@
 #define LRX_CNT_BUS_ERROR(n) (0x424u + (n) * 0x40u)
 #define LRX_CNT_BUS_ERROR_COUNT_SHIFT 0u
 #define LRX_CNT_BUS_ERROR_COUNT_MASK 0xFFFFFFFFu
+
+/* Codewords corrected by the errata decode on channel n. (RC) */
+#define LRX_CNT_ERRATA_CW(n) (0x428u + (n) * 0x40u)
+#define LRX_CNT_ERRATA_CW_COUNT_SHIFT 0u
+#define LRX_CNT_ERRATA_CW_COUNT_MASK 0xFFFFFFFFu
+
+/* Codewords failed because the errors-only and errata decodes disagreed, channel n. (RC) */
+#define LRX_CNT_CONFLICT(n) (0x42Cu + (n) * 0x40u)
+#define LRX_CNT_CONFLICT_COUNT_SHIFT 0u
+#define LRX_CNT_CONFLICT_COUNT_MASK 0xFFFFFFFFu
 
 #endif

@@ -1,5 +1,7 @@
 // Register map for the tests: addresses and masks from the C header, reset
-// values and access types typed in from the register description
+// values and access types typed in from the register description. The
+// erasure decoding registers are typed in whole from the Interface
+// specification, and the header must agree with them.
 #pragma once
 
 #include <cstdint>
@@ -19,6 +21,31 @@ struct RegisterSpec {
   uint32_t reset;  // reset value of the defined fields
   uint32_t clear;  // write-one-to-clear bits, for kWriteOneToClear
 };
+
+// Erasure decoding registers
+constexpr uint32_t kErasureCtrl = 0x04Cu;
+constexpr uint32_t kErasureEnable = 0x001u;
+constexpr uint32_t kErasureThreshold = 0x0F0u;
+constexpr uint32_t kErasureMax = 0x700u;
+constexpr int kErasureThresholdShift = 4;
+constexpr int kErasureMaxShift = 8;
+constexpr uint32_t kErasureCtrlReset = (4u << kErasureThresholdShift) | (5u << kErasureMaxShift);
+constexpr uint32_t kCntErrataCw = 0x428u;
+constexpr uint32_t kCntConflict = 0x42Cu;
+constexpr uint32_t kCounterStride = 0x40u;
+static_assert(LRX_ERASURE_CTRL == kErasureCtrl && LRX_ERASURE_CTRL_ENABLE_MASK == kErasureEnable &&
+                  LRX_ERASURE_CTRL_THRESHOLD_MASK == kErasureThreshold && LRX_ERASURE_CTRL_MAX_MASK == kErasureMax,
+              "ERASURE_CTRL in the C header differs from the Interface specification");
+static_assert(LRX_CNT_ERRATA_CW(1) == kCntErrataCw + kCounterStride &&
+                  LRX_CNT_CONFLICT(1) == kCntConflict + kCounterStride,
+              "the erasure decoding counters in the C header differ from the Interface specification");
+
+// MAX as stored: a written 0 becomes 1 and anything above 5 becomes 5
+inline uint32_t erasure_max_stored(uint32_t written) {
+  const uint32_t max = (written & kErasureMax) >> kErasureMaxShift;
+  const uint32_t stored = max == 0 ? 1 : (max > 5 ? 5 : max);
+  return (written & ~kErasureMax) | (stored << kErasureMaxShift);
+}
 
 inline const std::vector<RegisterSpec> &register_map() {
   static const std::vector<RegisterSpec> map = {
@@ -46,6 +73,8 @@ inline const std::vector<RegisterSpec> &register_map() {
       {"HDR_ERR_SEQ", LRX_HDR_ERR_SEQ, 0, 1, Access::kReadOnly, LRX_HDR_ERR_SEQ_SEQUENCE_MASK, 0, 0},
       {"ANT_ENABLE", LRX_ANT_ENABLE, 0, 1, Access::kReadWrite, LRX_ANT_ENABLE_A_MASK | LRX_ANT_ENABLE_B_MASK,
        0x0000FFFFu, 0},
+      {"ERASURE_CTRL", kErasureCtrl, 0, 1, Access::kReadWrite, kErasureEnable | kErasureThreshold | kErasureMax,
+       kErasureCtrlReset, 0},
       {"PHASE_INC", LRX_PHASE_INC(0), LRX_PHASE_INC(1) - LRX_PHASE_INC(0), 16, Access::kReadWrite,
        LRX_PHASE_INC_VALUE_MASK, 0, 0},
       {"RING_BASE", LRX_RING_BASE(0), LRX_RING_BASE(1) - LRX_RING_BASE(0), 16, Access::kReadWrite,
@@ -78,6 +107,8 @@ inline const std::vector<RegisterSpec> &register_map() {
        Access::kReadToClear, LRX_CNT_FAILED_CW_COUNT_MASK, 0, 0},
       {"CNT_BUS_ERROR", LRX_CNT_BUS_ERROR(0), LRX_CNT_BUS_ERROR(1) - LRX_CNT_BUS_ERROR(0), 16,
        Access::kReadToClear, LRX_CNT_BUS_ERROR_COUNT_MASK, 0, 0},
+      {"CNT_ERRATA_CW", kCntErrataCw, kCounterStride, 16, Access::kReadToClear, 0xFFFFFFFFu, 0, 0},
+      {"CNT_CONFLICT", kCntConflict, kCounterStride, 16, Access::kReadToClear, 0xFFFFFFFFu, 0, 0},
   };
   return map;
 }

@@ -77,6 +77,8 @@ package lrx_dma_pkg;
     logic                       data_error;
     logic [15:0]                corrected_bytes;
     logic [15:0]                failed_codewords;
+    logic                       errata_corrected;
+    logic                       conflict;
     logic [PAYLOAD_BYTES_W-1:0] payload_bytes;
   } close_info_t;
 

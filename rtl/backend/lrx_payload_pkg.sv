@@ -15,8 +15,14 @@ package lrx_payload_pkg;
   localparam int BUFFER_ADDR_W = $clog2(BUFFER_WORDS);
   localparam int HALF_SLOTS = NUM_CHANNELS * HALVES;
   localparam int BYTE_INDEX_W = GF_W;
+  localparam int PARTIAL_W = 7;
+  localparam int PARTIAL_COUNT_W = 3;
   localparam int SCRAMBLER_W = 15;
   localparam logic [SCRAMBLER_W-1:0] SCRAMBLER_SEED_TOP = 15'h4000;
+
+  // Erasure positions of a job and the correction count of a result
+  typedef logic [ERASURE_MAX-1:0][GF_W-1:0] erasure_positions_t;
+  typedef logic [CORRECTION_COUNT_W-1:0] correction_count_t;
 
   // What the drain needs to know about a codeword half
   typedef struct packed {

@@ -107,6 +107,20 @@ package lrx_pkg;
   localparam int JOB_QUEUE_DEPTH = 16;
   typedef logic [GF_W-1:0] gf_t;
 
+  // Symbol and bit reliability: margin to the nearer sector edge, 256 angle units a step
+  localparam int REL_W = 4;
+  localparam int REL_MAX = (1 << REL_W) - 1;
+  localparam int MARGIN_STEP_LOG2 = 8;
+  typedef logic [REL_W-1:0] reliability_t;
+
+  // Erasure candidates of a codeword and the corrections of a result. At
+  // least one syndrome is always kept as a check, so five slots are enough.
+  localparam int ERASURE_MAX = 5;
+  localparam int ERASURE_COUNT_W = 3;
+  localparam int CORRECTIONS_MAX = RS_PARITY - 1;
+  localparam int CORRECTION_COUNT_W = 3;
+  typedef logic [ERASURE_COUNT_W-1:0] erasure_count_t;
+
   // Host ring and record
   localparam int TIME_W = 64;
   localparam int AXI_ADDR_W = 32;
@@ -184,6 +198,8 @@ package lrx_pkg;
     logic                      burst_start;
     period_t                   period;
     logic [2:0]                bits;
+    reliability_t              margin;
+    logic                      margin_up;
     angle_t                    diff_phase;
     angle_t                    frequency;
     timing_t                   timing;
@@ -214,6 +230,7 @@ package lrx_pkg;
     chan_t         channel;
     logic [1:0]    bit_count;
     logic [2:0]    bits;
+    reliability_t [2:0] reliability;
     logic          last;
     frame_header_t header;
   } frame_token_t;
@@ -225,6 +242,9 @@ package lrx_pkg;
     logic                           final_codeword;
     logic [GF_W-1:0]                length;
     logic [RS_PARITY-1:0][GF_W-1:0] syndrome;
+    logic                           erasure_enable;
+    erasure_count_t                 erasure_count;
+    logic [ERASURE_MAX-1:0][GF_W-1:0] erasure_position;
   } rs_job_t;
 
   typedef struct packed {
@@ -232,9 +252,11 @@ package lrx_pkg;
     logic                      half;
     logic                      final_codeword;
     logic                      failed;
-    logic [1:0]                count;
-    logic [RS_T-1:0][GF_W-1:0] position;
-    logic [RS_T-1:0][GF_W-1:0] value;
+    logic                      errata;
+    logic                      conflict;
+    logic [CORRECTION_COUNT_W-1:0] count;
+    logic [CORRECTIONS_MAX-1:0][GF_W-1:0] position;
+    logic [CORRECTIONS_MAX-1:0][GF_W-1:0] value;
   } rs_result_t;
 
   // Payload unit to DMA
@@ -262,6 +284,8 @@ package lrx_pkg;
     close_status_e            status;
     logic [15:0]              corrected_bytes;
     logic [15:0]              failed_codewords;
+    logic                     errata_corrected;
+    logic                     conflict;
     frame_header_t            header;
   } record_token_t;
 
@@ -285,6 +309,9 @@ package lrx_pkg;
     logic [3:0]                                noise_shift;
     logic [SYNC_MAG_W-1:0]                     sync_threshold;
     logic [SEARCH_LEN_W-1:0]                   search_length;
+    logic                                      erasure_enable;
+    reliability_t                              erasure_threshold;
+    erasure_count_t                            erasure_max;
     logic                                      dma_enable;
     logic [NUM_CHANNELS-1:0][AXI_ADDR_W-1:0]   ring_base;
     logic [NUM_CHANNELS-1:0][RING_LOG2_W-1:0]  ring_log2_slots;
@@ -309,6 +336,8 @@ package lrx_pkg;
     chan_event_t overrun;
     chan_event_t aborted_frame;
     chan_event_t failed_codeword;
+    chan_event_t errata_codeword;
+    chan_event_t conflict;
     chan_event_t bus_error;
     chan_event_t record_done;
     chan_event_t burst_start;

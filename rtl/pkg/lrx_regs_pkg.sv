@@ -114,6 +114,17 @@ package lrx_regs_pkg;
   localparam int unsigned ANT_ENABLE_B_WIDTH = 16;
   localparam logic [15:0] ANT_ENABLE_B_RESET = 16'h0;
 
+  localparam logic [11:0] ADDR_ERASURE_CTRL = 12'h04C;
+  localparam int unsigned ERASURE_CTRL_ENABLE_LSB = 0;
+  localparam int unsigned ERASURE_CTRL_ENABLE_WIDTH = 1;
+  localparam logic [0:0] ERASURE_CTRL_ENABLE_RESET = 1'h0;
+  localparam int unsigned ERASURE_CTRL_THRESHOLD_LSB = 4;
+  localparam int unsigned ERASURE_CTRL_THRESHOLD_WIDTH = 4;
+  localparam logic [3:0] ERASURE_CTRL_THRESHOLD_RESET = 4'h4;
+  localparam int unsigned ERASURE_CTRL_MAX_LSB = 8;
+  localparam int unsigned ERASURE_CTRL_MAX_WIDTH = 3;
+  localparam logic [2:0] ERASURE_CTRL_MAX_RESET = 3'h5;
+
   localparam logic [11:0] ADDR_PHASE_INC = 12'h100;
   localparam int unsigned STRIDE_PHASE_INC = 4;
   localparam int unsigned PHASE_INC_VALUE_LSB = 0;
@@ -209,5 +220,17 @@ package lrx_regs_pkg;
   localparam int unsigned CNT_BUS_ERROR_COUNT_LSB = 0;
   localparam int unsigned CNT_BUS_ERROR_COUNT_WIDTH = 32;
   localparam logic [31:0] CNT_BUS_ERROR_COUNT_RESET = 32'h0;
+
+  localparam logic [11:0] ADDR_CNT_ERRATA_CW = 12'h428;
+  localparam int unsigned STRIDE_CNT_ERRATA_CW = 64;
+  localparam int unsigned CNT_ERRATA_CW_COUNT_LSB = 0;
+  localparam int unsigned CNT_ERRATA_CW_COUNT_WIDTH = 32;
+  localparam logic [31:0] CNT_ERRATA_CW_COUNT_RESET = 32'h0;
+
+  localparam logic [11:0] ADDR_CNT_CONFLICT = 12'h42C;
+  localparam int unsigned STRIDE_CNT_CONFLICT = 64;
+  localparam int unsigned CNT_CONFLICT_COUNT_LSB = 0;
+  localparam int unsigned CNT_CONFLICT_COUNT_WIDTH = 32;
+  localparam logic [31:0] CNT_CONFLICT_COUNT_RESET = 32'h0;
 
 endpackage
