@@ -33,7 +33,8 @@ Unit                          Job
 ``lrx_frame_sync``            sync correlator, header check, sector correction,
                               station-time ring
 ``lrx_payload``               descrambler, syndromes, codeword buffers, drain
-``lrx_rs_decoder``            Berlekamp-Massey, Chien search, Forney
+``lrx_rs_decoder``            Berlekamp-Massey, errata decode, Chien search,
+                              selection, Forney
 ``lrx_dma``                   per-channel rings, AXI4 write master, interrupts
 ``lrx_regs``                  APB register block and event counters
 ============================  =================================================
@@ -136,16 +137,17 @@ Stage                                                      Budget      Bound
 Timing unit, last symbol interpolated                      20          25
 Detector                                                   30          50
 Frame sync, last payload bits out                          20          9
-Payload unit and decoder, one searched job ahead           200         186
+Payload unit and decoder, one searched job ahead           200         190
 DMA, final burst and header with their responses           370         389
-Total                                                      640         659
+Total                                                      640         663
 =========================================================  ==========  ========
 
-The total stays inside the 720 cycles (2 us) of the one-channel target. When
-all sixteen channels end in the same symbol, the matched filter spreads their
-last samples over about 530 cycles, the decoder takes about 71 cycles a job,
-and the four outstanding bursts limit the AXI side to four writes per
-response time. The DMA section bounds that case at 2,200 cycles from the first
+The total stays inside the 720 cycles (2 us) of the one-channel target, also
+with the errata correction taken on every job, which the payload bound
+includes. When all sixteen channels end in the same symbol, the matched filter
+spreads their last samples over about 530 cycles, the decoder takes about 71
+cycles a job (73 with the errata correction taken), and the four outstanding
+bursts limit the AXI side to four writes per response time. The DMA section bounds that case at 2,200 cycles from the first
 final token, inside the 3,600 cycles (10 us) of the target. The back-end
 latency tests measure both cases at the ports.
 
@@ -161,4 +163,5 @@ Units
 .. include:: design/frame_sync.rst
 .. include:: design/payload.rst
 .. include:: design/rs_decoder.rst
+.. include:: design/erasure.rst
 .. include:: design/dma.rst

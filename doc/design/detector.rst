@@ -161,9 +161,30 @@ update (0 for the ``burst_start`` symbol and for the symbol after it). Then::
 so sector ``k`` covers ``k * 8192 - 4096`` up to but not including
 ``k * 8192 + 4096``.
 
-The decision carries ``bits``, ``diff_phase = theta`` (not corrected),
-``frequency``, and the channel, ``burst_start``, ``period``, ``timing``,
-both antennas' ``power`` and the ``weights`` of the symbol unchanged.
+The same ``c`` gives the symbol's reliability. ``margin`` is the distance
+from ``c`` to the nearer sector edge in steps of 256, saturating at 15, and
+``margin_up`` is set when that edge is the one towards ``sector + 1``
+(Erasure decoding, section Symbol reliability, which gives the exact rule). In
+two-antenna mode ``c`` comes from the combined product, so nothing changes.
+
+The decision carries these fields:
+
+===============  ======  ==================================================
+Field            Bits    Contents
+===============  ======  ==================================================
+``bits``         3       Gray bits of ``sector``
+``margin``       4       Distance to the nearer sector edge, 0 to 15
+``margin_up``    1       The nearer edge is the one towards ``sector + 1``
+``diff_phase``   16      ``theta``, not corrected
+``frequency``    16      The estimate subtracted from ``theta``
+===============  ======  ==================================================
+
+The channel, ``burst_start``, ``period``, ``timing``, both antennas'
+``power`` and the ``weights`` of the symbol pass through unchanged.
+
+For example, ``c = -3840`` gives ``o = 256`` in sector 0 and margin 1, while
+``c = 0`` lies at the centre of sector 0, with ``o = 4096``, ``margin_up`` set
+and margin 15.
 
 The first symbol of a burst
 ---------------------------
@@ -219,6 +240,11 @@ Estimate angle (CORDIC)                    18
 Unwrapping and decision                    1
 =========================================  ======
 
+The margin is formed in the decision stage beside the sector. Below the sector
+centre it is bits 8 to 11 of ``o``. Above it, ``8192 - o`` is not computed.
+We take the complement of those bits, plus one when bits 0 to 7 are zero, and
+saturate, so no carry chain is added behind the subtraction of the estimate.
+
 The two antennas' products are computed side by side (eight 16 x 16
 multipliers). The multipliers, the 33-bit sums, the alignment shifts and the
 34-bit combined sum each have a stage of their own, so that no stage holds
@@ -242,6 +268,18 @@ after at most 3 x (4 - 2 + 16) = 54 cycles, and one without aborts after at
 most 6 cycles. The symbol stream is held for no longer, well inside the
 stall that the timing unit allows (400 cycles at the closest input spacing).
 
+The frame sync checks this bound on itself. In one hold its queue must lose
+4 - 2 tokens and one more for each abort, 18 in all, and every further cycle
+of the hold is one in which its output waits. One assertion checks that the
+hold never has more than 18 cycles in which the output does not wait, and
+another that it never exceeds 54 cycles while the output is taken at least
+every third cycle. The bound is not quite reached. A hold that starts with
+four entries needs a cycle without a pop just before it, and then the
+longest hold is 53 cycles. The directed frame sync test builds that case with
+all 16 channels open and disabled together and measures 53 cycles, and both
+limits are proved for the frame sync by k-induction (Frame sync, section
+Timing).
+
 Assertions
 ==========
 
@@ -252,7 +290,10 @@ Assertions
   than ``o_valid`` was held with ``i_ready`` low up to the cycle before.
 * ``fill`` never exceeds 32 and ``pos`` equals ``fill mod 32`` until the
   window is full.
-* Decisions leave with known bits, frequency and channel.
+* Decisions leave with known bits, frequency and channel, and with a known
+  margin and side that stay stable while the decision waits.
+* The margin equals ``min(15, e >> 8)`` for the edge distance ``e`` of the
+  decided angle, recomputed from ``o`` by subtraction.
 * An antenna outside the mask adds zero to the combined product, and every
   alignment distance is at most 21.
 * The weights of a channel do not change between its burst starts, the mask

@@ -308,6 +308,30 @@ and ``last``. The pad bits after it are dropped.
 A ``FRAME_BITS`` token with ``bit_count`` = ``n`` holds its bits right-aligned
 in ``bits[n-1:0]``, with ``bits[n-1]`` first on the air. Unused bits are zero.
 
+Bit reliability
+===============
+
+Every ``FRAME_BITS`` token carries ``reliability[k]`` for ``bits[k]``. The
+weak bit of the symbol gets the symbol's margin and its other bits get 15, as
+given in Erasure decoding, section Bit reliability in the frame sync. Fields
+of unused bits are zero, so the last token keeps the reliabilities of exactly
+the bits it carries, shifted with them.
+
+A payload symbol uses the decision's ``margin`` and ``margin_up``. Its weak
+bit is the bit in which the Gray value of its final sector, after the
+``k_sym`` correction, differs from the neighbour on the ``margin_up`` side.
+The remap that applies ``k_sym`` gives that bit beside the corrected bits, so
+no bit index is stored. For example, a decision with bits ``110`` (sector 4),
+``margin_up`` clear and margin 2, corrected by ``k_sym`` = 1, ends in sector
+3 (``010``). Its neighbour below is sector 2 (``011``), so the token carries
+``reliability = {15, 15, 2}``.
+
+The lock decision's two payload bits take the margin of symbol 13 as the
+header decision saw it, ``min(15, e[13] >> 8)``. The weak bit is the bit
+``m[13]`` of its second choice. When that is ``b0``, a header bit, both payload
+bits get 15. A corrected header can flip ``b0`` of symbol 13 but never ``b1``
+or ``b2``, so the rule holds for corrected headers too.
+
 After the last token the frame is closed, ``o_frame_open`` falls, ``o_release``
 pulses and the channel searches the following decisions again for up to
 ``i_search_length`` symbols.
@@ -434,13 +458,15 @@ history and the decision's own.
 Stage     Header decision
 ========  ==============================================================
 1         phases and ``f_frame - 4096``
-2         sectors, Gray bits, the bit of each second choice, ``e[j]``
+2         sectors, Gray bits, the bit of each second choice, ``e[j]``,
+          the margin of symbol 13
 3         syndrome ``S(H)``, ``e[i] < e[j]`` for the 91 pairs ``i < j``
 4         the empty pattern, 14 singles and 91 pairs compared, ranks of
           the eligible symbols and the four weakest
 5         the 4 triples compared, singles and pairs counted in groups of 7,
           symbols to flip
-6         checked header, length compared as it leaves the stage
+6         checked header, the reliabilities of ``b1`` and ``b2`` of
+          symbol 13, length compared as it leaves the stage
 ========  ==============================================================
 
 The four weakest symbols are found by rank. The older symbol of a pair comes
@@ -474,6 +500,27 @@ or more entries are occupied. It also holds for one cycle for every
 cycle. ``o_ready`` is low exactly when the pipeline holds. It is derived from
 registers only and has no combinational path from ``i_ready``.
 
+A hold is bounded by the output side. The queue must lose 4 - 2 tokens and
+one more for each abort pushed during the hold, at most one for each of the
+16 channels, because a channel that aborts is idle and cannot open a frame
+again while the pipeline holds. A hold therefore has at most 18 cycles in
+which the output does not wait. With the payload unit taking a token at least
+every third cycle that makes at most 54 cycles, the bound that the Detector
+section relies on. The longest hold that can actually happen is 53 cycles,
+because a hold that starts with four entries follows a cycle without a pop.
+Two assertions check both limits in every test that simulates the unit, and
+the directed test drives the 53-cycle case, in which 18 tokens leave.
+
+Both limits are also proved by k-induction at depth 3, the second with the
+payload side assumed to take a token at least every third cycle. The proofs
+leave the next mode and the tokens of a decision free, so a decision may open
+or close its channel and push up to two tokens as it likes, which keeps the
+header decision out of them. They need two more facts, which are checked in
+simulation as well. A channel never has an abort pending and a frame open at
+once. In a hold, the cycles so far without an output wait, plus the tokens
+still to leave (the queue, the pending aborts and an abort for each open
+frame), plus the free slots of the queue below two, never exceed 20.
+
 Assertions
 ==========
 
@@ -485,6 +532,16 @@ Assertions
 * A ring write never waits while a second period arrives.
 * A time stamp read is within 200 periods of the newest period written.
 * ``FRAME_BITS`` tokens carry 1 to 3 bits.
+* The reliability of a bit that a token does not carry is zero, and at most
+  one bit of a token has a reliability below 15.
+* The weak bit of a payload symbol is the one bit that changes towards the
+  neighbour of its final sector on the ``margin_up`` side.
+* The lock decision never has both payload bits weak.
+* A hold never has more than 18 cycles in which the output does not wait,
+  and never lasts more than 54 cycles while the output is taken at least
+  every third cycle.
+* No channel has an abort pending while its frame is open, and the backlog
+  of a hold never exceeds 20.
 * The fill count never exceeds 16, and the correlation sums stay within
   2,048 in magnitude.
 * At most one live queue entry matches the symbol count of a decision in the

@@ -37,6 +37,11 @@ Port                     Dir    Type             Meaning
 ``i_record_ready``       in     1                Token taken
 ``o_overrun``            out    chan_event_t     A frame was closed or refused as an overrun
 ``o_failed_codeword``    out    chan_event_t     A codeword of a record failed to decode
+``o_errata_codeword``    out    chan_event_t     A codeword was corrected by the errata decode
+``o_conflict``           out    chan_event_t     A codeword failed by a conflict
+``i_erasure_enable``     in     1                ``ERASURE_CTRL.ENABLE``
+``i_erasure_threshold``  in     reliability_t    ``ERASURE_CTRL.THRESHOLD``, ``T``
+``i_erasure_max``        in     erasure_count_t  ``ERASURE_CTRL.MAX``, ``F``
 =======================  =====  ===============  =========================================
 
 All handshakes transfer in a cycle where valid and ready are both high, and
@@ -44,8 +49,8 @@ payloads stay stable while valid is high and ready is low. Events are one-cycle
 pulses.
 
 The unit is built from ``lrx_payload`` (token stage, writer, buffer, record
-output), ``lrx_job_queue``, ``lrx_payload_drain`` and the shared package
-``lrx_payload_pkg``. The GF(2^8) multiplication is the one of the RS decoder
+output), ``lrx_payload_erasure`` (erasure candidates), ``lrx_job_queue``,
+``lrx_payload_drain`` and the shared package ``lrx_payload_pkg``. The GF(2^8) multiplication is the one of the RS decoder
 package.
 
 Writing a frame
@@ -111,6 +116,42 @@ are at least three tokens apart, so the read always sees the previous write.
 Each channel alternates between its two halves, codeword by codeword, and
 continues the alternation across frames. The half bit is cleared by reset only.
 
+Erasure candidates
+------------------
+
+Beside the syndromes, each channel keeps the erasure candidates of the
+codeword being written (Design specification, section Erasure decoding, gives
+the rule). Every bit of a FRAME_BITS token comes with its reliability,
+``reliability[k]`` for ``bits[k]``. A byte's reliability is the least of its
+eight bits, and because a byte usually spans two or three tokens, the channel
+keeps the least reliability seen so far in its partial byte. A token that
+completes a byte splits its bits, the ones up to the eighth go into the
+completed byte and the rest start the next byte's minimum.
+
+The list holds up to ``F`` entries of byte index and reliability, sorted by
+reliability and then by index. A completed byte of reliability ``r`` (parity
+included) is inserted when the frame's enable is set and ``r < T``. We compare
+``r`` with every entry at once. Entries with a reliability of ``r`` or less
+stay where they are, the new byte takes the first other slot and the entries
+behind it move down one, and whatever falls beyond ``F`` is dropped. Because a
+new byte always has the highest index so far, this keeps the list sorted with
+the earlier byte ahead among equals. For example, with ``F = 2`` and the list
+(9, 2), (4, 6), a byte 30 of reliability 2 gives (9, 2), (30, 2), and a byte 31
+of reliability 6 would change nothing.
+
+The list is read and written in the token stage together with the syndromes,
+so back-to-back tokens of one channel see each other's updates with no
+forwarding. The job of a codeword is built from the list after its last byte
+was inserted, and the list is emptied in the same cycle. FRAME_OPEN and
+FRAME_ABORT also empty it and restart the byte minimum at 15.
+
+The three settings are taken from the inputs in the cycle the FRAME_OPEN token
+is accepted by ``o_frame_ready``, stored with the token, and written into the
+channel when the token is processed. They then stay fixed to the end of the
+frame, whatever the register does. The register block already stores a MAX of
+0 as 1 and above 5 as 5. We apply the same clamp to the input anyway, and an
+assertion checks that it never has to act.
+
 Halves and jobs
 ---------------
 
@@ -122,16 +163,21 @@ the half is still busy when the first byte arrives, the frame is closed as an
 overrun (see below) and the byte is not written.
 
 After byte ``n - 1`` the job ``{channel, half, final, n, S_0..S_5}`` is pushed
-into the job queue, the codeword index increments and the half toggles. The
-final codeword (the one with no payload bytes left after it) ends the frame in
-the writer. If the queue is full at that moment the frame is closed as an
+into the job queue with the erasure fields: the frame's enable, the number of
+list entries (0 to ``F``) as ``erasure_count`` and their byte indices in list
+order as ``erasure_position``, unused positions zero. With erasure decoding
+disabled all three are zero. Then the codeword index increments and the half
+toggles. The final codeword (the one with no payload bytes left after it) ends
+the frame in the writer. If the queue is full at that moment the frame is closed as an
 overrun and the half is freed without being decoded.
 
 Job queue
 ---------
 
 The queue holds up to 16 jobs in total in two FIFOs, one for final codewords
-and one for the rest. The decoder is offered the head of the final FIFO unless
+and one for the rest. Each FIFO is a 16-entry register array of 106-bit jobs
+(1,696 bits, inside the FIFO's 4,096-bit register array limit). The erasure
+fields added 44 bits to an entry. The decoder is offered the head of the final FIFO unless
 its channel still has a mid-frame job in the other FIFO, and otherwise the head
 of the mid-frame FIFO. Once offered, the same job stays on offer until the
 decoder takes it. A channel's jobs therefore reach the decoder in codeword
@@ -142,10 +188,22 @@ Draining a codeword
 
 The drain takes one decoder result at a time and looks up the record of the
 result's half. A half whose ``keep`` bit was cleared by an abort is freed with
-no output. Otherwise the drain adds the decoder's ``count`` to the channel's
-corrected byte count, or, for a failed codeword, sets bit ``i`` of the failed
-codeword map and pulses ``o_failed_codeword``. It then waits until the record's
-RECORD_OPEN has gone out.
+no output. Otherwise the drain accounts the codeword to its record:
+
+* A successful result adds its corrections with a nonzero value to the
+  channel's corrected byte count, parity positions included. An errata
+  correction can carry a zero value when an erased byte was right, and that
+  byte is not counted.
+* A failed result sets bit ``i`` of the failed codeword map and pulses
+  ``o_failed_codeword``.
+* A result with ``errata`` set and ``failed`` clear sets the record's errata
+  bit and pulses ``o_errata_codeword``.
+* A result with ``conflict`` set (always a failed one) sets the record's
+  conflict bit and pulses ``o_conflict``, besides the failed-codeword handling
+  above.
+
+The three events come in the same cycle, one cycle after the accounting. The
+drain then waits until the record's RECORD_OPEN has gone out.
 
 Codeword ``i`` starts at slot offset ``base = 32 + 249 * i``, and we use
 ``s = base mod 16``. The codeword's bytes go out in ``B = ceil((s + k) / 16)``
@@ -161,11 +219,14 @@ has offset 272 and carries codeword bytes 0 to 6 in lanes 9 to 15.
 
 Words are read in order and corrected as they arrive. Byte ``b`` of the word
 read for codeword bytes ``32w .. 32w+31`` is XORed with ``value[c]`` when
-``position[c] == b`` for a correction slot ``c < count``. A failed codeword is
+``position[c] == b`` for a correction slot ``c < count``, with up to five
+slots. A failed codeword is
 sent as received. Corrections at parity positions change nothing that is sent.
 
 After the last beat of the final codeword the drain sends RECORD_CLOSE with
-status STATUS_OK, the corrected byte count and the failed codeword map.
+status STATUS_OK, the corrected byte count, the failed codeword map and the
+record's errata and conflict bits (``errata_corrected`` and ``conflict``).
+Early closes carry the same four fields as accounted so far.
 
 Records
 =======
@@ -186,7 +247,8 @@ Three sources feed one output register, in this priority:
 
 A FRAME_OPEN is accepted only when the channel's previous record has been
 closed on the output. Its RECORD_OPEN is queued with the header, and the
-channel's corrected byte count and failed codeword map are cleared. The header
+channel's corrected byte count, failed codeword map, errata bit and conflict
+bit are cleared. The header
 (158 bits, with both antennas' powers and the burst's weights) is passed on
 unchanged, so each entry of the open queue is 162 bits wide with the channel. The drain
 sends no data of a record before its open, and an early close waits until the
@@ -235,7 +297,17 @@ record open            1      an OPEN was queued and its CLOSE has not gone out
 open sent              1      the OPEN has gone out
 close pending          1+2    early close waiting, with its status
 corrected, failed      16+16  accumulated for the record
+errata, conflict       1+1    accumulated for the record
+erasure settings       1+4+3  enable, ``T`` and ``F`` of the frame
+byte minimum           4      least reliability in the partial byte
+candidate count        3      entries in the list, 0 to ``F``
+candidates             5x12   byte index and reliability of each entry
 =====================  =====  ========================================================
+
+Erasure decoding adds 77 bits a channel, 1,232 in all, plus 8 bits of settings
+in the token stage and 1,408 bits in the job queue. Reset clears the settings
+and the candidate count, and a FRAME_OPEN loads everything else before it is
+used.
 
 Reset clears the writer states, half bits, half busy flags, record flags, the
 queues, the drain and the output. The buffer RAM is not cleared because no byte
@@ -263,9 +335,9 @@ The latency runs from the cycle the last FRAME_BITS token is taken to the first
 cycle the last beat of the final codeword is offered to the DMA, with the DMA
 always ready and the buffer port free. The token is processed in the next
 cycle and its job reaches the decoder one cycle later. The decoder takes ``D``
-cycles from job to result (``ceil(n/4) + 21`` for a searched job, 16 for a job
-that fails in Berlekamp-Massey and 3 for a clean one, see the RS decoder
-section). The drain offers its first beat six cycles after the result and
+cycles from job to result (``ceil(n/4) + 21`` for a searched job,
+``ceil(n/4) + 23`` when the errata correction is selected, 16 for a job that
+fails in Berlekamp-Massey and 3 for a clean one, see the RS decoder section). The drain offers its first beat six cycles after the result and
 reads a word every third cycle, so with ``B`` beats and ``C = ceil(k/16)``
 chunks of 16 bytes::
 
@@ -279,8 +351,10 @@ Each further job ahead in the queue adds at most 71 cycles.
 Case (final codeword ``k = 249``, 17 beats)                        Cycles
 =================================================================  ========
 Decoder idle, errors in the codeword                               116
+Decoder idle, errata correction selected                           118
 Decoder idle, no errors                                            34
 One searched full-length job ahead in the decoder                  186
+The same, both jobs taking the errata correction                   190
 =================================================================  ========
 
 Assertions
@@ -300,3 +374,17 @@ Assertions
 * The strobe of a beat covers only bytes of its codeword, the data outside the
   strobe is zero, and a middle beat has every strobe set.
 * The frame length is 1 to 2,000 and ``bit_count`` is not zero.
+* The candidate list is sorted by reliability and then by index, holds at most
+  the frame's ``F`` entries with unused ones zero, and is empty while erasure
+  decoding is disabled for the frame.
+* ``F`` is 1 to 5, both on the input and in every channel.
+* A channel's settings change only when its FRAME_OPEN is processed.
+* A job's erasure positions lie below its ``n``, at most five of them, and
+  none without the enable.
+* A completed byte is seen by the candidate logic in the same token as by the
+  writer.
+* A result carries at most five corrections, a conflict result is failed and
+  an errata result is not.
+
+The unit test covers a full candidate list (``cover_erasure_list_full``) and a
+candidate on a parity byte (``cover_erasure_parity_candidate``).

@@ -6,12 +6,15 @@ The decoder corrects up to three byte errors in one Reed-Solomon codeword of
 the payload. It receives the six syndromes of the codeword from the payload
 unit, never the codeword itself, and returns the error positions and values.
 The payload unit applies them while it drains the codeword to the DMA. One
-decoder serves all sixteen channels and returns results in job order.
+decoder serves all sixteen channels and returns results in job order. With
+erasure decoding enabled, a job also carries erasure candidates, and the
+decoder runs the errata decode of section Erasure decoding beside the
+errors-only decode and selects one of the two results.
 
 The decoder is a two-stage pipeline. The first stage runs Berlekamp-Massey on
 the syndromes of a job while the second stage runs the Chien search and
 Forney's formula on the previous job, so a stream of full-length jobs is
-served at one job per 71 cycles.
+served at one job per 71 cycles, or 73 when the errata correction is taken.
 
 Ports
 =====
@@ -33,6 +36,21 @@ The channel, half and final flag of a job are returned unchanged in its
 result. Both handshakes follow the usual rules: a transfer takes place in a
 cycle where valid and ready are both high, and the payload stays stable while
 valid is high and ready is low.
+
+=========================  ==========================================================
+Job field                  Meaning
+=========================  ==========================================================
+``channel``                Channel, returned in the result
+``half``                   Codeword buffer half, returned in the result
+``final_codeword``         Last codeword of the record, returned in the result
+``length``                 Codeword length ``n``, 7 to 255
+``syndrome[j]``            ``S_j`` for ``j = 0..5``
+``erasure_enable``         Erasure decoding enabled for the frame
+``erasure_count``          Number of erasure candidates, 0 to 5
+``erasure_position[j]``    Byte index of candidate ``j`` in list order, unused ones zero
+=========================  ==========================================================
+
+The result fields are listed in section Result below.
 
 Code and conventions
 ====================
@@ -86,25 +104,69 @@ After the last iteration the evaluator coefficients are formed::
     Omega_2 = S_2 * Lambda_0 + S_1 * Lambda_1 + S_0 * Lambda_2
 
 The degree of ``Lambda`` is the largest ``j`` with ``Lambda_j != 0``. The
-codeword fails at this point if ``L > 3`` or the degree differs from ``L``.
-The second check catches four-error patterns whose values make
+errors-only decode fails at this point if ``L > 3`` or the degree differs from
+``L``. The second check catches four-error patterns whose values make
 ``S_3 = S_4 = S_5 = 0``: their locator collapses to a constant of degree 0
-while ``L = 3``. A failed job skips the search.
+while ``L = 3``.
+
+Errata decode
+-------------
+
+The errata decode of section Erasure decoding runs in its own datapath
+(``lrx_rs_errata_bm``) beside the errors-only one and uses the same syndrome
+registers. It starts in the cycle after the job is taken, when it works out
+``f = min(erasure_count, 6 - M(n))`` and reads the locator of candidate 0 from
+the antilog table. It then multiplies in one factor ``(1 + X_j x)`` a cycle
+while it reads the locator of the next candidate, so the erasure locator is
+ready after ``f`` cycles. The remaining iterations ``r = f..5`` take two
+cycles each, like the errors-only ones, with six coefficients. The errata
+decode therefore ends after ``13 - f`` cycles at most, and the errors-only
+iterations after 12, so both results are ready for the cycle that forms the
+evaluators and the checks and hands them on together. Both datapaths take
+the discrepancy and the locator update of one iteration from the same
+module, ``lrx_rs_bm_step``, sized for four and six coefficients.
+
+A job with ``f = 0`` skips the errata decode and counts as an errata failure.
+With no erasures the errata decode is the errors-only decode with a stricter
+length check (``2L <= 6 - M(n)``, so ``L <= 2``), and every locator it accepts
+is also accepted by the errors-only decode and has the same roots. The
+selection below would then always give the errors-only correction, so the
+skip changes no result.
+
+A job goes on to the search if either decode passed its checks here.
+Otherwise it fails without a search. A job of all-zero syndromes runs neither
+decode and is returned good.
 
 Chien search and Forney
 -----------------------
 
-The search evaluates ``Lambda(alpha^-p)`` for ``p = 0 .. n-1`` only, four
-degree indices a cycle, in increasing order of ``p``. A zero is a root at
-byte ``i = n - 1 - p``. At a root with ``x = alpha^-p`` the error value is::
+The search evaluates both locators at ``x = alpha^-p`` for ``p = 0 .. n-1``
+only, four degree indices a cycle, in increasing order of ``p``. Each
+coefficient register is multiplied by the constant ``alpha^(-4j)`` in every
+cycle, and each lane by ``alpha^(-j * lane)``, so the sweep uses constant
+multipliers only. A zero is a root at byte ``i = n - 1 - p``. The roots of a
+decode that failed in stage 1 are ignored. The sweep keeps up to three
+errors-only roots and up to five errata roots, each with its position, the
+odd part of its locator and its evaluator value. In the same cycle that
+collects the roots it notes an errors-only root that is not an errata root.
 
-    value = Omega(x) / (Lambda_1 x + Lambda_3 x^3)
+A decode succeeds if it passed stage 1 and its root count equals its ``L``.
+That covers a root outside the shortened length and a repeated root. The
+selection of section Erasure decoding then gives an errors-only correction,
+an errata correction, or a failure, which is a conflict when both decodes
+succeeded with root sets that do not nest.
+
+Forney's formula runs on the roots of the selected decode only. At a root with
+``x = alpha^-p`` the error value is::
+
+    value = Omega(x) / (Lambda_1 x + Lambda_3 x^3 + Lambda_5 x^5)
 
 which is Forney's formula for ``fcr = 0`` with the derivative folded into the
-odd part of ``Lambda``. The division uses a 256-entry inverse table, followed
-by one multiplication. The codeword fails if the number of roots found
-differs from ``L``. That covers a root outside the shortened length and a
-repeated root. Otherwise the result carries ``count = L`` corrections.
+odd part of ``Lambda``. ``Lambda_5`` is zero for the errors-only locator. One
+root a cycle reads the 256-entry inverse table, and the multiplication by
+``Omega(x)`` follows in the next cycle. The errors-only schedule takes four
+cycles for its three slots and the errata schedule six for its five. A failed
+job runs the errors-only schedule, so its timing matches release 1.1.
 
 Result
 ------
@@ -113,34 +175,45 @@ Result
 Field         Value
 ============  ===================================================================
 failed        1 if the codeword failed, else 0
-count         Number of corrections, 0 to 3. Zero for a failed codeword
+errata        1 if the errata correction was selected, else 0
+conflict      1 if both decodes succeeded with root sets that do not nest. Set
+              only with ``failed``
+count         Number of corrections, 0 to 3 for an errors-only correction and 0
+              to 5 for an errata correction. Zero for a failed codeword
 position[s]   Byte index ``i`` of correction ``s``, from the first byte on the air
-value[s]      Byte to XOR into that position
+value[s]      Byte to XOR into that position. Can be zero for an errata
+              correction, when an erased byte was right
 ============  ===================================================================
 
 Corrections are listed in slots 0 to ``count - 1`` in increasing order of
 ``p``, so decreasing byte index. Unused slots are zero. A position can point
-at a parity byte (``i >= n - 6``).
+at a parity byte (``i >= n - 6``). With ``erasure_enable`` clear the errata
+decode never runs, and every result is the one of release 1.1, with
+``errata`` and ``conflict`` zero and slots 3 and 4 unused.
 
 A codeword with four or more errors can be within distance three of another
 codeword. The decoder then returns a valid correction to the wrong codeword,
-which no decoder for this code can detect.
+which no decoder for this code can detect. The errata decode can miscorrect in
+the same way, no more often than the errors-only decode (section Erasure
+decoding, Check syndromes).
 
 Timing
 ======
 
 Stage 1 takes a job when it is empty. A nonzero job is ready for stage 2
 14 cycles after it was taken (one load cycle, six iterations of two cycles,
-one cycle for ``Omega`` and the checks). A job of all-zero syndromes is ready
-one cycle after it was taken. The job then waits in stage 1 until stage 2 is
-free, and ``o_job_ready`` is low meanwhile.
+one cycle for the evaluators and the checks), with or without the errata
+decode. A job of all-zero syndromes is ready one cycle after it was taken.
+The job then waits in stage 1 until stage 2 is free, and ``o_job_ready`` is
+low meanwhile.
 
 Stage 2 takes a job in one cycle and searches for ``ceil(n / 4)`` cycles. One
-more cycle collects the last roots, four cycles compute the error values and
-one cycle moves the result to the output register. A job that needs no search
-goes from the take cycle to the output cycle directly. The output register
-holds one result until the payload unit takes it, and stage 2 waits while it
-is full. At most three jobs are inside the decoder.
+more cycle collects the last roots, four cycles (six for an errata
+correction) compute the error values, and one cycle moves the result to the
+output register. A job that needs no search goes from the take cycle to the
+output cycle directly. The output register holds one result until the
+payload unit takes it, and stage 2 waits while it is full. At most three jobs
+are inside the decoder.
 
 ==========================================================  ====================
 Figure (decoder idle, result taken at once)                 Cycles
@@ -153,12 +226,41 @@ Spacing of back-to-back searched jobs of length ``n``       ``ceil(n/4) + 7``
 Same for ``n = 255``                                        71
 ==========================================================  ====================
 
+The figures above also hold with erasure decoding enabled, for a job that
+ends in an errors-only correction, a conflict or a failure. A job that ends in
+an errata correction spends two more cycles in Forney's formula:
+
+==========================================================  ====================
+Figure with the errata correction taken                     Cycles
+==========================================================  ====================
+Errata correction, job taken to result valid, length ``n``  ``ceil(n/4) + 23``
+Same for ``n = 255``                                        87
+Spacing of back-to-back errata corrections of length ``n``  ``ceil(n/4) + 9``
+Same for ``n = 255``                                        73
+==========================================================  ====================
+
+With the errata correction taken on every job, the payload unit's bound with
+one searched full-length job ahead grows by 4 cycles, 2 for our own job and 2
+for the one ahead, from 186 to 190. That is inside its budget of 200, and the
+one-channel latency of section Latency budget stays inside 720 cycles.
+
 Assertions
 ==========
 
 * Both handshakes keep valid and payload stable until ready.
 * Job length is between 7 and 255.
-* A result with ``failed`` set has ``count = 0``, and ``count <= 3``.
+* A result with ``failed`` set has ``count = 0``. ``count <= 5``, and
+  ``count <= 3`` unless ``errata`` is set.
+* A conflict is always failed with ``count = 0``, and ``errata`` and
+  ``conflict`` are never both set.
+* The errata decode uses at most ``6 - M(n)`` erasures and none when the
+  job's ``erasure_enable`` is clear, and the errata correction or a conflict
+  is never selected for such a job.
+* Every candidate used lies inside the codeword, and the errata decode is
+  done when the errors-only decode finishes.
+* At most three errors-only roots and five errata roots are found.
 * Stage 2 never takes a job while it is busy.
 * The number of jobs inside the decoder stays between 0 and 3, and no result
   is offered while it is 0.
+
+The decoder's own testbench measures the figures of both tables.
