@@ -40,6 +40,8 @@ module lrx_detector
   localparam int SCALE_W = $clog2(SCALE_MAX + 1);
   localparam sym_lane_t REFERENCE_LANE = '{exponent: '0, i: SYM_W'(16384), q: '0};
   localparam logic [FILL_W-1:0] FULL_FILL = FILL_W'(WINDOW);
+  localparam int OFFSET_W = ANGLE_W - SECTOR_W;
+  localparam int STEP_W = OFFSET_W - 1 - MARGIN_STEP_LOG2;
   localparam angle_t HALF_SECTOR = angle_t'(4096);
   localparam angle_t ROTOR_ROUND = angle_t'(64);
 
@@ -167,11 +169,12 @@ module lrx_detector
   logic signed [BRANCH_W-1:0] branch_step;
   angle_t unwrapped_estimate;
   angle_t corrected;
-  // Only the sector bits of the rounded angle are used
-  /* verilator lint_off UNUSEDSIGNAL */
   angle_t sector_angle;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [SECTOR_W-1:0] sector;
+  logic [OFFSET_W-1:0] sector_offset;
+  logic edge_up;
+  logic [STEP_W-1:0] offset_steps;
+  reliability_t margin;
   decision_t decision_nxt;
   logic out_taken;
   logic out_valid_r;
@@ -563,11 +566,30 @@ module lrx_detector
   assign sector_angle = corrected + HALF_SECTOR;
   assign sector = sector_angle[ANGLE_W-1-:SECTOR_W];
 
+  // Margin to the nearer sector edge in steps of 256. Above the centre the
+  // distance 8192 - o is taken from the step bits of o and a zero test of the
+  // bits below, which keeps the carry chain out of the decision path.
+  assign sector_offset = sector_angle[OFFSET_W-1:0];
+  assign edge_up = sector_offset[OFFSET_W-1];
+  assign offset_steps = sector_offset[OFFSET_W-2-:STEP_W];
+
+  always_comb begin
+    if (!edge_up) begin
+      margin = offset_steps;
+    end else if (sector_offset[MARGIN_STEP_LOG2-1:0] != '0 || offset_steps == '0) begin
+      margin = ~offset_steps;
+    end else begin
+      margin = -offset_steps;
+    end
+  end
+
   assign decision_nxt = '{
           channel: estimate_tag.side.channel,
           burst_start: estimate_tag.side.burst_start,
           period: estimate_tag.side.period,
           bits: SECTOR_TO_GRAY[sector],
+          margin: margin,
+          margin_up: edge_up,
           diff_phase: estimate_tag.theta,
           frequency: previous_estimate,
           timing: estimate_tag.side.timing,
@@ -637,6 +659,38 @@ module lrx_detector
       o_decision.channel
   ))
   else $error("lrx_detector: decision unknown");
+
+  // Margin by the rule itself, from the distance to the nearer edge
+  int edge_distance;
+  int expected_margin;
+
+  always_comb begin
+    edge_distance = edge_up ? (1 << OFFSET_W) - int'(sector_offset) : int'(sector_offset);
+    expected_margin = (edge_distance >> MARGIN_STEP_LOG2) > REL_MAX ? REL_MAX :
+        edge_distance >> MARGIN_STEP_LOG2;
+  end
+
+  margin_rule_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   psi_valid |-> int'(margin) == expected_margin &&
+                   edge_distance <= (1 << (OFFSET_W - 1)))
+  else $error("lrx_detector: margin %0d for an edge distance of %0d", margin, edge_distance);
+
+  margin_known_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(
+      o_decision.margin
+  ) && !$isunknown(
+      o_decision.margin_up
+  ))
+  else $error("lrx_detector: margin unknown");
+
+  margin_stable_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> $stable(
+      o_decision.margin
+  ) && $stable(
+      o_decision.margin_up
+  ))
+  else $error("lrx_detector: margin changed while stalled");
 
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : gen_channel_checks
     fill_range_a :
@@ -776,8 +830,12 @@ module lrx_detector
   input_hold_bound_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_valid && !o_ready |-> input_held_r < output_held_r)
-  else $error("lrx_detector: input held for %0d cycles after an output stall of %0d",
-              input_held_r + 1, output_held_r);
+  else
+    $error(
+        "lrx_detector: input held for %0d cycles after an output stall of %0d",
+        input_held_r + 1,
+        output_held_r
+    );
 `endif
 
 endmodule

@@ -54,6 +54,7 @@ module lrx_frame_sync
   localparam logic [SEARCH_LEN_W-1:0] SEARCH_MAX = '1;
   localparam logic [QUEUE_COUNT_W-1:0] QUEUE_FULL = QUEUE_COUNT_W'(QUEUE_DEPTH);
   localparam angle_t HALF_SECTOR = angle_t'(4096);
+  localparam reliability_t RELIABLE = reliability_t'(REL_MAX);
 
   typedef enum logic [1:0] {
     MODE_IDLE   = 2'd0,
@@ -101,6 +102,7 @@ module lrx_frame_sync
   logic [TYPE_W-1:0] header_type;
   logic [SEQ_W-1:0] header_sequence;
   logic [1:0] first_bits;
+  reliability_t [1:0] first_reliability;
 
   // Control stage registers
   logic control_valid_r;
@@ -120,6 +122,7 @@ module lrx_frame_sync
   logic [TYPE_W-1:0] header_type_r;
   logic [SEQ_W-1:0] header_sequence_r;
   logic [1:0] first_bits_r;
+  reliability_t [1:0] first_reliability_r;
   chan_t channel;
   logic active;
 
@@ -161,6 +164,9 @@ module lrx_frame_sync
   /* verilator lint_on UNUSEDSIGNAL */
   logic [2:0] symbol_sectors;
   logic [2:0] payload_symbol;
+  logic [2:0] weak_bit;
+  reliability_t [2:0] payload_reliability;
+  logic [1:0] pad_bits;
   logic frame_end;
   logic abort_on_start;
   mode_e mode_nxt;
@@ -270,18 +276,19 @@ module lrx_frame_sync
       .SYMBOLS     (HEADER_SYMBOLS),
       .FINE_PHASE_W(FINE_PHASE_W)
   ) u_header (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_hold          (hold),
-      .i_valid         (in_valid_r),
-      .i_phases        (header_phases),
-      .i_frequency     (lookup_frequency),
-      .o_pass          (header_pass),
-      .o_corrected     (header_corrected),
-      .o_length        (header_length),
-      .o_frame_type    (header_type),
-      .o_frame_sequence(header_sequence),
-      .o_first_bits    (first_bits)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_hold             (hold),
+      .i_valid            (in_valid_r),
+      .i_phases           (header_phases),
+      .i_frequency        (lookup_frequency),
+      .o_pass             (header_pass),
+      .o_corrected        (header_corrected),
+      .o_length           (header_length),
+      .o_frame_type       (header_type),
+      .o_frame_sequence   (header_sequence),
+      .o_first_bits       (first_bits),
+      .o_first_reliability(first_reliability)
   );
 
   always_ff @(posedge i_clk) begin
@@ -294,18 +301,19 @@ module lrx_frame_sync
 
   always_ff @(posedge i_clk) begin
     if (!hold) begin
-      decision_r         <= check_decision;
-      candidate_r        <= check_candidate;
-      strong_sync_r      <= check_strong_sync;
-      frame_frequency_r  <= check_frequency;
-      symbol_index_r     <= check_index;
-      header_filled_r    <= check_filled;
-      header_pass_r      <= header_pass;
-      header_corrected_r <= header_corrected;
-      header_length_r    <= header_length;
-      header_type_r      <= header_type;
-      header_sequence_r  <= header_sequence;
-      first_bits_r       <= first_bits;
+      decision_r          <= check_decision;
+      candidate_r         <= check_candidate;
+      strong_sync_r       <= check_strong_sync;
+      frame_frequency_r   <= check_frequency;
+      symbol_index_r      <= check_index;
+      header_filled_r     <= check_filled;
+      header_pass_r       <= header_pass;
+      header_corrected_r  <= header_corrected;
+      header_length_r     <= header_length;
+      header_type_r       <= header_type;
+      header_sequence_r   <= header_sequence;
+      first_bits_r        <= first_bits;
+      first_reliability_r <= first_reliability;
     end
   end
 
@@ -355,9 +363,18 @@ module lrx_frame_sync
   lrx_frame_sync_remap u_payload_remap (
       .i_bits   (decision_r.bits),
       .i_sectors(symbol_sectors),
-      .o_bits   (payload_symbol)
+      .i_up     (decision_r.margin_up),
+      .o_bits   (payload_symbol),
+      .o_weak   (weak_bit)
   );
 
+  // A move by whole sectors keeps the side of the nearer edge, so the
+  // decision's margin goes to the weak bit of the final sector
+  for (genvar place = 0; place < 3; place++) begin : gen_payload_reliability
+    assign payload_reliability[place] = weak_bit[place] ? decision_r.margin : RELIABLE;
+  end
+
+  assign pad_bits = 2'd3 - remaining_r[channel][1:0];
   assign payload = mode == MODE_OPEN && !decision_r.burst_start;
   assign frame_end = payload && remaining_r[channel] <= PAYLOAD_BITS_W'(3);
   assign abort_on_start = mode == MODE_OPEN && decision_r.burst_start;
@@ -413,17 +430,20 @@ module lrx_frame_sync
       token_second.kind                 = FRAME_BITS;
       token_second.bit_count            = 2'd2;
       token_second.bits                 = {1'b0, first_bits_r};
+      token_second.reliability          = {reliability_t'(0), first_reliability_r};
       token_second_valid                = 1'b1;
     end else if (payload) begin
       token_first.kind  = FRAME_BITS;
       token_first_valid = 1'b1;
       if (frame_end) begin
         token_first.bit_count = remaining_r[channel][1:0];
-        token_first.bits = payload_symbol >> (2'd3 - remaining_r[channel][1:0]);
+        token_first.bits = payload_symbol >> pad_bits;
+        token_first.reliability = payload_reliability >> (REL_W * int'(pad_bits));
         token_first.last = 1'b1;
       end else begin
         token_first.bit_count = 2'd3;
         token_first.bits = payload_symbol;
+        token_first.reliability = payload_reliability;
       end
     end
   end
@@ -641,6 +661,38 @@ module lrx_frame_sync
                    o_valid && o_token.kind == FRAME_BITS |-> o_token.bit_count != 2'd0)
   else $error("lrx_frame_sync: bits token without bits");
 
+  // Reliabilities of the bits a token carries, zero beyond them, and at
+  // most one weak bit a symbol
+  logic [2:0] used_bits;
+  logic [2:0] weak_bits;
+
+  always_comb begin
+    for (int place = 0; place < 3; place++) begin
+      used_bits[place] = o_token.kind == FRAME_BITS && place < int'(o_token.bit_count);
+      weak_bits[place] = used_bits[place] && o_token.reliability[place] != RELIABLE;
+    end
+  end
+
+  for (genvar place = 0; place < 3; place++) begin : gen_token_checks
+    unused_reliability_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     o_valid && !used_bits[place] |-> o_token.reliability[place] == '0)
+    else $error("lrx_frame_sync: reliability on bit %0d, which the token does not carry", place);
+  end
+
+  one_weak_bit_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $onehot0(weak_bits))
+  else $error("lrx_frame_sync: more than one weak bit in a token");
+
+  // A payload symbol's weak bit is the one that changes towards the side of
+  // its nearer edge, and it carries the decision's margin
+  payload_weak_bit_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) active && payload |-> $onehot(
+      weak_bit
+  ) && (SECTOR_TO_GRAY[GRAY_TO_SECTOR[payload_symbol]+(decision_r.margin_up?3'd1 : 3'd7)] ^
+        payload_symbol) == weak_bit)
+  else $error("lrx_frame_sync: weak bit of a payload symbol not at its nearer edge");
+
   ring_write_kept_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    !(ring_capture && ring_pending_r && ring_read))
@@ -728,6 +780,79 @@ module lrx_frame_sync
                    count_r[channel] != '0 |->
                    INDEX_W'(head.due - index_nxt) <= INDEX_W'(HEADER_SYMBOLS))
   else $error("lrx_frame_sync: a queued candidate was passed over");
+
+  // Input hold bound (Design specification, section Detector, Timing). In
+  // one hold the queue must lose OUTPUT_DEPTH - 2 tokens and one more for
+  // each channel's abort, and every other cycle of the hold is one in which
+  // the output waits. The payload unit takes a token at least every third
+  // cycle, so a hold lasts at most HOLD_BOUND = 54 cycles.
+  localparam int HOLD_STEPS = OUTPUT_DEPTH - 2 + NUM_CHANNELS;
+  localparam int PAYLOAD_PACE = 3;
+  localparam int HOLD_BOUND = PAYLOAD_PACE * HOLD_STEPS;
+
+  logic output_waits;
+  logic paced;
+  int unsigned held_r;
+  int unsigned waited_r;
+  int unsigned wait_run_r;
+  logic paced_r;
+
+  assign output_waits = o_valid && !i_ready;
+  assign paced = (o_ready || paced_r) && !(output_waits && wait_run_r >= PAYLOAD_PACE - 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r     <= 0;
+      waited_r   <= 0;
+      wait_run_r <= 0;
+      paced_r    <= 1'b1;
+    end else begin
+      held_r     <= o_ready ? 0 : held_r + 1;
+      waited_r   <= o_ready ? 0 : waited_r + int'(output_waits);
+      wait_run_r <= output_waits ? wait_run_r + 1 : 0;
+      paced_r    <= o_ready || paced;
+    end
+  end
+
+  hold_steps_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !o_ready |-> held_r + 1 - waited_r - int'(output_waits) <= HOLD_STEPS)
+  else
+    $error(
+        "lrx_frame_sync: input held for %0d cycles, of which the output waited %0d",
+        held_r + 1,
+        waited_r + int'(output_waits)
+    );
+
+  hold_bound_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !o_ready && paced |-> held_r + 1 <= HOLD_BOUND)
+  else
+    $error(
+        "lrx_frame_sync: input held for %0d cycles with the output taken every third cycle",
+        held_r + 1
+    );
+
+  // Strengthening of the proof of hold_steps_a. A channel has an abort
+  // pending or a frame open, never both. Within a hold, every cycle without
+  // an output wait takes one from the tokens still to leave (the queue, the
+  // pending aborts and an abort for each open frame), except a push into an
+  // empty queue, which fills one of the two slots below the hold limit.
+  int backlog;
+
+  assign backlog = int'(held_r - waited_r) + int'(output_count_r) + $countones(
+      abort_pending_r
+  ) + $countones(
+      o_frame_open
+  ) + (output_count_r < OUTPUT_COUNT_W'(2) ? 2 - int'(output_count_r) : 0);
+
+  abort_or_open_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (abort_pending_r & o_frame_open) == '0)
+  else $error("lrx_frame_sync: a channel with an abort pending and a frame open");
+
+  hold_backlog_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_ready |-> backlog <= HOLD_STEPS + 2)
+  else $error("lrx_frame_sync: a hold gained backlog, %0d", backlog);
 `endif
 
 endmodule

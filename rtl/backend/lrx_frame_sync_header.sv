@@ -12,18 +12,19 @@ module lrx_frame_sync_header
     parameter int SYMBOLS = 14,
     parameter int FINE_PHASE_W = 10
 ) (
-    input  logic                                    i_clk,
-    input  logic                                    i_rst_n,
-    input  logic                                    i_hold,
-    input  logic                                    i_valid,
-    input  logic   [ SYMBOLS-1:0][FINE_PHASE_W-1:0] i_phases,
-    input  angle_t                                  i_frequency,
-    output logic                                    o_pass,
-    output logic                                    o_corrected,
-    output logic   [LENGTH_W-1:0]                   o_length,
-    output logic   [  TYPE_W-1:0]                   o_frame_type,
-    output logic   [   SEQ_W-1:0]                   o_frame_sequence,
-    output logic   [         1:0]                   o_first_bits
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  logic                                          i_hold,
+    input  logic                                          i_valid,
+    input  logic         [ SYMBOLS-1:0][FINE_PHASE_W-1:0] i_phases,
+    input  angle_t                                        i_frequency,
+    output logic                                          o_pass,
+    output logic                                          o_corrected,
+    output logic         [LENGTH_W-1:0]                   o_length,
+    output logic         [  TYPE_W-1:0]                   o_frame_type,
+    output logic         [   SEQ_W-1:0]                   o_frame_sequence,
+    output logic         [         1:0]                   o_first_bits,
+    output reliability_t [         1:0]                   o_first_reliability
 );
 
   import lrx_tables_pkg::SECTOR_TO_GRAY;
@@ -41,6 +42,8 @@ module lrx_frame_sync_header
   localparam logic [CRC_W-1:0] CRC_POLY = 16'h1021;
   localparam logic [CRC_W-1:0] CRC_PRESET = 16'hFFFF;
   localparam angle_t HALF_SECTOR = angle_t'(4096);
+  localparam int LAST = SYMBOLS - 1;
+  localparam reliability_t RELIABLE = reliability_t'(REL_MAX);
 
   // Header bit b is stream bit STREAM_W - 1 - b, so symbol j, the oldest
   // first, fills stream bits 3 * (SYMBOLS - j) - 1 down to 3 * (SYMBOLS - j - 1)
@@ -83,6 +86,8 @@ module lrx_frame_sync_header
   stream_t decided_r2;
   stream_t flip_r2;
   logic [SYMBOLS-1:0][OFFSET_W-1:0] edge_distance_r2;
+  reliability_t last_margin;
+  reliability_t last_margin_r2;
 
   // Stage 3: syndrome and the order of the edge distances
   logic [CRC_W-1:0] crc;
@@ -92,6 +97,7 @@ module lrx_frame_sync_header
   logic [PAIRS-1:0] first_weaker_r3;
   stream_t decided_r3;
   stream_t flip_r3;
+  reliability_t last_margin_r3;
 
   // Stage 4: single and pair compares, the four weakest symbols
   logic [SYMBOLS-1:0] eligible;
@@ -106,6 +112,7 @@ module lrx_frame_sync_header
   logic [CRC_W-1:0] syndrome_r4;
   stream_t decided_r4;
   stream_t flip_r4;
+  reliability_t last_margin_r4;
 
   // Stage 5: triple compares, single and pair count, symbols to flip
   logic [CRC_W-1:0] weakest_column;
@@ -122,6 +129,7 @@ module lrx_frame_sync_header
   logic [SYMBOLS-1:0] weakest_r5;
   stream_t decided_r5;
   stream_t flip_r5;
+  reliability_t last_margin_r5;
 
   // Stage 6: checked header
   logic many_groups;
@@ -139,6 +147,8 @@ module lrx_frame_sync_header
   logic corrected_r6;
   logic [PROTECTED_BITS-1:0] fields_r6;
   logic [FIRST_BITS-1:0] first_bits_r6;
+  reliability_t [FIRST_BITS-1:0] first_reliability;
+  reliability_t [FIRST_BITS-1:0] first_reliability_r6;
 
   always_ff @(posedge i_clk) begin
     if (!i_hold) begin
@@ -163,11 +173,16 @@ module lrx_frame_sync_header
     end
   end
 
+  // Margin of the lock decision, whose b1 and b2 are the first payload bits
+  assign last_margin = edge_distance[LAST][OFFSET_W-1] ? RELIABLE :
+      edge_distance[LAST][OFFSET_W-2-:REL_W];
+
   always_ff @(posedge i_clk) begin
     if (!i_hold) begin
       decided_r2       <= decided;
       flip_r2          <= second_flip;
       edge_distance_r2 <= edge_distance;
+      last_margin_r2   <= last_margin;
     end
   end
 
@@ -202,6 +217,7 @@ module lrx_frame_sync_header
       first_weaker_r3 <= first_weaker;
       decided_r3      <= decided_r2;
       flip_r3         <= flip_r2;
+      last_margin_r3  <= last_margin_r2;
     end
   end
 
@@ -246,6 +262,7 @@ module lrx_frame_sync_header
       syndrome_r4    <= syndrome_r3;
       decided_r4     <= decided_r3;
       flip_r4        <= flip_r3;
+      last_margin_r4 <= last_margin_r3;
     end
   end
 
@@ -300,6 +317,7 @@ module lrx_frame_sync_header
       weakest_r5     <= weakest_r4;
       decided_r5     <= decided_r4;
       flip_r5        <= flip_r4;
+      last_margin_r5 <= last_margin_r4;
     end
   end
 
@@ -332,12 +350,19 @@ module lrx_frame_sync_header
 
   assign checked = decided_r5 ^ flip_mask;
 
+  // The bit that the lock decision's second choice flips is its weak bit.
+  // Only b0 can be flipped by a pattern, so b1 and b2 keep their decision.
+  for (genvar place = 0; place < FIRST_BITS; place++) begin : gen_first_reliability
+    assign first_reliability[place] = flip_r5[place] ? last_margin_r5 : RELIABLE;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_hold) begin
-      crc_pass_r6   <= empty_pass_r5 || exactly_one;
-      corrected_r6  <= corrected;
-      fields_r6     <= checked[STREAM_W-1-:PROTECTED_BITS];
-      first_bits_r6 <= checked[FIRST_BITS-1:0];
+      crc_pass_r6          <= empty_pass_r5 || exactly_one;
+      corrected_r6         <= corrected;
+      fields_r6            <= checked[STREAM_W-1-:PROTECTED_BITS];
+      first_bits_r6        <= checked[FIRST_BITS-1:0];
+      first_reliability_r6 <= first_reliability;
     end
   end
 
@@ -346,6 +371,7 @@ module lrx_frame_sync_header
   assign o_frame_type = fields_r6[PROTECTED_BITS-LENGTH_W-1-:TYPE_W];
   assign o_frame_sequence = fields_r6[SEQ_W-1:0];
   assign o_first_bits = first_bits_r6;
+  assign o_first_reliability = first_reliability_r6;
   assign o_corrected = corrected_r6;
   assign o_pass = crc_pass_r6 && o_length >= LENGTH_W'(MIN_FRAME_BYTES) &&
       o_length <= LENGTH_W'(MAX_FRAME_BYTES);
@@ -397,6 +423,12 @@ module lrx_frame_sync_header
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    valid_r[3] |-> !(|single_pass_r4 && |pair_pass_r4))
   else $error("lrx_frame_sync_header: a single and a pair passed together");
+
+  first_reliability_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   valid_r[4] |-> first_reliability[0] == RELIABLE ||
+                   first_reliability[1] == RELIABLE)
+  else $error("lrx_frame_sync_header: both payload bits of the lock decision are weak");
 
   corrected_pattern_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[4] |-> corrected_count_ok)
