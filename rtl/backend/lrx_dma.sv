@@ -230,6 +230,8 @@ module lrx_dma
           info_nxt[index][current_bank_r[index]].status = STATUS_ABORTED;
           info_nxt[index][current_bank_r[index]].corrected_bytes = '0;
           info_nxt[index][current_bank_r[index]].failed_codewords = '0;
+          info_nxt[index][current_bank_r[index]].errata_corrected = 1'b0;
+          info_nxt[index][current_bank_r[index]].conflict = 1'b0;
           current_bank_nxt[index] = !current_bank_r[index];
           mode_nxt[index] = MODE_DISCARD;
         end
@@ -291,6 +293,8 @@ module lrx_dma
             info_nxt[channel][bank].status = token_r.status;
             info_nxt[channel][bank].corrected_bytes = token_r.corrected_bytes;
             info_nxt[channel][bank].failed_codewords = token_r.failed_codewords;
+            info_nxt[channel][bank].errata_corrected = token_r.errata_corrected;
+            info_nxt[channel][bank].conflict = token_r.conflict;
             current_bank_nxt[channel] = !bank;
           end
           mode_nxt[channel] = MODE_IDLE;

@@ -179,6 +179,8 @@ module lrx_dma_write
     status_byte[1:0] = inflight_info_r.status;
     status_byte[2] = inflight_info_r.data_error;
     status_byte[3] = inflight_info_r.failed_codewords != '0;
+    status_byte[4] = inflight_info_r.errata_corrected;
+    status_byte[5] = inflight_info_r.conflict;
 
     header_low = '0;
     header_low[63:0] = i_header_fields.time_stamp;

@@ -10,26 +10,29 @@ module lrx_payload
   import lrx_rs_decoder_pkg::*;
   import lrx_payload_pkg::*;
 (
-    input  logic          i_clk,
-    input  logic          i_rst_n,
-    input  logic          i_frame_valid,
-    input  frame_token_t  i_frame,
-    output logic          o_frame_ready,
-    output logic          o_job_valid,
-    output rs_job_t       o_job,
-    input  logic          i_job_ready,
-    input  logic          i_result_valid,
-    input  rs_result_t    i_result,
-    output logic          o_result_ready,
-    output logic          o_record_valid,
-    output record_token_t o_record,
-    input  logic          i_record_ready,
-    output chan_event_t   o_overrun,
-    output chan_event_t   o_failed_codeword
+    input  logic           i_clk,
+    input  logic           i_rst_n,
+    input  logic           i_frame_valid,
+    input  frame_token_t   i_frame,
+    output logic           o_frame_ready,
+    output logic           o_job_valid,
+    output rs_job_t        o_job,
+    input  logic           i_job_ready,
+    input  logic           i_result_valid,
+    input  rs_result_t     i_result,
+    output logic           o_result_ready,
+    output logic           o_record_valid,
+    output record_token_t  o_record,
+    input  logic           i_record_ready,
+    output chan_event_t    o_overrun,
+    output chan_event_t    o_failed_codeword,
+    output chan_event_t    o_errata_codeword,
+    output chan_event_t    o_conflict,
+    input  logic           i_erasure_enable,
+    input  reliability_t   i_erasure_threshold,
+    input  erasure_count_t i_erasure_max
 );
 
-  localparam int PARTIAL_W = 7;
-  localparam int PARTIAL_COUNT_W = 3;
   localparam int OPEN_W = CHAN_W + $bits(frame_header_t);
   localparam int OPEN_COUNT_W = $clog2(NUM_CHANNELS + 1);
 
@@ -58,111 +61,126 @@ module lrx_payload
   } open_entry_t;
 
   // Token stage
-  logic                                      token_valid_r;
-  frame_token_t                              token_r;
-  logic                                      token_go;
-  logic                                      token_fire;
+  logic                                         token_valid_r;
+  frame_token_t                                 token_r;
+  logic                                         token_go;
+  logic                                         token_fire;
 
   // Per-channel writer state
-  writer_channel_t                           channel_r              [NUM_CHANNELS];
-  writer_channel_t                           current;
-  writer_channel_t                           updated;
+  writer_channel_t                              channel_r              [NUM_CHANNELS];
+  writer_channel_t                              current;
+  writer_channel_t                              updated;
 
   // Writer decisions for the token in the token stage
-  logic                                      byte_done;
-  gf_t                                       byte_value;
-  logic                                      write_byte;
-  logic                                      claim;
-  logic                                      free_current;
-  logic                                      discard_channel;
-  logic                                      push_job;
-  rs_job_t                                   job;
-  logic                                      push_open;
-  logic                                      set_close;
-  close_status_e                             close_status;
-  logic                                      overrun_event;
+  logic                                         byte_done;
+  gf_t                                          byte_value;
+  logic                                         write_byte;
+  logic                                         claim;
+  logic                                         free_current;
+  logic                                         discard_channel;
+  logic                                         push_job;
+  logic                                         codeword_end;
+  rs_job_t                                      job;
+  logic                                         push_open;
+  logic                                         set_close;
+  close_status_e                                close_status;
+  logic                                         overrun_event;
 
   // Byte write stage
-  logic                                      write_valid_r;
-  logic                                      drain_waited_r;
-  logic            [BUFFER_ADDR_W-1:0]       write_address_r;
-  logic            [       LANE_W-1:0]       write_lane_r;
-  gf_t                                       write_byte_r;
-  logic            [       WORD_W-1:0]       merged_word;
+  logic                                         write_valid_r;
+  logic                                         drain_waited_r;
+  logic               [BUFFER_ADDR_W-1:0]       write_address_r;
+  logic               [       LANE_W-1:0]       write_lane_r;
+  gf_t                                          write_byte_r;
+  logic               [       WORD_W-1:0]       merged_word;
 
   // Codeword halves
-  logic            [   HALF_SLOTS-1:0]       half_busy_r;
-  logic            [   HALF_SLOTS-1:0]       half_busy_nxt;
-  half_info_t      [   HALF_SLOTS-1:0]       half_info_r;
-  half_info_t      [   HALF_SLOTS-1:0]       half_info_nxt;
-  logic            [       HALVES-1:0]       channel_busy           [NUM_CHANNELS];
+  logic               [   HALF_SLOTS-1:0]       half_busy_r;
+  logic               [   HALF_SLOTS-1:0]       half_busy_nxt;
+  half_info_t         [   HALF_SLOTS-1:0]       half_info_r;
+  half_info_t         [   HALF_SLOTS-1:0]       half_info_nxt;
+  logic               [       HALVES-1:0]       channel_busy           [NUM_CHANNELS];
 
   // Per-channel record state
-  chan_mask_t                                record_open_r;
-  chan_mask_t                                record_open_nxt;
-  chan_mask_t                                open_sent_r;
-  chan_mask_t                                open_sent_nxt;
-  chan_mask_t                                close_pending_r;
-  chan_mask_t                                close_pending_nxt;
-  close_status_e   [ NUM_CHANNELS-1:0]       close_status_r;
-  close_status_e   [ NUM_CHANNELS-1:0]       close_status_nxt;
-  logic            [ NUM_CHANNELS-1:0][15:0] corrected_r;
-  logic            [ NUM_CHANNELS-1:0][15:0] corrected_nxt;
-  logic            [ NUM_CHANNELS-1:0][15:0] failed_r;
-  logic            [ NUM_CHANNELS-1:0][15:0] failed_nxt;
+  chan_mask_t                                   record_open_r;
+  chan_mask_t                                   record_open_nxt;
+  chan_mask_t                                   open_sent_r;
+  chan_mask_t                                   open_sent_nxt;
+  chan_mask_t                                   close_pending_r;
+  chan_mask_t                                   close_pending_nxt;
+  close_status_e      [ NUM_CHANNELS-1:0]       close_status_r;
+  close_status_e      [ NUM_CHANNELS-1:0]       close_status_nxt;
+  logic               [ NUM_CHANNELS-1:0][15:0] corrected_r;
+  logic               [ NUM_CHANNELS-1:0][15:0] corrected_nxt;
+  logic               [ NUM_CHANNELS-1:0][15:0] failed_r;
+  logic               [ NUM_CHANNELS-1:0][15:0] failed_nxt;
+  chan_mask_t                                   errata_r;
+  chan_mask_t                                   errata_nxt;
+  chan_mask_t                                   conflict_r;
+  chan_mask_t                                   conflict_nxt;
+
+  // Erasure candidates
+  logic                                         erasure_byte_done;
+  logic                                         erasure_enable;
+  erasure_count_t                               erasure_count;
+  erasure_positions_t                           erasure_position;
 
   // Job queue
-  logic                                      queue_full;
+  logic                                         queue_full;
 
   // Open queue
-  open_entry_t                               open_entry;
-  open_entry_t                               open_head;
-  logic                                      open_empty;
-  logic                                      open_full;
-  logic                                      open_pop;
-  logic            [ OPEN_COUNT_W-1:0]       open_count;
+  open_entry_t                                  open_entry;
+  open_entry_t                                  open_head;
+  logic                                         open_empty;
+  logic                                         open_full;
+  logic                                         open_pop;
+  logic               [ OPEN_COUNT_W-1:0]       open_count;
 
   // Early closes ready to go
-  chan_mask_t                                close_ready;
-  logic                                      close_any;
-  chan_t                                     close_channel;
+  chan_mask_t                                   close_ready;
+  logic                                         close_any;
+  chan_t                                        close_channel;
 
   // Drain
-  logic                                      drain_ram_request;
-  logic            [BUFFER_ADDR_W-1:0]       drain_ram_address;
-  logic                                      drain_ram_grant;
-  logic                                      drain_drop;
-  chan_t                                     drain_drop_channel;
-  logic                                      drain_drop_half;
-  logic                                      drain_free;
-  chan_t                                     drain_free_channel;
-  logic                                      drain_free_half;
-  logic                                      drain_account;
-  chan_t                                     drain_account_channel;
-  logic            [   CW_INDEX_W-1:0]       drain_account_codeword;
-  logic                                      drain_account_failed;
-  logic            [              1:0]       drain_account_count;
-  logic                                      drain_token_valid;
-  record_token_t                             drain_token;
-  logic                                      drain_token_ready;
+  logic                                         drain_ram_request;
+  logic               [BUFFER_ADDR_W-1:0]       drain_ram_address;
+  logic                                         drain_ram_grant;
+  logic                                         drain_drop;
+  chan_t                                        drain_drop_channel;
+  logic                                         drain_drop_half;
+  logic                                         drain_free;
+  chan_t                                        drain_free_channel;
+  logic                                         drain_free_half;
+  logic                                         drain_account;
+  chan_t                                        drain_account_channel;
+  logic               [   CW_INDEX_W-1:0]       drain_account_codeword;
+  logic                                         drain_account_failed;
+  correction_count_t                            drain_account_count;
+  logic                                         drain_account_errata;
+  logic                                         drain_account_conflict;
+  logic                                         drain_token_valid;
+  record_token_t                                drain_token;
+  logic                                         drain_token_ready;
 
   // Buffer RAM
-  logic                                      ram_enable;
-  logic                                      ram_write;
-  logic            [BUFFER_ADDR_W-1:0]       ram_address;
-  logic            [       WORD_W-1:0]       ram_read_data;
+  logic                                         ram_enable;
+  logic                                         ram_write;
+  logic               [BUFFER_ADDR_W-1:0]       ram_address;
+  logic               [       WORD_W-1:0]       ram_read_data;
 
   // Record output
-  logic                                      record_valid_r;
-  record_token_t                             record_r;
-  logic                                      record_load;
-  logic                                      load_open;
-  logic                                      load_close;
-  logic                                      load_drain;
-  logic                                      overrun_r;
-  chan_t                                     overrun_channel_r;
-  logic                                      failed_event_r;
-  chan_t                                     failed_channel_r;
+  logic                                         record_valid_r;
+  record_token_t                                record_r;
+  logic                                         record_load;
+  logic                                         load_open;
+  logic                                         load_close;
+  logic                                         load_drain;
+  logic                                         overrun_r;
+  chan_t                                        overrun_channel_r;
+  logic                                         failed_event_r;
+  chan_t                                        failed_channel_r;
+  logic                                         errata_event_r;
+  logic                                         conflict_event_r;
 
   // Syndrome step factors alpha^j
   function automatic gf_t syndrome_factor(int term);
@@ -213,6 +231,7 @@ module lrx_payload
     free_current = 1'b0;
     discard_channel = 1'b0;
     push_job = 1'b0;
+    codeword_end = 1'b0;
     push_open = 1'b0;
     set_close = 1'b0;
     close_status = STATUS_ABORTED;
@@ -224,6 +243,9 @@ module lrx_payload
     job.half = current.half;
     job.final_codeword = (current.remaining == '0);
     job.length = current.data_bytes + GF_W'(RS_PARITY);
+    job.erasure_enable = erasure_enable;
+    job.erasure_count = erasure_count;
+    job.erasure_position = erasure_position;
 
     // Descramble and pack, first bit in the highest used position
     shifter = {1'b0, current.partial};
@@ -232,7 +254,9 @@ module lrx_payload
     for (int step = 0; step < 3; step++) begin
       if (step < int'(token_r.bit_count)) begin
         feedback = scrambler[SCRAMBLER_W-1] ^ scrambler[SCRAMBLER_W-2];
-        shifter = {shifter[6:0], 1'(token_r.bits >> (token_r.bit_count - 2'(step) - 2'd1)) ^ feedback};
+        shifter = {
+          shifter[6:0], 1'(token_r.bits >> (token_r.bit_count - 2'(step) - 2'd1)) ^ feedback
+        };
         scrambler = {scrambler[SCRAMBLER_W-2:0], feedback};
         count = count + 1'b1;
         if (count == 4'd8) begin
@@ -289,6 +313,7 @@ module lrx_payload
               end
             end
             if (current.byte_index == job.length - 1'b1) begin
+              codeword_end = 1'b1;
               if (queue_full) begin
                 free_current = 1'b1;
                 set_close = 1'b1;
@@ -353,6 +378,31 @@ module lrx_payload
       channel_r[token_r.channel] <= updated;
     end
   end
+
+  // Erasure candidates, beside the syndromes
+  lrx_payload_erasure u_erasure (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_frame_take       (o_frame_ready && i_frame_valid),
+      .i_erasure_enable   (i_erasure_enable),
+      .i_erasure_threshold(i_erasure_threshold),
+      .i_erasure_max      (i_erasure_max),
+      .i_fire             (token_fire),
+      .i_channel          (token_r.channel),
+      .i_open             (token_r.kind == FRAME_OPEN),
+      .i_abort            (token_r.kind == FRAME_ABORT),
+      .i_active           (token_r.kind == FRAME_BITS && current.state == WRITER_ACTIVE),
+      .i_bit_count        (token_r.bit_count),
+      .i_reliability      (token_r.reliability),
+      .i_partial_bits     (current.partial_bits),
+      .i_byte_index       (current.byte_index),
+      .i_codeword_end     (codeword_end),
+      .i_push_job         (push_job),
+      .o_byte_done        (erasure_byte_done),
+      .o_job_enable       (erasure_enable),
+      .o_job_count        (erasure_count),
+      .o_job_position     (erasure_position)
+  );
 
   // A data byte needs the port now and in the next cycle. Any bits token
   // waits behind a write-back, which keeps o_frame_ready off the writer logic.
@@ -508,6 +558,8 @@ module lrx_payload
       .o_account_codeword(drain_account_codeword),
       .o_account_failed  (drain_account_failed),
       .o_account_count   (drain_account_count),
+      .o_account_errata  (drain_account_errata),
+      .o_account_conflict(drain_account_conflict),
       .o_token_valid     (drain_token_valid),
       .o_token           (drain_token),
       .i_token_ready     (drain_token_ready)
@@ -560,11 +612,15 @@ module lrx_payload
       record_r.status <= close_status_r[close_channel];
       record_r.corrected_bytes <= corrected_r[close_channel];
       record_r.failed_codewords <= failed_r[close_channel];
+      record_r.errata_corrected <= errata_r[close_channel];
+      record_r.conflict <= conflict_r[close_channel];
     end else if (load_drain) begin
       record_r <= drain_token;
       if (drain_token.kind == RECORD_CLOSE) begin
-        record_r.corrected_bytes  <= corrected_r[drain_token.channel];
+        record_r.corrected_bytes <= corrected_r[drain_token.channel];
         record_r.failed_codewords <= failed_r[drain_token.channel];
+        record_r.errata_corrected <= errata_r[drain_token.channel];
+        record_r.conflict <= conflict_r[drain_token.channel];
       end
     end
   end
@@ -577,6 +633,8 @@ module lrx_payload
     close_status_nxt = close_status_r;
     corrected_nxt = corrected_r;
     failed_nxt = failed_r;
+    errata_nxt = errata_r;
+    conflict_nxt = conflict_r;
 
     if (load_open) begin
       open_sent_nxt[open_head.channel] = 1'b1;
@@ -594,12 +652,20 @@ module lrx_payload
       if (drain_account_failed) begin
         failed_nxt[drain_account_channel][drain_account_codeword] = 1'b1;
       end
+      if (drain_account_errata) begin
+        errata_nxt[drain_account_channel] = 1'b1;
+      end
+      if (drain_account_conflict) begin
+        conflict_nxt[drain_account_channel] = 1'b1;
+      end
     end
     if (token_fire && push_open) begin
       record_open_nxt[token_r.channel] = 1'b1;
       open_sent_nxt[token_r.channel] = 1'b0;
       corrected_nxt[token_r.channel] = '0;
       failed_nxt[token_r.channel] = '0;
+      errata_nxt[token_r.channel] = 1'b0;
+      conflict_nxt[token_r.channel] = 1'b0;
     end
     if (token_fire && set_close) begin
       close_pending_nxt[token_r.channel] = 1'b1;
@@ -615,6 +681,8 @@ module lrx_payload
       close_status_r <= {NUM_CHANNELS{STATUS_OK}};
       corrected_r <= '0;
       failed_r <= '0;
+      errata_r <= '0;
+      conflict_r <= '0;
     end else begin
       record_open_r <= record_open_nxt;
       open_sent_r <= open_sent_nxt;
@@ -622,6 +690,8 @@ module lrx_payload
       close_status_r <= close_status_nxt;
       corrected_r <= corrected_nxt;
       failed_r <= failed_nxt;
+      errata_r <= errata_nxt;
+      conflict_r <= conflict_nxt;
     end
   end
 
@@ -630,9 +700,13 @@ module lrx_payload
     if (!i_rst_n) begin
       overrun_r <= 1'b0;
       failed_event_r <= 1'b0;
+      errata_event_r <= 1'b0;
+      conflict_event_r <= 1'b0;
     end else begin
       overrun_r <= token_fire && overrun_event;
       failed_event_r <= drain_account && drain_account_failed;
+      errata_event_r <= drain_account && drain_account_errata;
+      conflict_event_r <= drain_account && drain_account_conflict;
     end
   end
 
@@ -645,6 +719,10 @@ module lrx_payload
   assign o_overrun.channel = overrun_channel_r;
   assign o_failed_codeword.valid = failed_event_r;
   assign o_failed_codeword.channel = failed_channel_r;
+  assign o_errata_codeword.valid = errata_event_r;
+  assign o_errata_codeword.channel = failed_channel_r;
+  assign o_conflict.valid = conflict_event_r;
+  assign o_conflict.channel = failed_channel_r;
 
 `ifndef SYNTHESIS
   // Per-channel record order, tracked from the output
@@ -788,6 +866,54 @@ module lrx_payload
   a_bit_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       token_valid_r && token_r.kind == FRAME_BITS |-> token_r.bit_count != '0);
+
+  // Erasure candidates on the jobs
+  function automatic logic positions_in_codeword(
+      erasure_count_t count, erasure_positions_t positions, logic [GF_W-1:0] length);
+    logic contained;
+    contained = 1'b1;
+    for (int slot = 0; slot < ERASURE_MAX; slot++) begin
+      if (erasure_count_t'(slot) < count && positions[slot] >= length) begin
+        contained = 1'b0;
+      end
+    end
+    return contained;
+  endfunction
+
+  function automatic logic parity_candidate(erasure_count_t count, erasure_positions_t positions,
+                                            logic [GF_W-1:0] length);
+    logic parity;
+    parity = 1'b0;
+    for (int slot = 0; slot < ERASURE_MAX; slot++) begin
+      if (erasure_count_t'(slot) < count && positions[slot] >= length - GF_W'(RS_PARITY)) begin
+        parity = 1'b1;
+      end
+    end
+    return parity;
+  endfunction
+
+  a_erasure_byte_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      token_fire && token_r.kind == FRAME_BITS && current.state == WRITER_ACTIVE
+      |-> erasure_byte_done == byte_done);
+
+  a_erasure_positions_in_codeword :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      token_fire && push_job
+      |-> positions_in_codeword(
+      job.erasure_count, job.erasure_position, job.length
+  ));
+
+  a_erasure_count_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      token_fire && push_job |-> job.erasure_count <= erasure_count_t'(ERASURE_MAX)
+      && (job.erasure_enable || job.erasure_count == '0));
+
+  cover_erasure_parity_candidate :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    token_fire && push_job && parity_candidate(
+      job.erasure_count, job.erasure_position, job.length
+  ));
 `endif
 
 endmodule

@@ -8,31 +8,33 @@ module lrx_payload_drain
   import lrx_pkg::*;
   import lrx_payload_pkg::*;
 (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
-    input  logic                              i_result_valid,
-    input  rs_result_t                        i_result,
-    output logic                              o_result_ready,
-    input  half_info_t    [   HALF_SLOTS-1:0] i_half_info,
-    input  chan_mask_t                        i_open_sent,
-    output logic                              o_ram_request,
-    output logic          [BUFFER_ADDR_W-1:0] o_ram_address,
-    input  logic                              i_ram_grant,
-    input  logic          [       WORD_W-1:0] i_ram_data,
-    output logic                              o_drop,
-    output chan_t                             o_drop_channel,
-    output logic                              o_drop_half,
-    output logic                              o_free,
-    output chan_t                             o_free_channel,
-    output logic                              o_free_half,
-    output logic                              o_account,
-    output chan_t                             o_account_channel,
-    output logic          [   CW_INDEX_W-1:0] o_account_codeword,
-    output logic                              o_account_failed,
-    output logic          [              1:0] o_account_count,
-    output logic                              o_token_valid,
-    output record_token_t                     o_token,
-    input  logic                              i_token_ready
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic                                  i_result_valid,
+    input  rs_result_t                            i_result,
+    output logic                                  o_result_ready,
+    input  half_info_t        [   HALF_SLOTS-1:0] i_half_info,
+    input  chan_mask_t                            i_open_sent,
+    output logic                                  o_ram_request,
+    output logic              [BUFFER_ADDR_W-1:0] o_ram_address,
+    input  logic                                  i_ram_grant,
+    input  logic              [       WORD_W-1:0] i_ram_data,
+    output logic                                  o_drop,
+    output chan_t                                 o_drop_channel,
+    output logic                                  o_drop_half,
+    output logic                                  o_free,
+    output chan_t                                 o_free_channel,
+    output logic                                  o_free_half,
+    output logic                                  o_account,
+    output chan_t                                 o_account_channel,
+    output logic              [   CW_INDEX_W-1:0] o_account_codeword,
+    output logic                                  o_account_failed,
+    output correction_count_t                     o_account_count,
+    output logic                                  o_account_errata,
+    output logic                                  o_account_conflict,
+    output logic                                  o_token_valid,
+    output record_token_t                         o_token,
+    input  logic                                  i_token_ready
 );
 
   localparam int RECORD_BASE = RECORD_HEADER_BYTES;
@@ -104,7 +106,7 @@ module lrx_payload_drain
     corrected_word = i_ram_data;
     if (!result_r.failed) begin
       for (int lane = 0; lane < WORD_BYTES; lane++) begin
-        for (int slot = 0; slot < RS_T; slot++) begin
+        for (int slot = 0; slot < CORRECTIONS_MAX; slot++) begin
           if (slot < int'(result_r.count)
               && result_r.position[slot] == {read_word_r[WORD_INDEX_W-1:0] - 1'b1, LANE_W'(lane)})
           begin
@@ -141,7 +143,21 @@ module lrx_payload_drain
   assign o_account_channel = result_r.channel;
   assign o_account_codeword = info_r.codeword;
   assign o_account_failed = result_r.failed;
-  assign o_account_count = result_r.failed ? 2'd0 : result_r.count;
+  assign o_account_errata = result_r.errata && !result_r.failed;
+  assign o_account_conflict = result_r.conflict;
+
+  // An erased byte that was right gets a zero value and is not counted
+  always_comb begin
+    o_account_count = '0;
+    if (!result_r.failed) begin
+      for (int slot = 0; slot < CORRECTIONS_MAX; slot++) begin
+        if (slot < int'(result_r.count) && result_r.value[slot] != '0) begin
+          o_account_count = o_account_count + 1'b1;
+        end
+      end
+    end
+  end
+
   // A drained half is freed when its last beat leaves, so that an early close
   // of the channel cannot overtake that beat
   assign o_drop = (state_r == DRAIN_START) && !info_r.keep;
@@ -315,6 +331,16 @@ module lrx_payload_drain
 
   a_word_before_use :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_flight_r |-> !word_valid_r);
+
+  a_result_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take |-> i_result.count <= CORRECTION_COUNT_W'(CORRECTIONS_MAX));
+
+  a_conflict_is_failed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take && i_result.conflict |-> i_result.failed);
+
+  a_errata_not_failed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take && i_result.errata |-> !i_result.failed);
 
   a_inside_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
