@@ -22,8 +22,11 @@ backend/lrx_frame_sync_remap.sv
 backend/lrx_frame_sync_header.sv
 backend/lrx_frame_sync.sv
 backend/lrx_job_queue.sv
+backend/lrx_payload_erasure.sv
 backend/lrx_payload_drain.sv
 backend/lrx_payload.sv
+backend/lrx_rs_errata_bm.sv
+backend/lrx_rs_bm_step.sv
 backend/lrx_rs_bm.sv
 backend/lrx_rs_chien.sv
 backend/lrx_rs_decoder.sv

@@ -176,22 +176,27 @@ module lrx_backend
   );
 
   lrx_payload u_payload (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_frame_valid    (frame_valid),
-      .i_frame          (frame),
-      .o_frame_ready    (frame_ready),
-      .o_job_valid      (job_valid),
-      .o_job            (job),
-      .i_job_ready      (job_ready),
-      .i_result_valid   (result_valid),
-      .i_result         (result),
-      .o_result_ready   (result_ready),
-      .o_record_valid   (record_valid),
-      .o_record         (record),
-      .i_record_ready   (record_ready),
-      .o_overrun        (o_events.overrun),
-      .o_failed_codeword(o_events.failed_codeword)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_frame_valid      (frame_valid),
+      .i_frame            (frame),
+      .o_frame_ready      (frame_ready),
+      .o_job_valid        (job_valid),
+      .o_job              (job),
+      .i_job_ready        (job_ready),
+      .i_result_valid     (result_valid),
+      .i_result           (result),
+      .o_result_ready     (result_ready),
+      .o_record_valid     (record_valid),
+      .o_record           (record),
+      .i_record_ready     (record_ready),
+      .o_overrun          (o_events.overrun),
+      .o_failed_codeword  (o_events.failed_codeword),
+      .o_errata_codeword  (o_events.errata_codeword),
+      .o_conflict         (o_events.conflict),
+      .i_erasure_enable   (i_cfg.erasure_enable),
+      .i_erasure_threshold(i_cfg.erasure_threshold),
+      .i_erasure_max      (i_cfg.erasure_max)
   );
 
   lrx_rs_decoder u_rs_decoder (
@@ -346,7 +351,7 @@ module lrx_backend
 
   cover_decoder_corrects_three :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    result_valid && result_ready && !result.failed && result.count == 2'd3);
+    result_valid && result_ready && !result.failed && result.count == CORRECTION_COUNT_W'(3));
 
   cover_decoder_fails :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)

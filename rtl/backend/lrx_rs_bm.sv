@@ -1,8 +1,9 @@
 // First stage of the RS decoder: inversionless Berlekamp-Massey over the six
 // syndromes of one job, two cycles an iteration (discrepancy, then update).
 // It then forms the evaluator and checks the register length against the
-// degree of the locator. A job of all-zero syndromes goes straight through.
-// The result waits in this stage until the search stage takes it.
+// degree of the locator. The errata decode runs beside it in lrx_rs_errata_bm
+// and both results go on together. A job of all-zero syndromes goes straight
+// through. The result waits in this stage until the search stage takes it.
 
 module lrx_rs_bm
   import lrx_pkg::*;
@@ -18,9 +19,7 @@ module lrx_rs_bm
     input  logic        i_ready
 );
 
-  localparam int ITERATION_W = $clog2(RS_PARITY);
   localparam int LAST_ITERATION = RS_PARITY - 1;
-  localparam int WINDOW = 1 << ITERATION_W;
 
   typedef enum logic [2:0] {
     BM_IDLE,
@@ -30,65 +29,77 @@ module lrx_rs_bm
     BM_DONE
   } bm_state_e;
 
-  bm_state_e                                 state_r;
-  bm_state_e                                 state_nxt;
-  logic        [  ITERATION_W-1:0]           iteration_r;
-  logic        [  ITERATION_W-1:0]           iteration_nxt;
-  logic        [    RS_PARITY-1:0][GF_W-1:0] syndrome_r;
-  logic        [    RS_PARITY-1:0][GF_W-1:0] syndrome_nxt;
-  logic        [LOCATOR_TERMS-1:0][GF_W-1:0] locator_r;
-  logic        [LOCATOR_TERMS-1:0][GF_W-1:0] locator_nxt;
-  logic        [LOCATOR_TERMS-1:0][GF_W-1:0] helper_r;
-  logic        [LOCATOR_TERMS-1:0][GF_W-1:0] helper_nxt;
-  gf_t                                       gamma_r;
-  gf_t                                       gamma_nxt;
-  gf_t                                       delta_r;
-  gf_t                                       delta_nxt;
-  logic        [     DEGREE_W-1:0]           length_r;
-  logic        [     DEGREE_W-1:0]           length_nxt;
-  rs_locator_t                               out_r;
-  rs_locator_t                               out_nxt;
+  bm_state_e                                             state_r;
+  bm_state_e                                             state_nxt;
+  logic           [           ITERATION_W-1:0]           iteration_r;
+  logic           [           ITERATION_W-1:0]           iteration_nxt;
+  logic           [             RS_PARITY-1:0][GF_W-1:0] syndrome_r;
+  logic           [             RS_PARITY-1:0][GF_W-1:0] syndrome_nxt;
+  logic           [         LOCATOR_TERMS-1:0][GF_W-1:0] locator_r;
+  logic           [         LOCATOR_TERMS-1:0][GF_W-1:0] locator_nxt;
+  logic           [         LOCATOR_TERMS-1:0][GF_W-1:0] helper_r;
+  logic           [         LOCATOR_TERMS-1:0][GF_W-1:0] helper_nxt;
+  gf_t                                                   gamma_r;
+  gf_t                                                   gamma_nxt;
+  gf_t                                                   delta_r;
+  gf_t                                                   delta_nxt;
+  logic           [              DEGREE_W-1:0]           length_r;
+  logic           [              DEGREE_W-1:0]           length_nxt;
+  rs_locator_t                                           out_r;
+  rs_locator_t                                           out_nxt;
 
-  logic                                      job_take;
-  logic                                      syndrome_zero;
-  logic        [LOCATOR_TERMS-1:0][GF_W-1:0] scaled_locator;
-  logic        [LOCATOR_TERMS-1:0][GF_W-1:0] scaled_helper;
-  logic        [LOCATOR_TERMS-1:0][GF_W-1:0] delta_terms;
-  logic        [         RS_T-1:0][GF_W-1:0] evaluator;
-  logic        [     DEGREE_W-1:0]           locator_degree;
-  logic        [       WINDOW-1:0][GF_W-1:0] syndrome_window;
+  logic                                                  job_take;
+  logic                                                  syndrome_zero;
+  logic           [                  RS_T-1:0][GF_W-1:0] evaluator;
+  logic           [              DEGREE_W-1:0]           locator_degree;
+
+  // Errata decode
+  gf_t                                                   step_delta;
+  logic           [         LOCATOR_TERMS-1:0][GF_W-1:0] step_locator;
+  logic                                                  errata_start;
+  logic                                                  errata_done;
+  erasure_count_t                                        errata_erasures;
+  logic                                                  errata_success;
+  logic           [              DEGREE_W-1:0]           errata_degree;
+  logic           [          ERRATA_TERMS-1:0][GF_W-1:0] errata_locator;
+  logic           [ERRATA_EVALUATOR_TERMS-1:0][GF_W-1:0] errata_evaluator;
 
   assign o_job_ready = (state_r == BM_IDLE);
   assign job_take = i_job_valid && o_job_ready;
   assign syndrome_zero = (i_job.syndrome == '0);
   assign o_valid = (state_r == BM_DONE);
   assign o_locator = out_r;
+  assign errata_start = job_take && !syndrome_zero;
 
-  // Discrepancy terms. The syndromes are zero-padded to the range of the
-  // iteration counter so that no index can pass the end of the array.
-  always_comb begin
-    syndrome_window = '0;
-    syndrome_window[RS_PARITY-1:0] = syndrome_r;
-    for (int j = 0; j < LOCATOR_TERMS; j++) begin
-      if (int'(iteration_r) >= j) begin
-        delta_terms[j] = gf_mul(locator_r[j], syndrome_window[iteration_r-ITERATION_W'(j)]);
-      end else begin
-        delta_terms[j] = '0;
-      end
-    end
-  end
+  lrx_rs_errata_bm u_errata (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (errata_start),
+      .i_enable   (i_job.erasure_enable),
+      .i_count    (i_job.erasure_count),
+      .i_length   (i_job.length),
+      .i_position (i_job.erasure_position),
+      .i_syndrome (syndrome_r),
+      .o_done     (errata_done),
+      .o_erasures (errata_erasures),
+      .o_success  (errata_success),
+      .o_degree   (errata_degree),
+      .o_locator  (errata_locator),
+      .o_evaluator(errata_evaluator)
+  );
 
-  // Locator update products
-  always_comb begin
-    for (int j = 0; j < LOCATOR_TERMS; j++) begin
-      scaled_locator[j] = gf_mul(gamma_r, locator_r[j]);
-      if (j == 0) begin
-        scaled_helper[j] = '0;
-      end else begin
-        scaled_helper[j] = gf_mul(delta_r, helper_r[j-1]);
-      end
-    end
-  end
+  lrx_rs_bm_step #(
+      .TERMS(LOCATOR_TERMS)
+  ) u_step (
+      .i_syndrome (syndrome_r),
+      .i_iteration(iteration_r),
+      .i_locator  (locator_r),
+      .i_helper   (helper_r),
+      .i_gamma    (gamma_r),
+      .i_delta    (delta_r),
+      .o_delta    (step_delta),
+      .o_locator  (step_locator)
+  );
 
   // Evaluator and degree
   always_comb begin
@@ -132,19 +143,18 @@ module lrx_rs_bm
           out_nxt.half = i_job.half;
           out_nxt.final_codeword = i_job.final_codeword;
           out_nxt.length = i_job.length;
+          out_nxt.erasure_enable = i_job.erasure_enable;
           state_nxt = syndrome_zero ? BM_DONE : BM_DELTA;
         end
       end
 
       BM_DELTA: begin
-        delta_nxt = delta_terms[0] ^ delta_terms[1] ^ delta_terms[2] ^ delta_terms[3];
+        delta_nxt = step_delta;
         state_nxt = BM_UPDATE;
       end
 
       BM_UPDATE: begin
-        for (int j = 0; j < LOCATOR_TERMS; j++) begin
-          locator_nxt[j] = scaled_locator[j] ^ scaled_helper[j];
-        end
+        locator_nxt = step_locator;
         if (delta_r != '0 && {length_r, 1'b0} <= (DEGREE_W + 1)'(iteration_r)) begin
           helper_nxt = locator_r;
           length_nxt = DEGREE_W'(iteration_r) + 1'b1 - length_r;
@@ -165,6 +175,11 @@ module lrx_rs_bm
         end else begin
           out_nxt.search = 1'b1;
         end
+        out_nxt.erasures = errata_erasures;
+        out_nxt.errata_search = errata_success;
+        out_nxt.errata_degree = errata_degree;
+        out_nxt.errata_locator = errata_locator;
+        out_nxt.errata_evaluator = errata_evaluator;
         state_nxt = BM_DONE;
       end
 
@@ -221,6 +236,19 @@ module lrx_rs_bm
   a_failed_or_search :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid |-> !(o_locator.failed && o_locator.search));
+
+  a_errata_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == BM_FINISH |-> errata_done);
+
+  a_errata_erasures :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid |-> o_locator.erasures <= erasure_limit(
+      o_locator.length
+  ));
+
+  a_errata_enable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && !o_locator.erasure_enable |-> o_locator.erasures == '0 && !o_locator.errata_search);
 `endif
 
 endmodule

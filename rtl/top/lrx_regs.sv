@@ -33,7 +33,7 @@ module lrx_regs
     output logic            o_irq
 );
 
-  localparam int NUM_COUNTERS = 10;
+  localparam int NUM_COUNTERS = 12;
   localparam int COUNTER_W = 32;
   localparam int IRQ_BITS = 4;
   localparam logic [APB_ADDR_W-1:0] PHASE_BLOCK = 12'h100;
@@ -53,50 +53,55 @@ module lrx_regs
     COUNT_OVERRUN   = 4'd6,
     COUNT_ABORTED   = 4'd7,
     COUNT_FAILED_CW = 4'd8,
-    COUNT_BUS_ERROR = 4'd9
+    COUNT_BUS_ERROR = 4'd9,
+    COUNT_ERRATA_CW = 4'd10,
+    COUNT_CONFLICT  = 4'd11
   } counter_e;
 
   // Settings
-  chan_mask_t                     chan_enable_r;
-  chan_mask_t                     antenna_enable_r    [NUM_ANTENNAS];
-  logic                           dma_enable_r;
-  power_t                         ramp_delta_r;
-  power_t                         squelch_open_r;
-  power_t                         squelch_close_r;
-  logic        [            15:0] squelch_hang_r;
-  logic        [            15:0] bridge_time_r;
-  logic        [             3:0] noise_shift_r;
-  logic        [  SYNC_MAG_W-1:0] sync_threshold_r;
-  logic        [SEARCH_LEN_W-1:0] search_length_r;
-  logic        [    IRQ_BITS-1:0] irq_status_r;
-  logic        [    IRQ_BITS-1:0] irq_enable_r;
-  logic        [             7:0] irq_count_r;
-  logic        [            23:0] irq_timeout_r;
-  phase_t                         phase_inc_r         [NUM_CHANNELS];
-  logic        [  AXI_ADDR_W-1:0] ring_base_r         [NUM_CHANNELS];
-  logic        [ RING_LOG2_W-1:0] ring_size_r         [NUM_CHANNELS];
-  ring_index_t                    ring_free_r         [NUM_CHANNELS];
-  logic        [   COUNTER_W-1:0] counter_r           [NUM_COUNTERS] [NUM_CHANNELS];
-  logic                           header_error_seen_r;
-  logic                           irq_r;
+  chan_mask_t                        chan_enable_r;
+  chan_mask_t                        antenna_enable_r    [NUM_ANTENNAS];
+  logic                              dma_enable_r;
+  power_t                            ramp_delta_r;
+  power_t                            squelch_open_r;
+  power_t                            squelch_close_r;
+  logic           [            15:0] squelch_hang_r;
+  logic           [            15:0] bridge_time_r;
+  logic           [             3:0] noise_shift_r;
+  logic           [  SYNC_MAG_W-1:0] sync_threshold_r;
+  logic           [SEARCH_LEN_W-1:0] search_length_r;
+  logic                              erasure_enable_r;
+  reliability_t                      erasure_threshold_r;
+  erasure_count_t                    erasure_max_r;
+  logic           [    IRQ_BITS-1:0] irq_status_r;
+  logic           [    IRQ_BITS-1:0] irq_enable_r;
+  logic           [             7:0] irq_count_r;
+  logic           [            23:0] irq_timeout_r;
+  phase_t                            phase_inc_r         [NUM_CHANNELS];
+  logic           [  AXI_ADDR_W-1:0] ring_base_r         [NUM_CHANNELS];
+  logic           [ RING_LOG2_W-1:0] ring_size_r         [NUM_CHANNELS];
+  ring_index_t                       ring_free_r         [NUM_CHANNELS];
+  logic           [   COUNTER_W-1:0] counter_r           [NUM_COUNTERS] [NUM_CHANNELS];
+  logic                              header_error_seen_r;
+  logic                              irq_r;
 
   // APB decode
-  logic                           setup;
-  logic                           access;
-  logic                           write_access;
-  chan_t                          phase_channel;
-  chan_t                          ring_channel;
-  logic        [             2:0] ring_field;
-  chan_t                          counter_channel;
-  logic        [             3:0] counter_field;
-  logic                           in_phase_block;
-  logic                           in_ring_block;
-  logic                           in_counter_block;
-  logic                           address_ok_r;
-  logic                           write_refused_r;
-  logic        [  APB_DATA_W-1:0] read_data_r;
-  logic                           counter_pending_r;
-  logic        [  APB_DATA_W-1:0] byte_mask;
+  logic                              setup;
+  logic                              access;
+  logic                              write_access;
+  chan_t                             phase_channel;
+  chan_t                             ring_channel;
+  logic           [             2:0] ring_field;
+  chan_t                             counter_channel;
+  logic           [             3:0] counter_field;
+  logic                              in_phase_block;
+  logic                              in_ring_block;
+  logic                              in_counter_block;
+  logic                              address_ok_r;
+  logic                              write_refused_r;
+  logic           [  APB_DATA_W-1:0] read_data_r;
+  logic                              counter_pending_r;
+  logic           [  APB_DATA_W-1:0] byte_mask;
 
   assign setup = i_psel && !i_penable;
   assign access = i_psel && i_penable;
@@ -140,7 +145,8 @@ module lrx_regs
         ADDR_ID, ADDR_CHAN_ENABLE, ADDR_ANT_ENABLE, ADDR_DMA_CTRL, ADDR_DMA_STATUS, ADDR_RAMP_DELTA,
         ADDR_SQUELCH_OPEN, ADDR_SQUELCH_CLOSE, ADDR_SQUELCH_HANG, ADDR_BRIDGE_TIME,
         ADDR_NOISE_SHIFT, ADDR_SYNC_THRESHOLD, ADDR_SEARCH_LENGTH, ADDR_IRQ_STATUS,
-        ADDR_IRQ_ENABLE, ADDR_IRQ_COUNT, ADDR_IRQ_TIMEOUT, ADDR_HDR_ERR, ADDR_HDR_ERR_SEQ:
+        ADDR_IRQ_ENABLE, ADDR_IRQ_COUNT, ADDR_IRQ_TIMEOUT, ADDR_HDR_ERR, ADDR_HDR_ERR_SEQ,
+        ADDR_ERASURE_CTRL:
         address_ok = 1'b1;
         default: address_ok = 1'b0;
       endcase
@@ -200,26 +206,41 @@ module lrx_regs
   assign hdr_err_clear = write_ok && i_paddr == ADDR_HDR_ERR && i_pstrb[0]
       && i_pwdata[HDR_ERR_VALID_LSB];
 
+  // Erasure maximum, stored clamped to 1 to ERASURE_MAX
+  erasure_count_t erasure_max_write;
+
+  always_comb begin
+    erasure_max_write = i_pwdata[ERASURE_CTRL_MAX_LSB+:ERASURE_CTRL_MAX_WIDTH];
+    if (erasure_max_write == '0) begin
+      erasure_max_write = erasure_count_t'(1);
+    end else if (erasure_max_write > erasure_count_t'(ERASURE_MAX)) begin
+      erasure_max_write = erasure_count_t'(ERASURE_MAX);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      chan_enable_r       <= CHAN_ENABLE_ENABLE_RESET;
+      chan_enable_r               <= CHAN_ENABLE_ENABLE_RESET;
       antenna_enable_r[ANTENNA_A] <= ANT_ENABLE_A_RESET;
       antenna_enable_r[ANTENNA_B] <= ANT_ENABLE_B_RESET;
-      dma_enable_r        <= DMA_CTRL_ENABLE_RESET;
-      ramp_delta_r        <= RAMP_DELTA_VALUE_RESET;
-      squelch_open_r      <= SQUELCH_OPEN_VALUE_RESET;
-      squelch_close_r     <= SQUELCH_CLOSE_VALUE_RESET;
-      squelch_hang_r      <= SQUELCH_HANG_SAMPLES_RESET;
-      bridge_time_r       <= BRIDGE_TIME_SAMPLES_RESET;
-      noise_shift_r       <= NOISE_SHIFT_SHIFT_RESET;
-      sync_threshold_r    <= SYNC_THRESHOLD_VALUE_RESET;
-      search_length_r     <= SEARCH_LENGTH_SYMBOLS_RESET;
-      irq_status_r        <= '0;
-      irq_enable_r        <= IRQ_ENABLE_MASK_RESET;
-      irq_count_r         <= IRQ_COUNT_RECORDS_RESET;
-      irq_timeout_r       <= IRQ_TIMEOUT_CYCLES_RESET;
-      header_error_seen_r <= 1'b0;
-      irq_r               <= 1'b0;
+      dma_enable_r                <= DMA_CTRL_ENABLE_RESET;
+      ramp_delta_r                <= RAMP_DELTA_VALUE_RESET;
+      squelch_open_r              <= SQUELCH_OPEN_VALUE_RESET;
+      squelch_close_r             <= SQUELCH_CLOSE_VALUE_RESET;
+      squelch_hang_r              <= SQUELCH_HANG_SAMPLES_RESET;
+      bridge_time_r               <= BRIDGE_TIME_SAMPLES_RESET;
+      noise_shift_r               <= NOISE_SHIFT_SHIFT_RESET;
+      sync_threshold_r            <= SYNC_THRESHOLD_VALUE_RESET;
+      search_length_r             <= SEARCH_LENGTH_SYMBOLS_RESET;
+      erasure_enable_r            <= ERASURE_CTRL_ENABLE_RESET;
+      erasure_threshold_r         <= ERASURE_CTRL_THRESHOLD_RESET;
+      erasure_max_r               <= ERASURE_CTRL_MAX_RESET;
+      irq_status_r                <= '0;
+      irq_enable_r                <= IRQ_ENABLE_MASK_RESET;
+      irq_count_r                 <= IRQ_COUNT_RECORDS_RESET;
+      irq_timeout_r               <= IRQ_TIMEOUT_CYCLES_RESET;
+      header_error_seen_r         <= 1'b0;
+      irq_r                       <= 1'b0;
     end else begin
       header_error_seen_r <= i_status.header_error;
       irq_r <= |(irq_status_r & irq_enable_r);
@@ -264,6 +285,13 @@ module lrx_regs
           ADDR_IRQ_COUNT: if (i_pstrb[0]) irq_count_r <= i_pwdata[7:0];
           ADDR_IRQ_TIMEOUT:
           irq_timeout_r <= (irq_timeout_r & ~byte_mask[23:0]) | (i_pwdata[23:0] & byte_mask[23:0]);
+          ADDR_ERASURE_CTRL: begin
+            if (i_pstrb[0]) begin
+              erasure_enable_r <= i_pwdata[ERASURE_CTRL_ENABLE_LSB];
+              erasure_threshold_r <= i_pwdata[ERASURE_CTRL_THRESHOLD_LSB+:ERASURE_CTRL_THRESHOLD_WIDTH];
+            end
+            if (i_pstrb[1]) erasure_max_r <= erasure_max_write;
+          end
           default: ;
         endcase
       end
@@ -328,6 +356,8 @@ module lrx_regs
   assign counter_event[COUNT_ABORTED]   = i_events.aborted_frame;
   assign counter_event[COUNT_FAILED_CW] = i_events.failed_codeword;
   assign counter_event[COUNT_BUS_ERROR] = i_events.bus_error;
+  assign counter_event[COUNT_ERRATA_CW] = i_events.errata_codeword;
+  assign counter_event[COUNT_CONFLICT]  = i_events.conflict;
 
   assign counter_clear                  = access && !i_pwrite && in_counter_block && address_ok_r;
 
@@ -400,6 +430,11 @@ module lrx_regs
             read_value[HDR_ERR_INDEX_LSB+:RING_INDEX_W] = i_status.header_error_index;
           end
           ADDR_HDR_ERR_SEQ: read_value = i_status.header_error_sequence;
+          ADDR_ERASURE_CTRL: begin
+            read_value[ERASURE_CTRL_ENABLE_LSB] = erasure_enable_r;
+            read_value[ERASURE_CTRL_THRESHOLD_LSB+:ERASURE_CTRL_THRESHOLD_WIDTH] = erasure_threshold_r;
+            read_value[ERASURE_CTRL_MAX_LSB+:ERASURE_CTRL_MAX_WIDTH] = erasure_max_r;
+          end
           default: read_value = '0;
         endcase
       end
@@ -456,6 +491,9 @@ module lrx_regs
     o_backend_cfg.noise_shift = noise_shift_r;
     o_backend_cfg.sync_threshold = sync_threshold_r;
     o_backend_cfg.search_length = search_length_r;
+    o_backend_cfg.erasure_enable = erasure_enable_r;
+    o_backend_cfg.erasure_threshold = erasure_threshold_r;
+    o_backend_cfg.erasure_max = erasure_max_r;
     o_backend_cfg.dma_enable = dma_enable_r;
     o_backend_cfg.irq_count = irq_count_r;
     o_backend_cfg.irq_timeout = irq_timeout_r;
@@ -510,6 +548,11 @@ module lrx_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     dma_enable_r && dma_enable_prev_r |-> ring_setting == ring_setting_prev_r)
   else $error("ring register changed while the DMA was enabled");
+
+  // Erasure maximum stays in its range
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    erasure_max_r != '0 && erasure_max_r <= erasure_count_t'(ERASURE_MAX))
+  else $error("erasure maximum out of range");
 `endif
 
 endmodule
