@@ -8,6 +8,7 @@ Backend::Backend(const BackendConfig& config) {
   antenna_enable_ = config.antenna_enable;
   frame_sync.sync_threshold = config.sync_threshold;
   frame_sync.search_length = config.search_length;
+  payload.erasure = config.erasure;
   dma.config = config.dma;
   station_time_base_ = config.station_time_base;
   enable_ = 0;
@@ -71,6 +72,8 @@ void Backend::frame_tokens_out(std::vector<FrameToken>& tokens, const FrameSyncE
     payload.push(token, record_tokens_, payload_events);
     if (payload_events.overrun) counters.overrun[channel]++;
     counters.failed_cw[channel] += payload_events.failed_codewords;
+    counters.errata_cw[channel] += payload_events.errata_codewords;
+    counters.conflict[channel] += payload_events.conflict_codewords;
     for (const RecordToken& record_token : record_tokens_) {
       if (trace.keep) trace.record_tokens.push_back(record_token);
       Record record;

@@ -1,4 +1,5 @@
 // Shared arithmetic: helpers, CORDIC, GF(2^8), Reed-Solomon and frame coding
+#include <algorithm>
 #include <cmath>
 
 #include "lrx_model.h"
@@ -127,18 +128,60 @@ std::array<uint8_t, RS_PARITY> rs_syndromes(const uint8_t* codeword, int length)
   return syndrome;
 }
 
+int check_syndromes(int length) {
+  if (length < 13) return 3;
+  if (length < 75) return 2;
+  return 1;
+}
+
+namespace {
+
+uint8_t evaluate(const uint8_t* coefficients, int terms, uint8_t x) {
+  uint8_t sum = 0;
+  uint8_t power = 1;
+  for (int j = 0; j < terms; j++) {
+    sum ^= gf::mul(coefficients[j], power);
+    power = gf::mul(power, x);
+  }
+  return sum;
+}
+
+int degree_of(const uint8_t* coefficients, int terms) {
+  int degree = 0;
+  for (int j = 0; j < terms; j++)
+    if (coefficients[j]) degree = j;
+  return degree;
+}
+
+// Degree indices p in 0..n-1 with locator(alpha^-p) = 0, increasing
+std::vector<int> chien(const uint8_t* locator, int terms, int length) {
+  std::vector<int> roots;
+  for (int p = 0; p < length; p++)
+    if (evaluate(locator, terms, gf::pow_alpha(-p)) == 0) roots.push_back(p);
+  return roots;
+}
+
+}  // namespace
+
 RsResult rs_decode(const RsJob& job) {
+  RsDecodeDetail detail;
+  return rs_decode(job, detail);
+}
+
+RsResult rs_decode(const RsJob& job, RsDecodeDetail& detail) {
   RsResult result;
   result.channel = job.channel;
   result.half = job.half;
   result.final_codeword = job.final_codeword;
   const auto& s = job.syndrome;
+  detail = RsDecodeDetail{};
 
   bool all_zero = true;
   for (uint8_t v : s) all_zero = all_zero && v == 0;
+  detail.zero = all_zero;
   if (all_zero) return result;
 
-  // inversionless Berlekamp-Massey, degrees 0..3
+  // errors-only: inversionless Berlekamp-Massey, degrees 0..3
   std::array<uint8_t, 4> lambda{1, 0, 0, 0};
   std::array<uint8_t, 4> helper{1, 0, 0, 0};
   uint8_t gamma = 1;
@@ -159,43 +202,93 @@ RsResult rs_decode(const RsJob& job) {
     }
     lambda = next;
   }
-
-  const uint8_t omega0 = gf::mul(s[0], lambda[0]);
-  const uint8_t omega1 = gf::mul(s[1], lambda[0]) ^ gf::mul(s[0], lambda[1]);
-  const uint8_t omega2 = gf::mul(s[2], lambda[0]) ^ gf::mul(s[1], lambda[1]) ^ gf::mul(s[0], lambda[2]);
-
-  int degree = 0;
-  for (int j = 0; j < 4; j++)
-    if (lambda[j]) degree = j;
-  if (length > RS_T || degree != length) {
-    result.failed = true;
-    return result;
+  std::array<uint8_t, 5> omega{};
+  for (int k = 0; k < 3; k++)
+    for (int j = 0; j <= k; j++) omega[k] ^= gf::mul(s[k - j], lambda[j]);
+  if (length <= RS_T && degree_of(lambda.data(), 4) == length) {
+    detail.plain_roots = chien(lambda.data(), 4, job.length);
+    detail.plain_ok = int(detail.plain_roots.size()) == length;
   }
 
-  // Chien search and Forney over the shortened length only
-  int roots = 0;
-  std::array<uint8_t, RS_T> position{}, value{};
-  for (int p = 0; p < job.length; p++) {
-    const uint8_t x = gf::pow_alpha(-p);
-    const uint8_t x2 = gf::mul(x, x);
-    const uint8_t x3 = gf::mul(x2, x);
-    const uint8_t sum = lambda[0] ^ gf::mul(lambda[1], x) ^ gf::mul(lambda[2], x2) ^ gf::mul(lambda[3], x3);
-    if (sum != 0) continue;
-    const uint8_t numerator = omega0 ^ gf::mul(omega1, x) ^ gf::mul(omega2, x2);
-    const uint8_t denominator = gf::mul(lambda[1], x) ^ gf::mul(lambda[3], x3);
-    if (roots < RS_T) {
-      position[roots] = uint8_t(job.length - 1 - p);
-      value[roots] = gf::mul(numerator, gf::inv(denominator));
+  // errata: erasure locator, then the remaining iterations, degrees 0..5
+  const int check = check_syndromes(job.length);
+  std::array<uint8_t, 6> errata{1, 0, 0, 0, 0, 0};
+  std::array<uint8_t, 5> errata_omega{};
+  if (job.erasure_enable) {
+    const int f = std::min(job.erasure_count, RS_PARITY - check);
+    detail.errata_run = true;
+    detail.erasures = f;
+    for (int k = 0; k < f; k++) {
+      const uint8_t x = gf::pow_alpha(job.length - 1 - job.erasure_position[k]);
+      for (int j = 5; j > 0; j--) errata[j] ^= gf::mul(x, errata[j - 1]);
     }
-    roots++;
+    std::array<uint8_t, 6> errata_helper = errata;
+    uint8_t errata_gamma = 1;
+    int errata_length = f;
+    for (int r = f; r < RS_PARITY; r++) {
+      uint8_t delta = 0;
+      for (int j = 0; j < 6; j++)
+        if (r - j >= 0) delta ^= gf::mul(errata[j], s[r - j]);
+      std::array<uint8_t, 6> next{};
+      for (int j = 0; j < 6; j++)
+        next[j] = gf::mul(errata_gamma, errata[j]) ^ (j > 0 ? gf::mul(delta, errata_helper[j - 1]) : 0);
+      if (delta != 0 && 2 * errata_length <= r + f) {
+        errata_helper = errata;
+        errata_length = r + 1 + f - errata_length;
+        errata_gamma = delta;
+      } else {
+        for (int j = 5; j > 0; j--) errata_helper[j] = errata_helper[j - 1];
+        errata_helper[0] = 0;
+      }
+      errata = next;
+    }
+    for (int k = 0; k < 5; k++)
+      for (int j = 0; j <= k; j++) errata_omega[k] ^= gf::mul(s[k - j], errata[j]);
+    detail.errata_length = errata_length;
+    if (2 * errata_length - f <= RS_PARITY - check && degree_of(errata.data(), 6) == errata_length) {
+      detail.errata_roots = chien(errata.data(), 6, job.length);
+      detail.errata_ok = int(detail.errata_roots.size()) == errata_length;
+    }
   }
-  if (roots != length) {
+
+  // selection
+  bool nested = true;
+  for (int p : detail.plain_roots)
+    if (std::find(detail.errata_roots.begin(), detail.errata_roots.end(), p) == detail.errata_roots.end())
+      nested = false;
+  const uint8_t* locator = nullptr;
+  const uint8_t* evaluator = nullptr;
+  const std::vector<int>* roots = nullptr;
+  if (detail.plain_ok && (!detail.errata_ok || nested)) {
+    locator = lambda.data();
+    evaluator = omega.data();
+    roots = &detail.plain_roots;
+  } else if (detail.plain_ok) {
+    result.failed = true;
+    result.conflict = true;
+    return result;
+  } else if (detail.errata_ok) {
+    locator = errata.data();
+    evaluator = errata_omega.data();
+    roots = &detail.errata_roots;
+    result.errata = true;
+  } else {
     result.failed = true;
     return result;
   }
-  result.count = length;
-  result.position = position;
-  result.value = value;
+
+  // Forney, fcr = 0, with the derivative folded into the odd part of the locator
+  const int terms = locator == lambda.data() ? 4 : 6;
+  for (size_t k = 0; k < roots->size(); k++) {
+    const int p = (*roots)[k];
+    const uint8_t x = gf::pow_alpha(-p);
+    const uint8_t numerator = evaluate(evaluator, 5, x);
+    uint8_t denominator = 0;
+    for (int j = 1; j < terms; j += 2) denominator ^= gf::mul(locator[j], gf::pow_alpha(-p * j));
+    result.position[k] = uint8_t(job.length - 1 - p);
+    result.value[k] = gf::mul(numerator, gf::inv(denominator));
+  }
+  result.count = int(roots->size());
   return result;
 }
 

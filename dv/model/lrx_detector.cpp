@@ -64,6 +64,22 @@ void combine_products(const std::array<Lane, NUM_ANTENNAS>& symbol, const std::a
   }
 }
 
+SectorDecision decide_sector(int corrected) {
+  SectorDecision decision;
+  const int a = (corrected + 4096) & 0xFFFF;
+  decision.sector = a >> 13;
+  const int o = a & 8191;
+  decision.up = o >= 4096;
+  decision.distance = decision.up ? 8192 - o : o;
+  decision.margin = std::min(REL_MAX, decision.distance >> MARGIN_STEP_LOG2);
+  return decision;
+}
+
+int weak_gray_bit(int sector, bool up) {
+  const int changed = SECTOR_TO_GRAY[sector & 7] ^ SECTOR_TO_GRAY[(sector + (up ? 1 : 7)) & 7];
+  return changed == 4 ? 2 : changed == 2 ? 1 : 0;
+}
+
 int rotor_cos(int index) { return rotor.cosine[index]; }
 int rotor_sin(int index) { return rotor.sine[index]; }
 
@@ -104,13 +120,15 @@ Decision Detector::push(const Symbol& symbol) {
   }
 
   const int corrected = int(wrap_signed(theta - frequency, 16));
-  const int sector = ((corrected + 4096) & 0xFFFF) >> 13;
+  const SectorDecision sector = decide_sector(corrected);
 
   Decision decision;
   decision.channel = symbol.channel;
   decision.burst_start = symbol.burst_start;
   decision.period = symbol.period;
-  decision.bits = SECTOR_TO_GRAY[sector];
+  decision.bits = SECTOR_TO_GRAY[sector.sector];
+  decision.margin = sector.margin;
+  decision.margin_up = sector.up;
   decision.diff_phase = theta;
   decision.frequency = frequency;
   decision.timing = symbol.timing;

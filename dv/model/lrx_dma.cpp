@@ -45,7 +45,7 @@ void Dma::reset() {
   for (auto& st : state_) st = State{};
 }
 
-Record Dma::complete(int channel, State& st, int status, int corrected, int failed) {
+Record Dma::complete(int channel, State& st, int status, int corrected, int failed, bool errata, bool conflict) {
   std::vector<uint8_t>& slot = st.slot;
   put(slot, 0, st.header.time_stamp, 8);
   put(slot, 8, st.header.length & 0xFFF, 2);
@@ -53,7 +53,7 @@ Record Dma::complete(int channel, State& st, int status, int corrected, int fail
   put(slot, 10, (st.header.frame_type & 0xF) | ((weights.shift & 7) << 4) | ((weights.shifted & 1) << 7), 1);
   put(slot, 11, st.header.frame_sequence & 0xFF, 1);
   put(slot, 12, (channel & 0xF) | ((weights.mask & 3) << 4), 1);
-  put(slot, 13, (status & 3) | (failed ? 8 : 0), 1);
+  put(slot, 13, (status & 3) | (failed ? 8 : 0) | (errata ? 16 : 0) | (conflict ? 32 : 0), 1);
   put(slot, 14, st.header.power[ANTENNA_A] & 0xFFFF, 2);
   put(slot, 16, st.header.timing & 0xFFFF, 2);
   put(slot, 18, st.header.frequency & 0xFFFF, 2);
@@ -108,7 +108,8 @@ bool Dma::push(const RecordToken& token, Record& record, bool& ring_full_drop) {
         return false;
       }
       if (!st.open) return false;
-      record = complete(token.channel, st, token.status, token.corrected_bytes, token.failed_codewords);
+      record = complete(token.channel, st, token.status, token.corrected_bytes, token.failed_codewords,
+                        token.errata_corrected, token.conflict);
       return true;
   }
 }

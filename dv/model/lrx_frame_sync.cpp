@@ -25,7 +25,15 @@ struct SyncTable {
 
 const SyncTable sync_table;
 
-int correct_bits(int bits, int k) { return SECTOR_TO_GRAY[(GRAY_TO_SECTOR[bits] - k) & 7]; }
+int final_sector(int bits, int k) { return (GRAY_TO_SECTOR[bits] - k) & 7; }
+
+// Reliability of the top `count` Gray bits of a symbol, token bit k being Gray bit k + 3 - count
+std::array<int, 3> bit_reliability(int sector, int margin, bool up, int count) {
+  std::array<int, 3> reliability{};
+  const int weak = weak_gray_bit(sector, up);
+  for (int k = 0; k < count; k++) reliability[k] = k + 3 - count == weak ? margin : REL_MAX;
+  return reliability;
+}
 
 int payload_bits(int length) {
   int codewords = 0;
@@ -62,6 +70,8 @@ HeaderDecision decide_header(const std::array<int, HEADER_SYMBOLS>& phases, int 
     const int o = (c + 4096) & 8191;
     const bool up = o >= 4096;
     result.distance[j] = up ? 8192 - o : o;
+    result.up[j] = up;
+    result.sector[j] = sector;
     const int gray = SECTOR_TO_GRAY[sector];
     const int changed = gray ^ SECTOR_TO_GRAY[(sector + (up ? 1 : 7)) & 7];
     // Gray bit 2 is b0, the first of the symbol's three header bits
@@ -209,7 +219,9 @@ void FrameSync::push(const Decision& decision, std::vector<FrameToken>& out, Fra
     token.kind = FrameKind::Bits;
     token.channel = channel;
     token.bit_count = count;
-    token.bits = correct_bits(decision.bits, sector_error(st.f_frame, decision.frequency)) >> (3 - count);
+    const int sector = final_sector(decision.bits, sector_error(st.f_frame, decision.frequency));
+    token.bits = SECTOR_TO_GRAY[sector] >> (3 - count);
+    token.reliability = bit_reliability(sector, decision.margin, decision.margin_up, count);
     st.remaining -= count;
     token.last = st.remaining == 0;
     out.push_back(token);
@@ -259,6 +271,10 @@ void FrameSync::push(const Decision& decision, std::vector<FrameToken>& out, Fra
         bits.channel = channel;
         bits.bit_count = 2;
         bits.bits = header.payload;
+        const int lock = HEADER_SYMBOLS - 1;
+        bits.reliability = bit_reliability(header.sector[lock], std::min(REL_MAX, header.distance[lock] >> MARGIN_STEP_LOG2),
+                                           header.up[lock], 3);
+        bits.reliability[2] = 0;
         st.remaining = payload_bits(length) - 2;
         out.push_back(bits);
       }

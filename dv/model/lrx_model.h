@@ -30,6 +30,10 @@ inline constexpr int RS_N = 255;
 inline constexpr int RS_K = 249;
 inline constexpr int RS_PARITY = 6;
 inline constexpr int RS_T = 3;
+inline constexpr int ERASURE_MAX = 5;
+inline constexpr int CORRECTIONS_MAX = RS_PARITY - 1;
+inline constexpr int REL_MAX = 15;
+inline constexpr int MARGIN_STEP_LOG2 = 8;
 inline constexpr int SLOT_BYTES = 2048;
 inline constexpr int RECORD_HEADER_BYTES = 32;
 
@@ -129,6 +133,8 @@ struct Decision {
   bool burst_start = false;
   int period = 0;
   int bits = 0;
+  int margin = 0;          // distance to the nearer sector edge, 256 angle units a step, 0 to 15
+  bool margin_up = false;  // the nearer edge is the one towards sector + 1
   int diff_phase = 0;
   int frequency = 0;
   int timing = 0;
@@ -154,6 +160,7 @@ struct FrameToken {
   int channel = 0;
   int bit_count = 0;
   int bits = 0;
+  std::array<int, 3> reliability{};  // reliability[k] of bits[k], zero for unused bits
   bool last = false;
   FrameHeader header;
 };
@@ -164,6 +171,9 @@ struct RsJob {
   bool final_codeword = false;
   int length = 0;
   std::array<uint8_t, RS_PARITY> syndrome{};
+  bool erasure_enable = false;
+  int erasure_count = 0;
+  std::array<uint8_t, ERASURE_MAX> erasure_position{};  // byte indices in list order, unused zero
 };
 
 struct RsResult {
@@ -171,9 +181,11 @@ struct RsResult {
   int half = 0;
   bool final_codeword = false;
   bool failed = false;
+  bool errata = false;    // corrected by the errata decode
+  bool conflict = false;  // failed because the two decodes disagree
   int count = 0;
-  std::array<uint8_t, RS_T> position{};
-  std::array<uint8_t, RS_T> value{};
+  std::array<uint8_t, CORRECTIONS_MAX> position{};  // byte indices, increasing degree index
+  std::array<uint8_t, CORRECTIONS_MAX> value{};
 };
 
 enum class RecordKind { Open, Data, Close };
@@ -191,6 +203,8 @@ struct RecordToken {
   int status = STATUS_OK;
   int corrected_bytes = 0;
   int failed_codewords = 0;
+  bool errata_corrected = false;
+  bool conflict = false;
   FrameHeader header;
 };
 
@@ -212,6 +226,8 @@ struct Counters {
   std::array<uint64_t, NUM_CHANNELS> overrun{};
   std::array<uint64_t, NUM_CHANNELS> aborted{};
   std::array<uint64_t, NUM_CHANNELS> failed_cw{};
+  std::array<uint64_t, NUM_CHANNELS> errata_cw{};
+  std::array<uint64_t, NUM_CHANNELS> conflict{};
   std::array<uint64_t, NUM_CHANNELS> bus_error{};
   uint64_t input_overrun = 0;
 };
@@ -232,7 +248,22 @@ uint8_t pow_alpha(int power);  // alpha**power, any integer power
 }  // namespace gf
 
 std::array<uint8_t, RS_PARITY> rs_syndromes(const uint8_t* codeword, int length);
+// Syndromes kept as a check by the errata decode, M(n)
+int check_syndromes(int length);
 RsResult rs_decode(const RsJob& job);
+
+// The two decodes of a job before the selection, for the tests
+struct RsDecodeDetail {
+  bool zero = false;             // all syndromes zero
+  bool plain_ok = false;         // errors-only success
+  std::vector<int> plain_roots;  // degree indices
+  bool errata_run = false;
+  int erasures = 0;              // f
+  int errata_length = 0;         // L
+  bool errata_ok = false;
+  std::vector<int> errata_roots;
+};
+RsResult rs_decode(const RsJob& job, RsDecodeDetail& detail);
 std::vector<uint8_t> rs_encode(const std::vector<uint8_t>& data);  // data then parity
 
 // Frame format
@@ -398,6 +429,16 @@ class BurstDetect {
 // Detector
 inline constexpr int ROTOR_ENTRIES = 64;
 int unwrap_estimate(int previous, int raw);
+// Sector, margin and side of a corrected angle
+struct SectorDecision {
+  int sector = 0;
+  int margin = 0;
+  bool up = false;
+  int distance = 0;  // e, 0 to 4096
+};
+SectorDecision decide_sector(int corrected);
+// Gray bit that flips across the nearer edge of a symbol in final sector `sector`
+int weak_gray_bit(int sector, bool up);
 int rotor_cos(int index);
 int rotor_sin(int index);
 
@@ -523,6 +564,8 @@ struct HeaderDecision {
   int eligible = 0;           // bit j set: symbol j eligible
   std::array<int, HEADER_SYMBOLS> flip_bit{};  // x[j]
   std::array<int, HEADER_SYMBOLS> distance{};  // e[j], to the nearer edge
+  std::array<bool, HEADER_SYMBOLS> up{};       // up[j]
+  std::array<int, HEADER_SYMBOLS> sector{};    // sector[j]
   std::array<int, WEAKEST> weakest{};          // weakest first
   int passing = 0;            // passing patterns
   int flips = 0;              // symbols flipped in the chosen header
@@ -596,11 +639,34 @@ int sync_sin(int index);
 struct PayloadEvents {
   bool overrun = false;
   int failed_codewords = 0;
+  int errata_codewords = 0;
+  int conflict_codewords = 0;
 };
+
+// ERASURE_CTRL: ENABLE in bit 0, THRESHOLD in bits 7:4, MAX in bits 10:8
+struct ErasureConfig {
+  bool enable = false;
+  int threshold = 4;
+  int max = 5;
+  // A written MAX of 0 is stored as 1 and one above 5 as 5
+  static ErasureConfig from_register(uint32_t value);
+  uint32_t to_register() const;
+};
+
+// One erasure candidate, byte index and reliability
+struct ErasureCandidate {
+  int index = 0;
+  int reliability = 0;
+};
+
+// Inserts a completed byte into a candidate list of at most `max` entries
+void insert_candidate(std::vector<ErasureCandidate>& list, const ErasureCandidate& byte, int threshold, int max);
 
 class Payload {
  public:
   Payload() { reset(); }
+  // The register value, sampled by each channel at FRAME_OPEN
+  ErasureConfig erasure;
   void push(const FrameToken& token, std::vector<RecordToken>& out, PayloadEvents& events);
   void reset();
   // RS jobs and results in decode order, for the tests
@@ -623,6 +689,11 @@ class Payload {
     std::array<uint8_t, RS_K> buffer{};
     int corrected = 0;
     int failed = 0;
+    bool errata = false;
+    bool conflict = false;
+    ErasureConfig erasure;  // the frame's setting
+    int byte_reliability = REL_MAX;
+    std::vector<ErasureCandidate> candidates;
   };
   void finish_codeword(State& st, int channel, std::vector<RecordToken>& out, PayloadEvents& events);
   std::array<State, NUM_CHANNELS> state_;
@@ -662,7 +733,8 @@ class Dma {
     std::vector<uint8_t> slot;
     int payload_bytes = 0;
   };
-  Record complete(int channel, State& st, int status, int corrected, int failed);
+  Record complete(int channel, State& st, int status, int corrected, int failed, bool errata = false,
+                  bool conflict = false);
   std::array<State, NUM_CHANNELS> state_;
 };
 
@@ -674,6 +746,7 @@ struct BackendConfig {
   BurstDetectConfig burst;
   int sync_threshold = 0xC0;
   int search_length = 0x40;
+  ErasureConfig erasure;
   DmaConfig dma;
   // The station clock of the tests counts cycles: station time = cycle + station_time_base
   uint64_t station_time_base = 0;
@@ -704,6 +777,8 @@ class Backend {
   // ANT_ENABLE fields, effective together with the channel enables
   void set_antenna_enable(const std::array<uint16_t, NUM_ANTENNAS>& enable);
   void set_dma_enable(bool enable);
+  // ERASURE_CTRL, taken by each channel at its next FRAME_OPEN
+  void set_erasure(const ErasureConfig& erasure) { payload.erasure = erasure; }
   // Enters the chain at the payload unit
   void push_frame_token(const FrameToken& token);
   std::vector<Record> records;

@@ -18,13 +18,13 @@ namespace {
 const char* const USAGE =
     "usage: lrx_model <frontend|backend|chain|payload|frame-sync> [options]\n"
     "inputs:\n"
-    "  --adc FILE             ADC words, text lines 'cycle i q [b_i b_q]', and 'enable MASK', 'ant-enable VALUE'\n"
-    "                         or 'phase-inc CH VALUE'\n"
+    "  --adc FILE             ADC words, text lines 'cycle i q [b_i b_q]', and 'enable MASK', 'ant-enable VALUE',\n"
+    "                         'erasure-ctrl VALUE' or 'phase-inc CH VALUE'\n"
     "  --adc-bin FILE         ADC words, little-endian int16 I and Q pairs, word n at cycle floor(100*n/7)\n"
     "  --adc-b-bin FILE       antenna B words of --adc-bin in the same format (zero without it)\n"
     "  --cf FILE              channel-filter samples, text lines 'cycle channel period exponent i q\n"
-    "                         [exponent_b i_b q_b]', and 'enable MASK', 'ant-enable VALUE', 'dma 0|1' or\n"
-    "                         'free CH INDEX'\n"
+    "                         [exponent_b i_b q_b]', and 'enable MASK', 'ant-enable VALUE', 'dma 0|1',\n"
+    "                         'erasure-ctrl VALUE' or 'free CH INDEX'\n"
     "  --frame-tokens FILE    frame tokens for the payload unit, lines as written by --out-frame-tokens\n"
     "  --decisions FILE       decisions for the frame sync, lines as written by --out-decisions\n"
     "configuration (register values):\n"
@@ -32,12 +32,18 @@ const char* const USAGE =
     "  --phase-inc CH=VALUE --ramp-delta V --squelch-open V --squelch-close V\n"
     "  --squelch-hang V --bridge-time V --noise-shift V --sync-threshold V --search-length V\n"
     "  --ring-log2 CH=L|all=L --no-auto-free --dma-disable\n"
+    "  --erasure-ctrl VALUE   ERASURE_CTRL (ENABLE bit 0, THRESHOLD bits 7:4, MAX bits 10:8, default 0x540); a\n"
+    "                         MAX of 0 is stored as 1 and one above 5 as 5, as the register does. An\n"
+    "                         'erasure-ctrl VALUE' line of an input applies from the next word or sample and\n"
+    "                         each channel takes it at its next FRAME_OPEN\n"
     "  --station-offset N     ring entry of a period = the boundary cycle of its first sample + N (default 41,\n"
     "                         the matched filter latency, with the cycle count as station time); from ADC words\n"
     "                         the boundary cycle is the front end's output cycle, 133 + 106 j after the word\n"
     "outputs (text, one item a line, in production order):\n"
     "  --out-cf --out-mf --out-detector --out-bursts --out-symbols --out-decisions --out-frame-tokens\n"
     "  --out-record-tokens --out-records --out-counters FILE\n"
+    "  counters: name channel count, the names including errata_cw (CNT_ERRATA_CW) and conflict (CNT_CONFLICT)\n"
+    "  record-tokens: CLOSE channel status corrected failed errata conflict\n"
     "  Antenna A takes the columns of a single-antenna line, and antenna B and the weights (mask shifted shift)\n"
     "  follow at the end of the line:\n"
     "  cf: cycle channel period exponent i q, then exponent_b i_b q_b\n"
@@ -50,9 +56,11 @@ const char* const USAGE =
     "  symbols: channel burst_start period exponent i q timing power, then exponent_b i_b q_b power_b mask\n"
     "           shifted shift\n"
     "  decisions: channel burst_start period bits diff_phase frequency timing power, then power_b mask shifted\n"
-    "             shift (the --decisions input takes the same, and the B fields default to antenna A alone)\n"
+    "             shift margin margin_up (the --decisions input takes the same, the B fields default to antenna A\n"
+    "             alone and the margin to 15 with margin_up 0)\n"
     "  frame-tokens: OPEN channel time length type sequence timing frequency power, then power_b mask shifted\n"
-    "                shift (the --frame-tokens input likewise)\n";
+    "                shift (the --frame-tokens input likewise); BITS channel count bits last, then reliability[0]\n"
+    "                reliability[1] reliability[2] (the input defaults to 15 on used bits and 0 on the others)\n";
 
 [[noreturn]] void fail(const std::string& message) {
   std::fprintf(stderr, "lrx_model: %s\n%s", message.c_str(), USAGE);
@@ -159,6 +167,8 @@ Options parse(int argc, char** argv) {
       options.backend.dma.auto_free = false;
     } else if (flag == "--dma-disable") {
       options.dma_disable = true;
+    } else if (flag == "--erasure-ctrl") {
+      options.backend.erasure = lrx::ErasureConfig::from_register(uint32_t(number(value())));
     } else if (flag == "--station-offset") {
       options.station_offset = number(value());
     } else if (flag.rfind("--out-", 0) == 0) {
@@ -235,6 +245,9 @@ class AdcSource {
         fields >> key >> a >> b;
         if (key == "enable") {
           config.enable = uint16_t(number(a));
+        } else if (key == "erasure-ctrl") {
+          erasure = lrx::ErasureConfig::from_register(uint32_t(number(a)));
+          erasure_changed = true;
         } else if (key == "ant-enable") {
           config.antenna_enable = antenna_enable(number(a));
           antenna_changed = true;
@@ -265,6 +278,11 @@ class AdcSource {
   FILE* binary_ = nullptr;
   FILE* binary_b_ = nullptr;
   uint64_t count_ = 0;
+
+ public:
+  // The latest 'erasure-ctrl' line, with erasure_changed set when one was read
+  lrx::ErasureConfig erasure;
+  bool erasure_changed = false;
 };
 
 void write_records(const Options& options, lrx::Backend& backend) {
@@ -283,7 +301,8 @@ void write_records(const Options& options, lrx::Backend& backend) {
         {"bursts", &c.bursts},       {"locks", &c.locks},       {"records", &c.records},
         {"crc_fail", &c.crc_fail},   {"cand_overflow", &c.cand_overflow},
         {"ring_full", &c.ring_full}, {"overrun", &c.overrun},   {"aborted", &c.aborted},
-        {"failed_cw", &c.failed_cw}, {"bus_error", &c.bus_error}};
+        {"failed_cw", &c.failed_cw}, {"errata_cw", &c.errata_cw}, {"conflict", &c.conflict},
+        {"bus_error", &c.bus_error}};
     for (const auto& [name, values] : table)
       for (int ch = 0; ch < lrx::NUM_CHANNELS; ch++)
         std::fprintf(counters.get(), "%s %d %" PRIu64 "\n", name, ch, (*values)[ch]);
@@ -316,9 +335,9 @@ void write_records(const Options& options, lrx::Backend& backend) {
                    s.lane[B].q, s.power[B], s.weights.mask, s.weights.shifted, s.weights.shift);
   if (Writer f = trace_file("decisions"))
     for (const auto& d : trace.decisions)
-      std::fprintf(f.get(), "%d %d %d %d %d %d %d %d %d %d %d %d\n", d.channel, int(d.burst_start), d.period, d.bits,
-                   d.diff_phase, d.frequency, d.timing, d.power[A], d.power[B], d.weights.mask, d.weights.shifted,
-                   d.weights.shift);
+      std::fprintf(f.get(), "%d %d %d %d %d %d %d %d %d %d %d %d %d %d\n", d.channel, int(d.burst_start), d.period,
+                   d.bits, d.diff_phase, d.frequency, d.timing, d.power[A], d.power[B], d.weights.mask,
+                   d.weights.shifted, d.weights.shift, d.margin, int(d.margin_up));
   if (Writer f = trace_file("frame-tokens")) {
     for (const auto& t : trace.frame_tokens) {
       if (t.kind == lrx::FrameKind::Open)
@@ -327,7 +346,8 @@ void write_records(const Options& options, lrx::Backend& backend) {
                      t.header.power[A], t.header.power[B], t.header.weights.mask, t.header.weights.shifted,
                      t.header.weights.shift);
       else if (t.kind == lrx::FrameKind::Bits)
-        std::fprintf(f.get(), "BITS %d %d %d %d\n", t.channel, t.bit_count, t.bits, int(t.last));
+        std::fprintf(f.get(), "BITS %d %d %d %d %d %d %d\n", t.channel, t.bit_count, t.bits, int(t.last),
+                     t.reliability[0], t.reliability[1], t.reliability[2]);
       else
         std::fprintf(f.get(), "ABORT %d\n", t.channel);
     }
@@ -337,7 +357,8 @@ void write_records(const Options& options, lrx::Backend& backend) {
       if (t.kind == lrx::RecordKind::Open) {
         std::fprintf(f.get(), "OPEN %d\n", t.channel);
       } else if (t.kind == lrx::RecordKind::Close) {
-        std::fprintf(f.get(), "CLOSE %d %d %d %d\n", t.channel, t.status, t.corrected_bytes, t.failed_codewords);
+        std::fprintf(f.get(), "CLOSE %d %d %d %d %d %d\n", t.channel, t.status, t.corrected_bytes, t.failed_codewords,
+                     int(t.errata_corrected), int(t.conflict));
       } else {
         std::fprintf(f.get(), "DATA %d %d %d %d %d %04x ", t.channel, t.offset, int(t.burst_first), int(t.burst_last),
                      int(t.final_codeword), t.strobe);
@@ -383,7 +404,13 @@ int main(int argc, char** argv) {
       if (!(fields >> d.channel >> start >> d.period >> d.bits >> d.diff_phase >> d.frequency >> d.timing >>
             d.power[lrx::ANTENNA_A]))
         fail("bad decision line: " + line);
+      d.margin = lrx::REL_MAX;
       read_antenna_b(fields, d.power, d.weights);
+      int up = 0;
+      if (fields >> d.margin) {
+        if (!(fields >> up)) fail("margin without margin_up: " + line);
+      }
+      d.margin_up = up != 0;
       d.burst_start = start != 0;
       std::vector<lrx::FrameToken> tokens;
       lrx::FrameSyncEvents events;
@@ -415,6 +442,16 @@ int main(int argc, char** argv) {
         token.kind = lrx::FrameKind::Bits;
         fields >> token.bit_count >> token.bits >> last;
         token.last = last != 0;
+        for (int k = 0; k < 3; k++) token.reliability[k] = k < token.bit_count ? lrx::REL_MAX : 0;
+        if (fields) {
+          std::array<int, 3> reliability{};
+          if (fields >> reliability[0]) {
+            if (!(fields >> reliability[1] >> reliability[2])) fail("bad token line: " + line);
+            token.reliability = reliability;
+          } else {
+            fields.clear();
+          }
+        }
       } else if (kind == "ABORT") {
         token.kind = lrx::FrameKind::Abort;
       } else {
@@ -438,6 +475,8 @@ int main(int argc, char** argv) {
     while (source.next(word, frontend.config, antenna_changed)) {
       // the back end takes a new antenna enable with the front end, ahead of the samples still in flight
       if (antenna_changed) backend.set_antenna_enable(frontend.config.antenna_enable);
+      if (source.erasure_changed) backend.set_erasure(source.erasure);
+      source.erasure_changed = false;
       antenna_changed = false;
       samples.clear();
       frontend.push(word, samples);
@@ -465,6 +504,8 @@ int main(int argc, char** argv) {
           backend.set_enable(uint16_t(number(a)));
         } else if (key == "ant-enable") {
           backend.set_antenna_enable(antenna_enable(number(a)));
+        } else if (key == "erasure-ctrl") {
+          backend.set_erasure(lrx::ErasureConfig::from_register(uint32_t(number(a))));
         } else if (key == "dma") {
           backend.set_dma_enable(number(a) != 0);
         } else if (key == "free") {

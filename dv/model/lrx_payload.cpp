@@ -5,6 +5,26 @@
 
 namespace lrx {
 
+ErasureConfig ErasureConfig::from_register(uint32_t value) {
+  ErasureConfig config;
+  config.enable = value & 1;
+  config.threshold = int((value >> 4) & 0xF);
+  config.max = std::clamp(int((value >> 8) & 7), 1, ERASURE_MAX);
+  return config;
+}
+
+uint32_t ErasureConfig::to_register() const {
+  return uint32_t(enable) | uint32_t(threshold & 0xF) << 4 | uint32_t(max & 7) << 8;
+}
+
+void insert_candidate(std::vector<ErasureCandidate>& list, const ErasureCandidate& byte, int threshold, int max) {
+  if (byte.reliability >= threshold) return;
+  auto place = list.begin();
+  while (place != list.end() && place->reliability <= byte.reliability) ++place;
+  list.insert(place, byte);
+  if (int(list.size()) > max) list.pop_back();
+}
+
 void Payload::reset() {
   for (auto& st : state_) st = State{};
   jobs.clear();
@@ -19,6 +39,10 @@ void Payload::finish_codeword(State& st, int channel, std::vector<RecordToken>& 
   job.final_codeword = final_codeword;
   job.length = st.data_bytes + RS_PARITY;
   job.syndrome = st.syndrome;
+  job.erasure_enable = st.erasure.enable;
+  job.erasure_count = int(st.candidates.size());
+  for (size_t k = 0; k < st.candidates.size(); k++) job.erasure_position[k] = uint8_t(st.candidates[k].index);
+  st.candidates.clear();
   const RsResult result = rs_decode(job);
   if (keep_jobs) {
     jobs.push_back(job);
@@ -31,10 +55,20 @@ void Payload::finish_codeword(State& st, int channel, std::vector<RecordToken>& 
   if (result.failed) {
     st.failed |= 1 << st.codeword;
     events.failed_codewords++;
+    if (result.conflict) {
+      st.conflict = true;
+      events.conflict_codewords++;
+    }
   } else {
-    st.corrected += result.count;
-    for (int c = 0; c < result.count; c++)
+    // an erased byte that was right has a zero value and is not counted
+    for (int c = 0; c < result.count; c++) {
+      st.corrected += result.value[c] != 0;
       if (result.position[c] < st.data_bytes) data[result.position[c]] ^= result.value[c];
+    }
+    if (result.errata) {
+      st.errata = true;
+      events.errata_codewords++;
+    }
   }
   const int base = RECORD_HEADER_BYTES + RS_K * st.codeword;
   const int skew = base % 16;
@@ -63,6 +97,8 @@ void Payload::finish_codeword(State& st, int channel, std::vector<RecordToken>& 
     close.status = STATUS_OK;
     close.corrected_bytes = st.corrected;
     close.failed_codewords = st.failed;
+    close.errata_corrected = st.errata;
+    close.conflict = st.conflict;
     out.push_back(close);
     st.active = false;
     return;
@@ -88,6 +124,11 @@ void Payload::push(const FrameToken& token, std::vector<RecordToken>& out, Paylo
     st.syndrome.fill(0);
     st.corrected = 0;
     st.failed = 0;
+    st.errata = false;
+    st.conflict = false;
+    st.erasure = erasure;
+    st.byte_reliability = REL_MAX;
+    st.candidates.clear();
     RecordToken open;
     open.kind = RecordKind::Open;
     open.channel = token.channel;
@@ -98,6 +139,7 @@ void Payload::push(const FrameToken& token, std::vector<RecordToken>& out, Paylo
 
   if (token.kind == FrameKind::Abort) {
     // every codeword completed before the abort has been drained
+    st.candidates.clear();
     if (!st.active) return;
     RecordToken close;
     close.kind = RecordKind::Close;
@@ -105,6 +147,8 @@ void Payload::push(const FrameToken& token, std::vector<RecordToken>& out, Paylo
     close.status = STATUS_ABORTED;
     close.corrected_bytes = st.corrected;
     close.failed_codewords = st.failed;
+    close.errata_corrected = st.errata;
+    close.conflict = st.conflict;
     out.push_back(close);
     st.active = false;
     return;
@@ -116,9 +160,13 @@ void Payload::push(const FrameToken& token, std::vector<RecordToken>& out, Paylo
     const int bit = ((token.bits >> b) & 1) ^ feedback;
     st.scrambler = ((st.scrambler << 1) | feedback) & 0x7FFF;
     st.partial = ((st.partial << 1) | bit) & 0xFF;
+    st.byte_reliability = std::min(st.byte_reliability, token.reliability[b]);
     if (++st.partial_bits < 8) continue;
     st.partial_bits = 0;
     const uint8_t byte = uint8_t(st.partial);
+    if (st.erasure.enable)
+      insert_candidate(st.candidates, {st.byte_index, st.byte_reliability}, st.erasure.threshold, st.erasure.max);
+    st.byte_reliability = REL_MAX;
     for (int j = 0; j < RS_PARITY; j++) st.syndrome[j] = gf::mul(st.syndrome[j], gf::pow_alpha(j)) ^ byte;
     if (st.byte_index < st.data_bytes) st.buffer[st.byte_index] = byte;
     if (++st.byte_index == st.data_bytes + RS_PARITY) finish_codeword(st, token.channel, out, events);
@@ -132,6 +180,8 @@ void Payload::push(const FrameToken& token, std::vector<RecordToken>& out, Paylo
     close.status = STATUS_ABORTED;
     close.corrected_bytes = st.corrected;
     close.failed_codewords = st.failed;
+    close.errata_corrected = st.errata;
+    close.conflict = st.conflict;
     out.push_back(close);
     st.active = false;
   }

@@ -4,7 +4,6 @@ import itertools
 from typing import NamedTuple
 
 import numpy as np
-import reedsolo
 from scipy import signal
 
 try:
@@ -52,7 +51,6 @@ TUNER_GAIN = 32767.0 / 2 ** 17
 CIC_GAIN = float(CIC_DECIM) ** CIC_STAGES / 2 ** 32
 CF_SHIFT = 20
 
-_CODEC = reedsolo.RSCodec(RS_PARITY, nsize=255, fcr=0, prim=0x11D, generator=2, c_exp=8)
 
 
 # Front end
@@ -363,26 +361,51 @@ def codeword_lengths(length):
     return [RS_K] * full + ([rest] if rest else [])
 
 
-def decode_payload(bits, length, frame_type, sequence):
-    """Descramble and RS-decode. Returns payload, corrected bytes per codeword, failed flags."""
+class Payload(NamedTuple):
+    """A frame's decoded payload and what each codeword's decode gave."""
+
+    payload: bytes
+    corrected: list
+    failed: list
+    errata: list
+    conflict: list
+    codewords: list
+
+    @property
+    def status(self):
+        """Record status bits 3 (a codeword failed), 4 (an errata correction) and 5 (a conflict)."""
+        return 8 * any(self.failed) + 16 * any(self.errata) + 32 * any(self.conflict)
+
+
+def decode_payload(bits, length, frame_type, sequence, reliability=None, erasure=None):
+    """Descramble and RS-decode a frame's payload bits.
+
+    `reliability` holds one value per bit (15 for every bit when None), and
+    `erasure` the frame's ErasureSettings. Every codeword's word, candidates and
+    result are kept in `codewords`.
+    """
+    erasure = ErasureSettings() if erasure is None else erasure
     coded_bytes = length + RS_PARITY * len(codeword_lengths(length))
     coded = bytes(np.packbits(descramble(bits[:8 * coded_bytes], frame_type, sequence).astype(np.uint8)))
+    if reliability is None:
+        reliability = np.full(8 * coded_bytes, RELIABILITY_MAX, dtype=np.int64)
+    byte_reliability = np.asarray(reliability[:8 * coded_bytes], dtype=np.int64).reshape(-1, 8).min(axis=1)
+    out = Payload(b"", [], [], [], [], [])
     payload = bytearray()
-    corrected, failed = [], []
     start = 0
     for k in codeword_lengths(length):
-        word = coded[start:start + k + RS_PARITY]
-        start += k + RS_PARITY
-        try:
-            message, _, errata = _CODEC.decode(word)
-            payload += message
-            corrected.append(len(errata))
-            failed.append(False)
-        except reedsolo.ReedSolomonError:
-            payload += word[:k]
-            corrected.append(0)
-            failed.append(True)
-    return bytes(payload), corrected, failed
+        n = k + RS_PARITY
+        word = coded[start:start + n]
+        candidates = candidate_list(byte_reliability[start:start + n], erasure)
+        start += n
+        result = decode_codeword(word, [i for i, _ in candidates], erasure.enable)
+        payload += result.data[:k]
+        out.corrected.append(result.corrected)
+        out.failed.append(not result.good)
+        out.errata.append(result.errata)
+        out.conflict.append(result.conflict)
+        out.codewords.append({"word": word, "candidates": candidates, "result": result})
+    return out._replace(payload=bytes(payload))
 
 
 def header_syndrome(bits):
@@ -442,7 +465,7 @@ def frame_symbols(length):
     return -(-(HEADER_BITS + 8 * coded_bytes) // 3)
 
 
-def receive(mf, start, threshold=12.0, search_length=None):
+def receive(mf, start, threshold=12.0, search_length=None, erasure=None):
     """Receive one burst from the matched filter output given its burst start index.
 
     Returns a dict with the timing, the symbols, the detector outputs and, when a
@@ -454,12 +477,18 @@ def receive(mf, start, threshold=12.0, search_length=None):
     theta, frequency, corrected, sector = detect(symbols)
     result = {"timing": timing, "bases": bases, "mu": mu, "symbols": symbols, "theta": theta,
               "frequency": frequency, "corrected": corrected, "sector": sector, "frame": None}
-    return frame_search(result, threshold, search_length)
+    return frame_search(result, threshold, search_length, erasure)
 
 
-def frame_search(result, threshold=12.0, search_length=None):
-    """Frame sync and decoding of a detector stream in `result`, which gets the frame."""
+def frame_search(result, threshold=12.0, search_length=None, erasure=None):
+    """Frame sync and decoding of a detector stream in `result`, which gets the frame.
+
+    The frame also gets the reliability of every bit from the first header
+    symbol on, and its codewords are decoded under the erasure settings given
+    (disabled when None).
+    """
     theta, frequency, sector = result["theta"], result["frequency"], result["sector"]
+    margin, up_edge = symbol_margin(result["corrected"])
     corr = sync_correlation(theta[1:])
     peaks = np.flatnonzero(np.abs(corr) >= threshold)
     for peak in peaks:
@@ -478,12 +507,272 @@ def frame_search(result, threshold=12.0, search_length=None):
         length, frame_type, sequence, good = parse_header(bits)
         if not good or frame_symbols(length) > len(fixed):
             continue
-        payload, cw_corrected, cw_failed = decode_payload(bits[HEADER_BITS:], length, frame_type, sequence)
+        reliability = frame_reliabilities(decided, up, distance, fixed, margin[sync_end + 1:], up_edge[sync_end + 1:])
+        decoded = decode_payload(bits[HEADER_BITS:], length, frame_type, sequence, reliability[HEADER_BITS:], erasure)
         result["frame"] = {"sync_symbol": sync_end, "length": length, "frame_type": frame_type,
-                           "sequence": sequence, "payload": payload, "corrected": cw_corrected,
-                           "failed": cw_failed, "frequency": float(wrap(f_frame))}
+                           "sequence": sequence, "payload": decoded.payload, "corrected": decoded.corrected,
+                           "failed": decoded.failed, "errata": decoded.errata, "conflict": decoded.conflict,
+                           "status": decoded.status, "bits": bits, "reliability": reliability,
+                           "codewords": decoded.codewords, "frequency": float(wrap(f_frame))}
         break
     return result
+
+
+# Erasure decoding
+
+RELIABILITY_MAX = 15
+ANGLE_TURN = 65536
+HALF_SECTOR = 4096
+MARGIN_STEP = 256
+
+
+class ErasureSettings(NamedTuple):
+    """ERASURE_CTRL as a channel samples it at the frame's open."""
+
+    enable: bool = False
+    threshold: int = 4
+    maximum: int = 5
+
+
+def edge_margin(units):
+    """Margin 0 to 15 of a distance to the nearer sector edge given in angle units."""
+    return np.minimum(RELIABILITY_MAX, np.floor(np.asarray(units) / MARGIN_STEP)).astype(np.int64)
+
+
+def symbol_margin(corrected):
+    """Margin and side of the nearer sector edge of every corrected angle (radians)."""
+    a = (np.asarray(corrected, dtype=float) / (2 * np.pi) * ANGLE_TURN + HALF_SECTOR) % ANGLE_TURN
+    o = a % (2 * HALF_SECTOR)
+    up = o >= HALF_SECTOR
+    return edge_margin(np.where(up, 2 * HALF_SECTOR - o, o)), up
+
+
+def weak_bits(sectors, up):
+    """Index on air (0 to 2) of the bit that crossing each symbol's nearer edge changes."""
+    sectors = np.asarray(sectors, dtype=np.int64) % SECTORS
+    neighbour = (sectors + np.where(up, 1, -1)) % SECTORS
+    flip = SECTOR_TO_GRAY[sectors] ^ SECTOR_TO_GRAY[neighbour]
+    return 2 - np.log2(flip).astype(np.int64)
+
+
+def bit_reliabilities(sectors, margin, up):
+    """Three reliabilities per symbol in the order of `sector_bits`: the margin on the weak bit, 15 elsewhere."""
+    sectors = np.asarray(sectors)
+    out = np.full((sectors.size, 3), RELIABILITY_MAX, dtype=np.int64)
+    out[np.arange(sectors.size), weak_bits(sectors, up)] = np.asarray(margin, dtype=np.int64)
+    return out.reshape(-1)
+
+
+def frame_reliabilities(decided, header_up, header_distance, fixed, margin, up):
+    """Reliability of every bit of a frame from its first header symbol on.
+
+    Header symbol 13 takes its margin and side from the header decision against
+    f_frame, with its decided sector, and every later symbol its detector
+    margin and side with its final sector. The header's own bits get 15.
+    """
+    last = HEADER_SYMBOLS - 1
+    sectors = np.asarray(fixed, dtype=np.int64).copy()
+    margins = np.full(sectors.size, RELIABILITY_MAX, dtype=np.int64)
+    sides = np.zeros(sectors.size, dtype=bool)
+    margins[HEADER_SYMBOLS:] = np.asarray(margin[HEADER_SYMBOLS:sectors.size])
+    sides[HEADER_SYMBOLS:] = np.asarray(up[HEADER_SYMBOLS:sectors.size])
+    sectors[last] = decided[last]
+    margins[last] = edge_margin(header_distance[last] / (2 * np.pi) * ANGLE_TURN)
+    sides[last] = header_up[last]
+    reliability = bit_reliabilities(sectors, margins, sides)
+    reliability[:HEADER_BITS] = RELIABILITY_MAX
+    return reliability
+
+
+def candidate_list(byte_reliability, erasure):
+    """Erasure candidates (byte index, reliability) of one codeword, least reliable first.
+
+    Bytes come in order on the air, and each goes behind every entry of no
+    greater reliability, the last entry of an overfull list being dropped.
+    """
+    entries = []
+    if not erasure.enable:
+        return entries
+    for i, r in enumerate(np.asarray(byte_reliability).tolist()):
+        if r >= erasure.threshold:
+            continue
+        place = len(entries)
+        while place and entries[place - 1][1] > r:
+            place -= 1
+        entries.insert(place, (i, r))
+        del entries[erasure.maximum:]
+    return entries
+
+
+# GF(2^8) over x^8 + x^4 + x^3 + x^2 + 1, alpha = 2
+GF_POLY = 0x11D
+GF_EXP = np.zeros(512, dtype=np.int64)
+GF_LOG = np.zeros(256, dtype=np.int64)
+_value = 1
+for _power in range(255):
+    GF_EXP[_power] = _value
+    GF_LOG[_value] = _power
+    _value <<= 1
+    if _value & 0x100:
+        _value ^= GF_POLY
+GF_EXP[255:510] = GF_EXP[:255]
+_EXP = GF_EXP.tolist()
+_LOG = GF_LOG.tolist()
+
+
+def gf_mul(a, b):
+    return 0 if a == 0 or b == 0 else _EXP[_LOG[a] + _LOG[b]]
+
+
+def gf_div(a, b):
+    return 0 if a == 0 else _EXP[(_LOG[a] - _LOG[b]) % 255]
+
+
+def gf_pow_alpha(power):
+    return _EXP[power % 255]
+
+
+def syndromes(word):
+    """S_0 .. S_5 of a codeword whose first byte on air is the highest power, fcr 0."""
+    data = np.frombuffer(bytes(word), dtype=np.uint8).astype(np.int64)
+    n = data.size
+    nonzero = data != 0
+    degree = (n - 1 - np.arange(n))[nonzero]
+    logs = GF_LOG[data[nonzero]]
+    return [int(np.bitwise_xor.reduce(GF_EXP[(logs + j * degree) % 255], initial=0)) for j in range(RS_PARITY)]
+
+
+def check_syndromes(n):
+    """M(n) of the Design specification, section Erasure decoding."""
+    return 3 if n <= 12 else (2 if n <= 74 else 1)
+
+
+def berlekamp_massey(s, locator, f):
+    """Inversionless Berlekamp-Massey from r = f with Lambda = B = locator, six coefficients kept."""
+    size = RS_PARITY
+    lam = list(locator) + [0] * (size - len(locator))
+    b = list(lam)
+    gamma, length = 1, f
+    for r in range(f, RS_PARITY):
+        delta = 0
+        for j in range(size):
+            if r - j >= 0:
+                delta ^= gf_mul(lam[j], s[r - j])
+        new = [gf_mul(gamma, lam[j]) ^ (gf_mul(delta, b[j - 1]) if j else 0) for j in range(size)]
+        if delta and 2 * length <= r + f:
+            b = lam
+            length = r + 1 + f - length
+            gamma = delta
+        else:
+            b = [0] + b[:size - 1]
+        lam = new
+    return lam, length
+
+
+def chien_roots(lam, n):
+    """Degree indices p in 0 .. n-1 with Lambda(alpha^-p) = 0."""
+    p = np.arange(n)
+    total = np.zeros(n, dtype=np.int64)
+    for j, coefficient in enumerate(lam):
+        if coefficient:
+            total ^= GF_EXP[(_LOG[coefficient] - j * p) % 255]
+    return np.flatnonzero(total == 0).tolist()
+
+
+def forney(s, lam, roots):
+    """Error values at the roots x = alpha^-p, fcr 0."""
+    omega = [0] * (RS_PARITY - 1)
+    for k in range(RS_PARITY - 1):
+        for j in range(k + 1):
+            omega[k] ^= gf_mul(s[k - j], lam[j])
+    values = []
+    for p in roots:
+        x = gf_pow_alpha(-p)
+        top = 0
+        for k, coefficient in enumerate(omega):
+            top ^= gf_mul(coefficient, gf_pow_alpha(-p * k))
+        bottom = gf_mul(lam[1], x) ^ gf_mul(lam[3], gf_pow_alpha(-3 * p)) ^ gf_mul(lam[5], gf_pow_alpha(-5 * p))
+        values.append(gf_div(top, bottom) if bottom else None)
+    return values
+
+
+def degree(poly):
+    nonzero = [j for j, c in enumerate(poly) if c]
+    return nonzero[-1] if nonzero else -1
+
+
+class Locator(NamedTuple):
+    good: bool
+    lam: list
+    roots: list
+
+
+def errors_only(s, n):
+    """The decode of release 1.1: at most three errors, exactly L roots inside the codeword."""
+    lam, length = berlekamp_massey(s, [1], 0)
+    if 2 * length > RS_PARITY or degree(lam) != length:
+        return Locator(False, lam, [])
+    roots = chien_roots(lam, n)
+    return Locator(len(roots) == length, lam, roots)
+
+
+def errata_locator(s, n, positions, check=None):
+    """Errors-and-erasures decode with the erasures at byte indices `positions` and M(n) check syndromes.
+
+    `check` replaces M(n), which the float study uses to try the neighbouring band.
+    """
+    check = check_syndromes(n) if check is None else check
+    f = len(positions)
+    gamma = [1]
+    for i in positions:
+        x = gf_pow_alpha(n - 1 - i)
+        gamma = [c ^ (gf_mul(x, gamma[j - 1]) if j else 0) for j, c in enumerate(gamma + [0])]
+    lam, length = berlekamp_massey(s, gamma, f)
+    if 2 * length - f > RS_PARITY - check or degree(lam) != length:
+        return Locator(False, lam, [])
+    roots = chien_roots(lam, n)
+    return Locator(len(roots) == length, lam, roots)
+
+
+class Decoded(NamedTuple):
+    """One codeword's decoder result and the bytes the drain writes."""
+
+    good: bool
+    errata: bool
+    conflict: bool
+    positions: list          # byte indices, first byte on air 0
+    values: list
+    data: bytes
+
+    @property
+    def corrected(self):
+        return sum(1 for v in self.values if v) if self.good else 0
+
+
+def decode_codeword(word, candidates=(), enable=False):
+    """Errors-only decode, errata decode with the first 6 - M(n) candidates when enabled, and the selection."""
+    word = bytes(word)
+    n = len(word)
+    s = syndromes(word)
+    if not any(s):
+        return Decoded(True, False, False, [], [], word)
+    plain = errors_only(s, n)
+    errata = Locator(False, [], [])
+    if enable:
+        errata = errata_locator(s, n, list(candidates)[:RS_PARITY - check_syndromes(n)])
+    if plain.good and errata.good and not set(plain.roots) <= set(errata.roots):
+        return Decoded(False, False, True, [], [], word)
+    chosen = plain if plain.good else errata
+    if not chosen.good:
+        return Decoded(False, False, False, [], [], word)
+    values = forney(s, chosen.lam, chosen.roots)
+    fixed = bytearray(word)
+    positions = []
+    for p, value in sorted(zip(chosen.roots, values)):
+        positions.append(n - 1 - p)
+        fixed[n - 1 - p] ^= value
+    return Decoded(True, not plain.good, False, positions, [v for _, v in sorted(zip(chosen.roots, values))],
+                   bytes(fixed))
 
 
 # Two antennas
@@ -644,7 +933,7 @@ def combine_products(symbols, weights):
     return products
 
 
-def receive_diversity(lanes, start, weights, threshold=12.0, search_length=None):
+def receive_diversity(lanes, start, weights, threshold=12.0, search_length=None, erasure=None):
     """`receive` on both antennas with the weights of the burst start.
 
     Both antennas are interpolated at the positions that the combined timing
@@ -662,7 +951,7 @@ def receive_diversity(lanes, start, weights, threshold=12.0, search_length=None)
     result = {"timing": timing, "bases": bases, "mu": mu, "symbols": symbols, "power": power,
               "weights": weights, "theta": theta, "frequency": frequency, "corrected": corrected,
               "sector": sector, "frame": None}
-    frame_search(result, threshold, search_length)
+    frame_search(result, threshold, search_length, erasure)
     if result["frame"] is not None:
         sync_end = result["frame"]["sync_symbol"]
         result["frame"].update(power=power[:, sync_end].tolist(), weights=weights)

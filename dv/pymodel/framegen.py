@@ -1,6 +1,8 @@
 """D8PSK burst generator for lappet-rx tests, following the frame format of the specification."""
 
 from dataclasses import dataclass, field
+from fractions import Fraction
+from math import comb
 
 import numpy as np
 import reedsolo
@@ -159,6 +161,92 @@ def rs_decode_payload(coded, length):
     return bytes(payload), corrected, failed
 
 
+# Erasure decoding, written from the Design specification (section Erasure decoding)
+
+def _words_within(positions, distance):
+    return sum(comb(positions, k) * 255 ** k for k in range(distance + 1))
+
+
+def check_syndromes(n):
+    """M(n): the fewest syndromes kept as a check so that no errata decode accepts a random word more
+    often than the errors-only decode does."""
+    errors_only = Fraction(_words_within(n, RS_PARITY // 2), 256 ** RS_PARITY)
+    for kept in range(1, RS_PARITY + 1):
+        worst = max(Fraction(_words_within(n - f, (RS_PARITY - kept - f) // 2), 256 ** (RS_PARITY - f))
+                    for f in range(RS_PARITY - kept + 1))
+        if worst <= errors_only:
+            return kept
+    raise ValueError(f"no check syndrome count for length {n}")
+
+
+def candidate_list(reliability, threshold, maximum):
+    """Erasure candidates of one codeword: bytes below the threshold, least reliable first, then earliest."""
+    below = [(r, i) for i, r in enumerate(reliability) if r < threshold]
+    return [i for r, i in sorted(below)[:maximum]]
+
+
+def decode_codeword(word, candidates=()):
+    """One received codeword through the errors-only and errata decodes and the selection rule.
+
+    Returns (data, corrected, failed, errata, conflict). corrected counts the bytes the result changes.
+    """
+    word = bytes(word)
+    n = len(word)
+    k = n - RS_PARITY
+
+    def attempt(erasures):
+        try:
+            _, fixed, errata = _CODEC.decode(word, erase_pos=list(erasures) or None)
+        except (reedsolo.ReedSolomonError, ZeroDivisionError, ValueError):
+            return None
+        return bytes(fixed), set(int(p) for p in errata)
+
+    plain = attempt(())
+    used = list(candidates)[:RS_PARITY - check_syndromes(n)]
+    erased = None
+    if used:
+        erased = attempt(used)
+        if erased is not None:
+            errors = len(erased[1] - set(used))
+            if 2 * errors + len(used) > RS_PARITY - check_syndromes(n):
+                erased = None
+
+    def result(fixed, errata=False):
+        changed = sum(a != b for a, b in zip(fixed, word))
+        return fixed[:k], changed, False, errata, False
+
+    if plain is not None and (erased is None or plain[1] <= erased[1]):
+        return result(plain[0])
+    if plain is not None:
+        return word[:k], 0, True, False, True
+    if erased is not None:
+        return result(erased[0], errata=True)
+    return word[:k], 0, True, False, False
+
+
+def rs_decode_erasures(coded, length, reliability=None, threshold=0, maximum=5):
+    """Decode received codewords with erasure candidates from per-byte reliabilities (15 where None).
+
+    Returns the payload and, per codeword, the corrected bytes and the failed, errata and conflict flags.
+    With a threshold of 0 nothing is a candidate and the result is that of the errors-only decode.
+    """
+    payload = bytearray()
+    corrected, failed, errata, conflict = [], [], [], []
+    start = 0
+    for k in codeword_lengths(length):
+        n = k + RS_PARITY
+        word = coded[start:start + n]
+        levels = [15] * n if reliability is None else list(reliability[start:start + n])
+        data, count, bad, by_errata, clash = decode_codeword(word, candidate_list(levels, threshold, maximum))
+        payload += data
+        corrected.append(count)
+        failed.append(bad)
+        errata.append(by_errata)
+        conflict.append(clash)
+        start += n
+    return bytes(payload), corrected, failed, errata, conflict
+
+
 # Scrambler
 
 def scrambler_seed(frame_type, sequence):
@@ -280,6 +368,104 @@ class Frame:
         return amplitude * np.exp(1j * np.pi * self.phases / 4)
 
 
+# Symbols near a sector edge
+
+ANGLE_TURN = 65536
+HALF_SECTOR = ANGLE_TURN // (2 * SECTORS)
+MARGIN_STEP = 256
+# Symbol 13 carries the last header bit and is decided again at the lock
+LOCK_SYMBOL = HEADER_BITS // BITS_PER_SYMBOL
+
+
+def weak_bit(sector, up):
+    """Bit (0 to 2, first on the air is 0) that flips when a symbol of `sector` crosses its edge towards
+    `sector + 1` (up) or `sector - 1`."""
+    neighbour = SECTOR_TO_GRAY[(sector + (1 if up else -1)) % SECTORS]
+    return {4: 0, 2: 1, 1: 2}[int(SECTOR_TO_GRAY[sector % SECTORS] ^ neighbour)]
+
+
+def edge_rotations(bits, coded_bytes, wrong=True, distance=3 * MARGIN_STEP, rotations=None):
+    """Extra differential rotations that move one symbol of each given coded byte to a sector edge.
+
+    `bits` are the frame's bits after the sync word as sent (Frame.bits). The symbol is pushed towards
+    the edge whose crossing flips one of the byte's own bits. With `wrong` it ends `distance` angle units
+    beyond that edge, so exactly that bit is decided wrong, and otherwise `distance` units short of it,
+    so it is decided right. Either way its margin is about distance / 256 and the byte's reliability
+    follows. Returns {symbol index after the sync word: rotation in angle units}, added to `rotations`
+    when given.
+    """
+    rotations = {} if rotations is None else rotations
+    dphases = bits_to_dphases(bits)
+    for byte in coded_bytes:
+        first = HEADER_BITS + 8 * byte
+        found = None
+        for symbol in range(first // BITS_PER_SYMBOL, (first + 7) // BITS_PER_SYMBOL + 1):
+            if symbol <= LOCK_SYMBOL or symbol in rotations:
+                continue
+            for up in (True, False):
+                if first <= BITS_PER_SYMBOL * symbol + weak_bit(int(dphases[symbol]), up) < first + 8:
+                    found = (symbol, up)
+                    break
+            if found:
+                break
+        if found is None:
+            raise ValueError(f"no symbol of coded byte {byte} can be moved to an edge on its own")
+        symbol, up = found
+        size = HALF_SECTOR + distance if wrong else HALF_SECTOR - distance
+        rotations[symbol] = size if up else -size
+    return rotations
+
+
+def rotate_symbols(symbols, rotations, first):
+    """Apply edge_rotations to unit symbols whose first payload symbol sits at index `first`.
+
+    A rotation of differential symbol k turns every absolute phase from k on, so only decision k moves.
+    """
+    symbols = np.array(symbols, dtype=complex)
+    for symbol, angle in rotations.items():
+        symbols[first + symbol:] *= np.exp(2j * np.pi * angle / ANGLE_TURN)
+    return symbols
+
+
+def payload_symbol_offset():
+    """Index in Frame.symbols() of the first symbol after the sync word."""
+    return RAMP_SYMBOLS + len(SYNC_WORD)
+
+
+def decided_bits(bits, rotations):
+    """The bits after the sync word as a noiseless detector decides them with the rotations applied."""
+    bits = np.array(bits, dtype=np.int64)
+    dphases = bits_to_dphases(bits)
+    for symbol, angle in rotations.items():
+        if abs(angle) > HALF_SECTOR:
+            bits[BITS_PER_SYMBOL * symbol + weak_bit(int(dphases[symbol]), angle > 0)] ^= 1
+    return bits
+
+
+def edge_reliability(bits, rotations, coded_size):
+    """Nominal reliability of every coded byte with the rotations applied: the margin of its weakest bit."""
+    levels = [15] * coded_size
+    dphases = bits_to_dphases(bits)
+    for symbol, angle in rotations.items():
+        up = angle > 0
+        if abs(angle) > HALF_SECTOR:
+            # decided in the neighbouring sector, whose nearer edge is the one it crossed
+            up = not up
+        edge = abs(abs(angle) - HALF_SECTOR)
+        sector = int(dphases[symbol]) if abs(angle) < HALF_SECTOR else \
+            (int(dphases[symbol]) + (1 if angle > 0 else -1)) % SECTORS
+        bit = BITS_PER_SYMBOL * symbol + weak_bit(sector, up) - HEADER_BITS
+        if 0 <= bit < 8 * coded_size:
+            levels[bit // 8] = min(levels[bit // 8], min(15, edge // MARGIN_STEP))
+    return levels
+
+
+def received_coded(bits, rotations, seed, coded_size):
+    """Coded bytes as decided, descrambled."""
+    body = decided_bits(bits, rotations)[HEADER_BITS:HEADER_BITS + 8 * coded_size]
+    return bits_to_bytes(scramble(body, seed))
+
+
 def decode_bits(bits):
     """Header fields, CRC flag, payload and RS results from a frame's bits after the sync word."""
     length, frame_type, sequence, good = parse_header(bits)
@@ -349,12 +535,16 @@ def add_noise(signal, es_n0_db, sps, rng):
 
 
 def burst(frame, sps=BACKEND_SPS, delay=0.0, offset_hz=0.0, es_n0_db=None, rng=None,
-          carrier_phase=0.0, lead_symbols=0, tail_symbols=0):
+          carrier_phase=0.0, lead_symbols=0, tail_symbols=0, rotations=None):
     """A frame's baseband at sps samples per symbol with timing, frequency and noise.
 
-    `lead_symbols` and `tail_symbols` add silence (noise only) around the burst.
+    `lead_symbols` and `tail_symbols` add silence (noise only) around the burst, and `rotations`
+    (from edge_rotations) move chosen symbols towards a sector edge.
     """
-    signal = shape(frame.symbols(), sps, delay)
+    symbols = frame.symbols()
+    if rotations:
+        symbols = rotate_symbols(symbols, rotations, payload_symbol_offset())
+    signal = shape(symbols, sps, delay)
     signal = np.concatenate([np.zeros(lead_symbols * sps, dtype=complex), signal,
                              np.zeros(tail_symbols * sps, dtype=complex)])
     signal = frequency_shift(signal, offset_hz, SYMBOL_RATE * sps, carrier_phase)

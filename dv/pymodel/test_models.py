@@ -10,6 +10,7 @@ import sys
 import time
 
 import numpy as np
+import reedsolo
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
@@ -1114,7 +1115,11 @@ def test_float_diversity():
             frames = [r["frame"] for r in (expected, got)]
             if frames[1] is not None:
                 frames[1] = {key: value for key, value in frames[1].items() if key not in ("power", "weights")}
-            same = same and frames[0] == frames[1]
+            same = same and (frames[0] is None) == (frames[1] is None)
+            if same and frames[0] is not None:
+                same = frames[0].keys() == frames[1].keys() and all(
+                    np.array_equal(frames[0][key], frames[1][key]) if isinstance(frames[0][key], np.ndarray)
+                    else frames[0][key] == frames[1][key] for key in frames[0])
         check(same and single, f"float: antenna B disabled gives the single-antenna chain exactly (burst {k})")
 
 
@@ -1588,6 +1593,540 @@ def test_speed(model):
     check(elapsed < SPEED_LIMIT_S, f"the run takes {elapsed:.1f} s, less than {SPEED_LIMIT_S} s")
 
 
+# Erasure decoding
+
+ERASURE_SETTINGS = [0x540, 0x541, 0x381, 0x1F1, 0x501, 0x2A1, 0x0A1, 0x7C1]
+RS_CODEC = reedsolo.RSCodec(fg.RS_PARITY, nsize=fg.RS_N, fcr=0, prim=0x11D, generator=2, c_exp=8)
+
+
+def erasure_settings(value):
+    """ERASURE_CTRL as the register stores it: MAX of 0 kept as 1 and above 5 as 5."""
+    return fm.ErasureSettings(bool(value & 1), (value >> 4) & 15, min(max((value >> 8) & 7, 1), 5))
+
+
+def spec_margin(c):
+    """Sector, margin and side of a 16-bit corrected angle, as the Design specification states them."""
+    a = (int(c) + 4096) % 65536
+    o = a % 8192
+    up = o >= 4096
+    e = 8192 - o if up else o
+    return a >> 13, min(15, e >> 8), up, e
+
+
+def parse_counters(lines):
+    """Per-channel counters by (name, channel); the block-wide ones have '-' for the channel."""
+    rows = (line.split() for line in lines)
+    return {(name, int(channel)): int(count) for name, channel, count in rows if channel != "-"}
+
+
+def plain_miscorrects(word, sent):
+    """Whether reedsolo's errors-only decode takes the word to a codeword other than the sent one."""
+    try:
+        _, full, _ = RS_CODEC.decode(bytes(word))
+    except reedsolo.ReedSolomonError:
+        return False
+    return bytes(full) != bytes(sent)
+
+
+def check_records_against_float(records, expected, label):
+    """Records of the bit-true payload unit against the float decode of the same bits, by channel and time stamp."""
+    by_stamp = {(header["channel"], header["time_stamp"]): (header, data) for _, _, header, data in records}
+    agreed = 0
+    for stamp, (decoded, length) in expected.items():
+        if stamp not in by_stamp:
+            check(False, f"{label}: frame {stamp} has a record")
+            continue
+        header, data = by_stamp[stamp]
+        failed = sum(1 << i for i, f in enumerate(decoded.failed) if f)
+        corrected = sum(c for c, f in zip(decoded.corrected, decoded.failed) if not f)
+        got = (data, header["failed"], header["corrected"], header["status"], header["length"])
+        want = (decoded.payload, failed, corrected, decoded.status, length)
+        agreed += check(got == want, f"{label}: frame {stamp} record (failed {header['failed']:#x}, corrected "
+                        f"{header['corrected']}, status {header['status']:#x}), float (failed {failed:#x}, "
+                        f"corrected {corrected}, status {decoded.status:#x})")
+    return agreed
+
+
+def bits_tokens(channel, bits, reliability):
+    """BITS lines of three bits each, the first bit on air in the top bit with its reliability in the top field."""
+    lines = []
+    for k in range(0, len(bits), 3):
+        group = [int(b) for b in bits[k:k + 3]]
+        value = int("".join(str(b) for b in group), 2)
+        fields = [int(r) for r in reversed(reliability[k:k + 3])] + [0] * (3 - len(group))
+        lines.append(f"BITS {channel} {len(group)} {value} {int(k + 3 >= len(bits))} "
+                     + " ".join(str(r) for r in fields))
+    return lines
+
+
+def weight_seven_codeword(n, rng):
+    """A codeword of length n and weight 7: one data byte and its six parity bytes."""
+    while True:
+        data = bytearray(n - fg.RS_PARITY)
+        data[int(rng.integers(0, n - fg.RS_PARITY))] = int(rng.integers(1, 256))
+        word = RS_CODEC.encode(bytes(data))
+        if sum(1 for b in word if b) == 7:
+            return bytes(word)
+
+
+def corrupt_codeword(word, rng, kind):
+    """Received bytes and byte reliabilities of one codeword for a scenario of the erasure tests.
+
+    Low reliabilities lie between 0 and 13 so that every threshold tried takes some of them,
+    and some of the low bytes are right.
+    """
+    n = len(word)
+    cap = fg.RS_PARITY - fm.check_syndromes(n)
+    received = bytearray(word)
+    reliability = np.full(n, 15, dtype=np.int64)
+    order = rng.permutation(n)
+    if kind == "conflict" and cap >= 4:
+        # four bytes of a weight-7 codeword added: three away from it, four from the sent word
+        other = weight_seven_codeword(n, rng)
+        support = [i for i in range(n) if other[i]]
+        chosen = list(rng.choice(support, size=4, replace=False))
+        for i in chosen:
+            received[i] ^= other[i]
+            reliability[i] = int(rng.integers(0, 3))
+        return bytes(received), reliability
+    if kind == "erased":
+        wrong = int(rng.integers(max(1, cap - 2), cap + 1))
+        extra = int(rng.integers(0, (cap - wrong) // 2 + 1))
+    elif kind == "errors":
+        wrong, extra = 0, int(rng.integers(1, 4))
+    elif kind == "heavy":
+        wrong, extra = int(rng.integers(2, 6)), int(rng.integers(1, 4))
+    else:
+        wrong, extra = 0, 0
+    decoys = int(rng.integers(0, 3))
+    for i in order[:wrong]:
+        received[i] ^= int(rng.integers(1, 256))
+        reliability[i] = int(rng.integers(0, 4 if kind == "erased" else 14))
+    for i in order[wrong:wrong + extra]:
+        received[i] ^= int(rng.integers(1, 256))
+        reliability[i] = int(rng.integers(13, 16))
+    for i in order[wrong + extra:wrong + extra + decoys]:
+        reliability[i] = int(rng.integers(2, 14))
+    return bytes(received), reliability
+
+
+def test_float_erasure():
+    print("float erasure decoding: reliability rule, candidate lists, decodes and selection")
+    # the examples of the Design specification, section Erasure decoding
+    margin, up = fm.symbol_margin([5000 / 65536 * 2 * np.pi])
+    check((int(margin[0]), bool(up[0])) == (3, False), "float: c = 5000 gives margin 3 with up clear")
+    check(fm.bit_reliabilities([2], [5], [True]).tolist() == [15, 15, 5],
+          "float: final sector 2, margin 5, up set gives reliability {15, 15, 5}")
+    byte_reliability = np.full(40, 15)
+    byte_reliability[[4, 9, 17, 30]] = [6, 2, 6, 2]
+    check(fm.candidate_list(byte_reliability, fm.ErasureSettings(True, 8, 3)) == [(9, 2), (30, 2), (4, 6)],
+          "float: the example list (9, 2), (30, 2), (4, 6)")
+
+    # every 16-bit angle against the integer rule; the float angle of an exact step edge may fall just below it
+    angles = np.arange(65536)
+    margin, up = fm.symbol_margin(np.angle(np.exp(2j * np.pi * angles / 65536)))
+    sector = np.floor((np.angle(np.exp(2j * np.pi * angles / 65536)) + np.pi / 8) / (np.pi / 4)).astype(int) % 8
+    rule = np.array([spec_margin(c) for c in angles])[:, :3]
+    edge = np.array([((c + 4096) % 8192) % 256 == 0 for c in angles])
+    same = (margin == rule[:, 1]) & (up == rule[:, 2].astype(bool)) & (sector == rule[:, 0])
+    check(np.all(same | edge), f"float: margin, side and sector of every angle off an exact step edge follow the "
+          f"integer rule ({np.count_nonzero(~same & ~edge)} differ)")
+    check(np.all(np.abs(margin - rule[:, 1]) <= 1), "float: margins within one step on the step edges")
+    # the weak bit: its Gray bit is the one that differs from the neighbour across the nearer edge
+    for s in range(8):
+        for side in (False, True):
+            neighbour = (s + (1 if side else -1)) % 8
+            flip = fm.SECTOR_TO_GRAY[s] ^ fm.SECTOR_TO_GRAY[neighbour]
+            weak = int(fm.weak_bits([s], [side])[0])
+            check(flip == 1 << (2 - weak), f"float: weak bit of sector {s}, up {side}")
+
+    # candidate lists against sorting, which the insertion rule must give
+    rng = np.random.default_rng(SEED + 20)
+    for _ in range(300):
+        n = int(rng.integers(7, 256))
+        values = rng.integers(0, 16, n)
+        settings = fm.ErasureSettings(True, int(rng.integers(0, 16)), int(rng.integers(1, 6)))
+        want = sorted(((int(r), i) for i, r in enumerate(values) if r < settings.threshold))[:settings.maximum]
+        got = fm.candidate_list(values, settings)
+        if not check(got == [(i, r) for r, i in want], "float: candidate list is the F least reliable below T"):
+            break
+    check(fm.candidate_list(values, fm.ErasureSettings(False, 15, 5)) == [], "float: no candidates when disabled")
+
+    # errors-only decode against reedsolo, as release 1.1 decodes
+    differ = 0
+    for trial in range(1500):
+        k = int(rng.integers(1, 250))
+        word = bytearray(RS_CODEC.encode(bytes(rng.integers(0, 256, k, dtype=np.uint8))))
+        for i in rng.choice(len(word), size=min(int(rng.integers(0, 8)), len(word)), replace=False):
+            word[i] ^= int(rng.integers(1, 256))
+        got = fm.decode_codeword(bytes(word), [0, 1, 2, 3, 4], False)
+        try:
+            _, full, errata = RS_CODEC.decode(bytes(word))
+            want = (True, bytes(full), len(errata))
+        except reedsolo.ReedSolomonError:
+            want = (False, bytes(word), 0)
+        differ += (got.good, got.data, got.corrected) != want or got.errata or got.conflict
+    check(differ == 0, f"float: errors-only decode as reedsolo on 1500 words ({differ} differ)")
+
+    # every errata pattern within 2e + f <= 6 - M(n) is corrected, as reedsolo's errata decode corrects it,
+    # unless the errors-only decode miscorrects it, which makes a conflict
+    differ = 0
+    rows = {"errors-only": 0, "errata": 0, "conflict": 0}
+    for trial in range(1500):
+        k = int(rng.integers(1, 250))
+        sent = bytes(RS_CODEC.encode(bytes(rng.integers(0, 256, k, dtype=np.uint8))))
+        n = len(sent)
+        cap = fg.RS_PARITY - fm.check_syndromes(n)
+        f = int(rng.integers(0, cap + 1))
+        e = int(rng.integers(0, (cap - f) // 2 + 1))
+        where = [int(i) for i in rng.choice(n, size=f + e, replace=False)]
+        word = bytearray(sent)
+        for i in where[:f]:
+            word[i] ^= int(rng.integers(0, 256))
+        for i in where[f:]:
+            word[i] ^= int(rng.integers(1, 256))
+        got = fm.decode_codeword(bytes(word), where[:f], True)
+        _, full, _ = RS_CODEC.decode(bytes(word), erase_pos=where[:f], only_erasures=False)
+        wrong = sum(1 for a, b in zip(word, sent) if a != b)
+        if plain_miscorrects(word, sent):
+            differ += not (got.conflict and not got.good and got.data == bytes(word))
+            rows["conflict"] += 1
+            continue
+        differ += not (got.good and got.data == sent == bytes(full) and got.corrected == wrong)
+        rows["errata" if got.errata else "errors-only"] += 1
+    check(differ == 0, f"float: 1500 errata patterns within the capacity decoded as expected ({differ} not)")
+    print(f"  within the capacity: {rows['errors-only']} taken by the errors-only decode, {rows['errata']} by the "
+          f"errata decode, {rows['conflict']} conflicts with an errors-only miscorrection")
+
+    # the selection, one case per row
+    sent = bytes(RS_CODEC.encode(bytes(rng.integers(0, 256, 249, dtype=np.uint8))))
+    word = bytearray(sent)
+    for i in (10, 20, 30):
+        word[i] ^= 0x5A
+    got = fm.decode_codeword(bytes(word), [1, 2, 3, 4, 5], True)
+    check(got.good and not got.errata and got.data == sent, "float: errors-only succeeds, errata fails")
+    got = fm.decode_codeword(bytes(word), [10, 20, 30, 40, 50], True)
+    check(got.good and not got.errata and got.data == sent and got.corrected == 3,
+          "float: both succeed with nesting roots, the errors-only correction")
+    # two more errors, with values for which the errors-only decode fails rather than miscorrects
+    while True:
+        five = bytearray(word)
+        for i in (40, 50):
+            five[i] ^= int(rng.integers(1, 256))
+        if not plain_miscorrects(five, sent):
+            break
+    word = five
+    got = fm.decode_codeword(bytes(word), [10, 20, 30, 40, 50], True)
+    check(got.good and got.errata and got.data == sent and got.corrected == 5, "float: errata correction of five")
+    got = fm.decode_codeword(bytes(word), [10, 20], True)
+    check(not got.good and not got.conflict and got.data == bytes(word), "float: both fail")
+    other = weight_seven_codeword(255, rng)
+    support = [i for i in range(255) if other[i]]
+    word = bytearray(sent)
+    for i in support[:4]:
+        word[i] ^= other[i]
+    got = fm.decode_codeword(bytes(word), support[:4], True)
+    check(not got.good and got.conflict and not got.errata and got.data == bytes(word),
+          "float: an errors-only miscorrection against an errata correction is a conflict")
+    got = fm.decode_codeword(sent, [3, 4], True)
+    check(got.good and got.corrected == 0 and not got.errata, "float: zero syndromes are good with no corrections")
+    word = bytearray(sent)
+    word[7] ^= 1
+    got = fm.decode_codeword(bytes(word), [7, 100, 200, 250, 3], True)
+    check(got.good and got.corrected == 1 and got.data == sent, "float: right erased bytes are not counted")
+
+    # disabled, the frame decode is release 1.1's; enabled, low reliabilities mark the wrong bits
+    weak_wrong = weak_total = strong_wrong = strong_total = 0
+    for k in range(3):
+        frame = fg.Frame(996, 3, k, payload_seed=int(rng.integers(0, 2 ** 31)), first_phase=k)
+        delay = float(rng.uniform(0, 1))
+        baseband = fg.burst(frame, delay=delay, offset_hz=500.0 if k % 2 else -500.0, es_n0_db=17.0, rng=rng,
+                            carrier_phase=rng.uniform(0, 2 * np.pi), lead_symbols=100, tail_symbols=10)
+        mf = fm.matched_filter(baseband)
+        first_sync = (fg.RAMP_SYMBOLS + fg.RRC_SPAN / 2 + delay + 100) * 4 + fm.MF_COEF.size // 2
+        fires = [n for n in fm.burst_detect(mf, start_index=fm.MF_COEF.size) if n <= first_sync]
+        if not check(len(fires) > 0, f"float: noisy burst {k} detected"):
+            continue
+        result = fm.receive(mf, fires[-1])
+        got = result["frame"]
+        if not check(got is not None and got["length"] == 996, f"float: noisy burst {k} locks"):
+            continue
+        coded = bytes(np.packbits(fg.scramble(got["bits"][fm.HEADER_BITS:fm.HEADER_BITS + 8 * 1020],
+                                              frame.seed).astype(np.uint8)))
+        payload, corrected, failed = fg.rs_decode_payload(coded, 996)
+        check((got["payload"], got["corrected"], got["failed"]) == (payload, corrected, failed)
+              and not any(got["errata"]) and not any(got["conflict"]) and got["status"] == 8 * any(failed),
+              f"float: noisy burst {k} decodes with erasures disabled as release 1.1")
+        bits = np.asarray(got["bits"][fm.HEADER_BITS:fm.HEADER_BITS + 8 * 1020])
+        reliability = np.asarray(got["reliability"][fm.HEADER_BITS:fm.HEADER_BITS + 8 * 1020])
+        wrong = bits != frame.bits[fm.HEADER_BITS:fm.HEADER_BITS + 8 * 1020]
+        weak_wrong += int(np.sum(wrong & (reliability <= 1)))
+        weak_total += int(np.sum(reliability <= 1))
+        strong_wrong += int(np.sum(wrong & (reliability == 15)))
+        strong_total += int(np.sum(reliability == 15))
+    weak, strong = weak_wrong / max(weak_total, 1), strong_wrong / max(strong_total, 1)
+    print(f"  at 17 dB: bit error rate {weak:.3f} at reliability 0 or 1, {strong:.2e} at 15")
+    check(weak > 20 * strong and weak_wrong >= 20, "float: bits of reliability 0 or 1 are wrong far more often")
+
+
+def frame_jobs(rng, frames):
+    """Frame tokens of noisy codewords, every frame on its own channel in turn and the channels interleaved.
+
+    Returns the token lines and, by time stamp, the frame's length, type, sequence, bits and reliabilities.
+    """
+    streams, frames_by_stamp = {}, {}
+    kinds = ["clean", "errors", "erased", "erased", "heavy", "conflict", "conflict"]
+    for stamp, (length, channel) in enumerate(frames):
+        frame = fg.Frame(length, int(rng.integers(0, 16)), int(rng.integers(0, 256)),
+                         payload_seed=int(rng.integers(0, 2 ** 31)))
+        received, reliability = bytearray(), []
+        start = 0
+        for k in fg.codeword_lengths(length):
+            n = k + fg.RS_PARITY
+            word, values = corrupt_codeword(frame.coded[start:start + n], rng, kinds[int(rng.integers(0, len(kinds)))])
+            received += word
+            reliability.append(values)
+            start += n
+        bits = fg.scramble(fg.bytes_to_bits(bytes(received)), frame.seed)
+        # each byte's reliability on one of its bits, the others at that value or above
+        byte_values = np.concatenate(reliability)
+        bit_values = np.minimum(15, np.repeat(byte_values, 8) + rng.integers(0, 3, 8 * byte_values.size))
+        bit_values[8 * np.arange(byte_values.size) + rng.integers(0, 8, byte_values.size)] = byte_values
+        frames_by_stamp[channel, stamp] = (length, frame.frame_type, frame.sequence, bits, bit_values)
+        lines = [f"OPEN {channel} {stamp} {length} {frame.frame_type} {frame.sequence} 100 -200 3000"]
+        streams.setdefault(channel, []).append(lines + bits_tokens(channel, bits, bit_values))
+    return streams, frames_by_stamp
+
+
+def interleave(streams):
+    """Token lines of every channel's frames, one token of each channel in turn."""
+    queues = {c: [line for frame in frames for line in frame] for c, frames in streams.items()}
+    lines = []
+    while any(queues.values()):
+        for c in sorted(queues):
+            if queues[c]:
+                lines.append(queues[c].pop(0))
+    return lines
+
+
+def test_erasure_jobs(model):
+    print("payload unit and RS decoder with erasure decoding against the float decodes")
+    rng = np.random.default_rng(SEED + 21)
+    lengths = [1, 5, 6, 7, 8, 60, 68, 69, 70, 120, 249, 249, 249, 300, 700, 1000]
+    frames = [(lengths[k % len(lengths)] if k < 64 else int(rng.integers(1, 250)), k % 16) for k in range(192)]
+    streams, truth = frame_jobs(rng, frames)
+
+    # noisy frames of the float chain, with their own bits and reliabilities
+    for k in range(4):
+        frame = fg.Frame(996, 5, k, payload_seed=int(rng.integers(0, 2 ** 31)), first_phase=k)
+        delay = float(rng.uniform(0, 1))
+        baseband = fg.burst(frame, delay=delay, offset_hz=-500.0, es_n0_db=17.0, rng=rng, lead_symbols=100,
+                            tail_symbols=10, carrier_phase=rng.uniform(0, 2 * np.pi))
+        mf = fm.matched_filter(baseband)
+        first_sync = (fg.RAMP_SYMBOLS + fg.RRC_SPAN / 2 + delay + 100) * 4 + fm.MF_COEF.size // 2
+        fires = [n for n in fm.burst_detect(mf, start_index=fm.MF_COEF.size) if n <= first_sync]
+        got = fm.receive(mf, fires[-1])["frame"] if fires else None
+        if not check(got is not None and got["length"] == 996, f"noisy float frame {k} locks"):
+            continue
+        count = 8 * 1020
+        bits = got["bits"][fm.HEADER_BITS:fm.HEADER_BITS + count]
+        values = got["reliability"][fm.HEADER_BITS:fm.HEADER_BITS + count]
+        stamp = 1000 + k
+        channel = 12 + k
+        truth[channel, stamp] = (996, 5, k, bits, values)
+        lines = [f"OPEN {channel} {stamp} 996 5 {k} 100 -200 3000"] + bits_tokens(channel, bits, values)
+        streams[channel].append(lines)
+
+    # a frame aborted inside its second codeword leaves nothing behind for the next frame of its channel
+    aborted = fg.Frame(400, 1, 1, payload_seed=9)
+    word, values = corrupt_codeword(aborted.coded[255:], rng, "erased")
+    received = aborted.coded[:255] + word[:100]
+    bits = fg.scramble(fg.bytes_to_bits(received), aborted.seed)
+    low = np.repeat(np.where(np.arange(355) >= 255, 0, 15), 8)
+    streams[0].insert(1, [f"OPEN 0 5000 400 1 1 100 -200 3000"] + bits_tokens(0, bits, low)[:-1] + ["ABORT 0"])
+    lines = interleave(streams)
+    path = model.work / "erasure_jobs.tokens.txt"
+    path.write_text("\n".join(lines) + "\n")
+
+    totals = {"errata": 0, "conflict": 0, "failed": 0, "zero": 0}
+    for value in ERASURE_SETTINGS:
+        settings = erasure_settings(value)
+        label = f"ERASURE_CTRL {value:#05x}"
+        out, _ = model.run("payload", f"erasure_jobs_{value:x}", ["--frame-tokens", path, "--erasure-ctrl", hex(value)],
+                           ["records", "counters"])
+        records = parse_records(out["records"])
+        counters = parse_counters(out["counters"])
+        expected = {}
+        errata = conflict = failed = 0
+        for stamp, (length, frame_type, sequence, bits, values) in truth.items():
+            decoded = fm.decode_payload(bits, length, frame_type, sequence, values, settings)
+            expected[stamp] = (decoded, length)
+            errata += sum(decoded.errata)
+            conflict += sum(decoded.conflict)
+            failed += sum(decoded.failed)
+            totals["zero"] += sum(1 for cw in decoded.codewords if cw["result"].good
+                                  and 0 in cw["result"].values)
+            if not settings.enable:
+                payload, corrected, failed_rs = fg.rs_decode_payload(np.packbits(fg.scramble(
+                    bits, fg.scrambler_seed(frame_type, sequence)).astype(np.uint8)).tobytes(), length)
+                check((decoded.payload, decoded.corrected, decoded.failed) == (payload, corrected, failed_rs),
+                      f"{label}: frame {stamp} decodes in the float model as reedsolo")
+        agreed = check_records_against_float(records, expected, label)
+        count = {name: sum(counters.get((name, c), 0) for c in range(16)) for name in ("errata_cw", "conflict")}
+        check(count["errata_cw"] == errata and count["conflict"] == conflict,
+              f"{label}: counters errata {count['errata_cw']} and conflicts {count['conflict']}, float {errata} "
+              f"and {conflict}")
+        cut = [header for _, _, header, _ in records if (header["channel"], header["time_stamp"]) == (0, 5000)]
+        if check(len(cut) == 1, f"{label}: the aborted frame has its record"):
+            check(cut[0]["status"] & 1 and cut[0]["payload_bytes"] == 249, f"{label}: closed as aborted after one "
+                  "codeword")
+        print(f"  {label}: {agreed} of {len(expected)} records agree, {errata} errata corrections, {conflict} "
+              f"conflicts, {failed} failed codewords")
+        totals["errata"] += errata
+        totals["conflict"] += conflict
+        totals["failed"] += failed
+    check(totals["errata"] >= 40 and totals["conflict"] >= 20 and totals["failed"] >= 100 and totals["zero"] >= 5,
+          f"erasure jobs: enough errata corrections, conflicts, failures and zero values ({totals})")
+
+
+def decision_rows(lines):
+    """Decisions with the margin and side, -1 where a line has none."""
+    rows = [line.split() for line in lines]
+    return np.array([[int(v) for v in row[:8]] + ([int(row[12]), int(row[13])] if len(row) >= 14 else [-1, -1])
+                     for row in rows], dtype=np.int64).reshape(-1, 10)
+
+
+def parse_frame_tokens(lines):
+    """Frames of the frame sync by channel: the OPEN fields and the payload bits and reliabilities, in air order."""
+    frames = {}
+    for line in lines:
+        fields = line.split()
+        channel = int(fields[1])
+        if fields[0] == "OPEN":
+            frames.setdefault(channel, []).append({"open": [int(v) for v in fields[2:]], "bits": [], "reliability": []})
+        elif fields[0] == "BITS" and channel in frames:
+            count, value = int(fields[2]), int(fields[3])
+            values = [int(v) for v in fields[5:8]] if len(fields) >= 8 else [15, 15, 15]
+            for k in reversed(range(count)):
+                frames[channel][-1]["bits"].append((value >> k) & 1)
+                frames[channel][-1]["reliability"].append(values[k])
+            frames[channel][-1]["unused"] = values[count:]
+    return frames
+
+
+def test_erasure_chain(model):
+    print("bit-true chain with erasure decoding: margins, bit reliabilities and records against the float model")
+    rng = np.random.default_rng(SEED + 22)
+    offsets = [500.0 if c % 2 else -500.0 for c in range(16)]
+    streams, truth = make_bursts(rng, offsets, 18.0, [1992] * 16, amplitude=100.0)
+    setting = 0x5A1
+    out, _ = run_backend(model, "erasure_chain", streams, ["--erasure-ctrl", hex(setting)])
+    symbols = parse_rows(out["symbols"], 8)
+    decisions = decision_rows(out["decisions"])
+    records = parse_records(out["records"])
+    counters = parse_counters(out["counters"])
+    tokens = parse_frame_tokens(out["frame-tokens"])
+    unit = 2 * np.pi / 65536
+
+    # every decision's margin from its own corrected angle, by the rule
+    corrected = (decisions[:, 4] - decisions[:, 5]) % 65536
+    rule = np.array([spec_margin(c) for c in corrected]).reshape(-1, 4)
+    check(np.all(decisions[:, 8] >= 0), "every decision carries a margin")
+    check(np.array_equal(decisions[:, 3], fm.SECTOR_TO_GRAY[rule[:, 0]]), "decision bits are the sector of "
+          "diff_phase - frequency")
+    exact = np.array_equal(decisions[:, 8], rule[:, 1]) and np.array_equal(decisions[:, 9], rule[:, 2])
+    check(exact, f"every margin and side follows the rule on diff_phase - frequency "
+          f"({np.count_nonzero((decisions[:, 8] != rule[:, 1]) | (decisions[:, 9] != rule[:, 2]))} of "
+          f"{decisions.shape[0]} differ)")
+    print(f"  {decisions.shape[0]} decisions, margins {np.bincount(decisions[:, 8], minlength=16).tolist()}")
+
+    # against the float detector on the bit-true symbols, where the frequency estimates agree within their
+    # tolerance and the angle is clear of a step edge by the gap between the two corrected angles
+    compared = within = 0
+    for channel in truth:
+        sym = symbols[symbols[:, 0] == channel]
+        dec = decisions[decisions[:, 0] == channel]
+        if not sym.size or not dec.size:
+            continue
+        sym = sym[np.flatnonzero(sym[:, 1] == 1)[-1]:]
+        dec = dec[np.flatnonzero(dec[:, 1] == 1)[-1]:]
+        got = (sym[:, 4] + 1j * sym[:, 5]) * 2.0 ** sym[:, 3]
+        size = min(got.size, dec.shape[0])
+        got, dec = got[:size], dec[:size]
+        _, float_frequency, float_corrected, _ = fm.detect(got)
+        margin, up = fm.symbol_margin(float_corrected)
+        distance = np.abs(((float_corrected / unit + 4096) % 8192) - 4096)
+        gap = np.abs((dec[:, 5] - np.round(float_frequency / unit) + 4096) % 8192 - 4096)
+        guard = gap + DIFF_PHASE_TOLERANCE + 1
+        step = np.abs(((distance + 128) % 256) - 128)
+        clear = ((np.arange(size) >= 40) & (gap <= FREQUENCY_TOLERANCE) & (step > guard)
+                 & (distance < 4096 - guard))
+        compared += int(clear.sum())
+        within += int(np.sum(clear & (margin == dec[:, 8]) & (up == dec[:, 9].astype(bool))))
+    check(compared >= 10000 and within == compared, f"margins and sides agree with the float detector clear of the "
+          f"step edges ({within} of {compared})")
+
+    # bit reliabilities of the frame sync against the float frame sync on the bit-true decisions
+    agreed = differed = 0
+    for channel, info in truth.items():
+        dec = decisions[decisions[:, 0] == channel]
+        mine = tokens.get(channel, [])
+        if not dec.size or not check(len(mine) == 1, f"channel {channel}: one frame"):
+            continue
+        first = np.flatnonzero(dec[:, 1] == 1)[-1]
+        dec = dec[first:]
+        distance = rule[decisions[:, 0] == channel][first:, 3]
+        theta, frequency = wrap16(dec[:, 4]) * unit, wrap16(dec[:, 5]) * unit
+        result = {"theta": theta, "frequency": frequency, "corrected": wrap16(dec[:, 4] - dec[:, 5]) * unit,
+                  "sector": np.argsort(fm.SECTOR_TO_GRAY)[dec[:, 3]]}
+        fm.frame_search(result, threshold=12.0)
+        got = result["frame"]
+        if not check(got is not None, f"channel {channel}: the float frame sync locks on the bit-true decisions"):
+            continue
+        bits = np.asarray(got["bits"][fm.HEADER_BITS:])
+        values = np.asarray(got["reliability"][fm.HEADER_BITS:])
+        theirs = mine[0]
+        size = len(theirs["bits"])
+        check(size >= 8 * 2040 and size <= bits.size and np.array_equal(theirs["bits"], bits[:size]),
+              f"channel {channel}: payload bits as the float frame sync")
+        size = min(size, bits.size)
+        gap = np.asarray(theirs["reliability"][:size]) - values[:size]
+        # Symbol 13's margin comes from the float f_frame, within 48 units of the bit-true one, and the float
+        # angle of an exact step edge can fall just below it, so both may be a step apart.
+        symbol = got["sync_symbol"] + 1 + (fm.HEADER_BITS + np.arange(size)) // 3
+        edge = (np.arange(size) < 2) | (distance[np.minimum(symbol, distance.size - 1)] % 256 == 0)
+        bad = np.flatnonzero((gap != 0) & ~(edge & (np.abs(gap) <= 1)))
+        differed += bad.size
+        agreed += size - bad.size
+        check(bad.size == 0, f"channel {channel}: bit reliabilities as the float frame sync "
+              f"({bad.size} differ, first at {bad[:3].tolist()})")
+        check(theirs.get("unused", []) == [0] * len(theirs.get("unused", [])),
+              f"channel {channel}: unused reliability fields of the last token 0")
+    print(f"  bit reliabilities: {agreed} agree, {differed} differ")
+
+    # records against the float decode of the frame sync's own bits and reliabilities
+    settings = erasure_settings(setting)
+    errata = conflict = 0
+    expected = {}
+    for channel, frames in tokens.items():
+        for theirs in frames:
+            length, frame_type, sequence = theirs["open"][1:4]
+            decoded = fm.decode_payload(np.asarray(theirs["bits"]), length, frame_type, sequence,
+                                        np.asarray(theirs["reliability"]), settings)
+            expected[channel, theirs["open"][0]] = (decoded, length)
+            errata += sum(decoded.errata)
+            conflict += sum(decoded.conflict)
+    agreed = check_records_against_float(records, expected, "chain")
+    count = {name: sum(counters.get((name, c), 0) for c in range(16)) for name in ("errata_cw", "conflict")}
+    check(count["errata_cw"] == errata and count["conflict"] == conflict,
+          f"chain: counters errata {count['errata_cw']} and conflicts {count['conflict']}, float {errata} and "
+          f"{conflict}")
+    delivered = sum(1 for _, _, header, data in records if data == truth[header["channel"]]["frame"].payload)
+    print(f"  {agreed} of {len(expected)} records agree, {errata} errata corrections, {conflict} conflicts, "
+          f"{delivered} frames delivered right")
+    check(errata >= 1, "chain: a codeword corrected by the errata decode")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--model", type=pathlib.Path)
@@ -1595,11 +2134,13 @@ def main():
     parser.add_argument("--life-cycle", action="store_true", help="run only the burst life cycle check")
     parser.add_argument("--float", action="store_true", help="run only the checks of the float model")
     parser.add_argument("--diversity", action="store_true", help="run only the checks with two antennas")
+    parser.add_argument("--erasure", action="store_true", help="run only the checks of erasure decoding")
     args = parser.parse_args()
     if args.float:
         test_float_receiver()
         test_float_diversity()
         test_float_retry()
+        test_float_erasure()
         return report()
     if args.model is None or args.work is None:
         parser.error("--model and --work are needed unless --float is given")
@@ -1610,6 +2151,11 @@ def main():
     if args.diversity:
         test_backend_diversity(model)
         test_ser_agreement(model, antennas=2)
+        return report()
+    if args.erasure:
+        test_float_erasure()
+        test_erasure_jobs(model)
+        test_erasure_chain(model)
         return report()
     test_frontend(model)
     test_backend_units(model)
@@ -1622,7 +2168,10 @@ def main():
     test_float_receiver()
     test_float_diversity()
     test_float_retry()
+    test_float_erasure()
     test_payload_corrections(model)
+    test_erasure_jobs(model)
+    test_erasure_chain(model)
     test_frame_sync_agreement(model)
     test_ser_agreement(model)
     test_ser_agreement(model, antennas=2)

@@ -15,8 +15,9 @@ $(BUILD)/model/test_model_units: $(MODEL_LIB_SOURCES) dv/unit/model/test_model_u
 
 .PHONY: test-model
 test-model: $(BUILD)/model/lrx_model $(BUILD)/model/test_model_units
-	$(BUILD)/model/test_model_units dv/tests/cases/rs_vectors.txt rtl/pkg/lrx_regs_pkg.sv
+	$(BUILD)/model/test_model_units dv/tests/cases/rs_vectors.txt rtl/pkg/lrx_regs_pkg.sv dv/tests/cases/rs_vectors_erasure.txt
 	$(PYTHON) dv/unit/model/test_float_burst.py
+	$(PYTHON) dv/unit/model/test_float_erasure.py --model $(BUILD)/model/lrx_model --work $(BUILD)/model/float_erasure
 	$(PYTHON) dv/pymodel/test_models.py --model $(BUILD)/model/lrx_model --work $(BUILD)/model
 
 # The burst life cycle of the interface against the burst detector's arming rule, on the model

@@ -4,6 +4,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <fstream>
+#include <map>
 #include <random>
 #include <sstream>
 #include <string>
@@ -695,6 +696,10 @@ void test_register_defaults(const std::string& path) {
         "SYNC_THRESHOLD default");
   check(backend.search_length == reset("SEARCH_LENGTH_SYMBOLS") && sync.search_length == backend.search_length,
         "SEARCH_LENGTH default");
+  const lrx::Payload payload;
+  check(int(backend.erasure.enable) == reset("ERASURE_CTRL_ENABLE") && backend.erasure.threshold == reset("ERASURE_CTRL_THRESHOLD") &&
+            backend.erasure.max == reset("ERASURE_CTRL_MAX") && payload.erasure.to_register() == backend.erasure.to_register(),
+        "ERASURE_CTRL default");
 }
 
 // Burst detector warm-up: seed window, warm flag and the earliest start
@@ -2210,9 +2215,594 @@ void test_chain_twin_lanes() {
   check(lanes_same, "twins: both symbol lanes are antenna A's, and a disabled B's symbols are zero");
 }
 
+// Erasure decoding
+
+// Distance to the nearer sector edge written from the sector centre, as a check of the slicing arithmetic
+void test_symbol_margin() {
+  std::printf("symbol margin and side\n");
+  const lrx::SectorDecision example = lrx::decide_sector(5000);
+  check(example.sector == 1 && example.distance == 904 && !example.up && example.margin == 3,
+        "c = 5000: sector 1, e = 904, up 0, margin 3");
+  bool all = true;
+  for (int c = -32768; c < 32768; c++) {
+    const int sector = int(std::floor((c + 65536) / 8192.0 + 0.5)) & 7;
+    int offset = int(lrx::wrap_signed(c - 8192 * sector, 16));  // -4096 to 4095 from the centre
+    const bool up = offset >= 0;
+    const int distance = 4096 - std::abs(offset);
+    const lrx::SectorDecision d = lrx::decide_sector(c);
+    all = all && d.sector == sector && d.up == up && d.distance == distance && d.margin == std::min(15, distance / 256);
+  }
+  check(all, "every angle: sector, side and margin from the distance to the nearer edge");
+  bool weak = true;
+  for (int s = 0; s < 8; s++)
+    for (int up = 0; up < 2; up++) {
+      const int other = lrx::SECTOR_TO_GRAY[(s + (up ? 1 : 7)) & 7];
+      weak = weak && (lrx::SECTOR_TO_GRAY[s] ^ other) == 1 << lrx::weak_gray_bit(s, up);
+    }
+  check(weak, "the weak bit is the single Gray bit that crosses the nearer edge");
+  check(lrx::weak_gray_bit(2, true) == 0, "sector 2 towards sector 3: weak bit b2");
+
+  // the detector's decisions carry the margin of the angle that picks their sector
+  lrx::Detector detector;
+  std::mt19937 rng(77);
+  bool carried = true;
+  for (int k = 0; k < 4000; k++) {
+    lrx::Symbol symbol;
+    symbol.channel = k % 3;
+    symbol.burst_start = k < 3;
+    const double angle = 2.0 * M_PI * (rng() % 65536) / 65536.0;
+    symbol.lane[lrx::ANTENNA_A] = lrx::Lane{0, int32_t(std::lround(30000 * std::cos(angle))),
+                                            int32_t(std::lround(30000 * std::sin(angle)))};
+    const lrx::Decision d = detector.push(symbol);
+    const int corrected = int(lrx::wrap_signed(d.diff_phase - d.frequency, 16));
+    const int sector = int(std::floor((corrected + 65536) / 8192.0 + 0.5)) & 7;
+    const int offset = int(lrx::wrap_signed(corrected - 8192 * sector, 16));
+    carried = carried && d.bits == lrx::SECTOR_TO_GRAY[sector] && d.margin_up == (offset >= 0) &&
+              d.margin == std::min(15, (4096 - std::abs(offset)) / 256);
+  }
+  check(carried, "detector decisions carry margin and side of their corrected angle");
+}
+
+// Reliability of token bit k: the margin on the weak bit of the final sector, 15 on the others, 0 when unused
+std::array<int, 3> expected_reliability(int sector, int margin, bool up, int count) {
+  const int neighbour = lrx::SECTOR_TO_GRAY[(sector + (up ? 1 : 7)) & 7];
+  const int weak = lrx::SECTOR_TO_GRAY[sector & 7] ^ neighbour;
+  std::array<int, 3> reliability{};
+  for (int k = 0; k < count; k++) reliability[k] = (weak >> (k + 3 - count)) & 1 ? margin : 15;
+  return reliability;
+}
+
+void test_frame_sync_reliability() {
+  std::printf("frame sync bit reliability\n");
+  std::mt19937 rng(31);
+  const int length = 260;
+  std::vector<uint8_t> payload(length);
+  for (auto& byte : payload) byte = uint8_t(rng());
+  const std::vector<int> dphases = frame_dphases(length, 2, 0x17, payload);
+  const int header_end = 3 + lrx::SYNC_LEN + 14;
+  lrx::BackendConfig config;
+  config.sync_threshold = 320;
+  lrx::Backend backend(config);
+  std::vector<lrx::FrameToken> tokens;
+  lrx::FrameSyncEvents events;
+  lrx::Decision first;
+  first.burst_start = true;
+  backend.frame_sync.push(first, tokens, events);
+  std::vector<lrx::Decision> sent;
+  int estimate = 3745 - 8192;
+  for (size_t k = 0; k < dphases.size(); k++) {
+    if (int(k) == header_end + 50) estimate = 3745;
+    if (int(k) == header_end + 300) estimate = 3745 + 8192;
+    const int spread = int(k) < header_end ? 600 : 7000;
+    lrx::Decision d = decide(0, dphases[k], 3745 + int(rng() % spread) - spread / 2, estimate);
+    const lrx::SectorDecision slice = lrx::decide_sector(int(lrx::wrap_signed(d.diff_phase - d.frequency, 16)));
+    d.bits = lrx::SECTOR_TO_GRAY[slice.sector];
+    d.margin = slice.margin;
+    d.margin_up = slice.up;
+    sent.push_back(d);
+    events = lrx::FrameSyncEvents{};
+    const size_t before = tokens.size();
+    backend.frame_sync.push(d, tokens, events);
+    for (size_t t = before; t < tokens.size(); t++) tokens[t].header.timing = int(k);  // which decision made it
+  }
+  int opens = 0, checked = 0, f_frame = 0;
+  bool lock_ok = false, payload_ok = true, tail_zero = true;
+  for (size_t t = 0; t < tokens.size(); t++) {
+    const lrx::FrameToken& token = tokens[t];
+    if (token.kind == lrx::FrameKind::Open) {
+      opens++;
+      f_frame = token.header.frequency;
+      // the lock token: header symbol 13 decided again against f_frame from its fine phase
+      const lrx::FrameToken& lock = tokens[t + 1];
+      const lrx::Decision& d = sent[size_t(token.header.timing)];
+      const int c = (64 * lrx::fine_phase(d.diff_phase) - f_frame) & 0xFFFF;
+      const int o = (c + 4096) & 8191;
+      const bool up = o >= 4096;
+      const int e = up ? 8192 - o : o;
+      const int sector = ((c + 4096) & 0xFFFF) >> 13;
+      std::array<int, 3> want = expected_reliability(sector, std::min(15, e >> 8), up, 3);
+      want[2] = 0;
+      lock_ok = lock.kind == lrx::FrameKind::Bits && lock.bit_count == 2 && lock.reliability == want;
+      t++;
+      continue;
+    }
+    if (token.kind != lrx::FrameKind::Bits || !opens) continue;
+    const lrx::Decision& d = sent[size_t(token.header.timing)];
+    const int sector = (lrx::GRAY_TO_SECTOR[d.bits] - lrx::sector_error(f_frame, d.frequency)) & 7;
+    payload_ok = payload_ok && token.reliability == expected_reliability(sector, d.margin, d.margin_up, token.bit_count);
+    for (int k = token.bit_count; k < 3; k++) tail_zero = tail_zero && token.reliability[k] == 0;
+    checked++;
+  }
+  check(opens == 1, "the frame locks");
+  check(lock_ok, "lock token: symbol 13's re-decision gives the reliability of its two payload bits");
+  check(payload_ok && checked > 600, "payload tokens: margin on the weak bit of the final sector, after k_sym moves");
+  check(tail_zero, "reliability of unused bits is zero");
+  bool weak_seen = false;
+  for (const auto& token : tokens)
+    for (int k = 0; k < token.bit_count; k++) weak_seen = weak_seen || (token.kind == lrx::FrameKind::Bits && token.reliability[k] < 8);
+  check(weak_seen, "some payload bits are weak");
+
+  const std::array<int, 3> example = expected_reliability(2, 5, true, 3);
+  check(example == std::array<int, 3>{5, 15, 15}, "sector 2, margin 5, up: reliability {15, 15, 5} of bits 011");
+}
+
+// The list keeps the F least reliable bytes below T, earlier first among equals
+std::vector<lrx::ErasureCandidate> reference_list(const std::vector<int>& reliability, int threshold, int max) {
+  std::vector<std::pair<int, int>> below;
+  for (int i = 0; i < int(reliability.size()); i++)
+    if (reliability[i] < threshold) below.emplace_back(reliability[i], i);
+  std::sort(below.begin(), below.end());
+  std::vector<lrx::ErasureCandidate> list;
+  for (int k = 0; k < std::min(int(below.size()), max); k++) list.push_back({below[k].second, below[k].first});
+  return list;
+}
+
+bool same_list(const std::vector<lrx::ErasureCandidate>& a, const std::vector<lrx::ErasureCandidate>& b) {
+  if (a.size() != b.size()) return false;
+  for (size_t k = 0; k < a.size(); k++)
+    if (a[k].index != b[k].index || a[k].reliability != b[k].reliability) return false;
+  return true;
+}
+
+void test_candidate_list() {
+  std::printf("erasure candidate list\n");
+  std::vector<lrx::ErasureCandidate> list;
+  for (const auto& byte : {lrx::ErasureCandidate{4, 6}, {9, 2}, {17, 6}})
+    lrx::insert_candidate(list, byte, 8, 3);
+  lrx::insert_candidate(list, {30, 2}, 8, 3);
+  check(same_list(list, {{9, 2}, {30, 2}, {4, 6}}), "worked example: (9, 2), (30, 2), (4, 6), byte 17 dropped");
+  lrx::insert_candidate(list, {31, 6}, 8, 3);
+  check(same_list(list, {{9, 2}, {30, 2}, {4, 6}}), "a byte no less reliable than the last of a full list changes nothing");
+  lrx::insert_candidate(list, {32, 8}, 8, 5);
+  check(list.size() == 3, "a byte at the threshold is not a candidate");
+
+  std::mt19937 rng(5);
+  bool all = true;
+  for (int trial = 0; trial < 3000; trial++) {
+    const int n = 7 + int(rng() % 249);
+    const int threshold = int(rng() % 16);
+    const int max = 1 + int(rng() % 5);
+    std::vector<int> reliability(n);
+    for (auto& r : reliability) r = trial % 3 ? int(rng() % 16) : int(rng() % 3) * 4;
+    list.clear();
+    for (int i = 0; i < n; i++) lrx::insert_candidate(list, {i, reliability[i]}, threshold, max);
+    all = all && same_list(list, reference_list(reliability, threshold, max));
+  }
+  check(all, "random codewords: the list holds the F least reliable bytes below T, earlier first");
+
+  const lrx::ErasureConfig reset;
+  check(reset.to_register() == 0x540 && !reset.enable && reset.threshold == 4 && reset.max == 5, "ERASURE_CTRL resets to 0x540");
+  check(lrx::ErasureConfig::from_register(0x0F1).max == 1 && lrx::ErasureConfig::from_register(0x6F1).max == 5 &&
+            lrx::ErasureConfig::from_register(0x7F1).max == 5 && lrx::ErasureConfig::from_register(0x3A1).max == 3,
+        "MAX written 0 stores 1, above 5 stores 5");
+  const lrx::ErasureConfig written = lrx::ErasureConfig::from_register(0x2B1);
+  check(written.enable && written.threshold == 11 && written.max == 2, "ENABLE, THRESHOLD and MAX fields");
+}
+
+// Syndromes of a word, and the job of a word with its candidates
+lrx::RsJob erasure_job(const std::vector<uint8_t>& received, const std::vector<int>& candidates, bool enable) {
+  lrx::RsJob job;
+  job.length = int(received.size());
+  job.syndrome = lrx::rs_syndromes(received.data(), job.length);
+  job.erasure_enable = enable;
+  job.erasure_count = int(candidates.size());
+  for (size_t k = 0; k < candidates.size(); k++) job.erasure_position[k] = uint8_t(candidates[k]);
+  return job;
+}
+
+// Result fields that hold whatever the outcome
+bool result_well_formed(const lrx::RsResult& r, int n) {
+  if (r.failed && (r.count || r.errata)) return false;
+  if (r.conflict && !r.failed) return false;
+  if (r.count > (r.errata ? lrx::RS_PARITY - lrx::check_syndromes(n) : lrx::RS_T)) return false;
+  for (int c = 1; c < r.count; c++)
+    if (r.position[c] >= r.position[c - 1]) return false;
+  for (int c = r.count; c < lrx::CORRECTIONS_MAX; c++)
+    if (r.position[c] || r.value[c]) return false;
+  for (int c = 0; c < r.count; c++)
+    if (r.position[c] >= n || (!r.errata && !r.value[c])) return false;
+  return true;
+}
+
+std::vector<uint8_t> apply(std::vector<uint8_t> word, const lrx::RsResult& r) {
+  for (int c = 0; c < r.count; c++) word[r.position[c]] ^= r.value[c];
+  return word;
+}
+
+std::vector<int> split_numbers(const std::string& text) {
+  std::vector<int> out;
+  if (text == "-") return out;
+  std::stringstream in(text);
+  std::string item;
+  while (std::getline(in, item, ',')) out.push_back(std::stoi(item));
+  return out;
+}
+
+void test_rs_erasure_vectors(const std::string& path) {
+  std::printf("RS decoder, erasure vectors decoded by reedsolo\n");
+  std::ifstream file(path);
+  check(bool(file), "vector file " + path + " opens");
+  std::string line;
+  std::map<std::string, int> outcomes;
+  int count = 0, errata_same = 0;
+  while (std::getline(file, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    std::string label, hex, listed, outcome, corrected;
+    int n = 0, enable = 0;
+    fields >> label >> n >> enable >> hex >> listed >> outcome >> corrected;
+    const std::vector<uint8_t> received = bytes_of(hex);
+    const std::vector<int> candidates = split_numbers(listed);
+    const lrx::RsResult r = lrx::rs_decode(erasure_job(received, candidates, enable != 0));
+    std::string got = r.conflict ? "conflict" : r.failed ? "failed" : r.errata ? "errata" : r.count ? "plain" : "zero";
+    bool same = got == outcome && result_well_formed(r, n);
+    if (same && corrected != "-") same = apply(received, r) == bytes_of(corrected);
+    if (same && outcome == "errata") {
+      // every candidate the decoder took is a correction slot, zero when the byte was right
+      const int f = std::min(int(candidates.size()), lrx::RS_PARITY - lrx::check_syndromes(n));
+      for (int k = 0; k < f; k++) {
+        bool listed_slot = false;
+        for (int c = 0; c < r.count; c++) listed_slot |= r.position[c] == candidates[k];
+        same = same && listed_slot;
+      }
+      errata_same += same;
+    }
+    check(same, "vector " + label + " n = " + std::to_string(n) + ": model " + got + ", reedsolo " + outcome);
+    outcomes[label + " " + outcome]++;
+    count++;
+  }
+  std::printf("  %d vectors, %d errata corrections equal to reedsolo's\n", count, errata_same);
+  for (const auto& [key, number] : outcomes) std::printf("    %-32s %d\n", key.c_str(), number);
+  check(count > 1000, "erasure vector file has vectors");
+  check(errata_same >= 100, "errata corrections compared");
+  for (const char* key : {"weight_seven conflict", "errata_on_candidates errata", "right_erasures plain",
+                          "parity_erasures errata", "full_list failed", "disabled plain"})
+    check(outcomes[key] > 0, std::string("vector outcome ") + key + " is present");
+}
+
+// A word of length n with `values` added on `positions`
+std::vector<uint8_t> corrupted(std::mt19937& rng, int n, const std::vector<int>& positions, std::vector<uint8_t>* sent = nullptr) {
+  std::vector<uint8_t> data(n - lrx::RS_PARITY);
+  for (auto& b : data) b = uint8_t(rng());
+  std::vector<uint8_t> word = lrx::rs_encode(data);
+  if (sent) *sent = word;
+  for (int p : positions) word[p] ^= uint8_t(1 + rng() % 255);
+  return word;
+}
+
+// Codeword of length n nonzero exactly on seven positions: value 1 on the first, the other six solved from S = 0
+std::vector<uint8_t> weight_seven(int n, const std::vector<int>& positions) {
+  uint8_t m[6][7];
+  for (int j = 0; j < 6; j++) {
+    for (int k = 0; k < 6; k++) m[j][k] = lrx::gf::pow_alpha((n - 1 - positions[k + 1]) * j);
+    m[j][6] = lrx::gf::pow_alpha((n - 1 - positions[0]) * j);
+  }
+  for (int col = 0; col < 6; col++) {
+    int pivot = col;
+    while (m[pivot][col] == 0) pivot++;
+    std::swap(m[pivot], m[col]);
+    const uint8_t inverse = lrx::gf::inv(m[col][col]);
+    for (int k = 0; k < 7; k++) m[col][k] = lrx::gf::mul(m[col][k], inverse);
+    for (int row = 0; row < 6; row++) {
+      if (row == col || m[row][col] == 0) continue;
+      const uint8_t factor = m[row][col];
+      for (int k = 0; k < 7; k++) m[row][k] ^= lrx::gf::mul(factor, m[col][k]);
+    }
+  }
+  std::vector<uint8_t> word(n, 0);
+  word[positions[0]] = 1;
+  for (int k = 0; k < 6; k++) word[positions[k + 1]] = m[k][6];
+  return word;
+}
+
+void test_rs_errata_directed() {
+  std::printf("RS decoder, errata decode directed cases\n");
+  std::mt19937 rng(808);
+  check(lrx::check_syndromes(7) == 3 && lrx::check_syndromes(12) == 3 && lrx::check_syndromes(13) == 2 &&
+            lrx::check_syndromes(74) == 2 && lrx::check_syndromes(75) == 1 && lrx::check_syndromes(255) == 1,
+        "M(n) bands 7-12, 13-74, 75-255");
+
+  // four and five errors on the candidates, at M = 1
+  for (int errors = 4; errors <= 5; errors++)
+    for (int n : {75, 76, 150, 255}) {
+      std::vector<int> positions;
+      while (int(positions.size()) < errors) {
+        const int p = int(rng() % n);
+        if (std::find(positions.begin(), positions.end(), p) == positions.end()) positions.push_back(p);
+      }
+      std::vector<uint8_t> sent;
+      const auto received = corrupted(rng, n, positions, &sent);
+      const lrx::RsResult plain = lrx::rs_decode(erasure_job(received, positions, false));
+      const lrx::RsResult r = lrx::rs_decode(erasure_job(received, positions, true));
+      // beyond three errors the errors-only decode can still land on another codeword, and then the two conflict
+      if (!plain.failed) {
+        check(r.failed && r.conflict, "errors-only miscorrection against the errata decode is a conflict");
+        continue;
+      }
+      check(!r.failed && r.errata && r.count == errors && apply(received, r) == sent && result_well_formed(r, n),
+            std::to_string(errors) + " errors on the candidates corrected by the errata decode, n = " + std::to_string(n));
+    }
+
+  // the same five at n = 74 take only four candidates and fail; four at n = 74 are corrected
+  {
+    std::vector<int> positions = {3, 20, 41, 60, 70};
+    std::vector<uint8_t> sent;
+    auto received = corrupted(rng, 74, positions, &sent);
+    check(lrx::rs_decode(erasure_job(received, positions, true)).failed, "n = 74: five errors, four candidates taken, failed");
+    positions.pop_back();
+    received = corrupted(rng, 74, positions, &sent);
+    const lrx::RsResult r = lrx::rs_decode(erasure_job(received, positions, true));
+    check(!r.failed && r.errata && apply(received, r) == sent, "n = 74: four errors on four candidates corrected");
+    received = corrupted(rng, 12, {1, 5, 9}, &sent);
+    const lrx::RsResult s = lrx::rs_decode(erasure_job(received, {1, 5, 9, 10, 11}, true));
+    check(!s.failed && s.count == 3 && !s.errata, "n = 12: three errors on the first three candidates, errors-only wins");
+    received = corrupted(rng, 13, {1, 5, 9, 12}, &sent);
+    const lrx::RsResult t = lrx::rs_decode(erasure_job(received, {1, 5, 9, 12, 0}, true));
+    check(!t.failed && t.errata && t.count == 4 && apply(received, t) == sent, "n = 13: four errors on four candidates");
+  }
+
+  // E1: two errors on reliable bytes and five right candidates spanning a weight-7 codeword
+  int conflicts = 0;
+  for (int trial = 0; trial < 40; trial++) {
+    const int n = 75 + int(rng() % 181);
+    std::vector<int> positions;
+    while (positions.size() < 7) {
+      const int p = int(rng() % n);
+      if (std::find(positions.begin(), positions.end(), p) == positions.end()) positions.push_back(p);
+    }
+    const std::vector<uint8_t> shape = weight_seven(n, positions);
+    const auto zero = lrx::rs_syndromes(shape.data(), n);
+    bool weight = std::all_of(zero.begin(), zero.end(), [](uint8_t v) { return v == 0; });
+    for (int i = 0; i < n; i++)
+      weight = weight && (shape[i] != 0) == (std::find(positions.begin(), positions.end(), i) != positions.end());
+    check(weight, "weight-7 codeword on the chosen positions");
+    std::vector<uint8_t> sent;
+    std::vector<uint8_t> received = corrupted(rng, n, {}, &sent);
+    received[positions[0]] ^= shape[positions[0]];
+    received[positions[1]] ^= shape[positions[1]];
+    const std::vector<int> candidates(positions.begin() + 2, positions.end());
+    lrx::RsDecodeDetail detail;
+    const lrx::RsResult r = lrx::rs_decode(erasure_job(received, candidates, true), detail);
+    check(detail.plain_ok && detail.errata_ok && detail.errata_length == 5, "E1: both decodes succeed");
+    check(r.failed && r.conflict && r.count == 0 && !r.errata, "E1: failed with conflict set");
+    const lrx::RsResult off = lrx::rs_decode(erasure_job(received, candidates, false));
+    check(!off.failed && off.count == 2 && apply(received, off) == sent, "E1 with erasure decoding off: two errors corrected");
+    conflicts += r.conflict;
+  }
+  check(conflicts == 40, "every E1 pattern conflicts");
+
+  // an erased byte that was right, erasures on parity bytes
+  {
+    std::vector<uint8_t> sent;
+    const auto received = corrupted(rng, 200, {10, 20, 30, 40}, &sent);
+    const lrx::RsResult r = lrx::rs_decode(erasure_job(received, {10, 20, 30, 40, 100}, true));
+    int zero_values = 0;
+    for (int c = 0; c < r.count; c++) zero_values += r.value[c] == 0 && r.position[c] == 100;
+    check(!r.failed && r.errata && r.count == 5 && zero_values == 1 && apply(received, r) == sent,
+          "a right candidate is a zero-valued correction");
+    const auto parity = corrupted(rng, 100, {94, 96, 99, 5}, &sent);
+    const lrx::RsResult p = lrx::rs_decode(erasure_job(parity, {99, 94, 96}, true));
+    check(!p.failed && p.errata && p.count == 4 && apply(parity, p) == sent, "erasures on parity bytes with one error");
+  }
+
+  // enable clear: the release 1.1 result, whatever the candidates
+  bool same = true;
+  for (int trial = 0; trial < 3000; trial++) {
+    const int n = 7 + int(rng() % 249);
+    std::vector<int> positions;
+    const int errors = int(rng() % 6);
+    while (int(positions.size()) < errors) {
+      const int p = int(rng() % n);
+      if (std::find(positions.begin(), positions.end(), p) == positions.end()) positions.push_back(p);
+    }
+    const auto received = corrupted(rng, n, positions);
+    const lrx::RsResult off = lrx::rs_decode(erasure_job(received, positions, false));
+    const lrx::RsResult none = lrx::rs_decode(erasure_job(received, {}, false));
+    same = same && off.failed == none.failed && off.count == none.count && off.position == none.position &&
+           off.value == none.value && !off.errata && !off.conflict && result_well_formed(off, n);
+  }
+  check(same, "erasure_enable clear ignores the candidates");
+}
+
+// A frame as frame tokens with a reliability per bit, bytes of the coded stream damaged and made weak
+std::vector<lrx::FrameToken> erasure_frame(int channel, int length, const std::vector<uint8_t>& payload,
+                                           const std::map<int, uint8_t>& damage, const std::map<int, int>& weak) {
+  std::vector<uint8_t> coded;
+  for (size_t start = 0; start < payload.size(); start += lrx::RS_K) {
+    const size_t k = std::min<size_t>(lrx::RS_K, payload.size() - start);
+    const auto cw = lrx::rs_encode(std::vector<uint8_t>(payload.begin() + start, payload.begin() + start + k));
+    coded.insert(coded.end(), cw.begin(), cw.end());
+  }
+  for (const auto& [index, value] : damage) coded[index] ^= value;
+  int state = lrx::scrambler_seed(1, 2);
+  std::vector<int> bits, reliability;
+  for (size_t i = 0; i < coded.size(); i++) {
+    for (int b = 7; b >= 0; b--) {
+      const int feedback = ((state >> 14) ^ (state >> 13)) & 1;
+      state = ((state << 1) | feedback) & 0x7FFF;
+      bits.push_back(((coded[i] >> b) & 1) ^ feedback);
+      // one weak bit a byte is enough for the byte
+      reliability.push_back(weak.count(int(i)) && b == 3 ? weak.at(int(i)) : 15);
+    }
+  }
+  std::vector<lrx::FrameToken> tokens;
+  lrx::FrameToken open;
+  open.kind = lrx::FrameKind::Open;
+  open.channel = channel;
+  open.header.length = length;
+  open.header.frame_type = 1;
+  open.header.frame_sequence = 2;
+  tokens.push_back(open);
+  for (size_t k = 0; k < bits.size(); k += 3) {
+    lrx::FrameToken t;
+    t.kind = lrx::FrameKind::Bits;
+    t.channel = channel;
+    t.bit_count = int(std::min<size_t>(3, bits.size() - k));
+    for (int b = 0; b < t.bit_count; b++) {
+      t.bits = (t.bits << 1) | bits[k + b];
+      t.reliability[t.bit_count - 1 - b] = reliability[k + b];
+    }
+    t.last = k + 3 >= bits.size();
+    tokens.push_back(t);
+  }
+  return tokens;
+}
+
+void test_payload_erasures() {
+  std::printf("payload unit with erasure candidates\n");
+  std::mt19937 rng(99);
+  const int length = 300;  // codewords of 255 and 57 bytes
+  std::vector<uint8_t> payload(length);
+  for (auto& b : payload) b = uint8_t(rng());
+  // five errors on weak bytes of codeword 0, one weak right byte and a right byte below T in codeword 1
+  const std::map<int, uint8_t> damage = {{3, 0x11}, {50, 0x22}, {100, 0x33}, {200, 0x44}, {252, 0x55}};
+  std::map<int, int> weak = {{3, 1}, {50, 2}, {100, 2}, {200, 3}, {252, 0}, {120, 6}, {255 + 10, 1}, {255 + 30, 3}};
+
+  auto run = [&](uint32_t erasure_ctrl, const std::vector<lrx::FrameToken>& tokens, lrx::Backend& backend) {
+    backend.payload.keep_jobs = true;
+    backend.set_erasure(lrx::ErasureConfig::from_register(erasure_ctrl));
+    for (const auto& t : tokens) backend.push_frame_token(t);
+  };
+  const auto tokens = erasure_frame(4, length, payload, damage, weak);
+
+  // disabled: no candidates, errors-only, release 1.1 record
+  {
+    lrx::Backend backend;
+    run(0x540, tokens, backend);
+    check(backend.payload.jobs.size() == 2 && !backend.payload.jobs[0].erasure_enable &&
+              backend.payload.jobs[0].erasure_count == 0 && backend.payload.jobs[1].erasure_count == 0,
+          "disabled: jobs carry no candidates");
+    check(backend.records.size() == 1, "disabled: one record");
+    if (backend.records.size() == 1) {
+      const auto h = lrx::parse_record_header(backend.records[0].bytes);
+      check(h.status == 8 && h.failed_codewords == 1 && h.corrected_bytes == 0, "disabled: codeword 0 fails, status 0x08");
+    }
+    check(backend.counters.errata_cw[4] == 0 && backend.counters.conflict[4] == 0 && backend.counters.failed_cw[4] == 1,
+          "disabled: counters");
+  }
+
+  // enabled with T = 4 and F = 5
+  {
+    lrx::Backend backend;
+    run(0x541, tokens, backend);
+    const auto& jobs = backend.payload.jobs;
+    check(jobs.size() == 2, "two jobs");
+    if (jobs.size() == 2) {
+      const std::array<uint8_t, 5> first = {252, 3, 50, 100, 200};
+      check(jobs[0].erasure_enable && jobs[0].erasure_count == 5 && jobs[0].erasure_position == first,
+            "codeword 0 candidates by reliability, then index");
+      const std::array<uint8_t, 5> second = {10, 30, 0, 0, 0};
+      check(jobs[1].erasure_count == 2 && jobs[1].erasure_position == second,
+            "codeword 1 starts a new list, byte indices within the codeword");
+      check(backend.payload.results[0].errata && backend.payload.results[0].count == 5, "codeword 0: errata correction");
+    }
+    check(backend.records.size() == 1, "enabled: one record");
+    if (backend.records.size() == 1) {
+      const auto& bytes = backend.records[0].bytes;
+      const auto h = lrx::parse_record_header(bytes);
+      check(h.status == 16 && h.failed_codewords == 0 && h.corrected_bytes == 5, "enabled: status 0x10, five corrected");
+      check(std::equal(payload.begin(), payload.end(), bytes.begin() + 32), "enabled: payload as sent");
+    }
+    check(backend.counters.errata_cw[4] == 1 && backend.counters.failed_cw[4] == 0, "enabled: CNT_ERRATA_CW");
+  }
+
+  // F = 3 keeps the three least reliable, T = 2 keeps those below 2
+  {
+    lrx::Backend backend;
+    run(0x351, tokens, backend);
+    const std::array<uint8_t, 5> three = {252, 3, 50, 0, 0};
+    check(backend.payload.jobs.size() == 2 && backend.payload.jobs[0].erasure_count == 3 &&
+              backend.payload.jobs[0].erasure_position == three, "F = 3: the first three of the list");
+    lrx::Backend low;
+    run(0x521, tokens, low);
+    const std::array<uint8_t, 5> two = {252, 3, 0, 0, 0};
+    check(low.payload.jobs.size() == 2 && low.payload.jobs[0].erasure_count == 2 && low.payload.jobs[0].erasure_position == two &&
+              low.payload.jobs[1].erasure_count == 1, "T = 2: bytes of reliability 0 and 1");
+  }
+
+  // a right weak byte among four errors: the zero correction is not counted
+  {
+    const std::map<int, uint8_t> four = {{3, 0x11}, {50, 0x22}, {100, 0x33}, {200, 0x44}};
+    lrx::Backend backend;
+    run(0x541, erasure_frame(4, length, payload, four, {{3, 1}, {50, 2}, {100, 2}, {200, 3}, {252, 0}}), backend);
+    check(backend.records.size() == 1 && backend.payload.results.size() == 2 && backend.payload.results[0].count == 5,
+          "right weak byte: five correction slots");
+    if (backend.records.size() == 1) {
+      const auto h = lrx::parse_record_header(backend.records[0].bytes);
+      check(h.status == 16 && h.corrected_bytes == 4, "right weak byte: four bytes counted");
+    }
+  }
+
+  // E1 in codeword 0: failed with conflict, status bits 3 and 5
+  {
+    std::vector<int> positions = {7, 77, 17, 27, 37, 47, 57};
+    std::vector<uint8_t> coded_shape = weight_seven(255, positions);
+    const std::map<int, uint8_t> two = {{7, coded_shape[7]}, {77, coded_shape[77]}};
+    std::map<int, int> soft;
+    for (int k = 2; k < 7; k++) soft[positions[k]] = 2;
+    lrx::Backend backend;
+    run(0x541, erasure_frame(4, length, payload, two, soft), backend);
+    check(backend.payload.results.size() == 2 && backend.payload.results[0].conflict, "E1 in a frame: conflict");
+    if (backend.records.size() == 1) {
+      const auto h = lrx::parse_record_header(backend.records[0].bytes);
+      check(h.status == (8 | 32) && h.failed_codewords == 1, "E1 in a frame: status 0x28, codeword 0 failed");
+    }
+    check(backend.counters.conflict[4] == 1 && backend.counters.failed_cw[4] == 1 && backend.counters.errata_cw[4] == 0,
+          "E1 in a frame: CNT_CONFLICT and CNT_FAILED_CW");
+  }
+
+  // the setting is sampled at FRAME_OPEN, and an abort empties the list
+  {
+    lrx::Backend backend;
+    backend.payload.keep_jobs = true;
+    backend.set_erasure(lrx::ErasureConfig::from_register(0x541));
+    for (size_t k = 0; k < tokens.size(); k++) {
+      if (k == 5) backend.set_erasure(lrx::ErasureConfig::from_register(0x540));
+      backend.push_frame_token(tokens[k]);
+    }
+    check(backend.payload.jobs.size() == 2 && backend.payload.jobs[0].erasure_enable && backend.payload.jobs[1].erasure_count == 2,
+          "a write during the frame waits for the next FRAME_OPEN");
+    lrx::Backend aborted;
+    aborted.payload.keep_jobs = true;
+    aborted.set_erasure(lrx::ErasureConfig::from_register(0x541));
+    // weak bytes 3 and 50 of a frame cut short, then a clean frame on the same channel
+    for (size_t k = 0; k < 200; k++) aborted.push_frame_token(tokens[k]);
+    lrx::FrameToken abort;
+    abort.kind = lrx::FrameKind::Abort;
+    abort.channel = 4;
+    aborted.push_frame_token(abort);
+    for (const auto& t : erasure_frame(4, 100, std::vector<uint8_t>(payload.begin(), payload.begin() + 100), {}, {{90, 5}}))
+      aborted.push_frame_token(t);
+    check(aborted.payload.jobs.size() == 1 && aborted.payload.jobs[0].erasure_count == 0,
+          "nothing crosses an abort, and a byte at T is no candidate");
+    check(aborted.records.size() == 2, "aborted and clean records");
+  }
+}
+
 int main(int argc, char** argv) {
   const std::string vectors = argc > 1 ? argv[1] : "dv/tests/cases/rs_vectors.txt";
   const std::string registers = argc > 2 ? argv[2] : "rtl/pkg/lrx_regs_pkg.sv";
+  const std::string erasure_vectors = argc > 3 ? argv[3] : "dv/tests/cases/rs_vectors_erasure.txt";
   test_frame_coding();
   test_rs_random();
   test_rs_collapsed_locator();
@@ -2243,6 +2833,12 @@ int main(int argc, char** argv) {
   test_timing_two_lanes();
   test_detector_combine();
   test_chain_twin_lanes();
+  test_symbol_margin();
+  test_frame_sync_reliability();
+  test_candidate_list();
+  test_rs_erasure_vectors(erasure_vectors);
+  test_rs_errata_directed();
+  test_payload_erasures();
   std::printf("%d checks, %d failed\n", checks, failures);
   if (failures) {
     std::printf("FAIL: %d model unit checks failed\n", failures);
