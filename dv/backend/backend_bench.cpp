@@ -12,7 +12,8 @@ namespace backend {
 
 const char *const kEventNames[kEventCount] = {
     "sync_lock", "burst_start",  "record_done",    "bus_error",          "failed_codeword",
-    "aborted_frame", "overrun", "ring_full_drop", "candidate_overflow", "crc_failure"};
+    "aborted_frame", "overrun", "ring_full_drop", "candidate_overflow", "crc_failure",
+    "errata_codeword", "conflict"};
 
 namespace {
 
@@ -126,7 +127,7 @@ bool Scenario::load(const std::string &folder, std::string &error) {
         error = "bad " + kind + " line: " + line;
         return false;
       }
-    } else if (kind == "payload" || kind == "delivered") {
+    } else if (kind == "payload" || kind == "delivered" || kind == "erasure_delivered") {
       int id;
       std::string hex;
       fields >> id >> hex;
@@ -134,7 +135,23 @@ bool Scenario::load(const std::string &folder, std::string &error) {
         error = kind + " of an unknown burst: " + line;
         return false;
       }
-      (kind == "payload" ? bursts[id].payload : bursts[id].delivered) = from_hex(hex);
+      if (kind == "payload") bursts[id].payload = from_hex(hex);
+      if (kind == "delivered") bursts[id].delivered = from_hex(hex);
+      if (kind == "erasure_delivered") bursts[id].erasure_delivered = from_hex(hex);
+    } else if (kind == "erasure") {
+      int id;
+      fields >> id;
+      if (!fields || id < 0 || id >= int(bursts.size())) {
+        error = "erasure outcome of an unknown burst: " + line;
+        return false;
+      }
+      Burst &burst = bursts[id];
+      fields >> burst.erasure_failed >> burst.erasure_corrected >> burst.erasure_status;
+      if (!fields) {
+        error = "bad erasure line: " + line;
+        return false;
+      }
+      burst.erasure_known = true;
     }
   }
   for (const Burst &burst : bursts) {

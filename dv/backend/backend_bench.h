@@ -43,6 +43,8 @@ enum Event {
   kRingFullDrop,
   kCandidateOverflow,
   kCrcFailure,
+  kErrataCodeword,
+  kConflict,
   kEventCount
 };
 extern const char *const kEventNames[kEventCount];
@@ -68,6 +70,13 @@ struct Burst {
   std::string check = "strict";
   std::vector<uint8_t> payload;
   std::vector<uint8_t> delivered;  // data the record must hold, where it differs from the payload
+
+  // Outcome with erasure decoding enabled, from the reference decoder and the reliabilities sent
+  bool erasure_known = false;
+  int erasure_failed = 0;
+  int erasure_corrected = 0;
+  int erasure_status = 0;  // status bits 3 to 5
+  std::vector<uint8_t> erasure_delivered;
 
   // Diversity outcome the record must carry, from the levels sent (Design specification, Two-antenna diversity)
   bool weights_known = false;

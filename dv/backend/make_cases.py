@@ -183,19 +183,28 @@ def randomize_parity(coded, length, rng):
         coded[start + k:start + k + fg.RS_PARITY] = bytes(rng.integers(0, 256, fg.RS_PARITY, dtype=np.uint8))
 
 
-def frame_symbols(frame, coded, lead_dphases=()):
-    """Unit symbols of a frame whose coded bytes were altered after encoding.
-
-    lead_dphases go between the ramp and the sync word.
-    """
+def frame_bits(frame, coded):
+    """Bits after the sync word of a frame whose coded bytes were altered after encoding."""
     body = fg.scramble(fg.bytes_to_bits(bytes(coded)), frame.seed)
     bits = np.concatenate([frame.header, body])
-    bits = np.concatenate([bits, np.zeros(fg.pad_bits(bits.size), dtype=np.int64)])
+    return np.concatenate([bits, np.zeros(fg.pad_bits(bits.size), dtype=np.int64)])
+
+
+def frame_symbols(frame, coded, lead_dphases=(), rotations=None):
+    """Unit symbols of a frame whose coded bytes were altered after encoding.
+
+    lead_dphases go between the ramp and the sync word, and rotations (from
+    fg.edge_rotations) move chosen symbols towards a sector edge.
+    """
+    bits = frame_bits(frame, coded)
     dphases = np.concatenate([np.asarray(lead_dphases, dtype=np.int64), fg.SYNC_WORD, fg.bits_to_dphases(bits)])
     phases = fg.differential_encode(dphases, frame.first_phase)
     amplitude_ramp = np.ones(phases.size)
     amplitude_ramp[:fg.RAMP_SYMBOLS] = fg.ramp_amplitudes()
-    return amplitude_ramp * np.exp(1j * np.pi * phases / 4)
+    symbols = amplitude_ramp * np.exp(1j * np.pi * phases / 4)
+    if rotations:
+        symbols = fg.rotate_symbols(symbols, rotations, fg.payload_symbol_offset() + len(lead_dphases))
+    return symbols
 
 
 # Reed-Solomon error patterns
@@ -300,6 +309,9 @@ class Plan:
         self.antenna_enable = [(1 << NUM_CHANNELS) - 1, 0]
         self.antenna_events = []  # (boundary period, channel, A enable, B enable)
         self.antenna_rng = np.random.default_rng([seed, 0xB])
+        # ERASURE_CTRL of the erasure-on runs, the reset values unless a scenario sets them
+        self.erasure_threshold = 4
+        self.erasure_max = 5
 
     def next_sequence(self, channel):
         value = self.sequence[channel]
@@ -308,9 +320,10 @@ class Plan:
 
     def add_frame(self, channel, slot, length, es_n0_db, delay=None, offset_hz=None, errors=None,
                   parity=None, group="-", frame_type=None, coded_errors=None, lead_dphases=(), keep=None,
-                  drift_ppm=0.0, status=0, check="strict"):
+                  drift_ppm=0.0, status=0, check="strict", edges=()):
         """One frame. coded_errors are (coded byte, XOR value) pairs, keep cuts the burst after that many
-        symbols, and lead_dphases go between the ramp and the sync word."""
+        symbols, and lead_dphases go between the ramp and the sync word. edges are (coded bytes, wrong,
+        distance) groups of symbols moved to a sector edge (fg.edge_rotations)."""
         rng = self.rng
         frame = fg.Frame(length, int(rng.integers(0, 16)) if frame_type is None else frame_type,
                          self.next_sequence(channel), payload_seed=int(rng.integers(0, 2 ** 31)),
@@ -333,7 +346,26 @@ class Plan:
         if parity == "random":
             randomize_parity(coded, length, rng)
             injected = -1
-        symbols = frame_symbols(frame, coded, lead_dphases)
+        rotations = {}
+        erasure = None
+        if edges:
+            bits = frame_bits(frame, coded)
+            for coded_bytes, wrong, distance in edges:
+                fg.edge_rotations(bits, coded_bytes, wrong, distance, rotations)
+            received = fg.received_coded(bits, rotations, frame.seed, len(coded))
+            reliability = fg.edge_reliability(bits, rotations, len(coded))
+            erasure = {}
+            for mode, threshold in (("off", 0), ("on", self.erasure_threshold)):
+                data, corrected, failed, errata, conflict = fg.rs_decode_erasures(
+                    received, length, reliability, threshold, self.erasure_max)
+                erasure[mode] = dict(
+                    data=data, corrected=sum(c for c, f in zip(corrected, failed) if not f),
+                    failed=sum(1 << n for n, f in enumerate(failed) if f),
+                    status=(8 if any(failed) else 0) | (16 if any(errata) else 0) | (32 if any(conflict) else 0))
+            injected = erasure["off"]["corrected"]
+            failed_mask = erasure["off"]["failed"]
+            delivered = None if erasure["off"]["data"] == frame.payload else erasure["off"]["data"]
+        symbols = frame_symbols(frame, coded, lead_dphases, rotations)
         count = fg.frame_symbol_count(length)
         assert symbols.size == count + len(lead_dphases)
         if keep is not None:
@@ -341,7 +373,7 @@ class Plan:
         burst = self._burst(channel, slot, symbols, es_n0_db, delay, offset_hz, drift_ppm, len(lead_dphases))
         burst.update(kind="signal", length=length, frame_type=frame.frame_type, sequence=frame.sequence,
                      payload=frame.payload, injected=injected, group=group, count=count, failed=failed_mask,
-                     delivered=delivered, status=status, check=check)
+                     delivered=delivered, status=status, check=check, erasure=erasure)
         self.bursts.append(burst)
         return burst
 
@@ -363,7 +395,7 @@ class Plan:
         return {"channel": channel, "slot": slot, "symbols": symbols, "count": symbols.size,
                 "delay": delay, "offset_hz": offset_hz, "phase": float(rng.uniform(0, 2 * np.pi)),
                 "scale": amplitude(es_n0_db), "es_n0_db": es_n0_db, "drift": drift_ppm,
-                "failed": 0, "delivered": None, "status": 0, "check": "strict",
+                "failed": 0, "delivered": None, "status": 0, "check": "strict", "erasure": None,
                 # gain of antenna B against A in dB (None: no signal on B) and B's own carrier phase
                 "gain_b_db": None, "phase_b": 0.0, "on_a": True,
                 # matched-filter period label of the frame's symbol 0 (after any lead symbols)
@@ -761,6 +793,117 @@ def scenario_rs_errors(fields, plan):
     plan.tail = int(fields["tail"])
 
 
+def weight_seven_split(length, rng):
+    """Three byte errors and four erasure positions in the final codeword that together carry a codeword of
+    weight seven.
+
+    The codeword with one nonzero data byte has that byte and the six parity bytes as its support. Three of
+    them are sent wrong at full margin, which the errors-only decode corrects. The other four, sent right
+    near a sector edge, become the erasure candidates, and the errata decode then corrects them to the
+    other codeword, so the two decodes conflict.
+    """
+    start, k = codeword_spans(length)[-1]
+    data = bytearray(k)
+    position = int(rng.integers(0, k))
+    data[position] = int(rng.integers(1, 256))
+    other = fg.rs_encode_payload(bytes(data))
+    support = [i for i, value in enumerate(other) if value]
+    if len(support) != 7:
+        raise SystemExit("FAIL: the single-byte codeword does not have weight seven")
+    errors = [position, k, k + 1]
+    erasures = [i for i in support if i not in errors]
+    return [(start + i, other[i]) for i in errors], [start + i for i in erasures]
+
+
+def final_codeword_bytes(length, count, rng, low=0, high=None):
+    """`count` distinct coded byte indices of the final codeword, from data byte `low` up to `high`."""
+    start, k = codeword_spans(length)[-1]
+    high = k + fg.RS_PARITY if high is None else high
+    return [start + int(i) for i in rng.choice(np.arange(low, high), count, replace=False)]
+
+
+def scenario_erasure(fields, plan):
+    """Symbols sent near a sector edge at a high Es/N0, so that chosen bytes have a low reliability.
+
+    Wrong bytes sit 2.5 margin steps past an edge and the right but doubtful ones 2.5 or 6.5 steps short of
+    one, every other symbol keeps margin 15. Expected outcomes come from the reference decoder of the
+    frame generator under each setting.
+    """
+    es_n0 = float(fields["es_n0"])
+    plan.config["es_n0"] = es_n0
+    plan.erasure_threshold = int(fields["threshold"])
+    plan.erasure_max = int(fields["max"])
+    plan.config["erasure_threshold"] = plan.erasure_threshold
+    plan.config["erasure_max"] = plan.erasure_max
+    rng = plan.rng
+    low = 2 * 256 + 128
+    high = 6 * 256 + 128
+    enable_channels(plan, 4)
+
+    def wrong(coded_bytes, distance=low):
+        return (coded_bytes, True, distance)
+
+    def right(coded_bytes, distance=low):
+        return (coded_bytes, False, distance)
+
+    def conflict(length):
+        errors, erasures = weight_seven_split(length, rng)
+        return dict(coded_errors=errors, edges=[right(erasures)])
+
+    frames = [
+        # Lengths from 75 up: five wrong bytes, in the final codeword and in a full one
+        (0, 100, lambda: dict(edges=[wrong(final_codeword_bytes(100, 5, rng))])),
+        (0, 318, lambda: dict(edges=[wrong([int(i) for i in rng.choice(255, 4, replace=False)]),
+                                     wrong(final_codeword_bytes(318, 5, rng))])),
+        (0, 249, lambda: dict(edges=[wrong(final_codeword_bytes(249, 4, rng))])),
+        # Two wrong and three right candidates: both decodes agree, so errors-only
+        (0, 150, lambda: dict(edges=[wrong(final_codeword_bytes(150, 2, rng, 0, 70)),
+                                     right(final_codeword_bytes(150, 3, rng, 70))])),
+        # 13 to 74: four wrong bytes at both ends of the band, then four of five below a stronger fifth
+        (1, 7, lambda: dict(edges=[wrong(final_codeword_bytes(7, 4, rng))])),
+        (1, 68, lambda: dict(edges=[wrong(final_codeword_bytes(68, 4, rng, 0, 40)),
+                                    right(final_codeword_bytes(68, 1, rng, 40), high)])),
+        # Five wrong bytes where four are used: failed either way
+        (1, 30, lambda: dict(edges=[wrong(final_codeword_bytes(30, 5, rng))])),
+        # 7 to 12: three wrong bytes, corrected by the errors-only decode, and four, failed
+        (2, 6, lambda: dict(edges=[wrong(final_codeword_bytes(6, 3, rng))])),
+        (2, 1, lambda: dict(edges=[wrong(final_codeword_bytes(1, 3, rng))])),
+        (2, 255, lambda: dict(edges=[wrong(final_codeword_bytes(255, 4, rng))])),
+        # Conflicts in the two longer bands, and a full list with a parity candidate
+        (3, 74, lambda: conflict(74)),
+        (3, 34, lambda: conflict(34)),
+        (3, 94, lambda: dict(edges=[wrong(final_codeword_bytes(94, 4, rng, 0, 94)),
+                                    wrong(final_codeword_bytes(94, 1, rng, 94)),
+                                    right(final_codeword_bytes(94, 2, rng, 0, 94), high)])),
+    ]
+    slots = {}
+    for channel, length, options in frames:
+        slot = slots.get(channel, int(fields["lead"]))
+        burst = plan.add_frame(channel, slot, length, es_n0, **options())
+        slots[channel] = slot + burst["count"] + int(fields["gap"])
+    plan.tail = int(fields["tail"])
+
+
+def scenario_erasure_noisy(fields, plan):
+    """Frames whose final codewords fall in every band at an Es/N0 where codewords fail."""
+    es_n0 = float(fields["es_n0"])
+    plan.config["es_n0"] = es_n0
+    if "threshold" in fields:
+        plan.erasure_threshold = int(fields["threshold"])
+        plan.config["erasure_threshold"] = plan.erasure_threshold
+    lengths = parse_list(fields["lengths"])
+    channels = int(fields["channels"])
+    enable_channels(plan, channels)
+    rng = plan.rng
+    for channel in range(channels):
+        slot = int(fields["lead"])
+        for _ in range(int(fields["frames"])):
+            length = lengths[int(rng.integers(0, len(lengths)))]
+            burst = plan.add_frame(channel, slot, length, es_n0, check="decoded")
+            slot += burst["count"] + int(fields["gap"])
+    plan.tail = int(fields["tail"])
+
+
 def scenario_offset(fields, plan):
     """Frames at each offset, at a high Es/N0 and at a low one."""
     offsets = parse_list(fields["offsets"], float)
@@ -1060,6 +1203,9 @@ SCENARIO_BUILDERS = {
     "false_sync": scenario_false_sync,
     "back_to_back": scenario_back_to_back,
     "rs_errors": scenario_rs_errors,
+    "erasure": scenario_erasure,
+    "erasure_noisy": scenario_erasure_noisy,
+    "erasure_noisy_full": scenario_erasure_noisy,
     "offset": scenario_offset,
     "offset_full": scenario_offset,
     "abort": scenario_abort,
@@ -1126,6 +1272,11 @@ def write_truth(path, name, plan, periods):
             lines.append(f"payload {index} {bytes(burst['payload']).hex()}")
         if burst["delivered"] is not None:
             lines.append(f"delivered {index} {bytes(burst['delivered']).hex()}")
+        if burst.get("erasure"):
+            on = burst["erasure"]["on"]
+            lines.append(f"erasure {index} {on['failed']} {on['corrected']} {on['status']}")
+            if on["data"] != bytes(burst["payload"]):
+                lines.append(f"erasure_delivered {index} {bytes(on['data']).hex()}")
         if burst["kind"] == "signal":
             weights = expected_weights(plan, burst)
             if weights is not None:

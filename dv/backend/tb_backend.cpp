@@ -138,6 +138,13 @@ class Testbench {
     config.burst.noise_shift = int(scenario_.integer("noise_shift"));
     config.sync_threshold = int(scenario_.integer("sync_threshold"));
     config.search_length = int(scenario_.integer("search_length"));
+    // Erasure decoding: the scenario's threshold and maximum, the register's
+    // reset values where it gives none, and the enable from +erasure
+    erasure_.enable = plusarg(context_, "erasure", scenario_.has("erasure_enable") ? scenario_.text("erasure_enable")
+                                                                                     : "0") != "0";
+    if (scenario_.has("erasure_threshold")) erasure_.threshold = int(scenario_.integer("erasure_threshold"));
+    if (scenario_.has("erasure_max")) erasure_.max = int(scenario_.integer("erasure_max"));
+    config.erasure = erasure_;
     for (int channel = 0; channel < kChannels; channel++) config.dma.ring_log2_slots[channel] = rings_[channel].log2;
     config.station_time_base = kStationTimeBase;
     model_ = std::make_unique<lrx::Backend>(config);
@@ -259,6 +266,7 @@ class Testbench {
   bool part_of_run_ = false;
 
   // Model
+  lrx::ErasureConfig erasure_;
   std::unique_ptr<lrx::Backend> model_;
   size_t model_seen_ = 0;
   std::array<std::vector<size_t>, kChannels> model_records_;
@@ -639,7 +647,10 @@ void Testbench::check_record(Record &record) {
   if ((record.channel_field & 0xCF) != channel)
     error("channel %d: record says channel %d (byte 12 is 0x%02x)", channel, record.channel_field & 0xF,
           record.channel_field);
-  if (record.status & 0xF4) error("channel %d: status 0x%02x", channel, record.status);
+  // Bits 4 and 5 belong to erasure decoding, and a conflict is a failed codeword
+  if (record.status & (erasure_.enable ? 0xC4 : 0xF4)) error("channel %d: status 0x%02x", channel, record.status);
+  if ((record.status & 0x20) && !(record.status & 8))
+    error("channel %d: status 0x%02x has a conflict without a failed codeword", channel, record.status);
   if (bool(record.status & 8) != (record.failed_codewords != 0))
     error("channel %d: status 0x%02x with failed codewords 0x%04x", channel, record.status, record.failed_codewords);
   if (record.length < 1 || record.length > 2000) error("channel %d: length %d", channel, record.length);
@@ -841,18 +852,27 @@ void Testbench::check_payload(Record &record) {
 
   // A record of a frame that was sent, against what the frame generator expects
   if (burst && payload_check_ == "strict") {
-    const std::vector<uint8_t> &data = burst->delivered.empty() ? burst->payload : burst->delivered;
+    const bool erasure = erasure_.enable && burst->erasure_known;
+    const std::vector<uint8_t> &sent = burst->delivered.empty() ? burst->payload : burst->delivered;
+    const std::vector<uint8_t> &data =
+        erasure ? (burst->erasure_delivered.empty() ? burst->payload : burst->erasure_delivered) : sent;
+    const int failed = erasure ? burst->erasure_failed : burst->expect_failed;
+    const int corrected = erasure ? burst->erasure_corrected : burst->injected;
     if ((record.status & 3) != burst->expect_status)
       error("channel %d burst %d: status 0x%02x, expected close %d", record.channel, burst->id, record.status,
             burst->expect_status);
     if (burst->check == "strict" && burst->expect_status == 0) {
-      if (record.failed_codewords != burst->expect_failed)
+      if (record.failed_codewords != failed)
         error("channel %d burst %d: failed codewords 0x%04x, expected 0x%04x", record.channel, burst->id,
-              record.failed_codewords, burst->expect_failed);
+              record.failed_codewords, failed);
       if (record.payload != data) error("channel %d burst %d: payload differs", record.channel, burst->id);
-      if (record.corrected_bytes != burst->injected)
-        error("channel %d burst %d: %d bytes corrected, %d were injected into the codewords that decode",
-              record.channel, burst->id, record.corrected_bytes, burst->injected);
+      if (record.corrected_bytes != corrected)
+        error("channel %d burst %d: %d bytes corrected, the reference decoder changes %d", record.channel,
+              burst->id, record.corrected_bytes, corrected);
+      if (erasure && (record.status & 0x38) != burst->erasure_status)
+        error("channel %d burst %d: status 0x%02x, the reference decoder gives failed, errata and conflict bits "
+              "0x%02x",
+              record.channel, burst->id, record.status, burst->erasure_status);
       return;
     }
   }
@@ -1014,11 +1034,14 @@ void Testbench::check_counts() {
   };
   const Pair pairs[] = {{kBurstStart, &model.bursts},         {kSyncLock, &model.locks},
                         {kCrcFailure, &model.crc_fail},       {kCandidateOverflow, &model.cand_overflow},
-                        {kAbortedFrame, &model.aborted},      {kFailedCodeword, &model.failed_cw}};
+                        {kAbortedFrame, &model.aborted},      {kFailedCodeword, &model.failed_cw},
+                        {kErrataCodeword, &model.errata_cw},  {kConflict, &model.conflict}};
   for (int channel : scenario_.enabled) {
     for (const Pair &pair : pairs) {
       // An overrun or a refused open leaves codewords undecoded that the model decodes
-      if (pair.event == kFailedCodeword && channel_events_[kOverrun][channel]) continue;
+      if ((pair.event == kFailedCodeword || pair.event == kErrataCodeword || pair.event == kConflict) &&
+          channel_events_[kOverrun][channel])
+        continue;
       const uint64_t seen = channel_events_[pair.event][channel];
       if (seen != (*pair.count)[channel])
         error("channel %d: %" PRIu64 " %s events, the model counts %" PRIu64, channel, seen, kEventNames[pair.event],
@@ -1150,6 +1173,11 @@ int Testbench::run(const std::string &records_path, bool verdict) {
   top_->i_noise_shift = uint32_t(scenario_.integer("noise_shift"));
   top_->i_sync_threshold = uint32_t(scenario_.integer("sync_threshold"));
   top_->i_search_length = uint32_t(scenario_.integer("search_length"));
+  top_->i_erasure_enable = erasure_.enable;
+  top_->i_erasure_threshold = uint32_t(erasure_.threshold);
+  top_->i_erasure_max = uint32_t(erasure_.max);
+  std::printf("erasure decoding %s, threshold %d, maximum %d\n", erasure_.enable ? "enabled" : "disabled",
+              erasure_.threshold, erasure_.max);
   top_->i_dma_enable = 1;
   top_->i_irq_count = 1;
   top_->i_irq_timeout = 0;
@@ -1427,6 +1455,11 @@ void Testbench::write_records(const std::string &path) {
                  record.frequency, record.power[0], record.time_stamp - kStationTimeBase, record.header_cycle);
     for (uint8_t byte : record.payload) std::fprintf(file, "%02x", byte);
     std::fprintf(file, "\n");
+  }
+  for (int channel : scenario_.enabled) {
+    std::fprintf(file, "events %d %" PRIu64 " %" PRIu64 " %" PRIu64 "\n", channel,
+                 channel_events_[kFailedCodeword][channel], channel_events_[kErrataCodeword][channel],
+                 channel_events_[kConflict][channel]);
   }
   std::fclose(file);
 }

@@ -2,7 +2,7 @@
 module tb_lrx_backend_wrap
   import lrx_pkg::*;
 #(
-    parameter int EVENT_COUNT = 10
+    parameter int EVENT_COUNT = 12
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -21,25 +21,28 @@ module tb_lrx_backend_wrap
     input logic [TIME_W-1:0] i_station_time,
 
     // Configuration
-    input logic [NUM_CHANNELS-1:0] i_enable,
-    input logic [NUM_CHANNELS-1:0] i_antenna_enable_a,
-    input logic [NUM_CHANNELS-1:0] i_antenna_enable_b,
-    input logic [     POWER_W-1:0] i_ramp_delta,
-    input logic [     POWER_W-1:0] i_squelch_open,
-    input logic [     POWER_W-1:0] i_squelch_close,
-    input logic [            15:0] i_squelch_hang,
-    input logic [            15:0] i_bridge_time,
-    input logic [             3:0] i_noise_shift,
-    input logic [  SYNC_MAG_W-1:0] i_sync_threshold,
-    input logic [SEARCH_LEN_W-1:0] i_search_length,
-    input logic                    i_dma_enable,
-    input logic [  AXI_ADDR_W-1:0] i_ring_base         [NUM_CHANNELS],
-    input logic [ RING_LOG2_W-1:0] i_ring_log2_slots   [NUM_CHANNELS],
-    input logic [RING_INDEX_W-1:0] i_free_index        [NUM_CHANNELS],
-    input logic [             7:0] i_irq_count,
-    input logic [            23:0] i_irq_timeout,
-    input logic                    i_header_error_clear,
-    input logic [NUM_CHANNELS-1:0] i_ring_reset,
+    input logic [   NUM_CHANNELS-1:0] i_enable,
+    input logic [   NUM_CHANNELS-1:0] i_antenna_enable_a,
+    input logic [   NUM_CHANNELS-1:0] i_antenna_enable_b,
+    input logic [        POWER_W-1:0] i_ramp_delta,
+    input logic [        POWER_W-1:0] i_squelch_open,
+    input logic [        POWER_W-1:0] i_squelch_close,
+    input logic [               15:0] i_squelch_hang,
+    input logic [               15:0] i_bridge_time,
+    input logic [                3:0] i_noise_shift,
+    input logic [     SYNC_MAG_W-1:0] i_sync_threshold,
+    input logic [   SEARCH_LEN_W-1:0] i_search_length,
+    input logic                       i_erasure_enable,
+    input logic [          REL_W-1:0] i_erasure_threshold,
+    input logic [ERASURE_COUNT_W-1:0] i_erasure_max,
+    input logic                       i_dma_enable,
+    input logic [     AXI_ADDR_W-1:0] i_ring_base         [NUM_CHANNELS],
+    input logic [    RING_LOG2_W-1:0] i_ring_log2_slots   [NUM_CHANNELS],
+    input logic [   RING_INDEX_W-1:0] i_free_index        [NUM_CHANNELS],
+    input logic [                7:0] i_irq_count,
+    input logic [               23:0] i_irq_timeout,
+    input logic                       i_header_error_clear,
+    input logic [   NUM_CHANNELS-1:0] i_ring_reset,
 
     // AXI4 write master
     output logic [  AXI_ID_W-1:0] o_awid,
@@ -95,6 +98,8 @@ module tb_lrx_backend_wrap
   localparam int EV_RING_FULL_DROP = 7;
   localparam int EV_CANDIDATE_OVERFLOW = 8;
   localparam int EV_CRC_FAILURE = 9;
+  localparam int EV_ERRATA_CODEWORD = 10;
+  localparam int EV_CONFLICT = 11;
 
   cf_sample_t      cf_sample;
   backend_cfg_t    cfg;
@@ -126,6 +131,9 @@ module tb_lrx_backend_wrap
     cfg.noise_shift               = i_noise_shift;
     cfg.sync_threshold            = i_sync_threshold;
     cfg.search_length             = i_search_length;
+    cfg.erasure_enable            = i_erasure_enable;
+    cfg.erasure_threshold         = i_erasure_threshold;
+    cfg.erasure_max               = i_erasure_max;
     cfg.dma_enable                = i_dma_enable;
     cfg.irq_count                 = i_irq_count;
     cfg.irq_timeout               = i_irq_timeout;
@@ -180,6 +188,8 @@ module tb_lrx_backend_wrap
   assign event_list[EV_RING_FULL_DROP]     = events.ring_full_drop;
   assign event_list[EV_CANDIDATE_OVERFLOW] = events.candidate_overflow;
   assign event_list[EV_CRC_FAILURE]        = events.crc_failure;
+  assign event_list[EV_ERRATA_CODEWORD]    = events.errata_codeword;
+  assign event_list[EV_CONFLICT]           = events.conflict;
 
   always_comb begin
     for (int e = 0; e < EVENT_COUNT; e++) begin

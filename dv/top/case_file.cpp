@@ -78,9 +78,13 @@ std::string CaseFile::load(const std::string &path) {
         frame.sequence = std::stoi(values.at("sequence"));
         frame.offset_hz = std::stod(values.at("offset_hz"));
         frame.expect = values.at("expect");
-        frame.expect_delivered = frame.expect == "delivered" || frame.expect == "aborted" || frame.expect == "garbled";
+        frame.expect_delivered = frame.expect == "delivered" || frame.expect == "aborted" ||
+                                 frame.expect == "garbled" || frame.expect == "faded";
         frame.error = values.at("error");
         frame.failed_mask = uint16_t(std::stoul(values.at("failed_mask")));
+        if (values.count("errata_mask")) frame.errata_mask = uint16_t(std::stoul(values.at("errata_mask")));
+        if (values.count("conflict_mask")) frame.conflict_mask = uint16_t(std::stoul(values.at("conflict_mask")));
+        if (values.count("corrected")) frame.corrected = std::stoi(values.at("corrected"));
         if (values.count("mask")) {
           frame.mask = std::stoi(values.at("mask"));
           frame.power_zero[0] = values.at("power_a_zero") == "1";

@@ -24,10 +24,18 @@ struct CaseFrame {
   int frame_type = 0;
   int sequence = 0;
   double offset_hz = 0.0;
-  std::string expect = "delivered";  // delivered, lost, aborted, dropped, garbled or unseen
+  // delivered, lost, aborted, dropped, garbled, faded or unseen. A faded
+  // frame's failed codewords hold what the noise gave, known to the model only.
+  std::string expect = "delivered";
   bool expect_delivered = true;      // ends in a record
   std::string error = "none";
   uint16_t failed_mask = 0;
+  // Erasure decoding: codewords corrected by the errata decode and failed by
+  // a conflict (also in failed_mask), and the record's corrected-byte count
+  // where the received bytes are known, -1 where the noise decides
+  uint16_t errata_mask = 0;
+  uint16_t conflict_mask = 0;
+  int corrected = -1;
   std::vector<uint8_t> payload;   // as sent
   std::vector<uint8_t> received;  // as an uncorrected write of the received codewords gives it
 
@@ -47,10 +55,10 @@ struct CaseFrame {
 // A register write or a host action at an ADC word boundary
 struct CaseEvent {
   uint64_t word = 0;
-  std::string action;  // disable, enable, retune, hold, free, freeze, thaw or antennas
+  std::string action;  // disable, enable, retune, hold, free, freeze, thaw, antennas or erasure
   int channel = 0;
   uint32_t phase_increment = 0;
-  uint32_t value = 0;  // ANT_ENABLE of an antennas event
+  uint32_t value = 0;  // ANT_ENABLE of an antennas event, ERASURE_CTRL of an erasure event
 };
 
 struct CaseFile {

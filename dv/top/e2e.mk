@@ -19,6 +19,16 @@ $(E2E_SIM): $(E2E_DEPS)
 	  $(filter-out %_main.cpp,$(wildcard $(CURDIR)/dv/model/*.cpp)) $(CURDIR)/dv/top/case_file.cpp \
 	  $(CURDIR)/dv/top/test_e2e.cpp --Mdir $(E2E_SIM_DIR) -o sim
 
+# $(call e2e_link,<executable>,<test bench objects>[,<more source folders>]) links
+# another test bench against the shared model, under its lock. regs,
+# fe_timestamp_records and e2e_antenna_enable run lrx_top with the same flags, so
+# they take the model from here instead of building it three more times.
+E2E_HARNESS_CLASSES := bench adc_source apb_driver axi_memory host
+E2E_MODEL_CLASSES := $(basename $(notdir $(filter-out %_main.cpp,$(wildcard dv/model/*.cpp))))
+e2e_link = flock $(E2E_SIM_DIR)/.lock $(MAKE) --no-print-directory -C $(E2E_SIM_DIR) -f Vlrx_top.mk \
+  -f $(CURDIR)/scripts/vl_link.mk link $(VL_MAKE_OPT) LINK_OUT=$(CURDIR)/$(1) LINK_CLASSES="$(E2E_HARNESS_CLASSES) $(2)" \
+  LINK_DIRS="$(3)" > $(dir $(1))link.log 2>&1 || { cat $(dir $(1))link.log; exit 1; }
+
 # Runs one case: $(call e2e_run,<test>,<case>). The ADC words of both
 # antennas are rebuilt and checked against the committed description first.
 # A case without antenna B words leaves an empty file for them.

@@ -32,6 +32,14 @@ ADC_RATE = 25.2e6
 SPAN = fg.RRC_SPAN
 LAST_SYNC_SYMBOL = fg.RAMP_SYMBOLS + len(fg.SYNC_WORD) - 1
 
+# Erasure decoding cases. Wrong bytes sit 4.5 margin steps past a sector edge,
+# so that the noise at 45 dB and the filters' residual distortion neither move
+# them back nor below another byte. Right bytes of a conflict sit as far short
+# of an edge.
+EDGE_DISTANCE = 4 * 256 + 128
+ERASURE_ON = 0x581  # enabled, threshold 8, at most 5 candidates
+ERASURE_OFF = 0x580
+
 
 @dataclass
 class Channel:
@@ -83,15 +91,25 @@ class Burst:
     # B's floor less A's before the firing sample, as the bit-true model
     # gives it, for a burst placed at an edge of the rule
     floor_difference: int = None
+    # Erasure decoding: bytes of the final codeword sent wrong at full margin,
+    # and sent wrong just past a sector edge (low reliability)
+    hard_errors: int = 0
+    wrong_bytes: int = 0
+    # Three hard errors and four right bytes near an edge that together carry
+    # a codeword of weight seven, so the errors-only and errata decodes conflict
+    conflict: bool = False
+    # The signal stops after the lock symbol, so noise fills the payload
+    fade_payload: bool = False
 
 
 @dataclass
 class Event:
     period: int  # from the first word of phase 1, applied mid-period
-    action: str  # disable, enable, retune, hold, free, freeze, thaw, antennas
+    action: str  # disable, enable, retune, hold, free, freeze, thaw, antennas, erasure
     channel: int = 0
     raster: int = None  # new raster of a retune
     antennas: str = None  # antennas enabled from here on
+    value: int = None  # ERASURE_CTRL of an erasure event
 
 
 def spread_channels(rng, count):
@@ -384,6 +402,80 @@ CASES = {
             Burst(6, 1, 101, 1, gain_b_db=0.0, mask=3, shifted="B", shift=(0, 0), floor_difference=0),
         ],
     ),
+    # Erasure decoding at 45 dB, so that only the bytes sent near a sector edge
+    # are unreliable. The case enables it with threshold 8 and at most five
+    # candidates. The write in period 320 disables it while the first frame of
+    # channel 1 is in its payload: that frame keeps the setting of its open and
+    # is corrected, its successor is not. Channels 4 and 7 send three and four
+    # full-margin byte errors in a shortened final codeword under each setting,
+    # channel 12 a frame whose payload fades into noise. Erasure decoding is on
+    # again when the reset comes in the middle of a frame, and the first read
+    # after the reset finds ERASURE_CTRL at its reset value.
+    "erasure": dict(
+        seed=3301,
+        reset_period=980,
+        reset_cycles=40,
+        end_period=500,
+        registers=[("ERASURE_CTRL", ERASURE_ON)],
+        channels=[
+            Channel(1, -412, 2, 25.0, 45.0),
+            Channel(4, -37, 2, 25.0, 45.0),
+            Channel(7, 150, 2, 25.0, 45.0),
+            Channel(12, 389, 2, 25.0, 45.0),
+        ],
+        bursts=[
+            Burst(1, 1, 100, 7, wrong_bytes=4),
+            Burst(4, 1, 104, 12, hard_errors=3),
+            Burst(7, 1, 108, 12, hard_errors=4),
+            Burst(12, 1, 112, 6, fade_payload=True, expect="faded"),
+            Burst(1, 1, 450, 7, wrong_bytes=4),
+            Burst(4, 1, 454, 12, hard_errors=3),
+            Burst(7, 1, 458, 12, hard_errors=4),
+            Burst(12, 1, 700, 7, wrong_bytes=4, expect="lost"),
+            Burst(1, 2, 100, 7, wrong_bytes=4),
+            Burst(4, 2, 104, 12, hard_errors=3),
+        ],
+        events=[
+            Event(320, "erasure", value=ERASURE_OFF),
+            Event(800, "erasure", value=ERASURE_ON),
+        ],
+    ),
+    # Four and five wrong bytes near an edge in final codewords of 75 bytes and
+    # more, and a conflict of the two decodes whose erasures are parity bytes
+    "erasure_long": dict(
+        seed=3302,
+        end_period=0,
+        registers=[("ERASURE_CTRL", ERASURE_ON)],
+        channels=[
+            Channel(1, -412, 2, 25.0, 45.0),
+            Channel(4, -37, 2, 25.0, 45.0),
+            Channel(7, 150, 2, 25.0, 45.0),
+            Channel(12, 389, 2, 25.0, 45.0),
+        ],
+        bursts=[
+            Burst(1, 1, 100, 69, wrong_bytes=5),
+            Burst(4, 1, 104, 100, wrong_bytes=4),
+            Burst(7, 1, 108, 69, wrong_bytes=5),
+            Burst(12, 1, 112, 74, conflict=True),
+        ],
+    ),
+    # Two antennas with erasure decoding on: equal branches, and B 6 dB weaker.
+    # At 45 dB the noise lies below the ADC's resolution, so the floors and
+    # with them the antennas that take part are left to the model.
+    "erasure_diversity": dict(
+        seed=3303,
+        antennas=True,
+        end_period=0,
+        registers=[("ERASURE_CTRL", ERASURE_ON)],
+        channels=[
+            Channel(2, -260, 2, 25.0, 45.0, "AB", 0.0),
+            Channel(9, 205, 2, 25.0, 45.0, "AB", 0.0),
+        ],
+        bursts=[
+            Burst(2, 1, 100, 69, wrong_bytes=5, gain_b_db=0.0),
+            Burst(9, 1, 106, 7, wrong_bytes=4, gain_b_db=-6.0),
+        ],
+    ),
 }
 
 
@@ -422,6 +514,71 @@ def corrupt_codeword(codeword, rng, count=4):
             codec.decode(bytes(word))
         except reedsolo.ReedSolomonError:
             return bytes(word), sorted(int(p) for p in positions)
+
+
+def erasure_setting(value):
+    """Enable, threshold and stored maximum of an ERASURE_CTRL value."""
+    maximum = min(5, max(1, value >> 8 & 7))
+    return bool(value & 1), value >> 4 & 15, maximum
+
+
+def erasure_in_force(spec, events, burst_phase, word, reset_word):
+    """ERASURE_CTRL when a frame with its sync at `word` opens: the case's value, then the writes before it."""
+    value = dict(spec.get("registers", [])).get("ERASURE_CTRL", 0x540)
+    if burst_phase == 2:
+        return value
+    for event in events:
+        at = event.period * WORDS_PER_PERIOD + WORDS_PER_PERIOD // 2
+        if event.action == "erasure" and at <= word and not (reset_word and at >= reset_word):
+            value = event.value
+    return value
+
+
+def weight_seven_split(length, rng):
+    """Coded positions and values of three errors, and four erasure positions, in the final codeword
+    whose union is the support of a codeword of weight seven (one data byte and the six parity bytes)."""
+    spans = fg.codeword_lengths(length)
+    start = sum(k + fg.RS_PARITY for k in spans[:-1])
+    k = spans[-1]
+    data = bytearray(k)
+    position = int(rng.integers(0, k))
+    data[position] = int(rng.integers(1, 256))
+    other = fg.rs_encode_payload(bytes(data))
+    if sum(1 for value in other if value) != 7:
+        raise SystemExit("the single-byte codeword does not have weight seven")
+    errors = [position, k, k + 1]
+    erasures = [k + 2, k + 3, k + 4, k + 5]
+    return [(start + i, other[i]) for i in errors], [start + i for i in erasures]
+
+
+def erasure_frame(frame, burst, rng, setting):
+    """Put the burst's errors into the frame. Returns the rotations, the received data and the outcome."""
+    spans = fg.codeword_lengths(burst.length)
+    start = sum(k + fg.RS_PARITY for k in spans[:-1])
+    size = spans[-1] + fg.RS_PARITY
+    coded = bytearray(frame.coded)
+    edges = []
+    if burst.conflict:
+        errors, erasures = weight_seven_split(burst.length, rng)
+        for index, value in errors:
+            coded[index] ^= value
+        edges.append((erasures, False))
+    positions = [start + int(p) for p in rng.choice(size, burst.hard_errors + burst.wrong_bytes, replace=False)]
+    for index in positions[:burst.hard_errors]:
+        coded[index] ^= int(rng.integers(1, 256))
+    if burst.wrong_bytes:
+        edges.append((positions[burst.hard_errors:], True))
+    rebuild(frame, bytes(coded))
+    rotations = {}
+    for indices, wrong in edges:
+        fg.edge_rotations(frame.bits, indices, wrong, EDGE_DISTANCE, rotations)
+    received = fg.received_coded(frame.bits, rotations, frame.seed, len(coded))
+    reliability = fg.edge_reliability(frame.bits, rotations, len(coded))
+    enable, threshold, maximum = setting
+    data, corrected, failed, errata, conflict = fg.rs_decode_erasures(
+        received, burst.length, reliability, threshold if enable else 0, maximum)
+    masks = [sum(1 << n for n, flag in enumerate(flags) if flag) for flags in (failed, errata, conflict)]
+    return rotations, data, masks, sum(c for c, f in zip(corrected, failed) if not f)
 
 
 def rebuild(frame, coded):
@@ -528,6 +685,8 @@ def build(name):
         if event.action == "antennas":
             state[event.channel] = event.antennas
             text += f" value 0x{ant_enable_value(state):08X}"
+        if event.action == "erasure":
+            text += f" value 0x{event.value:08X}"
         lines.append(text)
 
     # Noise on every raster a channel listens to, at that channel's level
@@ -559,6 +718,9 @@ def build(name):
                          channel=burst.channel, first_phase=int(rng.integers(0, 8)))
         received = frame.payload
         failed_mask = 0
+        errata_mask = conflict_mask = 0
+        corrected = None
+        rotations = None
         positions = []
         if burst.corrupt:
             coded = bytearray(frame.coded)
@@ -570,21 +732,38 @@ def build(name):
             failed_mask = 1
         if burst.expect == "garbled":
             failed_mask = (1 << len(fg.codeword_lengths(burst.length))) - 1
+        if burst.hard_errors or burst.wrong_bytes or burst.conflict:
+            # The frame opens at its lock, a few periods after the sync word
+            sync = burst.start_period * WORDS_PER_PERIOD + (LAST_SYNC_SYMBOL + SPAN) * fg.BACKEND_SPS * \
+                WORDS_PER_PERIOD
+            setting = erasure_setting(erasure_in_force(spec, events, burst.phase, sync, reset_word))
+            rotations, received, masks, corrected = erasure_frame(frame, burst, rng, setting)
+            failed_mask, errata_mask, conflict_mask = masks
+        if burst.fade_payload:
+            failed_mask = (1 << len(fg.codeword_lengths(burst.length))) - 1
         offset_hz = float(np.round(rng.uniform(-500.0, 500.0), 1))
         if burst.offset_hz is not None:
             offset_hz = burst.offset_hz
         delay = float(np.round(rng.uniform(0.0, 1.0), 4))
         carrier_phase = float(np.round(rng.uniform(0.0, 2 * np.pi), 4))
         carrier_phase_b = float(np.round(rng.uniform(0.0, 2 * np.pi), 4)) if two_antennas else None
-        signal = fg.burst(frame, fg.BACKEND_SPS, delay=delay, offset_hz=offset_hz, carrier_phase=carrier_phase)
+        signal = fg.burst(frame, fg.BACKEND_SPS, delay=delay, offset_hz=offset_hz, carrier_phase=carrier_phase,
+                          rotations=rotations)
         signal_b = None
         if two_antennas and burst.gain_b_db is not None:
             signal_b = fg.burst(frame, fg.BACKEND_SPS, delay=delay, offset_hz=offset_hz,
-                                carrier_phase=carrier_phase_b) * 10 ** (burst.gain_b_db / 20)
+                                carrier_phase=carrier_phase_b, rotations=rotations) * 10 ** (burst.gain_b_db / 20)
         if burst.gain_a_db is None:
             signal = np.zeros_like(signal)
         else:
             signal = signal * 10 ** (burst.gain_a_db / 20)
+        if burst.fade_payload:
+            # Silent from the symbol after the lock symbol, over one symbol
+            cut = int((fg.RAMP_SYMBOLS + len(fg.SYNC_WORD) + fg.LOCK_SYMBOL + 1 + SPAN / 2 + delay) * fg.BACKEND_SPS)
+            fade = fg.BACKEND_SPS
+            for row in [signal] + ([signal_b] if signal_b is not None else []):
+                row[cut - fade:cut] *= np.linspace(1.0, 0.0, fade, endpoint=False)
+                row[cut:] = 0.0
         if burst.cut_symbol is not None:
             # Fade out over one symbol ahead of the cut
             cut = int((burst.cut_symbol + SPAN / 2 + delay) * fg.BACKEND_SPS)
@@ -612,6 +791,11 @@ def build(name):
                 f"length {burst.length} type {frame_type} sequence {sequence} offset_hz {offset_hz} "
                 f"delay {delay} carrier_phase {carrier_phase} expect {burst.expect} error {burst.error} "
                 f"failed_mask {failed_mask}")
+        # Only a record accounts its codewords, so a frame without one expects no errata or conflict
+        if burst.expect == "delivered" and (errata_mask or conflict_mask):
+            line += f" errata_mask {errata_mask} conflict_mask {conflict_mask}"
+        if burst.expect == "delivered" and corrected is not None:
+            line += f" corrected {corrected}"
         if two_antennas:
             # An antenna disabled from before the burst to its last sync
             # symbol reports power 0. The powers of two antennas that both

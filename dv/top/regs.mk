@@ -1,7 +1,6 @@
 TESTS += regs
 
-test-regs:
+test-regs: e2e-sim
 	@mkdir -p build/regs
-	$(VERILATOR) $(VL_FLAGS) $(TOP_HARNESS_FLAGS) $(TOP_HARNESS_SOURCES) $(CURDIR)/dv/top/test_regs.cpp \
-	  --Mdir build/regs -o sim
+	$(call e2e_link,build/regs/sim,test_regs)
 	build/regs/sim $(VL_RUN_ARGS)

@@ -50,13 +50,21 @@ constexpr double kLastSampleOffset = 2.0;
 constexpr uint64_t kAccountingBound = 3600;
 constexpr uint64_t kStallTimes = 12;
 
+// ERASURE_CTRL at reset: disabled, threshold 4, at most 5 candidates
+// (Interface specification, section Register map)
+constexpr uint32_t kErasureCtrlReset = 0x540;
+
 // Slow host: consumed slots are freed this long after they were read
 constexpr uint64_t kFreeDelay = 30000;
 
 const char *kCounterNames[] = {"CNT_BURSTS",  "CNT_LOCKS",   "CNT_RECORDS",   "CNT_CRC_FAIL",
                                "CNT_CAND_OVERFLOW", "CNT_RING_FULL", "CNT_OVERRUN", "CNT_ABORTED",
-                               "CNT_FAILED_CW", "CNT_BUS_ERROR"};
-constexpr int kCounters = 10;
+                               "CNT_FAILED_CW", "CNT_BUS_ERROR", "CNT_ERRATA_CW", "CNT_CONFLICT"};
+constexpr int kCounters = 12;
+constexpr int kFailedCw = 8;
+constexpr int kBusError = 9;
+constexpr int kErrataCw = 10;
+constexpr int kConflict = 11;
 
 struct Counts {
   uint32_t value[kCounters] = {};
@@ -109,6 +117,7 @@ class ChainModel {
     else if (name == "SYNC_THRESHOLD") backend_->frame_sync.sync_threshold = int(value);
     else if (name == "SEARCH_LENGTH") backend_->frame_sync.search_length = int(value);
     else if (name == "ANT_ENABLE") set_antenna_enable(value);
+    else if (name == "ERASURE_CTRL") backend_->set_erasure(lrx::ErasureConfig::from_register(value));
     else return false;
     return true;
   }
@@ -165,7 +174,8 @@ uint32_t register_address(const std::string &name) {
   static const std::map<std::string, uint32_t> addresses = {
       {"RAMP_DELTA", LRX_RAMP_DELTA},     {"SQUELCH_OPEN", LRX_SQUELCH_OPEN}, {"SQUELCH_CLOSE", LRX_SQUELCH_CLOSE},
       {"SQUELCH_HANG", LRX_SQUELCH_HANG}, {"BRIDGE_TIME", LRX_BRIDGE_TIME},   {"NOISE_SHIFT", LRX_NOISE_SHIFT},
-      {"SYNC_THRESHOLD", LRX_SYNC_THRESHOLD}, {"SEARCH_LENGTH", LRX_SEARCH_LENGTH}, {"ANT_ENABLE", LRX_ANT_ENABLE}};
+      {"SYNC_THRESHOLD", LRX_SYNC_THRESHOLD}, {"SEARCH_LENGTH", LRX_SEARCH_LENGTH}, {"ANT_ENABLE", LRX_ANT_ENABLE},
+      {"ERASURE_CTRL", LRX_ERASURE_CTRL}};
   auto found = addresses.find(name);
   return found == addresses.end() ? 0 : found->second;
 }
@@ -225,7 +235,7 @@ class E2eTest {
     for (const CaseEvent &event : case_.events) {
       const std::string &action = event.action;
       if (action != "disable" && action != "enable" && action != "retune" && action != "hold" && action != "free" &&
-          action != "freeze" && action != "thaw" && action != "antennas") {
+          action != "freeze" && action != "thaw" && action != "antennas" && action != "erasure") {
         bench_.abort_run("case has unknown event " + action);
       }
     }
@@ -299,16 +309,21 @@ class E2eTest {
     if (!adc_.running()) adc_.start();
     const uint64_t release = bench_.cycle();
     bench_.set_reset(false);
-    // Two-antenna cases read ANT_ENABLE, which must be back at antenna A alone
+    // Two-antenna cases read ANT_ENABLE, which must be back at antenna A alone,
+    // and cases that enable erasure decoding read ERASURE_CTRL
     const bool antennas = !case_.adc_b_sha256.empty();
-    auto first = apb_.submit(false, antennas ? LRX_ANT_ENABLE : LRX_ID);
+    bool erasure = false;
+    for (const auto &entry : case_.registers) erasure |= entry.first == "ERASURE_CTRL";
+    const uint32_t address = erasure ? LRX_ERASURE_CTRL : antennas ? LRX_ANT_ENABLE : LRX_ID;
+    const uint32_t expected = erasure ? kErasureCtrlReset : antennas ? 0x0000FFFFu : 0x4C525802u;
+    auto first = apb_.submit(false, address);
     bench_.step();
     bench_.check(first->setup_cycle == release && adc_.last_word_cycle() == release,
                  "no APB setup and ADC word in the first cycle after reset");
     while (!first->done) bench_.step();
-    bench_.check(!first->aborted && !first->slverr && first->rdata == (antennas ? 0x0000FFFFu : 0x4C525802u),
-                 "%s read in the first cycle after reset returned 0x%08X", antennas ? "ANT_ENABLE" : "ID",
-                 first->rdata);
+    bench_.check(!first->aborted && !first->slverr && first->rdata == expected,
+                 "register 0x%03X read in the first cycle after reset returned 0x%08X, expected 0x%08X", address,
+                 first->rdata, expected);
     origin_word_ = adc_.words_sent() - 1;
     phase_origin_[phase_ + 1] = origin_word_;
     bench_.note("reset released, first word after it is %llu", (unsigned long long)origin_word_);
@@ -392,6 +407,12 @@ class E2eTest {
       reference_.set_antenna_enable(event.value);
       return;
     }
+    if (event.action == "erasure") {
+      write_between_words(LRX_ERASURE_CTRL, event.value);
+      model_.set_register("ERASURE_CTRL", event.value);
+      reference_.set_register("ERASURE_CTRL", event.value);
+      return;
+    }
     if (event.action == "enable") enable_ |= 1u << event.channel;
     if (event.action == "disable") enable_ &= ~(1u << event.channel);
     write_between_words(LRX_CHAN_ENABLE, enable_);
@@ -464,8 +485,10 @@ class E2eTest {
         if (frame.expect_delivered) expected.value[2]++;
         if (frame.expect == "dropped") expected.value[kRingFull]++;
         if (frame.expect == "aborted") expected.value[7]++;
-        if (frame.failed_mask) expected.value[8] += uint32_t(__builtin_popcount(frame.failed_mask));
-        if (frame.error != "none") expected.value[9]++;
+        if (frame.failed_mask) expected.value[kFailedCw] += uint32_t(__builtin_popcount(frame.failed_mask));
+        if (frame.error != "none") expected.value[kBusError]++;
+        expected.value[kErrataCw] += uint32_t(__builtin_popcount(frame.errata_mask));
+        expected.value[kConflict] += uint32_t(__builtin_popcount(frame.conflict_mask));
       }
       std::string line;
       for (int n = 0; n < kCounters; n++) {
@@ -522,9 +545,11 @@ class E2eTest {
     const lrx::Counters &model = chain.counters();
     const std::array<uint64_t, lrx::NUM_CHANNELS> *model_counts[kCounters] = {
         &model.bursts,  &model.locks,   &model.records, &model.crc_fail,  &model.cand_overflow,
-        &model.ring_full, &model.overrun, &model.aborted, &model.failed_cw, &model.bus_error};
+        &model.ring_full, &model.overrun, &model.aborted, &model.failed_cw, &model.bus_error,
+        &model.errata_cw, &model.conflict};
     for (const CaseChannel &channel : case_.channels) {
-      for (int n = 0; n < kCounters - 1; n++) {
+      for (int n = 0; n < kCounters; n++) {
+        if (n == kBusError) continue;
         const uint64_t expected = (*model_counts[n])[channel.number];
         const uint32_t value = totals_[phase_][channel.number].value[n];
         bench_.check(value == expected, "phase %d: %s[%d] is %u, %s counts %llu", phase_, kCounterNames[n],
@@ -752,7 +777,11 @@ class E2eTest {
                  record.close_status(), aborted ? 1 : 0);
     bench_.check(record.data_error() == (frame.error == "payload"), "%s: status bit 2, expected %d", what.c_str(),
                  int(frame.error == "payload"));
-    bench_.check((record.status & 0xF0) == 0, "%s: reserved bits", what.c_str());
+    bench_.check((record.status & 0xC0) == 0, "%s: reserved bits", what.c_str());
+    bench_.check(bool(record.status & 0x10) == (frame.errata_mask != 0) &&
+                     bool(record.status & 0x20) == (frame.conflict_mask != 0),
+                 "%s: errata and conflict bits, expected %d and %d", what.c_str(), int(frame.errata_mask != 0),
+                 int(frame.conflict_mask != 0));
     check_antennas(frame, record, what);
     bench_.check(record.answered_cycle != 0 && record.answered_cycle <= frame_deadline(frame),
                  "%s: header answered at cycle %llu, after the accounting bound %llu", what.c_str(),
@@ -772,11 +801,29 @@ class E2eTest {
       bench_.check(record.payload_bytes == frame.length, "%s: payload bytes", what.c_str());
       const int codewords = (frame.length + 248) / 249;
       const int good = codewords - __builtin_popcount(frame.failed_mask);
-      bench_.check(record.corrected_bytes <= 3 * good, "%s: %u corrected bytes in %d decodable codewords",
-                   what.c_str(), record.corrected_bytes, good);
+      const int errata = __builtin_popcount(frame.errata_mask);
+      bench_.check(record.corrected_bytes <= 3 * good + 2 * errata,
+                   "%s: %u corrected bytes in %d decodable codewords, %d of them by the errata decode", what.c_str(),
+                   record.corrected_bytes, good, errata);
+      if (frame.corrected >= 0) {
+        bench_.check(record.corrected_bytes == uint32_t(frame.corrected),
+                     "%s: %u corrected bytes, the reference decoder changes %d", what.c_str(), record.corrected_bytes,
+                     frame.corrected);
+      }
     }
 
-    if (!record.data_error() && garbled) {
+    if (!record.data_error() && frame.expect == "faded") {
+      // The codewords the fade spares must hold the sent data
+      for (int codeword = 0; codeword * 249 < frame.length; codeword++) {
+        if (frame.failed_mask >> codeword & 1) continue;
+        const size_t first = size_t(codeword) * 249;
+        const size_t last = std::min(size_t(frame.length), first + 249);
+        const bool same = record.payload.size() >= last &&
+                          std::equal(frame.payload.begin() + first, frame.payload.begin() + last,
+                                     record.payload.begin() + first);
+        bench_.check(same, "%s: codeword %d before the fade differs from the sent data", what.c_str(), codeword);
+      }
+    } else if (!record.data_error() && garbled) {
       bench_.check(record.payload != frame.payload, "%s: payload received after the retune delivered as the sent data",
                    what.c_str());
     } else if (!record.data_error() && !aborted) {

@@ -58,9 +58,11 @@ class RegsTest {
     interrupts();
     counters();
     antenna_enables();
+    erasure_settings();
     reset_in_transfer(true, false, "in the setup cycle of a write", LRX_DMA_STATUS);
     reset_in_transfer(true, true, "in the access cycle of a write", LRX_ANT_ENABLE);
     reset_in_transfer(false, true, "in the access cycle of a read", LRX_DMA_STATUS);
+    reset_in_transfer(true, true, "in the access cycle of a write, ERASURE_CTRL read first", kErasureCtrl);
     bench_.check(memory_.bursts() == 0, "%llu AXI bursts in a test without records",
                  (unsigned long long)memory_.bursts());
     return bench_.finish();
@@ -217,7 +219,8 @@ class RegsTest {
     const bool slverr = apb_.write(address, data, strobe);
     bench_.check(!slverr, "write 0x%08X strobe 0x%X to %s[%d] returned PSLVERR", data, strobe, spec.name, copy);
     const uint32_t lanes = strobe_mask(strobe);
-    const uint32_t expected = ((shadow_[address] & ~lanes) | (data & lanes)) & spec.mask;
+    uint32_t expected = ((shadow_[address] & ~lanes) | (data & lanes)) & spec.mask;
+    if (address == kErasureCtrl && (strobe & 2)) expected = erasure_max_stored(expected);
     const uint32_t value = apb_.read_ok(address) & spec.mask;
     bench_.check(value == expected, "%s[%d] after write 0x%08X strobe 0x%X reads 0x%08X, expected 0x%08X", spec.name,
                  copy, data, strobe, value, expected);
@@ -509,8 +512,42 @@ class RegsTest {
     check_all("after the ANT_ENABLE writes");
   }
 
+  // ERASURE_CTRL field by field: every MAX value with its clamp, every
+  // threshold, the enable, and a write without byte 1 that keeps MAX
+  void erasure_settings() {
+    constexpr uint32_t kFields = kErasureEnable | kErasureThreshold | kErasureMax;
+    for (uint32_t max = 0; max < 8; max++) {
+      const uint32_t data = (max << kErasureMaxShift) | ((max * 2 + 1) << kErasureThresholdShift) | (max & 1);
+      apb_.write_ok(kErasureCtrl, data | 0xFFFFF800u);
+      const uint32_t expected = erasure_max_stored(data);
+      const uint32_t value = apb_.read_ok(kErasureCtrl) & kFields;
+      bench_.check(value == expected, "ERASURE_CTRL reads 0x%08X after writing MAX %u, expected 0x%08X", value, max,
+                   expected);
+    }
+    for (uint32_t threshold = 0; threshold < 16; threshold++) {
+      const uint32_t data = (threshold << kErasureThresholdShift) | (3u << kErasureMaxShift) | (threshold >> 3);
+      apb_.write_ok(kErasureCtrl, data);
+      const uint32_t value = apb_.read_ok(kErasureCtrl) & kFields;
+      bench_.check(value == data, "ERASURE_CTRL reads 0x%08X after writing 0x%08X", value, data);
+    }
+    apb_.write_ok(kErasureCtrl, 0);
+    uint32_t value = apb_.read_ok(kErasureCtrl) & kFields;
+    bench_.check(value == (1u << kErasureMaxShift),
+                 "ERASURE_CTRL after writing zero reads 0x%08X, expected MAX 1 and the rest zero", value);
+    apb_.write_ok(kErasureCtrl, 0x7F1u, 0xD);
+    value = apb_.read_ok(kErasureCtrl) & kFields;
+    bench_.check(value == 0x1F1u, "a write without byte 1 changed MAX (0x%08X)", value);
+    apb_.write_ok(kErasureCtrl, 0x000u, 0x2);
+    value = apb_.read_ok(kErasureCtrl) & kFields;
+    bench_.check(value == 0x1F1u, "a write of MAX 0 in byte 1 alone left 0x%08X, expected MAX 1", value);
+    apb_.write_ok(kErasureCtrl, kErasureCtrlReset);
+    shadow_[kErasureCtrl] = kErasureCtrlReset;
+    check_all("after the ERASURE_CTRL writes");
+  }
+
   void reset_in_transfer(bool write, bool in_access, const char *where, uint32_t first_read) {
     // Leave state that reset must clear: settings, an interrupt, a pending overrun
+    apb_.write_ok(kErasureCtrl, 0x3F1u);
     apb_.write_ok(LRX_RAMP_DELTA, 0x1357);
     apb_.write_ok(LRX_ANT_ENABLE, 0xA5C3005Au);
     apb_.write_ok(LRX_PHASE_INC(9), 0x12345678u);
@@ -535,6 +572,10 @@ class RegsTest {
     if (first_read == LRX_ANT_ENABLE) {
       bench_.check(first->rdata == 0x0000FFFFu, "ANT_ENABLE read in the first cycle after reset returned 0x%08X",
                    first->rdata);
+    }
+    if (first_read == kErasureCtrl) {
+      bench_.check(first->rdata == kErasureCtrlReset,
+                   "ERASURE_CTRL read in the first cycle after reset returned 0x%08X", first->rdata);
     }
     bench_.check(transfer->aborted, "APB transfer caught by a reset %s completed", where);
     reset_shadow();

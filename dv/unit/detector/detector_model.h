@@ -1,6 +1,7 @@
 // Reference model of the detector, written from the Detector section of the design specification
 #pragma once
 
+#include <algorithm>
 #include <array>
 #include <cmath>
 #include <cstdint>
@@ -42,6 +43,8 @@ struct Decision {
   bool burst_start = false;
   int period = 0;
   int bits = 0;
+  int margin = 0;
+  bool margin_up = false;
   int diff_phase = 0;
   int frequency = 0;
   int timing = 0;
@@ -84,6 +87,16 @@ inline int round_away(double value) {
 }
 
 inline int gray_of_sector(int sector) { return sector ^ (sector >> 1); }
+
+// Distance of the corrected angle c to the nearer sector edge, in steps of 256 up to 15, and whether
+// that edge is the one towards the next sector (Design specification, section Erasure decoding)
+inline void sector_margin(int corrected, int &margin, bool &up) {
+  const int a = (corrected + 4096) & 0xFFFF;
+  const int o = a % 8192;
+  up = o >= 4096;
+  const int e = up ? 8192 - o : o;
+  margin = std::min(15, e >> 8);
+}
 
 class DetectorModel {
  public:
@@ -185,6 +198,7 @@ class DetectorModel {
     decision.burst_start = symbol.burst_start;
     decision.period = symbol.period;
     decision.bits = gray_of_sector(sector);
+    sector_margin(corrected, decision.margin, decision.margin_up);
     decision.diff_phase = theta;
     decision.frequency = previous;
     decision.timing = symbol.timing;

@@ -91,7 +91,7 @@ void pack_symbol(Wide &word, const Symbol &s) {
 }
 
 // decision_t, LSB first: weights 6, power A 16, power B 16, timing 16, frequency 16,
-// diff_phase 16, bits 3, period 8, burst_start 1, channel 4
+// diff_phase 16, margin_up 1, margin 4, bits 3, period 8, burst_start 1, channel 4
 template <typename Wide>
 Decision unpack_decision(const Wide &word) {
   Decision d;
@@ -100,10 +100,12 @@ Decision unpack_decision(const Wide &word) {
   d.timing = int(get_field(word, 38, 16));
   d.frequency = to_signed(get_field(word, 54, 16), 16);
   d.diff_phase = to_signed(get_field(word, 70, 16), 16);
-  d.bits = int(get_field(word, 86, 3));
-  d.period = int(get_field(word, 89, 8));
-  d.burst_start = get_field(word, 97, 1);
-  d.channel = int(get_field(word, 98, 4));
+  d.margin_up = get_field(word, 86, 1);
+  d.margin = int(get_field(word, 87, 4));
+  d.bits = int(get_field(word, 91, 3));
+  d.period = int(get_field(word, 94, 8));
+  d.burst_start = get_field(word, 102, 1);
+  d.channel = int(get_field(word, 103, 4));
   return d;
 }
 
@@ -154,6 +156,24 @@ struct ScenarioStats {
 
 const double kOffsets[] = {0.0, 500.0, -500.0, 600.0, -600.0, 650.0, -650.0};
 
+// Places o = (c + 4096) mod 8192 of the burst start symbols of single-antenna bursts: both edges, both sides of
+// each margin step, the sector centre (e = 4096, up side) and the saturation limit e = 3840
+const int kEdgePlaces[] = {0,    1,    255,  256,  257,  511,  512,  3839, 3840, 4095,
+                           4096, 4097, 4352, 4353, 7680, 7936, 7937, 8191};
+constexpr int kEdgePlaceCount = sizeof kEdgePlaces / sizeof kEdgePlaces[0];
+
+// Margin coverage of the decisions compared, read from their own corrected angle
+struct MarginStats {
+  uint64_t by_margin[16] = {};
+  uint64_t on_edge = 0;         // o = 0
+  uint64_t at_centre = 0;       // o = 4096, e = 4096 on the up side
+  uint64_t on_step_down = 0;    // e a nonzero multiple of 256 below the centre
+  uint64_t on_step_up = 0;      // e a multiple of 256 above the centre, below 4096
+  uint64_t at_saturation = 0;   // e = 3840, the first distance of margin 15
+  uint64_t places_hit = 0;
+  uint64_t two_antenna = 0;
+};
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -174,6 +194,11 @@ int main(int argc, char **argv) {
   };
 
   lrx_model::DetectorModel model;
+  // Burst start symbols are decided from their own lane alone, so a model of its own finds their angles
+  lrx_model::DetectorModel probe;
+  MarginStats margin_stats;
+  int edge_place_index = 0;
+  int placed_symbols = 0;
   std::deque<Decision> expected[kChannels];
   std::deque<uint64_t> accept_cycle[kChannels];
   uint64_t min_latency = ~0ull;
@@ -278,6 +303,30 @@ int main(int argc, char **argv) {
       }
       lane.exponent = b.exponent[a];
       s.power[a] = b.power[a];
+    }
+    // The burst start of a single-antenna burst is placed exactly at the next place of kEdgePlaces, in a random
+    // sector: the lane is searched around the wanted angle until the decided angle is the wanted one
+    if (s.burst_start && b.scenario == kSingle) {
+      const int place = kEdgePlaces[edge_place_index++ % kEdgePlaceCount];
+      const int wanted = (place - 4096 + 8192 * uniform(0, 7)) & 0xFFFF;
+      const double angle = 2.0 * M_PI * wanted / 65536.0;
+      const double amplitude = b.amplitude[0];
+      bool found = false;
+      for (int step = 0; step < 400 && !found; step++) {
+        Symbol trial = s;
+        trial.channel = 0;
+        trial.lane[0].i = std::max(-32768, std::min(32767, int(std::lround(amplitude * std::cos(angle))) +
+                                                               (step % 20) - 10));
+        trial.lane[0].q = std::max(-32768, std::min(32767, int(std::lround(amplitude * std::sin(angle))) +
+                                                               (step / 20) - 10));
+        const Decision d = probe.process(trial);
+        if ((d.diff_phase & 0xFFFF) == wanted) {
+          s.lane[0] = trial.lane[0];
+          b.phase[0] = angle;
+          found = true;
+        }
+      }
+      if (found) placed_symbols++;
     }
     s.period = (b.period + 4 * b.symbols_sent) & 255;
     s.timing = uniform(0, 65535);
@@ -424,20 +473,38 @@ int main(int argc, char **argv) {
           compared++;
           scenario_stats[scenario].decisions++;
         }
-        if (check && (got.bits != want.bits || got.diff_phase != want.diff_phase ||
+        if (check && (got.bits != want.bits || got.margin != want.margin ||
+            got.margin_up != want.margin_up || got.diff_phase != want.diff_phase ||
             got.frequency != want.frequency || got.burst_start != want.burst_start ||
             got.period != want.period || got.timing != want.timing || got.power != want.power ||
             !(got.weights == want.weights))) {
           char text[320];
           std::snprintf(text, sizeof text,
-                        "ch %d %s mismatch: bits %d/%d phase %d/%d freq %d/%d bs %d/%d period %d/%d "
-                        "power %d,%d/%d,%d mask %d/%d shift %d/%d",
-                        got.channel, kScenarioNames[scenario], got.bits, want.bits, got.diff_phase,
+                        "ch %d %s mismatch: bits %d/%d margin %d/%d up %d/%d phase %d/%d freq %d/%d "
+                        "bs %d/%d period %d/%d power %d,%d/%d,%d mask %d/%d shift %d/%d",
+                        got.channel, kScenarioNames[scenario], got.bits, want.bits, got.margin,
+                        want.margin, int(got.margin_up), int(want.margin_up), got.diff_phase,
                         want.diff_phase, got.frequency, want.frequency, got.burst_start,
                         want.burst_start, got.period, want.period, got.power[0], got.power[1],
                         want.power[0], want.power[1], got.weights.mask, want.weights.mask,
                         got.weights.shift, want.weights.shift);
           fail(text);
+        }
+
+        // Margin coverage from the decision's own angle and estimate
+        if (check) {
+          const int o = (got.diff_phase - got.frequency + 4096) & 0x1FFF;
+          const int e = o >= 4096 ? 8192 - o : o;
+          margin_stats.by_margin[got.margin]++;
+          if (o == 0) margin_stats.on_edge++;
+          if (o == 4096) margin_stats.at_centre++;
+          if (o < 4096 && e > 0 && e % 256 == 0) margin_stats.on_step_down++;
+          if (o > 4096 && e % 256 == 0) margin_stats.on_step_up++;
+          if (e == 3840) margin_stats.at_saturation++;
+          if (got.burst_start && scenario == kSingle)
+            for (int place : kEdgePlaces)
+              if (o == place) margin_stats.places_hit++;
+          if (scenario != kSingle && got.margin < 15) margin_stats.two_antenna++;
         }
 
         // Independent check against the transmitted symbols, once 16 terms are in the window
@@ -552,6 +619,24 @@ int main(int argc, char **argv) {
     if (scenario_stats[n].decisions < 10000)
       fail(std::string("too few decisions with ") + kScenarioNames[n]);
   }
+  std::printf("detector: margins 0 to 15:");
+  for (uint64_t count : margin_stats.by_margin) std::printf(" %llu", (unsigned long long)count);
+  std::printf("\ndetector: %d burst starts placed, %llu decided at their place: %llu on an edge, %llu at a "
+              "centre, %llu on a step below and %llu above the centre, %llu at e = 3840, %llu two-antenna "
+              "decisions below margin 15\n",
+              placed_symbols, (unsigned long long)margin_stats.places_hit,
+              (unsigned long long)margin_stats.on_edge, (unsigned long long)margin_stats.at_centre,
+              (unsigned long long)margin_stats.on_step_down, (unsigned long long)margin_stats.on_step_up,
+              (unsigned long long)margin_stats.at_saturation, (unsigned long long)margin_stats.two_antenna);
+  for (int m = 0; m < 16; m++)
+    if (margin_stats.by_margin[m] == 0) fail("no decision with margin " + std::to_string(m));
+  if (placed_symbols < 10 * kEdgePlaceCount) fail("too few burst starts placed on the margin rule's limits");
+  if (margin_stats.on_edge == 0) fail("no decision exactly on a sector edge");
+  if (margin_stats.at_centre == 0) fail("no decision exactly at a sector centre");
+  if (margin_stats.on_step_down == 0 || margin_stats.on_step_up == 0)
+    fail("no decision exactly on a margin step on both sides");
+  if (margin_stats.at_saturation == 0) fail("no decision at the saturation limit");
+  if (margin_stats.two_antenna < 1000) fail("too few two-antenna decisions below margin 15");
   std::printf("detector: %llu model products equal to the release 1.0 product\n",
               (unsigned long long)release_products);
   if (release_products < 100000) fail("too few products checked against release 1.0");

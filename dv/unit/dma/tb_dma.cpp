@@ -76,6 +76,7 @@ struct Record {
   uint8_t mask = 1, shifted = 0, shift = 0;
   uint8_t close_status = 0;
   uint16_t corrected = 0, failed = 0;
+  bool errata_corrected = false, conflict = false;
   std::vector<uint8_t> payload;
   std::vector<Beat> beats;
   int codewords = 0;
@@ -120,6 +121,8 @@ std::unique_ptr<Record> make_record(Rng& rng, int channel, int payload_bytes, bo
   rec->close_status = static_cast<uint8_t>((complete || rng.chance(0.8)) ? 0 : 1 + rng.below(2));
   rec->corrected = static_cast<uint16_t>(rng.below(65536));
   rec->failed = static_cast<uint16_t>(rng.chance(0.7) ? 0 : rng.below(65536));
+  rec->errata_corrected = rng.chance(0.3);
+  rec->conflict = rec->failed != 0 && rng.chance(0.3);
   rec->payload.resize(payload_bytes);
   for (auto& byte : rec->payload) byte = static_cast<uint8_t>(rng.engine());
   rec->codewords = (payload_bytes + kCodewordBytes - 1) / kCodewordBytes;
@@ -272,6 +275,8 @@ struct Generator {
     top->i_status = rec->close_status;
     top->i_corrected_bytes = rec->corrected;
     top->i_failed_codewords = rec->failed;
+    top->i_errata_corrected = rec->errata_corrected;
+    top->i_conflict = rec->conflict;
     if (token.kind == kData) {
       const Beat& beat = rec->beats[token.beat];
       top->i_offset = beat.offset;
@@ -330,6 +335,7 @@ struct Bench {
   bool host_active = true;
   double host_rate = 1.0;
   uint64_t records_checked = 0, header_errors_seen = 0, aborted_checked = 0, partial_bursts = 0;
+  uint64_t errata_status_seen = 0, conflict_status_seen = 0;
   std::deque<std::pair<uint64_t, std::pair<int, uint16_t>>> pending_frees;
   int host_free_delay = 0;
 
@@ -613,7 +619,9 @@ struct Bench {
     uint64_t time_stamp = 0;
     for (int b = 0; b < 8; b++) time_stamp |= static_cast<uint64_t>(slot[b]) << (8 * b);
     uint8_t status = static_cast<uint8_t>((aborted ? 1 : rec->close_status) | (rec->error_codewords.empty() ? 0 : 4) |
-                                          ((!aborted && rec->failed) ? 8 : 0));
+                                          ((!aborted && rec->failed) ? 8 : 0) |
+                                          ((!aborted && rec->errata_corrected) ? 16 : 0) |
+                                          ((!aborted && rec->conflict) ? 32 : 0));
     int beats_written = static_cast<int>(rec->beats.size());
     int payload_bytes = 0;
     for (auto& beat : rec->beats) payload_bytes += popcount16(beat.strobe);
@@ -674,6 +682,8 @@ struct Bench {
     }
     std::memset(slot + 28, 0, 4);
     records_checked++;
+    if (slot[13] & 16) errata_status_seen++;
+    if (slot[13] & 32) conflict_status_seen++;
   }
 
   void host() {
@@ -1317,6 +1327,13 @@ int main(int argc, char** argv) {
     if (!only || std::strcmp(only, scenario.name) == 0) scenario.run(bench);
 
   top->final();
+  if (!only) {
+    std::printf("status bits: %llu records with errata, %llu with conflict\n",
+                static_cast<unsigned long long>(bench.errata_status_seen),
+                static_cast<unsigned long long>(bench.conflict_status_seen));
+    if (bench.errata_status_seen == 0 || bench.conflict_status_seen == 0)
+      error("status bits 4 and 5 were never seen set");
+  }
   if (g_errors) {
     std::printf("FAIL: %d errors\n", g_errors);
     return 1;

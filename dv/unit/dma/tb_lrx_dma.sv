@@ -29,6 +29,8 @@ module tb_lrx_dma
     input  logic     [              1:0] i_status,
     input  logic     [             15:0] i_corrected_bytes,
     input  logic     [             15:0] i_failed_codewords,
+    input  logic                         i_errata_corrected,
+    input  logic                         i_conflict,
     input  logic     [       TIME_W-1:0] i_time_stamp,
     input  logic     [     LENGTH_W-1:0] i_length,
     input  logic     [       TYPE_W-1:0] i_frame_type,
@@ -114,6 +116,8 @@ module tb_lrx_dma
     token.status = close_status_e'(i_status);
     token.corrected_bytes = i_corrected_bytes;
     token.failed_codewords = i_failed_codewords;
+    token.errata_corrected = i_errata_corrected;
+    token.conflict = i_conflict;
     token.header.time_stamp = i_time_stamp;
     token.header.length = i_length;
     token.header.frame_type = i_frame_type;

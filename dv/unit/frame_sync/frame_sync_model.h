@@ -24,6 +24,9 @@ struct FsDecision {
   bool burst_start = false;
   int period = 0;
   int bits = 0;
+  // Margin to the nearer sector edge (0 to 15) and whether that edge is towards the next sector
+  int margin = 15;
+  bool margin_up = false;
   int diff_phase = 0;
   int frequency = 0;
   int timing = 0;
@@ -38,6 +41,8 @@ struct Token {
   int channel = 0;
   int bit_count = 0;
   int bits = 0;
+  // reliability[k] of bits[k] in bits 4k to 4k + 3
+  int reliability = 0;
   bool last = false;
   uint64_t time_stamp = 0;
   int length = 0;
@@ -51,7 +56,7 @@ struct Token {
 
   bool operator==(const Token &o) const {
     return kind == o.kind && channel == o.channel && bit_count == o.bit_count && bits == o.bits &&
-           last == o.last && time_stamp == o.time_stamp && length == o.length &&
+           reliability == o.reliability && last == o.last && time_stamp == o.time_stamp && length == o.length &&
            frame_type == o.frame_type && frame_sequence == o.frame_sequence &&
            timing == o.timing && frequency == o.frequency && power == o.power &&
            power_b == o.power_b && weights == o.weights;
@@ -61,6 +66,29 @@ struct Token {
 inline int remap_bits(int bits, int sectors) {
   return kSectorToGray[(kGrayToSector[bits] - sectors + 8) & 7];
 }
+
+// The detector's margin and side for its corrected angle c = diff_phase - frequency
+// (Design specification, section Erasure decoding, Symbol reliability)
+inline void detector_margin(FsDecision &d) {
+  const int o = (d.diff_phase - d.frequency + 4096) & 0x1FFF;
+  d.margin_up = o >= 4096;
+  const int e = d.margin_up ? 8192 - o : o;
+  d.margin = std::min(15, e >> 8);
+}
+
+// Gray bits that change across the nearer edge of final sector s, a mask with b0 as its bit 2
+inline int weak_mask(int sector, bool up) {
+  return kSectorToGray[sector & 7] ^ kSectorToGray[(sector + (up ? 1 : 7)) & 7];
+}
+
+// Packed reliabilities of a three-bit symbol: the margin for its weak bit, 15 for the others
+inline int symbol_reliability(int weak, int margin) {
+  int packed = 0;
+  for (int k = 0; k < 3; k++) packed |= ((weak >> k & 1) ? margin : 15) << (4 * k);
+  return packed;
+}
+
+inline int reliability_of(const Token &t, int k) { return (t.reliability >> (4 * k)) & 15; }
 
 inline int round_half_away(double value) {
   return value >= 0 ? int(std::floor(value + 0.5)) : -int(std::floor(-value + 0.5));
@@ -338,6 +366,11 @@ class FrameSyncModel {
           first.channel = d.channel;
           first.bit_count = 2;
           first.bits = (h.bits[40] << 1) | h.bits[41];
+          // b1 and b2 of symbol 13 as decided against f_frame: the margin goes to the bit its second choice
+          // flips, if that is one of the two
+          const int margin = std::min(15, h.distance[13] >> 8);
+          const int weak = h.flip[13] - 39;
+          first.reliability = (weak == 1 ? margin : 15) << 4 | (weak == 2 ? margin : 15);
           tokens.push_back(first);
           events.push_back(kLock);
           s.f_frame = head.f_frame;
@@ -369,12 +402,15 @@ class FrameSyncModel {
       // Each payload symbol has its own sector error against f_frame
       const int symbol_sectors = ((s.f_frame - d.frequency + 4096) & 0xFFFF) >> 13;
       const int fixed = remap_bits(d.bits, symbol_sectors);
+      const int final_sector = (kGrayToSector[d.bits] - symbol_sectors + 8) & 7;
+      const int reliability = symbol_reliability(weak_mask(final_sector, d.margin_up), d.margin);
       Token token;
       token.kind = kBits;
       token.channel = d.channel;
       if (s.remaining <= 3) {
         token.bit_count = s.remaining;
         token.bits = fixed >> (3 - s.remaining);
+        token.reliability = reliability >> (4 * (3 - s.remaining));
         token.last = true;
         frame_end = true;
         mode_next = kModeSearch;
@@ -382,6 +418,7 @@ class FrameSyncModel {
       } else {
         token.bit_count = 3;
         token.bits = fixed;
+        token.reliability = reliability;
         s.remaining -= 3;
       }
       tokens.push_back(token);

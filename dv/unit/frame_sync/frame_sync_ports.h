@@ -40,7 +40,7 @@ inline int weights_code(int mask, int shifted, int shift) {
 
 // weights_t is 6 bits (mask 2, shifted 1, shift 3), carried here as one code.
 // decision_t, LSB first: weights 6, power A 16, power B 16, timing 16, frequency 16,
-// diff_phase 16, bits 3, period 8, burst_start 1, channel 4
+// diff_phase 16, margin_up 1, margin 4, bits 3, period 8, burst_start 1, channel 4
 template <typename Wide>
 void pack_decision(Wide &word, const FsDecision &d) {
   set_field(word, 0, 6, d.weights);
@@ -49,14 +49,17 @@ void pack_decision(Wide &word, const FsDecision &d) {
   set_field(word, 38, 16, uint16_t(d.timing));
   set_field(word, 54, 16, uint16_t(d.frequency));
   set_field(word, 70, 16, uint16_t(d.diff_phase));
-  set_field(word, 86, 3, d.bits);
-  set_field(word, 89, 8, d.period);
-  set_field(word, 97, 1, d.burst_start);
-  set_field(word, 98, 4, d.channel);
+  set_field(word, 86, 1, d.margin_up);
+  set_field(word, 87, 4, d.margin);
+  set_field(word, 91, 3, d.bits);
+  set_field(word, 94, 8, d.period);
+  set_field(word, 102, 1, d.burst_start);
+  set_field(word, 103, 4, d.channel);
 }
 
 // frame_token_t, LSB first: weights 6, power A 16, power B 16, frequency 16, timing 16,
-// sequence 8, type 4, length 12, time stamp 64, last 1, bits 3, bit_count 2, channel 4, kind 2
+// sequence 8, type 4, length 12, time stamp 64, last 1, reliability 3 x 4, bits 3, bit_count 2,
+// channel 4, kind 2
 template <typename Wide>
 Token unpack_token(const Wide &word) {
   Token t;
@@ -70,10 +73,11 @@ Token unpack_token(const Wide &word) {
   t.length = int(get_field(word, 82, 12));
   t.time_stamp = get_field(word, 94, 64);
   t.last = get_field(word, 158, 1);
-  t.bits = int(get_field(word, 159, 3));
-  t.bit_count = int(get_field(word, 162, 2));
-  t.channel = int(get_field(word, 164, 4));
-  t.kind = int(get_field(word, 168, 2));
+  t.reliability = int(get_field(word, 159, 12));
+  t.bits = int(get_field(word, 171, 3));
+  t.bit_count = int(get_field(word, 174, 2));
+  t.channel = int(get_field(word, 176, 4));
+  t.kind = int(get_field(word, 180, 2));
   return t;
 }
 
@@ -93,11 +97,12 @@ inline Token normalize(Token t) {
 }
 
 inline std::string describe(const Token &t) {
-  char text[240];
+  char text[280];
   std::snprintf(text, sizeof text,
-                "kind %d ch %d count %d bits %d last %d len %d type %d seq %d freq %d timing %d "
-                "power %d,%d weights %02x stamp %llu",
-                t.kind, t.channel, t.bit_count, t.bits, t.last, t.length, t.frame_type,
+                "kind %d ch %d count %d bits %d reliability %d,%d,%d last %d len %d type %d seq %d freq %d "
+                "timing %d power %d,%d weights %02x stamp %llu",
+                t.kind, t.channel, t.bit_count, t.bits, reliability_of(t, 2), reliability_of(t, 1),
+                reliability_of(t, 0), t.last, t.length, t.frame_type,
                 t.frame_sequence, t.frequency, t.timing, t.power, t.power_b, t.weights,
                 (unsigned long long)t.time_stamp);
   return text;

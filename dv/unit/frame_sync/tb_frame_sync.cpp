@@ -331,6 +331,7 @@ int main(int argc, char **argv) {
                                 : int(wrap_signed(s.offset + 8192 * s.sector_error + estimate_noise, 16));
     const int sector = ((d.diff_phase - d.frequency + 4096) & 0xFFFF) >> 13;
     d.bits = kSectorToGray[sector];
+    detector_margin(d);
     d.timing = uniform(0, 65535);
     d.power = uniform(0, 65535);
     d.power_b = uniform(0, 65535);

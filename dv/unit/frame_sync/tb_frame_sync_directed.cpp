@@ -1,5 +1,6 @@
 // Frame sync directed tests: branch moves of the estimate, burst starts during a search, the header decision,
-// the frame frequency, payload k_sym and a false candidate ahead of the sync word
+// the frame frequency, payload k_sym, a false candidate ahead of the sync word, bit reliabilities and the longest
+// input hold
 #include <algorithm>
 #include <array>
 #include <cmath>
@@ -45,6 +46,8 @@ struct Item {
 struct Assembled {
   Token open;
   std::vector<int> bits;
+  std::vector<int> reliability;
+  int last_count = 0;
   bool complete = false;
 };
 
@@ -108,8 +111,14 @@ std::vector<Assembled> assemble(const std::vector<Token> &tokens) {
       a.open = t;
       frames.push_back(a);
     } else if (t.kind == kBits && !frames.empty()) {
-      for (int b = t.bit_count - 1; b >= 0; b--) frames.back().bits.push_back((t.bits >> b) & 1);
-      if (t.last) frames.back().complete = true;
+      for (int b = t.bit_count - 1; b >= 0; b--) {
+        frames.back().bits.push_back((t.bits >> b) & 1);
+        frames.back().reliability.push_back(reliability_of(t, b));
+      }
+      if (t.last) {
+        frames.back().complete = true;
+        frames.back().last_count = t.bit_count;
+      }
     }
   }
   return frames;
@@ -175,6 +184,7 @@ class Bench {
     d.diff_phase = int(wrap_signed(sector * kSector + offset + uniform(-600, 600), 16));
     d.frequency = int(wrap_signed(estimate + uniform(-200, 200), 16));
     d.bits = kSectorToGray[((d.diff_phase - d.frequency + 4096) & 0xFFFF) >> 13];
+    detector_margin(d);
     d.timing = uniform(0, 65535);
     d.power = uniform(0, 65535);
     return d;
@@ -187,6 +197,7 @@ class Bench {
     d.diff_phase = int(wrap_signed(sector * kSector + offset + place, 16));
     d.frequency = int(wrap_signed(estimate, 16));
     d.bits = kSectorToGray[((d.diff_phase - d.frequency + 4096) & 0xFFFF) >> 13];
+    detector_margin(d);
     d.timing = uniform(0, 65535);
     d.power = uniform(0, 65535);
     return d;
@@ -201,6 +212,7 @@ class Bench {
     d.diff_phase = int(wrap_signed(phase, 16));
     d.frequency = 0;
     d.bits = kSectorToGray[((d.diff_phase + 4096) & 0xFFFF) >> 13];
+    detector_margin(d);
     d.timing = uniform(0, 65535);
     d.power = uniform(0, 65535);
     return d;
@@ -1227,8 +1239,10 @@ void test_payload_k_sym(Bench &bench) {
   script[c].push_back({bench.burst_start(c, 0)});
   bench.noise(script[c], c, 5, 3745, -4447);
   std::vector<int> want;
+  std::vector<int> want_reliability;
   int estimate = -4447;
   int moved = 0;
+  int weak_moved = 0;
   for (size_t j = 0; j < f.sectors.size(); j++) {
     FsDecision d;
     if (j >= size_t(kRampSymbols) && j < size_t(kSyncEnd)) {
@@ -1245,6 +1259,13 @@ void test_payload_k_sym(Bench &bench) {
       const int k_sym = ((f_frame - estimate + 4096) & 0xFFFF) >> 13;
       const int bits = remap_bits(d.bits, k_sym);
       for (int b = 2; b >= 0; b--) want.push_back((bits >> b) & 1);
+      // the weak bit of the final sector on the decision's side, whatever k_sym was
+      const int o = (d.diff_phase - d.frequency + 4096) & 0x1FFF;
+      const int e = o >= 4096 ? 8192 - o : o;
+      const int neighbour = (kGrayToSector[bits] + (o >= 4096 ? 1 : 7)) & 7;
+      const int weak = bits ^ kSectorToGray[neighbour];
+      for (int b = 2; b >= 0; b--) want_reliability.push_back((weak >> b & 1) ? std::min(15, e / 256) : 15);
+      if (k_sym != 0 && e < 15 * 256) weak_moved++;
     }
     if (int(j) == kLockSymbol) {
       // its b1 b2 from the header decision against f_frame
@@ -1252,11 +1273,17 @@ void test_payload_k_sym(Bench &bench) {
       const int sector = ((c_lock + 4096) & 0xFFFF) >> 13;
       want.push_back((kSectorToGray[sector] >> 1) & 1);
       want.push_back(kSectorToGray[sector] & 1);
+      const int o = (c_lock + 4096) & 0x1FFF;
+      const int e = o >= 4096 ? 8192 - o : o;
+      const int weak = kSectorToGray[sector] ^ kSectorToGray[(sector + (o >= 4096 ? 1 : 7)) & 7];
+      want_reliability.push_back((weak & 2) ? std::min(15, e / 256) : 15);
+      want_reliability.push_back((weak & 1) ? std::min(15, e / 256) : 15);
     }
     script[c].push_back({d});
   }
   bench.noise(script[c], c, 70, 3745, estimate);
   want.resize(f.payload.size());
+  want_reliability.resize(f.payload.size());
   int differs = 0;
   for (size_t b = 0; b < want.size(); b++) differs += want[b] != f.payload[b];
 
@@ -1274,8 +1301,16 @@ void test_payload_k_sym(Bench &bench) {
     bench.fail("payload_k_sym: payload differs from the correction rule from bit " + std::to_string(first));
   }
   if (differs == 0 || differs > 3 * 20) bench.fail("payload_k_sym: the 4095 move was meant to leave symbols wrong");
-  std::printf("payload_k_sym: %d payload symbols behind a move, %d bits left wrong by the rounding limit\n", moved,
-              differs);
+  if (got[0].reliability != want_reliability) {
+    size_t first = 0;
+    while (first < std::min(got[0].reliability.size(), want_reliability.size()) &&
+           got[0].reliability[first] == want_reliability[first])
+      first++;
+    bench.fail("payload_k_sym: reliabilities differ from the rule from bit " + std::to_string(first));
+  }
+  if (weak_moved == 0) bench.fail("payload_k_sym: no symbol below margin 15 behind a move");
+  std::printf("payload_k_sym: %d payload symbols behind a move, %d bits left wrong by the rounding limit, %d "
+              "symbols below margin 15 behind a move\n", moved, differs, weak_moved);
 }
 
 // A false candidate three symbols ahead of the sync word, whose header fails, while the true candidate waits in
@@ -1929,6 +1964,173 @@ void test_burst_start_on_due_count(Bench &bench) {
   std::printf("burst_start_on_due_count: %zu channels, burst starts on decisions 32, 48 and 64 of their bursts\n",
               cases.size());
 }
+
+// Reliability of the payload bits, worked out here from the rule of the specification (Erasure decoding). The
+// lock decision of each channel's frame is placed at one of the limits of the margin rule, c = 8192 s + place with
+// o = place + 4096, and the payload symbols at random places and at the same limits, some behind a branch move of
+// the estimate. Frame lengths vary, so the last token carries one, two or three bits.
+void test_reliability(Bench &bench) {
+  bench.begin("reliability");
+  const int kLockPlaces[kChannels] = {0,    64,   192,  256,  320,  3776, 3840, 4032,
+                                      4096, 4160, 4352, 4416, 7680, 7936, 8000, 8128};
+  const int kPayloadPlaces[] = {0, 1, 255, 256, 257, 3839, 3840, 4095, 4096, 4097, 4352, 4353, 7936, 7937, 8191};
+  auto rule = [](int sector, int o, int &margin) {
+    const bool up = o >= 4096;
+    margin = std::min(15, (up ? 8192 - o : o) >> 8);
+    return kSectorToGray[sector & 7] ^ kSectorToGray[(sector + (up ? 1 : 7)) & 7];
+  };
+  int weak_lock[3] = {};
+  int last_counts[4] = {};
+  int moved_weak = 0;
+  for (int run = 0; run < 3; run++) {
+    std::deque<Item> script[kChannels];
+    std::vector<Frame> frames;
+    std::vector<std::vector<int>> want(kChannels);
+    for (int c = 0; c < kChannels; c++) {
+      const Frame f = bench.make_frame(8 + 16 * run + c);
+      frames.push_back(f);
+      script[c].push_back({bench.burst_start(c, bench.uniform(-32768, 32767))});
+      for (const FsDecision &d : quiet_noise(bench, c, bench.uniform(3, 8), kHeaderOffset, 320)) script[c].push_back({d});
+      for (int j = 0; j < kLockSymbol; j++)
+        script[c].push_back({bench.placed(c, f.sectors[j], 0, kHeaderOffset, kHeaderOffset)});
+      const int lock_o = kLockPlaces[(c + 5 * run) % kChannels];
+      script[c].push_back({bench.placed(c, f.sectors[kLockSymbol], lock_o - 4096, kHeaderOffset, kHeaderOffset)});
+      int margin = 0;
+      const int lock_weak = rule(f.sectors[kLockSymbol], lock_o, margin);
+      weak_lock[lock_weak == 4 ? 0 : lock_weak == 2 ? 1 : 2]++;
+      want[c].push_back((lock_weak & 2) ? margin : 15);
+      want[c].push_back((lock_weak & 1) ? margin : 15);
+      // the estimate moves a branch up or down for a stretch of the payload
+      const int branch = bench.uniform(0, 1) ? 1 : -1;
+      for (size_t j = kFirstPayload; j < f.sectors.size(); j++) {
+        const int p = int(j) - kFirstPayload;
+        const bool moved = p >= 10 && p < 30;
+        const int o = bench.uniform(0, 3) == 0 ? kPayloadPlaces[bench.uniform(0, 14)] : bench.uniform(0, 8191);
+        const int estimate = kHeaderOffset + (moved ? branch * kSector : 0);
+        script[c].push_back({bench.placed(c, f.sectors[j], o - 4096, kHeaderOffset, estimate)});
+        const int weak = rule(f.sectors[j], o, margin);
+        for (int b = 2; b >= 0; b--) want[c].push_back((weak >> b & 1) ? margin : 15);
+        if (moved && margin < 15) moved_weak++;
+      }
+      want[c].resize(f.payload.size());
+      for (const FsDecision &d : quiet_noise(bench, c, 70, kHeaderOffset, 320)) script[c].push_back({d});
+    }
+
+    Outcome out;
+    const std::string name = "reliability " + std::to_string(run);
+    bench.run(name, script, 320, 60, out);
+    for (int c = 0; c < kChannels; c++) {
+      const std::vector<Assembled> got = assemble(out.tokens[c]);
+      if (got.size() != 1) {
+        bench.fail(name + ": channel " + std::to_string(c) + " delivered " + std::to_string(got.size()) + " frames");
+        continue;
+      }
+      bench.check_frame(c, got[0], frames[c], kHeaderOffset);
+      last_counts[got[0].last_count]++;
+      if (got[0].reliability != want[c]) {
+        size_t first = 0;
+        while (first < std::min(got[0].reliability.size(), want[c].size()) &&
+               got[0].reliability[first] == want[c][first])
+          first++;
+        bench.fail(name + ": channel " + std::to_string(c) + " reliabilities differ from the rule from bit " +
+                   std::to_string(first) + " of " + std::to_string(want[c].size()));
+      }
+    }
+  }
+  std::printf("reliability: lock decisions with the weak bit b0 %d, b1 %d, b2 %d; last tokens of 1, 2 and 3 bits "
+              "%d, %d, %d; %d symbols below margin 15 behind a branch move\n",
+              weak_lock[0], weak_lock[1], weak_lock[2], last_counts[1], last_counts[2], last_counts[3], moved_weak);
+  for (int k = 0; k < 3; k++)
+    if (weak_lock[k] == 0) bench.fail("reliability: no lock decision with its weak bit at b" + std::to_string(k));
+  for (int n = 1; n <= 3; n++)
+    if (last_counts[n] == 0) bench.fail("reliability: no last token of " + std::to_string(n) + " bits");
+  if (moved_weak == 0) bench.fail("reliability: no weak symbol behind a branch move");
+}
+
+// The longest input hold of the specification (Detector, Timing): every channel has a frame open, the queue holds
+// four tokens and all 16 channels are disabled at once, while the payload side takes a token only every third
+// cycle. The lock of channel 14 and then that of channel 15 reach the control stage back to back, each pushing two
+// tokens, with i_ready low in the second, so the hold starts with four entries. The hold must reach 53 cycles and
+// never exceed the 54 of the specification. 53 is the most this case allows, because four entries need a cycle
+// without a pop just before the hold.
+void test_longest_hold(Bench &bench) {
+  bench.begin("longest_hold");
+  const int offset = 1024;
+  const int kBound = 3 * (4 - 2 + kChannels);
+  int longest = 0;
+  // a hold that starts with four entries ends when 2 + 16 tokens have left, one with three after 1 + 16
+  const int want_pops[3] = {4 - 2 + kChannels, 4 - 2 + kChannels, 3 - 2 + kChannels};
+  for (int phase = 0; phase < 3; phase++) {
+    const std::string name = "longest_hold " + std::to_string(phase);
+    std::vector<std::vector<FsDecision>> sent;
+    std::vector<int> lock;
+    for (int c = 0; c < kChannels; c++) {
+      const Frame f = bench.make_frame(bench.uniform(100, 200));
+      const int lead = bench.uniform(3, 8);
+      sent.push_back(clean_burst(bench, c, f, lead + kSyncEnd, offset, 320));
+      lock.push_back(1 + lead + kLockSymbol);
+    }
+    // channels 0 to 13 lock one after the other with the output taken, then 14 and 15 lock back to back
+    Timeline line;
+    uint64_t cycle = 20;
+    for (int c = 0; c < kChannels - 2; c++)
+      for (int n = 0; n <= lock[c]; n++) line.offer(cycle++, sent[c][n]);
+    for (int c = kChannels - 2; c < kChannels; c++)
+      for (int n = 0; n < lock[c]; n++) line.offer(cycle++, sent[c][n]);
+    const uint64_t last_lock = cycle + 30;
+    line.offer(last_lock, sent[kChannels - 2][lock[kChannels - 2]]);
+    const size_t lock_offer = line.offers.size();
+    line.offer(last_lock + 1, sent[kChannels - 1][lock[kChannels - 1]]);
+    // the second lock is in the control stage 8 cycles after it is taken, the hold starts in the cycle after
+    const uint64_t control = last_lock + 9;
+    const uint64_t disable = control + 1;
+    for (uint64_t n = control - 3; n < control + 3 * kBound; n++)
+      line.ready.push_back({n, (n + 3 - control + phase) % 3 == 2});
+    line.ready.push_back({control + 3 * kBound, true});
+    line.enables = {{disable, uint16_t(0)}};
+    line.length = control + 4 * kBound;
+
+    Timed out;
+    bench.run_timed(name, line, 320, 60, out);
+    if (out.control[lock_offer] != control)
+      bench.fail(name + ": the last lock was in the control stage in cycle " + std::to_string(out.control[lock_offer]) +
+                 ", planned " + std::to_string(control));
+    const size_t occupied = out.pushed_before[disable] - out.popped_before[disable];
+    int held = 0;
+    for (uint64_t n = disable; n < line.length && !out.ready_out[n]; n++) held++;
+    // the queue never empties in this hold, so its cycles without an output wait are those with a pop
+    const size_t pops = out.popped_before[disable + held] - out.popped_before[disable];
+    int hold_max = 0;
+    int run = 0;
+    for (bool ready : out.ready_out) {
+      run = ready ? 0 : run + 1;
+      hold_max = std::max(hold_max, run);
+    }
+    int aborts = 0;
+    for (int c = 0; c < kChannels; c++) {
+      const std::vector<Token> &t = out.tokens[c];
+      aborts += !t.empty() && t.back().kind == kAbort;
+      if (t.size() < 3 || t[0].kind != kOpen || t.back().kind != kAbort)
+        bench.fail(name + ": channel " + std::to_string(c) + " tokens" + kinds(t));
+    }
+    std::printf("%s: %zu tokens queued when the hold starts, %d aborts, input held for %d cycles with %zu pops, "
+                "longest hold %d, bound %d\n", name.c_str(), occupied, aborts, held, pops, hold_max, kBound);
+    if (pops != size_t(want_pops[phase]))
+      bench.fail(name + ": " + std::to_string(pops) + " tokens left during the hold, the case needs " +
+                 std::to_string(want_pops[phase]));
+    // with i_ready high in the cycle of the second lock a token leaves, so that hold starts with three
+    const size_t want_occupied = phase == 2 ? 3 : 4;
+    if (occupied != want_occupied || out.ready_out[disable])
+      bench.fail(name + ": " + std::to_string(occupied) + " tokens queued at the disable, the case needs " +
+                 std::to_string(want_occupied));
+    if (aborts != kChannels) bench.fail(name + ": " + std::to_string(aborts) + " channels aborted");
+    if (hold_max > kBound) bench.fail(name + ": held for " + std::to_string(hold_max) + " cycles");
+    longest = std::max(longest, held);
+  }
+  if (longest != kBound - 1)
+    bench.fail("longest_hold: the longest hold was " + std::to_string(longest) + " cycles, the case allows " +
+               std::to_string(kBound - 1));
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1956,6 +2158,8 @@ int main(int argc, char **argv) {
   test_disable_stalled(bench);
   test_disable_two_channels(bench);
   test_burst_start_on_due_count(bench);
+  test_reliability(bench);
+  test_longest_hold(bench);
   dut->final();
   if (bench.failures) {
     std::printf("FAIL: %d errors\n", bench.failures);

@@ -22,17 +22,19 @@ constexpr int kParity = 6;
 constexpr int kKindOpen = 0, kKindBits = 1, kKindAbort = 2;
 constexpr int kRecordOpen = 0, kRecordData = 1, kRecordClose = 2;
 constexpr int kStatusOk = 0, kStatusAborted = 1, kStatusOverrun = 2;
+constexpr int kRelMax = 15;
+constexpr int kErasureMax = 5;
 
 std::mt19937_64 rng(0x9a71'0ad5u);
 int rand_int(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); }
 bool chance(int percent) { return rand_int(0, 99) < percent; }
 
 int errors_total = 0;
-void error(const char* fmt, int a = 0, int b = 0, int c = 0, int d = 0) {
+void error(const char* fmt, int a = 0, int b = 0, int c = 0, int d = 0, int e = 0) {
   errors_total++;
   if (errors_total <= 30) {
     std::printf("ERROR: ");
-    std::printf(fmt, a, b, c, d);
+    std::printf(fmt, a, b, c, d, e);
     std::printf("\n");
   }
 }
@@ -41,8 +43,43 @@ struct Token {
   int kind = kKindBits;
   int bit_count = 0;
   int bits = 0;
+  int reliability = 0;  // four bits a bit, reliability[k] for bits[k]
   int last = 0;
 };
+
+// Erasure settings as the channel takes them with its FRAME_OPEN
+struct Settings {
+  bool enable = false;
+  int threshold = 4;
+  int max = 5;
+};
+
+// Job fields of one codeword
+struct JobFields {
+  int length = 0;
+  bool enable = false;
+  int count = 0;
+  int position[kErasureMax] = {};
+};
+
+// Cases the erasure checks must see at least once
+struct ErasureCoverage {
+  int spanning_weak = 0;     // a weak bit in a token that completes one byte and starts the next
+  int ties = 0;              // two listed candidates of equal reliability
+  int boundary = 0;          // a byte of reliability exactly T, left out
+  int overflow = 0;          // more candidates than F
+  int full = 0;              // a job with F candidates
+  int parity = 0;            // a candidate on a parity byte
+  int jobs_checked = 0;
+  int jobs_with_candidates = 0;
+  int changed_in_frame = 0;  // settings changed while a frame was being written
+  int back_to_back = 0;      // tokens of one channel in consecutive cycles
+  int five_corrections = 0;
+  int zero_values = 0;
+  int parity_corrections = 0;
+  int errata_results = 0;
+  int conflict_results = 0;
+} cover;
 
 struct Beat {
   int offset, first, last, final_codeword, strobe;
@@ -61,6 +98,11 @@ struct Frame {
   std::vector<int> corrections;          // per codeword, 0 when failed
   std::vector<bool> fails;
   std::vector<Token> tokens;             // OPEN, bits, maybe ABORT
+  std::vector<int> bit_reliability;      // per coded bit
+  std::vector<std::vector<uint8_t>> received;  // per codeword, n bytes as sent
+  std::vector<bool> errata;              // per codeword, corrected by the errata decode
+  std::vector<bool> conflict;            // per codeword, failed by a conflict
+  Settings settings;                     // taken with the OPEN
   bool tb_aborted = false;
   int complete_at_abort = 0;  // codewords fully sent before the abort
 };
@@ -123,7 +165,7 @@ std::vector<std::pair<int, uint8_t>> four_error_pattern(int n) {
 
 int next_frame_id = 0;
 
-Frame make_frame(int channel, int length, int error_percent, int fail_percent) {
+Frame make_frame(int channel, int length, int error_percent, int fail_percent, int weak_percent = 3) {
   Frame fr;
   fr.id = next_frame_id++;
   fr.channel = channel;
@@ -165,6 +207,9 @@ Frame make_frame(int channel, int length, int error_percent, int fail_percent) {
     fr.beats.push_back(codeword_beats(i, k, shown, i == codewords - 1));
     fr.corrections.push_back(corrections);
     fr.fails.push_back(fail);
+    fr.errata.push_back(false);
+    fr.conflict.push_back(false);
+    fr.received.push_back(word);
     coded.insert(coded.end(), word.begin(), word.end());
   }
 
@@ -173,6 +218,9 @@ Frame make_frame(int channel, int length, int error_percent, int fail_percent) {
   std::vector<int> bits;
   for (uint8_t byte : coded) {
     for (int i = 7; i >= 0; i--) bits.push_back(((byte >> i) & 1) ^ scrambler.next());
+  }
+  for (size_t i = 0; i < bits.size(); i++) {
+    fr.bit_reliability.push_back(chance(weak_percent) ? rand_int(0, kRelMax) : kRelMax);
   }
   Token open;
   open.kind = kKindOpen;
@@ -183,7 +231,13 @@ Frame make_frame(int channel, int length, int error_percent, int fail_percent) {
     Token t;
     t.kind = kKindBits;
     t.bit_count = count;
-    for (int i = 0; i < count; i++) t.bits = (t.bits << 1) | bits[at + i];
+    bool weak = false;
+    for (int i = 0; i < count; i++) {
+      t.bits = (t.bits << 1) | bits[at + i];
+      t.reliability |= fr.bit_reliability[at + i] << (4 * (count - 1 - i));
+      weak = weak || fr.bit_reliability[at + i] < kRelMax;
+    }
+    if (weak && (at / 8) != ((at + count - 1) / 8)) cover.spanning_weak++;
     at += count;
     t.last = at == bits.size();
     fr.tokens.push_back(t);
@@ -208,6 +262,14 @@ void abort_frame_at(Frame& fr, size_t token_index) {
   fr.tb_aborted = true;
 }
 
+// A frame cut short by a FRAME_BITS token with last set, which the unit closes
+// as aborted like a FRAME_ABORT
+void truncate_frame_at(Frame& fr, size_t token_index) {
+  abort_frame_at(fr, token_index);
+  fr.tokens.pop_back();
+  fr.tokens.back().last = 1;
+}
+
 // Index of the first token after the first codeword
 size_t token_after_first_codeword(const Frame& fr) {
   int bits = 0;
@@ -218,7 +280,106 @@ size_t token_after_first_codeword(const Frame& fr) {
   return fr.tokens.size() - 1;
 }
 
+// Erasure candidates of a codeword, written from the rule: the bytes of
+// reliability below T, least reliable first and earlier first among equals,
+// at most F of them. A byte's reliability is the least of its eight bits.
+JobFields expected_job(const Frame& fr, size_t codeword, const Settings& set) {
+  JobFields job;
+  int first_bit = 0;
+  for (size_t i = 0; i < codeword; i++) first_bit += 8 * static_cast<int>(fr.received[i].size());
+  int n = static_cast<int>(fr.received[codeword].size());
+  job.length = n;
+  job.enable = set.enable;
+  if (!set.enable) return job;
+  std::vector<std::pair<int, int>> candidates;  // (reliability, byte)
+  for (int byte = 0; byte < n; byte++) {
+    int r = kRelMax;
+    for (int b = 0; b < 8; b++) r = std::min(r, fr.bit_reliability[first_bit + 8 * byte + b]);
+    if (r < set.threshold) candidates.push_back({r, byte});
+    if (r == set.threshold) cover.boundary++;
+  }
+  std::sort(candidates.begin(), candidates.end());
+  if (static_cast<int>(candidates.size()) > set.max) cover.overflow++;
+  job.count = std::min<int>(set.max, static_cast<int>(candidates.size()));
+  for (int i = 0; i < job.count; i++) {
+    job.position[i] = candidates[i].second;
+    if (candidates[i].second >= n - kParity) cover.parity++;
+    if (i > 0 && candidates[i].first == candidates[i - 1].first) cover.ties++;
+  }
+  if (job.count == set.max) cover.full++;
+  return job;
+}
+
 int dropped_after_abort = 0;
+
+// Token reliability fields from the frame's bit reliabilities
+void retoken(Frame& fr) {
+  size_t at = 0;
+  for (Token& t : fr.tokens) {
+    if (t.kind != kKindBits) continue;
+    t.reliability = 0;
+    for (int i = 0; i < t.bit_count; i++) t.reliability |= fr.bit_reliability[at + i] << (4 * (t.bit_count - 1 - i));
+    at += t.bit_count;
+  }
+}
+
+// A result as the decoder could return it: errors-only or errata
+// corrections, a failure or a conflict, with positions on parity bytes and
+// zero values now and then. The frame's expected beats follow from it.
+struct InjectedResult {
+  int channel = 0, half = 0, final_codeword = 0;
+  int failed = 0, errata = 0, conflict = 0, count = 0;
+  int position[kErasureMax] = {};
+  int value[kErasureMax] = {};
+};
+
+InjectedResult make_result(Frame& fr, size_t codeword) {
+  InjectedResult res;
+  const std::vector<uint8_t>& word = fr.received[codeword];
+  int n = static_cast<int>(word.size());
+  int k = n - kParity;
+  int kind = rand_int(0, 99);
+  bool errata = kind < 45;
+  bool errors_only = kind >= 45 && kind < 70;
+  bool conflict = kind >= 70 && kind < 85;
+  int count = errata ? (chance(35) ? kErasureMax : rand_int(0, kErasureMax)) : errors_only ? rand_int(0, 3)
+                                                                             : rand_int(0, kErasureMax);
+  count = std::min(count, n);
+  std::set<int> chosen;
+  while (static_cast<int>(chosen.size()) < count) {
+    chosen.insert(chance(30) ? rand_int(k, n - 1) : rand_int(0, n - 1));
+  }
+  int slot = 0;
+  for (int p : chosen) {
+    res.position[slot] = p;
+    res.value[slot] = (errata && chance(25)) ? 0 : rand_int(1, 255);
+    slot++;
+  }
+  res.count = count;
+  res.failed = !(errata || errors_only);
+  res.errata = errata;
+  res.conflict = conflict;
+
+  std::vector<uint8_t> shown(word.begin(), word.begin() + k);
+  int corrections = 0;
+  if (!res.failed) {
+    for (int i = 0; i < count; i++) {
+      if (res.position[i] < k) shown[res.position[i]] ^= static_cast<uint8_t>(res.value[i]);
+      if (res.value[i] != 0) corrections++;
+      if (res.value[i] == 0) cover.zero_values++;
+      if (res.position[i] >= k) cover.parity_corrections++;
+    }
+    if (count == kErasureMax) cover.five_corrections++;
+  }
+  if (errata) cover.errata_results++;
+  if (conflict) cover.conflict_results++;
+  fr.beats[codeword] = codeword_beats(static_cast<int>(codeword), k, shown, codeword + 1 == fr.beats.size());
+  fr.corrections[codeword] = corrections;
+  fr.fails[codeword] = res.failed;
+  fr.errata[codeword] = errata;
+  fr.conflict[codeword] = conflict;
+  return res;
+}
 
 // Checker state per channel
 struct ChannelCheck {
@@ -233,6 +394,13 @@ struct ChannelCheck {
   int overrun_events = 0;
   int failed_events = 0;
   int failed_drained = 0;
+  int errata_events = 0;
+  int errata_drained = 0;
+  int conflict_events = 0;
+  int conflict_drained = 0;
+  bool errata_seen = false;
+  bool conflict_seen = false;
+  std::deque<std::pair<Frame*, size_t>> jobs;  // expected jobs in push order
   int closes_ok = 0;
   int closes_aborted = 0;
   bool closed_last = true;  // last matched record is closed
@@ -254,7 +422,7 @@ struct Scoreboard {
 };
 
 struct Record {
-  int kind, channel, offset, first, last, final_codeword, strobe, status, corrected, failed;
+  int kind, channel, offset, first, last, final_codeword, strobe, status, corrected, failed, errata, conflict;
   uint8_t data[16];
   uint64_t time;
   int length, type, sequence, timing, frequency, power, power_b, weights;
@@ -289,6 +457,9 @@ void check_record(Scoreboard& sb, const Record& r) {
     c.beat = 0;
     c.corrected = 0;
     c.failed_map = 0;
+    c.errata_seen = false;
+    c.conflict_seen = false;
+    if (r.errata || r.conflict) error("channel %d: OPEN with status bits", r.channel);
     return;
   }
   if (!c.current) {
@@ -313,12 +484,21 @@ void check_record(Scoreboard& sb, const Record& r) {
       error("channel %d: beat %d of codeword %d differs (offset %d)", r.channel, static_cast<int>(c.beat),
             static_cast<int>(c.codeword), r.offset);
     }
+    if (r.errata || r.conflict) error("channel %d: data beat with status bits", r.channel);
     if (c.beat == 0) {
       if (fr->fails[c.codeword]) {
         c.failed_map |= 1 << c.codeword;
         c.failed_drained++;
       } else {
         c.corrected += fr->corrections[c.codeword];
+      }
+      if (fr->errata[c.codeword]) {
+        c.errata_seen = true;
+        c.errata_drained++;
+      }
+      if (fr->conflict[c.codeword]) {
+        c.conflict_seen = true;
+        c.conflict_drained++;
       }
     }
     sb.burst_channel = r.last ? -1 : r.channel;
@@ -333,6 +513,10 @@ void check_record(Scoreboard& sb, const Record& r) {
   if (c.beat != 0) error("channel %d: CLOSE inside a codeword", r.channel);
   if (r.corrected != c.corrected || r.failed != c.failed_map) {
     error("channel %d: CLOSE counts %d/%x, expected %d/%x", r.channel, r.corrected, r.failed, c.corrected);
+  }
+  if (r.errata != static_cast<int>(c.errata_seen) || r.conflict != static_cast<int>(c.conflict_seen)) {
+    error("channel %d: CLOSE errata/conflict %d/%d, expected %d/%d", r.channel, r.errata, r.conflict, c.errata_seen,
+          c.conflict_seen);
   }
   switch (r.status) {
     case kStatusOk:
@@ -373,6 +557,22 @@ struct Bench {
   bool presenting = false;
   int present_channel = -1;
 
+  // Erasure settings on the inputs, changed now and then
+  Settings cfg;
+  int cfg_change_percent = 0;
+  bool random_settings = false;
+  bool change_after_open = false;  // the OPEN's own settings must stick
+  bool check_jobs = true;
+
+  // Testbench in place of the decoder
+  bool inject = false;
+  int job_ready_percent = 100;
+  int result_percent = 100;
+  std::deque<InjectedResult> results;
+  bool result_presenting = false;
+  int last_accept_channel = -1;
+  uint64_t last_accept_cycle = 0;
+
   // Measurements
   uint64_t last_token_cycle[kChannels] = {};
   int64_t last_beat_latency[kChannels] = {};
@@ -395,7 +595,86 @@ struct Bench {
     return true;
   }
 
+  void change_settings() {
+    if (random_settings && (change_after_open || chance(cfg_change_percent))) {
+      change_after_open = false;
+      cfg.enable = chance(80);
+      cfg.threshold = chance(20) ? rand_int(0, kRelMax) : rand_int(3, 9);
+      cfg.max = rand_int(1, kErasureMax);
+      for (int ch = 0; ch < kChannels; ch++) {
+        if (token_index[ch] != 0) {
+          cover.changed_in_frame++;
+          break;
+        }
+      }
+    }
+  }
+
+  void drive_decoder() {
+    dut->i_inject = inject;
+    dut->i_inject_job_ready = inject && chance(job_ready_percent);
+    if (inject && !result_presenting && !results.empty() && chance(result_percent)) result_presenting = true;
+    dut->i_inject_result_valid = result_presenting;
+    if (result_presenting) {
+      const InjectedResult& res = results.front();
+      dut->i_inject_channel = res.channel;
+      dut->i_inject_half = res.half;
+      dut->i_inject_final = res.final_codeword;
+      dut->i_inject_failed = res.failed;
+      dut->i_inject_errata = res.errata;
+      dut->i_inject_conflict = res.conflict;
+      dut->i_inject_count = res.count;
+      uint64_t position = 0, value = 0;
+      for (int i = kErasureMax - 1; i >= 0; i--) {
+        position = (position << 8) | static_cast<uint64_t>(res.position[i]);
+        value = (value << 8) | static_cast<uint64_t>(res.value[i]);
+      }
+      dut->i_inject_position = position;
+      dut->i_inject_value = value;
+    }
+  }
+
+  // Job fields against the reference of the codeword it belongs to
+  void check_job() {
+    int ch = dut->o_job_channel;
+    ChannelCheck& c = sb.channel[ch];
+    if (c.jobs.empty()) {
+      error("channel %d: job that no codeword expects", ch);
+      return;
+    }
+    Frame* fr = c.jobs.front().first;
+    size_t codeword = c.jobs.front().second;
+    c.jobs.pop_front();
+    JobFields want = expected_job(*fr, codeword, fr->settings);
+    cover.jobs_checked++;
+    if (want.count) cover.jobs_with_candidates++;
+    uint64_t positions = dut->o_job_erasure_position;
+    bool same = static_cast<int>(dut->o_job_length) == want.length &&
+                static_cast<bool>(dut->o_job_erasure_enable) == want.enable &&
+                static_cast<int>(dut->o_job_erasure_count) == want.count &&
+                static_cast<int>(dut->o_job_final) == static_cast<int>(codeword + 1 == fr->beats.size());
+    for (int i = 0; i < kErasureMax; i++) same = same && static_cast<int>((positions >> (8 * i)) & 0xFF) == want.position[i];
+    if (!same) {
+      error("channel %d: job of codeword %d of frame %d, erasure count %d", ch, static_cast<int>(codeword), fr->id,
+            static_cast<int>(dut->o_job_erasure_count));
+      error("  expected count %d, first positions %d %d %d", want.count, want.position[0], want.position[1],
+            want.position[2]);
+    }
+    if (inject) {
+      InjectedResult res = make_result(*fr, codeword);
+      res.channel = ch;
+      res.half = dut->o_job_half;
+      res.final_codeword = dut->o_job_final;
+      results.push_back(res);
+    }
+  }
+
   void drive() {
+    change_settings();
+    dut->i_erasure_enable = cfg.enable;
+    dut->i_erasure_threshold = cfg.threshold;
+    dut->i_erasure_max = cfg.max;
+    drive_decoder();
     if (!presenting && chance(token_percent)) {
       int start = rand_int(0, kChannels - 1);
       for (int i = 0; i < kChannels; i++) {
@@ -415,6 +694,7 @@ struct Bench {
       dut->i_frame_channel = present_channel;
       dut->i_frame_bit_count = t.bit_count;
       dut->i_frame_bits = t.bits;
+      dut->i_frame_reliability = t.reliability;
       dut->i_frame_last = t.last;
       dut->i_header_time = fr->time;
       dut->i_header_length = fr->length;
@@ -432,7 +712,16 @@ struct Bench {
   void accept_token() {
     int ch = present_channel;
     Frame* fr = pending[ch].front();
-    if (token_index[ch] == 0) sb.channel[ch].sent.push_back(fr);
+    if (token_index[ch] == 0) {
+      sb.channel[ch].sent.push_back(fr);
+      fr->settings = cfg;
+      change_after_open = chance(30);
+      size_t complete = fr->tb_aborted ? static_cast<size_t>(fr->complete_at_abort) : fr->beats.size();
+      for (size_t i = 0; i < complete; i++) sb.channel[ch].jobs.push_back({fr, i});
+    }
+    if (last_accept_channel == ch && last_accept_cycle + 1 == cycle) cover.back_to_back++;
+    last_accept_channel = ch;
+    last_accept_cycle = cycle;
     token_index[ch]++;
     last_token_cycle[ch] = cycle;
     if (token_index[ch] == fr->tokens.size()) {
@@ -455,6 +744,8 @@ struct Bench {
     r.status = dut->o_record_status;
     r.corrected = dut->o_record_corrected;
     r.failed = dut->o_record_failed;
+    r.errata = dut->o_record_errata;
+    r.conflict = dut->o_record_conflict;
     r.time = dut->o_record_time;
     r.length = dut->o_record_length;
     r.type = dut->o_record_type;
@@ -472,7 +763,16 @@ struct Bench {
     dut->eval();
     if (dut->o_overrun) sb.channel[dut->o_overrun_channel].overrun_events++;
     if (dut->o_failed) sb.channel[dut->o_failed_channel].failed_events++;
-    if (dut->o_job_fire) job_fires++;
+    if (dut->o_errata) sb.channel[dut->o_errata_channel].errata_events++;
+    if (dut->o_conflict) sb.channel[dut->o_conflict_channel].conflict_events++;
+    if (dut->o_job_fire) {
+      job_fires++;
+      if (check_jobs) check_job();
+    }
+    if (result_presenting && dut->o_result_ready) {
+      results.pop_front();
+      result_presenting = false;
+    }
     if (dut->o_record_valid && dut->i_record_ready) {
       Record r = read_record();
       if (r.kind == kRecordData && r.last && r.final_codeword) {
@@ -495,6 +795,8 @@ struct Bench {
   void reset(int cycles) {
     dut->i_rst_n = 0;
     dut->i_frame_valid = 0;
+    dut->i_inject_result_valid = 0;
+    dut->i_inject_job_ready = 0;
     for (int i = 0; i < cycles; i++) {
       dut->i_clk = 1;
       dut->eval();
@@ -506,6 +808,8 @@ struct Bench {
     for (auto& p : pending) p.clear();
     for (auto& t : token_index) t = 0;
     presenting = false;
+    results.clear();
+    result_presenting = false;
     sb.reset();
   }
 
@@ -520,7 +824,7 @@ struct Bench {
     for (int ch = 0; ch < kChannels; ch++) {
       if (!pending[ch].empty() || sb.channel[ch].current) return false;
     }
-    return !presenting;
+    return !presenting && results.empty();
   }
 
   // Run until every frame has been sent and every record closed
@@ -550,6 +854,15 @@ struct Bench {
         std::printf("  (%s)\n", phase);
         error("channel %d: %d failed-codeword events, %d failed codewords drained", ch, c.failed_events,
               c.failed_drained);
+      }
+      if (c.errata_events != c.errata_drained || c.conflict_events != c.conflict_drained) {
+        std::printf("  (%s)\n", phase);
+        error("channel %d: %d errata and %d conflict events, %d and %d drained", ch, c.errata_events,
+              c.conflict_events, c.errata_drained, c.conflict_drained);
+      }
+      if (check_jobs && !c.jobs.empty() && pending[ch].empty() && !c.current) {
+        std::printf("  (%s)\n", phase);
+        error("channel %d: %d expected jobs never came", ch, static_cast<int>(c.jobs.size()));
       }
     }
   }
@@ -695,6 +1008,7 @@ int main(int argc, char** argv) {
   b.reset(2);
   b.sb.allow_overrun = true;
   b.gate_open = false;
+  b.check_jobs = false;
   for (int round = 0; round < 3; round++) {
     for (int ch = 0; ch < kChannels; ch++) b.add(make_frame(ch, rand_int(250, 2000), 20, 5));
   }
@@ -706,6 +1020,109 @@ int main(int argc, char** argv) {
   b.check_accounting("phase 5");
   collect();
 
+  // Erasure candidates. From here the testbench returns the decoder's
+  // results itself, so that errata corrections and conflicts can be made up.
+  b.reset(2);
+  b.sb.allow_overrun = false;
+  b.gate_open = true;
+  b.check_jobs = true;
+  b.inject = true;
+
+  // Phase 6: the worked example, F = 3 and T = 8, bytes 4, 9, 17 and 30 of
+  // reliability 6, 2, 6 and 2 give the list (9, 2), (30, 2), (4, 6)
+  std::printf("phase 6: worked example of the candidate list\n");
+  {
+    Frame fr = make_frame(2, 40, 0, 0, 0);
+    const int bytes[4] = {4, 9, 17, 30};
+    const int weak[4] = {6, 2, 6, 2};
+    for (int i = 0; i < 4; i++) fr.bit_reliability[8 * bytes[i] + 3] = weak[i];
+    retoken(fr);
+    Settings example;
+    example.enable = true;
+    example.threshold = 8;
+    example.max = 3;
+    JobFields want = expected_job(fr, 0, example);
+    if (want.count != 3 || want.position[0] != 9 || want.position[1] != 30 || want.position[2] != 4) {
+      error("reference list of the worked example differs");
+    }
+    b.cfg = example;
+    b.add(std::move(fr));
+    b.token_percent = 100;
+    b.ready_percent = 100;
+    b.run_to_idle(100000);
+    b.check_accounting("phase 6");
+
+    // A frame cut short inside a byte of unreliable bits, then a clean frame
+    // on the same channel: its first byte must not inherit the cut byte's
+    // minimum, so its job carries no candidate
+    Frame cut = make_frame(2, 40, 0, 0, 0);
+    for (int& r : cut.bit_reliability) r = 0;
+    retoken(cut);
+    size_t keep = 0;
+    int bits = 0;
+    for (size_t i = 1; i < cut.tokens.size(); i++) {
+      bits += cut.tokens[i].bit_count;
+      if (i >= 10 && bits % 8 != 0) {
+        keep = i + 1;
+        break;
+      }
+    }
+    truncate_frame_at(cut, keep);
+    b.add(std::move(cut));
+    b.add(make_frame(2, 40, 0, 0, 0));
+    b.run_to_idle(100000);
+    b.check_accounting("phase 6");
+  }
+
+  // Phase 7: one channel back to back, settings changing under the frames
+  std::printf("phase 7: one channel, tokens back to back\n");
+  b.random_settings = true;
+  b.cfg_change_percent = 1;
+  for (int i = 0; i < 24; i++) {
+    static const int weak_levels[] = {1, 4, 12, 30};
+    Frame* fr = b.add(make_frame(9, random_length(), 0, 0, weak_levels[rand_int(0, 3)]));
+    if (chance(15)) abort_frame_at(*fr, rand_int(1, static_cast<int>(fr->tokens.size()) - 1));
+    else if (chance(20)) truncate_frame_at(*fr, rand_int(2, static_cast<int>(fr->tokens.size()) - 1));
+  }
+  b.token_percent = 100;
+  b.ready_percent = 90;
+  b.job_ready_percent = 80;
+  b.result_percent = 80;
+  b.run_to_idle(2000000);
+  b.check_accounting("phase 7");
+
+  // Phase 8: every channel interleaved, nothing may cross between them
+  std::printf("phase 8: interleaved channels with erasure candidates\n");
+  for (int round = 0; round < 3; round++) {
+    for (int ch = 0; ch < kChannels; ch++) {
+      Frame* fr = b.add(make_frame(ch, random_length(), 0, 0, rand_int(1, 20)));
+      if (chance(12)) abort_frame_at(*fr, rand_int(1, static_cast<int>(fr->tokens.size()) - 1));
+    }
+  }
+  b.cfg_change_percent = 2;
+  b.token_percent = 70;
+  b.ready_percent = 60;
+  b.job_ready_percent = 50;
+  b.result_percent = 50;
+  b.run_to_idle(4000000);
+  b.check_accounting("phase 8");
+  collect();
+
+  std::printf("erasure: jobs checked %d (%d with candidates), full lists %d, parity candidates %d, ties %d, "
+              "threshold bytes %d, more candidates than F %d, weak bits spanning bytes %d, settings changed in a "
+              "frame %d, back-to-back tokens %d\n",
+              cover.jobs_checked, cover.jobs_with_candidates, cover.full, cover.parity, cover.ties, cover.boundary,
+              cover.overflow, cover.spanning_weak, cover.changed_in_frame, cover.back_to_back);
+  std::printf("results: errata %d, conflicts %d, five corrections %d, zero values %d, parity corrections %d\n",
+              cover.errata_results, cover.conflict_results, cover.five_corrections, cover.zero_values,
+              cover.parity_corrections);
+  if (!cover.jobs_with_candidates || !cover.full || !cover.parity || !cover.ties || !cover.boundary ||
+      !cover.overflow || !cover.spanning_weak || !cover.changed_in_frame || !cover.back_to_back ||
+      !cover.errata_results || !cover.conflict_results || !cover.five_corrections || !cover.zero_values ||
+      !cover.parity_corrections) {
+    error("an erasure case was not exercised");
+  }
+
   std::printf("records %d, data beats %d, jobs %d; closes ok %d, aborted %d, overrun %d; refused frames %d; "
               "failed codewords drained %d; aborts that dropped a queued codeword %d; cycles %llu\n",
               b.sb.records, b.sb.beats, b.job_fires, totals_ok, totals_aborted, totals_overrun, totals_refused,
@@ -715,6 +1132,9 @@ int main(int argc, char** argv) {
           totals_overrun, totals_failed);
   }
   dut->final();
+#if VM_COVERAGE
+  b.context->coveragep()->write();
+#endif
   if (errors_total) {
     std::printf("FAIL: %d errors\n", errors_total);
     return 1;

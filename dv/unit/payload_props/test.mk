@@ -3,7 +3,7 @@ TESTS += payload_props
 
 PAYLOAD_PROPS_SOURCES := rtl/pkg/lrx_pkg.sv rtl/common/lrx_fifo.sv rtl/common/lrx_ram_sp.sv \
   rtl/backend/lrx_rs_decoder_pkg.sv rtl/backend/lrx_payload_pkg.sv rtl/backend/lrx_job_queue.sv \
-  rtl/backend/lrx_payload_drain.sv rtl/backend/lrx_payload.sv
+  rtl/backend/lrx_payload_erasure.sv rtl/backend/lrx_payload_drain.sv rtl/backend/lrx_payload.sv
 
 test-payload_props:
 	@mkdir -p $(BUILD)/payload_props
