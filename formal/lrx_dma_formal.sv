@@ -6,7 +6,9 @@ module lrx_dma_formal
     parameter int HOST_SETTLE  = 3,
     parameter int CHANNEL_BITS = CHAN_W,
     parameter bit FIXED_RINGS  = 1'b0,
-    parameter bit PROMPT_SLAVE = 1'b0
+    parameter bit PROMPT_SLAVE = 1'b0,
+    parameter int RECORD_BEATS = 0,
+    parameter bit ALL_COVERS   = 1'b1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -159,9 +161,16 @@ module lrx_dma_formal
   end
 
   // Token source: OPEN on an idle channel, then bursts of consecutive beats
-  // with no other channel's data inside, at most one final burst and then CLOSE
+  // with no other channel's data inside, at most one final burst and then
+  // CLOSE. RECORD_BEATS, when not zero, caps the data beats of a record to
+  // shorten a bounded proof.
+  localparam int RECORD_BEATS_W = 8;
+
   source_state_e [NUM_CHANNELS-1:0] source_r;
   logic [NUM_CHANNELS-1:0][3:0] bursts_r;
+  logic [NUM_CHANNELS-1:0][RECORD_BEATS_W-1:0] beats_r;
+  logic beats_left;
+  logic record_last_beat;
   logic in_burst_r;
   chan_t burst_channel_r;
   logic [BEAT_INDEX_W-1:0] next_beat_r;
@@ -180,13 +189,17 @@ module lrx_dma_formal
   end
 
   assign token_beat = token.offset[SLOT_OFFSET_W-1:4];
+  assign beats_left = RECORD_BEATS == 0 || beats_r[token.channel] < RECORD_BEATS_W'(RECORD_BEATS);
+  assign record_last_beat = RECORD_BEATS != 0
+      && beats_r[token.channel] == RECORD_BEATS_W'(RECORD_BEATS - 1);
 
   always_comb begin
     token_legal = 1'b0;
     unique case (token.kind)
       RECORD_OPEN: token_legal = source_r[token.channel] == SOURCE_IDLE;
       RECORD_DATA: begin
-        token_legal = source_r[token.channel] == SOURCE_OPEN && token.offset[3:0] == '0;
+        token_legal = source_r[token.channel] == SOURCE_OPEN && token.offset[3:0] == '0
+            && beats_left;
         if (in_burst_r) begin
           token_legal = token_legal && !token.burst_first && token.channel == burst_channel_r
               && token_beat == next_beat_r;
@@ -196,7 +209,7 @@ module lrx_dma_formal
         end
         // No burst past 17 beats or past the end of the slot
         if ((in_burst_r && burst_beats_r == 5'(AXI_MAX_BEATS - 1))
-            || token_beat == BEAT_INDEX_W'(LAST_BEAT_INDEX)) begin
+            || token_beat == BEAT_INDEX_W'(LAST_BEAT_INDEX) || record_last_beat) begin
           token_legal = token_legal && token.burst_last;
         end
       end
@@ -215,14 +228,17 @@ module lrx_dma_formal
     if (!i_rst_n) begin
       source_r   <= '{default: SOURCE_IDLE};
       bursts_r   <= '0;
+      beats_r    <= '0;
       in_burst_r <= 1'b0;
     end else if (token_accept) begin
       unique case (token.kind)
         RECORD_OPEN: begin
           source_r[token.channel] <= SOURCE_OPEN;
           bursts_r[token.channel] <= '0;
+          beats_r[token.channel]  <= '0;
         end
         RECORD_DATA: begin
+          beats_r[token.channel] <= beats_r[token.channel] + 1'b1;
           if (token.burst_first) begin
             bursts_r[token.channel] <= bursts_r[token.channel] + 1'b1;
             burst_channel_r <= token.channel;
@@ -430,6 +446,22 @@ module lrx_dma_formal
     wlast_r  <= wlast;
   end
 
+  // Data beats on W. Headers go to slot offset 0, so a burst that starts
+  // further into its slot carries payload, which only the write-data buffer
+  // supplies.
+  logic data_beat_written;
+  logic data_written_r;
+
+  assign data_beat_written = w_fire && list_addr_r[data_head_r][SLOT_OFFSET_W-1:0] != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      data_written_r <= 1'b0;
+    end else if (data_beat_written) begin
+      data_written_r <= 1'b1;
+    end
+  end
+
   logic past_valid_r;
 
   always_ff @(posedge i_clk) begin
@@ -444,17 +476,22 @@ module lrx_dma_formal
     if (!past_valid_r) assume (!i_rst_n);
   end
 
-  // Reachability: a record completed, a slot written on the second pass
-  // around its ring, a frame dropped for a full ring, a ring written again
-  // after it was used
+  // Reachability: a buffered data beat written on W and, with ALL_COVERS, a
+  // record completed, one completed after a data beat, a slot written on the
+  // second pass around its ring, a frame dropped for a full ring and a ring
+  // written again after it was used
   always_comb begin
     if (past_valid_r && i_rst_n) begin
-      cover (record_done.valid);
-      cover (ring_write && alloc_index[ring_channel] != '0);
-      cover (awvalid && alloc_index[awaddr[22:19]] > ring_index_t'(ring_slots(
-          size_r[awaddr[22:19]]
-      )));
-      cover (ring_full_drop.valid);
+      cover (data_beat_written);
+      if (ALL_COVERS) begin
+        cover (record_done.valid);
+        cover (record_done.valid && data_written_r);
+        cover (ring_write && alloc_index[ring_channel] != '0);
+        cover (awvalid && alloc_index[awaddr[22:19]] > ring_index_t'(ring_slots(
+            size_r[awaddr[22:19]]
+        )));
+        cover (ring_full_drop.valid);
+      end
     end
   end
 

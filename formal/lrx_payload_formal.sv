@@ -17,12 +17,19 @@ module lrx_payload_formal
     input frame_token_t i_frame,
 
     // Decoder
-    input logic                      i_job_take,
-    input logic                      i_result_give,
-    input logic                      i_failed,
-    input logic [               1:0] i_count,
-    input logic [RS_T-1:0][GF_W-1:0] i_position,
-    input logic [RS_T-1:0][GF_W-1:0] i_value,
+    input logic                                 i_job_take,
+    input logic                                 i_result_give,
+    input logic                                 i_failed,
+    input logic                                 i_errata,
+    input logic                                 i_conflict,
+    input logic [       CORRECTION_COUNT_W-1:0] i_count,
+    input logic [CORRECTIONS_MAX-1:0][GF_W-1:0] i_position,
+    input logic [CORRECTIONS_MAX-1:0][GF_W-1:0] i_value,
+
+    // Erasure settings, any value the register block can hold
+    input logic           i_erasure_enable,
+    input reliability_t   i_erasure_threshold,
+    input erasure_count_t i_erasure_max,
 
     // DMA
     input logic i_record_ready
@@ -117,15 +124,18 @@ module lrx_payload_formal
   end
 
   // Decoder: takes up to two jobs and returns them in order after any delay,
-  // with any correction or failure. A result on offer stays until taken.
+  // with any correction or failure. A result on offer stays until taken. A
+  // conflict is a failure, and an errata correction is not.
   typedef struct packed {
-    chan_t                     channel;
-    logic                      half;
-    logic                      final_codeword;
-    logic                      failed;
-    logic [1:0]                count;
-    logic [RS_T-1:0][GF_W-1:0] position;
-    logic [RS_T-1:0][GF_W-1:0] value;
+    chan_t                                channel;
+    logic                                 half;
+    logic                                 final_codeword;
+    logic                                 failed;
+    logic                                 errata;
+    logic                                 conflict;
+    logic [CORRECTION_COUNT_W-1:0]        count;
+    logic [CORRECTIONS_MAX-1:0][GF_W-1:0] position;
+    logic [CORRECTIONS_MAX-1:0][GF_W-1:0] value;
   } decoder_entry_t;
 
   logic                                job_valid;
@@ -151,6 +161,8 @@ module lrx_payload_formal
     result.half = decoder_r[0].half;
     result.final_codeword = decoder_r[0].final_codeword;
     result.failed = decoder_r[0].failed;
+    result.errata = decoder_r[0].errata;
+    result.conflict = decoder_r[0].conflict;
     result.count = decoder_r[0].count;
     result.position = decoder_r[0].position;
     result.value = decoder_r[0].value;
@@ -161,8 +173,11 @@ module lrx_payload_formal
     entry.channel = job.channel;
     entry.half = job.half;
     entry.final_codeword = job.final_codeword;
-    entry.failed = i_failed;
-    entry.count = i_count;
+    entry.failed = i_failed || i_conflict;
+    entry.errata = i_errata && !i_failed && !i_conflict;
+    entry.conflict = i_conflict;
+    entry.count = (i_count > CORRECTION_COUNT_W'(CORRECTIONS_MAX))
+        ? CORRECTION_COUNT_W'(CORRECTIONS_MAX) : i_count;
     entry.position = i_position;
     entry.value = i_value;
     if (!i_rst_n) begin
@@ -187,24 +202,37 @@ module lrx_payload_formal
   logic          record_fire;
   chan_event_t   overrun;
   chan_event_t   failed_codeword;
+  chan_event_t   errata_codeword;
+  chan_event_t   conflict;
+  erasure_count_t erasure_max;
+
+  // The register block stores a MAX of 0 as 1 and above 5 as 5
+  assign erasure_max = (i_erasure_max == '0) ? erasure_count_t'(1)
+      : (i_erasure_max > erasure_count_t'(ERASURE_MAX)) ? erasure_count_t'(ERASURE_MAX)
+      : i_erasure_max;
 
   lrx_payload u_payload (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_frame_valid    (frame_valid),
-      .i_frame          (frame),
-      .o_frame_ready    (frame_ready),
-      .o_job_valid      (job_valid),
-      .o_job            (job),
-      .i_job_ready      (job_ready),
-      .i_result_valid   (result_valid),
-      .i_result         (result),
-      .o_result_ready   (result_ready),
-      .o_record_valid   (record_valid),
-      .o_record         (record),
-      .i_record_ready   (i_record_ready),
-      .o_overrun        (overrun),
-      .o_failed_codeword(failed_codeword)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_frame_valid      (frame_valid),
+      .i_frame            (frame),
+      .o_frame_ready      (frame_ready),
+      .o_job_valid        (job_valid),
+      .o_job              (job),
+      .i_job_ready        (job_ready),
+      .i_result_valid     (result_valid),
+      .i_result           (result),
+      .o_result_ready     (result_ready),
+      .o_record_valid     (record_valid),
+      .o_record           (record),
+      .i_record_ready     (i_record_ready),
+      .o_overrun          (overrun),
+      .o_failed_codeword  (failed_codeword),
+      .o_errata_codeword  (errata_codeword),
+      .o_conflict         (conflict),
+      .i_erasure_enable   (i_erasure_enable),
+      .i_erasure_threshold(i_erasure_threshold),
+      .i_erasure_max      (erasure_max)
   );
 
   assign record_fire = record_valid && i_record_ready;
@@ -317,10 +345,69 @@ module lrx_payload_formal
     end
   end
 
+  // Erasure candidates: the list of the token's channel is sorted and within
+  // the frame's F, a job's positions lie inside its codeword, and a channel's
+  // settings change only with its FRAME_OPEN
+  logic           list_sorted;
+  logic           list_bounded;
+  logic           job_positions_right;
+  logic           settings_held;
+  logic           erasure_open_r;
+  chan_t          erasure_channel_r;
+  logic [NUM_CHANNELS-1:0][REL_W+ERASURE_COUNT_W:0] settings_r;
+  logic [NUM_CHANNELS-1:0][REL_W+ERASURE_COUNT_W:0] settings_now;
+
+  always_comb begin
+    list_sorted = 1'b1;
+    for (int slot = 1; slot < ERASURE_MAX; slot++) begin
+      if (erasure_count_t'(slot) < u_payload.u_erasure.inserted.count) begin
+        if (u_payload.u_erasure.inserted.entry[slot-1].reliability
+            > u_payload.u_erasure.inserted.entry[slot].reliability
+            || (u_payload.u_erasure.inserted.entry[slot-1].reliability
+                == u_payload.u_erasure.inserted.entry[slot].reliability
+                && u_payload.u_erasure.inserted.entry[slot-1].position
+                >= u_payload.u_erasure.inserted.entry[slot].position)) begin
+          list_sorted = 1'b0;
+        end
+      end
+    end
+    list_sorted = list_sorted || !u_payload.token_fire;
+    list_bounded = !u_payload.token_fire
+        || (u_payload.u_erasure.inserted.count <= u_payload.u_erasure.current.settings.limit
+            && u_payload.u_erasure.current.settings.limit <= erasure_count_t'(ERASURE_MAX)
+            && u_payload.u_erasure.current.settings.limit != '0);
+    job_positions_right = 1'b1;
+    for (int slot = 0; slot < ERASURE_MAX; slot++) begin
+      if (job_push && (erasure_count_t'(slot) < u_payload.job.erasure_count
+                       ? u_payload.job.erasure_position[slot] >= u_payload.job.length
+                       : u_payload.job.erasure_position[slot] != '0)) begin
+        job_positions_right = 1'b0;
+      end
+    end
+    for (int index = 0; index < NUM_CHANNELS; index++) begin
+      settings_now[index] = u_payload.u_erasure.channel_r[index].settings;
+    end
+    settings_held = 1'b1;
+    for (int index = 0; index < NUM_CHANNELS; index++) begin
+      if (!(erasure_open_r && erasure_channel_r == chan_t'(index))
+          && settings_now[index] != settings_r[index]) begin
+        settings_held = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    erasure_open_r <= u_payload.token_fire && u_payload.token_r.kind == FRAME_OPEN;
+    erasure_channel_r <= u_payload.token_r.channel;
+    settings_r <= settings_now;
+  end
+
   logic past_valid_r;
+  logic past_reset_r;
 
   always_ff @(posedge i_clk) begin
     past_valid_r <= 1'b1;
+    past_reset_r <= i_rst_n;
   end
 
 `ifdef FORMAL
@@ -344,6 +431,10 @@ module lrx_payload_formal
       assert (open_length_legal);
       assert (pending_bounded);
       assert (result_expected);
+      assert (list_sorted);
+      assert (list_bounded);
+      assert (job_positions_right);
+      if (past_reset_r) assert (settings_held);
     end
   end
 
@@ -382,6 +473,15 @@ module lrx_payload_formal
   else $error("RECORD_OPEN with frame length %0d", record.header.length);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_bounded)
   else $error("more than two jobs of one channel between push and result");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) list_sorted)
+  else $error("erasure list of channel %0d out of order", u_payload.token_r.channel);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) list_bounded)
+  else $error("erasure list of channel %0d longer than its F", u_payload.token_r.channel);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_positions_right)
+  else $error("job of channel %0d with an erasure position outside its codeword",
+              u_payload.job.channel);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) past_reset_r |-> settings_held)
+  else $error("erasure settings changed without a FRAME_OPEN");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) result_expected)
   else $error("result of channel %0d with no job pending", result.channel);
 `endif

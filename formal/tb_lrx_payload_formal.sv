@@ -21,9 +21,14 @@ module tb_lrx_payload_formal;
   logic                            job_take;
   logic                            result_give;
   logic                            failed;
-  logic      [               1:0]  count;
-  logic      [RS_T-1:0][GF_W-1:0]  position;
-  logic      [RS_T-1:0][GF_W-1:0]  value;
+  logic                            errata;
+  logic                            conflict;
+  logic      [CORRECTION_COUNT_W-1:0]        count;
+  logic      [CORRECTIONS_MAX-1:0][GF_W-1:0] position;
+  logic      [CORRECTIONS_MAX-1:0][GF_W-1:0] value;
+  logic                            erasure_enable;
+  reliability_t                    erasure_threshold;
+  erasure_count_t                  erasure_max;
   logic                            record_ready;
 
   int                              bits_left   [CHANNELS];
@@ -45,9 +50,14 @@ module tb_lrx_payload_formal;
       .i_job_take    (job_take),
       .i_result_give (result_give),
       .i_failed      (failed),
+      .i_errata      (errata),
+      .i_conflict    (conflict),
       .i_count       (count),
       .i_position    (position),
       .i_value       (value),
+      .i_erasure_enable   (erasure_enable),
+      .i_erasure_threshold(erasure_threshold),
+      .i_erasure_max      (erasure_max),
       .i_record_ready(record_ready)
   );
 
@@ -98,6 +108,11 @@ module tb_lrx_payload_formal;
     job_take = 1'b0;
     result_give = 1'b0;
     failed = 1'b0;
+    errata = 1'b0;
+    conflict = 1'b0;
+    erasure_enable = 1'b0;
+    erasure_threshold = '0;
+    erasure_max = '0;
     count = '0;
     position = '0;
     value = '0;
@@ -131,9 +146,17 @@ module tb_lrx_payload_formal;
       job_take = (cycle % 30000 >= 8000) && ($urandom % 8) < 6;
       result_give = ($urandom % 8) < 5;
       failed = ($urandom % 8) == 0;
-      count = 2'($urandom);
+      errata = ($urandom % 4) == 0;
+      conflict = ($urandom % 16) == 0;
+      count = CORRECTION_COUNT_W'($urandom);
       position = {$urandom, $urandom};
       value = {$urandom, $urandom};
+      // Erasure settings change now and then, MAX at any value the harness clamps
+      if ($urandom % 500 == 0) begin
+        erasure_enable = 1'($urandom);
+        erasure_threshold = reliability_t'($urandom);
+        erasure_max = erasure_count_t'($urandom);
+      end
       // Long decoder and DMA stalls now and then, so that frames overrun
       record_ready = (cycle % 20000 >= 8000) && ($urandom % 16) < 14;
       rst_n = (cycle % 199999) != 150000;
