@@ -93,7 +93,8 @@ FORMAL_SVA_DMA := $(FORMAL_SVA_PKG) $(FORMAL_SVA_DMA_PATH) \
                     $(abspath formal/lrx_dma_formal.sv formal/tb_lrx_dma_formal.sv)
 FORMAL_SVA_PAYLOAD := $(FORMAL_SVA_PKG) $(abspath rtl/common/lrx_fifo.sv rtl/common/lrx_ram_sp.sv \
                         rtl/backend/lrx_rs_decoder_pkg.sv rtl/backend/lrx_payload_pkg.sv \
-                        rtl/backend/lrx_job_queue.sv rtl/backend/lrx_payload_drain.sv \
+                        rtl/backend/lrx_job_queue.sv rtl/backend/lrx_payload_erasure.sv \
+                        rtl/backend/lrx_payload_drain.sv \
                         rtl/backend/lrx_payload.sv) -F $(abspath $(SIM_MACROS_F)) \
                         $(abspath formal/lrx_payload_formal.sv formal/tb_lrx_payload_formal.sv)
 FORMAL_SVA_DETECTOR_DIVERSITY := $(FORMAL_SVA_PKG) $(abspath rtl/pkg/lrx_tables_pkg.sv \
@@ -112,6 +113,13 @@ FORMAL_SVA_TIMING_WEIGHTS := $(FORMAL_SVA_PKG) $(abspath rtl/common/lrx_ram_sp.s
                                rtl/backend/lrx_timing.sv) -F $(abspath $(SIM_MACROS_F)) \
                                $(abspath formal/lrx_timing_weights_formal.sv \
                                formal/tb_lrx_timing_weights_formal.sv)
+FORMAL_SVA_FRAME_SYNC_HOLD := $(FORMAL_SVA_PKG) $(abspath rtl/pkg/lrx_tables_pkg.sv \
+                                 rtl/common/lrx_ram_sp.sv rtl/common/lrx_cordic.sv \
+                                 rtl/backend/lrx_frame_sync_rotor.sv rtl/backend/lrx_frame_sync_remap.sv \
+                                 rtl/backend/lrx_frame_sync_header.sv \
+                                 rtl/backend/lrx_frame_sync_correlator.sv \
+                                 rtl/backend/lrx_frame_sync.sv) -F $(abspath $(SIM_MACROS_F)) \
+                                 $(abspath formal/tb_lrx_frame_sync_hold_formal.sv)
 
 define formal_sva_run
 	cd $(FORMAL_SVA_DIR) && $(POPPY) sim $(2) --top $(3) --seed 1 > $(1).log 2>&1; status=$$?; \
@@ -133,6 +141,7 @@ formal-sva:
 	$(call formal_sva_run,detector_diversity,$(FORMAL_SVA_DETECTOR_DIVERSITY),tb_lrx_detector_diversity_formal)
 	$(call formal_sva_run,detector_stall,$(FORMAL_SVA_DETECTOR_STALL),tb_lrx_detector_stall_formal)
 	$(call formal_sva_run,timing_weights,$(FORMAL_SVA_TIMING_WEIGHTS),tb_lrx_timing_weights_formal)
+	$(call formal_sva_run,frame_sync_hold,$(FORMAL_SVA_FRAME_SYNC_HOLD),tb_lrx_frame_sync_hold_formal)
 
 # Place and route: the OpenROAD flow scripts with laypnr in place of openroad, from the
 # netlist of make synth and the settings of syn/config.mk and syn/lrx_top.sdc.
