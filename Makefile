@@ -22,10 +22,23 @@ VERILATOR ?= verilator
 VERILATOR_COVERAGE ?= verilator_coverage
 VL_BUILD_JOBS ?= 2
 VL_SEED ?= 20417
+# The model's run-once code (the __Slow files: construction, initial values,
+# coverage points) is compiled at -O0 and everything else at -O1. The coverage
+# build of the back-end model took 136 processor seconds instead of 214 with
+# -CFLAGS -O1 for all, and gave the same log and coverage data at the same speed.
+VL_MAKE_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VL_FLAGS ?= --assert --timing -Wno-fatal -Wno-lint -Wno-style \
             --x-assign unique --x-initial unique -O2 \
-            -CFLAGS -O1 -j $(VL_BUILD_JOBS)
+            $(foreach opt,$(VL_MAKE_OPT),-MAKEFLAGS $(opt)) -j $(VL_BUILD_JOBS)
 VL_RUN_ARGS ?= +verilator+rand+reset+2 +verilator+seed+$(VL_SEED)
+
+# Verilator's makefiles compile through $(OBJCACHE). scripts/objcache.py keeps
+# each object under the hash of its preprocessed source, so the run-time library
+# and every unchanged C++ file is compiled once per set of flags, also across
+# the fault rows' copies of the tree (they inherit OBJCACHE_DIR). Set OBJCACHE=
+# to compile everything afresh.
+export OBJCACHE ?= $(PYTHON) $(abspath scripts/objcache.py)
+export OBJCACHE_DIR ?= $(abspath $(BUILD))/objcache
 
 # Coverage builds add this to VL_FLAGS. Line coverage also counts each arm of
 # an if or case as a branch point, which the summary reports as branches.
@@ -66,8 +79,9 @@ FORMAL_JOBS := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
 FORMAL_ORDER := $(shell awk '$$1 ~ /^formal:/ { print $$2, substr($$1, 8) }' $(TEST_DURATIONS) 2>/dev/null \
   | sort -rn | cut -d' ' -f2)
 FORMAL_RUN := $(filter $(FORMAL_JOBS),$(FORMAL_ORDER)) $(filter-out $(FORMAL_ORDER),$(FORMAL_JOBS))
-# Proofs that make ci runs at once, beside the tests
-FORMAL_CI_JOBS ?= 4
+# Proofs that make ci runs at once, beside the tests: four, or half the
+# processors on a smaller machine, where the tests already keep every core busy
+FORMAL_CI_JOBS ?= $(shell n=$$(( $(NPROC) / 2 )); echo $$(( n > 4 ? 4 : (n < 1 ? 1 : n) )))
 
 formal: $(addprefix formal-,$(FORMAL_RUN))
 	@echo "formal: $(words $(FORMAL_JOBS)) jobs passed"

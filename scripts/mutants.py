@@ -8,7 +8,8 @@ table are never redrawn or changed.
 
 run: applies each row to its own copy of the repository and runs the row's
 test there. A fault is killed when the test fails (a failed assertion or the
-cycle watchdog counts). A fault that does not build is reported as such and
+cycle watchdog counts), and the test is stopped at the first line that shows
+it. A fault that does not build is reported as such and
 is not a kill. A surviving fault fails the run unless its row carries a waiver.
 """
 import argparse
@@ -18,6 +19,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -288,21 +290,66 @@ def run_row(row, timeout):
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
-    try:
-        result = subprocess.run(["make", "-C", workdir, f"test-{row['test']}"],
-                                capture_output=True, text=True, timeout=timeout, env=child_env(),
-                                start_new_session=True)
-    except subprocess.TimeoutExpired:
-        keep_only_log(workdir, "")
-        return "wall time-out"
-    log = result.stdout + result.stderr
+    log, code, timed_out = run_until_failure(["make", "-C", workdir, f"test-{row['test']}"], timeout)
     keep_only_log(workdir, log)
+    if timed_out:
+        return "wall time-out"
+    return verdict(log, code)
+
+
+def verdict(log, code):
     if re.search(r"%Error.*(syntax|Cannot find|not found)|error: ", log) and "PASS" not in log \
             and "FAIL" not in log:
         return "does not build"
-    passed = result.returncode == 0 and re.search(r"^PASS", log, re.M) and not re.search(
+    if log.endswith(STOPPED):
+        return "killed"
+    passed = code == 0 and re.search(r"^PASS", log, re.M) and not re.search(
         r"^(FAIL|%Error|%Fatal)|Assertion failed", log, re.M)
     return "survived" if passed else "killed"
+
+
+# A line that already decides the verdict (killed). The row's make is stopped
+# there, because a test that loops over its scenarios would otherwise run them
+# all after the first failure. Build errors are not among these lines, so a
+# fault that does not build still runs its make to the end.
+KILL_LINE = re.compile(r"^(FAIL\b|%Fatal)|Assertion failed")
+STOPPED = "\nmutants: stopped at the first failure\n"
+
+
+def run_until_failure(command, timeout):
+    """Output, exit code and time-out of command, which is stopped at its first KILL_LINE."""
+    process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               errors="replace", env=child_env(), start_new_session=True)
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        stop(process)
+
+    timer = threading.Timer(timeout, expire)
+    timer.start()
+    lines = []
+    stopped = False
+    try:
+        for line in process.stdout:
+            lines.append(line)
+            if KILL_LINE.search(line) and not stopped:
+                stopped = True
+                stop(process)
+        process.wait()
+    finally:
+        timer.cancel()
+    log = "".join(lines)
+    if stopped and not expired.is_set():
+        log += STOPPED
+    return log, process.returncode, expired.is_set() and not stopped
+
+
+def stop(process):
+    try:
+        os.killpg(process.pid, 9)
+    except ProcessLookupError:
+        pass
 
 
 def run(units, ids, timeout, jobs, durations_path=None, slots=None):
@@ -321,7 +368,17 @@ def run(units, ids, timeout, jobs, durations_path=None, slots=None):
             return durations["mutant:" + row["id"]]
         return 600 if equivalence_proof(row) else durations.get(row["test"], 600)
 
-    order = sorted(range(len(selected)), key=lambda index: (-expected(selected[index]), index))
+    # Rows of one test take turns: the first row of every test starts before
+    # the second of any, so that a row's build finds the test bench and the
+    # unchanged model files in the object cache (scripts/objcache.py) that the
+    # test's first row left there
+    turn = {}
+    seen = {}
+    for index, row in enumerate(selected):
+        group = row["id"] if equivalence_proof(row) else row["test"]
+        turn[index] = seen.get(group, 0)
+        seen[group] = turn[index] + 1
+    order = sorted(range(len(selected)), key=lambda index: (turn[index], -expected(selected[index]), index))
     started = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = {index: pool.submit(run_row_in_slot, selected[index], timeout, slots, jobs) for index in order}
