@@ -9,7 +9,8 @@ plan added cases 9 to 13. The header decision of the frame sync was later
 redesigned, and a review of that change, by a reviewer who had only the
 requirements, the plan and the changed sections, added cases 14 to 18. The
 two-antenna diversity change was reviewed the same way and added cases D1 to
-D5, and a review of its RTL against the Design specification added D6. Each
+D5, and a review of its RTL against the Design specification added D6. The
+erasure decoding change was reviewed the same way and added E1 and E2. Each
 case below held for the plan or the change as first written.
 The fix is now part of the specification, and the last column names the test
 or run that covers it.
@@ -302,3 +303,38 @@ or run that covers it.
        live B 18 octaves noisier, every frame received on B alone, and a
        control channel with the bursts on both, received on A alone) and the
        ``weights_cap`` scenario of ``burst_detect``.
+   * - E1
+     - Two errors on reliable bytes and five correct low-margin bytes in a
+       full candidate list at ``M = 1``: the code has a codeword of weight 7
+       on those seven positions, so the erasure-only solution on the five
+       candidates has the syndromes of the true two-error pattern, passes
+       its one check syndrome about once in 256 and disagrees with the
+       correct errors-only result. The plan promised that every codeword
+       corrected without erasures is corrected identically.
+     - Data loss
+     - A disagreement stays a flagged failure, counted in ``CNT_CONFLICT``,
+       because the block must never deliver wrong data as good and cannot
+       tell which decode is right. The promise now excepts counted
+       conflicts, and the float study reports the good codewords lost to
+       conflicts against the miscorrections they catch.
+     - ``rs_decoder`` (the pattern built from a weight-7 codeword at lengths
+       75 to 255, flagged with ``conflict``, and reedsolo's vectors of the
+       same kind), ``backend_erasure`` and ``e2e_erasure_long`` (weight-7
+       conflicts at lengths 80 and 40 in records, against the model), and
+       the off and on runs of ``backend_erasure`` and
+       ``backend_erasure_noisy`` compared codeword by codeword.
+   * - E2
+     - The final codeword of a 2,000-byte frame has 14 bytes. Received as
+       noise it passes the errors-only decode with a probability of about
+       2e-5, but with five erasures and ``M = 1`` the errata decode accepts
+       it once in 256, because erasures always lie inside the shortened
+       length and the range check rejects nothing.
+     - Data corruption
+     - ``M`` depends on the length: it is the smallest ``M >= 1`` at which a
+       random word is accepted by the errata decode no more often than by
+       the errors-only decode, which gives 3 below 13 bytes, 2 up to 74 and
+       1 above, and a job uses at most ``6 - M(n)`` candidates.
+     - ``rs_decoder`` (random words and directed jobs at every band edge,
+       12/13 and 74/75), the float study's acceptance rates of random words
+       at every length (``make float-erasure-study``), and ``e2e_erasure`` (a
+       payload that fades into noise over a short final codeword, flagged).

@@ -32,37 +32,46 @@ Every job uses the ``smtbmc`` engine with Bitwuzla. The times are wall-clock
 times of one ``make formal`` on the eight-core build machine, about 10 minutes
 in total before the payload jobs were added.
 
-==========================  ===========================  =============  =====  ========  ======
-Job                         Unit and size                Kind           Depth  Result    Time
-==========================  ===========================  =============  =====  ========  ======
-``lrx_fifo``                ``lrx_fifo``, 4 bits x 3     full           12     pass      2 s
-``lrx_job_queue``           ``lrx_job_queue``, full      full           2      pass      138 s
-``lrx_job_queue_cover``     same                         cover          18     reached   8 s
-``lrx_dma_axi``             DMA issue, write, response   full           2      pass      5 s
-``lrx_dma_axi_cover``       same                         cover          23     reached   15 s
-``lrx_dma``                 ``lrx_dma``, channels 0, 1   bounded        20     pass      150 s
-``lrx_dma_reuse``           ``lrx_dma``, channel 0       bounded        26     pass      113 s
-``lrx_dma_rings``           ``lrx_dma``, channel 0       bounded        22     pass      96 s
-``lrx_dma_cover``           same as ``lrx_dma_reuse``    cover          20     reached   36 s
-``lrx_dma_ring_reset``      ``lrx_dma``, channel 0       bounded        18     pass      65 s
-``lrx_payload``             ``lrx_payload``, channels    bounded        18     pass      306 s
-                            0, 1, 1- or 2-byte frames
-``lrx_payload_record``      same, fixed opening          bounded        36     pass      164 s
-``lrx_payload_cover``       same as                      cover          36     reached   159 s
-                            ``lrx_payload_record``
-``lrx_detector_diversity``  ``lrx_detector``, three      full           2      pass      7 s
-                            copies, 16 channels
-``lrx_timing_weights``      ``lrx_timing``, 16           full           2      pass      41 s
-                            channels, estimator and
-                            sample buffer free
-``lrx_detector_stall``      ``lrx_detector``, 16         full           2      pass      10 s
-                            channels
-==========================  ===========================  =============  =====  ========  ======
+============================  ===========================  =============  =====  ========  ======
+Job                           Unit and size                Kind           Depth  Result    Time
+============================  ===========================  =============  =====  ========  ======
+``lrx_fifo``                  ``lrx_fifo``, 4 bits x 3     full           12     pass      2 s
+``lrx_job_queue``             ``lrx_job_queue``, full      full           2      pass      138 s
+``lrx_job_queue_cover``       same                         cover          18     reached   8 s
+``lrx_dma_axi``               DMA issue, write, response   full           2      pass      5 s
+``lrx_dma_axi_cover``         same                         cover          23     reached   15 s
+``lrx_dma``                   ``lrx_dma``, channels 0, 1,  bounded        14     pass      111 s
+                              one-beat records
+``lrx_dma_pair_cover``        same                         cover          10     reached   32 s
+``lrx_dma_reuse``             ``lrx_dma``, channel 0,      bounded        28     pass      219 s
+                              one-beat records
+``lrx_dma_cover``             same as ``lrx_dma_reuse``    cover          20     reached   52 s
+``lrx_dma_rings``             ``lrx_dma``, channel 0,      bounded        20     pass      249 s
+                              one-beat records
+``lrx_dma_rings_cover``       same                         cover          10     reached   28 s
+``lrx_dma_ring_reset``        ``lrx_dma``, channel 0,      bounded        18     pass      295 s
+                              one-beat records
+``lrx_dma_ring_reset_cover``  same                         cover          10     reached   28 s
+``lrx_payload``               ``lrx_payload``, channels    bounded        18     pass      306 s
+                              0, 1, 1- or 2-byte frames
+``lrx_payload_record``        same, fixed opening          bounded        36     pass      164 s
+``lrx_payload_cover``         same as                      cover          36     reached   159 s
+                              ``lrx_payload_record``
+``lrx_detector_diversity``    ``lrx_detector``, three      full           2      pass      7 s
+                              copies, 16 channels
+``lrx_timing_weights``        ``lrx_timing``, 16           full           2      pass      41 s
+                              channels, estimator and
+                              sample buffer free
+``lrx_detector_stall``        ``lrx_detector``, 16         full           2      pass      10 s
+                              channels
+============================  ===========================  =============  =====  ========  ======
 
 The three payload jobs were timed one at a time with ``make formal-<job>``
 while the machine was shared with other builds (load average about 30). They
-used 112 s, 99 s and 45 s of processor time. The two diversity jobs were timed
-one at a time with ``make formal-<job>`` held to two cores (``taskset -c
+used 112 s, 99 s and 45 s of processor time. The eight DMA ring jobs were
+timed the same way, several at a time, and their times are processor times,
+because the four bounded ones got only about a quarter of a core each. The two
+diversity jobs were timed one at a time with ``make formal-<job>`` held to two cores (``taskset -c
 0,1``) with a load average of about 5 on the machine; the timing job spends
 about 30 s of its time in Yosys.
 
@@ -154,8 +163,8 @@ DMA ring ownership
 ==================
 
 This proof runs the whole ``lrx_dma`` from reset. It is bounded, because the
-unit holds about 3,000 bits of control state and a bounded search grows
-quickly with depth (about a minute per cycle beyond 20 with two channels).
+unit holds about 1,700 bits of control state even with one channel in use, and
+a bounded search grows quickly with depth.
 
 The environment is legal but otherwise free:
 
@@ -164,7 +173,8 @@ The environment is legal but otherwise free:
   ``burst_first`` to ``burst_last`` with consecutive offsets, at most 17 beats,
   inside the slot and with no data of another channel inside, at most nine
   bursts per record, nothing but RECORD_CLOSE after the final burst, and no
-  RECORD_CLOSE inside a burst.
+  RECORD_CLOSE inside a burst. The harness parameter ``RECORD_BEATS`` caps the
+  data beats of a record, and every job below sets it to 1.
 * The host toggles ``dma_enable`` freely, advances ``free_index`` by any amount
   up to ``done_index``, and writes a ring (``ring_reset`` with a new base and
   size) only after the enable has been low for the three cycles before and the
@@ -175,25 +185,20 @@ The environment is legal but otherwise free:
   the channel, bits 18:11 the slot position), starting at a multiple of its own
   size, so each write address names one channel and one ring position.
 
-The write-data buffer is replaced by ``formal/lrx_dma_buffer_free.sv``, which
-leaves its outputs undriven. They were meant as free inputs, but the frontend
-drives them with x and the optimizer folds them to constants. The free list
-then reads as always empty, the DMA's data write is tied off in the elaborated
-model, and no job ever buffers a data beat. The properties below therefore
-cover the header path and the ring indices of records that send no data
-beat, and only the simulation twin, which runs the real buffer, checks them
-with data beats.
-
-A stand-in with every output a cut point (``anyseq`` wires and ``cutpoint
-a:anyseq``, as the payload proofs use) was run with the scripts also
-flattening the design and splitting its registers by use (about 2,600 of
-7,400 register bits left). Its covers reached a data beat held with the free
-list empty at cycle 3, written when an entry came back at cycle 4 and read out
-for W at cycle 6, and ``lrx_dma_ring_reset`` passed at depth 18 in 1,238 s.
-``lrx_dma`` was still clean after 19 of its 20 steps when it was stopped at 87
-minutes, ``lrx_dma_reuse`` after 25 of 26 steps at 65 minutes and
-``lrx_dma_rings`` after 19 of 22 steps at 13 minutes, so none of those three
-counts as a pass and the cut-point stand-in is not part of ``make formal``.
+The write-data buffer is replaced by ``formal/lrx_dma_buffer_free.sv``. It
+holds no beats and no free list. Its free entry, read word, strobes and link
+are cut points, free in every cycle, and it offers a free entry in any cycle in
+which fewer than 64 beats are held, which is all that the real buffer
+guarantees. It also asserts that the DMA writes only into an offered entry and
+reads only when it holds a beat. The properties below therefore hold for every
+entry order and every buffer content. The scripts run ``cutpoint a:anyseq``
+straight after reading the design, because the frontend would otherwise drive
+the free wires with x and the optimizer would fold them to constants, as it did
+with an earlier stand-in that left its outputs undriven. They then flatten the
+design and split its registers, so the header RAM, the buffered data and the W
+data, which no property reads, drop out. The jobs write their traces from the
+solver, because replaying a witness in the Yosys simulator fails on the split
+design.
 
 =========================  ===========================================================
 Property                   Check
@@ -209,32 +214,67 @@ Owned until answered       The same holds for every burst from its address
                            handshake to its response
 AXI rules                  The checks of the previous section, on the whole unit
                            (W payload stability is checked on WLAST only)
+Buffer use                 A beat is written only into an offered entry and read
+                           only while the buffer holds one
 =========================  ===========================================================
 
-``make formal`` runs three configurations, because the depth that fits in the
-time budget depends on how much of the environment is free.
+``make formal`` runs four bounded configurations. The size is the smallest at
+which two channels' records, their data beats and a header write can meet: two
+channels, rings of one and two slots and records of one data beat. The depths
+were chosen so that each job takes a few minutes of processor time. A depth of
+15 for ``lrx_dma`` took about three times as long as 14.
 
-=================  ==============================  =====================================
-Job                Configuration                   What the depth covers
-=================  ==============================  =====================================
-``lrx_dma``        Tokens on channels 0 and 1,     A full record with its header
-                   rings of 1 and 2 slots, slave   answered, records of two channels
-                   free                            interleaved (no data beat, see above)
-``lrx_dma_reuse``  Tokens on channel 0, one-slot   A record completed, its slot freed
-                   ring, slave always ready and    by the host and written again by the
-                   answering at once               next record (reached by cycle 18)
-``lrx_dma_rings``  As ``lrx_dma_reuse``, with      The same, for every ring base and
-                   free ring bases and sizes       size, and ring writes with new
-                                                   settings between records
-=================  ==============================  =====================================
+=======================  ==============================  ======  =========================================
+Job                      Configuration                   Depth   What the depth covers
+=======================  ==============================  ======  =========================================
+``lrx_dma``              Tokens on channels 0 and 1,     14      A data beat buffered and written on W
+                         rings of 1 and 2 slots, slave           (cycle 8), a record completed (cycle
+                         free                                    12), and every interleaving of the two
+                                                                 channels' tokens up to cycle 14
+``lrx_dma_reuse``        Tokens on channel 0, one-slot   28      A record completed, its slot freed by
+                         ring, slave always ready and            the host and written again by the next
+                         answering at once                       record (cycle 17)
+``lrx_dma_rings``        As ``lrx_dma_reuse``, with      20      The same for every ring base and size,
+                         free ring bases and sizes               and ring writes with new settings
+                                                                 between records
+``lrx_dma_ring_reset``   Tokens on channel 0, free       18      See Ring writes after a disable
+                         rings, slave free, host as
+                         the register block
+=======================  ==============================  ======  =========================================
 
-The cover job ``lrx_dma_cover`` shows the reuse configuration reaching a
-frame dropped for a full ring at cycle 3, a completed record at cycle 12, a ring
-written again after it was used at cycle 14 and a write into a slot on the
-second pass around the ring at cycle 18. The other 14 or
-15 channels stay at their reset state in these jobs. Free ring settings with two
-channels reached only 13 cycles in three minutes, so that mix is left to the
-simulation twin, which drives all 16 channels with random bases and sizes.
+Each configuration has a cover job. ``lrx_dma_pair_cover``,
+``lrx_dma_rings_cover`` and ``lrx_dma_ring_reset_cover`` run three of them to
+depth 10 and reach a beat written into the stand-in at cycle 3 and a data beat
+on W at cycle 8, each in about half a minute of processor time. ``lrx_dma_cover`` runs the reuse configuration and reaches
+these cover points:
+
+==============================================================  =====
+Cover point                                                     Cycle
+==============================================================  =====
+Frame dropped for a full ring                                   3
+Beat written into the buffer stand-in                           3
+Data beat written on W                                          8
+Record completed                                                12
+Ring written again after it was used                            14
+Slot written on the second pass around its ring                 17
+Record completed after a data beat was written                  18
+==============================================================  =====
+
+The cover jobs write no VCD (``vcd off``), only the witness and a Verilog
+testbench of each trace, because printing every signal of the deeper traces
+cost the solver more than ten minutes. The other 14 or 15 channels stay at
+their reset state in every job.
+
+The reduced size leaves out records of more than one data beat, so multi-beat
+bursts, bursts linked through the buffer and records of several codewords are
+not in the proofs, and neither is a full buffer, which needs 64 held beats.
+Free ring settings with two channels are left out as before. The simulation
+twin covers all of these with the real buffer. It drives all 16 channels with
+random bases and sizes and records of up to nine bursts of up to 17 beats.
+Before the stand-in had free outputs, no job buffered a data beat. A cut-point
+stand-in without the record cap was tried first, and it had not finished
+``lrx_dma`` at depth 20 after 87 minutes, ``lrx_dma_reuse`` at depth 26 after
+65 minutes or ``lrx_dma_rings`` at depth 22 after 13 minutes.
 
 An unbounded proof was tried with the ABC PDR engine on the two-channel model
 and had not finished after five minutes, so it is not part of ``make
@@ -476,7 +516,11 @@ a bounded search of depth 60 finds the counterexample at step 53.
 
 The proof bounds the detector's hold by its consumer's. The frame sync's own
 hold of at most 54 cycles in a row is reasoned in the Design specification
-(section Detector) and has no proof.
+(section Detector) and proved by the jobs ``lrx_frame_sync_hold`` and
+``lrx_frame_sync_hold_paced``, a k-induction of depth 3 with the header
+decision cut out. Their simulation twin ``tb_lrx_frame_sync_hold_formal``
+runs the whole unit without cut points under ``make formal-sva`` and fails
+unless it reaches paced holds of 51 cycles and holds with all 18 steps.
 
 Timing unit: the weights of a burst
 ===================================
@@ -640,6 +684,6 @@ dozen input tokens before the property becomes interesting, which is beyond
 what a bounded search of the unit reaches in minutes, and it has no inductive
 harness. The payload record proofs are bounded, see only one-codeword frames
 and leave overrun closes and dropped results to the simulation twin. The DMA
-ring properties are bounded, use two channels at most and fixed ring settings,
-and the buffer contents, the header fields and the order rules between final
-and mid-frame bursts are not proved.
+ring properties are bounded, use two channels at most, fixed ring settings with
+two channels and records of one data beat, and the buffer contents, the header
+fields and the order rules between final and mid-frame bursts are not proved.

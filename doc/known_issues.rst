@@ -28,12 +28,22 @@ Every statistical target is met with one antenna and with both antennas
 enabled (README, Measured results). ``make test`` measures all of them but
 the 2,000-byte loads, which run outside CI in both modes and passed.
 
-``make ci`` took 2,540 s (42.3 minutes) in its latest run through ``.ci/run``
-on the 8-core machine, 12 minutes over the half hour that CI aims at (2,106 s
-at the release). The two-antenna measurements add about 1,800 processor
-seconds, the new antenna-enable test and scenarios some more, and the fault
-rows, which share the processor slots with the tests, end last (Verification
-document, section CI time).
+``make ci`` took 4,230 s (70.5 minutes) in its latest run through
+``.ci/run`` on the 8-core machine, more than twice the half hour that CI aims
+at, and no run on two cores has been made, where the aim is 90 minutes and a
+run past 120 minutes would not land. The shared builds, the object cache and
+the fault runner's early stop saved an estimated 3,800 processor seconds,
+but the DMA proofs with data beats and the erasure decoding tests added about
+8,000 (Verification document, section CI time). Most of the time is
+simulation of the RTL at the sizes the targets need.
+
+Erasure decoding is built in every unit, both models and the tests, but its
+closing checks have not run yet: the statistical targets with erasure
+decoding enabled (latency with the errata path on every job, load,
+acquisition, accuracy and the codeword failure rate against the float
+model), new fault-table rows over its lines, a proof of the decoder's
+selection, and synthesis, layout, equivalence and gate-level runs on its RTL.
+The release figures in the README were measured on the RTL of release 1.1.
 
 Weaknesses found by tests, reviews and reasoning
 ================================================
@@ -147,22 +157,20 @@ Weaknesses found by tests, reviews and reasoning
        header are checked by simulation alone. The timing weights proof
        reads the same stand-in with the same free word.
    * - Data beats in the DMA proofs
-     - The DMA proofs replace the write-data buffer by a stand-in whose
-       undriven outputs fold to constants, so the free list reads as always
-       empty and no proof ever buffers a data beat. The ring and AXI
-       properties are proved for the header path and the ring indices of
-       records without data beats, and the simulation twin with the real
-       buffer checks them with data. With the outputs made cut points, the
-       cover and ring-reset jobs pass, but ``lrx_dma``, ``lrx_dma_reuse`` and
-       ``lrx_dma_rings`` had not finished at their stated depths after 87, 65
-       and 13 minutes (Formal proofs document, section DMA ring ownership).
+     - The DMA proofs buffer and write data beats on a stand-in whose free
+       list and read data are free, but only in records of one data beat, and
+       they are bounded (depth 14 with two channels, 18 to 28 with one). Bursts
+       of several beats, records of several codewords and a full buffer are
+       checked by the simulation twin with the real buffer alone (Formal
+       proofs document, section DMA ring ownership).
    * - Timing unit output stalls
      - A stall of the timing unit's output may now span at most 10 samples
        of a channel (400 cycles at the closest input spacing, against a loss
        at 533), and an assertion checks this wherever the unit is simulated.
        A proof shows that the detector never holds its input longer than its
-       own output waited. The frame sync's longest hold of 54 cycles rests on
-       reasoning alone, with no assertion or proof of its own. The rule also
+       own output waited, and two k-induction proofs with their assertions
+       bound the frame sync's hold of its input to 54 cycles (the longest
+       reachable is 53, which a directed case drives). The rule also
        bounds each stall rather than their total, so a consumer that
        repeated stalls of nearly that length with single ready cycles between
        them could still starve a replay. The back end is far from either
@@ -176,6 +184,41 @@ Weaknesses found by tests, reviews and reasoning
        first term of a burst's frequency window lands on the -4,096 tie and
        the estimate starts one branch away. The design matches the model in
        each of these runs, and the fixed seed of ``make test`` passes.
+   * - Gain of erasure decoding
+     - In the float study the erasure decode lowers the codeword failure
+       rate at the errors-only 1e-1 point from about 1.00e-1 to 9.5e-2 with
+       one antenna and 9.1e-2 with two, under 0.1 dB. With at most five
+       erasures at ``n = 255`` it helps only when every wrong byte is among
+       the five least reliable, and bytes of reliability 0 are only about
+       38 % wrong at 18 dB. The back-end test at 16.5 dB recovered 1 of 31
+       failed codewords over 192 frames.
+   * - Erasure reset values
+     - ``THRESHOLD`` and ``MAX`` reset to 4 and 5. The float study
+       recommends 2 and 4, because at ``MAX`` 3 and 5 the study's erasure
+       decoding delivered 1 to 10 more codewords with wrong data as good
+       than errors-only decoding at some points (Verification document,
+       section Erasure decoding study). The ranking rests on a few tens of
+       codewords of about 14,000 per point.
+   * - Errata correction of a full codeword
+     - No back-end or top-level test delivers an errata correction of a
+       255-byte codeword. Both frames built for it became conflicts, because
+       the errors-only decode found another codeword within three bytes,
+       which the selection rule fails as it should. The RS decoder's own
+       testbench corrects such codewords against reedsolo.
+   * - Errata decode below 13 bytes
+     - With ``M = 3`` the errata decode uses at most three erasures and
+       corrects no further error, so whatever it finds is within three bytes
+       and the errors-only decode finds the same codeword. It is never
+       selected and never conflicts there, and ``cover_errata_band_m3`` is
+       hit only by decodes that agree.
+   * - Candidate list clear on abort
+     - The payload unit empties the list at ``FRAME_ABORT`` as specified, but
+       every following frame begins with ``FRAME_OPEN``, which empties it too,
+       so the abort clear cannot be seen at the ports and no test shows it.
+   * - Reliability at the top level
+     - The top-level erasure cases run at 45 dB with chosen symbols moved to
+       a sector edge, so candidate lists driven by noise are tested only in
+       the back-end tests and the float study.
    * - Bit-true model timing
      - The transaction model delivers frame-open and release to the burst
        detector at once, not after the back-end latency, and does not model
@@ -187,7 +230,9 @@ Not run
 
 The layout, equivalence and gate-level targets run outside CI. All of them
 ran on the RTL of release 1.1 and passed, with the figures in the README.
-What they leave out:
+Erasure decoding has changed the detector, frame sync, payload unit, RS
+decoder, DMA and register block since then, and none of these targets has
+run on the new RTL. What they leave out:
 
 - The layout has no DRC check beyond the router's own, because the platform
   has no other deck for ASAP7.

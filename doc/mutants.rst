@@ -201,6 +201,13 @@ copy of M40 indexes out of range in a generate loop, which the simulator
 accepts and the gate read of its proof takes as a warning. ``make mutants`` in
 CI runs every row again.
 
+Erasure decoding moved the lines of the detector, frame sync, payload and RS
+decoder rows, and each row follows its line. It also folded the
+Berlekamp-Massey step of the errors-only decode into ``lrx_rs_bm_step``,
+which the errata decode shares, so the line of M32 is gone from
+``lrx_rs_bm.sv`` and M32 left the table with its proof. No rows have yet
+been drawn over the lines that erasure decoding added.
+
 =====  ==============  ==================  ==============================
 Row    Unit            Test                Outcome
 =====  ==============  ==================  ==============================
@@ -234,7 +241,6 @@ M28    tuner           frontend            Killed
 M29    frame_sync      frame_sync          Proved equivalent
 M30    rs_decoder      rs_decoder          Proved equivalent
 M31    dma             dma                 Waived
-M32    rs_decoder      rs_decoder          Proved equivalent
 M33    detector        detector            Killed
 M34    burst_detect    burst_detect        Killed
 M35    timing          timing              Killed
@@ -247,4 +253,4 @@ M41    matched_filter  matched_filter      Proved equivalent
 M42    matched_filter  matched_filter      Proved equivalent
 =====  ==============  ==================  ==============================
 
-In total 30 rows are killed, 10 are proved equivalent and one is waived.
+In total 30 rows are killed, 9 are proved equivalent and one is waived.

@@ -183,7 +183,9 @@ assertion and the sample comparison both fail.
 CI time
 =======
 
-The requirements aim ``make ci`` at half an hour on the 8-core build machine.
+The requirements aim ``make ci`` at half an hour on the 8-core build machine,
+and at 90 minutes on a machine restricted to two cores. A ``.ci/run`` that
+takes over 120 minutes does not land at all.
 ``make ci`` runs its steps side by side, each into ``build/ci_<step>.log``,
 and prints each step's wall time and the total (``ci: make ci took N s``):
 ``lint``, ``elab``, ``formal``, ``test`` (``make test COVERAGE=1``, then
@@ -205,13 +207,40 @@ Scheduling
   ``build/ci_slots``). They wait until every test has started and then take
   the slots that the tests free, so they fill the cores that the long tests
   leave idle instead of running after them. Rows start longest first, by their
-  test's time in the same table, and print in table order. Each row has
+  test's time in the same table, except that the rows of one test take turns:
+  the first row of every test starts before the second row of any, so that
+  the later rows find the first row's objects in the object cache described
+  below. Rows print in table order. Each row has
   ``TEST_TIMEOUT`` (one hour), as a test has.
 * The back-end tests share one model per set of simulator flags
   (``build/backend_sim/<hash>``), as the chain tests already did, so the plain
   and the coverage model of one run are built side by side and neither is
   taken for the other. The six ``fe_*`` tests now share one model
   (``build/fe_sim/<hash>``) instead of building the same model six times.
+* ``regs``, ``fe_timestamp_records`` and ``e2e_antenna_enable`` run
+  ``lrx_top`` with the same flags as the e2e tests, so each links its own
+  test bench against the e2e model (``build/e2e_sim/<hash>``, under its lock)
+  with ``scripts/vl_link.mk`` instead of building ``lrx_top`` again. The test
+  bench files are compiled with the flags of that folder, so the executable
+  runs the same model. ``regs`` printed the same log, line for line, from
+  both builds.
+* Every Verilator build compiles through ``scripts/objcache.py``
+  (``OBJCACHE`` in the Makefile). It keeps each object under the hash of its
+  preprocessed source and options, without the output names and ``-I``
+  folders, in ``build/objcache``. The run-time library, which every build
+  compiles, is then compiled once per set of flags, and the fault rows, each
+  in its own copy of the tree, reuse the test benches, reference models and
+  every model file that their fault leaves unchanged. A miss costs the
+  preprocessing on top of the compile. ``make OBJCACHE=`` compiles
+  everything afresh.
+* A fault row stops its test at the first line that already makes it a kill
+  (a ``FAIL`` line, a failed assertion or ``%Fatal``), because the tests that
+  loop over their scenarios (``burst_detect``, ``timing``, ``dma_issue``)
+  would otherwise run every scenario after the first failure. The log ends
+  with ``mutants: stopped at the first failure``. A build error never stops a
+  row early, so a fault that does not build is still reported as such.
+* ``make ci`` runs ``FORMAL_CI_JOBS`` proofs at once: four, or half the
+  processors on a machine with fewer than eight.
 
 Tests measured without coverage instrumentation
 -----------------------------------------------
@@ -363,6 +392,127 @@ and runs about 4 minutes of processor time, and the burst detector and
 front-end unit tests, which eleven fault rows run, each gained a scenario. The
 fault rows' copies are now deleted once each row has run, after a run on a
 nearly full disk failed in the fault step.
+
+Savings of the shared builds and the fault runner
+-------------------------------------------------
+
+The machine was shared with the other branches' work while we measured these
+(load average 10 to 45 on 8 cores), so wall times are two to five times what
+an idle machine gives. Each pair below ran side by side under the same load,
+and we compare processor (user) seconds, which the load disturbs far less.
+
+=========================================  ============  ============
+Item (plain build unless noted)            Before        After
+=========================================  ============  ============
+``lrx_top`` with the ``regs`` test bench   162 s build   4.4 s link
+                                                         against the
+                                                         e2e model
+``regs`` simulation, 1,647,038 cycles      59 s          62 to 66 s,
+                                                         same log
+``fifo`` build, object cache empty, then   23.2 s        2.3 s
+filled by the first build
+Verilator's run-time library, three        15.3 s        from the
+files compiled in every build                            cache
+One 12 MB model file of the back-end       15.8 s        0.5 s
+model                                                    (preprocessing)
+Back-end model build, cache empty          119.5 s       127.8 s
+Fault rows M09 and M37 (``burst_detect``)  591 s, 647 s  96 s, 92 s
+                                           wall          wall
+Fault rows M01, M06, M24, M27 and M28      250 s, 200 s  165 s, 105 s
+(``frontend``, cache empty at the start)   wall          wall
+=========================================  ============  ============
+
+Both ``burst_detect`` rows are killed in their first scenarios, and before
+this change the test still ran its 39 scenarios to the end. The two ``regs``
+rows M03 and M10, run in turn with an empty cache, took 307 s together. The
+second of them compiled one of its 32 files and took the other 31 from the
+cache, so the rows of a test after its first mostly pay for preprocessing,
+linking and their simulation. ``make ci`` has three ``lrx_top`` builds fewer
+(``regs``, ``fe_timestamp_records`` and ``e2e_antenna_enable``, all in the
+coverage build, where ``make test-regs`` took 613 processor seconds, most of
+them for the build), and every build after the first of its flags takes the
+run-time library from the cache.
+
+We also measured the compiler's and Verilator's optimization levels on the
+back-end model (``make backend-sim``, then the first 1,000,000 cycles of
+``latency_loaded``). Each variant ran beside a run of the ``-CFLAGS -O1``
+build, whose time in the same pair is given too. The builds
+did not run side by side (the ``-O1`` build ran first, on a quieter machine),
+so their times show only the size of the difference:
+
+===================================  ========  =========  ===========
+Flags                                Build     1,000,000  ``-O1`` in
+                                                cycles     the pair
+===================================  ========  =========  ===========
+``-CFLAGS -O1`` (before)             122 s
+``-CFLAGS -O2``                      274 s     22.3 s     25.0 s
+``-CFLAGS -O3``                      298 s     23.3 s     25.0 s
+Verilator ``-O3``                    143 s     30.1 s     32.9 s
+Test bench at ``-O2`` instead of     141 s     29.6 s     30.3 s
+``-Os``
+===================================  ========  =========  ===========
+
+``-CFLAGS -O2`` makes the simulation about 10 % faster and the build more
+than twice as long. Five plain back-end cases (``accuracy``, ``acquisition``,
+``load``, ``latency_realtime`` and ``latency_all16``, 12.7 to 20.3 million
+cycles) took 312 to 578 processor seconds each here, so the plain back-end
+tests simulate for roughly 6,000 s and would save about 600 s. The plain and
+coverage builds of the back-end model would cost about 300 s more, and the
+unit tests and the e2e model would pay for their own longer builds, so
+``-O1`` stays for the model's code that runs every cycle. ``-O2`` for the
+plain back-end model alone may gain a few hundred seconds; we did not
+measure that. Verilator's ``-O3`` gave about 8 % for a 17 % longer build. Its optimizations
+remove and merge variables, and we did not check that the random initial
+values of ``--x-initial unique`` stay the same, so we left it out rather than
+risk the states the tests passed with. The test benches were compiled at
+``-Os`` (Verilator's ``OPT_FAST`` came after ``-CFLAGS`` in their rule), and
+``-O2`` gains nothing there, because the model's own code dominates.
+
+The model's run-once code (Verilator's ``__Slow`` files: construction,
+initial values and the coverage points) is now compiled at ``-O0`` and
+everything else at ``-O1`` (``VL_MAKE_OPT`` in the Makefile, passed to
+Verilator's make as ``OPT_SLOW``, ``OPT_FAST`` and ``OPT_GLOBAL``), where
+``-CFLAGS -O1`` compiled all of it at ``-O1`` before. The test benches are
+therefore compiled at ``-O1`` instead of ``-Os``. The coverage build of the
+back-end model took 136 processor seconds instead of 214, built side by
+side. Two runs of the first 1,000,000 cycles of ``latency_loaded`` in each
+build gave 50.7 s and 46.4 s against 49.6 s and 50.2 s, the same log and
+byte for byte the same coverage data.
+
+The three ``timing`` rows M05, M35 and M38 with the two ``dma_issue`` rows
+M13 and M14 took 221 processor seconds against 352. The twelve rows that we
+ran both ways took 482 s after the change against 1,193 s before.
+
+We could not run ``make ci`` on a quiet machine after these changes, on 8
+cores or on 2, so the figures below are an estimate and not a measurement.
+The estimate takes each test's processor time as 0.42 of its line in
+``scripts/test_durations.txt`` (the ratio of the plain processor times of
+single tests, given under Measured times, to their lines there), schedules the tests and rows longest first on the slots as
+``make ci`` does, and scales the result so that the run before the change
+comes out at the 2,540 s measured. The proofs count as 1,160 processor
+seconds (four at a time for the 290 s of the latest run). The longest of
+them, ``make formal-lrx_job_queue``, took 224 processor seconds here, which
+fits that figure. The fault table's proofs are heavier than the ratio makes
+them (M29 and M40 took 1,016 processor seconds together, two jobs each,
+against 706 s by the ratio), which the scaling to the measured run absorbs,
+since it leaves the savings unchanged:
+
+=======================  ============  ==============  ==============
+Run                      Processor     8 cores         2 cores
+=======================  ============  ==============  ==============
+Before                   20,300 s      42 minutes      169 minutes
+                         (estimate)    (measured)      (estimate)
+After                    16,500 s      34 minutes      138 minutes
+                         (estimate)    (estimate)      (estimate)
+=======================  ============  ==============  ==============
+
+Neither aim is met by this estimate: half an hour on 8 cores needs about
+14,400 processor seconds, and 90 minutes on 2 cores about 10,800. The tests
+take about 11,600 s of the 16,500, and almost all of it is simulation of the
+RTL model (a profile of ``e2e`` puts nearly nine tenths of its time in the
+model's sequential blocks), at the sizes the tests must keep. On 2 cores
+the estimate is also past the 120 minutes after which a ``.ci/run`` does not
+land.
 
 Back-end tests
 ==============
@@ -782,6 +932,131 @@ cycles) on at least nine channels, and a busy half needs three codewords in
 one frame. Both run far beyond a few minutes at the top level and are left to
 the payload unit test.
 
+Erasure decoding tests
+======================
+
+The erasure decoding tests check the block against the Design specification,
+section Erasure decoding. Their expected outcomes come from two sources that
+never look at the RTL: the bit-true model, which every record and event count
+is compared with, and a reference decoder in the frame generator. The
+reference decoder runs reedsolo without and with erasure positions, keeps a
+candidate list by the rule of the specification and applies the selection
+table. It derives ``M(n)`` itself from the acceptance probabilities in exact
+rational arithmetic, which gives the three bands of the specification
+(7 to 12, 13 to 74 and 75 to 255). On 6,000 random codewords of lengths at
+the band edges, with up to six errors and up to five candidates, it agreed
+with the model's decoder on every result, 156 errata corrections and 881
+conflicts among them.
+
+To control reliabilities, the frame generator can send chosen symbols rotated
+just past a sector edge, so that one bit is decided wrong with a small margin,
+or just short of one, so that the symbol is decided right with a small
+margin. It rotates the differential phase of that one symbol, so every later
+absolute phase turns with it and only that decision moves. For each chosen
+coded byte it picks a symbol whose weak bit lies in that byte and never the
+lock symbol. At 40 dB and above every other symbol keeps a margin well above
+the threshold of 8 that the cases use, so the candidate list of a codeword is
+known in advance.
+
+The release 1.1 tests run unchanged with erasure decoding disabled (its reset
+value). The back-end testbench then also requires status bits 4 and 5 to be
+zero and the two new events to stay silent.
+
+===========================  ================================================================
+Test                         What it drives and checks
+===========================  ================================================================
+``regs``                     ``ERASURE_CTRL`` at reset (``0x540``) and after every reset,
+                             all 16 strobe patterns with random data, MAX written 0 to 7
+                             (0 stores 1, above 5 stores 5), every threshold, a write
+                             without byte 1 that keeps MAX, a reset with the register
+                             changed and a read of it in the first cycle after the
+                             reset. ``CNT_ERRATA_CW`` and ``CNT_CONFLICT`` are read to
+                             clear with the other counters and stay zero without events.
+                             This map's entries for the new registers are typed in from
+                             the Interface specification, and the C header must agree.
+``backend_erasure``          Four channels at 40 dB, 13 frames, threshold 8, at most five
+                             candidates, 2.0 million cycles a run. Five wrong bytes in
+                             final codewords of 106 and 75 bytes, two wrong and three
+                             right candidates (errors-only, nested roots), four wrong
+                             bytes at lengths 13 and 74 (the second beside a stronger
+                             fifth candidate that is not used), five wrong bytes at
+                             length 36 (failed either way), three and four wrong bytes
+                             at lengths 7 and 12 (errors-only corrects three, four fail),
+                             conflicts built on a codeword of weight seven at lengths 80
+                             and 40, and a list of seven candidates with one parity byte
+                             among the five kept. Four wrong bytes in a full codeword
+                             were meant to be corrected, but in both frames that carry
+                             them the errors-only decode finds another codeword within
+                             three bytes, so they are conflicts. That is right by the
+                             selection rule and makes four conflicts and five errata
+                             corrections in all.
+``backend_erasure_noisy``    Four channels at 16.5 dB, near the symbol error rate of 1e-2,
+                             16 frames with lengths drawn from 6, 7, 40, 68, 69 and 100
+                             bytes, so that final codewords fall in all three bands, 0.9
+                             million cycles a run. Of its two failed codewords the errata
+                             decode corrects one. ``backend_erasure_noisy_full`` sends 192
+                             frames on eight channels (8.6 million cycles a run) and is
+                             not part of ``make test``. It failed 31 codewords with
+                             erasure decoding off and 30 with it on, one errata
+                             correction and no conflict, and one codeword was decoded to
+                             other data in both runs.
+``e2e_erasure``              ``lrx_top`` at 45 dB with erasure decoding enabled by the
+                             case. Four wrong bytes in a 13-byte codeword, disabled by a
+                             write in that frame's payload: the frame is corrected, the
+                             next one on the channel fails. Three and four full-margin
+                             byte errors in an 18-byte final codeword under both
+                             settings, a payload that fades into noise after the lock
+                             symbol (failed codeword flagged), and a reset while a frame
+                             is received with erasure decoding on, after which an APB
+                             read in the first cycle finds ``ERASURE_CTRL`` at its reset
+                             value and two more frames are corrected. 888,004 ADC words
+                             (12.7 million cycles).
+``e2e_erasure_long``         Four and five wrong bytes in codewords of 75 and 106 bytes,
+                             and a weight-seven conflict at 80 bytes whose erasures are
+                             parity bytes. 895,800 ADC words (12.8 million cycles).
+``e2e_erasure_diversity``    Both antennas, equal and with B 6 dB weaker, five and four
+                             wrong bytes in the decisions. At 45 dB the noise lies below
+                             the ADC's resolution, so the antennas that take part follow
+                             floors that only the model knows (both in the first frame, B
+                             alone in the second). 696,600 ADC words (10.0 million
+                             cycles).
+===========================  ================================================================
+
+Every frame of ``backend_erasure`` and of the top-level cases carries its
+expected failed-codeword map, corrected-byte count and status bits 3 to 5
+from the reference decoder, under the setting in force when the frame opens.
+The back-end scenarios run twice on the same samples, once with erasure
+decoding off and once on, each run against the model, and
+``dv/backend/compare_erasure.py`` then compares the two runs codeword by
+codeword. The header fields, the close status and every codeword's data and
+failed flag must be the same, except a codeword that only the errata decode
+corrected and one that a conflict failed. Each such codeword must show in the
+record's status bit 4 or 5, and per channel they must add up to the
+``errata_codeword`` and ``conflict`` events, while the failed-codeword events
+change by exactly their difference. Whether each of them is right is decided
+by the erasure-on run's comparison with the model.
+
+A coverage build of ``backend_erasure`` hits every cover point of erasure
+decoding in its erasure-on run: ``cover_errata_selected`` (5 times),
+``cover_conflict`` (4), ``cover_errata_band_m1`` (7), ``cover_errata_band_m2``
+(4) and ``cover_errata_band_m3`` (3) of the decoder, and
+``cover_erasure_list_full`` (6) and ``cover_erasure_parity_candidate`` (6) of
+the payload unit. The erasure-off run hits none of them. The two runs write
+separate coverage files, whose names end in ``_off`` and ``_on``.
+
+In the band from 7 to 12 bytes the errata decode uses at most three erasures
+and corrects no further error, so any codeword it finds lies within three
+bytes of the received word, where the errors-only decode finds the same one.
+There it can neither be selected nor conflict, and
+``cover_errata_band_m3`` is hit by errata decodes that agree with the
+errors-only result.
+
+The top-level cases add ``ERASURE_CTRL`` writes as events, written between two
+ADC words as the model applies them, and read ``CNT_ERRATA_CW`` and
+``CNT_CONFLICT`` with the other counters. A faded frame must keep the sent
+data in the codewords the fade spares, and its faded codeword is compared
+with the model only.
+
 Design review cases
 ===================
 
@@ -942,3 +1217,322 @@ the squelch, which closes only when both antennas are below
 ``SQUELCH_CLOSE``, stayed open on 24 of the 64 channels, and they never
 armed. The bit-true model gave 9.70e-3 (1,724 errors in 177,664 symbols) with
 all 64 bursts found.
+
+The run with erasure decoding
+-----------------------------
+
+The first full run after erasure decoding was merged (``.ci/run`` in a fresh
+clone with an empty ``HOME``, on the 8-core machine, with other work on it for
+about a third of the run) passed, and took far longer than the aim:
+
+============================  =======  ==========================================
+Step                          Wall     Note
+============================  =======  ==========================================
+``lint``                      24 s
+``elab``                      3 s
+``formal``                    2,142 s  21 proofs, four at a time; the four DMA
+                                       proofs with data beats took 515 to
+                                       1,352 s each
+``test``                      3,374 s  82 tests in 87 runs, none failed and none
+                                       known to fail; the three top-level
+                                       erasure cases took 1,114 to 1,380 s
+``coverage-check``            within   99.1 % of lines, 96.4 % of branches, all
+                              test     cover points hit
+``mutants``                   4,230 s  41 rows: 30 killed, 10 proved equivalent,
+                                       1 waived
+``make ci``                   4,230 s  70.5 minutes
+============================  =======  ==========================================
+
+That run was made on the tree just before the two Berlekamp-Massey datapaths
+were folded into one module, which removed fault row M32, and before the
+expected times were refreshed from it. Against the run of 42.3 minutes the
+new work adds the DMA proofs with data beats (about 4,000 processor seconds
+beside the tests), the three top-level erasure cases (about 3,850 s), the
+two back-end erasure tests and the longer RS decoder and model tests. No run
+on two cores was made. Scaled by processor time, the estimate above for two
+cores grows from 138 minutes to well over three hours, so neither aim is met
+(doc/known_issues.rst).
+
+Erasure decoding study
+======================
+
+We measured with the float model what erasure decoding buys on real bursts,
+which setting of ``ERASURE_CTRL`` to recommend, and whether the check
+syndromes ``M(n)`` of the Design specification, section Erasure decoding,
+keep the errata decode from accepting random words more often than the
+errors-only decode. ``make float-erasure-study`` runs
+``dv/pymodel/erasure_study.py`` on two worker processes, writes its log to
+``build/float_erasure/study.log`` and its tables to
+``build/float_erasure/results.rst``. Its seeds are fixed. It is a plain
+target and not a test, and its figures are not limits. The run behind the
+figures below took 63 minutes on the shared 8-core machine at a load average
+of about 10. ``make float-erasure-study-quick`` is a smoke run of about two
+minutes with 12 bursts a point and at most 2 x 10^5 random words a count.
+
+The float model follows the specification section by section: the margin and
+side of every symbol from the float corrected angle, with the rule applied
+to the angle in units of 65,536 a turn, the bit reliabilities of the frame
+sync (symbol 13 from the header decision against ``f_frame``), the byte
+reliability and candidate list of the payload unit, both decodes and the
+selection. Its GF(2^8) arithmetic and decoders are its own. ``test-model``
+checks them against reedsolo, which must give the same errors-only result on
+random words and the same correction of every errata pattern within
+``2e + f <= 6 - M(n)`` unless the errors-only decode miscorrects it first.
+It then compares the float model with the bit-true model:
+
+* Margins and sides of the bit-true detector must follow the rule exactly on
+  ``diff_phase - frequency``, and those of the float detector on the same
+  symbols must equal them wherever the two frequency estimates lie within 40
+  LSB and the angle is clear of a step edge by their gap plus 3 LSB.
+* Bit reliabilities of the bit-true frame sync must equal those of the float
+  frame sync run on the same decisions. Only the two bits of symbol 13, whose
+  margin comes from the float ``f_frame``, and symbols exactly on a step
+  edge may differ, by one step.
+* Records and the counters ``CNT_ERRATA_CW`` and ``CNT_CONFLICT`` of the
+  bit-true payload unit and decoder must equal the float decodes of the same
+  bits and reliabilities. This covers 196 frames and an aborted one, their
+  tokens interleaved over 16 channels, under eight values of
+  ``ERASURE_CTRL``, and 16 noisy frames of 1,992 bytes at 18 dB through the
+  bit-true chain.
+
+No disagreement remained in the run of ``test-model`` on the merged models.
+Eight of the 261,120 bit reliabilities of the chain run differed by one step,
+all of them inside the allowance.
+
+Bursts and codewords
+--------------------
+
+Every burst is set up as in the diversity study: an offset of +500 or -500 Hz,
+a uniform random timing phase, carrier phase and ramp phase, 100 noise
+symbols ahead of the ramp, ``RAMP_DELTA`` 0x4C0 and the stream of the latest
+burst start before the sync word. The frame holds 996 bytes, so that all four
+of its codewords have ``n = 255``. With two antennas both receive the same
+burst with their own carrier phase and independent noise, and Es/N0 is given
+per antenna. The chain runs from the matched filter through the burst
+detector, timing, detector and frame sync of the float model. The front end
+is not modelled, nor fading, adjacent channels or the fixed-point arithmetic.
+
+A frame counts only when its header decodes to the one sent. Each of its
+codewords is then decoded once errors-only and once for every threshold
+``T`` of 2, 4, 6, 8, 10 and 12 and every ``F`` from 1 to 5, all on the same
+received bytes and reliabilities, and the result is compared with the sent
+codeword. A codeword is failed when it is delivered failed (a conflict
+included) and wrong when it is delivered good with data other than the sent
+data. Each point holds 500 bursts, and the single antenna gets 19 dB as well
+because its errors-only failure rate crosses 1e-1 near 18 dB.
+
+The table gives failed and wrong codewords as counts, errors-only first and
+then for ``T = 2`` with ``F`` of 3, 4 and 5 and for the reset value ``T = 4,
+F = 5``. The bursts that the burst detector missed and the frames whose
+header was not the one sent follow the codeword count in parentheses when
+there are any.
+
+==========  ==============  ===========  ===========  ==========  ==========  ==========  ==========
+Es/N0 (dB)  Codewords       Byte errors  Errors-only  T 2, F 3    T 2, F 4    T 2, F 5    T 4, F 5
+            (missed, lost)  a codeword
+==========  ==============  ===========  ===========  ==========  ==========  ==========  ==========
+**One antenna**
+----------------------------------------------------------------------------------------------------
+12          884 (202, 77)   104.1        733 / 151    731 / 153   733 / 151   729 / 155   729 / 155
+13          1,456 (78, 58)  71.5         1227 / 229   1222 / 234  1227 / 229  1227 / 229  1227 / 229
+14          1,824 (18, 26)  43.4         1518 / 306   1510 / 314  1518 / 306  1508 / 316  1508 / 316
+15          1,960 (1, 9)    23.7         1637 / 323   1629 / 331  1637 / 323  1631 / 329  1631 / 329
+16          1,988 (0, 3)    11.5         1654 / 322   1642 / 336  1654 / 322  1650 / 326  1650 / 326
+17          1,996 (0, 1)    4.97         1198 / 236   1180 / 238  1198 / 234  1190 / 240  1190 / 240
+18          1,996 (0, 1)    1.76         183 / 36     173 / 31    177 / 35    173 / 36    177 / 36
+19          2,000           0.50         5 / 0        4 / 0       5 / 0       4 / 0       4 / 0
+**Two antennas**
+----------------------------------------------------------------------------------------------------
+12          1,684 (73, 6)   25.1         1396 / 288   1394 / 290  1396 / 288  1396 / 288  1396 / 288
+13          1,952 (9, 3)    12.3         1624 / 318   1618 / 324  1624 / 318  1616 / 326  1616 / 326
+14          2,000           5.19         1268 / 220   1260 / 222  1266 / 220  1256 / 224  1256 / 224
+15          2,000           1.82         204 / 37     187 / 34    200 / 37    186 / 38    185 / 38
+16          2,000           0.49         3 / 1        3 / 0       3 / 0       3 / 0       3 / 0
+17          2,000           0.10         0 / 0        0 / 0       0 / 0       0 / 0       0 / 0
+18          2,000           0.02         0 / 0        0 / 0       0 / 0       0 / 0       0 / 0
+==========  ==============  ===========  ===========  ==========  ==========  ==========  ==========
+
+Each cell holds failed / wrong codewords. Every setting runs on the same
+codewords, so a difference between two columns is a count of codewords that
+the decodes treated differently, not noise between samples.
+
+Erasure decoding gains little on these bursts. At the errors-only 1e-1
+failure point, 17.95 dB with one antenna and 15.00 dB with two, the best
+settings lower the failure rate from 1.00e-1 to about 9.5e-2 and 9.1e-2,
+which is worth less than 0.1 dB. The reason is the list. With ``M = 1`` and
+``f = 5`` the errata decode corrects no error outside the list, so it repairs
+a codeword only when all of its four or five wrong bytes are among its five
+least reliable bytes. Even at 18 dB with one antenna the byte reliability 0
+holds about three right bytes for every two wrong ones:
+
+==========  ======  ======  ======  ======  ======
+Es/N0 (dB)  r = 0   r = 1   r = 2   r = 3   r = 4
+==========  ======  ======  ======  ======  ======
+14, one     0.541   0.426   0.334   0.240   0.172
+18, one     0.379   0.160   0.059   0.018   0.007
+15, two     0.376   0.170   0.058   0.019   0.005
+==========  ======  ======  ======  ======  ======
+
+The table gives the share of wrong bytes among the bytes of each
+reliability. Because a 255-byte codeword has several bytes of reliability 0
+or 1 at every Es/N0 of the study, the list is full at ``T = 2`` already, and
+thresholds of 4 to 12 change nothing but a few codewords at the highest
+Es/N0.
+
+``F`` of 1 and 2 never differ from the errors-only decode, and that holds at
+every length. With ``f <= 2`` erasures and ``2e + f <= 5`` the errata decode
+covers at most three wrong bytes, which the errors-only decode covers too,
+and two corrections within three bytes of the same word are the same
+codeword. For ``n <= 12`` (``M = 3``) the same argument holds for every
+``F``, so erasure decoding does nothing for codewords of 1 to 6 data bytes,
+and for ``n`` from 13 to 74 (``M = 2``) only ``F`` of 4 or 5 can repair more
+than the errors-only decode.
+
+Most wrong codewords come from the errors-only decode itself. At
+``n = 255`` a word far from every codeword lies within three bytes of one
+with probability 0.161, so about a sixth of the codewords that the
+errors-only decode cannot repair are delivered good with wrong data, with
+erasures enabled or not. The conflicts catch a few of them and lose a few
+good codewords, summed over all points of the study:
+
+==================  ===========  ===========  ===========  ===========
+Antennas            T 2, F 3     T 2, F 4     T 2, F 5     T 4, F 5
+==================  ===========  ===========  ===========  ===========
+One (14,104 cw)     9 caught,    2 caught,    6 caught,    6 caught,
+                    0 lost       0 lost       3 lost       4 lost
+Two (13,636 cw)     9 caught,    1 caught,    7 caught,    7 caught,
+                    1 lost       0 lost       0 lost       0 lost
+==================  ===========  ===========  ===========  ===========
+
+The errata corrections themselves can be wrong, and with ``F = 3`` or ``5``
+they add more wrong codewords than the conflicts remove (1,637 and 1,631
+wrong against 1,603 errors-only with one antenna). ``F = 4`` does not,
+because at ``n >= 75`` four erasures leave two check syndromes, so a random
+word is accepted with probability 1.5e-5 instead of the 3.9e-3 of five.
+
+Recommended setting
+-------------------
+
+The rule was fixed before the run. A setting is eligible when, with one
+antenna and with two and at every Es/N0, it delivers no more wrong codewords
+than the errors-only decode of the same codewords. Among the eligible
+settings we take the one with the lowest mean of its two failure rates at the
+errors-only 1e-1 failure points, each interpolated log-linearly between the
+neighbouring Es/N0. Ties go to the smaller ``F`` and then the smaller ``T``.
+
+=============  ============  ===================  ===================
+Setting        Eligible      Failure, one         Failure, two
+                             antenna at 17.95 dB  antennas at 15.00 dB
+=============  ============  ===================  ===================
+Errors-only                  1.00e-1              1.00e-1
+T 2, F 5       no            9.47e-2              9.12e-2
+T 2 to 12,     no            9.47e-2              9.17e-2
+F 3
+T 4 to 12,     no            9.68e-2              9.07e-2
+F 5
+T 2, F 4       yes           9.69e-2              9.80e-2
+T 4 to 12,     yes           9.84e-2              9.80e-2
+F 4
+F 1 or 2       yes           1.00e-1              1.00e-1
+=============  ============  ===================  ===================
+
+The rule recommends ``T = 2, F = 4``. The reset value ``T = 4, F = 5`` fails
+the wrong-data condition at 12 dB and 14 to 17 dB with one antenna and at 13
+to 15 dB with two, by 1 to 10 codewords a point. The differences between the settings
+are a few tens of codewords in 14,000, so the ranking between ``F = 3``,
+``4`` and ``5`` would not survive a change of the rule, whereas the two
+structural facts above (``F <= 2`` does nothing, and ``F = 5`` at
+``n >= 75`` is the only errata decode as permissive as the errors-only
+decode) hold at any sample size.
+
+Check syndromes
+---------------
+
+The study works out ``P0(n)`` and ``P(n, f, M)`` of the specification in
+rational arithmetic at every length from 7 to 255, which covers every
+single-codeword frame (``n`` is the length plus 6) and the last codeword of
+every longer frame. ``dv/pymodel/erasure_study.py --exact-only`` writes just
+these rates, one row a length with ``P0``, ``P`` for every ``f`` and their
+ratio, in a few seconds. The smallest ``M`` for which no ``f`` from 0 to ``6 - M``
+accepts more often than the errors-only decode equals the specification's
+``M(n)`` at all 249 lengths:
+
+===========  ===  ========================  ==================================
+Lengths      M    Least ``P0 / P`` worst f  With ``M - 1`` at the last length 
+===========  ===  ========================  ==================================
+7 to 12      3    34.7 (n = 7)              1.53e-5 against 1.30e-5 (n = 12)
+13 to 74     2    1.105 (n = 13)            3.91e-3 against 3.82e-3 (n = 74)
+75 to 255    1    1.019 (n = 75)            no smaller M
+===========  ===  ========================  ==================================
+
+The last column gives the errata rate with one check syndrome fewer against
+``P0`` at the last length of the band, which is why the band ends there.
+
+To confirm the formula the study counts acceptances with the decoders
+themselves. A batch implementation of the float model's Berlekamp-Massey
+iterations and Chien sweep first has to agree with the float model's own
+decoders on 5,400 words, half of them correctable. Each count then draws
+uniformly random syndromes. The syndromes of a uniformly random word are
+uniformly random, because the syndrome map is linear and onto for
+``n >= 6``, and a second count of 2 x 10^5 random words of each length, run
+through the syndrome computation, checks that. The errata decode gets a full
+list at ``F = 5`` with random distinct positions, of which it uses
+``6 - M(n)``. An interval is two-sided at 99 % (Clopper-Pearson):
+
+=====  ==============  ===  =========  =================  ==================  ============
+n      Decode          M    Exact      Counted            99 % interval       Words
+=====  ==============  ===  =========  =================  ==================  ============
+7      errors-only          2.07e-6    17 in 10^7         8.3e-7 to 3.1e-6    0 in 2e5
+7      errata          3    5.96e-8    0 in 10^7          0 to 5.3e-7         0 in 2e5
+12     errors-only          1.30e-5    116 in 10^7        9.0e-6 to 1.5e-5    4 in 2e5
+12     errata          3    5.96e-8    1 in 10^7          5.0e-10 to 7.4e-7   0 in 2e5
+12     errata          2    1.53e-5    145 in 10^7        1.2e-5 to 1.8e-5    2 in 2e5
+13     errors-only          1.69e-5    166 in 10^7        1.4e-5 to 2.0e-5    3 in 2e5
+13     errata          2    1.53e-5    133 in 10^7        1.1e-5 to 1.7e-5    3 in 2e5
+20     errors-only          6.72e-5    424 in 6 x 10^6    6.2e-5 to 8.0e-5    17 in 2e5
+20     errata          2    1.53e-5    146 in 10^7        1.2e-5 to 1.8e-5    4 in 2e5
+40     errors-only          5.82e-4    392 in 687,049     5.0e-4 to 6.5e-4    110 in 2e5
+40     errata          2    1.53e-5    142 in 10^7        1.1e-5 to 1.8e-5    1 in 2e5
+74     errors-only          3.82e-3    750 in 2 x 10^5    3.4e-3 to 4.1e-3    783 in 2e5
+74     errata          2    1.53e-5    138 in 10^7        1.1e-5 to 1.7e-5    1 in 2e5
+74     errata          1    3.91e-3    832 in 2 x 10^5    3.8e-3 to 4.6e-3    796 in 2e5
+75     errors-only          3.98e-3    807 in 2 x 10^5    3.7e-3 to 4.4e-3    816 in 2e5
+75     errata          1    3.91e-3    781 in 2 x 10^5    3.6e-3 to 4.3e-3    787 in 2e5
+100    errors-only          9.53e-3    1909 in 2 x 10^5   9.0e-3 to 1.0e-2    1884 in 2e5
+100    errata          1    3.91e-3    806 in 2 x 10^5    3.7e-3 to 4.4e-3    818 in 2e5
+150    errors-only          3.25e-2    6429 in 2 x 10^5   3.1e-2 to 3.3e-2    6443 in 2e5
+150    errata          1    3.91e-3    811 in 2 x 10^5    3.7e-3 to 4.4e-3    767 in 2e5
+200    errors-only          7.74e-2    15405 in 2 x 10^5  7.6e-2 to 7.9e-2    15169 in 2e5
+200    errata          1    3.91e-3    833 in 2 x 10^5    3.8e-3 to 4.6e-3    767 in 2e5
+255    errors-only          1.61e-1    32387 in 2 x 10^5  1.60e-1 to 1.64e-1  32399 in 2e5
+255    errata          1    3.91e-3    752 in 2 x 10^5    3.4e-3 to 4.1e-3    794 in 2e5
+=====  ==============  ===  =========  =================  ==================  ============
+
+The rows with ``M = 2`` at ``n = 12`` and ``M = 1`` at ``n = 74`` try the
+neighbouring band. Every exact value lies inside both 99 % intervals, so the
+counts do not contradict the formula anywhere. They cannot resolve the band
+edges themselves, where the two rates differ by 2 to 18 %, and at ``n <= 12``
+the errata rate of 6e-8 is far below what 10^7 draws can see. The edges rest
+on the exact arithmetic, which the counts confirm at the rates they can
+reach.
+
+``make float-erasure-accept`` runs the exact rates and the counts alone in
+about five minutes. It also counts lists shorter than the decoder takes,
+where the errata decode must find errors beside the erasures. The rows above
+come out the same, and these are added:
+
+=====  ===========  ===  =========  ==================  ==================
+n      Erasures f   M    Exact      Counted             99 % interval
+=====  ===========  ===  =========  ==================  ==================
+74     2            2    4.28e-6    42 in 10^7          2.7e-6 to 6.2e-6
+75     3            1    1.09e-3    396 in 365,496      9.5e-4 to 1.2e-3
+100    4            1    1.53e-5    144 in 10^7         1.2e-5 to 1.8e-5
+255    1            1    1.90e-3    397 in 210,494      1.7e-3 to 2.1e-3
+255    2            1    1.50e-5    179 in 10^7         1.5e-5 to 2.2e-5
+255    3            1    3.83e-3    799 in 2 x 10^5     3.6e-3 to 4.4e-3
+255    4            1    1.53e-5    157 in 10^7         1.3e-5 to 1.9e-5
+=====  ===========  ===  =========  ==================  ==================
+
+Each exact value again lies inside its interval, and inside that of the
+2 x 10^5 random words run through the syndromes. The 1.50e-5 at ``n = 255``
+and ``f = 2`` lies close to the lower end (1.46e-5).

@@ -19,7 +19,7 @@ host memory over AXI4. Software configures it over APB.
                                                         ▼ symbols of A and B, weights, powers
                     detector (weighted sum of differential products, CORDIC, 8th-power frequency) ─► frame sync (correlator, header CRC)
                                                         ▼
-                    payload unit (descrambler, syndromes, codeword buffers) ◄─► RS(255,249) decoder
+                    payload unit (descrambler, syndromes, erasure candidates, codeword buffers) ◄─► RS(255,249) decoder, errors-only and errata
                                                         ▼
                     DMA (per-channel rings, 128-bit AXI4 write master) ─────────► host memory
  APB ─► lrx_regs (settings, ring registers, interrupts, counters)
@@ -44,6 +44,14 @@ host memory over AXI4. Software configures it over APB.
   one, two or (among the four weakest) three symbols.
 - RS(255,249) correction of up to three bytes per codeword. A failed codeword is
   delivered flagged, never as good data.
+- Optional erasure decoding from symbol reliability. Each payload bit gets a
+  reliability from its symbol's distance to the nearer sector edge, the least
+  reliable bytes of a codeword become erasure candidates, and an
+  errors-and-erasures decode adds corrections where errors-only decoding
+  fails. The errors-only result keeps priority, a disagreement of the two is
+  delivered failed and counted, and the number of erasures is limited by the
+  codeword length so that short codewords are not accepted more often than
+  without erasures. Off at reset, which gives release 1.1 behaviour.
 - Time-stamped 32-byte record headers, per-channel host rings, interrupt
   coalescing.
 
@@ -69,6 +77,15 @@ data corruption or hang of the block. Two limits come from the frame format
 itself: a Reed-Solomon decoder cannot flag a word that lies within three bytes
 of another codeword, and a false header passes its CRC with a probability of
 2^-16.
+
+Since release 1.1 the second item of the later work, erasure decoding from
+symbol reliability, has been added in the detector, frame sync, payload unit,
+RS decoder, DMA and register block, in both models and in the tests. With it
+disabled, the reset value, the block behaves as release 1.1, and every test
+of release 1.1 passes unchanged. Its statistical targets, its fault-table
+rows and the release checks (synthesis, layout, equivalence and gate level)
+have not yet run on it, so the release figures below are those of the
+release 1.1 RTL.
 
 ## Measured results
 
@@ -97,9 +114,9 @@ make targets that `make ci` does not run.
 | Figure | Target | Measured | Met | Make target |
 |---|---|---|---|---|
 | Adjacent-channel rejection at the matched filter output | at least the filter's 70.2 dB less 3 dB | 90.4 to 97.5 dB | yes | `make test-fe_adjacent` |
-| Line and branch coverage of the RTL (macro models excluded) | at least 90 % each, every cover point hit | 98.9 % lines, 96.5 % branches, 20 of 20 cover points hit | yes | `make test COVERAGE=1` then `make coverage-check` |
-| One-line faults (41 rows, ten of them on lines the second antenna added or changed, half of those in control logic) | every fault killed or proved equivalent, at most 2 waived | 30 killed, 10 proved equivalent, 1 waived | yes | `make mutants` |
-| CI time | about half an hour | 42.3 minutes for `make ci` through `.ci/run` in a fresh clone on 8 cores (35.1 at the release) | no, 12 minutes over | `make ci` |
+| Line and branch coverage of the RTL (macro models excluded) | at least 90 % each, every cover point hit | 99.1 % lines, 96.4 % branches, 27 of 27 cover points hit, with erasure decoding | yes | `make test COVERAGE=1` then `make coverage-check` |
+| One-line faults (40 rows, ten of them on lines the second antenna added or changed, half of those in control logic; none yet drawn over erasure decoding) | every fault killed or proved equivalent, at most 2 waived | 30 killed, 9 proved equivalent, 1 waived (M32 left the table when its line was folded into a shared module; the CI run before that proved it equivalent) | yes | `make mutants` |
+| CI time | about half an hour on 8 cores, 90 minutes on 2 | 70.5 minutes for `make ci` through `.ci/run` in a fresh clone on 8 cores with erasure decoding (42.3 before it, 35.1 at the release); not run on 2 cores | no | `make ci` |
 | Slow-corner timing at 2,778 ps, full design, before layout | no negative slack | 15 ps to spare by the synthesis estimate (471,516 cells, area 94,111 um2) | yes | `make synth` |
 | Layout at 2,778 ps, full design: routing, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, minimum and maximum delays on all ports | 650,108 standard cells (23,243 of them taps and row ends) and 14 macros, 841,400 fill cells besides, area 108,756 um2, utilization 46.1 %; WC setup +261.5 ps, hold +32.8 ps; BC setup +379.5 ps, hold +6.5 ps; 0 DRC violations, 0 unrouted nets; 193 inputs and 244 outputs with minimum and maximum delays | yes | `make pnr` |
 | Routed netlist equal to the RTL, macros compared at their pins | proved; undecided or timed out fails | proved in 262 s | yes | `make lec` |
@@ -107,6 +124,19 @@ make targets that `make ci` does not run.
 | Register test, whole (dv/top/test_regs.cpp), on the synthesized netlist | pass | 1,647,038 cycles, no error, in 29 minutes | yes | `make gatelevel-regs GL_REGS_TEST=dv/top/test_regs.cpp` |
 | Register test without its counter phase on the routed netlist | pass | 16,981 cycles, no error, and the same on the synthesized netlist | yes | `make gatelevel-regs GL_NETLIST=<routed netlist>` |
 | Synthesized and routed netlist from unknown state, four-state: PREADY, PSLVERR, AWVALID, WVALID, BREADY and IRQ | known in reset and after it | known from the first clock edge in reset and for 200 cycles after it, on both netlists | yes | `make gatelevel-reset` |
+
+### Erasure decoding
+
+These are figures, not targets. The statistical targets have not yet been
+measured with erasure decoding enabled.
+
+| Figure | Measured | Make target |
+|---|---|---|
+| Codeword failure rate at the errors-only 1e-1 point, float model, 996-byte frames, ±500 Hz, random timing | 1.00e-1 errors-only against 9.5e-2 (one antenna, 17.95 dB) and 9.1e-2 (two antennas, 15.00 dB per antenna) with erasures, at best | `make float-erasure-study` (outside CI) |
+| Recommended setting by the study's rule | THRESHOLD 2, MAX 4 | `make float-erasure-study` (outside CI) |
+| Check syndromes M(n) | the specification's bands (3 below 13 bytes, 2 up to 74, 1 above) confirmed exactly at every length and by counting with the decoders | `make float-erasure-accept` (outside CI) |
+| Same received streams with erasure decoding off and on, every codeword compared | identical except errata corrections and counted conflicts, each equal to the bit-true model (5 errata corrections and 4 conflicts in `backend_erasure`) | `make test-backend_erasure`, `make test-backend_erasure_noisy` |
+| RS decoder against the bit-true model and reedsolo | every result field equal on 8,940 jobs, 626 errata corrections and 173 conflicts among them | `make test-rs_decoder` |
 
 ## Documents
 
