@@ -120,6 +120,11 @@ FORMAL_SVA_FRAME_SYNC_HOLD := $(FORMAL_SVA_PKG) $(abspath rtl/pkg/lrx_tables_pkg
                                  rtl/backend/lrx_frame_sync_correlator.sv \
                                  rtl/backend/lrx_frame_sync.sv) -F $(abspath $(SIM_MACROS_F)) \
                                  $(abspath formal/tb_lrx_frame_sync_hold_formal.sv)
+FORMAL_SVA_RS_SELECTION := $(FORMAL_SVA_PKG) $(abspath rtl/backend/lrx_rs_decoder_pkg.sv \
+                              rtl/backend/lrx_rs_bm_step.sv rtl/backend/lrx_rs_errata_bm.sv \
+                              rtl/backend/lrx_rs_bm.sv rtl/backend/lrx_rs_chien.sv \
+                              rtl/backend/lrx_rs_decoder.sv formal/lrx_rs_selection_formal.sv \
+                              formal/tb_lrx_rs_selection_formal.sv)
 
 define formal_sva_run
 	cd $(FORMAL_SVA_DIR) && $(POPPY) sim $(2) --top $(3) --seed 1 > $(1).log 2>&1; status=$$?; \
@@ -142,6 +147,7 @@ formal-sva:
 	$(call formal_sva_run,detector_stall,$(FORMAL_SVA_DETECTOR_STALL),tb_lrx_detector_stall_formal)
 	$(call formal_sva_run,timing_weights,$(FORMAL_SVA_TIMING_WEIGHTS),tb_lrx_timing_weights_formal)
 	$(call formal_sva_run,frame_sync_hold,$(FORMAL_SVA_FRAME_SYNC_HOLD),tb_lrx_frame_sync_hold_formal)
+	$(call formal_sva_run,rs_selection,$(FORMAL_SVA_RS_SELECTION),tb_lrx_rs_selection_formal)
 
 # Place and route: the OpenROAD flow scripts with laypnr in place of openroad, from the
 # netlist of make synth and the settings of syn/config.mk and syn/lrx_top.sdc.
