@@ -140,6 +140,7 @@ module lrx_rs_selection_formal
   logic                                    errors_ok;
   logic                                    errata_ok;
   logic                                    errata_taken;
+  logic                                    stray_root;
   logic        [FORNEY_LAST_W-1:0]         forney_last;
   logic        [        SLOTS-1:0][GF_W-1:0] selected_odd;
   logic        [        SLOTS-1:0][GF_W-1:0] selected_value;
@@ -154,6 +155,22 @@ module lrx_rs_selection_formal
     errors_ok = job.search && u_dec.u_chien.root_count_r == 3'(job.degree);
     errata_ok = job.errata_search && u_dec.u_chien.errata_count_r == 3'(job.errata_degree);
     errata_taken = !errors_ok && errata_ok;
+    // Some errors-only root is not an errata root, by position. It is
+    // meaningful only while every root found so far has its slot.
+    stray_root = 1'b0;
+    for (int slot = 0; slot < RS_T; slot++) begin
+      if (slot < int'(u_dec.u_chien.root_count_r)) begin
+        logic nested;
+        nested = 1'b0;
+        for (int other = 0; other < ERASURE_MAX; other++) begin
+          if (other < int'(u_dec.u_chien.errata_count_r)
+              && u_dec.u_chien.errata_position_r[other] == u_dec.u_chien.root_position_r[slot]) begin
+            nested = 1'b1;
+          end
+        end
+        if (!nested) stray_root = 1'b1;
+      end
+    end
     forney_last = errata_taken ? FORNEY_LAST_W'(ERASURE_MAX) : FORNEY_LAST_W'(RS_T);
     selected_odd = '0;
     selected_value = '0;
@@ -195,7 +212,7 @@ module lrx_rs_selection_formal
 
     // The selection table of the specification
     expected = expected_errors_only;
-    if (!chien_job.zero && errors_ok && errata_ok && u_dec.u_chien.stray_root_r) begin
+    if (!chien_job.zero && errors_ok && errata_ok && stray_root) begin
       expected = '0;
       expected.channel = chien_job.channel;
       expected.half = chien_job.half;
@@ -257,6 +274,22 @@ module lrx_rs_selection_formal
     if (job_take) assume (i_job.length > 8'(RS_PARITY));
   end
 
+  // The lane results are cut points. A root is found only inside the
+  // shortened length, as the lanes' range check makes sure.
+  always_comb begin
+    if (u_dec.u_chien.eval_valid_r) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        if (u_dec.u_chien.eval_hit_r[lane] || u_dec.u_chien.eval_errata_hit_r[lane]) begin
+          assume (9'(u_dec.u_chien.eval_base_r) + 9'(lane) < 9'(job.length));
+        end
+      end
+    end
+  end
+
+  // Degree indices whose roots have been collected
+  logic [8:0] swept;
+  assign swept = u_dec.u_chien.eval_valid_r ? 9'(u_dec.u_chien.eval_base_r) : u_dec.u_chien.base_r;
+
   // Results
   always_comb begin
     if (past_valid_r && i_rst_n && o_result_valid) begin
@@ -304,6 +337,7 @@ module lrx_rs_selection_formal
       for (int slot = 0; slot < IN_FLIGHT_MAX; slot++) begin
         if (COUNT_W'(slot) < flight_count_r) begin
           assert (flight_r[slot].used <= limit_of(flight_r[slot].length));
+          assert (flight_r[slot].length > 8'(RS_PARITY));
         end
       end
 
@@ -361,6 +395,32 @@ module lrx_rs_selection_formal
       end
       if (u_dec.u_chien.eval_valid_r) begin
         assert (u_dec.u_chien.state_r inside {CHIEN_SEARCH, CHIEN_COLLECT});
+        assert (u_dec.u_chien.base_r == 9'(u_dec.u_chien.eval_base_r) + 9'd4);
+        assert (9'(u_dec.u_chien.eval_base_r) < 9'(job.length));
+      end
+      if (chien_busy) assert (u_dec.u_chien.base_r[1:0] == '0);
+      if (u_dec.u_chien.state_r == CHIEN_SEARCH) assert (u_dec.u_chien.base_r < 9'(job.length));
+
+      // Sweep: every root kept lies below the degree index swept so far, and
+      // the stray note agrees with the positions while every root has a slot
+      if (u_dec.u_chien.state_r == CHIEN_SEARCH && !u_dec.u_chien.eval_valid_r) begin
+        assert (u_dec.u_chien.base_r == '0 && u_dec.u_chien.root_count_r == '0
+                && u_dec.u_chien.errata_count_r == '0 && !u_dec.u_chien.stray_root_r);
+      end
+      if (chien_busy) begin
+        for (int slot = 0; slot < ERASURE_MAX; slot++) begin
+          if ((slot < RS_T && slot < int'(u_dec.u_chien.root_count_r))) begin
+            assert (9'(u_dec.u_chien.root_position_r[slot]) < 9'(job.length)
+                    && 9'(u_dec.u_chien.root_position_r[slot]) + swept >= 9'(job.length));
+          end
+          if (slot < int'(u_dec.u_chien.errata_count_r)) begin
+            assert (9'(u_dec.u_chien.errata_position_r[slot]) < 9'(job.length)
+                    && 9'(u_dec.u_chien.errata_position_r[slot]) + swept >= 9'(job.length));
+          end
+        end
+        if (u_dec.u_chien.root_count_r <= 3'(RS_T) && u_dec.u_chien.errata_count_r <= 3'(ERASURE_MAX)) begin
+          assert (u_dec.u_chien.stray_root_r == stray_root);
+        end
       end
 
       // Forney: one inverse a cycle, the product of each slot one cycle later
