@@ -64,6 +64,10 @@ Job                           Unit and size                Kind           Depth 
                               sample buffer free
 ``lrx_detector_stall``        ``lrx_detector``, 16         full           2      pass      10 s
                               channels
+``lrx_rs_selection``          ``lrx_rs_decoder``, lane     full           2      pass      119 s
+                              results and Berlekamp-Massey
+                              updates free
+``lrx_rs_selection_cover``    same                         cover          27     reached   56 s
 ============================  ===========================  =============  =====  ========  ======
 
 The three payload jobs were timed one at a time with ``make formal-<job>``
@@ -618,6 +622,138 @@ specification, Record layout). Of the header, the payload proofs check only
 the length and the DMA proofs no field, so that the weights and the two
 antenna powers reach the record unchanged is left to the simulation tests.
 
+RS decoder: the selection
+=========================
+
+The RS decoder runs the errata decode beside the errors-only decode and picks
+one result by the table of the Design specification, section Erasure
+decoding, Selection. ``formal/lrx_rs_selection_formal.sv`` drives the whole
+``lrx_rs_decoder`` with free jobs, resets and ``i_result_ready``, and keeps a
+list of the jobs in flight (at most three), each with its channel, half,
+final flag, length, whether its syndromes are all zero, and the number of
+erasures the specification lets it use, ``f = min(erasure_count, 6 - M(n))``
+with the enable set and 0 otherwise. The harness works ``M(n)`` out from the
+table of the specification, not from the decoder's package. A job is
+disabled when ``f`` is 0, which is the case exactly when its enable is off or
+it carries no candidates. The only assumptions on the inputs are a reset in
+the first cycle and a length of 7 to 255 for every job taken.
+
+When a result is loaded into the output register, the harness forms the
+result the table asks for from the two decodes' stage-1 outcome and the root
+sets of the sweep: a decode succeeds if it passed stage 1 and found as many
+roots as its ``L``, the root sets nest if every errors-only root position is
+also an errata root position, and the error values are Forney's formula on
+the roots of the selected decode. It also forms the release 1.1 result of the
+same job, which is the errors-only correction or a plain failure.
+
+==========================  ===========================================================
+Property                    Check
+==========================  ===========================================================
+Order                       Each result carries the channel, half and final flag of the
+                            oldest job in flight
+Selection                   Each result equals the result of the selection table,
+                            positions and values included
+Disabled job                A disabled job's result has neither ``errata`` nor
+                            ``conflict`` set and equals its release 1.1 result
+Conflict                    ``conflict`` only with ``failed`` set and ``count`` 0
+Corrections                 ``count`` at most 5, at most 3 without ``errata``, and at
+                            most ``6 - M(n)`` with it
+Errata only on success      ``errata`` only if the errata decode succeeded, and never
+                            with ``failed``
+Erasures used               The search stage's job uses exactly ``f`` erasures (none
+                            for a job of zero syndromes), at most ``6 - M(n)``
+Errata locator checks       An errata locator that passes stage 1 has ``f >= 1``,
+                            ``2L - f <= 6 - M(n)`` and a degree of ``L``
+==========================  ===========================================================
+
+The search lanes are cut: the root flags, odd parts and evaluator values
+that the lanes register (``eval_*_r`` in ``lrx_rs_chien``) are free in every
+cycle, with the one assumption that a root lies inside the shortened length,
+as the lanes' range check makes sure. The discrepancy and locator update of
+both Berlekamp-Massey datapaths (``lrx_rs_bm_step``) and the erasure factor
+of the errata unit are cut as well, so register lengths and locator degrees
+follow any sequence of discrepancies. The properties therefore hold for any
+roots the sweep could find and any locators stage 1 could build. The control,
+the root collection, the conflict note, the selection, the Forney schedule
+with its inverse table and multiplier, and the output register are the real
+RTL. The script cuts these wires after ``prep``, and the locators and
+evaluators of both datapaths drop out because nothing else reads them.
+
+The proof is a k-induction of depth 2 and is complete. The induction needs
+the list tied to the stages (its length equals the busy stages plus the
+output register, and the job of each stage, the errata unit's copy of the
+enable, count and length included, matches its entry), the stage-1 outcome of
+a job in stage 1's output and in the search stage (failed or searched unless
+its syndromes are zero, ``L <= 3`` when searched, ``f >= 1`` and ``2L - f <=
+6 - M(n)`` when the errata locator passed), the sweep's progress (the base
+index is a multiple of 4 and below the length while searching, and every
+root kept lies below the degree index swept so far), the conflict note equal
+to the position check while every root found has its slot, and the Forney
+schedule (each error value already computed, and the pending inverse, equal
+to Forney's formula on the selected roots).
+
+The two jobs were timed one at a time with ``make formal-<job>`` held to two
+cores, with a load average of about 22 on the machine. The proof took 119 s
+(93 s of processor time, of which about 6 s in Yosys) and the cover job 56 s
+(43 s). Together they are above the 120 processor seconds we aim at for a
+proof in CI. Without the conflict note's position check the proof needed
+58 s.
+
+The cover job reaches, from reset, an errata correction at step 26, and a
+conflict, an errors-only correction of a job whose errata decode also
+succeeded with nested roots, and a correction of a disabled job at step 24.
+It uses Yices, which needed 43 s of processor time. On an earlier version of
+the harness Bitwuzla took 148 s at depth 30 and Yices 40 s at depth 27, and
+for the induction of that version Yices had not finished after 15 minutes
+where Bitwuzla needed 58 s.
+
+Each of six one-line faults, made in a copy of the RTL, fails the induction
+in 8 to 12 s of processor time and fails the simulation twin:
+
+=======================================================  ============================  ==================================
+Fault                                                    Twin assertions that fail     Induction fails on
+=======================================================  ============================  ==================================
+Errata correction preferred (``select_errata =           ``a_result_selected``         the selection property
+errata_ok``)
+Conflict without ``failed``                              ``a_conflict_failed``,        the selection and the conflict
+                                                         ``a_result_selected``         property
+``erasures_used`` ignores the enable                     ``a_erasures_used``,          the errata unit's erasures
+                                                         ``a_disabled_no_errata``,     against the list
+                                                         ``a_disabled_errors_only``
+Errata check ``2L <= 6 - M(n) + f`` left out             ``a_errata_locator_checks``,  the errata locator checks
+                                                         ``a_errata_succeeded``
+Errors-only Forney schedule for the errata correction    ``a_result_selected``         the error values
+Conflict note set for a root of both decodes             ``a_result_selected``         the conflict note against the
+                                                                                       positions
+=======================================================  ============================  ==================================
+
+The twin with the last fault still reached more than 2,000 conflicts, so only
+the position check catches it there.
+
+The twin ``tb_lrx_rs_selection_formal`` runs the real decoder without cut
+points under ``make formal-sva``. Its jobs carry the syndromes of error
+patterns made for each row of the table: disabled jobs (enable off with any
+list, or enable on with none), four or five erased errors that the
+errors-only decode cannot correct, a codeword of weight 7 split into four
+erased errors and three others (the errors-only decode then corrects the
+three and the errata decode the four, so the root sets do not nest), up to
+three errors among the candidates, and random syndromes. With seed 1 it
+decodes 11,926 jobs and reaches 2,319 errata corrections, 2,438 conflicts,
+2,157 errors-only corrections with nested roots, 1,770 corrections of
+disabled jobs and 2,782 jobs with candidates of which none is used. The decoder's
+errata unit does not reset its register length, and its own assertion
+``a_length_bounded`` reads it from the first cycle out of reset, so in four
+states it fails on x until the first job starts. The twin therefore offers a
+job during its first reset, which the unit latches without running it. The
+twin is not a ``make test`` unit test.
+
+The proof leaves out whether the roots and locators are the right ones. That
+is left to the decoder's own testbench, which compares every result with the
+bit-true model's decoder and with vectors written by reedsolo. It also leaves out the stage timing (the
+errata decode finishing with the errors-only one, which the decoder's own
+assertion ``a_errata_in_time`` checks in simulation), the cycle counts, and
+that every job is answered in the end.
+
 Simulation twins
 ================
 
@@ -665,6 +801,14 @@ Test                          Harness                            Random stimulus
                                                                  up to 300 cycles, enable drops and resets;
                                                                  fails below 20,000 held input cycles or a
                                                                  longest hold under 200 cycles
+(``make formal-sva`` only)     ``lrx_rs_selection_formal``        300,000 cycles, jobs with the syndromes of
+                                                                 error patterns built for each row of the
+                                                                 selection table, result stalls and a reset;
+                                                                 fails below 1,000 errata corrections,
+                                                                 conflicts, errors-only corrections with a
+                                                                 successful errata decode, corrections without
+                                                                 erasures, or jobs with candidates of which none
+                                                                 is used
 ============================  =================================  ==============================================
 
 The tests are registered under ``dv/unit/<name>/test.mk`` and run with ``make
