@@ -694,8 +694,8 @@ to Forney's formula on the selected roots).
 
 The two jobs were timed one at a time with ``make formal-<job>`` held to two
 cores, with a load average of about 22 on the machine. The proof took 119 s
-(93 s of processor time, of which about 6 s in Yosys) and the cover job 56 s
-(43 s). Together they are above the 120 processor seconds we aim at for a
+(93 s of processor time, of which about 6 s in Yosys), and 157 s (106 s) in a
+second run, and the cover job 56 s (43 s). Together they are above the 120 processor seconds we aim at for a
 proof in CI. Without the conflict note's position check the proof needed
 58 s.
 

@@ -136,18 +136,18 @@ module lrx_rs_selection_formal
   assign bm_job = flight_r[bm_slot];
 
   // Reference selection, from the stage-1 results and the root sets
-  rs_locator_t                             job;
-  logic                                    errors_ok;
-  logic                                    errata_ok;
-  logic                                    errata_taken;
-  logic                                    stray_root;
-  logic        [FORNEY_LAST_W-1:0]         forney_last;
+  rs_locator_t                              job;
+  logic                                     errors_ok;
+  logic                                     errata_ok;
+  logic                                     errata_taken;
+  logic                                     stray_root;
+  logic        [FORNEY_LAST_W-1:0]          forney_last;
   logic        [        SLOTS-1:0][GF_W-1:0] selected_odd;
   logic        [        SLOTS-1:0][GF_W-1:0] selected_value;
   logic        [  ERASURE_MAX-1:0][GF_W-1:0] value_of;
-  rs_result_t                              expected;
-  rs_result_t                              expected_errors_only;
-  rs_result_t                              errors_only_correction;
+  rs_result_t                               expected;
+  rs_result_t                               expected_errors_only;
+  rs_result_t                               errors_only_correction;
 
   assign job = u_dec.u_chien.job_r;
 
