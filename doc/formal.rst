@@ -740,12 +740,14 @@ three and the errata decode the four, so the root sets do not nest), up to
 three errors among the candidates, and random syndromes. With seed 1 it
 decodes 11,926 jobs and reaches 2,319 errata corrections, 2,438 conflicts,
 2,157 errors-only corrections with nested roots, 1,770 corrections of
-disabled jobs and 2,782 jobs with candidates of which none is used. The decoder's
-errata unit does not reset its register length, and its own assertion
-``a_length_bounded`` reads it from the first cycle out of reset, so in four
-states it fails on x until the first job starts. The twin therefore offers a
-job during its first reset, which the unit latches without running it. The
-twin is not a ``make test`` unit test.
+disabled jobs and 2,782 jobs with candidates of which none is used. The twin
+also offers a job during its first reset, which the unit must latch without
+running it. The twin is not a ``make test`` unit test.
+
+The first four-state run of the twin found that the errata unit's own
+assertion ``a_length_bounded`` read the unit's length register, which is data
+and not reset, before any job had written it, and so failed on x out of
+reset. The assertion now holds only outside the idle state.
 
 The proof leaves out whether the roots and locators are the right ones. That
 is left to the decoder's own testbench, which compares every result with the

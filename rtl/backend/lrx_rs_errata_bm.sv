@@ -265,8 +265,10 @@ module lrx_rs_errata_bm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == ERRATA_UPDATE |-> gamma_r != '0);
 
+  // The length register is data and is first written by a job's load
   a_length_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) length_r <= DEGREE_W'(RS_PARITY));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r != ERRATA_IDLE |-> length_r <= DEGREE_W'(RS_PARITY));
 `endif
 
 endmodule
