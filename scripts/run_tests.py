@@ -68,9 +68,9 @@ def read_durations(path):
 def write_durations(path, results):
     os.makedirs(os.path.dirname(path) or ".", exist_ok=True)
     with open(path, "w", encoding="utf-8") as handle:
-        handle.write("# Measured by scripts/run_tests.py: <job> <seconds>, longest first\n")
-        for job in sorted(results, key=lambda job: -job.seconds):
-            handle.write(f"{job.key} {job.seconds:.0f}\n")
+        handle.write("# Measured by scripts/run_tests.py: <job> <processor seconds> # <wall seconds>\n")
+        for job in sorted(results, key=lambda job: -job.processor):
+            handle.write(f"{job.key} {job.processor:.0f} # {job.seconds:.0f}\n")
 
 
 def split_names(values):
@@ -103,6 +103,7 @@ class Job:
         self.passed = False
         self.reason = ""
         self.seconds = 0.0
+        self.processor = 0.0
         self.log_path = ""
         self.no_data = False
         self.started = False
@@ -144,13 +145,7 @@ def run_command(job, args, command, env, log_path, data):
         log.flush()
         process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
                                    env=env, start_new_session=True)
-        try:
-            code = process.wait(timeout=args.timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, 9)
-            process.wait()
-            code = -9
-            timed_out = True
+        code, usage, timed_out = wait_with_usage(process, args.timeout)
     seconds = time.monotonic() - start
     with open(log_path, encoding="utf-8", errors="replace") as log:
         lines = log.read().splitlines()
@@ -171,9 +166,29 @@ def run_command(job, args, command, env, log_path, data):
     job.passed = not reason
     job.reason = reason
     job.seconds = seconds
+    job.processor = usage
     job.log_path = log_path
     job.no_data = data is not None and not wrote_data(data, job.name, start)
     return job
+
+
+def wait_with_usage(process, timeout):
+    """Exit code, processor seconds (user and system, the make call and every
+    process it waited for) and whether the timeout killed it."""
+    deadline = time.monotonic() + timeout
+    timed_out = False
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            break
+        if time.monotonic() > deadline and not timed_out:
+            os.killpg(process.pid, 9)
+            timed_out = True
+        time.sleep(0.2)
+    # Popen must not wait for the process again
+    process.returncode = os.waitstatus_to_exitcode(status)
+    code = -9 if timed_out else process.returncode
+    return code, usage.ru_utime + usage.ru_stime, timed_out
 
 
 def wrote_data(data, name, start):
@@ -253,7 +268,8 @@ def main():
             futures = [pool.submit(run_one, job, args) for job in jobs]
             for future in concurrent.futures.as_completed(futures):
                 job = future.result()
-                print(f"  {'done' if job.passed else 'FAIL'} {job.label} ({job.seconds:.0f} s)", flush=True)
+                print(f"  {'done' if job.passed else 'FAIL'} {job.label} ({job.seconds:.0f} s, "
+                      f"{job.processor:.0f} processor s)", flush=True)
     finally:
         cpu_slots.clear_tests_queued(args.slots)
     wall = time.monotonic() - started
