@@ -21,22 +21,51 @@ BURST_DETECT_RUNS := \
   weak,+level=60,+es_n0=20 \
   weak,+level=60,+es_n0=25
 
-test-burst_detect:
-	@mkdir -p build/burst_detect
+# In make test COVERAGE=1 the whole test runs in the plain build, and
+# cover-burst_detect runs every scenario once (seed 1) in the coverage build
+UNINSTRUMENTED_TESTS += burst_detect
+COVER_INSTANCES += burst_detect
+
+# $(call burst_detect_build,<folder>)
+define burst_detect_build
+	@mkdir -p $(1)
 	$(VERILATOR) $(VL_FLAGS) --cc --exe --build --top-module lrx_burst_detect \
 	  $(BURST_DETECT_SOURCES) dv/unit/burst_detect/tb_burst_detect.cpp $(BURST_DETECT_MODEL) \
-	  --Mdir build/burst_detect -o sim
-	@status=0; \
+	  --Mdir $(1) -o sim
+endef
+
+# Each run writes its own coverage file (<test>_<run>.dat), because the runs
+# would otherwise overwrite one another's
+burst_detect_args = $(patsubst +verilator+coverage+file+%.dat,+verilator+coverage+file+%_$$name.dat,$(VL_RUN_ARGS))
+
+# $(call burst_detect_scenarios,<folder>,<seeds>)
+define burst_detect_scenarios
 	for scenario in $(BURST_DETECT_SCENARIOS); do \
-	  for seed in 1 2; do \
+	  for seed in $(2); do \
 	    echo "burst_detect: $$scenario seed $$seed"; \
-	    build/burst_detect/sim $(VL_RUN_ARGS) +scenario=$$scenario +seed=$$seed || status=1; \
+	    name=$${scenario}_seed$$seed; \
+	    $(1)/sim $(burst_detect_args) +scenario=$$scenario +seed=$$seed || status=1; \
 	  done; \
-	done; \
+	done
+endef
+
+test-burst_detect:
+	$(call burst_detect_build,build/burst_detect)
+	@status=0; \
+	$(call burst_detect_scenarios,build/burst_detect,1 2); \
+	index=0; \
 	for run in $(BURST_DETECT_RUNS); do \
 	  args=$$(echo $$run | tr ',' ' '); \
+	  index=$$((index + 1)); name=run$$index; \
 	  echo "burst_detect: +scenario=$$args"; \
-	  build/burst_detect/sim $(VL_RUN_ARGS) +scenario=$$args || status=1; \
+	  build/burst_detect/sim $(burst_detect_args) +scenario=$$args || status=1; \
 	done; \
+	if [ $$status -ne 0 ]; then echo "FAIL: burst_detect scenarios failed"; exit 1; fi; \
+	echo "PASS"
+
+cover-burst_detect:
+	$(call burst_detect_build,build/burst_detect_cover)
+	@status=0; \
+	$(call burst_detect_scenarios,build/burst_detect_cover,1); \
 	if [ $$status -ne 0 ]; then echo "FAIL: burst_detect scenarios failed"; exit 1; fi; \
 	echo "PASS"
