@@ -76,14 +76,21 @@ def block_quantize(values, limit=2047, block=16):
     values = np.asarray(values, dtype=complex)
     mant = np.zeros((values.size, 2), dtype=np.int64)
     exps = np.zeros(values.size, dtype=np.int64)
-    for start in range(0, values.size, block):
-        part = values[start:start + block]
-        for e in range(8):
-            m = np.stack([np.round(part.real / 2 ** e), np.round(part.imag / 2 ** e)], axis=1)
-            if np.abs(m).max() <= limit or e == 7:
-                break
-        mant[start:start + block] = np.clip(m, -limit - 1, limit)
-        exps[start:start + block] = e
+    if values.size == 0:
+        return mant, exps
+    # The smallest exponent whose block fits, else 7
+    starts = np.arange(0, values.size, block)
+    chosen = np.full(starts.size, 7)
+    rounded = []
+    for e in range(8):
+        m = np.stack([np.round(values.real / 2 ** e), np.round(values.imag / 2 ** e)], axis=1)
+        rounded.append(m)
+        fits = np.maximum.reduceat(np.abs(m).max(axis=1), starts) <= limit
+        chosen = np.where((chosen == 7) & fits, np.minimum(chosen, e), chosen)
+    exps[:] = np.repeat(chosen, np.diff(np.append(starts, values.size)))
+    for e in range(8):
+        rows = exps == e
+        mant[rows] = np.clip(rounded[e][rows], -limit - 1, limit)
     return mant, exps
 
 
@@ -95,24 +102,37 @@ def write_boundary(path, streams, commands=None):
     channels = sorted(streams)
     length = max(streams[c][0].shape[0] for c in channels)
     period_cycles = SAMPLE_SPACING * len(channels)
+    # Plain Python numbers format the same as NumPy's and far faster
+    columns = {c: [array.tolist() for array in streams[c]] for c in channels}
     lines = []
     for n in range(length):
         lines += (commands or {}).get(n, [])
         for slot, c in enumerate(channels):
-            mant, exps = streams[c][:2]
-            if n >= mant.shape[0]:
+            mant, exps = columns[c][:2]
+            if n >= len(mant):
                 continue
-            line = f"{n * period_cycles + slot * SAMPLE_SPACING} {c} {n % 256} {exps[n]} {mant[n, 0]} {mant[n, 1]}"
+            line = f"{n * period_cycles + slot * SAMPLE_SPACING} {c} {n % 256} {exps[n]} {mant[n][0]} {mant[n][1]}"
             # antenna B's exponent and mantissas follow when the stream has them
-            if len(streams[c]) == 4:
-                mant_b, exps_b = streams[c][2:]
-                line += f" {exps_b[n]} {mant_b[n, 0]} {mant_b[n, 1]}"
+            if len(columns[c]) == 4:
+                mant_b, exps_b = columns[c][2:]
+                line += f" {exps_b[n]} {mant_b[n][0]} {mant_b[n][1]}"
             lines.append(line)
     pathlib.Path(path).write_text("\n".join(lines) + "\n")
     return period_cycles
 
 
 def parse_rows(lines, columns):
+    # Lines of single-space separated numbers, all of one length, are parsed in
+    # one call. Anything else goes through the general path.
+    if lines:
+        text = "\n".join(lines)
+        spaces = lines[0].count(" ")
+        if spaces + 1 >= columns and "\t" not in text and "  " not in text and " \n" not in text \
+                and "\n " not in text and "\n\n" not in text and text[0] != " " and text[-1] != " " \
+                and all(line.count(" ") == spaces for line in lines):
+            values = np.fromstring(text, dtype=np.int64, sep=" ")
+            if values.size == len(lines) * (spaces + 1):
+                return values.reshape(len(lines), spaces + 1)[:, :columns].copy()
     rows = [line.split() for line in lines]
     return np.array([[int(v) for v in row[:columns]] for row in rows], dtype=np.int64).reshape(-1, columns)
 
@@ -635,8 +655,13 @@ def test_clean_frames(model):
     cf_path = model.work / "frames.cf.txt"
     cycles = parse_rows(cf_path.read_text().splitlines(), 3)
     period_cycles = SAMPLE_SPACING * len(streams)
-    first_cycles = np.array([cycles[cycles[:, 0] // period_cycles == n, 0].min()
-                             for n in range(cycles[-1, 0] // period_cycles + 1)])
+    periods = cycles[:, 0] // period_cycles
+    count = cycles[-1, 0] // period_cycles + 1
+    if np.all(np.bincount(periods[periods < count], minlength=count) > 0):
+        first_cycles = np.full(count, np.iinfo(np.int64).max)
+        np.minimum.at(first_cycles, periods[periods < count], cycles[periods < count, 0])
+    else:
+        first_cycles = np.array([cycles[periods == n, 0].min() for n in range(count)])
     print(f"  {len(records)} records in {elapsed:.2f} s")
 
     for channel, info in truth.items():

@@ -5,13 +5,18 @@ MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -Idv/model
 MODEL_LIB_SOURCES := $(filter-out dv/model/lrx_model_main.cpp,$(wildcard dv/model/*.cpp))
 MODEL_HEADERS := dv/model/lrx_model.h dv/model/lrx_tables.h
 
-$(BUILD)/model/lrx_model: $(MODEL_LIB_SOURCES) dv/model/lrx_model_main.cpp $(MODEL_HEADERS)
-	@mkdir -p $(@D)
-	$(MODEL_CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_LIB_SOURCES) dv/model/lrx_model_main.cpp
+# Both programs link the same model objects, compiled once
+MODEL_OBJECTS := $(patsubst dv/model/%.cpp,$(BUILD)/model/obj/%.o,$(MODEL_LIB_SOURCES))
 
-$(BUILD)/model/test_model_units: $(MODEL_LIB_SOURCES) dv/unit/model/test_model_units.cpp $(MODEL_HEADERS)
+$(MODEL_OBJECTS): $(BUILD)/model/obj/%.o: dv/model/%.cpp $(MODEL_HEADERS)
 	@mkdir -p $(@D)
-	$(MODEL_CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_LIB_SOURCES) dv/unit/model/test_model_units.cpp
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -c -o $@ $<
+
+$(BUILD)/model/lrx_model: $(MODEL_OBJECTS) dv/model/lrx_model_main.cpp $(MODEL_HEADERS)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_OBJECTS) dv/model/lrx_model_main.cpp
+
+$(BUILD)/model/test_model_units: $(MODEL_OBJECTS) dv/unit/model/test_model_units.cpp $(MODEL_HEADERS)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_OBJECTS) dv/unit/model/test_model_units.cpp
 
 .PHONY: test-model
 test-model: $(BUILD)/model/lrx_model $(BUILD)/model/test_model_units
