@@ -1,4 +1,6 @@
 TESTS += frame_sync
+# The testbenches write no coverage data, so make test COVERAGE=1 runs them in the plain build
+UNINSTRUMENTED_TESTS += frame_sync frame_sync_directed
 
 FRAME_SYNC_SOURCES := rtl/pkg/lrx_pkg.sv rtl/pkg/lrx_tables_pkg.sv rtl/common/lrx_ram_sp.sv \
   rtl/common/lrx_cordic.sv rtl/backend/lrx_frame_sync_rotor.sv rtl/backend/lrx_frame_sync_remap.sv \

@@ -1,4 +1,6 @@
 TESTS += framegen
+# No simulation model, nothing to instrument
+UNINSTRUMENTED_TESTS += framegen
 
 test-framegen:
 	@mkdir -p build/framegen

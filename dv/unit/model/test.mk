@@ -1,4 +1,6 @@
 TESTS += model
+# No simulation model, nothing to instrument
+UNINSTRUMENTED_TESTS += model model_life_cycle
 
 MODEL_CXX ?= g++
 MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -Idv/model

@@ -1,4 +1,6 @@
 TESTS += rs_decoder
+# The testbench writes no coverage data, so make test COVERAGE=1 runs it in the plain build
+UNINSTRUMENTED_TESTS += rs_decoder
 
 RS_DECODER_SOURCES := rtl/pkg/lrx_pkg.sv rtl/backend/lrx_rs_decoder_pkg.sv \
   $(filter-out rtl/backend/lrx_rs_decoder_pkg.sv,$(sort $(wildcard rtl/backend/lrx_rs_*.sv)))

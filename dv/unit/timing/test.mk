@@ -1,4 +1,6 @@
 TESTS += timing
+# The testbench writes no coverage data, so make test COVERAGE=1 runs it in the plain build
+UNINSTRUMENTED_TESTS += timing
 
 TIMING_SOURCES := rtl/pkg/lrx_pkg.sv rtl/common/lrx_ram_sp.sv rtl/common/lrx_fifo.sv \
   rtl/common/lrx_cordic.sv rtl/macros/fakeram7_2048x39.sv rtl/backend/lrx_farrow.sv \
