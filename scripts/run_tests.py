@@ -4,8 +4,10 @@
 The tests start longest first, from the expected times in a durations table
 (scripts/test_durations.txt), so that the long simulations do not end up at
 the tail of the run. A test the table does not know starts with the long ones
-(it is given --default-seconds). After the run the measured times are written
-to <build>/test_durations.txt in the same format, to refresh the table.
+(it is given --default-seconds). After the run each job's processor seconds
+(user and system, of its make and every process below it) are written to
+<build>/test_durations.txt in the same format, with the wall seconds as a
+comment, to refresh the table.
 
 In a coverage run (--coverage-dir), a test named with --uninstrumented is
 measured by test-<name> in a build without coverage instrumentation, and that
