@@ -9,9 +9,15 @@
 # there. The instance passes when no check of the harness and no assertion
 # failed up to that cycle (the figures are checked by the full-size run).
 
+# The plain model runs the long measurements, so its per-cycle code is compiled
+# at -O2 (a later OPT_FAST overrides the one in VL_FLAGS). It simulates about
+# 14 % faster for about 100 processor seconds more build. The coverage model
+# keeps the flags of VL_FLAGS.
+BACKEND_VL_FLAGS := $(if $(findstring --coverage,$(VL_FLAGS)),$(VL_FLAGS),$(VL_FLAGS) -MAKEFLAGS OPT_FAST=-O2)
+
 # One model per set of simulator flags, so that a coverage build never reuses a
 # plain one and the plain and coverage builds of one make ci run side by side
-BACKEND_SIM_DIR := build/backend_sim/$(shell echo '$(VL_FLAGS)' | md5sum | cut -c1-8)
+BACKEND_SIM_DIR := build/backend_sim/$(shell echo '$(BACKEND_VL_FLAGS)' | md5sum | cut -c1-8)
 BACKEND_SIM := $(BACKEND_SIM_DIR)/sim
 BACKEND_HARNESS := dv/backend/tb_backend.cpp dv/backend/backend_bench.cpp
 BACKEND_DEPS := $(BACKEND_HARNESS) dv/backend/backend_bench.h dv/backend/tb_lrx_backend_wrap.sv \
@@ -26,7 +32,7 @@ backend-sim:
 	@flock $(BACKEND_SIM_DIR)/.lock $(MAKE) --no-print-directory $(BACKEND_SIM)
 
 $(BACKEND_SIM): $(BACKEND_DEPS)
-	$(VERILATOR) $(VL_FLAGS) --cc --exe --build --top-module tb_lrx_backend_wrap \
+	$(VERILATOR) $(BACKEND_VL_FLAGS) --cc --exe --build --top-module tb_lrx_backend_wrap \
 	  -F rtl/lrx_backend.f -F rtl/sim_macros.f dv/backend/tb_lrx_backend_wrap.sv \
 	  $(BACKEND_HARNESS) -CFLAGS -I$(CURDIR)/dv/backend --Mdir $(BACKEND_SIM_DIR) -o sim
 
