@@ -241,6 +241,16 @@ Scheduling
   row early, so a fault that does not build is still reported as such.
 * ``make ci`` runs ``FORMAL_CI_JOBS`` proofs at once: four, or half the
   processors on a machine with fewer than eight.
+* The runner takes each test's processor time (user and system seconds of its
+  make and of every process below it) from the operating system when the test
+  ends, and writes it to ``build/test_durations.txt`` with the wall time as a
+  comment. Processor seconds hardly depend on the load of the machine, so the
+  start order taken from them stays the same from run to run.
+* The plain back-end model compiles its per-cycle code at ``-O2``
+  (``BACKEND_VL_FLAGS`` in ``dv/top/backend_common.mk``), and every other
+  model at ``-O1``. That model runs the long back-end measurements, and the
+  measurement below shows that ``-O2`` pays for its longer build there. No
+  fault row uses it, so the fault rows do not pay for the longer build.
 
 Tests measured without coverage instrumentation
 -----------------------------------------------
@@ -268,6 +278,23 @@ which still writes the coverage data. An instance passes when no check of the
 harness and no assertion failed up to that cycle; the figures themselves are
 checked only by the full-size run. The instances build their cases in
 ``build/<test>_cover``.
+
+``burst_detect`` is in ``UNINSTRUMENTED_TESTS`` too. Its 39 runs take about
+330 processor seconds in the plain build and 515 in the coverage build, and
+before this change each run wrote the same coverage file, so only the last run
+(``weak`` at 25 dB) was counted. ``cover-burst_detect`` runs each of its 13
+scenarios once (seed 1) in the coverage build, in about 60 processor seconds,
+and each run writes its own file (``burst_detect_<scenario>_seed1.dat``). It
+covers all 270 lines and 98 of the 101 branches of the burst detector and hits
+its five cover points, where the last run alone covered 243 lines, 94
+branches and none of the five. The full test writes one file per run
+whenever it runs with coverage.
+
+The harnesses of ``timing``, ``rs_decoder``, ``frame_sync`` and
+``frame_sync_directed`` write no coverage data, so their coverage builds
+gave nothing. They are in ``UNINSTRUMENTED_TESTS`` with no coverage instance,
+as are ``model``, ``model_life_cycle`` and ``framegen``, which simulate no
+RTL.
 
 The runner lists, after its table, every coverage run that wrote no coverage
 data (a test without a Verilator model, or a harness that does not write it).
@@ -460,8 +487,8 @@ tests simulate for roughly 6,000 s and would save about 600 s. The plain and
 coverage builds of the back-end model would cost about 300 s more, and the
 unit tests and the e2e model would pay for their own longer builds, so
 ``-O1`` stays for the model's code that runs every cycle. ``-O2`` for the
-plain back-end model alone may gain a few hundred seconds; we did not
-measure that. Verilator's ``-O3`` gave about 8 % for a 17 % longer build. Its optimizations
+plain back-end model alone was measured later and is now used (see Cost of
+builds and simulations below). Verilator's ``-O3`` gave about 8 % for a 17 % longer build. Its optimizations
 remove and merge variables, and we did not check that the random initial
 values of ``--x-initial unique`` stay the same, so we left it out rather than
 risk the states the tests passed with. The test benches were compiled at
@@ -513,6 +540,75 @@ RTL model (a profile of ``e2e`` puts nearly nine tenths of its time in the
 model's sequential blocks), at the sizes the tests must keep. On 2 cores
 the estimate is also past the 120 minutes after which a ``.ci/run`` does not
 land.
+
+Cost of builds and simulations
+------------------------------
+
+We split the cost of the main simulation models into build and run, in the
+plain build and with coverage instrumentation (``VL_COVERAGE_FLAGS``). The
+figures are processor seconds (user and system) with ``VL_BUILD_JOBS=1``, on
+the shared machine at a load average of about 20 on 8 cores. Runs marked as a
+set ran side by side, so they compare well. The other figures came from
+different moments of the load and show only the size of a difference.
+
+=====================================  ==========  ==========  ===============
+Item                                   Plain       Coverage    Note
+=====================================  ==========  ==========  ===============
+Back-end model build, cache empty      90 s        133 s       ``-O2``: 187 s
+Back-end model, first 1,000,000        28.9 s      56.8 s      one set, line
+cycles of ``latency_loaded``                                   coverage alone
+                                                               53.6 s
+The same at ``-O1`` and ``-O2``        27.7 s,                 one set, the
+                                       23.8 s                  same log
+``lrx_top`` model for the e2e tests,   97 s        135 s       run-time library
+build                                                          and bit-true
+                                                               model from the
+                                                               cache
+``regs`` linked to it, then run        2 s, 50 s   3 s, 131 s
+(1,647,038 cycles)
+``burst_detect`` build, no cache       35 s        39 s
+``burst_detect``, 39 runs              385 s       about 517   statistical runs
+                                                               318 s plain
+``burst_detect`` ``false_start``       20.0 s      29.2 s      one set, line
+(``+level=15``)                                                coverage alone
+                                                               21.2 s
+``fifo`` build and run                 19 s,       2.8 s,      plain build
+                                       0.1 s       0.1 s       compiled the
+                                                               run-time library
+``cordic`` build and run               5.7 s,      2.5 s,      coverage build
+                                       1.2 s       1.2 s       wholly from the
+                                                               cache
+=====================================  ==========  ==========  ===============
+
+Line coverage is what makes the back-end and ``lrx_top`` models slow, about
+1.9 to 2.6 times the plain simulation. ``--coverage-user`` adds 6 % in the
+back-end model. In ``burst_detect`` it adds 38 %, far more than line coverage
+does there, but that model runs only the short coverage instance in ``make
+test COVERAGE=1``. Every build that contains cover points keeps
+``--coverage-user``, because ``make coverage-check`` requires every cover
+point to be hit in the merged data. In the small unit tests the build is
+nearly all of the cost, and the object cache already holds most of it. The
+``-O2`` build of the back-end model costs about 100 s more once per run, and
+the plain back-end measurements simulate for about 3,700 processor seconds
+(0.42 of their lines in ``scripts/test_durations.txt``), so it saves about
+400 s net.
+
+``--x-assign unique`` and ``--x-initial unique`` stay. The RTL assigns no X
+itself, but Verilator gives each out-of-range select its own random value
+(227 such variables in the back-end model), and with ``--x-initial unique``
+every register starts from its own random value, which is how the tests check
+that the design needs no initial state. Verilator's ``-O3`` stays out, for
+the reason given above.
+
+The model test (``make test-model``, no RTL) took 203 processor seconds, of
+which 35 s went to compiling its two programs, each with its own copy of the
+ten model files, and about 160 s to the
+Python checks of ``dv/pymodel/test_models.py``. Their text parsing, block
+quantizing and stimulus writing now use NumPy, and the model objects are
+compiled once for both programs. It now takes 151 s and prints the same
+results line for line (only the printed run times differ). Most of what is
+left is the frame generator's pulse shaping and the Python reference of the
+burst detector.
 
 Back-end tests
 ==============
