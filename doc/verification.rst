@@ -600,6 +600,21 @@ every register starts from its own random value, which is how the tests check
 that the design needs no initial state. Verilator's ``-O3`` stays out, for
 the reason given above.
 
+The unit tests alone (``make test COVERAGE=1 TESTS=<the 27 unit tests>
+TEST_JOBS=3 VL_BUILD_JOBS=1``, each time from an empty build folder) took
+1,515 processor seconds (661 s wall) before these changes and 1,275 (520 s
+wall) after them. ``burst_detect`` went from 555 s to 369 s plus 77 s for its
+coverage instance, ``model`` from 203 s to 146 s and ``timing`` from 85 s to
+63 s. The coverage data of these runs alone gave 96.8 % of lines, 96.9 % of
+branches and 17 of the 27 cover points before, and 97.6 %, 96.9 % and 22
+after. The five points left (the errata and conflict points of the Chien
+search) were not hit by the unit tests before either. Nothing else in ``make
+test COVERAGE=1`` changed its instrumentation. The runs moved to the plain
+build wrote no data, except the last run of ``burst_detect``, whose lines,
+branches and cover points its coverage instance hits too, so the merged
+coverage of a whole run can only have grown. We did not run the whole of it
+to measure that.
+
 The model test (``make test-model``, no RTL) took 203 processor seconds, of
 which 35 s went to compiling its two programs, each with its own copy of the
 ten model files, and about 160 s to the
