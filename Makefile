@@ -26,6 +26,7 @@ VL_SEED ?= 20417
 # coverage points) is compiled at -O0 and everything else at -O1. The coverage
 # build of the back-end model took 136 processor seconds instead of 214 with
 # -CFLAGS -O1 for all, and gave the same log and coverage data at the same speed.
+# The plain back-end model overrides OPT_FAST with -O2 (dv/top/backend_common.mk).
 VL_MAKE_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VL_FLAGS ?= --assert --timing -Wno-fatal -Wno-lint -Wno-style \
             --x-assign unique --x-initial unique -O2 \
