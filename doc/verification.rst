@@ -279,12 +279,13 @@ harness and no assertion failed up to that cycle; the figures themselves are
 checked only by the full-size run. The instances build their cases in
 ``build/<test>_cover``.
 
-``burst_detect`` is in ``UNINSTRUMENTED_TESTS`` too. Its 39 runs take about
-330 processor seconds in the plain build and 515 in the coverage build, and
+``burst_detect`` is in ``UNINSTRUMENTED_TESTS`` too. Its 39 runs take 330
+to 385 processor seconds in the plain build (two measurements, see Cost of
+builds and simulations) and about 517 in the coverage build, and
 before this change each run wrote the same coverage file, so only the last run
 (``weak`` at 25 dB) was counted. ``cover-burst_detect`` runs each of its 13
-scenarios once (seed 1) in the coverage build, in about 60 processor seconds,
-and each run writes its own file (``burst_detect_<scenario>_seed1.dat``). It
+scenarios once (seed 1) in the coverage build, in 77 processor seconds with
+its build, and each run writes its own file (``burst_detect_<scenario>_seed1.dat``). It
 covers all 270 lines and 98 of the 101 branches of the burst detector and hits
 its five cover points, where the last run alone covered 243 lines, 94
 branches and none of the five. The full test writes one file per run
