@@ -28,52 +28,98 @@ about later cycles, and a proof that ends undecided counts as a failure.
 Results
 =======
 
-Every job uses the ``smtbmc`` engine with Bitwuzla. The times are wall-clock
-times of one ``make formal`` on the eight-core build machine, about 10 minutes
-in total before the payload jobs were added.
+Every job uses the ``smtbmc`` engine, with the solver given in the table. The
+time is the processor time (user and system, Yosys and the solver together)
+of one run of the job's ``.sby`` file, as ``make formal-<job>`` runs it. We
+measured all 21 jobs with the settings below on the shared eight-core
+machine, at most three jobs at a time and under a load average of about 20,
+which made their wall-clock times about 3.3 times longer. Together they took
+1,536 processor seconds, and the longest job, ``lrx_dma_ring_reset``, took
+262 s. We had no idle machine, so the wall-clock time of a job on an idle core
+was not measured. It should be close to the processor time, because a bounded
+or cover job runs one solver at a time. The ``formal:<job>`` lines of the
+durations table, which set the start order of ``make formal``, hold these
+figures.
 
-============================  ===========================  =============  =====  ========  ======
-Job                           Unit and size                Kind           Depth  Result    Time
-============================  ===========================  =============  =====  ========  ======
-``lrx_fifo``                  ``lrx_fifo``, 4 bits x 3     full           12     pass      2 s
-``lrx_job_queue``             ``lrx_job_queue``, full      full           2      pass      138 s
-``lrx_job_queue_cover``       same                         cover          18     reached   8 s
-``lrx_dma_axi``               DMA issue, write, response   full           2      pass      5 s
-``lrx_dma_axi_cover``         same                         cover          23     reached   15 s
-``lrx_dma``                   ``lrx_dma``, channels 0, 1,  bounded        14     pass      111 s
-                              one-beat records
-``lrx_dma_pair_cover``        same                         cover          10     reached   32 s
-``lrx_dma_reuse``             ``lrx_dma``, channel 0,      bounded        28     pass      219 s
-                              one-beat records
-``lrx_dma_cover``             same as ``lrx_dma_reuse``    cover          20     reached   52 s
-``lrx_dma_rings``             ``lrx_dma``, channel 0,      bounded        20     pass      249 s
-                              one-beat records
-``lrx_dma_rings_cover``       same                         cover          10     reached   28 s
-``lrx_dma_ring_reset``        ``lrx_dma``, channel 0,      bounded        18     pass      295 s
-                              one-beat records
-``lrx_dma_ring_reset_cover``  same                         cover          10     reached   28 s
-``lrx_payload``               ``lrx_payload``, channels    bounded        18     pass      306 s
-                              0, 1, 1- or 2-byte frames
-``lrx_payload_record``        same, fixed opening          bounded        36     pass      164 s
-``lrx_payload_cover``         same as                      cover          36     reached   159 s
-                              ``lrx_payload_record``
-``lrx_detector_diversity``    ``lrx_detector``, three      full           2      pass      7 s
-                              copies, 16 channels
-``lrx_timing_weights``        ``lrx_timing``, 16           full           2      pass      41 s
-                              channels, estimator and
-                              sample buffer free
-``lrx_detector_stall``        ``lrx_detector``, 16         full           2      pass      10 s
-                              channels
-============================  ===========================  =============  =====  ========  ======
+==============================  ===========================  =======  ========  =====  =======  =========
+Job                             Unit and size                Kind     Solver    Depth  Result   Processor
+==============================  ===========================  =======  ========  =====  =======  =========
+``lrx_fifo``                    ``lrx_fifo``, 4 bits x 3     full     Yices     12     pass     4 s
+``lrx_job_queue``               ``lrx_job_queue``, full      full     Bitwuzla  2      pass     185 s
+``lrx_job_queue_cover``         same                         cover    Bitwuzla  18     reached  9 s
+``lrx_dma_axi``                 DMA issue, write, response   full     Bitwuzla  2      pass     6 s
+``lrx_dma_axi_cover``           same                         cover    Bitwuzla  23     reached  14 s
+``lrx_dma``                     ``lrx_dma``, channels 0, 1,  bounded  Bitwuzla  14     pass     82 s
+                                one-beat records
+``lrx_dma_pair_cover``          same                         cover    Bitwuzla  10     reached  17 s
+``lrx_dma_reuse``               ``lrx_dma``, channel 0,      bounded  Bitwuzla  28     pass     186 s
+                                one-beat records
+``lrx_dma_cover``               same as ``lrx_dma_reuse``    cover    Bitwuzla  20     reached  30 s
+``lrx_dma_rings``               ``lrx_dma``, channel 0,      bounded  Bitwuzla  20     pass     198 s
+                                one-beat records
+``lrx_dma_rings_cover``         same                         cover    Bitwuzla  10     reached  16 s
+``lrx_dma_ring_reset``          ``lrx_dma``, channel 0,      bounded  Bitwuzla  18     pass     262 s
+                                one-beat records
+``lrx_dma_ring_reset_cover``    same                         cover    Bitwuzla  10     reached  17 s
+``lrx_payload``                 ``lrx_payload``, channels    bounded  Bitwuzla  18     pass     231 s
+                                0, 1, 1- or 2-byte frames
+``lrx_payload_record``          same, fixed opening          bounded  Bitwuzla  36     pass     162 s
+``lrx_payload_cover``           same as                      cover    Bitwuzla  36     reached  35 s
+                                ``lrx_payload_record``
+``lrx_detector_diversity``      ``lrx_detector``, three      full     Bitwuzla  2      pass     10 s
+                                copies, 16 channels
+``lrx_timing_weights``          ``lrx_timing``, 16           full     Bitwuzla  2      pass     42 s
+                                channels, estimator and
+                                sample buffer free
+``lrx_detector_stall``          ``lrx_detector``, 16         full     Bitwuzla  2      pass     2 s
+                                channels
+``lrx_frame_sync_hold``         ``lrx_frame_sync``, header   full     Bitwuzla  3      pass     14 s
+                                decision cut
+``lrx_frame_sync_hold_paced``   same, paced payload side     full     Bitwuzla  3      pass     14 s
+==============================  ===========================  =======  ========  =====  =======  =========
 
-The three payload jobs were timed one at a time with ``make formal-<job>``
-while the machine was shared with other builds (load average about 30). They
-used 112 s, 99 s and 45 s of processor time. The eight DMA ring jobs were
-timed the same way, several at a time, and their times are processor times,
-because the four bounded ones got only about a quarter of a core each. The two
-diversity jobs were timed one at a time with ``make formal-<job>`` held to two cores (``taskset -c
-0,1``) with a load average of about 5 on the machine; the timing job spends
-about 30 s of its time in Yosys.
+Yosys takes 11 to 13 s of each DMA and payload job and 21 s of
+``lrx_timing_weights``. A bounded job spends most of its time in its last few
+steps: ``lrx_dma_reuse`` is about a third of its way when it starts step 20 of
+28, and ``lrx_dma_ring_reset`` spends about half of its time on its last step.
+
+Other solvers and settings
+--------------------------
+
+We tried other engines and options on the longest jobs, with the same
+properties and depths, and kept none of them. Each trial ran beside other jobs
+under a similar load, and we stopped it once it was clearly behind.
+
+========================  ==========================  ==============================================
+Job                       Trial                       Result
+========================  ==========================  ==============================================
+``lrx_job_queue``         Boolector, Yices            Induction had used 182 s and 186 s of
+                                                      processor time, unfinished, against 185 s for
+                                                      the whole Bitwuzla job
+``lrx_job_queue``         ABC PDR                     More than a hundred properties timed out in
+                                                      frame 3 within the first 50 s, stopped there
+``lrx_job_queue``         FIFO memories kept as       Induction had used 244 s, unfinished
+                          arrays (no ``memory_map``)
+``lrx_dma``               Yices                       Step 12 after 4.4 minutes, against 1.2 for
+                                                      Bitwuzla
+``lrx_dma_ring_reset``    ABC BMC3                    Frame 13 after 170 s by its own clock, where
+                                                      Bitwuzla needs about 20 s
+``lrx_dma_ring_reset``    Boolector                   Step 11 after 1.5 minutes, against 0.65
+``lrx_dma_ring_reset``    ``--nopresat``              Passed in 243 s against 262 s. We keep the
+                                                      check that the assumptions can be met at
+                                                      every step, which the option drops
+``lrx_dma_reuse``         ABC BMC3                    Frame 19 after 272 s by its own clock
+``lrx_payload``           Boolector, Yices            Step 10 after 2.6 minutes (Boolector) and step
+                                                      12 after 4.2 (Yices), against 1.2 and 2.0 for
+                                                      Bitwuzla
+========================  ==========================  ==============================================
+
+The scripts already flatten the DMA and payload designs and split their
+registers by use, so the wide data that no property reads (the header RAM,
+the buffered and W data, the syndromes and the payload bytes) drops out
+before the solver sees it. The designs have one clock and a synchronous
+reset, so the multiclock and asynchronous-reset options do not apply, and we
+did not time them.
 
 Job queue
 =========
@@ -221,8 +267,16 @@ Buffer use                 A beat is written only into an offered entry and read
 ``make formal`` runs four bounded configurations. The size is the smallest at
 which two channels' records, their data beats and a header write can meet: two
 channels, rings of one and two slots and records of one data beat. The depths
-were chosen so that each job takes a few minutes of processor time. A depth of
-15 for ``lrx_dma`` took about three times as long as 14.
+were chosen so that each job takes a few minutes of processor time (82 to 262
+s, see Results). A depth of 15 for ``lrx_dma`` took about three times as long
+as 14.
+
+We kept every depth when we last measured the jobs. Every cover point of the
+reuse configuration is reached by cycle 18 (``lrx_dma_cover``, depth 20), so
+``lrx_dma_reuse`` at depth 20 would still reach them all, and it took
+69 s against 186 s at depth 28. We kept 28, which also checks every
+trace that goes on for ten cycles past the last cover, because the whole of
+``make formal`` fits its budget without the saving.
 
 =======================  ==============================  ======  =========================================
 Job                      Configuration                   Depth   What the depth covers
@@ -245,7 +299,7 @@ Job                      Configuration                   Depth   What the depth 
 Each configuration has a cover job. ``lrx_dma_pair_cover``,
 ``lrx_dma_rings_cover`` and ``lrx_dma_ring_reset_cover`` run three of them to
 depth 10 and reach a beat written into the stand-in at cycle 3 and a data beat
-on W at cycle 8, each in about half a minute of processor time. ``lrx_dma_cover`` runs the reuse configuration and reaches
+on W at cycle 8, each in 16 or 17 s of processor time. ``lrx_dma_cover`` runs the reuse configuration and reaches
 these cover points:
 
 ==============================================================  =====
