@@ -87,7 +87,7 @@ Other solvers and settings
 --------------------------
 
 We tried other engines and options on the longest jobs, with the same
-properties and depths, and kept none of them. Each trial ran beside other jobs
+properties and depths. Each trial ran beside other jobs
 under a similar load, and we stopped it once it was clearly behind.
 
 ========================  ==========================  ==============================================
@@ -100,19 +100,28 @@ Job                       Trial                       Result
                                                       frame 3 within the first 50 s, stopped there
 ``lrx_job_queue``         FIFO memories kept as       Induction had used 244 s, unfinished
                           arrays (no ``memory_map``)
+``lrx_job_queue``         ``--nounroll``              Passed in 156 s, against 185 s and 173 s in
+                                                      two runs of the job as it is
 ``lrx_dma``               Yices                       Step 12 after 4.4 minutes, against 1.2 for
                                                       Bitwuzla
 ``lrx_dma_ring_reset``    ABC BMC3                    Frame 13 after 170 s by its own clock, where
                                                       Bitwuzla needs about 20 s
 ``lrx_dma_ring_reset``    Boolector                   Step 11 after 1.5 minutes, against 0.65
-``lrx_dma_ring_reset``    ``--nopresat``              Passed in 243 s against 262 s. We keep the
-                                                      check that the assumptions can be met at
-                                                      every step, which the option drops
+``lrx_dma_ring_reset``    ``--nopresat``              Passed in 243 s, against 262 s and 227 s in
+                                                      two runs of the job as it is
+``lrx_dma_ring_reset``    ``wreduce`` and ``opt       Passed in 215 s and 223 s, the second beside
+                          -full`` before              a 227 s run of the job as it is
+                          ``splitcells``
 ``lrx_dma_reuse``         ABC BMC3                    Frame 19 after 272 s by its own clock
 ``lrx_payload``           Boolector, Yices            Step 10 after 2.6 minutes (Boolector) and step
                                                       12 after 4.2 (Yices), against 1.2 and 2.0 for
                                                       Bitwuzla
 ========================  ==========================  ==============================================
+
+Two runs of the same job differed by up to 15 %, so none of the three
+options that passed is a clear gain, and ``--nopresat`` would also drop the
+check that the assumptions can be met at every step. We kept the settings
+as they were.
 
 The scripts already flatten the DMA and payload designs and split their
 registers by use, so the wide data that no property reads (the header RAM,
