@@ -31,10 +31,10 @@ Results
 Every job uses the ``smtbmc`` engine, with the solver given in the table. The
 time is the processor time (user and system, Yosys and the solver together)
 of one run of the job's ``.sby`` file, as ``make formal-<job>`` runs it. We
-measured all 21 jobs with the settings below on the shared eight-core
+measured all 23 jobs with the settings below on the shared eight-core
 machine, at most three jobs at a time and under a load average of about 20,
 which made their wall-clock times about 3.3 times longer. Together they took
-1,536 processor seconds, and the longest job, ``lrx_dma_ring_reset``, took
+1,685 processor seconds, and the longest job, ``lrx_dma_ring_reset``, took
 262 s. We had no idle machine, so the wall-clock time of a job on an idle core
 was not measured. It should be close to the processor time, because a bounded
 or cover job runs one solver at a time. The ``formal:<job>`` lines of the
