@@ -205,8 +205,11 @@ Erasure decoding moved the lines of the detector, frame sync, payload and RS
 decoder rows, and each row follows its line. It also folded the
 Berlekamp-Massey step of the errors-only decode into ``lrx_rs_bm_step``,
 which the errata decode shares, so the line of M32 is gone from
-``lrx_rs_bm.sv`` and M32 left the table with its proof. No rows have yet
-been drawn over the lines that erasure decoding added.
+``lrx_rs_bm.sv`` and M32 left the table with its proof. Rows M43 to M50 were
+drawn with ``python3 scripts/mutants.py draw --count 8 --since e9caa33 --seed
+erasure``, only over the lines that erasure decoding added or changed in the
+unit RTL, four in control logic and four in data logic. They were committed
+before any of them ran.
 
 =====  ==============  ==================  ==============================
 Row    Unit            Test                Outcome
@@ -251,6 +254,14 @@ M39    matched_filter  matched_filter      Killed
 M40    cic             frontend            Proved equivalent
 M41    matched_filter  matched_filter      Proved equivalent
 M42    matched_filter  matched_filter      Proved equivalent
+M43    rs_decoder      rs_decoder          Not yet run
+M44    payload         payload             Not yet run
+M45    rs_decoder      rs_decoder          Not yet run
+M46    payload         payload             Not yet run
+M47    rs_decoder      rs_decoder          Not yet run
+M48    rs_decoder      rs_decoder          Not yet run
+M49    frame_sync      frame_sync          Not yet run
+M50    rs_decoder      rs_decoder          Not yet run
 =====  ==============  ==================  ==============================
 
 In total 30 rows are killed, 9 are proved equivalent and one is waived.
