@@ -227,15 +227,14 @@ def equivalence_proof(row):
 
 
 def prove_row(row, timeout):
-    try:
-        result = subprocess.run([sys.executable, os.path.join(ROOT, "formal", "mutants", "equiv.py"),
-                                 "--jobs", "2", row["id"]], cwd=ROOT, capture_output=True,
-                                text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return "wall time-out"
-    if result.returncode == 3:
-        return "line gone"
-    return "proved equivalent" if result.returncode == 0 else "equivalence not proved"
+    command = [sys.executable, os.path.join(ROOT, "formal", "mutants", "equiv.py"), "--jobs", "2",
+               row["id"]]
+    log, code, timed_out, seconds = run_until_failure(command, timeout, stop_on_kill=False)
+    if timed_out:
+        return "wall time-out", seconds
+    if code == 3:
+        return "line gone", seconds
+    return ("proved equivalent" if code == 0 else "equivalence not proved"), seconds
 
 
 def child_env():
@@ -285,16 +284,17 @@ def run_row(row, timeout):
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "line gone"
+        return "line gone", 0.0
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
-    log, code, timed_out = run_until_failure(["make", "-C", workdir, f"test-{row['test']}"], timeout)
+    log, code, timed_out, seconds = run_until_failure(["make", "-C", workdir, f"test-{row['test']}"],
+                                                      timeout)
     keep_only_log(workdir, log)
     if timed_out:
-        return "wall time-out"
-    return verdict(log, code)
+        return "wall time-out", seconds
+    return verdict(log, code), seconds
 
 
 def verdict(log, code):
@@ -316,14 +316,37 @@ KILL_LINE = re.compile(r"^(FAIL\b|%Fatal)|Assertion failed")
 STOPPED = "\nmutants: stopped at the first failure\n"
 
 
-def run_until_failure(command, timeout):
-    """Output, exit code and time-out of command, which is stopped at its first KILL_LINE."""
+TICKS = os.sysconf("SC_CLK_TCK")
+
+
+def session_seconds(session):
+    """Processor seconds of the live processes of a session, with their reaped children."""
+    total = 0
+    for name in os.listdir("/proc"):
+        if not name.isdigit():
+            continue
+        try:
+            with open(f"/proc/{name}/stat") as handle:
+                fields = handle.read().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        # Fields after the name: state is 0, session is 3, utime to cstime are 11 to 14
+        if int(fields[3]) == session:
+            total += sum(int(value) for value in fields[11:15])
+    return total / TICKS
+
+
+def run_until_failure(command, timeout, stop_on_kill=True):
+    """Output, exit code, time-out and processor seconds of command, which is stopped at
+    its first KILL_LINE unless stop_on_kill is false."""
     process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                errors="replace", env=child_env(), start_new_session=True)
     expired = threading.Event()
+    seconds_at_stop = []
 
     def expire():
         expired.set()
+        seconds_at_stop.append(session_seconds(process.pid))
         stop(process)
 
     timer = threading.Timer(timeout, expire)
@@ -333,16 +356,21 @@ def run_until_failure(command, timeout):
     try:
         for line in process.stdout:
             lines.append(line)
-            if KILL_LINE.search(line) and not stopped:
+            if stop_on_kill and KILL_LINE.search(line) and not stopped:
                 stopped = True
+                seconds_at_stop.append(session_seconds(process.pid))
                 stop(process)
-        process.wait()
+        # A make that ran to its end has reaped every process of its session, so its
+        # own usage covers them all; a stopped one is counted at the moment of the stop
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
     finally:
         timer.cancel()
     log = "".join(lines)
     if stopped and not expired.is_set():
         log += STOPPED
-    return log, process.returncode, expired.is_set() and not stopped
+    seconds = seconds_at_stop[0] if seconds_at_stop else usage.ru_utime + usage.ru_stime
+    return log, process.returncode, expired.is_set() and not stopped, seconds
 
 
 def stop(process):
@@ -382,10 +410,11 @@ def run(units, ids, timeout, jobs, durations_path=None, slots=None):
     started = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = {index: pool.submit(run_row_in_slot, selected[index], timeout, slots, jobs) for index in order}
-        outcomes = [futures[index].result() for index in range(len(selected))]
-    for row, outcome in zip(selected, outcomes):
+        results = [futures[index].result() for index in range(len(selected))]
+    for row, (outcome, seconds) in zip(selected, results):
         waived = outcome == "survived" and row["waiver"]
-        print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{outcome}"
+        test = "proof" if equivalence_proof(row) else row["test"]
+        print(f"{row['id']}\t{row['unit']}\t{test}\t{outcome}\t{seconds:.0f} s processor"
               + (f"\twaived: {row['waiver']}" if waived else ""))
         if outcome in ("does not build", "line gone"):
             print(f"{row['id']}: the row leaves the table ({outcome})")
@@ -395,7 +424,8 @@ def run(units, ids, timeout, jobs, durations_path=None, slots=None):
     if waivers > 2:
         print(f"{waivers} waivers in the table, at most 2 are allowed")
         failures += 1
-    print(f"mutants: {len(selected)} rows in {time.monotonic() - started:.0f} s on {jobs} slots")
+    print(f"mutants: {len(selected)} rows in {time.monotonic() - started:.0f} s on {jobs} slots, "
+          f"{sum(seconds for _, seconds in results):.0f} processor seconds")
     print(f"{len(selected)} run, {failures} not killed")
     return 1 if failures else 0
 
