@@ -52,7 +52,17 @@ the row exactly as the fault runner does and writes the mutated file into
 ``<id>.eqy`` job reads the packages, the unit and its submodules twice with
 the built-in SystemVerilog frontend, once from ``rtl/`` (gold) and once with
 the mutated file (gate), keeps the RAM macros as black boxes, and proves every
-matched signal equal with the SAT strategy. ``make mutant-equiv`` runs every
+matched signal equal with the SAT strategy. The Chien stage is the exception.
+One of its partitions, the Forney products (``error_value_nxt``), took the SAT
+strategy about eight minutes of processor time, nearly all of the job. The
+jobs of the Chien stage therefore pin that partition to a strategy of its own
+that hands it to SymbiYosys with the SMT solver bitwuzla at depth 1, which
+proves it by one-step induction in about twelve seconds of processor time.
+It is the same partition and the same complete proof, and a partition that
+this strategy cannot prove fails the job. As a check of the strategy we
+applied, in a scratch copy, a fault to the Forney product (``inverse_r ^
+8'h01`` in place of ``inverse_r``), and the strategy found the partition not
+equivalent and the job failed. ``make mutant-equiv`` runs every
 proof into ``build/mutants_equiv`` and fails on anything but a proof. A row
 whose line is gone is reported and skipped, as in the fault runner. The make
 fragment is ``formal/mutants/equiv.mk``.
@@ -101,6 +111,8 @@ M29    Frame sync ``stamp_fresh_r`` reset value 0 to 1       Proved equivalent (
 M30    Chien root slot loop one index past the end           Proved equivalent (eqy)
 M31    DMA issue ``last_header_valid_r`` reset value 0 to 1  Waived (see below)
 M32    Berlekamp-Massey locator loop one term past the end   Proved equivalent (eqy)
+M43    Chien output strobe ``==`` to ``!=``                  Proved equivalent (eqy)
+M48    Chien lane term loop one term past the end            Proved equivalent (eqy)
 =====  ====================================================  ====================================================
 
 Survivors
@@ -172,6 +184,23 @@ M29
    Later changes to the frame sync moved the line, and the row follows it
    with its text unchanged.
 
+M43
+   ``select_now`` marks the cycle in which the Chien stage picks its decode,
+   and only the checks at the end of the module read it. The fault moves
+   that strobe to every other state, so the checks run at the wrong times,
+   but synthesis leaves the checks out and nothing else reads the strobe.
+   ``rs_decoder`` passed with the fault, and eqy proves the stage equivalent.
+
+M48
+   The fault runs the lane term loop to ``term = 4``, one past the packed
+   array ``term_value``. The language drops a write outside a packed array,
+   so the design is unchanged, and eqy proves the stage equivalent. Note that
+   ``rs_decoder`` does fail on this copy (``a_roots_bounded`` fires), so
+   the simulator does not drop the write as the language requires. We did
+   not look further into what it writes instead. We count the row as proved
+   equivalent and not as killed, because that failure comes from the
+   simulator and not from the fault.
+
 M09
    A sweep of fades one sample apart across the bridge time puts one channel
    exactly on the edge, where the model arms and the fault does not.
@@ -209,59 +238,89 @@ which the errata decode shares, so the line of M32 is gone from
 drawn with ``python3 scripts/mutants.py draw --count 8 --since e9caa33 --seed
 erasure``, only over the lines that erasure decoding added or changed in the
 unit RTL, four in control logic and four in data logic. They were committed
-before any of them ran.
+before any of them ran. Each was then run with ``python3 scripts/mutants.py
+run --id <row> --jobs 1``. Six are killed by their unit tests, most of them
+by the assertions of the RS decoder, the payload unit and the frame sync, and
+M43 and M48 are proved equivalent as described above.
 
-=====  ==============  ==================  ==============================
-Row    Unit            Test                Outcome
-=====  ==============  ==================  ==============================
-M01    chan_filter     frontend            Killed
-M02    payload         payload             Killed
-M03    regs            regs                Killed
-M04    dma             dma                 Killed
-M05    timing          timing              Killed
-M06    chan_filter     frontend            Killed
-M07    fifo            fifo                Killed
-M08    chan_filter     chan_filter_ram     Killed
-M09    burst_detect    burst_detect        Killed
-M10    regs            regs                Killed
-M11    cordic          cordic              Killed
-M12    rs_decoder      rs_decoder          Killed
-M13    dma             dma_issue           Killed
-M14    dma             dma_issue           Killed
-M15    timing          timing              Proved equivalent
-M16    matched_filter  matched_filter      Killed
-M17    regs            regs                Killed
-M18    dma             dma                 Proved equivalent
-M19    detector        detector            Killed
-M20    detector        detector            Killed
-M22    frame_sync      frame_sync          Killed
-M23    chan_filter     frontend            Proved equivalent
-M24    chan_filter     frontend            Killed
-M25    timing          timing_replay       Killed
-M26    timing          timing              Proved equivalent
-M27    chan_filter     frontend            Killed
-M28    tuner           frontend            Killed
-M29    frame_sync      frame_sync          Proved equivalent
-M30    rs_decoder      rs_decoder          Proved equivalent
-M31    dma             dma                 Waived
-M33    detector        detector            Killed
-M34    burst_detect    burst_detect        Killed
-M35    timing          timing              Killed
-M36    burst_detect    burst_detect        Killed
-M37    burst_detect    burst_detect        Killed
-M38    timing          timing              Killed
-M39    matched_filter  matched_filter      Killed
-M40    cic             frontend            Proved equivalent
-M41    matched_filter  matched_filter      Proved equivalent
-M42    matched_filter  matched_filter      Proved equivalent
-M43    rs_decoder      rs_decoder          Not yet run
-M44    payload         payload             Not yet run
-M45    rs_decoder      rs_decoder          Not yet run
-M46    payload         payload             Not yet run
-M47    rs_decoder      rs_decoder          Not yet run
-M48    rs_decoder      rs_decoder          Not yet run
-M49    frame_sync      frame_sync          Not yet run
-M50    rs_decoder      rs_decoder          Not yet run
-=====  ==============  ==================  ==============================
+=====  ==============  ==================  ==================  ===========
+Row    Unit            Test                Outcome             Processor s
+=====  ==============  ==================  ==================  ===========
+M01    chan_filter     frontend            Killed                       41
+M02    payload         payload             Killed                       50
+M03    regs            regs                Killed                      134
+M04    dma             dma                 Killed                       33
+M05    timing          timing              Killed                       55
+M06    chan_filter     frontend            Killed                       38
+M07    fifo            fifo                Killed                       20
+M08    chan_filter     chan_filter_ram     Killed                       48
+M09    burst_detect    burst_detect        Killed                       42
+M10    regs            regs                Killed                      134
+M11    cordic          cordic              Killed                       21
+M12    rs_decoder      rs_decoder          Killed                       47
+M13    dma             dma_issue           Killed                       43
+M14    dma             dma_issue           Killed                       42
+M15    timing          timing              Proved equivalent           238
+M16    matched_filter  matched_filter      Killed                       42
+M17    regs            regs                Killed                      145
+M18    dma             dma                 Proved equivalent            81
+M19    detector        detector            Killed                       32
+M20    detector        detector            Killed                       34
+M22    frame_sync      frame_sync          Killed                       39
+M23    chan_filter     frontend            Proved equivalent           n/m
+M24    chan_filter     frontend            Killed                       36
+M25    timing          timing_replay       Killed                       39
+M26    timing          timing              Proved equivalent            32
+M27    chan_filter     frontend            Killed                       36
+M28    tuner           frontend            Killed                       34
+M29    frame_sync      frame_sync          Proved equivalent           137
+M30    rs_decoder      rs_decoder          Proved equivalent            72
+M31    dma             dma                 Waived                       42
+M33    detector        detector            Killed                       37
+M34    burst_detect    burst_detect        Killed                       36
+M35    timing          timing              Killed                       42
+M36    burst_detect    burst_detect        Killed                       37
+M37    burst_detect    burst_detect        Killed                       34
+M38    timing          timing              Killed                       48
+M39    matched_filter  matched_filter      Killed                       43
+M40    cic             frontend            Proved equivalent           678
+M41    matched_filter  matched_filter      Proved equivalent           161
+M42    matched_filter  matched_filter      Proved equivalent           139
+M43    rs_decoder      rs_decoder          Proved equivalent            72
+M44    payload         payload             Killed                       44
+M45    rs_decoder      rs_decoder          Killed                       47
+M46    payload         payload             Killed                       48
+M47    rs_decoder      rs_decoder          Killed                       48
+M48    rs_decoder      rs_decoder          Proved equivalent            72
+M49    frame_sync      frame_sync          Killed                       37
+M50    rs_decoder      rs_decoder          Killed                       42
+=====  ==============  ==================  ==================  ===========
 
-In total 30 rows are killed, 9 are proved equivalent and one is waived.
+In total 36 rows are killed, 11 are proved equivalent and one is waived.
+
+Cost
+====
+
+The processor seconds above are user plus system time of each row run alone
+with one job on the shared machine, at a load average near 20. For a test row
+they are what ``python3 scripts/mutants.py run --id <row> --jobs 1`` prints
+beside the row, and for a proof they are ``/usr/bin/time`` of
+``formal/mutants/equiv.py --jobs 1 <row>``. The runner now prints each row's
+processor seconds and the total of the step. For a row stopped at its first
+failure it counts the processes of the row's session at the stop.
+
+The requirements give the whole fault step about 1,500 processor seconds.
+The table adds up to about 3,450 s without M23, whose proof was not
+measured (n/m) in this round (529 s wall in the last CI run), so the step is
+still more than twice that figure.
+The 37 test rows take 1,770 s. Every one of them already names the unit test
+of its own unit, and most cost 35 to 50 s, which is mostly the build of the
+unit in the row's copy of the tree. The three ``regs`` rows cost about 135 s
+each, because the only tests that read the register file run ``lrx_top`` and
+link against the top-level model, which the row rebuilds. We did not try
+other tests for the test rows. Of the proofs, the Forney strategy brought
+M30 from 581 s to 72 s, and M43 and M48 use it from the start. M40 (678 s,
+1,676 eqy partitions of the CIC) and M15 (238 s, 425 partitions) are left as
+they were, because their time is spread over many small partitions.
+M29 took 137 s with yices and 127 s with bitwuzla, too small a difference
+under this load to change its engine.
