@@ -310,9 +310,8 @@ processor seconds and the total of the step. For a row stopped at its first
 failure it counts the processes of the row's session at the stop.
 
 The requirements give the whole fault step about 1,500 processor seconds.
-The table adds up to about 3,450 s without M23, whose proof was not
-measured (n/m) in this round (529 s wall in the last CI run), so the step is
-still more than twice that figure.
+The table adds up to about 3,590 s, so the step is still more than twice
+that figure.
 The 37 test rows take 1,770 s. Every one of them already names the unit test
 of its own unit, and most cost 35 to 50 s, which is mostly the build of the
 unit in the row's copy of the tree. The three ``regs`` rows cost about 135 s
