@@ -56,6 +56,8 @@ std::string CaseFile::load(const std::string &path) {
         line >> reset_cycles;
       } else if (key == "enable_word") {
         line >> enable_word;
+      } else if (key == "drain_cycles") {
+        line >> drain_cycles;
       } else if (key == "channel") {
         CaseChannel channel;
         line >> channel.number;
@@ -128,6 +130,8 @@ std::string CaseFile::load(const std::string &path) {
           if (frame.id != id) continue;
           (key == "payload" ? frame.payload : frame.received) = from_hex(hex);
         }
+      } else if (key != "seed" && key != "adc_peak" && key != "adc_b_peak" && key != "corrupted") {
+        return path + ":" + std::to_string(number) + ": unknown key " + key;
       }
     }
   } catch (const std::exception &error) {

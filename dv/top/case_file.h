@@ -75,6 +75,8 @@ struct CaseFile {
   // First word of each phase with the channels enabled, counted from the
   // phase's first word. At 0 they are enabled once the configuration is written.
   uint64_t enable_word = 0;
+  // Cycles run after the last word of the case, zero words on the input
+  uint64_t drain_cycles = 200000;
   std::vector<CaseChannel> channels;
   std::vector<CaseFrame> frames;
   std::vector<std::pair<std::string, uint32_t>> registers;

@@ -22,7 +22,6 @@ constexpr int kWordsPerPeriod = 600;
 constexpr double kSymbolRate = 10500.0;
 constexpr int kResetCycles = 16;
 constexpr uint64_t kPollCycles = 20000;
-constexpr uint64_t kDrainCycles = 200000;
 constexpr uint32_t kRingArea = 0x80000000u;
 constexpr uint32_t kRingStride = 0x00100000u;
 // A gross check only, against a wrong sign, sector or unwrap branch (656 Hz).
@@ -253,7 +252,7 @@ class E2eTest {
       configure();
     }
     run_until_word(case_.adc_words);
-    const uint64_t drain_end = bench_.cycle() + kDrainCycles;
+    const uint64_t drain_end = bench_.cycle() + case_.drain_cycles;
     while (bench_.cycle() < drain_end) {
       bench_.step();
       if (bench_.top().o_irq || bench_.cycle() - last_poll_ >= kPollCycles) service();
@@ -266,7 +265,7 @@ class E2eTest {
 
  private:
   static uint64_t watchdog(const CaseFile &cases) {
-    return cases.adc_words * 100 / 7 + 2 * kDrainCycles + 100000;
+    return cases.adc_words * 100 / 7 + 2 * cases.drain_cycles + 100000;
   }
 
   uint32_t ring_base(int channel) const { return kRingArea + uint32_t(channel) * kRingStride; }
