@@ -38,8 +38,15 @@ e2e_run = mkdir -p build/$(1) && \
   $(E2E_SIM) $(VL_RUN_ARGS) +case+dv/tests/cases/e2e_$(2).txt +adc+build/$(1)/e2e_$(2).adc \
     +adc_b+build/$(1)/e2e_$(2).adc_b
 
-# Four channels, a reset in mid-traffic, and error responses on a payload and a header
+# All sixteen channels before a reset in mid-traffic: the reset and the error
+# responses on a payload and a header on four, the frame accounting's error
+# paths on four more and two short bursts on each of the other eight. The
+# run holds every check of the former e2e_channels and e2e_faults, whose
+# targets run it too.
 E2E_CASE ?= basic
 
 test-e2e: e2e-sim
 	$(call e2e_run,e2e,$(E2E_CASE))
+
+.PHONY: test-e2e_channels test-e2e_faults
+test-e2e_channels test-e2e_faults: test-e2e

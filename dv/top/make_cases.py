@@ -28,6 +28,11 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 import framegen as fg  # noqa: E402
 
 WORDS_PER_PERIOD = 600
+# Periods from the end of a first-phase burst to the reset. The last symbol
+# lies 32 periods before the end of the burst's samples, and the front-end
+# delay of 43.5 periods, the timing unit's two samples, the record and a poll
+# end about 19 periods after it.
+RESET_CLEARANCE = 30
 ADC_RATE = 25.2e6
 SPAN = fg.RRC_SPAN
 LAST_SYNC_SYMBOL = fg.RAMP_SYMBOLS + len(fg.SYNC_WORD) - 1
@@ -112,15 +117,17 @@ class Event:
     value: int = None  # ERASURE_CTRL of an erasure event
 
 
-def spread_channels(rng, count):
-    """Channels on distinct raster frequencies spread over the tuning span, no two adjacent."""
+def spread_channels(rng, count, numbers=None, taken=()):
+    """Channels on distinct raster frequencies spread over the tuning span, no two adjacent and none
+    next to a raster that is taken. The channel numbers follow the rasters upwards."""
+    numbers = list(range(count)) if numbers is None else list(numbers)
     rasters = set()
-    while len(rasters) < count:
+    while len(rasters) < len(numbers):
         raster = int(rng.integers(-500, 500))
-        if all(abs(raster - other) > 1 for other in rasters):
+        if all(abs(raster - other) > 1 for other in rasters | set(taken)):
             rasters.add(raster)
     channels = []
-    for number, raster in enumerate(sorted(rasters)):
+    for number, raster in zip(numbers, sorted(rasters)):
         amplitude = float(np.round(rng.uniform(20.0, 30.0), 1))
         es_n0_db = float(np.round(rng.uniform(24.0, 28.0), 1))
         channels.append(Channel(number, raster, 1 + number % 2, amplitude, es_n0_db))
@@ -149,72 +156,87 @@ def burst_samples(length):
 # below the squelch close level, so a channel is armed between bursts. Every
 # burst starts after the burst detector's warm-up of 128 samples, whose second
 # half seeds the noise floor and must hold noise only.
+BASIC_CHANNELS = [
+    Channel(1, -412, 2, 24.0, 26.0),
+    Channel(4, -37, 0, 26.0, 25.0),
+    Channel(7, 150, 2, 22.0, 24.0),
+    Channel(12, 389, 2, 30.0, 28.0),
+]
+BASIC_BURSTS = [
+    Burst(1, 1, 100, 30, offset_hz=487.5),
+    Burst(4, 1, 108, 1),
+    Burst(7, 1, 116, 17, corrupt=True),
+    Burst(12, 1, 124, 23, offset_hz=-496.0),
+    Burst(4, 1, 420, 6),
+    Burst(7, 1, 600, 3, expect="lost"),
+    Burst(1, 2, 100, 9, error="payload"),
+    Burst(12, 2, 108, 14, offset_hz=499.0),
+    Burst(7, 2, 116, 4),
+    Burst(4, 2, 124, 2, error="header"),
+]
+
+# The error paths, one channel each and all at the same time. The bridge time
+# is cut to 64 samples so that a second burst can start within a short frame.
+FAULT_CHANNELS = [
+    Channel(2, -301, 2, 24.0, 26.0),
+    Channel(5, -88, 2, 26.0, 25.0),
+    Channel(9, 120, 2, 22.0, 26.0),
+    Channel(14, 377, 0, 28.0, 27.0),
+]
+FAULT_RETUNE_RASTER = -60
+FAULT_BURSTS = [
+    # Disabled in its payload, enabled again, then a new burst
+    Burst(2, 1, 100, 4, expect="aborted"),
+    Burst(2, 1, 480, 1),
+    # Retuned in its payload, then a burst on the new raster
+    Burst(5, 1, 104, 4, expect="garbled"),
+    Burst(5, 1, 430, 1, raster=FAULT_RETUNE_RASTER),
+    # Faded out after its header, and a new burst while it is open
+    Burst(9, 1, 108, 24, expect="aborted", cut_symbol=40),
+    Burst(9, 1, 410, 1),
+    # One slot that the host keeps, so the second frame finds no room
+    Burst(14, 1, 112, 1),
+    Burst(14, 1, 388, 1, expect="dropped"),
+]
+FAULT_EVENTS = [
+    Event(0, "hold", 14),
+    Event(292, "retune", 5, raster=FAULT_RETUNE_RASTER),
+    Event(350, "disable", 2),
+    Event(400, "enable", 2),
+    Event(640, "free", 14),
+]
+
+# The remaining eight channels on random rasters of their own, two short
+# bursts each, so that all sixteen channels receive at once
+SPREAD_NUMBERS = [0, 3, 6, 8, 10, 11, 13, 15]
+
+
+def basic_channels(rng, count):
+    fixed = BASIC_CHANNELS + FAULT_CHANNELS
+    taken = [c.raster for c in fixed] + [FAULT_RETUNE_RASTER]
+    return fixed + spread_channels(rng, count, SPREAD_NUMBERS, taken)
+
+
+def basic_bursts(rng, channels):
+    spread = [c for c in channels if c.number in SPREAD_NUMBERS]
+    return BASIC_BURSTS + FAULT_BURSTS + channel_bursts(rng, spread)
+
+
 CASES = {
+    # The four channels of the reset, the error paths on four more and two
+    # bursts on each of the other eight, all before the reset. After it only
+    # the first four receive.
     "basic": dict(
         seed=20417,
         reset_period=860,
         reset_cycles=40,
-        end_period=580,
-        channels=[
-            Channel(1, -412, 2, 24.0, 26.0),
-            Channel(4, -37, 0, 26.0, 25.0),
-            Channel(7, 150, 2, 22.0, 24.0),
-            Channel(12, 389, 2, 30.0, 28.0),
-        ],
-        bursts=[
-            Burst(1, 1, 100, 30, offset_hz=487.5),
-            Burst(4, 1, 108, 1),
-            Burst(7, 1, 116, 17, corrupt=True),
-            Burst(12, 1, 124, 23, offset_hz=-496.0),
-            Burst(4, 1, 420, 6),
-            Burst(7, 1, 600, 3, expect="lost"),
-            Burst(1, 2, 100, 9, error="payload"),
-            Burst(12, 2, 108, 14, offset_hz=499.0),
-            Burst(7, 2, 116, 4),
-            Burst(4, 2, 124, 2, error="header"),
-        ],
-    ),
-    # Every channel, each on its own raster, two bursts each
-    "channels": dict(
-        seed=31337,
         end_period=0,
-        channels=spread_channels,
-        bursts=channel_bursts,
-    ),
-    # The error paths, one channel each and all at the same time. The bridge
-    # time is cut to 64 samples so that a second burst can start within a
-    # short frame.
-    "faults": dict(
-        seed=5273,
-        end_period=0,
+        tail_periods=20,
+        drain_cycles=60000,
         registers=[("BRIDGE_TIME", 64)],
-        channels=[
-            Channel(2, -301, 2, 24.0, 26.0),
-            Channel(5, -88, 2, 26.0, 25.0),
-            Channel(9, 120, 2, 22.0, 26.0),
-            Channel(14, 377, 0, 28.0, 27.0),
-        ],
-        bursts=[
-            # Disabled in its payload, enabled again, then a new burst
-            Burst(2, 1, 100, 4, expect="aborted"),
-            Burst(2, 1, 480, 1),
-            # Retuned in its payload, then a burst on the new raster
-            Burst(5, 1, 104, 4, expect="garbled"),
-            Burst(5, 1, 430, 1, raster=-60),
-            # Faded out after its header, and a new burst while it is open
-            Burst(9, 1, 108, 24, expect="aborted", cut_symbol=40),
-            Burst(9, 1, 410, 1),
-            # One slot that the host keeps, so the second frame finds no room
-            Burst(14, 1, 112, 1),
-            Burst(14, 1, 388, 1, expect="dropped"),
-        ],
-        events=[
-            Event(0, "hold", 14),
-            Event(292, "retune", 5, raster=-60),
-            Event(350, "disable", 2),
-            Event(400, "enable", 2),
-            Event(640, "free", 14),
-        ],
+        channels=basic_channels,
+        bursts=basic_bursts,
+        events=FAULT_EVENTS,
     ),
     # Write responses withheld for three frames of one channel. The third
     # frame's open finds the channel's first record bank still waiting for its
@@ -404,76 +426,62 @@ CASES = {
     ),
     # Erasure decoding at 45 dB, so that only the bytes sent near a sector edge
     # are unreliable. The case enables it with threshold 8 and at most five
-    # candidates. The write in period 320 disables it while the first frame of
+    # candidates. The write in period 330 disables it while the first frame of
     # channel 1 is in its payload: that frame keeps the setting of its open and
     # is corrected, its successor is not. Channels 4 and 7 send three and four
     # full-margin byte errors in a shortened final codeword under each setting,
-    # channel 12 a frame whose payload fades into noise. Erasure decoding is on
-    # again when the reset comes in the middle of a frame, and the first read
-    # after the reset finds ERASURE_CTRL at its reset value.
+    # channel 12 a frame whose payload fades into noise. Channels 3, 6, 10 and
+    # 14 carry four and five wrong bytes in final codewords of 75 bytes and
+    # more and a conflict whose erasures are parity bytes, and channels 2 and 9
+    # receive on both antennas. All of these open before the write in period
+    # 330. Erasure decoding is on again when the reset comes in the middle of
+    # a frame, and the first read after the reset finds ERASURE_CTRL at its
+    # reset value.
     "erasure": dict(
         seed=3301,
-        reset_period=980,
+        antennas=True,
+        reset_period=1200,
         reset_cycles=40,
         end_period=500,
+        drain_cycles=60000,
         registers=[("ERASURE_CTRL", ERASURE_ON)],
         channels=[
             Channel(1, -412, 2, 25.0, 45.0),
             Channel(4, -37, 2, 25.0, 45.0),
             Channel(7, 150, 2, 25.0, 45.0),
             Channel(12, 389, 2, 25.0, 45.0),
-        ],
-        bursts=[
-            Burst(1, 1, 100, 7, wrong_bytes=4),
-            Burst(4, 1, 104, 12, hard_errors=3),
-            Burst(7, 1, 108, 12, hard_errors=4),
-            Burst(12, 1, 112, 6, fade_payload=True, expect="faded"),
-            Burst(1, 1, 450, 7, wrong_bytes=4),
-            Burst(4, 1, 454, 12, hard_errors=3),
-            Burst(7, 1, 458, 12, hard_errors=4),
-            Burst(12, 1, 700, 7, wrong_bytes=4, expect="lost"),
-            Burst(1, 2, 100, 7, wrong_bytes=4),
-            Burst(4, 2, 104, 12, hard_errors=3),
-        ],
-        events=[
-            Event(320, "erasure", value=ERASURE_OFF),
-            Event(800, "erasure", value=ERASURE_ON),
-        ],
-    ),
-    # Four and five wrong bytes near an edge in final codewords of 75 bytes and
-    # more, and a conflict of the two decodes whose erasures are parity bytes
-    "erasure_long": dict(
-        seed=3302,
-        end_period=0,
-        registers=[("ERASURE_CTRL", ERASURE_ON)],
-        channels=[
-            Channel(1, -412, 2, 25.0, 45.0),
-            Channel(4, -37, 2, 25.0, 45.0),
-            Channel(7, 150, 2, 25.0, 45.0),
-            Channel(12, 389, 2, 25.0, 45.0),
-        ],
-        bursts=[
-            Burst(1, 1, 100, 69, wrong_bytes=5),
-            Burst(4, 1, 104, 100, wrong_bytes=4),
-            Burst(7, 1, 108, 69, wrong_bytes=5),
-            Burst(12, 1, 112, 74, conflict=True),
-        ],
-    ),
-    # Two antennas with erasure decoding on: equal branches, and B 6 dB weaker.
-    # At 45 dB the noise lies below the ADC's resolution, so the floors and
-    # with them the antennas that take part are left to the model.
-    "erasure_diversity": dict(
-        seed=3303,
-        antennas=True,
-        end_period=0,
-        registers=[("ERASURE_CTRL", ERASURE_ON)],
-        channels=[
+            Channel(3, -330, 2, 25.0, 45.0),
+            Channel(6, 40, 2, 25.0, 45.0),
+            Channel(10, 290, 2, 25.0, 45.0),
+            Channel(14, 450, 2, 25.0, 45.0),
+            # At 45 dB the noise lies below the ADC's resolution, so the floors
+            # and with them the antennas that take part are left to the model
             Channel(2, -260, 2, 25.0, 45.0, "AB", 0.0),
             Channel(9, 205, 2, 25.0, 45.0, "AB", 0.0),
         ],
         bursts=[
+            Burst(1, 1, 100, 7, wrong_bytes=4, mask=1),
+            Burst(4, 1, 104, 12, hard_errors=3, mask=1),
+            Burst(7, 1, 108, 12, hard_errors=4, mask=1),
+            Burst(12, 1, 112, 6, fade_payload=True, expect="faded", mask=1),
+            Burst(1, 1, 450, 7, wrong_bytes=4, mask=1),
+            Burst(4, 1, 454, 12, hard_errors=3, mask=1),
+            Burst(7, 1, 458, 12, hard_errors=4, mask=1),
+            Burst(12, 1, 920, 7, wrong_bytes=4, expect="lost", mask=1),
+            Burst(1, 2, 100, 7, wrong_bytes=4, mask=1),
+            Burst(4, 2, 104, 12, hard_errors=3, mask=1),
+            # Final codewords of 75 and 78 bytes, and the conflict at 80
+            Burst(14, 1, 100, 74, conflict=True, mask=1),
+            Burst(6, 1, 102, 72, wrong_bytes=4, mask=1),
+            Burst(3, 1, 104, 69, wrong_bytes=5, mask=1),
+            Burst(10, 1, 106, 69, wrong_bytes=5, mask=1),
+            # Equal branches, and B 6 dB weaker
             Burst(2, 1, 100, 69, wrong_bytes=5, gain_b_db=0.0),
             Burst(9, 1, 106, 7, wrong_bytes=4, gain_b_db=-6.0),
+        ],
+        events=[
+            Event(330, "erasure", value=ERASURE_OFF),
+            Event(800, "erasure", value=ERASURE_ON),
         ],
     ),
 }
@@ -646,9 +654,11 @@ def build(name):
     phase2_word = reset_word + (reset_cycles * 7 + 99) // 100 + 1 if reset_word else 0
     end_period = spec["end_period"]
     if not end_period:
-        # Room after the last burst for the front-end delay and the drain
-        last = max(b.start_period + burst_samples(b.length) for b in burst_list)
-        end_period = last + 60
+        # Room after the last burst of the last phase for the front-end delay
+        # and the drain
+        final = 2 if reset_word else 1
+        last = max(b.start_period + burst_samples(b.length) for b in burst_list if b.phase == final)
+        end_period = last + spec.get("tail_periods", 60)
     total_words = phase2_word + end_period * WORDS_PER_PERIOD
     samples = total_words // WORDS_PER_PERIOD + 1
 
@@ -657,6 +667,8 @@ def build(name):
              f"reset_cycles {reset_cycles}"]
     if spec.get("enable_word"):
         lines.append(f"enable_word {spec['enable_word']}")
+    if spec.get("drain_cycles"):
+        lines.append(f"drain_cycles {spec['drain_cycles']}")
     if spec.get("reference"):
         lines.append("reference antenna_a")
     elif any(burst.like_a for burst in burst_list):
@@ -781,6 +793,11 @@ def build(name):
         end = start + signal.size
         if end > samples:
             raise SystemExit(f"burst {number} runs past the end of the case")
+        # A frame of the first phase must be answered and counted before the
+        # reset, which needs the front-end delay and a poll after its end
+        if reset_word and burst.phase == 1 and burst.expect != "lost" and \
+                end + RESET_CLEARANCE > reset_word // WORDS_PER_PERIOD:
+            raise SystemExit(f"burst {number} ends too close to the reset")
         raster = channel.raster if burst.raster is None else burst.raster
         baseband[raster][1][start:end] += signal
         if signal_b is not None:
