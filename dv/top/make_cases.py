@@ -33,6 +33,9 @@ WORDS_PER_PERIOD = 600
 # delay of 43.5 periods, the timing unit's two samples, the record and a poll
 # end about 19 periods after it.
 RESET_CLEARANCE = 30
+# Periods from the end of the last burst to the end of the drain, for the
+# same delays without the poll before a reset
+END_CLEARANCE = 20
 ADC_RATE = 25.2e6
 SPAN = fg.RRC_SPAN
 LAST_SYNC_SYMBOL = fg.RAMP_SYMBOLS + len(fg.SYNC_WORD) - 1
@@ -799,6 +802,10 @@ def build(name):
         if reset_word and burst.phase == 1 and burst.expect != "lost" and \
                 end + RESET_CLEARANCE > reset_word // WORDS_PER_PERIOD:
             raise SystemExit(f"burst {number} ends too close to the reset")
+        # The harness runs on zero words for the drain after the case's words
+        drained = total_words + spec.get("drain_cycles", 200000) * 7 // 100
+        if (end + END_CLEARANCE) * WORDS_PER_PERIOD > drained:
+            raise SystemExit(f"burst {number} ends too close to the end of the drain")
         raster = channel.raster if burst.raster is None else burst.raster
         baseband[raster][1][start:end] += signal
         if signal_b is not None:
