@@ -319,7 +319,7 @@ or run that covers it.
        conflicts against the miscorrections they catch.
      - ``rs_decoder`` (the pattern built from a weight-7 codeword at lengths
        75 to 255, flagged with ``conflict``, and reedsolo's vectors of the
-       same kind), ``backend_erasure`` and ``e2e_erasure_long`` (weight-7
+       same kind), ``backend_erasure`` and ``e2e_erasure`` (weight-7
        conflicts at lengths 80 and 40 in records, against the model), and
        the off and on runs of ``backend_erasure`` and
        ``backend_erasure_noisy`` compared codeword by codeword.

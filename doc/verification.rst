@@ -65,9 +65,9 @@ Test                          What it drives and checks
                               must lie within 15 Hz of the sent offset at 30 dB and above and
                               within 80 Hz at 15 dB, and is only reported at other levels.
 ``regs``, ``e2e``,            ``lrx_top``: registers, and bursts from ADC words to records
-``e2e_channels``,             compared with the model and with what was sent, on four
-``e2e_faults``,               channels with a reset, on all sixteen channels, through the
-``e2e_stall``                 error paths of the frame accounting and through a long stall
+``e2e_stall``                 compared with the model and with what was sent, on all
+                              sixteen channels at once with a reset in mid-traffic and the
+                              error paths of the frame accounting, and through a long stall
                               of the write responses. These cases leave antenna B at its
                               reset value (disabled) and drive unrelated words on it.
                               ``regs`` adds ``ANT_ENABLE`` (reset value, strobed writes,
@@ -818,16 +818,18 @@ the SHA-256 recorded in the description. All cases share one simulation model.
 ===================  ==============================================================
 Test                 Case
 ===================  ==============================================================
-``e2e``              Four channels, ten bursts before and four after a reset in
-                     mid-traffic, a codeword with four byte errors, SLVERR on a
-                     payload write and on a header write
-``e2e_channels``     All sixteen channels, each on its own raster centre, two
-                     bursts of 1 to 8 bytes each, the first ones overlapping in time
-``e2e_faults``       Four channels at once: a channel disabled in its payload and
-                     enabled again, a channel retuned in its payload, a frame
-                     that fades after its header and is aborted by the next burst
-                     start, and a one-slot ring that the host keeps, so that the
-                     next frame is dropped
+``e2e``              All sixteen channels at once, a reset in mid-traffic and the
+                     error paths of the frame accounting. Channels 1, 4, 7 and 12
+                     receive six bursts before the reset and four after it, among
+                     them a codeword with four byte errors, SLVERR on a payload
+                     write and on a header write. Channels 2, 5, 9 and 14 receive a
+                     frame disabled in its payload and enabled again, a frame
+                     retuned in its payload, a frame that fades after its header
+                     and is aborted by the next burst start, and a one-slot ring
+                     that the host keeps, so that the next frame is dropped. The
+                     other eight channels, each on its own raster centre, receive
+                     two bursts of 1 to 8 bytes each, and the first bursts of all
+                     sixteen channels overlap in time
 ``e2e_stall``        One channel, three bursts of 1 byte while the memory holds
                      back every write response, so that the third frame's open
                      finds the channel's two record banks taken and the DMA stops
@@ -838,13 +840,23 @@ The signals lie 24 to 28 dB Es/N0 above noise with a random timing phase,
 a random carrier phase and frequency offsets of up to 500 Hz. The first burst
 of a channel starts 100 to 130 periods after the enable, which puts its ramp at the
 matched filter just after the burst detector's warm-up of 128 samples, and the
-frames are short (1 to 30 bytes), so a case runs for 7 to 13 million cycles.
+frames are short (1 to 30 bytes).
+
+``e2e`` used to be three runs: the reset case alone on four channels, all
+sixteen channels with two bursts each (``e2e_channels``) and the error paths
+(``e2e_faults``). The front end processes all sixteen channels on every ADC
+word whether they carry bursts or not, so the three now share one run, which
+keeps every channel, burst, event and check of the three. The frames of the
+other two end at least 60 periods before the reset. ``make
+test-e2e_channels`` and ``make test-e2e_faults`` run ``e2e``.
 
 In ``e2e`` the block is reset with a frame locked and still being received,
 and an APB read and an ADC word come in the first cycle after the reset. The
 software then clears the sequence words, programs the same rings again and
-receives four more bursts. In ``e2e_faults`` the bridge time is cut to 64
-samples so that a burst can start inside a short frame. The disable, the
+receives four more bursts on the first four channels. The bridge time is cut
+to 64 samples for the whole run, so that a burst can start inside a short
+frame. The squelch stays open through every frame that does not fade, so the
+shorter bridge time does not reach the others. The disable, the
 retune and the enable are written between two ADC words, as the model applies
 them there. The channel that was disabled is enabled again after its burst
 and receives a new burst after its warm-up, and the retuned channel receives a
@@ -901,8 +913,8 @@ Header write error              The slot is answered in ``RING_DONE`` without
                                 number, ``IRQ_STATUS.HEADER_ERROR`` is raised
 Slot ownership                  No beat in a slot the host holds. The host
                                 frees consumed slots 30,000 cycles late, and
-                                keeps the one-slot ring of ``e2e_faults`` for
-                                the whole frame that is dropped.
+                                keeps the one-slot ring of channel 14 in
+                                ``e2e`` for the whole frame that is dropped.
 End state                       ``DMA_STATUS.IDLE`` set and ``RING_ALLOC``
                                 equal to ``RING_DONE`` on every ring
 ==============================  ==============================================
@@ -913,16 +925,71 @@ symbol, plus 12 times the longest stall of the AXI slave. The tests take that
 sample as the matched-filter output two samples after the centre of the last
 symbol, rounded up to the sample grid, which is the sample that lets the
 timing unit interpolate the symbol. With the memory's stalls of up to 1,440
-cycles the bound is 20,880 cycles after it, and the records of ``e2e`` and
-``e2e_channels`` were answered 552 to 3,205 cycles after that sample. Aborted
+cycles the bound is 20,880 cycles after it. In the coverage run of ``e2e``
+the records were answered 449 to 3,691 cycles after that sample, and those
+of the corrupted and the retuned frame, each with a failed codeword, 10,635
+and 9,898 cycles after it. Aborted
 and dropped frames end before their symbol count, so the bound is loose for
 them. In ``e2e_stall`` the time the responses are held back is added to the
 bound of every frame whose bound falls after the hold begins.
 
-A coverage build of ``e2e_faults`` hits the cover points
+A coverage build of ``e2e`` hits the cover points
 ``cover_burst_start_in_frame``, ``cover_frame_abort`` and
 ``cover_ring_full_drop`` of ``lrx_backend``, and one of ``e2e_stall`` hits
 ``cover_record_stall`` (the DMA holds its ready low for 175,457 cycles).
+
+Run lengths
+-----------
+
+Nearly all of an end-to-end run is burst air time. A channel needs about 100
+periods after its enable, and again after a reset, before its first burst
+may start, a frame of 1 byte takes 269 periods (8,571 cycles each) from its
+first to its last sample, and after the last burst the run needs the
+front-end delay of 43.5 periods and the record. Between its first and its
+last burst no case has more than 45 periods without a burst on some channel.
+The generator fails a case whose first-phase frame ends less than 30 periods
+before the reset or whose last frame ends less than 20 periods before the end
+of the drain. The table gives the cycles of each run (ADC words at 100 / 7
+cycles each, the drain and the reset) and, where we measured it, the
+processor time of ``make test-<name>`` in the coverage build (user and
+system seconds, on the shared machine at a load average of 20 to 25):
+
+===========================  =====================  ==============  ===========
+Test                         Cycles before          Cycles now      Processor
+===========================  =====================  ==============  ===========
+``e2e``                      27.43 million in       12.07 million   1,147 s
+                             three runs
+``e2e_erasure``              36.03 million in       14.78 million   1,312 s
+                             three runs
+``e2e_stall``                8.66 million           unchanged
+``e2e_diversity``            9.46 million           unchanged
+``e2e_diversity_noisy``      4.27 million           unchanged
+``e2e_diversity_isolation``  4.44 million           unchanged
+``e2e_diversity_off``        7.08 million           unchanged
+``e2e_diversity_weights``    4.04 million           unchanged       360 s
+``e2e_antenna_enable``       3.96 million           unchanged
+All                          105.4 million          68.8 million
+===========================  =====================  ==============  ===========
+
+The three runs before ``e2e`` were ``e2e`` itself (12.54 million cycles),
+``e2e_channels`` (7.72) and ``e2e_faults`` (7.17), and those before
+``e2e_erasure`` were ``e2e_erasure`` (12.89), ``e2e_erasure_long`` (13.00)
+and ``e2e_erasure_diversity`` (10.15). The three measured runs simulated 10,500
+to 11,300 cycles per processor second. At 11,000 the family comes to about
+6,300 processor seconds in the coverage build, against about 9,600 before.
+These two totals are estimates from the cycles, not measurements.
+
+The other runs were left as they are. ``e2e_stall`` is a sequence of three
+frames on one channel, and its withheld write responses would hold up the
+records of every other channel. The two-antenna cases each depend on a
+setting or stimulus of the whole block: antenna B's full-scale noise in
+``e2e_diversity_off``, one antenna on every channel in
+``e2e_diversity_isolation``, the default squelch levels with a reset in
+``e2e_diversity``, and the squelch levels that never open in
+``e2e_diversity_noisy``, ``e2e_diversity_weights`` and
+``e2e_antenna_enable``. Of these three the last has a test bench of its own,
+and the floors of ``e2e_diversity_weights`` were tuned on the model with its
+own channels, so other channels' words would move them.
 
 A payload overrun close is not driven at the top level. With frames of one
 codeword a channel's next frame is refused until its last record has been
@@ -1001,26 +1068,36 @@ Test                         What it drives and checks
                              correction and no conflict, and one codeword was decoded to
                              other data in both runs.
 ``e2e_erasure``              ``lrx_top`` at 45 dB with erasure decoding enabled by the
-                             case. Four wrong bytes in a 13-byte codeword, disabled by a
-                             write in that frame's payload: the frame is corrected, the
-                             next one on the channel fails. Three and four full-margin
-                             byte errors in an 18-byte final codeword under both
-                             settings, a payload that fades into noise after the lock
-                             symbol (failed codeword flagged), and a reset while a frame
-                             is received with erasure decoding on, after which an APB
-                             read in the first cycle finds ``ERASURE_CTRL`` at its reset
-                             value and two more frames are corrected. 888,004 ADC words
-                             (12.7 million cycles).
-``e2e_erasure_long``         Four and five wrong bytes in codewords of 75 and 106 bytes,
-                             and a weight-seven conflict at 80 bytes whose erasures are
-                             parity bytes. 895,800 ADC words (12.8 million cycles).
-``e2e_erasure_diversity``    Both antennas, equal and with B 6 dB weaker, five and four
-                             wrong bytes in the decisions. At 45 dB the noise lies below
-                             the ADC's resolution, so the antennas that take part follow
-                             floors that only the model knows (both in the first frame, B
-                             alone in the second). 696,600 ADC words (10.0 million
-                             cycles).
+                             case, on ten channels. Four wrong bytes in a 13-byte
+                             codeword, disabled by a write in that frame's payload: the
+                             frame is corrected, the next one on the channel fails. Three
+                             and four full-margin byte errors in an 18-byte final
+                             codeword under both settings, a payload that fades into
+                             noise after the lock symbol (failed codeword flagged), and a
+                             reset while a frame is received with erasure decoding on,
+                             after which an APB read in the first cycle finds
+                             ``ERASURE_CTRL`` at its reset value and two more frames are
+                             corrected. Four and five wrong bytes in codewords of 78 and
+                             75 bytes, and a weight-seven conflict at 80 bytes whose
+                             erasures are parity bytes. Both antennas on two channels,
+                             equal and with B 6 dB weaker, five and four wrong bytes in
+                             the decisions. At 45 dB the noise lies below the ADC's
+                             resolution, so the antennas that take part follow floors
+                             that only the model knows. 1,030,204 ADC words
+                             (14.8 million cycles).
 ===========================  ================================================================
+
+``e2e_erasure`` used to be three runs, with the long codewords
+(``e2e_erasure_long``) and the two antennas (``e2e_erasure_diversity``) in runs
+of their own. They now share one run on channels of their own, so the case has
+two antennas, with B disabled on the eight channels of one antenna. Their
+frames open before the write that disables erasure decoding, which moved from
+period 320 to 330 to leave them 20 periods, and they end at least 50 periods
+before the reset, which moved from period 980 to 1200 with the frame it cuts.
+The four wrong bytes that were sent in a codeword of 106 bytes now lie in one
+of 78 bytes, in the same band of ``M(n)``, because the longer frame alone
+would have added 280 periods to the run. ``make test-e2e_erasure_long`` and
+``make test-e2e_erasure_diversity`` run ``e2e_erasure``.
 
 Every frame of ``backend_erasure`` and of the top-level cases carries its
 expected failed-codeword map, corrected-byte count and status bits 3 to 5
@@ -1042,7 +1119,8 @@ decoding in its erasure-on run: ``cover_errata_selected`` (5 times),
 (4) and ``cover_errata_band_m3`` (3) of the decoder, and
 ``cover_erasure_list_full`` (6) and ``cover_erasure_parity_candidate`` (6) of
 the payload unit. The erasure-off run hits none of them. The two runs write
-separate coverage files, whose names end in ``_off`` and ``_on``.
+separate coverage files, whose names end in ``_off`` and ``_on``. The
+coverage run of ``e2e_erasure`` hits all seven as well.
 
 In the band from 7 to 12 bytes the errata decode uses at most three erasures
 and corrects no further error, so any codeword it finds lies within three
