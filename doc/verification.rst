@@ -977,7 +977,10 @@ The three runs before ``e2e`` were ``e2e`` itself (12.54 million cycles),
 and ``e2e_erasure_diversity`` (10.15). The three measured runs simulated 10,500
 to 11,300 cycles per processor second. At 11,000 the family comes to about
 6,300 processor seconds in the coverage build, against about 9,600 before.
-These two totals are estimates from the cycles, not measurements.
+These two totals are estimates from the cycles, not measurements. Both
+merged runs also passed in the plain build (``make test-e2e`` and ``make
+test-e2e_erasure``), at a load average of about 8, in 489 and 552 processor
+seconds.
 
 The other runs were left as they are. ``e2e_stall`` is a sequence of three
 frames on one channel, and its withheld write responses would hold up the
