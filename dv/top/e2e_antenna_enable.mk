@@ -2,6 +2,8 @@
 # has its own bench, whose model gives the burst detector each write at the
 # detector's own timing, linked against the shared lrx_top model of the e2e tests.
 TESTS += e2e_antenna_enable
+# Plain build in make test COVERAGE=1 (Verification document, section CI time)
+UNINSTRUMENTED_TESTS += e2e_antenna_enable
 
 test-e2e_antenna_enable: e2e-sim
 	@mkdir -p build/e2e_antenna_enable
