@@ -588,6 +588,18 @@ cycles without a hold (``backend_offset``, eight channels). A refused open
 pulses the overrun event right after its lock, so an overrun within 64 cycles
 of the channel's newest lock is taken as a refusal and ends that frame.
 
+The latency scenarios drive most periods at the shortened length and give the
+periods around every measured frame end their real length of 8,400 cycles:
+the eight periods up to the last symbol's centre and the ones after it, two
+in ``latency_realtime`` and ``latency_all16`` and their two-antenna twins,
+eight in the others. A measurement starts in period ``floor(centre) + 2``
+and must end within it. The testbench fails a measured record whose header
+response comes after the last real-length period, because a shortened period
+would bring the next samples early. With eight periods after the end,
+``latency_realtime`` spent 2.4 million of its 12.7 million cycles in six
+periods after every measurement had ended, and gave the same 48 latencies,
+cycle for cycle, as with two.
+
 The record-level tests:
 
 =========================  =================================================================

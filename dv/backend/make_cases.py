@@ -641,14 +641,21 @@ def scenario_latency_alone(fields, plan):
 
 
 def stretch_frame_ends(fields, plan):
-    """Give the periods around every measured frame end their real length."""
+    """Give the periods around every measured frame end their real length.
+
+    stretch periods before the last symbol's centre and stretch_after periods
+    after it are stretched. The measurement starts at period last + 2 and ends
+    within that period's real length, which the testbench checks, so two
+    periods after the end are enough.
+    """
     if "stretch" not in fields:
         return
-    margin = int(fields["stretch"])
+    before = int(fields["stretch"])
+    after = int(fields.get("stretch_after", before))
     for burst in plan.bursts:
         if burst["group"] == "one" or burst["group"].startswith("round"):
             last = int(np.floor(burst["centre0"] + SPS * (burst["count"] - 1)))
-            plan.stretches.append((last - margin, last + margin, REAL_PERIOD_CYCLES))
+            plan.stretches.append((last - before, last + after, REAL_PERIOD_CYCLES))
 
 
 def scenario_latency_loaded(fields, plan):

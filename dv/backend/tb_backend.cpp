@@ -1395,6 +1395,25 @@ void Testbench::report_latency() {
   std::printf("latency: matched filter's last support sample of the last symbol (boundary valid of period "
               "floor(centre)+2 plus %d cycles) to the header write response\n",
               kMatchedFilterLatency);
+
+  // A measured record must come before the first shortened period after its
+  // frame end, since shortened periods bring the next samples early
+  if (!scenario_.stretches.empty()) {
+    for (const Latency &latency : latencies_) {
+      if (scenario_.bursts[latency.burst].group == "other") continue;
+      const int start_period = latency.base + 2;
+      const Stretch *around = nullptr;
+      for (const Stretch &stretch : scenario_.stretches)
+        if (start_period >= stretch.first && start_period <= stretch.last) around = &stretch;
+      if (!around) {
+        error("burst %d: period %d at the frame end is not at its real length", latency.burst, start_period);
+      } else if (latency.end >= period_start(around->last + 1)) {
+        error("burst %d: header response at cycle %" PRIu64 ", after the real-length periods ending at cycle %" PRIu64,
+              latency.burst, latency.end, period_start(around->last + 1));
+      }
+    }
+  }
+
   if (latency_mode_ == "alone" || latency_mode_ == "loaded") {
     long long worst = 0, worst_other = 0;
     for (const Latency &latency : latencies_) {
