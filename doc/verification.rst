@@ -261,13 +261,29 @@ The back-end measurements are in ``UNINSTRUMENTED_TESTS``:
 2 x 10^4 symbols that ``check_accuracy.py`` requires), ``backend_acquisition``
 (512 bursts and 512 noise windows), ``backend_latency``,
 ``backend_latency_loaded`` and ``backend_load``, each at the size the
-specification states. Each has a coverage instance, ``cover-<name>`` in its
-fragment: the same scenarios in the coverage build, ended after their first
-``BACKEND_COVER_CYCLES`` (4,000,000) cycles with the harness's ``+stop`` knob,
-which still writes the coverage data. An instance passes when no check of the
-harness and no assertion failed up to that cycle; the figures themselves are
-checked only by the full-size run. The instances build their cases in
-``build/<test>_cover``.
+specification states. ``backend_acquisition`` and ``backend_latency_loaded``
+have a coverage instance, ``cover-<name>`` in their fragments: the same
+scenario in the coverage build, ended after its first
+``BACKEND_COVER_CYCLES`` (4,000,000) cycles with the harness's ``+stop``
+knob, which still writes the coverage data. An instance passes when no check
+of the harness and no assertion failed up to that cycle. The figures
+themselves are checked only by the full-size run. The instances build their
+cases in ``build/<test>_cover``.
+
+``backend_accuracy``, ``backend_load`` and ``backend_latency`` had instances
+of their own too, which took 235, 230 and 495 processor seconds (user time of
+``make cover-<name>``, its case generation included). We ran all
+five instances and the thirteen instrumented back-end tests (15 runs) in the
+coverage build and merged their data as ``coverage-check`` does. The
+instrumented tests with the instances of acquisition and loaded latency hit
+exactly the lines, branches and cover points that all of them hit (3,507 of
+3,592 lines, 1,707 of 1,796 branches and 22 cover points of the back-end
+testbench). Any other pair, or a single instance, loses one to four
+branches: the pointer wraps of two FIFO instances and an ``else`` arm in
+the RS decoder's BM stage. The three instances were dropped, so ``make
+test COVERAGE=1`` writes the same back-end coverage for 960 processor
+seconds less. A branch point belongs to its hierarchy, so no other
+testbench could make up one that a back-end run stopped hitting.
 
 The runner lists, after its table, every coverage run that wrote no coverage
 data (a test without a Verilator model, or a harness that does not write it).
@@ -682,8 +698,9 @@ Measurements with two antennas
 The statistical targets are measured with both antennas enabled by the
 targets below. ``make test`` runs all of them but the 2,000-byte load, which
 runs outside CI like its single-antenna twin. Like those, they run without
-coverage instrumentation, and their coverage comes from the single-antenna
-cover instances and the two-antenna unit and end-to-end tests. Their scenarios are those of the single-antenna measurements with
+coverage instrumentation, and their coverage comes from the instrumented
+back-end tests, the coverage instances of the single-antenna acquisition and
+loaded latency, and the two-antenna unit and end-to-end tests. Their scenarios are those of the single-antenna measurements with
 ``antennas=2``, which enables antenna B on every channel at A's noise level.
 Every burst, noise bursts included, reaches B at A's level with a carrier
 phase of its own, and B's noise is independent of A's. Es/N0 is given per
@@ -715,6 +732,41 @@ and prints its counts instead. ``dv/backend/combine_acquisition.py``
 then sums the counts of the eight parts and checks the sums against these
 limits and against at least 500 noise bursts. It fails when a part is
 missing, has failed or shares its seed with another part.
+
+Cost of the back-end tests
+--------------------------
+
+Almost all of a back-end test's processor time goes into the RTL model, and
+an idle cycle costs nearly as much as a busy one. A profile (``perf record``)
+of the first 1.5 million cycles of ``accuracy`` in the plain build put 87.9 %
+of the samples in the model's sequential blocks, 6.6 % in assertion sampling
+and control and 3.2 % in the rest of the model's evaluation. The testbench
+took 1.3 % and the bit-true model 0.3 %. The first million cycles took 27.9
+processor seconds in ``accuracy`` (16 channels, its first bursts starting)
+and 22.3 s in ``latency_realtime`` (one channel, mostly idle), on the shared
+machine. So only fewer cycles make these tests cheaper, and the sizes of the
+measurements fix most of them. The full runs in the plain build simulate
+these cycles (``cycles`` in the log, or the periods of the stimulus):
+
+=======================================  ============  ======================================
+Scenario (and its two-antenna twin)      Cycles        Outside the bursts
+=======================================  ============  ======================================
+``accuracy``                             16.1 million  8 % lead and tail
+``acquisition``                          20.3 million  6 % lead and tail, besides the gaps
+                                                       between bursts that the measurement
+                                                       needs
+``load``                                 16.4 million  8 % lead and tail
+``latency_realtime``                     10.3 million  43 % in real-length periods
+                                         12.7 before
+``latency_all16``                        12.9 million  10 % lead and tail, 3 % in real-length
+                                         13.1 before   periods
+``latency_loaded``                       32.1 million  4 % lead and tail, 3 % in real-length
+                                                       periods
+=======================================  ============  ======================================
+
+The lead of 300 symbols or more and the tail of 200 set the random streams of
+every scenario, so shortening them would draw new noise for every burst and
+change every figure. We left them as they are.
 
 Top-level testbench
 ===================

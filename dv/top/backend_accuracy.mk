@@ -3,15 +3,10 @@
 # backend_accuracy_diversity sends one frame per channel on two equal branches
 # at the float model's SER point for two antennas.
 TESTS += backend_accuracy backend_accuracy_diversity
-# Measured without coverage instrumentation, coverage from cover-backend_accuracy (see dv/top/backend_common.mk)
+# Measured without coverage instrumentation and without a coverage instance (see dv/top/backend_common.mk)
 UNINSTRUMENTED_TESTS += backend_accuracy backend_accuracy_diversity
-COVER_INSTANCES += backend_accuracy
 
 test-backend_accuracy test-backend_accuracy_full test-backend_accuracy_diversity: test-backend_%: backend-sim
 	$(BACKEND_CASES) $* --out build/backend_$*
 	$(BACKEND_SIM) $(VL_RUN_ARGS) +case=build/backend_$* +records=build/backend_$*/records.txt +verdict=0
 	$(PYTHON) dv/backend/check_accuracy.py build/backend_$*
-
-cover-backend_accuracy: backend-sim
-	$(BACKEND_CASES) accuracy --out build/backend_accuracy_cover
-	$(call backend_cover_run,build/backend_accuracy_cover)

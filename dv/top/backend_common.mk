@@ -2,12 +2,16 @@
 #
 # The back-end measurements (accuracy, acquisition, latency, load) run at their
 # stated sizes, so make test COVERAGE=1 measures them in the plain build
-# (UNINSTRUMENTED_TESTS in each fragment). Their coverage comes from a shorter
-# instance of the same test in the coverage build, cover-<name> (COVER_INSTANCES):
-# the same scenario, ended after its first BACKEND_COVER_CYCLES cycles with the
-# harness's +stop knob. The harness writes the coverage data also when it stops
-# there. The instance passes when no check of the harness and no assertion
-# failed up to that cycle (the figures are checked by the full-size run).
+# (UNINSTRUMENTED_TESTS in each fragment). Two of them, backend_acquisition and
+# backend_latency_loaded, also run a shorter instance in the coverage build,
+# cover-<name> (COVER_INSTANCES): the same scenario, ended after its first
+# BACKEND_COVER_CYCLES cycles with the harness's +stop knob. The harness writes
+# the coverage data also when it stops there. The instance passes when no check
+# of the harness and no assertion failed up to that cycle (the figures are
+# checked by the full-size run). Together with the instrumented back-end tests
+# these two hit every line, branch and cover point of the back-end testbench that
+# the instances of accuracy, load and latency hit (the Verification document,
+# section Tests measured without coverage instrumentation).
 
 # One model per set of simulator flags, so that a coverage build never reuses a
 # plain one and the plain and coverage builds of one make ci run side by side

@@ -8,10 +8,11 @@
 #   test-backend_latency_diversity         latency_realtime_diversity, latency_all16_diversity
 #   test-backend_latency_loaded_diversity  latency_loaded_diversity
 TESTS += backend_latency backend_latency_loaded backend_latency_diversity backend_latency_loaded_diversity
-# Measured without coverage instrumentation, coverage from cover-<name> (see dv/top/backend_common.mk)
+# Measured without coverage instrumentation, backend_latency_loaded with a coverage instance (see
+# dv/top/backend_common.mk)
 UNINSTRUMENTED_TESTS += backend_latency backend_latency_loaded backend_latency_diversity \
                         backend_latency_loaded_diversity
-COVER_INSTANCES += backend_latency backend_latency_loaded
+COVER_INSTANCES += backend_latency_loaded
 
 BACKEND_LATENCY_RUNS := latency_realtime latency_all16
 BACKEND_LATENCY_FULL_RUNS := latency_alone latency_realtime latency_loaded_full latency_all16_full
@@ -38,12 +39,6 @@ test-backend_latency_loaded test-backend_latency_loaded_diversity: test-backend_
 
 test-backend_latency_full: backend-sim
 	$(call backend_latency_runs,backend_latency_full,$(BACKEND_LATENCY_FULL_RUNS))
-
-cover-backend_latency: backend-sim
-	$(BACKEND_CASES) latency_realtime --out build/backend_latency_cover/latency_realtime
-	$(call backend_cover_run,build/backend_latency_cover/latency_realtime,latency_realtime)
-	$(BACKEND_CASES) latency_all16 --out build/backend_latency_cover/latency_all16
-	$(call backend_cover_run,build/backend_latency_cover/latency_all16,latency_all16)
 
 cover-backend_latency_loaded: backend-sim
 	$(BACKEND_CASES) latency_loaded --out build/backend_latency_loaded_cover

@@ -5,15 +5,10 @@
 #   test-backend_load_diversity       250-byte frames, in make test
 #   test-backend_load_full_diversity  2,000-byte frames (outside CI)
 TESTS += backend_load backend_load_diversity
-# Measured without coverage instrumentation, coverage from cover-backend_load (see dv/top/backend_common.mk)
+# Measured without coverage instrumentation and without a coverage instance (see dv/top/backend_common.mk)
 UNINSTRUMENTED_TESTS += backend_load backend_load_diversity
-COVER_INSTANCES += backend_load
 
 test-backend_load test-backend_load_full test-backend_load_diversity test-backend_load_full_diversity: \
   test-backend_%: backend-sim
 	$(BACKEND_CASES) $* --out build/backend_$*
 	$(BACKEND_SIM) $(VL_RUN_ARGS) +case=build/backend_$*
-
-cover-backend_load: backend-sim
-	$(BACKEND_CASES) load --out build/backend_load_cover
-	$(call backend_cover_run,build/backend_load_cover)
