@@ -768,6 +768,16 @@ The lead of 300 symbols or more and the tail of 200 set the random streams of
 every scenario, so shortening them would draw new noise for every burst and
 change every figure. We left them as they are.
 
+On the shared machine ``make test-backend_latency`` took 569 processor
+seconds and ``make test-backend_latency_diversity`` 529 with two
+real-length periods after each frame end. Before the change the simulation of
+``latency_realtime`` alone took 259 s for its 12.7 million cycles, 20 us a
+cycle. The measurements in the plain build simulate about 216 million cycles,
+so at that rate they take 4,000 to 5,000 processor seconds whatever the
+coverage instances cost. The
+thirteen instrumented back-end tests took 807 s in the coverage build, and
+the two remaining instances 236 s (acquisition) and 251 s (loaded latency).
+
 Top-level testbench
 ===================
 
