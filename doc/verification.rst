@@ -1336,9 +1336,11 @@ Layout
 ======
 
 ``make pnr`` takes the netlist of ``make synth`` through the OpenROAD flow on
-ASAP7 at 2,778 ps with the slow (WC) and fast (BC) corners. On the release
-RTL it placed 650,108 standard cells and 14 macros against 471,516 cells from
-synthesis, 38 % more. The table sorts the added cells by kind. The counts
+ASAP7 at 2,778 ps with the slow (WC) and fast (BC) corners. On the RTL with
+erasure decoding it placed 679,979 standard cells and 14 macros against
+501,762 cells from synthesis, 36 % more. On the RTL of release 1.1 it placed
+650,108 against 471,516, 38 % more, and the table sorts those added cells by
+kind. We did not count them by kind again for the present layout. The counts
 come from the flow's step logs (``build/pnr/logs``) and, where the logs give
 no total, from the instance names of the routed netlist and the cell masters
 of the final DEF, which tell each repair's buffers apart (``hold``,
