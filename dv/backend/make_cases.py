@@ -704,6 +704,69 @@ def scenario_latency_all16(fields, plan):
     plan.tail = int(fields["tail"])
 
 
+# Latency with the decoder's longest path. Every codeword of a measured frame
+# carries a full candidate list, and where the length allows it (13 bytes and
+# up) exactly the used candidates are wrong, four or more bytes, so that only
+# the errata decode corrects it. Below 13 bytes the errata decode can never be
+# selected, so those codewords get three wrong bytes ahead of the right
+# candidates, which both decodes correct. Every candidate sits one margin step
+# from its edge, wrong ones beyond it and right ones short of it.
+ERRATA_DISTANCE = fg.MARGIN_STEP
+
+
+def errata_edges(length, maximum, rng):
+    edges = []
+    for start, k in codeword_spans(length):
+        n = k + fg.RS_PARITY
+        used = min(maximum, fg.RS_PARITY - fg.check_syndromes(n))
+        wrong = used if used > fg.RS_PARITY // 2 else fg.RS_PARITY // 2
+        positions = sorted(int(p) for p in rng.choice(n, max(maximum, wrong), replace=False))
+        edges.append(([start + p for p in positions[:wrong]], True, ERRATA_DISTANCE))
+        if positions[wrong:]:
+            edges.append(([start + p for p in positions[wrong:]], False, ERRATA_DISTANCE))
+    return edges
+
+
+def errata_selected(length, burst):
+    """Whether the reference decoder corrects every codeword of 13 bytes or more by the errata decode alone."""
+    long_words = sum(1 << n for n, (_, k) in enumerate(codeword_spans(length)) if k + fg.RS_PARITY >= 13)
+    on = burst["erasure"]["on"]
+    return on["failed"] == 0 and burst["erasure"]["off"]["failed"] == long_words and \
+        bool(on["status"] & 16) == bool(long_words)
+
+
+def with_errata(builder):
+    """A latency builder whose frames carry errata_edges instead of random byte errors."""
+    def build(fields, plan):
+        plain = plan.add_frame
+
+        def add_frame(channel, slot, length, es_n0_db, errors=None, **options):
+            for _ in range(20):
+                sequence = plan.sequence[channel]
+                try:
+                    burst = plain(channel, slot, length, es_n0_db,
+                                  edges=errata_edges(length, plan.erasure_max, plan.rng), **options)
+                except ValueError:
+                    # two candidates whose only movable symbol is the same one
+                    plan.sequence[channel] = sequence
+                    continue
+                if errata_selected(length, burst):
+                    # Noise and the residual ISI move a margin by about a step, so a wrong byte can be
+                    # decided right or leave the list. The record is held against the bit-true model alone.
+                    burst.update(check="decoded", erasure=None)
+                    return burst
+                plan.bursts.pop()
+                plan.sequence[channel] = sequence
+            raise SystemExit(f"FAIL: no errata pattern found for a {length}-byte frame")
+
+        if not plan.config.get("erasure_enable"):
+            raise SystemExit("FAIL: an errata scenario needs erasure decoding enabled (--erasure)")
+        plan.add_frame = add_frame
+        builder(fields, plan)
+        del plan.add_frame
+    return build
+
+
 # Record-level scenarios. They enable only the channels they use, so a period
 # takes 40 cycles a channel and the runs stay short.
 
@@ -904,6 +967,23 @@ def scenario_erasure_noisy(fields, plan):
     plan.tail = int(fields["tail"])
 
 
+def scenario_erasure_codewords(fields, plan):
+    """Single-codeword frames of random length at the Es/N0 of the float model's errors-only 1e-1 point."""
+    es_n0 = float(fields["es_n0"])
+    plan.config["es_n0"] = es_n0
+    lead = parse_range(fields["lead"])
+    gap = parse_range(fields["gap"])
+    length = parse_range(fields["length"])
+    rng = plan.rng
+    for channel in range(NUM_CHANNELS):
+        slot = int(rng.integers(lead[0], lead[1] + 1))
+        for _ in range(int(fields["frames"])):
+            burst = plan.add_frame(channel, slot, int(rng.integers(length[0], length[1] + 1)), es_n0,
+                                   check="decoded")
+            slot += burst["count"] + int(rng.integers(gap[0], gap[1] + 1))
+    plan.tail = int(fields["tail"])
+
+
 def scenario_offset(fields, plan):
     """Frames at each offset, at a high Es/N0 and at a low one."""
     offsets = parse_list(fields["offsets"], float)
@@ -983,6 +1063,17 @@ def equal_branches(plan):
     plan.antenna_enable[1] = (1 << NUM_CHANNELS) - 1
     for burst in plan.bursts:
         plan.add_antenna_b(burst)
+
+
+def enable_erasure(plan, threshold, maximum):
+    """Erasure decoding enabled at one setting, in the bench and in its bit-true model.
+
+    The streams are those of the scenario without the option, because the plan's
+    generator draws nothing here.
+    """
+    plan.erasure_threshold = threshold
+    plan.erasure_max = maximum
+    plan.config.update(erasure_enable=1, erasure_threshold=threshold, erasure_max=maximum)
 
 
 def scenario_seed(name, fields, part):
@@ -1206,6 +1297,8 @@ SCENARIO_BUILDERS = {
     "erasure": scenario_erasure,
     "erasure_noisy": scenario_erasure_noisy,
     "erasure_noisy_full": scenario_erasure_noisy,
+    "erasure_codewords": scenario_erasure_codewords,
+    "erasure_codewords_diversity": scenario_erasure_codewords,
     "offset": scenario_offset,
     "offset_full": scenario_offset,
     "abort": scenario_abort,
@@ -1230,6 +1323,12 @@ SCENARIO_BUILDERS = {
     "latency_all16": scenario_latency_all16,
     "latency_all16_full": scenario_latency_all16,
     "latency_all16_diversity": scenario_latency_all16,
+    "latency_realtime_errata": with_errata(scenario_latency_alone),
+    "latency_realtime_errata_diversity": with_errata(scenario_latency_alone),
+    "latency_loaded_errata": with_errata(scenario_latency_loaded),
+    "latency_loaded_errata_diversity": with_errata(scenario_latency_loaded),
+    "latency_all16_errata": with_errata(scenario_latency_all16),
+    "latency_all16_errata_diversity": with_errata(scenario_latency_all16),
     "diversity": scenario_diversity,
     "antenna_switch": scenario_antenna_switch,
     "dead_antenna": scenario_dead_antenna,
@@ -1295,11 +1394,15 @@ def main():
     parser.add_argument("scenario", choices=sorted(SCENARIO_BUILDERS))
     parser.add_argument("--out", type=pathlib.Path, required=True, help="output folder")
     parser.add_argument("--part", type=int, help="part of a scenario that runs on several seeds")
+    parser.add_argument("--erasure", metavar="THRESHOLD,MAX",
+                        help="run the scenario with erasure decoding enabled at this ERASURE_CTRL setting")
     args = parser.parse_args()
 
     fields = read_scenarios()[args.scenario]
     seed, parts = scenario_seed(args.scenario, fields, args.part)
     plan = Plan(seed)
+    if args.erasure:
+        enable_erasure(plan, *parse_list(args.erasure))
     SCENARIO_BUILDERS[args.scenario](fields, plan)
     if int(fields.get("antennas", 1)) == 2:
         equal_branches(plan)
