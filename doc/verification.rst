@@ -1057,6 +1057,47 @@ ADC words as the model applies them, and read ``CNT_ERRATA_CW`` and
 data in the codewords the fade spares, and its faded codeword is compared
 with the model only.
 
+Targets with erasure decoding
+=============================
+
+The latency, load, acquisition, accuracy and codeword targets are measured
+again with erasure decoding enabled at the setting that the float study
+recommends (``ERASURE_CTRL`` ENABLE 1, THRESHOLD 2, MAX 4), by the targets of
+``dv/top/backend_erasure_checks.mk``. They run outside CI. Each takes the
+scenario of its release twin and ``make_cases.py --erasure 2,4``, which
+writes the setting into the case, so the testbench and its bit-true model
+both run with it. The option draws nothing from the scenario's generator, so
+the samples are those of the release run. The limits are the requirements'
+figures, as in the release runs.
+
+The latency scenarios ``latency_realtime_errata``, ``latency_all16_errata``
+and ``latency_loaded_errata`` (and their ``_diversity`` forms) replace the
+random byte errors of their twins by a pattern that sends the decoder down
+its longest path, the errata correction, which spends two more cycles in
+Forney's formula. In every codeword of 13 bytes or more the case generator
+moves one symbol of each of four bytes one margin step past a sector edge,
+so the candidate list is full, and all four candidates are wrong. Only the
+errata decode corrects such a codeword, and the generator draws the
+positions again until its reference decoder says so. A 1-byte frame (7 bytes
+on the air) can never take the errata correction, so it gets three wrong
+bytes ahead of a right fourth candidate, which both decodes correct. The
+frames are sent at 45 dB. The margins of the moved symbols still spread by
+about a step, so a wrong byte is now and then decided right or leaves the
+list, and every record is checked against the bit-true model alone. The
+testbench's ``errata_codeword`` events count the codewords that took the
+errata correction.
+
+==============================================  ===============================  ================================  ================================  =====
+Target                                          Requirement                      One antenna                       Two antennas                      Met
+==============================================  ===============================  ================================  ================================  =====
+``test-backend_erasure_latency``, one channel   at most 720 cycles               584 cycles, 45 of the 48          not run                           yes
+alone                                                                            codewords of 13 bytes or more
+                                                                                 corrected by the errata decode
+``test-backend_erasure_latency``, 16 channels   at most 3,600 cycles             1,409 cycles, 2,009 from the      not run                           yes
+ending on the same sample                                                        first channel's end, 91 of 96
+                                                                                 codewords by the errata decode
+==============================================  ===============================  ================================  ================================  =====
+
 Design review cases
 ===================
 
