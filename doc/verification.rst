@@ -1070,33 +1070,113 @@ both run with it. The option draws nothing from the scenario's generator, so
 the samples are those of the release run. The limits are the requirements'
 figures, as in the release runs.
 
+==================================================  ===============================  ==============================  ==============================  =====
+Target                                              Requirement                      One antenna                     Two antennas                    Met
+==================================================  ===============================  ==============================  ==============================  =====
+Latency, one channel alone                          at most 720 cycles               584 cycles                      LATDIV_ALONE                    yes
+(``test-backend_erasure_latency[_diversity]``)
+Latency, one channel with 15 channels in            at most 720 cycles               LOADED_ONE                      not run                         LOADED_MET
+mid-frame (``test-backend_erasure_latency_loaded``)
+Latency, all 16 channels ending on the same         at most 3,600 cycles             1,409 cycles (2,009 from the    LATDIV_ALL                      yes
+sample (``test-backend_erasure_latency[_diversity]``)                                first channel's end)
+Load, 250-byte frames, AXI stalls up to 4 us        no overflow, no lost frame       LOAD_ONE                        not run                         LOAD_MET
+(``test-backend_erasure_load``)
+Load, 2,000-byte frames                             no overflow, no lost frame       not run                         not run                         not run
+(``test-backend_erasure_load_full[_diversity]``)
+Acquisition at 15 dB, 512 bursts, and 512           at least 98 %, none delivered    not run                         not run                         not run
+noise windows (``test-backend_erasure_acquisition``)  as good
+Symbol error rate at the float model's SER point    at most 1.2 x the model's        ACC_ONE                         not run                         ACC_MET
+(``test-backend_erasure_accuracy``)
+Codeword failure rate at the errors-only 1e-1       at most 1.2 x the float          not run                         not run                         not run
+point (``test-backend_erasure_codewords``)          model's, below errors-only
+Acquisition at 15 dB over 4,096 bursts in eight     at least 98 %                    99.02 % (2,028 of 2,048) in     not run                         not
+parts (``test-backend_erasure_acquisition_4096``)                                    parts 0 to 3, 4 to 7 not run,   measured
+                                                                                     two wrong codewords
+==================================================  ===============================  ==============================  ==============================  =====
+
+Latency
+-------
+
 The latency scenarios ``latency_realtime_errata``, ``latency_all16_errata``
 and ``latency_loaded_errata`` (and their ``_diversity`` forms) replace the
 random byte errors of their twins by a pattern that sends the decoder down
 its longest path, the errata correction, which spends two more cycles in
-Forney's formula. In every codeword of 13 bytes or more the case generator
-moves one symbol of each of four bytes one margin step past a sector edge,
-so the candidate list is full, and all four candidates are wrong. Only the
-errata decode corrects such a codeword, and the generator draws the
-positions again until its reference decoder says so. A 1-byte frame (7 bytes
-on the air) can never take the errata correction, so it gets three wrong
-bytes ahead of a right fourth candidate, which both decodes correct. The
-frames are sent at 45 dB. The margins of the moved symbols still spread by
-about a step, so a wrong byte is now and then decided right or leaves the
-list, and every record is checked against the bit-true model alone. The
-testbench's ``errata_codeword`` events count the codewords that took the
-errata correction.
+Forney's formula than an errors-only one. In every codeword of 13 bytes or
+more the case generator moves one symbol of each of four bytes one margin
+step past a sector edge, so the candidate list is full and all four
+candidates are wrong. Only the errata decode corrects such a codeword, and
+the generator draws the positions again until its reference decoder says so.
+A 1-byte frame (7 bytes on the air) can never take the errata correction, so
+it gets three wrong bytes ahead of a right fourth candidate, which both
+decodes correct. The frames are sent at 45 dB, and the loaded channels' own
+2,000-byte frames carry the same pattern in all nine codewords.
 
-==============================================  ===============================  ================================  ================================  =====
-Target                                          Requirement                      One antenna                       Two antennas                      Met
-==============================================  ===============================  ================================  ================================  =====
-``test-backend_erasure_latency``, one channel   at most 720 cycles               584 cycles, 45 of the 48          not run                           yes
-alone                                                                            codewords of 13 bytes or more
-                                                                                 corrected by the errata decode
-``test-backend_erasure_latency``, 16 channels   at most 3,600 cycles             1,409 cycles, 2,009 from the      not run                           yes
-ending on the same sample                                                        first channel's end, 91 of 96
-                                                                                 codewords by the errata decode
-==============================================  ===============================  ================================  ================================  =====
+The margins of the moved symbols still spread by about a step (noise and the
+residual ISI), so now and then a wrong byte is decided right or leaves the
+list. Every record is therefore held against the bit-true model alone, and
+the testbench's ``errata_codeword`` events count the codewords that did take
+the errata correction: 45 of the 48 codewords of 13 bytes or more in
+``latency_realtime_errata`` and 91 of 96 in ``latency_all16_errata``. The
+worst single-channel latency grew from 582 to 584 cycles, the two cycles of
+Forney's formula, and the last of sixteen records came 2,009 cycles after the
+first channel's end against 2,001 in the release run. Every record equalled
+the bit-true model's.
+
+Codeword failure rate
+---------------------
+
+``test-backend_erasure_codewords`` (and ``_diversity``) sends 2,000
+single-codeword frames of random length (1 to 249 bytes), 125 on each
+channel, at the Es/N0 where the float model's errors-only codeword failure
+rate is 1e-1 (17.95 dB with one antenna, 15.00 dB per antenna with two, from
+``make float-erasure-study``). It runs the same samples with erasure decoding
+off and on, each against the bit-true model, and
+``dv/backend/compare_erasure.py`` compares the two runs codeword by codeword.
+``dv/backend/check_codewords.py`` then counts the failed codewords of the
+received frames in both runs and runs the float model on bursts of the same
+lengths, offsets and timing phases at the same Es/N0 with noise of its own,
+through the errors-only decode and the errata decode at the same setting.
+It requires at least 2,000 received codewords, an erasure-mode failure rate
+of at most 1.2 times the float model's, and a rate below the RTL's own
+errors-only rate on the same streams.
+
+This target was not run. One run of the one-antenna case is 228,320 periods
+(146 million cycles), about 5,800 processor seconds at the speed of the
+other back-end runs, and the target needs two such runs per antenna count.
+The float model's part took 3.7 processor seconds for 30 bursts. The target
+and its script were checked only on a synthetic record file, which exercised
+the parsing and every failure message.
+
+Acquisition over 4,096 bursts
+-----------------------------
+
+``test-backend_erasure_acquisition_4096`` runs the eight parts of
+``acquisition_4096`` with erasure decoding on and sums them with
+``dv/backend/combine_acquisition.py``, as ``test-backend_acquisition_4096``
+does. Parts 0 to 3 ran by the deadline of this measurement, two at a time,
+about 500 to 550 processor seconds each. Parts 4 to 7 were not run, so the
+target's size is not reached and its sum was not checked.
+
+=====  ======  ========  =================  ============  ==============  ==================
+Part   Seed    Acquired  Failed codewords   Errata        Good with       With erasure
+                                            corrections   wrong data      decoding off
+=====  ======  ========  =================  ============  ==============  ==================
+0      4141    507       105                2             1               one wrong codeword
+1      4142    506       110                0             1               one wrong codeword
+2      4143    505       121                0             0               passed
+3      4144    510       122                2             0               passed
+=====  ======  ========  =================  ============  ==============  ==================
+
+The four parts acquired 2,028 of 2,048 bursts (99.02 %), and no noise burst
+gave a record. Parts 0 and 1 fail on one codeword each that is delivered as
+good with data that was not sent, as they did with erasure decoding off in
+the release run (Known issues), and every record of all four parts equals
+the bit-true model's. The column for erasure decoding off is that release
+run on the release 1.1 RTL, which was not run again here, and it gives only
+the sum of parts 0 and 1, 1,013 acquired, which is also the sum with erasure
+decoding on. That is expected, because the header is decided before the
+codewords are decoded.
+
 
 Design review cases
 ===================
