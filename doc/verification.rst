@@ -1070,29 +1070,60 @@ both run with it. The option draws nothing from the scenario's generator, so
 the samples are those of the release run. The limits are the requirements'
 figures, as in the release runs.
 
-==================================================  ===============================  ==============================  ==============================  =====
-Target                                              Requirement                      One antenna                     Two antennas                    Met
-==================================================  ===============================  ==============================  ==============================  =====
-Latency, one channel alone                          at most 720 cycles               584 cycles                      LATDIV_ALONE                    yes
-(``test-backend_erasure_latency[_diversity]``)
-Latency, one channel with 15 channels in            at most 720 cycles               LOADED_ONE                      not run                         LOADED_MET
-mid-frame (``test-backend_erasure_latency_loaded``)
-Latency, all 16 channels ending on the same         at most 3,600 cycles             1,409 cycles (2,009 from the    LATDIV_ALL                      yes
-sample (``test-backend_erasure_latency[_diversity]``)                                first channel's end)
-Load, 250-byte frames, AXI stalls up to 4 us        no overflow, no lost frame       LOAD_ONE                        not run                         LOAD_MET
-(``test-backend_erasure_load``)
-Load, 2,000-byte frames                             no overflow, no lost frame       not run                         not run                         not run
-(``test-backend_erasure_load_full[_diversity]``)
-Acquisition at 15 dB, 512 bursts, and 512           at least 98 %, none delivered    not run                         not run                         not run
-noise windows (``test-backend_erasure_acquisition``)  as good
-Symbol error rate at the float model's SER point    at most 1.2 x the model's        ACC_ONE                         not run                         ACC_MET
-(``test-backend_erasure_accuracy``)
-Codeword failure rate at the errors-only 1e-1       at most 1.2 x the float          not run                         not run                         not run
-point (``test-backend_erasure_codewords``)          model's, below errors-only
-Acquisition at 15 dB over 4,096 bursts in eight     at least 98 %                    99.02 % (2,028 of 2,048) in     not run                         not
-parts (``test-backend_erasure_acquisition_4096``)                                    parts 0 to 3, 4 to 7 not run,   measured
-                                                                                     two wrong codewords
-==================================================  ===============================  ==============================  ==============================  =====
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 20 10
+
+   * - Target (make target)
+     - Requirement
+     - One antenna
+     - Two antennas
+     - Met
+   * - Latency, one channel alone (``test-backend_erasure_latency``, ``test-backend_erasure_latency_diversity``)
+     - at most 720 cycles
+     - 584 cycles
+     - 584 cycles
+     - yes
+   * - Latency, one channel with 15 channels in mid-frame (``test-backend_erasure_latency_loaded``, ``test-backend_erasure_latency_loaded_diversity``)
+     - at most 720 cycles
+     - 582 cycles, 15 loaded channels at most 524
+     - not run
+     - yes
+   * - Latency, all 16 channels ending on the same sample (``test-backend_erasure_latency``, ``test-backend_erasure_latency_diversity``)
+     - at most 3,600 cycles
+     - 1,409 cycles (2,009 from the first channel's end)
+     - 1,409 cycles (2,009 from the first channel's end)
+     - yes
+   * - Load, 250-byte frames, AXI stalls up to 4 us (``test-backend_erasure_load``, ``test-backend_erasure_load_diversity``)
+     - no overflow, no lost frame
+     - not run
+     - not run
+     - not measured
+   * - Load, 2,000-byte frames (``test-backend_erasure_load_full``, ``test-backend_erasure_load_full_diversity``)
+     - no overflow, no lost frame
+     - not run
+     - not run
+     - not measured
+   * - Acquisition at 15 dB, 512 bursts, and 512 noise windows (``test-backend_erasure_acquisition``, ``test-backend_erasure_acquisition_diversity``)
+     - at least 98 % acquired, no frame with a failed check delivered as good
+     - not run
+     - not run
+     - not measured
+   * - Symbol error rate at the float model's SER point (``test-backend_erasure_accuracy``, ``test-backend_erasure_accuracy_diversity``)
+     - at most 1.2 x the model's over at least 2 x 10^4 symbols
+     - 9.56e-3 against 1.02e-2 (0.94 x) at 16.74 dB, 68,609 symbols, as in the release run
+     - not run
+     - yes
+   * - Codeword failure rate at the errors-only 1e-1 point (``test-backend_erasure_codewords``, ``test-backend_erasure_codewords_diversity``)
+     - at most 1.2 x the float model's with erasure decoding, below the RTL's errors-only rate, over at least 2,000 codewords
+     - not run
+     - not run
+     - not measured
+   * - Acquisition at 15 dB over 4,096 bursts in eight parts (``test-backend_erasure_acquisition_4096``)
+     - at least 98 %
+     - 99.02 % (2,028 of 2,048) in parts 0 to 3, parts 4 to 7 not run, two codewords delivered as good with wrong data
+     - not run
+     - not measured
 
 Latency
 -------
@@ -1115,12 +1146,22 @@ The margins of the moved symbols still spread by about a step (noise and the
 residual ISI), so now and then a wrong byte is decided right or leaves the
 list. Every record is therefore held against the bit-true model alone, and
 the testbench's ``errata_codeword`` events count the codewords that did take
-the errata correction: 45 of the 48 codewords of 13 bytes or more in
-``latency_realtime_errata`` and 91 of 96 in ``latency_all16_errata``. The
-worst single-channel latency grew from 582 to 584 cycles, the two cycles of
-Forney's formula, and the last of sixteen records came 2,009 cycles after the
-first channel's end against 2,001 in the release run. Every record equalled
-the bit-true model's.
+the errata correction:
+
+===================================  ================  ================
+Scenario                             One antenna       Two antennas
+===================================  ================  ================
+``latency_realtime_errata``          45 of 48          47 of 48
+``latency_all16_errata``             91 of 96          92 of 96
+``latency_loaded_errata``            255 of 278        not run
+===================================  ================  ================
+
+The codewords that missed it were failed or corrected by the errors-only
+decode, as the bit-true model decided too, and every record equalled the
+model's. The worst single-channel latency grew from 582 to 584 cycles alone
+and from 580 to 582 with the other channels loaded, the two cycles of
+Forney's formula. The last of sixteen records came 2,009 cycles after the
+first channel's end against 2,001 in the release run.
 
 Codeword failure rate
 ---------------------
