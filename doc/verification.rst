@@ -1096,9 +1096,9 @@ figures, as in the release runs.
      - yes
    * - Load, 250-byte frames, AXI stalls up to 4 us (``test-backend_erasure_load``, ``test-backend_erasure_load_diversity``)
      - no overflow, no lost frame
+     - 128 of 128 frames, no overrun, no drop, no job took the errata correction
      - not run
-     - not run
-     - not measured
+     - yes
    * - Load, 2,000-byte frames (``test-backend_erasure_load_full``, ``test-backend_erasure_load_full_diversity``)
      - no overflow, no lost frame
      - not run
@@ -1162,6 +1162,16 @@ model's. The worst single-channel latency grew from 582 to 584 cycles alone
 and from 580 to 582 with the other channels loaded, the two cycles of
 Forney's formula. The last of sixteen records came 2,009 cycles after the
 first channel's end against 2,001 in the release run.
+
+Load
+----
+
+``test-backend_erasure_load`` runs the 250-byte load of ``backend_load`` with
+erasure decoding on. Its frames carry 0 to 3 byte errors at 30 dB, so the
+candidate lists stay nearly empty and no job took the errata correction. The
+run shows that enabling erasure decoding costs the DMA nothing under AXI
+stalls, not that the load holds with the errata path on every job. A load
+with the errata pattern of the latency scenarios was not built.
 
 Codeword failure rate
 ---------------------
