@@ -82,10 +82,11 @@ Since release 1.1 the second item of the later work, erasure decoding from
 symbol reliability, has been added in the detector, frame sync, payload unit,
 RS decoder, DMA and register block, in both models and in the tests. With it
 disabled, the reset value, the block behaves as release 1.1, and every test
-of release 1.1 passes unchanged. Its statistical targets, its fault-table
-rows and the release checks (synthesis, layout, equivalence and gate level)
-have not yet run on it, so the release figures below are those of the
-release 1.1 RTL.
+of release 1.1 passes unchanged. Part of its statistical targets has been
+measured with it enabled (the rows marked "with erasure decoding" below).
+Its fault-table rows and the release checks (synthesis, layout, equivalence
+and gate level) have not yet run on it, so the other figures below are
+those of the release 1.1 RTL.
 
 ## Measured results
 
@@ -134,8 +135,10 @@ make targets that `make ci` does not run.
 
 ### Erasure decoding
 
-These are figures, not targets. The statistical targets have not yet been
-measured with erasure decoding enabled.
+These are figures, not targets. The targets measured with erasure decoding
+enabled, at THRESHOLD 2 and MAX 4, stand beside the release figures in the
+tables above (the Verification document, section Targets with erasure
+decoding).
 
 | Figure | Measured | Make target |
 |---|---|---|
