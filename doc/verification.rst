@@ -1106,9 +1106,9 @@ figures, as in the release runs.
      - not measured
    * - Acquisition at 15 dB, 512 bursts, and 512 noise windows (``test-backend_erasure_acquisition``, ``test-backend_erasure_acquisition_diversity``)
      - at least 98 % acquired, no frame with a failed check delivered as good
+     - 98.63 % (505 of 512), none in 512 noise windows, 115 failed codewords and 2 errata corrections
      - not run
-     - not run
-     - not measured
+     - yes
    * - Symbol error rate at the float model's SER point (``test-backend_erasure_accuracy``, ``test-backend_erasure_accuracy_diversity``)
      - at most 1.2 x the model's over at least 2 x 10^4 symbols
      - 9.56e-3 against 1.02e-2 (0.94 x) at 16.74 dB, 68,609 symbols, as in the release run
