@@ -1086,8 +1086,8 @@ figures, as in the release runs.
      - yes
    * - Latency, one channel with 15 channels in mid-frame (``test-backend_erasure_latency_loaded``, ``test-backend_erasure_latency_loaded_diversity``)
      - at most 720 cycles
-     - 582 cycles, 15 loaded channels at most 524
-     - not run
+     - 582 cycles
+     - 590 cycles
      - yes
    * - Latency, all 16 channels ending on the same sample (``test-backend_erasure_latency``, ``test-backend_erasure_latency_diversity``)
      - at most 3,600 cycles
@@ -1112,7 +1112,7 @@ figures, as in the release runs.
    * - Symbol error rate at the float model's SER point (``test-backend_erasure_accuracy``, ``test-backend_erasure_accuracy_diversity``)
      - at most 1.2 x the model's over at least 2 x 10^4 symbols
      - 9.56e-3 against 1.02e-2 (0.94 x) at 16.74 dB, 68,609 symbols, as in the release run
-     - not run
+     - 9.19e-3 against 9.55e-3 (0.96 x) at 13.82 dB, 70,598 symbols, as in the release run
      - yes
    * - Codeword failure rate at the errors-only 1e-1 point (``test-backend_erasure_codewords``, ``test-backend_erasure_codewords_diversity``)
      - at most 1.2 x the float model's with erasure decoding, below the RTL's errors-only rate, over at least 2,000 codewords
@@ -1153,15 +1153,23 @@ Scenario                             One antenna       Two antennas
 ===================================  ================  ================
 ``latency_realtime_errata``          45 of 48          47 of 48
 ``latency_all16_errata``             91 of 96          92 of 96
-``latency_loaded_errata``            255 of 278        not run
+``latency_loaded_errata``            255 of 278        269 of 278
 ===================================  ================  ================
 
 The codewords that missed it were failed or corrected by the errors-only
 decode, as the bit-true model decided too, and every record equalled the
 model's. The worst single-channel latency grew from 582 to 584 cycles alone
-and from 580 to 582 with the other channels loaded, the two cycles of
-Forney's formula. The last of sixteen records came 2,009 cycles after the
-first channel's end against 2,001 in the release run.
+with either antenna count, the two cycles of Forney's formula. With the other
+channels loaded it grew from 580 to 582 cycles with one antenna and to 590
+with two. The last of sixteen records came 2,009 cycles after the first
+channel's end with either antenna count, against 2,001 in the release run.
+The loaded channels' own records are not a target, and their worst latency
+was 524 cycles with one antenna and 736 with two.
+
+The accuracy runs take no errata correction, because their random parity
+bytes leave the syndromes uniform, where an errata decode at these lengths
+almost never succeeds. Their symbol error rates are those of the release
+runs to the last symbol (656 and 649 errors).
 
 Load
 ----
