@@ -1166,10 +1166,9 @@ channel's end with either antenna count, against 2,001 in the release run.
 The loaded channels' own records are not a target, and their worst latency
 was 524 cycles with one antenna and 736 with two.
 
-The accuracy runs take no errata correction, because their random parity
-bytes leave the syndromes uniform, where an errata decode at these lengths
-almost never succeeds. Their symbol error rates are those of the release
-runs to the last symbol (656 and 649 errors).
+No codeword of the accuracy runs took the errata correction (their random
+parity bytes leave the syndromes uniform), and both gave the symbol counts
+and error rates of the release runs.
 
 Load
 ----
