@@ -1166,19 +1166,25 @@ channel's end with either antenna count, against 2,001 in the release run.
 The loaded channels' own records are not a target, and their worst latency
 was 524 cycles with one antenna and 736 with two.
 
+Accuracy and acquisition
+------------------------
+
 No codeword of the accuracy runs took the errata correction (their random
 parity bytes leave the syndromes uniform), and both gave the symbol counts
-and error rates of the release runs.
+and error rates of the release runs. The acquisition run acquired the same
+505 of 512 bursts as the release run, because the header is decided before
+any codeword is decoded, and two of its codewords were corrected by the
+errata decode.
 
 Load
 ----
 
 ``test-backend_erasure_load`` runs the 250-byte load of ``backend_load`` with
-erasure decoding on. Its frames carry 0 to 3 byte errors at 30 dB, so the
-candidate lists stay nearly empty and no job took the errata correction. The
-run shows that enabling erasure decoding costs the DMA nothing under AXI
-stalls, not that the load holds with the errata path on every job. A load
-with the errata pattern of the latency scenarios was not built.
+erasure decoding on. Its frames carry 0 to 3 byte errors at 30 dB, which the
+errors-only decode corrects, and no job took the errata correction. The run
+therefore shows the load with erasure decoding enabled, not with the errata
+path on every job. A load with the errata pattern of the latency scenarios
+was not built.
 
 Codeword failure rate
 ---------------------
@@ -1199,8 +1205,9 @@ of at most 1.2 times the float model's, and a rate below the RTL's own
 errors-only rate on the same streams.
 
 This target was not run. One run of the one-antenna case is 228,320 periods
-(146 million cycles), about 5,800 processor seconds at the speed of the
-other back-end runs, and the target needs two such runs per antenna count.
+(146 million cycles). At the speed of the load run (16.4 million cycles in
+381 processor seconds) that is an estimated 3,400 processor seconds, and the
+target needs two such runs per antenna count.
 The float model's part took 3.7 processor seconds for 30 bursts. The target
 and its script were checked only on a synthetic record file, which exercised
 the parsing and every failure message.
