@@ -1121,9 +1121,9 @@ figures, as in the release runs.
      - not measured
    * - Acquisition at 15 dB over 4,096 bursts in eight parts (``test-backend_erasure_acquisition_4096``)
      - at least 98 %
-     - 99.02 % (2,028 of 2,048) in parts 0 to 3, parts 4 to 7 not run, two codewords delivered as good with wrong data
+     - 98.97 % (4,054 of 4,096), the release figure; parts 0 and 1 fail on one codeword each delivered as good with wrong data, as with erasure decoding off
      - not run
-     - not measured
+     - rate yes, run fails
 
 Latency
 -------
@@ -1218,30 +1218,37 @@ Acquisition over 4,096 bursts
 ``test-backend_erasure_acquisition_4096`` runs the eight parts of
 ``acquisition_4096`` with erasure decoding on and sums them with
 ``dv/backend/combine_acquisition.py``, as ``test-backend_acquisition_4096``
-does. Parts 0 to 3 ran by the deadline of this measurement, two at a time,
-about 500 to 550 processor seconds each. Parts 4 to 7 were not run, so the
-target's size is not reached and its sum was not checked.
+does. All eight parts ran, two or three at a time, 420 to 550 processor
+seconds each. Parts 0 to 3 ran under ``make
+test-backend_erasure_acquisition_4096``, whose make was stopped after them,
+and parts 4 to 7 as ``test-backend_erasure_acquisition_4096_part<n>``, so
+``dv/backend/combine_acquisition.py`` was run by hand on the eight part
+folders.
 
-=====  ======  ========  =================  ============  ==============  ==================
-Part   Seed    Acquired  Failed codewords   Errata        Good with       With erasure
-                                            corrections   wrong data      decoding off
-=====  ======  ========  =================  ============  ==============  ==================
-0      4141    507       105                2             1               one wrong codeword
-1      4142    506       110                0             1               one wrong codeword
-2      4143    505       121                0             0               passed
-3      4144    510       122                2             0               passed
-=====  ======  ========  =================  ============  ==============  ==================
+=====  ======  ========  =================  ============  ==============
+Part   Seed    Acquired  Failed codewords   Errata        Good with
+                                            corrections   wrong data
+=====  ======  ========  =================  ============  ==============
+0      4141    507       105                2             1
+1      4142    506       110                0             1
+2      4143    505       121                0             0
+3      4144    510       122                2             0
+4      4145    504       132                1             0
+5      4146    509       102                2             0
+6      4147    508       123                0             0
+7      4148    505       120                0             0
+=====  ======  ========  =================  ============  ==============
 
-The four parts acquired 2,028 of 2,048 bursts (99.02 %), and no noise burst
-gave a record. Parts 0 and 1 fail on one codeword each that is delivered as
-good with data that was not sent, as they did with erasure decoding off in
-the release run (Known issues), and every record of all four parts equals
-the bit-true model's. The column for erasure decoding off is that release
-run on the release 1.1 RTL, which was not run again here, and it gives only
-the sum of parts 0 and 1, 1,013 acquired, which is also the sum with erasure
-decoding on. That is expected, because the header is decided before the
-codewords are decoded.
-
+The parts acquired 4,054 of 4,096 bursts (98.97 %), and the script, which
+sums only the parts whose checks passed, gives 98.99 % (3,041 of 3,072),
+the figures of the release run with erasure decoding off. The target fails as
+it did there: parts 0 and 1 each deliver one codeword as good with data that
+was not sent (Known issues), and every record of all eight parts equals the
+bit-true model's. Of the 4,096 noise bursts one gave a record (part 4), closed
+as aborted with no payload, as in the release run. The errata decode
+corrected 7 of the 942 codewords that the errors-only decode failed. The run
+with erasure decoding off was not repeated on this RTL, so the comparison is
+with the release 1.1 run, which gave the same sums.
 
 Design review cases
 ===================

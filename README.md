@@ -105,7 +105,7 @@ make targets that `make ci` does not run.
 | Bursts acquired at Es/N0 = 15 dB (record with the sent header) | at least 98 % | 98.6 % (505 of 512) | 99.0 % (507 of 512) | yes | `make test-backend_acquisition`, `make test-backend_acquisition_diversity` |
 | Bursts acquired at 15 dB and noise-only windows as above, with erasure decoding (outside CI) | at least 98 %, and no frame with a failed check delivered as good in at least 500 windows | 98.6 % (505 of 512), none in 512 windows | not run | yes | `make test-backend_erasure_acquisition`, `make test-backend_erasure_acquisition_diversity` |
 | Bursts acquired at 15 dB over 4,096 bursts in eight parts (outside CI) | at least 98 % | 98.97 % (4,054 of 4,096); two parts fail another check, one codeword each of a received frame decoded to other data without a flag | measured with one antenna only | rate yes, run fails (doc/known_issues.rst) | `make test-backend_acquisition_4096` |
-| Bursts acquired at 15 dB over 4,096 bursts in eight parts, with erasure decoding (outside CI) | at least 98 % | 99.02 % (2,028 of 2,048) in parts 0 to 3, parts 4 to 7 not run; parts 0 and 1 fail on one codeword each decoded to other data without a flag, as with erasure decoding off | not run | not measured | `make test-backend_erasure_acquisition_4096` |
+| Bursts acquired at 15 dB over 4,096 bursts in eight parts, with erasure decoding (outside CI) | at least 98 % | 98.97 % (4,054 of 4,096), as with erasure decoding off; parts 0 and 1 fail on one codeword each decoded to other data without a flag, as with it off | not run | rate yes, run fails (doc/known_issues.rst) | `make test-backend_erasure_acquisition_4096` |
 | Noise-only windows: frames with a failed check delivered as good | none in at least 500 | none in 512 | none in 512, noise on both antennas | yes | `make test-backend_acquisition`, `make test-backend_acquisition_diversity` |
 | Codeword failure rate with erasure decoding at the float model's errors-only 1e-1 point, single-codeword frames of random length (outside CI) | at most 1.2 x the float model's with erasure decoding and below the RTL's errors-only rate on the same streams, over at least 2,000 codewords | not run | not run | not measured | `make test-backend_erasure_codewords`, `make test-backend_erasure_codewords_diversity` |
 | Latency, one channel alone, last symbol to header response, 500 ns AXI response latency | at most 720 cycles (2 us) | 582 cycles | 582 cycles | yes | `make test-backend_latency`, `make test-backend_latency_diversity` |
