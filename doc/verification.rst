@@ -1097,7 +1097,7 @@ figures, as in the release runs.
    * - Load, 250-byte frames, AXI stalls up to 4 us (``test-backend_erasure_load``, ``test-backend_erasure_load_diversity``)
      - no overflow, no lost frame
      - 128 of 128 frames, no overrun, no drop, no job took the errata correction
-     - not run
+     - 128 of 128 frames, no overrun, no drop, no errata correction
      - yes
    * - Load, 2,000-byte frames (``test-backend_erasure_load_full``, ``test-backend_erasure_load_full_diversity``)
      - no overflow, no lost frame
@@ -1107,7 +1107,7 @@ figures, as in the release runs.
    * - Acquisition at 15 dB, 512 bursts, and 512 noise windows (``test-backend_erasure_acquisition``, ``test-backend_erasure_acquisition_diversity``)
      - at least 98 % acquired, no frame with a failed check delivered as good
      - 98.63 % (505 of 512), none in 512 noise windows, 115 failed codewords and 2 errata corrections
-     - not run
+     - 99.02 % (507 of 512), none in 512 noise windows, no failed codeword
      - yes
    * - Symbol error rate at the float model's SER point (``test-backend_erasure_accuracy``, ``test-backend_erasure_accuracy_diversity``)
      - at most 1.2 x the model's over at least 2 x 10^4 symbols
@@ -1171,18 +1171,18 @@ Accuracy and acquisition
 
 No codeword of the accuracy runs took the errata correction (their random
 parity bytes leave the syndromes uniform), and both gave the symbol counts
-and error rates of the release runs. The acquisition run acquired the same
-505 of 512 bursts as the release run, because the header is decided before
-any codeword is decoded, and two of its codewords were corrected by the
-errata decode.
+and error rates of the release runs. The acquisition runs acquired the same
+505 and 507 of 512 bursts as the release runs, because the header is decided
+before any codeword is decoded. Two codewords of the one-antenna run were
+corrected by the errata decode, and the two-antenna run failed none.
 
 Load
 ----
 
-``test-backend_erasure_load`` runs the 250-byte load of ``backend_load`` with
-erasure decoding on. Its frames carry 0 to 3 byte errors at 30 dB, which the
-errors-only decode corrects, and no job took the errata correction. The run
-therefore shows the load with erasure decoding enabled, not with the errata
+``test-backend_erasure_load`` and ``test-backend_erasure_load_diversity`` run
+the 250-byte loads of their release twins with erasure decoding on. Their frames carry 0 to 3 byte errors at 30 dB, which the
+errors-only decode corrects, and no job took the errata correction. The runs
+therefore show the load with erasure decoding enabled, not with the errata
 path on every job. A load with the errata pattern of the latency scenarios
 was not built.
 

@@ -103,7 +103,7 @@ make targets that `make ci` does not run.
 | Symbol error rate at the float model's 1e-2 point, ±500 Hz, random timing | at most 1.2 x the model's over at least 2 x 10^4 symbols | 9.56e-3 against 1.02e-2 (0.94 x) at 16.74 dB, 68,609 symbols | 9.19e-3 against 9.55e-3 (0.96 x) at 13.82 dB, 70,598 symbols | yes | `make test-backend_accuracy`, `make test-backend_accuracy_diversity` |
 | Symbol error rate as above, with erasure decoding (outside CI) | at most 1.2 x the model's over at least 2 x 10^4 symbols | 9.56e-3 against 1.02e-2 (0.94 x) at 16.74 dB, 68,609 symbols | 9.19e-3 against 9.55e-3 (0.96 x) at 13.82 dB, 70,598 symbols | yes | `make test-backend_erasure_accuracy`, `make test-backend_erasure_accuracy_diversity` |
 | Bursts acquired at Es/N0 = 15 dB (record with the sent header) | at least 98 % | 98.6 % (505 of 512) | 99.0 % (507 of 512) | yes | `make test-backend_acquisition`, `make test-backend_acquisition_diversity` |
-| Bursts acquired at 15 dB and noise-only windows as above, with erasure decoding (outside CI) | at least 98 %, and no frame with a failed check delivered as good in at least 500 windows | 98.6 % (505 of 512), none in 512 windows | not run | yes | `make test-backend_erasure_acquisition`, `make test-backend_erasure_acquisition_diversity` |
+| Bursts acquired at 15 dB and noise-only windows as above, with erasure decoding (outside CI) | at least 98 %, and no frame with a failed check delivered as good in at least 500 windows | 98.6 % (505 of 512), none in 512 windows | 99.0 % (507 of 512), none in 512 windows | yes | `make test-backend_erasure_acquisition`, `make test-backend_erasure_acquisition_diversity` |
 | Bursts acquired at 15 dB over 4,096 bursts in eight parts (outside CI) | at least 98 % | 98.97 % (4,054 of 4,096); two parts fail another check, one codeword each of a received frame decoded to other data without a flag | measured with one antenna only | rate yes, run fails (doc/known_issues.rst) | `make test-backend_acquisition_4096` |
 | Bursts acquired at 15 dB over 4,096 bursts in eight parts, with erasure decoding (outside CI) | at least 98 % | 98.97 % (4,054 of 4,096), as with erasure decoding off; parts 0 and 1 fail on one codeword each decoded to other data without a flag, as with it off | not run | rate yes, run fails (doc/known_issues.rst) | `make test-backend_erasure_acquisition_4096` |
 | Noise-only windows: frames with a failed check delivered as good | none in at least 500 | none in 512 | none in 512, noise on both antennas | yes | `make test-backend_acquisition`, `make test-backend_acquisition_diversity` |
@@ -115,7 +115,7 @@ make targets that `make ci` does not run.
 | Latency, all 16 channels ending on the same sample, last record | at most 3,600 cycles (10 us) | 2,001 cycles from the first channel's end | 2,001 cycles from the first channel's end | yes | `make test-backend_latency`, `make test-backend_latency_diversity` |
 | Latency, all 16 channels ending on the same sample, with erasure decoding and the errata correction on every job it can take (outside CI) | at most 3,600 cycles (10 us) | 2,009 cycles from the first channel's end | 2,009 cycles from the first channel's end | yes | `make test-backend_erasure_latency`, `make test-backend_erasure_latency_diversity` |
 | Load: 16 channels of back-to-back 250-byte frames, AXI stalls up to 4 us | no overflow, no lost frame | 128 of 128 frames, no overrun, no drop | 128 of 128 frames, no overrun, no drop | yes | `make test-backend_load`, `make test-backend_load_diversity` |
-| Load: 250-byte frames as above, with erasure decoding (outside CI) | no overflow, no lost frame | 128 of 128 frames, no overrun, no drop | not run | yes | `make test-backend_erasure_load`, `make test-backend_erasure_load_diversity` |
+| Load: 250-byte frames as above, with erasure decoding (outside CI) | no overflow, no lost frame | 128 of 128 frames, no overrun, no drop | 128 of 128 frames, no overrun, no drop | yes | `make test-backend_erasure_load`, `make test-backend_erasure_load_diversity` |
 | Load: as above with 2,000-byte frames (outside CI) | no overflow, no lost frame | 32 of 32 frames, no overrun, no drop | 32 of 32 frames, no overrun, no drop | yes | `make test-backend_load_full`, `make test-backend_load_full_diversity` |
 | Load: 2,000-byte frames, with erasure decoding (outside CI) | no overflow, no lost frame | not run | not run | not measured | `make test-backend_erasure_load_full`, `make test-backend_erasure_load_full_diversity` |
 
