@@ -1180,11 +1180,12 @@ Load
 ----
 
 ``test-backend_erasure_load`` and ``test-backend_erasure_load_diversity`` run
-the 250-byte loads of their release twins with erasure decoding on. Their frames carry 0 to 3 byte errors at 30 dB, which the
-errors-only decode corrects, and no job took the errata correction. The runs
-therefore show the load with erasure decoding enabled, not with the errata
-path on every job. A load with the errata pattern of the latency scenarios
-was not built.
+the 250-byte loads of their release twins with erasure decoding on. Their
+frames carry 0 to 3 byte errors at 30 dB, which the errors-only decode
+corrects, and no job took the errata correction. The runs therefore show the
+load with erasure decoding enabled, not with the errata path on every job. A
+load with the errata pattern of the latency scenarios was not built, and the
+2,000-byte loads were not run.
 
 Codeword failure rate
 ---------------------
@@ -1249,6 +1250,24 @@ as aborted with no payload, as in the release run. The errata decode
 corrected 7 of the 942 codewords that the errors-only decode failed. The run
 with erasure decoding off was not repeated on this RTL, so the comparison is
 with the release 1.1 run, which gave the same sums.
+
+Processor time of these runs (user and system seconds of ``make
+test-<name>``, shared machine, simulation model already built):
+
+==================================================  =========  ========
+Target                                              Processor  Wall
+==================================================  =========  ========
+``test-backend_erasure_latency``                    574 s      1,830 s
+``test-backend_erasure_latency_diversity``          557 s      1,077 s
+``test-backend_erasure_latency_loaded``             804 s      1,688 s
+``test-backend_erasure_latency_loaded_diversity``   741 s      745 s
+``test-backend_erasure_accuracy``                   400 s      866 s
+``test-backend_erasure_accuracy_diversity``         379 s      379 s
+``test-backend_erasure_acquisition``                452 s      452 s
+``test-backend_erasure_acquisition_diversity``      455 s      454 s
+``test-backend_erasure_load``                       381 s      392 s
+``test-backend_erasure_load_diversity``             356 s      356 s
+==================================================  =========  ========
 
 Design review cases
 ===================
