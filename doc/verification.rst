@@ -1324,6 +1324,218 @@ ADC words as the model applies them, and read ``CNT_ERRATA_CW`` and
 data in the codewords the fade spares, and its faded codeword is compared
 with the model only.
 
+Targets with erasure decoding
+=============================
+
+The latency, load, acquisition, accuracy and codeword targets are measured
+again with erasure decoding enabled at the setting that the float study
+recommends (``ERASURE_CTRL`` ENABLE 1, THRESHOLD 2, MAX 4), by the targets of
+``dv/top/backend_erasure_checks.mk``. They run outside CI. Each takes the
+scenario of its release twin and ``make_cases.py --erasure 2,4``, which
+writes the setting into the case, so the testbench and its bit-true model
+both run with it. The option draws nothing from the scenario's generator, so
+the samples are those of the release run. The limits are the requirements'
+figures, as in the release runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 20 10
+
+   * - Target (make target)
+     - Requirement
+     - One antenna
+     - Two antennas
+     - Met
+   * - Latency, one channel alone (``test-backend_erasure_latency``, ``test-backend_erasure_latency_diversity``)
+     - at most 720 cycles
+     - 584 cycles
+     - 584 cycles
+     - yes
+   * - Latency, one channel with 15 channels in mid-frame (``test-backend_erasure_latency_loaded``, ``test-backend_erasure_latency_loaded_diversity``)
+     - at most 720 cycles
+     - 582 cycles
+     - 590 cycles
+     - yes
+   * - Latency, all 16 channels ending on the same sample (``test-backend_erasure_latency``, ``test-backend_erasure_latency_diversity``)
+     - at most 3,600 cycles
+     - 1,409 cycles (2,009 from the first channel's end)
+     - 1,409 cycles (2,009 from the first channel's end)
+     - yes
+   * - Load, 250-byte frames, AXI stalls up to 4 us (``test-backend_erasure_load``, ``test-backend_erasure_load_diversity``)
+     - no overflow, no lost frame
+     - 128 of 128 frames, no overrun, no drop, no job took the errata correction
+     - 128 of 128 frames, no overrun, no drop, no errata correction
+     - yes
+   * - Load, 2,000-byte frames (``test-backend_erasure_load_full``, ``test-backend_erasure_load_full_diversity``)
+     - no overflow, no lost frame
+     - not run
+     - not run
+     - not measured
+   * - Acquisition at 15 dB, 512 bursts, and 512 noise windows (``test-backend_erasure_acquisition``, ``test-backend_erasure_acquisition_diversity``)
+     - at least 98 % acquired, no frame with a failed check delivered as good
+     - 98.63 % (505 of 512), none in 512 noise windows, 115 failed codewords and 2 errata corrections
+     - 99.02 % (507 of 512), none in 512 noise windows, no failed codeword
+     - yes
+   * - Symbol error rate at the float model's SER point (``test-backend_erasure_accuracy``, ``test-backend_erasure_accuracy_diversity``)
+     - at most 1.2 x the model's over at least 2 x 10^4 symbols
+     - 9.56e-3 against 1.02e-2 (0.94 x) at 16.74 dB, 68,609 symbols, as in the release run
+     - 9.19e-3 against 9.55e-3 (0.96 x) at 13.82 dB, 70,598 symbols, as in the release run
+     - yes
+   * - Codeword failure rate at the errors-only 1e-1 point (``test-backend_erasure_codewords``, ``test-backend_erasure_codewords_diversity``)
+     - at most 1.2 x the float model's with erasure decoding, below the RTL's errors-only rate, over at least 2,000 codewords
+     - not run
+     - not run
+     - not measured
+   * - Acquisition at 15 dB over 4,096 bursts in eight parts (``test-backend_erasure_acquisition_4096``)
+     - at least 98 %
+     - 98.97 % (4,054 of 4,096), the release figure; parts 0 and 1 fail on one codeword each delivered as good with wrong data, as with erasure decoding off
+     - not run
+     - rate yes, run fails
+
+Latency
+-------
+
+The latency scenarios ``latency_realtime_errata``, ``latency_all16_errata``
+and ``latency_loaded_errata`` (and their ``_diversity`` forms) replace the
+random byte errors of their twins by a pattern that sends the decoder down
+its longest path, the errata correction, which spends two more cycles in
+Forney's formula than an errors-only one. In every codeword of 13 bytes or
+more the case generator moves one symbol of each of four bytes one margin
+step past a sector edge, so the candidate list is full and all four
+candidates are wrong. Only the errata decode corrects such a codeword, and
+the generator draws the positions again until its reference decoder says so.
+A 1-byte frame (7 bytes on the air) can never take the errata correction, so
+it gets three wrong bytes ahead of a right fourth candidate, which both
+decodes correct. The frames are sent at 45 dB, and the loaded channels' own
+2,000-byte frames carry the same pattern in all nine codewords.
+
+The margins of the moved symbols still spread by about a step (noise and the
+residual ISI), so now and then a wrong byte is decided right or leaves the
+list. Every record is therefore held against the bit-true model alone, and
+the testbench's ``errata_codeword`` events count the codewords that did take
+the errata correction:
+
+===================================  ================  ================
+Scenario                             One antenna       Two antennas
+===================================  ================  ================
+``latency_realtime_errata``          45 of 48          47 of 48
+``latency_all16_errata``             91 of 96          92 of 96
+``latency_loaded_errata``            255 of 278        269 of 278
+===================================  ================  ================
+
+The codewords that missed it were failed or corrected by the errors-only
+decode, as the bit-true model decided too, and every record equalled the
+model's. The worst single-channel latency grew from 582 to 584 cycles alone
+with either antenna count, the two cycles of Forney's formula. With the other
+channels loaded it grew from 580 to 582 cycles with one antenna and to 590
+with two. The last of sixteen records came 2,009 cycles after the first
+channel's end with either antenna count, against 2,001 in the release run.
+The loaded channels' own records are not a target, and their worst latency
+was 524 cycles with one antenna and 736 with two.
+
+Accuracy and acquisition
+------------------------
+
+No codeword of the accuracy runs took the errata correction (their random
+parity bytes leave the syndromes uniform), and both gave the symbol counts
+and error rates of the release runs. The acquisition runs acquired the same
+505 and 507 of 512 bursts as the release runs, because the header is decided
+before any codeword is decoded. Two codewords of the one-antenna run were
+corrected by the errata decode, and the two-antenna run failed none.
+
+Load
+----
+
+``test-backend_erasure_load`` and ``test-backend_erasure_load_diversity`` run
+the 250-byte loads of their release twins with erasure decoding on. Their
+frames carry 0 to 3 byte errors at 30 dB, which the errors-only decode
+corrects, and no job took the errata correction. The runs therefore show the
+load with erasure decoding enabled, not with the errata path on every job. A
+load with the errata pattern of the latency scenarios was not built, and the
+2,000-byte loads were not run.
+
+Codeword failure rate
+---------------------
+
+``test-backend_erasure_codewords`` (and ``_diversity``) sends 2,000
+single-codeword frames of random length (1 to 249 bytes), 125 on each
+channel, at the Es/N0 where the float model's errors-only codeword failure
+rate is 1e-1 (17.95 dB with one antenna, 15.00 dB per antenna with two, from
+``make float-erasure-study``). It runs the same samples with erasure decoding
+off and on, each against the bit-true model, and
+``dv/backend/compare_erasure.py`` compares the two runs codeword by codeword.
+``dv/backend/check_codewords.py`` then counts the failed codewords of the
+received frames in both runs and runs the float model on bursts of the same
+lengths, offsets and timing phases at the same Es/N0 with noise of its own,
+through the errors-only decode and the errata decode at the same setting.
+It requires at least 2,000 received codewords, an erasure-mode failure rate
+of at most 1.2 times the float model's, and a rate below the RTL's own
+errors-only rate on the same streams.
+
+This target was not run. One run of the one-antenna case is 228,320 periods
+(146 million cycles). At the speed of the load run (16.4 million cycles in
+381 processor seconds) that is an estimated 3,400 processor seconds, and the
+target needs two such runs per antenna count.
+The float model's part took 3.7 processor seconds for 30 bursts. The target
+and its script were checked only on a synthetic record file, which exercised
+the parsing and every failure message.
+
+Acquisition over 4,096 bursts
+-----------------------------
+
+``test-backend_erasure_acquisition_4096`` runs the eight parts of
+``acquisition_4096`` with erasure decoding on and sums them with
+``dv/backend/combine_acquisition.py``, as ``test-backend_acquisition_4096``
+does. All eight parts ran, two or three at a time, 420 to 550 processor
+seconds each. Parts 0 to 3 ran under ``make
+test-backend_erasure_acquisition_4096``, whose make was stopped after them,
+and parts 4 to 7 as ``test-backend_erasure_acquisition_4096_part<n>``, so
+``dv/backend/combine_acquisition.py`` was run by hand on the eight part
+folders.
+
+=====  ======  ========  =================  ============  ==============
+Part   Seed    Acquired  Failed codewords   Errata        Good with
+                                            corrections   wrong data
+=====  ======  ========  =================  ============  ==============
+0      4141    507       105                2             1
+1      4142    506       110                0             1
+2      4143    505       121                0             0
+3      4144    510       122                2             0
+4      4145    504       132                1             0
+5      4146    509       102                2             0
+6      4147    508       123                0             0
+7      4148    505       120                0             0
+=====  ======  ========  =================  ============  ==============
+
+The parts acquired 4,054 of 4,096 bursts (98.97 %), and the script, which
+sums only the parts whose checks passed, gives 98.99 % (3,041 of 3,072),
+the figures of the release run with erasure decoding off. The target fails as
+it did there: parts 0 and 1 each deliver one codeword as good with data that
+was not sent (Known issues), and every record of all eight parts equals the
+bit-true model's. Of the 4,096 noise bursts one gave a record (part 4), closed
+as aborted with no payload, as in the release run. The errata decode
+corrected 7 of the 942 codewords that the errors-only decode failed. The run
+with erasure decoding off was not repeated on this RTL, so the comparison is
+with the release 1.1 run, which gave the same sums.
+
+Processor time of these runs (user and system seconds of ``make
+test-<name>``, shared machine, simulation model already built):
+
+==================================================  =========  ========
+Target                                              Processor  Wall
+==================================================  =========  ========
+``test-backend_erasure_latency``                    574 s      1,830 s
+``test-backend_erasure_latency_diversity``          557 s      1,077 s
+``test-backend_erasure_latency_loaded``             804 s      1,688 s
+``test-backend_erasure_latency_loaded_diversity``   741 s      745 s
+``test-backend_erasure_accuracy``                   400 s      866 s
+``test-backend_erasure_accuracy_diversity``         379 s      379 s
+``test-backend_erasure_acquisition``                452 s      452 s
+``test-backend_erasure_acquisition_diversity``      455 s      454 s
+``test-backend_erasure_load``                       381 s      392 s
+``test-backend_erasure_load_diversity``             356 s      356 s
+==================================================  =========  ========
+
 Design review cases
 ===================
 
