@@ -82,11 +82,19 @@ Since release 1.1 the second item of the later work, erasure decoding from
 symbol reliability, has been added in the detector, frame sync, payload unit,
 RS decoder, DMA and register block, in both models and in the tests. With it
 disabled, the reset value, the block behaves as release 1.1, and every test
-of release 1.1 passes unchanged. Part of its statistical targets has been
-measured with it enabled (the rows marked "with erasure decoding" below).
-Its fault-table rows and the release checks (synthesis, layout, equivalence
-and gate level) have not yet run on it, so the other figures below are
-those of the release 1.1 RTL.
+of release 1.1 passes unchanged. With it enabled at the recommended setting,
+the latency (with the errata correction on every job that can take it),
+250-byte load, acquisition, noise-window and accuracy targets were measured
+again with one antenna and with both, and the 4,096-burst run with one (the
+rows marked "with erasure decoding" below, all outside CI). The codeword
+failure rate against the float model and the 2,000-byte loads have not yet
+been measured in that mode. Eight fault-table rows were drawn over its lines,
+and a proof covers the decoder's selection. Synthesis, layout at both
+corners, both equivalence proofs, the reset from an unknown state on both
+netlists and the register test without its counter phase on both netlists
+ran on its RTL (f3c163e). Since then one simulation-only assertion changed
+(the errata unit's length bound). This is not a release yet, and the ID
+register still reads revision 2.
 
 ## Measured results
 
@@ -125,15 +133,15 @@ make targets that `make ci` does not run.
 |---|---|---|---|---|
 | Adjacent-channel rejection at the matched filter output | at least the filter's 70.2 dB less 3 dB | 90.4 to 97.5 dB | yes | `make test-fe_adjacent` |
 | Line and branch coverage of the RTL (macro models excluded) | at least 90 % each, every cover point hit | 99.1 % lines, 96.4 % branches, 27 of 27 cover points hit, with erasure decoding | yes | `make test COVERAGE=1` then `make coverage-check` |
-| One-line faults (40 rows, ten of them on lines the second antenna added or changed, half of those in control logic; none yet drawn over erasure decoding) | every fault killed or proved equivalent, at most 2 waived | 30 killed, 9 proved equivalent, 1 waived (M32 left the table when its line was folded into a shared module; the CI run before that proved it equivalent) | yes | `make mutants` |
+| One-line faults (48 rows: ten on lines the second antenna added or changed and eight on lines erasure decoding added or changed, half of each group in control logic) | every fault killed or proved equivalent, at most 2 waived | 36 killed, 11 proved equivalent, 1 waived (M32 left the table when its line was folded into a shared module) | yes | `make mutants` |
 | CI time | about half an hour on 8 cores, 90 minutes on 2 | 70.5 minutes for `make ci` through `.ci/run` in a fresh clone on 8 cores with erasure decoding (42.3 before it, 35.1 at the release); not run on 2 cores | no | `make ci` |
-| Slow-corner timing at 2,778 ps, full design, before layout | no negative slack | 15 ps to spare by the synthesis estimate (471,516 cells, area 94,111 um2) | yes | `make synth` |
-| Layout at 2,778 ps, full design: routing, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, minimum and maximum delays on all ports | 650,108 standard cells (23,243 of them taps and row ends) and 14 macros, 841,400 fill cells besides, area 108,756 um2, utilization 46.1 %; WC setup +261.5 ps, hold +32.8 ps; BC setup +379.5 ps, hold +6.5 ps; 0 DRC violations, 0 unrouted nets; 193 inputs and 244 outputs with minimum and maximum delays | yes | `make pnr` |
-| Routed netlist equal to the RTL, macros compared at their pins | proved; undecided or timed out fails | proved in 262 s | yes | `make lec` |
-| Synthesized netlist equal to the RTL, macros compared at their pins | proved; undecided or timed out fails | proved in 264 s | yes | `make lec-synth` |
-| Register test, whole (dv/top/test_regs.cpp), on the synthesized netlist | pass | 1,647,038 cycles, no error, in 29 minutes | yes | `make gatelevel-regs GL_REGS_TEST=dv/top/test_regs.cpp` |
-| Register test without its counter phase on the routed netlist | pass | 16,981 cycles, no error, and the same on the synthesized netlist | yes | `make gatelevel-regs GL_NETLIST=<routed netlist>` |
-| Synthesized and routed netlist from unknown state, four-state: PREADY, PSLVERR, AWVALID, WVALID, BREADY and IRQ | known in reset and after it | known from the first clock edge in reset and for 200 cycles after it, on both netlists | yes | `make gatelevel-reset` |
+| Slow-corner timing at 2,778 ps, full design, before layout | no negative slack | 91 ps to spare by the synthesis estimate (501,762 cells, area 97,666 um2), with erasure decoding; 15 ps (471,516 cells) at release 1.1 | yes | `make synth` |
+| Layout at 2,778 ps, full design: routing, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, minimum and maximum delays on all ports | with erasure decoding: 679,979 standard cells (24,067 of them taps and row ends) and 14 macros, 877,824 fill cells besides, area 112,331 um2, utilization 45.9 %; WC setup +225.9 ps, hold +48.2 ps; BC setup +390.1 ps, hold +2.1 ps; 0 DRC violations, 0 unrouted nets; 193 inputs and 244 outputs with minimum and maximum delays | yes | `make pnr` |
+| Routed netlist equal to the RTL, macros compared at their pins | proved; undecided or timed out fails | proved in 643 s with erasure decoding on a machine loaded by other work (262 s at release 1.1) | yes | `make lec` |
+| Synthesized netlist equal to the RTL, macros compared at their pins | proved; undecided or timed out fails | proved in 963 s with erasure decoding on a machine loaded by other work (264 s at release 1.1) | yes | `make lec-synth` |
+| Register test, whole (dv/top/test_regs.cpp), on the synthesized netlist | pass | 1,647,038 cycles, no error, in 29 minutes, on the release 1.1 netlist; with erasure decoding not finished (below) | yes | `make gatelevel-regs GL_REGS_TEST=dv/top/test_regs.cpp` |
+| Register test without its counter phase on the routed netlist | pass | 17,818 cycles, no error, and the same on the synthesized netlist, with erasure decoding | yes | `make gatelevel-regs GL_NETLIST=<routed netlist>` |
+| Synthesized and routed netlist from unknown state, four-state: PREADY, PSLVERR, AWVALID, WVALID, BREADY and IRQ | known in reset and after it | known from the first clock edge in reset and for 200 cycles after it, on both netlists, with erasure decoding | yes | `make gatelevel-reset` |
 
 ### Erasure decoding
 
