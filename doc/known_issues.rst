@@ -37,13 +37,19 @@ but the DMA proofs with data beats and the erasure decoding tests added about
 8,000 (Verification document, section CI time). Most of the time is
 simulation of the RTL at the sizes the targets need.
 
-Erasure decoding is built in every unit, both models and the tests, but its
-closing checks have not run yet: the statistical targets with erasure
-decoding enabled (latency with the errata path on every job, load,
-acquisition, accuracy and the codeword failure rate against the float
-model), new fault-table rows over its lines, a proof of the decoder's
-selection, and synthesis, layout, equivalence and gate-level runs on its RTL.
-The release figures in the README were measured on the RTL of release 1.1.
+Erasure decoding is built in every unit, both models and the tests. Of its
+closing checks, two targets have not been measured with it enabled: the
+codeword failure rate against the float model at the errors-only 1e-1 point
+(``make test-backend_erasure_codewords`` and its two-antenna twin, about
+3,400 processor seconds a run and two runs each, not yet run) and the
+2,000-byte loads (``make test-backend_erasure_load_full`` and its twin). The
+whole register test on the synthesized netlist of the present RTL has not
+finished. Release 1.2 waits for these.
+
+``make test-backend_erasure_acquisition_4096`` fails as its twin with erasure
+decoding off does: parts 0 and 1 each deliver one codeword decoded to other
+data without a flag, which the errata decode does not change. The rate is
+98.97 % in both modes.
 
 Weaknesses found by tests, reviews and reasoning
 ================================================
@@ -219,6 +225,30 @@ Weaknesses found by tests, reviews and reasoning
      - The top-level erasure cases run at 45 dB with chosen symbols moved to
        a sector edge, so candidate lists driven by noise are tested only in
        the back-end tests and the float study.
+   * - Unit testbenches without coverage data
+     - The timing unit, RS decoder and frame sync testbenches write no
+       coverage data, so their directed cases, the RS decoder's errata and
+       conflict cases among them, count for nothing in the coverage figures.
+       The errata and conflict cover points are hit by the back-end and
+       top-level erasure tests.
+   * - Loaded channels in the errata latency run
+     - In the two-antenna latency run with erasure decoding and the errata
+       correction on every job, the records of the fifteen loaded channels
+       took up to 736 cycles. The 720-cycle limit applies to the measured
+       channel, which took 590, but the loaded channels' margin was not
+       examined.
+   * - Latency of failed frames at the top level
+     - In the merged ``e2e`` run the two frames with a failed codeword (a
+       corrupted frame and a retuned one) were written 10,635 and 9,898
+       cycles after their last symbol, against 449 to 3,691 for the others.
+       Both lie inside the test's bound of 20,880 cycles, which allows for
+       its AXI stalls, and the cause of the difference was not traced.
+   * - Fault M48 in the simulator
+     - M48 writes one term past the end of a packed array in the Chien
+       stage. The language drops such a write and the equivalence proof
+       shows the fault equivalent, but the simulator fails ``rs_decoder`` on
+       it (``a_roots_bounded``), so the simulator does not drop it. The
+       product RTL writes no such term.
    * - Bit-true model timing
      - The transaction model delivers frame-open and release to the burst
        detector at once, not after the back-end latency, and does not model
@@ -228,25 +258,27 @@ Weaknesses found by tests, reviews and reasoning
 Not run
 =======
 
-The layout, equivalence and gate-level targets run outside CI. All of them
-ran on the RTL of release 1.1 and passed, with the figures in the README.
-Erasure decoding has changed the detector, frame sync, payload unit, RS
-decoder, DMA and register block since then, and none of these targets has
-run on the new RTL. What they leave out:
+The layout, equivalence and gate-level targets run outside CI. Synthesis,
+layout at both corners, both equivalence proofs, the reset from an unknown
+state on both netlists and the register test without its counter phase on
+both netlists ran on the RTL with erasure decoding and passed, with the
+figures in the README. Only a simulation-only assertion changed after them.
+What they leave out:
 
 - The layout has no DRC check beyond the router's own, because the platform
   has no other deck for ASAP7.
 - Hold needs many buffers. The 50 ps clock uncertainty applies to hold as
-  well, so layout adds 126,838 hold buffers, nearly all between registers
-  (Verification document, section Layout). The fast-corner hold slack is
-  +6.5 ps, the margin that the repair after routing aims at.
+  well, so the layout of release 1.1 added 126,838 hold buffers, nearly all
+  between registers (Verification document, section Layout), and they were
+  not counted again for the present layout. The fast-corner hold
+  slack is +2.1 ps, the margin that the repair after routing aims at.
 - The port delays are budgeted for a parent clock insertion of 400 ps. A
   parent whose tree reaches its registers at the ports much earlier than ours
   must add hold delay on its side of our inputs.
 - The equivalence proofs hold under these terms: the netlist may power up in
   any state (registers matched freely, not one to one), and an x in the RTL
   may take any value.
-- The whole register test ran on the synthesized netlist only. The routed
-  netlist ran it without its counter phase, which needs some 1.6 million
-  cycles. Only the reset from an unknown state runs in four states. No
+- The whole register test ran on the synthesized netlist of release 1.1
+  only. The routed netlists ran it without its counter phase, which needs
+  some 1.6 million cycles. Only the reset from an unknown state runs in four states. No
   end-to-end case runs at gate level.
