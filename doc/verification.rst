@@ -247,10 +247,14 @@ Scheduling
   comment. Processor seconds hardly depend on the load of the machine, so the
   start order taken from them stays the same from run to run.
 * The plain back-end model compiles its per-cycle code at ``-O2``
-  (``BACKEND_VL_FLAGS`` in ``dv/top/backend_common.mk``), and every other
-  model at ``-O1``. That model runs the long back-end measurements, and the
-  measurement below shows that ``-O2`` pays for its longer build there. No
-  fault row uses it, so the fault rows do not pay for the longer build.
+  (``BACKEND_VL_FLAGS`` in ``dv/top/backend_common.mk``), and so do both
+  builds of the end-to-end model (``E2E_VL_FLAGS`` in ``dv/top/e2e.mk``).
+  Every other model compiles at ``-O1``. These models run the long back-end
+  measurements and the end-to-end cases, each of a million cycles or more,
+  and the measurement below shows that ``-O2`` pays for its longer build
+  there. The ``regs`` test took 292 processor seconds with its ``-O2``
+  build of the end-to-end model. No fault row uses these models except the
+  three rows of ``regs``.
 
 Tests measured without coverage instrumentation
 -----------------------------------------------
@@ -306,6 +310,16 @@ covers all 270 lines and 98 of the 101 branches of the burst detector and hits
 its five cover points, where the last run alone covered 243 lines, 94
 branches and none of the five. The full test writes one file per run
 whenever it runs with coverage.
+
+The two-antenna end-to-end cases (``e2e_diversity``,
+``e2e_diversity_noisy``, ``e2e_diversity_off``, ``e2e_diversity_isolation``
+and ``e2e_diversity_weights``) and ``e2e_antenna_enable`` run in the plain
+build with no coverage instance, which runs them about twice as fast. The
+two-antenna lanes they reach are also reached by the instrumented
+``e2e_erasure`` run, which has both antennas on two of its channels, and by
+the front-end, burst detector and back-end tests with both antennas. The
+coverage of a whole ``make ci`` run with them in the plain build is given
+under Measured times.
 
 The harnesses of ``timing``, ``rs_decoder``, ``frame_sync`` and
 ``frame_sync_directed`` write no coverage data, so their coverage builds
