@@ -42,9 +42,8 @@ closing checks, two targets have not been measured with it enabled: the
 codeword failure rate against the float model at the errors-only 1e-1 point
 (``make test-backend_erasure_codewords`` and its two-antenna twin, about
 3,400 processor seconds a run and two runs each, not yet run) and the
-2,000-byte loads (``make test-backend_erasure_load_full`` and its twin). The
-whole register test on the synthesized netlist of the present RTL has not
-finished. Release 1.2 waits for these.
+2,000-byte loads (``make test-backend_erasure_load_full`` and its twin). Release 1.2 waits
+for these.
 
 ``make test-backend_erasure_acquisition_4096`` fails as its twin with erasure
 decoding off does: parts 0 and 1 each deliver one codeword decoded to other
@@ -260,8 +259,9 @@ Not run
 
 The layout, equivalence and gate-level targets run outside CI. Synthesis,
 layout at both corners, both equivalence proofs, the reset from an unknown
-state on both netlists and the register test without its counter phase on
-both netlists ran on the RTL with erasure decoding and passed, with the
+state on both netlists, the whole register test on the synthesized netlist
+and its short form on both netlists ran on the RTL with erasure decoding and
+passed, with the
 figures in the README. Only a simulation-only assertion changed after them.
 What they leave out:
 
@@ -278,7 +278,7 @@ What they leave out:
 - The equivalence proofs hold under these terms: the netlist may power up in
   any state (registers matched freely, not one to one), and an x in the RTL
   may take any value.
-- The whole register test ran on the synthesized netlist of release 1.1
-  only. The routed netlists ran it without its counter phase, which needs
+- The whole register test ran on the synthesized netlist only. The routed
+  netlist ran it without its counter phase, which needs
   some 1.6 million cycles. Only the reset from an unknown state runs in four states. No
   end-to-end case runs at gate level.

@@ -91,8 +91,8 @@ failure rate against the float model and the 2,000-byte loads have not yet
 been measured in that mode. Eight fault-table rows were drawn over its lines,
 and a proof covers the decoder's selection. Synthesis, layout at both
 corners, both equivalence proofs, the reset from an unknown state on both
-netlists and the register test without its counter phase on both netlists
-ran on its RTL (f3c163e). Since then one simulation-only assertion changed
+netlists, the whole register test on the synthesized netlist and its short
+form on both netlists ran on its RTL (f3c163e) and passed. Since then one simulation-only assertion changed
 (the errata unit's length bound). This is not a release yet, and the ID
 register still reads revision 2.
 
@@ -139,7 +139,7 @@ make targets that `make ci` does not run.
 | Layout at 2,778 ps, full design: routing, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, minimum and maximum delays on all ports | with erasure decoding: 679,979 standard cells (24,067 of them taps and row ends) and 14 macros, 877,824 fill cells besides, area 112,331 um2, utilization 45.9 %; WC setup +225.9 ps, hold +48.2 ps; BC setup +390.1 ps, hold +2.1 ps; 0 DRC violations, 0 unrouted nets; 193 inputs and 244 outputs with minimum and maximum delays | yes | `make pnr` |
 | Routed netlist equal to the RTL, macros compared at their pins | proved; undecided or timed out fails | proved in 643 s with erasure decoding on a machine loaded by other work (262 s at release 1.1) | yes | `make lec` |
 | Synthesized netlist equal to the RTL, macros compared at their pins | proved; undecided or timed out fails | proved in 963 s with erasure decoding on a machine loaded by other work (264 s at release 1.1) | yes | `make lec-synth` |
-| Register test, whole (dv/top/test_regs.cpp), on the synthesized netlist | pass | 1,647,038 cycles, no error, in 29 minutes, on the release 1.1 netlist; with erasure decoding not finished (below) | yes | `make gatelevel-regs GL_REGS_TEST=dv/top/test_regs.cpp` |
+| Register test, whole (dv/top/test_regs.cpp), on the synthesized netlist | pass | 1,649,433 cycles, no error, with erasure decoding, in 61 minutes with its build on a machine loaded by other work (1,647,038 cycles in 29 minutes at release 1.1) | yes | `make gatelevel-regs GL_REGS_TEST=dv/top/test_regs.cpp` |
 | Register test without its counter phase on the routed netlist | pass | 17,818 cycles, no error, and the same on the synthesized netlist, with erasure decoding | yes | `make gatelevel-regs GL_NETLIST=<routed netlist>` |
 | Synthesized and routed netlist from unknown state, four-state: PREADY, PSLVERR, AWVALID, WVALID, BREADY and IRQ | known in reset and after it | known from the first clock edge in reset and for 200 cycles after it, on both netlists, with erasure decoding | yes | `make gatelevel-reset` |
 
