@@ -28,14 +28,17 @@ Every statistical target is met with one antenna and with both antennas
 enabled (README, Measured results). ``make test`` measures all of them but
 the 2,000-byte loads, which run outside CI in both modes and passed.
 
-``make ci`` took 4,230 s (70.5 minutes) in its latest run through
-``.ci/run`` on the 8-core machine, more than twice the half hour that CI aims
-at, and no run on two cores has been made, where the aim is 90 minutes and a
-run past 120 minutes would not land. The shared builds, the object cache and
-the fault runner's early stop saved an estimated 3,800 processor seconds,
-but the DMA proofs with data beats and the erasure decoding tests added about
-8,000 (Verification document, section CI time). Most of the time is
-simulation of the RTL at the sizes the targets need.
+``make ci`` misses both of its time aims. Through ``.ci/run`` in a fresh
+clone held to six of the eight cores it took 2,906 s (48.4 minutes), and its
+steps used about 16,300 processor seconds, so it needs at least 34 minutes
+on eight cores and 136 on two, where the aims are half an hour and 90
+minutes and a run past 120 minutes would not land. A run held to two cores
+beside it had finished 8 of its 80 test runs and started 7 of its 23 proofs
+after 66 minutes, and was not run to its end. Most of the time is
+simulation of the RTL at the sizes the targets need: the back-end
+measurements simulate about 216 million cycles at about 20 us a cycle, and
+the longest test, ``e2e_erasure``, takes 1,606 processor seconds
+(Verification document, section CI time).
 
 Erasure decoding is built in every unit, both models and the tests. Of its
 closing checks, two targets have not been measured with it enabled: the

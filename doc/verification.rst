@@ -1740,13 +1740,52 @@ Step                          Wall     Note
 
 That run was made on the tree just before the two Berlekamp-Massey datapaths
 were folded into one module, which removed fault row M32, and before the
-expected times were refreshed from it. Against the run of 42.3 minutes the
-new work adds the DMA proofs with data beats (about 4,000 processor seconds
-beside the tests), the three top-level erasure cases (about 3,850 s), the
-two back-end erasure tests and the longer RS decoder and model tests. No run
-on two cores was made. Scaled by processor time, the estimate above for two
-cores grows from 138 minutes to well over three hours, so neither aim is met
-(doc/known_issues.rst).
+expected times were refreshed from it. Its step times are wall times under
+other work, four to six times the processor times measured later (the four
+DMA proofs with data beats, for example, take 728 processor seconds
+together, Formal proofs document, section Results).
+
+The run after the cuts
+----------------------
+
+We then cut the processor time of every step: the unit tests that write no
+coverage data run in the plain build, ``burst_detect`` runs in the plain
+build with a coverage instance, the end-to-end model builds at ``-O2``, the
+end-to-end cases run as two merged runs in place of six (``e2e`` and
+``e2e_erasure``, see Top-level testbench), the two-antenna end-to-end cases
+run in the plain build, three back-end coverage instances were dropped, the
+latency runs spend two real-length periods after each measured frame end
+instead of eight, and the slowest equivalence partition of fault row M30 is
+proved by induction. Two fresh clones of the
+same tree (8fa45db for the six-core run, e8be3db for the two-core run, which
+differ only in targets outside CI and documents) then ran ``.ci/run`` with an
+empty ``HOME`` side by side, one under ``taskset -c 2-7`` (six cores) and the
+other under ``taskset -c 0,1`` (two cores), every other process moved to
+cores 2 to 7. A gate-level simulation shared the six cores for the first half
+hour of their run.
+
+============================  ==========  =================  =====================================
+Step                          Six cores   Processor seconds  Note
+============================  ==========  =================  =====================================
+``lint``                      47 s
+``elab``                      3 s
+``formal``                    2,425 s     about 1,700        23 proofs, three at a time
+``test``                      2,388 s     11,921             77 tests in 80 runs on 6 slots, none
+                                                             failed and none known to fail
+``coverage-check``            within                         99.1 % of lines, 96.5 % of
+                              ``test``                       branches, 27 of 27 cover points hit
+``mutants``                   2,906 s     2,614              48 rows: 36 killed, 11 proved
+                                                             equivalent, 1 waived
+``make ci``                   2,906 s     about 16,300       48.4 minutes
+============================  ==========  =================  =====================================
+
+The formal figure is the sum of the solo measurements of the Formal proofs
+document, the others are the runners' own sums. The two-core run had not
+finished when this was written (see doc/known_issues.rst for its state). By
+its processor time ``make ci`` needs at least 34 minutes on eight cores and
+136 on two, so neither aim is met. The longest test, ``e2e_erasure``, alone
+takes 1,606 processor seconds, and the back-end measurements simulate about
+216 million cycles at about 20 us a cycle (Cost of the back-end tests).
 
 Erasure decoding study
 ======================

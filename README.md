@@ -132,9 +132,9 @@ make targets that `make ci` does not run.
 | Figure | Target | Measured | Met | Make target |
 |---|---|---|---|---|
 | Adjacent-channel rejection at the matched filter output | at least the filter's 70.2 dB less 3 dB | 90.4 to 97.5 dB | yes | `make test-fe_adjacent` |
-| Line and branch coverage of the RTL (macro models excluded) | at least 90 % each, every cover point hit | 99.1 % lines, 96.4 % branches, 27 of 27 cover points hit, with erasure decoding | yes | `make test COVERAGE=1` then `make coverage-check` |
+| Line and branch coverage of the RTL (macro models excluded) | at least 90 % each, every cover point hit | 99.1 % lines, 96.5 % branches, 27 of 27 cover points hit, with erasure decoding | yes | `make test COVERAGE=1` then `make coverage-check` |
 | One-line faults (48 rows: ten on lines the second antenna added or changed and eight on lines erasure decoding added or changed, half of each group in control logic) | every fault killed or proved equivalent, at most 2 waived | 36 killed, 11 proved equivalent, 1 waived (M32 left the table when its line was folded into a shared module) | yes | `make mutants` |
-| CI time | about half an hour on 8 cores, 90 minutes on 2 | 70.5 minutes for `make ci` through `.ci/run` in a fresh clone on 8 cores with erasure decoding (42.3 before it, 35.1 at the release); not run on 2 cores | no | `make ci` |
+| CI time | about half an hour on 8 cores, 90 minutes on 2 | 48.4 minutes for `make ci` through `.ci/run` in a fresh clone held to 6 of the 8 cores, about 16,300 processor seconds in all, so at least 34 minutes on 8 and 136 on 2; a run held to 2 cores had finished 8 of its 80 test runs after 66 minutes and was not run to its end (70.5 minutes on 8 cores before the cuts) | no | `make ci` |
 | Slow-corner timing at 2,778 ps, full design, before layout | no negative slack | 91 ps to spare by the synthesis estimate (501,762 cells, area 97,666 um2), with erasure decoding; 15 ps (471,516 cells) at release 1.1 | yes | `make synth` |
 | Layout at 2,778 ps, full design: routing, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, minimum and maximum delays on all ports | with erasure decoding: 679,979 standard cells (24,067 of them taps and row ends) and 14 macros, 877,824 fill cells besides, area 112,331 um2, utilization 45.9 %; WC setup +225.9 ps, hold +48.2 ps; BC setup +390.1 ps, hold +2.1 ps; 0 DRC violations, 0 unrouted nets; 193 inputs and 244 outputs with minimum and maximum delays | yes | `make pnr` |
 | Routed netlist equal to the RTL, macros compared at their pins | proved; undecided or timed out fails | proved in 643 s with erasure decoding on a machine loaded by other work (262 s at release 1.1) | yes | `make lec` |
