@@ -876,9 +876,10 @@ Test                          Harness                            Random stimulus
                                                                  is used
 ============================  =================================  ==============================================
 
-The tests are registered under ``dv/unit/<name>/test.mk`` and run with ``make
-test``. ``make formal-sva`` runs the same eight testbenches in the four-state
-simulator with seed 1.
+The tests with a name are registered under ``dv/unit/<name>/test.mk`` and
+run with ``make test``. ``make formal-sva`` runs these testbenches, the
+selection twin and the frame sync hold twin (section Detector: input hold
+against output stall) in the four-state simulator with seed 1. The last two run only there.
 
 The timing twin disables a channel only while the read engine is not working
 on one of its symbols. The unit's own assertion ``read_not_overwritten_a``
