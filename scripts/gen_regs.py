@@ -14,8 +14,8 @@ NUM_CHANNELS = 16
 # access: RW, RO, W1C, RC (read-only, write clears)
 # field: (name, lsb, width, reset, description)
 REGISTERS = [
-    ("ID", 0x000, "RO", 1, 0, [("VALUE", 0, 32, 0x4C525802, "Block identifier and revision")],
-     "Block identifier. Bits 31:8 read LRX in ASCII and bits 7:0 the revision, 1 for release 1.0 and 2 for release 1.1."),
+    ("ID", 0x000, "RO", 1, 0, [("VALUE", 0, 32, 0x4C525803, "Block identifier and revision")],
+     "Block identifier. Bits 31:8 read LRX in ASCII and bits 7:0 the revision, 1 for release 1.0, 2 for release 1.1 and 3 for release 1.2."),
     ("CHAN_ENABLE", 0x004, "RW", 1, 0, [("ENABLE", 0, 16, 0, "Channel enables, bit n is channel n")],
      "Channel enables. A rising enable clears the channel's state in every unit."),
     ("DMA_CTRL", 0x008, "RW", 1, 0, [("ENABLE", 0, 1, 0, "DMA enable")],

@@ -314,7 +314,7 @@ class E2eTest {
     bool erasure = false;
     for (const auto &entry : case_.registers) erasure |= entry.first == "ERASURE_CTRL";
     const uint32_t address = erasure ? LRX_ERASURE_CTRL : antennas ? LRX_ANT_ENABLE : LRX_ID;
-    const uint32_t expected = erasure ? kErasureCtrlReset : antennas ? 0x0000FFFFu : 0x4C525802u;
+    const uint32_t expected = erasure ? kErasureCtrlReset : antennas ? 0x0000FFFFu : 0x4C525803u;
     auto first = apb_.submit(false, address);
     bench_.step();
     bench_.check(first->setup_cycle == release && adc_.last_word_cycle() == release,
