@@ -1382,9 +1382,9 @@ figures, as in the release runs.
      - yes
    * - Load, 2,000-byte frames (``test-backend_erasure_load_full``, ``test-backend_erasure_load_full_diversity``)
      - no overflow, no lost frame
-     - not run
-     - not run
-     - not measured
+     - 32 of 32 frames, no overrun, no drop, no errata correction
+     - 32 of 32 frames, no overrun, no drop, no errata correction
+     - yes
    * - Acquisition at 15 dB, 512 bursts, and 512 noise windows (``test-backend_erasure_acquisition``, ``test-backend_erasure_acquisition_diversity``)
      - at least 98 % acquired, no frame with a failed check delivered as good
      - 98.63 % (505 of 512), none in 512 noise windows, 115 failed codewords and 2 errata corrections
@@ -1465,8 +1465,15 @@ the 250-byte loads of their release twins with erasure decoding on. Their
 frames carry 0 to 3 byte errors at 30 dB, which the errors-only decode
 corrects, and no job took the errata correction. The runs therefore show the
 load with erasure decoding enabled, not with the errata path on every job. A
-load with the errata pattern of the latency scenarios was not built, and the
-2,000-byte loads were not run.
+load with the errata pattern of the latency scenarios was not built.
+
+``test-backend_erasure_load_full`` and ``test-backend_erasure_load_full_diversity``
+run the 2,000-byte loads in the same way (29.5 million cycles each, about 15
+minutes on a loaded machine). Each delivered its 32 frames complete and equal
+to the bit-true model, with no overrun, no ring-full drop and no errata
+correction. The longest time from a frame's end to its header response was
+3,615 cycles with one antenna and 2,209 with two, against the bench's bound of
+19,480.
 
 Codeword failure rate
 ---------------------
@@ -1562,9 +1569,9 @@ Layout
 ======
 
 ``make pnr`` takes the netlist of ``make synth`` through the OpenROAD flow on
-ASAP7 at 2,778 ps with the slow (WC) and fast (BC) corners. On the RTL with
-erasure decoding it placed 679,979 standard cells and 14 macros against
-501,762 cells from synthesis, 36 % more. On the RTL of release 1.1 it placed
+ASAP7 at 2,778 ps with the slow (WC) and fast (BC) corners. On the RTL of
+release 1.2 it placed 679,832 standard cells and 14 macros against 501,591
+cells from synthesis, 36 % more. On the RTL of release 1.1 it placed
 650,108 against 471,516, 38 % more, and the table sorts those added cells by
 kind. We did not count them by kind again for the present layout. The counts
 come from the flow's step logs (``build/pnr/logs``) and, where the logs give

@@ -125,7 +125,7 @@ make targets that `make ci` does not run.
 | Load: 16 channels of back-to-back 250-byte frames, AXI stalls up to 4 us | no overflow, no lost frame | 128 of 128 frames, no overrun, no drop | 128 of 128 frames, no overrun, no drop | yes | `make test-backend_load`, `make test-backend_load_diversity` |
 | Load: 250-byte frames as above, with erasure decoding (outside CI) | no overflow, no lost frame | 128 of 128 frames, no overrun, no drop | 128 of 128 frames, no overrun, no drop | yes | `make test-backend_erasure_load`, `make test-backend_erasure_load_diversity` |
 | Load: as above with 2,000-byte frames (outside CI) | no overflow, no lost frame | 32 of 32 frames, no overrun, no drop | 32 of 32 frames, no overrun, no drop | yes | `make test-backend_load_full`, `make test-backend_load_full_diversity` |
-| Load: 2,000-byte frames, with erasure decoding (outside CI) | no overflow, no lost frame | not run | not run | not measured | `make test-backend_erasure_load_full`, `make test-backend_erasure_load_full_diversity` |
+| Load: 2,000-byte frames, with erasure decoding (outside CI) | no overflow, no lost frame | 32 of 32 frames, no overrun, no drop | 32 of 32 frames, no overrun, no drop | yes | `make test-backend_erasure_load_full`, `make test-backend_erasure_load_full_diversity` |
 
 ### Other checks
 
