@@ -271,8 +271,9 @@ neither variable is built with coverage and runs once, as before, so new
 fragments need nothing.
 
 The back-end measurements are in ``UNINSTRUMENTED_TESTS``:
-``backend_accuracy`` (one 2,000-byte frame per channel, well over the
-2 x 10^4 symbols that ``check_accuracy.py`` requires), ``backend_acquisition``
+``backend_accuracy`` (one 996-byte frame per channel, whose failed codewords
+gave 35,139 symbols against the 2 x 10^4 that ``check_accuracy.py``
+requires), ``backend_acquisition``
 (512 bursts and 512 noise windows), ``backend_latency``,
 ``backend_latency_loaded`` and ``backend_load``, each at the size the
 specification states. ``backend_acquisition`` and ``backend_latency_loaded``
@@ -731,16 +732,30 @@ pulses the overrun event right after its lock, so an overrun within 64 cycles
 of the channel's newest lock is taken as a refusal and ends that frame.
 
 The latency scenarios drive most periods at the shortened length and give the
-periods around every measured frame end their real length of 8,400 cycles:
-the eight periods up to the last symbol's centre and the ones after it, two
-in ``latency_realtime`` and ``latency_all16`` and their two-antenna twins,
-eight in the others. A measurement starts in period ``floor(centre) + 2``
-and must end within it. The testbench fails a measured record whose header
-response comes after the last real-length period, because a shortened period
-would bring the next samples early. With eight periods after the end,
-``latency_realtime`` spent 2.4 million of its 12.7 million cycles in six
-periods after every measurement had ended, and gave the same 48 latencies,
-cycle for cycle, as with two.
+periods around every measured frame end their real length of 8,400 cycles.
+In ``latency_realtime``, ``latency_all16`` and ``latency_loaded`` and their
+two-antenna twins these are the two periods up to the last symbol's centre,
+the period of that centre and the two after it. The scenarios with erasure
+decoding, ``latency_loaded_full`` and ``latency_all16_full`` stretch eight
+periods on each side, and ``latency_alone`` none. A measurement starts in period ``floor(centre) + 2`` and must end within it.
+The testbench fails a measured record whose header response comes after the
+last real-length period, because a shortened period would bring the next
+samples early.
+
+``latency_realtime`` gave the same 48 latencies, cycle for cycle, with eight
+real-length periods after each frame end as with two, and then again with
+eight periods before the centre as with two. It runs on the same samples as
+before and now simulates 7.9 million cycles instead of 10.3 million, and its
+two-antenna twin gave the same 48 latencies as before as well.
+``latency_all16``, ``latency_loaded`` and their twins also start 200 symbols
+earlier and end 160 symbols sooner, so they draw new noise. ``latency_loaded``
+and its twin gave the same eight latencies as before (580 cycles each) and
+the same worst of the fifteen other channels' records (548 cycles, 575 with
+two antennas). ``latency_all16`` and its
+twin gave the same worst latency in every round, the same channel for the
+round's last record and the same 1,993 and 2,001 cycles from the first channel's end. The testbench
+prints these per round, so the other records' latencies of that run were not
+compared.
 
 The record-level tests:
 
@@ -835,7 +850,7 @@ antenna. The checks and limits are those of the single-antenna runs.
 ==========================================  ======================================  ==========================================
 Target                                      Scenarios                               Size
 ==========================================  ======================================  ==========================================
-``test-backend_accuracy_diversity``         ``accuracy_diversity``                  one 2,000-byte frame per channel at the
+``test-backend_accuracy_diversity``         ``accuracy_diversity``                  one 996-byte frame per channel at the
                                                                                     two-branch SER point (13.82 dB)
 ``test-backend_acquisition_diversity``      ``acquisition_diversity``               512 bursts and 512 noise bursts at 15 dB
 ``test-backend_latency_diversity``          ``latency_realtime_diversity``,         as ``backend_latency``
@@ -877,32 +892,68 @@ these cycles (``cycles`` in the log, or the periods of the stimulus):
 =======================================  ============  ======================================
 Scenario (and its two-antenna twin)      Cycles        Outside the bursts
 =======================================  ============  ======================================
-``accuracy``                             16.1 million  8 % lead and tail
+``accuracy``                             8.2 million   9 % lead and tail
+                                         16.1 before
 ``acquisition``                          20.3 million  6 % lead and tail, besides the gaps
                                                        between bursts that the measurement
                                                        needs
-``load``                                 16.4 million  8 % lead and tail
-``latency_realtime``                     10.3 million  43 % in real-length periods
-                                         12.7 before
-``latency_all16``                        12.9 million  10 % lead and tail, 3 % in real-length
-                                         13.1 before   periods
-``latency_loaded``                       32.1 million  4 % lead and tail, 3 % in real-length
-                                                       periods
+``load``                                 15.4 million  2 % lead and tail
+                                         16.4 before
+``latency_realtime``                     7.9 million   25 % in real-length periods
+                                         10.3 before
+``latency_all16``                        11.8 million  3 % lead and tail, 2 % in real-length
+                                         12.9 before   periods
+``latency_loaded``                       30.4 million  1 % lead and tail, 1 % in real-length
+                                         32.1 before   periods
 =======================================  ============  ======================================
 
-The lead of 300 symbols or more and the tail of 200 set the random streams of
-every scenario, so shortening them would draw new noise for every burst and
-change every figure. We left them as they are.
+The sixteen-channel measurements other than ``acquisition`` start their first
+burst 100 symbols or more after reset and end 40 symbols after their last
+burst. The first 100 symbols hold three times the burst detector's warm-up
+of 32 symbols and about one time constant of its floor (256 samples at the
+reset value of ``NOISE_SHIFT``) after the floor's seed. The last record comes
+within the back end's bound of 2,200 cycles after its frame's end, less than
+a symbol with 16 channels, and the testbench keeps running after the
+stimulus until every record is written. The shorter stream draws new noise
+for every burst, so the accuracy and load figures come from new draws, while
+the latencies stayed the same (section Back-end tests). ``acquisition`` keeps its lead of 300 to 400
+symbols and its tail of 200, because new noise would move its counts, and
+its figure lies within 1 % of its target. In ``latency_realtime`` (one
+channel) the lead and tail take 1 % of the cycles.
 
-On the shared machine ``make test-backend_latency`` took 569 processor
-seconds and ``make test-backend_latency_diversity`` 529 with two
-real-length periods after each frame end. Before the change the simulation of
-``latency_realtime`` alone took 259 s for its 12.7 million cycles, 20 us a
-cycle. The measurements in the plain build simulate about 216 million cycles,
-so at that rate they take 4,000 to 5,000 processor seconds whatever the
-coverage instances cost. The
-thirteen instrumented back-end tests took 807 s in the coverage build, and
-the two remaining instances 236 s (acquisition) and 251 s (loaded latency).
+``accuracy`` sent one 2,000-byte frame per channel before and now sends one
+of 996 bytes, four full codewords. Its failed codewords give 35,139 symbols
+with one antenna and 38,454 with two, where ``check_accuracy.py`` requires
+2 x 10^4, and the frames are at the same Es/N0, offsets and random timing
+as before.
+
+The measurements in the plain build now simulate about 188 million cycles
+(216 million before), so at about 20 us a cycle they take 3,500 to 4,500
+processor seconds whatever the coverage instances cost. We ran each
+shortened scenario with the harness alone (``/usr/bin/time``, user and system
+seconds, without the case generation), one run per core on two cores of the
+shared machine while it carried other work. The load changes the processor
+seconds by a quarter or more, so only the runs made side by side compare
+well:
+
+==================================  ===========  ===========  ============================
+Scenario                            Before       After        Run
+==================================  ===========  ===========  ============================
+``latency_realtime``                162 s        127 s        side by side
+``latency_realtime_diversity``      153 s        124 s        side by side
+``latency_all16``                   264 s        236 s        side by side
+``latency_all16_diversity``         249 s        237 s        side by side
+``latency_loaded``                  801 s        735 s        one after the other
+``latency_loaded_diversity``        794 s        664 s        one after the other
+``load``                            438 s        319 s        one after the other
+``load_diversity``                  not run      379 s
+``accuracy``                        not run      196 s
+``accuracy_diversity``              not run      157 s
+==================================  ===========  ===========  ============================
+
+The thirteen instrumented back-end tests took 807 s in the coverage build, and
+the two remaining instances 236 s (acquisition) and 251 s (loaded latency),
+both measured before the scenarios were shortened.
 
 Top-level testbench
 ===================
