@@ -2,6 +2,11 @@
 
 TESTS += fe_timestamp_records
 
+# make test COVERAGE=1 runs it in the plain build with no coverage instance. The
+# other lrx_top tests hit every line, branch and cover point that it hits, and
+# the plain end-to-end model is built for the two-antenna cases anyway.
+UNINSTRUMENTED_TESTS += fe_timestamp_records
+
 test-fe_timestamp_records: e2e-sim
 	@mkdir -p build/fe_timestamp_records
 	$(PYTHON) dv/fe/fe_cases.py gen --test timestamp_records --out build/fe_timestamp_records
