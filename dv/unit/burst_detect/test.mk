@@ -22,9 +22,12 @@ BURST_DETECT_RUNS := \
   weak,+level=60,+es_n0=25
 
 # In make test COVERAGE=1 the whole test runs in the plain build, and
-# cover-burst_detect runs every scenario once (seed 1) in the coverage build
+# cover-burst_detect runs four scenarios once (seed 1) in the coverage build.
+# These four hit every line, branch and cover point of the unit that all 13
+# scenarios hit, and each of the others hits none of its own.
 UNINSTRUMENTED_TESTS += burst_detect
 COVER_INSTANCES += burst_detect
+BURST_DETECT_COVER_SCENARIOS := antenna_enable bridge diversity weights_cap
 
 # $(call burst_detect_build,<folder>)
 define burst_detect_build
@@ -38,10 +41,10 @@ endef
 # would otherwise overwrite one another's
 burst_detect_args = $(patsubst +verilator+coverage+file+%.dat,+verilator+coverage+file+%_$$name.dat,$(VL_RUN_ARGS))
 
-# $(call burst_detect_scenarios,<folder>,<seeds>)
+# $(call burst_detect_scenarios,<folder>,<scenarios>,<seeds>)
 define burst_detect_scenarios
-	for scenario in $(BURST_DETECT_SCENARIOS); do \
-	  for seed in $(2); do \
+	for scenario in $(2); do \
+	  for seed in $(3); do \
 	    echo "burst_detect: $$scenario seed $$seed"; \
 	    name=$${scenario}_seed$$seed; \
 	    $(1)/sim $(burst_detect_args) +scenario=$$scenario +seed=$$seed || status=1; \
@@ -52,7 +55,7 @@ endef
 test-burst_detect:
 	$(call burst_detect_build,build/burst_detect)
 	@status=0; \
-	$(call burst_detect_scenarios,build/burst_detect,1 2); \
+	$(call burst_detect_scenarios,build/burst_detect,$(BURST_DETECT_SCENARIOS),1 2); \
 	index=0; \
 	for run in $(BURST_DETECT_RUNS); do \
 	  args=$$(echo $$run | tr ',' ' '); \
@@ -66,6 +69,6 @@ test-burst_detect:
 cover-burst_detect:
 	$(call burst_detect_build,build/burst_detect_cover)
 	@status=0; \
-	$(call burst_detect_scenarios,build/burst_detect_cover,1); \
+	$(call burst_detect_scenarios,build/burst_detect_cover,$(BURST_DETECT_COVER_SCENARIOS),1); \
 	if [ $$status -ne 0 ]; then echo "FAIL: burst_detect scenarios failed"; exit 1; fi; \
 	echo "PASS"
