@@ -24,10 +24,5 @@ $(CHAIN_SIM): $(CHAIN_DEPS)
 	  $(addprefix $(CURDIR)/,$(CHAIN_HARNESS) $(CHAIN_MODEL)) \
 	  -CFLAGS -I$(CURDIR)/dv/chain -CFLAGS -I$(CURDIR)/dv/model --Mdir $(CHAIN_SIM_DIR) -o sim
 
-# make test COVERAGE=1 runs the four long chain tests (clean, offset, latency
-# and load) in the plain build (UNINSTRUMENTED_TESTS in their fragments). The
-# other chain tests and the back-end tests hit every line, branch and cover
-# point that these four hit, the lines of this bench's wrapper included.
-
 # Runs one case of a chain test: $(call chain_run,<test>,<case>)
 chain_run = $(CHAIN_CASES) $(2) --out build/$(1)/$(2) && $(CHAIN_SIM) $(VL_RUN_ARGS) +case=build/$(1)/$(2)

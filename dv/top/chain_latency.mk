@@ -1,7 +1,6 @@
 # Decision latency with the last symbol of a frame at every sixteenth of a symbol,
 # one channel enabled and all sixteen enabled
 TESTS += chain_latency
-UNINSTRUMENTED_TESTS += chain_latency
 
 test-chain_latency: chain-sim
 	@status=0; \

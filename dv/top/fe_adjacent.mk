@@ -1,7 +1,6 @@
 # Rejection of a strong adjacent-channel signal at the matched-filter output
 
 TESTS += fe_adjacent
-UNINSTRUMENTED_TESTS += fe_adjacent
 
 test-fe_adjacent:
 	$(call fe_test,adjacent)

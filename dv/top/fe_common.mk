@@ -26,12 +26,6 @@ $(FE_SIM): $(FE_DEPS)
 	  -CFLAGS -I$(CURDIR)/dv/fe -CFLAGS -I$(CURDIR)/dv/model --Mdir $(FE_SIM_DIR) -o sim > $(FE_SIM_DIR)/build.log 2>&1 \
 	  || { cat $(FE_SIM_DIR)/build.log; exit 1; }
 
-# make test COVERAGE=1 runs every fe test but fe_antennas in the plain build,
-# with no coverage instance (UNINSTRUMENTED_TESTS in their fragments).
-# fe_antennas, the front-end unit tests and the end-to-end tests hit every line,
-# branch and cover point that the others hit, in this bench's hierarchy too, so
-# the merged coverage stays the same.
-
 # $(call fe_test,<name>) runs one fe test on the shared model, in build/fe_<name>
 define fe_test
 	@mkdir -p build/fe_$(1)
