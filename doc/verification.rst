@@ -301,15 +301,20 @@ testbench could make up one that a back-end run stopped hitting.
 
 ``burst_detect`` is in ``UNINSTRUMENTED_TESTS`` too. Its 39 runs take 330
 to 385 processor seconds in the plain build (two measurements, see Cost of
-builds and simulations) and about 517 in the coverage build, and
-before this change each run wrote the same coverage file, so only the last run
-(``weak`` at 25 dB) was counted. ``cover-burst_detect`` runs each of its 13
-scenarios once (seed 1) in the coverage build, in 77 processor seconds with
-its build, and each run writes its own file (``burst_detect_<scenario>_seed1.dat``). It
-covers all 270 lines and 98 of the 101 branches of the burst detector and hits
-its five cover points, where the last run alone covered 243 lines, 94
-branches and none of the five. The full test writes one file per run
-whenever it runs with coverage.
+builds and simulations) and about 517 in the coverage build.
+``cover-burst_detect`` runs four of its 13 scenarios (``antenna_enable``,
+``bridge``, ``diversity`` and ``weights_cap``) once (seed 1) in the coverage
+build, and each run writes its own file (``burst_detect_<scenario>_seed1.dat``).
+All 13 scenarios at seed 1 cover the 270 lines and 98 of the 101 branches of
+the burst detector and hit its five cover points. We merged the coverage
+files of the last CI run as ``coverage-check`` does, once with all 13
+scenario files and once with only the four above, and the summary of every
+file and the lines, branches and cover points hit were the same. Only
+``antenna_enable`` and ``weights_cap`` hit a branch that no other scenario
+hits. In the coverage build the four runs took 18.4 processor seconds and
+the nine left out 31.2 (one set, model built), and the instance in the last
+CI run took 60 with its build. The full test writes one file per
+run whenever it runs with coverage.
 
 The two-antenna end-to-end cases (``e2e_diversity``,
 ``e2e_diversity_noisy``, ``e2e_diversity_off``, ``e2e_diversity_isolation``
@@ -320,6 +325,33 @@ two-antenna lanes they reach are also reached by the instrumented
 the front-end, burst detector and back-end tests with both antennas. The
 coverage of a whole ``make ci`` run with them in the plain build is given
 under Measured times.
+
+``fe_timestamp_records`` runs in the plain build with no coverage instance.
+It links the plain end-to-end model, which the two-antenna cases build
+anyway. We merged the coverage files of the last CI run without its file and
+compared the summary of every file and the lines, branches and cover points
+hit with those of the whole run (4,331 of 4,370 lines, 21,177 of 21,935
+branches and all 27 cover points). They are the same. It took 131 processor
+seconds in the plain build after ``make e2e-sim``, against 314 in the
+coverage build in the last CI run.
+
+The other fe tests and the chain tests stay in the coverage build, although
+most of them add nothing to the merged coverage either. The same comparison
+gives the whole run's summary without six of the seven fe tests and without
+``chain_clean``, ``chain_offset``, ``chain_latency`` and ``chain_load``. It
+needs ``fe_antennas`` and the five short chain tests in the coverage build,
+because the summary counts the branches of each hierarchy apart and the two
+benches have their own. Running the others in the plain build would need a plain model of
+each bench as well, and that build costs about what the faster runs save.
+The figures are processor seconds. ``chain_latency`` took 121 in the plain
+build with the model's build and 71 without it, so the plain chain model
+costs about 50, and ``fe_adjacent`` took 56 and 16, so the plain front-end
+model costs about 40. With the model built, ``chain_latency`` ran in 71 in
+the plain build and 119 in the coverage build, and ``chain_load`` in 23 and
+45. ``chain_offset`` and ``chain_clean`` took 16 and 14 in the plain build,
+most of it in the Python case generation, against 19 and 15 with coverage in
+the last CI run. We did not measure the fe tests' runs in the coverage build
+with the model built.
 
 The harnesses of ``timing``, ``rs_decoder``, ``frame_sync`` and
 ``frame_sync_directed`` write no coverage data, so their coverage builds
