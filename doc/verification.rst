@@ -339,9 +339,10 @@ The other fe tests and the chain tests stay in the coverage build, although
 most of them add nothing to the merged coverage either. The same comparison
 gives the whole run's summary without six of the seven fe tests and without
 ``chain_clean``, ``chain_offset``, ``chain_latency`` and ``chain_load``. It
-needs ``fe_antennas`` and the five short chain tests in the coverage build,
-because the summary counts the branches of each hierarchy apart and the two
-benches have their own. Running the others in the plain build would need a plain model of
+holds with ``fe_antennas`` and the five short chain tests in the coverage
+build. Without any fe test, or with ``chain_warmup`` as the only chain test,
+branches are lost, because the summary counts the branches of each hierarchy
+apart and the two benches have their own. Running the others in the plain build would need a plain model of
 each bench as well, and that build costs about what the faster runs save.
 The figures are processor seconds. ``chain_latency`` took 121 in the plain
 build with the model's build and 71 without it, so the plain chain model
