@@ -248,6 +248,9 @@ def child_env():
     head = re.sub(r"(^|\s)(-j\d*|--jobserver-(auth|fds)=\S+)(?=\s|$)", " ", head).strip()
     env["MAKEFLAGS"] = f"{head}{separator}{variables}" if separator else head
     env.pop("MFLAGS", None)
+    # A row's copy would otherwise start an empty object cache of its own when the
+    # runner is called without make, which exports the cache of the tree
+    env.setdefault("OBJCACHE_DIR", os.path.join(ROOT, "build", "objcache"))
     return env
 
 
@@ -289,12 +292,28 @@ def run_row(row, timeout):
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
-    log, code, timed_out, seconds = run_until_failure(["make", "-C", workdir, f"test-{row['test']}"],
-                                                      timeout)
+    command = ["make", "-C", workdir, f"test-{row['test']}"]
+    if row["test"] in FIRST_ERROR_TESTS:
+        command.append(f"VL_RUN_ARGS={run_args(workdir)} +stop_at_first_error")
+    log, code, timed_out, seconds = run_until_failure(command, timeout)
     keep_only_log(workdir, log)
     if timed_out:
         return "wall time-out", seconds
     return verdict(log, code), seconds
+
+
+# Tests whose bench ends at its first failed check when given +stop_at_first_error.
+# The bench of regs runs every section to its end otherwise, which took a fault
+# caught in its first sections over a hundred processor seconds more.
+FIRST_ERROR_TESTS = {"regs"}
+
+
+def run_args(workdir):
+    """The simulator run arguments that the copy's make would pass by default."""
+    result = subprocess.run(["make", "-s", "--no-print-directory", "-C", workdir,
+                             "--eval=mutants-run-args: ; @echo $(VL_RUN_ARGS)", "mutants-run-args"],
+                            capture_output=True, text=True, env=child_env(), check=True)
+    return result.stdout.strip()
 
 
 def verdict(log, code):
