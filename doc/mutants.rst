@@ -35,7 +35,12 @@ waiver      Empty, or the reason a surviving fault is accepted
 single rows) copies the tree for each row, replaces the line and runs the
 row's test there. The fault is killed when the test fails, whether by a
 ``FAIL``, an assertion or the cycle watchdog. A build error or a wall-clock
-time-out is not a kill. A surviving fault fails the run unless its row is
+time-out is not a kill. The runner stops a row's make at the first line that
+already decides the kill. The ``regs`` bench prints its ``FAIL`` line only
+once every section has run, so for the rows of ``regs`` the runner adds
+``+stop_at_first_error`` to the run arguments, and the bench then ends in the
+cycle after its first failed check. The checks and their expected values are
+the same with and without the plusarg. A surviving fault fails the run unless its row is
 waived, and at most two rows may carry a waiver.
 
 A survivor is closed in one of two ways. Either a new test catches it, with
@@ -323,3 +328,21 @@ M30 from 581 s to 72 s, and M43 and M48 use it from the start. M40 (678 s,
 they were, because their time is spread over many small partitions.
 M29 took 137 s with yices and 127 s with bitwuzla, too small a difference
 under this load to change its engine.
+
+With ``+stop_at_first_error`` the three ``regs`` rows end their runs at
+cycles 4,361 (M03), 10,591 (M10) and 14,135 (M17), each at its first failed
+check, in place of running every section of the test. Run together with ``python3
+scripts/mutants.py run --id M17 --id M10 --id M03 --jobs 2`` on two cores of
+the loaded machine, they took 309 s (M17), 271 s (M10) and 82 s (M03). Nearly
+all of that is the row's build of the top-level model, because the fault
+changes the model's largest files, which the object cache cannot reuse. The
+two rows that started first built them side by side, and M03, which started
+later, probably found some of their objects in the cache (we did not check
+which). The build of the top-level model, and not the run, therefore sets the
+cost of these rows now, and the step stays well above its 1,500 processor
+seconds.
+
+We also tried to shrink the M40 job by optimizing both reads after
+``memory_map`` (``opt -keepdc``). The netlists shrank from 132 MB to 10 MB of
+RTLIL, but eqy's partitioning then took more than 6 processor minutes in
+place of 1.5, so the job was stopped and left as it was.
