@@ -265,7 +265,7 @@ M11    cordic          cordic              Killed                       21
 M12    rs_decoder      rs_decoder          Killed                       47
 M13    dma             dma_issue           Killed                       43
 M14    dma             dma_issue           Killed                       42
-M15    timing          timing              Proved equivalent           238
+M15    timing          timing              Proved equivalent            84
 M16    matched_filter  matched_filter      Killed                       42
 M17    regs            regs                Killed                      145
 M18    dma             dma                 Proved equivalent            81
@@ -324,8 +324,8 @@ each, because the only tests that read the register file run ``lrx_top`` and
 link against the top-level model, which the row rebuilds. We did not try
 other tests for the test rows. Of the proofs, the Forney strategy brought
 M30 from 581 s to 72 s, and M43 and M48 use it from the start. M40 (678 s,
-1,676 eqy partitions of the CIC) and M15 (238 s, 425 partitions) are left as
-they were, because their time is spread over many small partitions.
+1,676 eqy partitions of the CIC) is left as it was, because its time is
+spread over many small partitions.
 M29 took 137 s with yices and 127 s with bitwuzla, too small a difference
 under this load to change its engine.
 
@@ -341,6 +341,13 @@ later, probably found some of their objects in the cache (we did not check
 which). The build of the top-level model, and not the run, therefore sets the
 cost of these rows now, and the step stays well above its 1,500 processor
 seconds.
+
+The M15 job keeps the CORDIC of the timing estimator as a black box in both
+reads, because the fault lies outside it. Its inputs are then proved equal as
+partitions of their own, and its outputs are shared by the two copies. The job
+has 200 partitions in place of 425 and took 84 processor seconds, against 180
+in the last CI run. On the unchanged tree, ``make test-regs`` with
+``+stop_at_first_error`` passed (65 processor seconds with the link).
 
 We also tried to shrink the M40 job by optimizing both reads after
 ``memory_map`` (``opt -keepdc``). The netlists shrank from 132 MB to 10 MB of
