@@ -171,7 +171,7 @@ M15, M18, M23, M26, M30, M32, M40, M41 and M42
    M40, M41 and M42 run one index past their arrays, and a write to an index out of range does
    nothing. In M26 the cast keeps only bits below the ones where a logical and
    an arithmetic shift differ. eqy proves each of them equivalent over the
-   whole unit.
+   whole unit, except that the M15 job leaves out the CORDIC (see Cost).
 
 M29
    The fault sets ``stamp_fresh_r`` in the first cycle after reset. Its only
