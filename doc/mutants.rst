@@ -352,4 +352,7 @@ in the last CI run. On the unchanged tree, ``make test-regs`` with
 We also tried to shrink the M40 job by optimizing both reads after
 ``memory_map`` (``opt -keepdc``). The netlists shrank from 132 MB to 10 MB of
 RTLIL, but eqy's partitioning then took more than 6 processor minutes in
-place of 1.5, so the job was stopped and left as it was.
+place of 1.5, so the job was stopped and left as it was. M41 with the SAT
+strategy at depth 1 in place of 5 proved all 655 partitions but took 164
+processor seconds, no less than before, because reading and partitioning the
+unit, and not the solver, take most of its time. It stays at depth 5.
