@@ -35,7 +35,12 @@ waiver      Empty, or the reason a surviving fault is accepted
 single rows) copies the tree for each row, replaces the line and runs the
 row's test there. The fault is killed when the test fails, whether by a
 ``FAIL``, an assertion or the cycle watchdog. A build error or a wall-clock
-time-out is not a kill. A surviving fault fails the run unless its row is
+time-out is not a kill. The runner stops a row's make at the first line that
+already decides the kill. The ``regs`` bench prints its ``FAIL`` line only
+once every section has run, so for the rows of ``regs`` the runner adds
+``+stop_at_first_error`` to the run arguments, and the bench then ends in the
+cycle after its first failed check. The checks and their expected values are
+the same with and without the plusarg. A surviving fault fails the run unless its row is
 waived, and at most two rows may carry a waiver.
 
 A survivor is closed in one of two ways. Either a new test catches it, with
@@ -166,7 +171,7 @@ M15, M18, M23, M26, M30, M32, M40, M41 and M42
    M40, M41 and M42 run one index past their arrays, and a write to an index out of range does
    nothing. In M26 the cast keeps only bits below the ones where a logical and
    an arithmetic shift differ. eqy proves each of them equivalent over the
-   whole unit.
+   whole unit, except that the M15 job leaves out the CORDIC (see Cost).
 
 M29
    The fault sets ``stamp_fresh_r`` in the first cycle after reset. Its only
@@ -260,7 +265,7 @@ M11    cordic          cordic              Killed                       21
 M12    rs_decoder      rs_decoder          Killed                       47
 M13    dma             dma_issue           Killed                       43
 M14    dma             dma_issue           Killed                       42
-M15    timing          timing              Proved equivalent           238
+M15    timing          timing              Proved equivalent            84
 M16    matched_filter  matched_filter      Killed                       42
 M17    regs            regs                Killed                      145
 M18    dma             dma                 Proved equivalent            81
@@ -319,7 +324,35 @@ each, because the only tests that read the register file run ``lrx_top`` and
 link against the top-level model, which the row rebuilds. We did not try
 other tests for the test rows. Of the proofs, the Forney strategy brought
 M30 from 581 s to 72 s, and M43 and M48 use it from the start. M40 (678 s,
-1,676 eqy partitions of the CIC) and M15 (238 s, 425 partitions) are left as
-they were, because their time is spread over many small partitions.
+1,676 eqy partitions of the CIC) is left as it was, because its time is
+spread over many small partitions.
 M29 took 137 s with yices and 127 s with bitwuzla, too small a difference
 under this load to change its engine.
+
+With ``+stop_at_first_error`` the three ``regs`` rows end their runs at
+cycles 4,361 (M03), 10,591 (M10) and 14,135 (M17), each at its first failed
+check, in place of running every section of the test. Run together with ``python3
+scripts/mutants.py run --id M17 --id M10 --id M03 --jobs 2`` on two cores of
+the loaded machine, they took 309 s (M17), 271 s (M10) and 82 s (M03). Nearly
+all of that is the row's build of the top-level model, because the fault
+changes the model's largest files, which the object cache cannot reuse. The
+two rows that started first built them side by side, and M03, which started
+later, probably found some of their objects in the cache (we did not check
+which). The build of the top-level model, and not the run, therefore sets the
+cost of these rows now, and the step stays well above its 1,500 processor
+seconds.
+
+The M15 job keeps the CORDIC of the timing estimator as a black box in both
+reads, because the fault lies outside it. Its inputs are then proved equal as
+partitions of their own, and its outputs are shared by the two copies. The job
+has 200 partitions in place of 425 and took 84 processor seconds, against 180
+in the last CI run. On the unchanged tree, ``make test-regs`` with
+``+stop_at_first_error`` passed (65 processor seconds with the link).
+
+We also tried to shrink the M40 job by optimizing both reads after
+``memory_map`` (``opt -keepdc``). The netlists shrank from 132 MB to 10 MB of
+RTLIL, but eqy's partitioning then took more than 6 processor minutes in
+place of 1.5, so the job was stopped and left as it was. M41 with the SAT
+strategy at depth 1 in place of 5 proved all 655 partitions but took 164
+processor seconds, no less than before, because reading and partitioning the
+unit, and not the solver, take most of its time. It stays at depth 5.
