@@ -108,8 +108,8 @@ make targets that `make ci` does not run.
 
 | Target | Requirement | One antenna | Two antennas | Met | Make targets |
 |---|---|---|---|---|---|
-| Symbol error rate at the float model's 1e-2 point, ±500 Hz, random timing | at most 1.2 x the model's over at least 2 x 10^4 symbols | 9.56e-3 against 1.02e-2 (0.94 x) at 16.74 dB, 68,609 symbols | 9.19e-3 against 9.55e-3 (0.96 x) at 13.82 dB, 70,598 symbols | yes | `make test-backend_accuracy`, `make test-backend_accuracy_diversity` |
-| Symbol error rate as above, with erasure decoding (outside CI) | at most 1.2 x the model's over at least 2 x 10^4 symbols | 9.56e-3 against 1.02e-2 (0.94 x) at 16.74 dB, 68,609 symbols | 9.19e-3 against 9.55e-3 (0.96 x) at 13.82 dB, 70,598 symbols | yes | `make test-backend_erasure_accuracy`, `make test-backend_erasure_accuracy_diversity` |
+| Symbol error rate at the float model's 1e-2 point, ±500 Hz, random timing | at most 1.2 x the model's over at least 2 x 10^4 symbols | 8.94e-3 against 1.02e-2 (0.88 x) at 16.74 dB, 35,139 symbols | 9.08e-3 against 9.55e-3 (0.95 x) at 13.82 dB, 38,454 symbols | yes | `make test-backend_accuracy`, `make test-backend_accuracy_diversity` |
+| Symbol error rate as above, with erasure decoding (outside CI) | at most 1.2 x the model's over at least 2 x 10^4 symbols | 8.94e-3 against 1.02e-2 (0.88 x) at 16.74 dB, 35,139 symbols | 9.08e-3 against 9.55e-3 (0.95 x) at 13.82 dB, 38,454 symbols | yes | `make test-backend_erasure_accuracy`, `make test-backend_erasure_accuracy_diversity` |
 | Bursts acquired at Es/N0 = 15 dB (record with the sent header) | at least 98 % | 98.6 % (505 of 512) | 99.0 % (507 of 512) | yes | `make test-backend_acquisition`, `make test-backend_acquisition_diversity` |
 | Bursts acquired at 15 dB and noise-only windows as above, with erasure decoding (outside CI) | at least 98 %, and no frame with a failed check delivered as good in at least 500 windows | 98.6 % (505 of 512), none in 512 windows | 99.0 % (507 of 512), none in 512 windows | yes | `make test-backend_erasure_acquisition`, `make test-backend_erasure_acquisition_diversity` |
 | Bursts acquired at 15 dB over 4,096 bursts in eight parts (outside CI) | at least 98 % | 98.97 % (4,054 of 4,096); two parts fail another check, one codeword each of a received frame decoded to other data without a flag | measured with one antenna only | rate yes, run fails (doc/known_issues.rst) | `make test-backend_acquisition_4096` |
