@@ -31,9 +31,11 @@ int main(int argc, char **argv) {
   test.refused_writes();
   test.interrupts();
   test.antenna_enables();
+  test.erasure_settings();
   test.reset_in_transfer(true, false, "in the setup cycle of a write", LRX_DMA_STATUS);
   test.reset_in_transfer(true, true, "in the access cycle of a write", LRX_ANT_ENABLE);
   test.reset_in_transfer(false, true, "in the access cycle of a read", LRX_DMA_STATUS);
+  test.reset_in_transfer(true, true, "in the access cycle of a write, ERASURE_CTRL read first", kErasureCtrl);
   test.bench_.check(test.memory_.bursts() == 0, "%llu AXI bursts in a test without records",
                     (unsigned long long)test.memory_.bursts());
   test.bench_.note("gate level: the counter phase of test_regs.cpp is left out");
