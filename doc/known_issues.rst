@@ -26,7 +26,9 @@ was closed as aborted with no payload, so no noise burst gave good data.
 
 Every statistical target is met with one antenna and with both antennas
 enabled (README, Measured results). ``make test`` measures all of them but
-the 2,000-byte loads, which run outside CI in both modes and passed.
+the 2,000-byte loads, which run outside CI in both modes and passed. With
+erasure decoding enabled every target was measured again outside CI, in both
+antenna modes, and is met (README, Measured results).
 
 ``make ci`` misses both of its time aims. Through ``.ci/run`` in a fresh
 clone held to six of the eight cores it took 2,906 s (48.4 minutes), and its
@@ -263,10 +265,8 @@ Not run
 The layout, equivalence and gate-level targets run outside CI. Synthesis,
 layout at both corners, both equivalence proofs, the reset from an unknown
 state on both netlists, the whole register test on the synthesized netlist
-and its short form on both netlists ran on the RTL with erasure decoding and
-passed, with the
-figures in the README. Only a simulation-only assertion changed after them.
-What they leave out:
+and its short form on both netlists ran on the RTL of release 1.2 and
+passed, with the figures in the README. What they leave out:
 
 - The layout has no DRC check beyond the router's own, because the platform
   has no other deck for ASAP7.
@@ -274,7 +274,7 @@ What they leave out:
   well, so the layout of release 1.1 added 126,838 hold buffers, nearly all
   between registers (Verification document, section Layout), and they were
   not counted again for the present layout. The fast-corner hold
-  slack is +2.1 ps, the margin that the repair after routing aims at.
+  slack is +2.7 ps, the margin that the repair after routing aims at.
 - The port delays are budgeted for a parent clock insertion of 400 ps. A
   parent whose tree reaches its registers at the ports much earlier than ours
   must add hold delay on its side of our inputs.

@@ -57,44 +57,35 @@ host memory over AXI4. Software configures it over APB.
 
 ## Release
 
-This is release 1.1. Release 1.0 built every unit and feature of the
-requirements, and release 1.1 adds the first item of the later work,
-two-antenna diversity, in every unit, both models and the tests. The ID register
-reads revision 2. Every statistical target is measured with one antenna and
-with both antennas enabled, and all the release checks below ran on the RTL of
-this release: synthesis, layout at both corners, both equivalence proofs, the
-whole register test on the synthesized netlist and its short form on the
-routed one, and the reset from an unknown state on both netlists. Since then
-only simulation-only assertions and cover points changed (CIC, channel filter,
-timing unit, detector). On that RTL synthesis and layout were run again and
-gave the same cells and slacks, both equivalence proofs passed again and so
-did the reset from an unknown state on both netlists. The register tests at
-gate level ran on the netlists made before that change, which had the same
-cells and slacks. Not run: a DRC check beyond the router's own (the platform
-has no other deck for ASAP7) and any end-to-end case at gate level.
-doc/known_issues.rst lists every miss and weakness. None of them is a known
-data corruption or hang of the block. Two limits come from the frame format
-itself: a Reed-Solomon decoder cannot flag a word that lies within three bytes
-of another codeword, and a false header passes its CRC with a probability of
-2^-16.
+This is release 1.2. Release 1.0 built every unit and feature of the
+requirements, release 1.1 added two-antenna diversity, and release 1.2 adds
+the second item of the later work, erasure decoding from symbol reliability,
+in the detector, frame sync, payload unit, RS decoder, DMA and register block,
+in both models and in the tests. The ID register reads revision 3. With
+erasure decoding disabled, the reset value, the block behaves as release 1.1,
+and every test of release 1.1 passes.
 
-Since release 1.1 the second item of the later work, erasure decoding from
-symbol reliability, has been added in the detector, frame sync, payload unit,
-RS decoder, DMA and register block, in both models and in the tests. With it
-disabled, the reset value, the block behaves as release 1.1, and every test
-of release 1.1 passes unchanged. With it enabled at the recommended setting,
-the latency (with the errata correction on every job that can take it),
-250-byte load, acquisition, noise-window and accuracy targets were measured
-again with one antenna and with both, and the 4,096-burst run with one (the
-rows marked "with erasure decoding" below, all outside CI). The codeword
-failure rate against the float model and the 2,000-byte loads have not yet
-been measured in that mode. Eight fault-table rows were drawn over its lines,
-and a proof covers the decoder's selection. Synthesis, layout at both
-corners, both equivalence proofs, the reset from an unknown state on both
-netlists, the whole register test on the synthesized netlist and its short
-form on both netlists ran on its RTL (f3c163e) and passed. Since then one simulation-only assertion changed
-(the errata unit's length bound). This is not a release yet, and the ID
-register still reads revision 2.
+Every statistical target is measured in four modes: one antenna and both
+antennas, each with erasure decoding off (in `make test`, except the
+2,000-byte loads) and with it enabled at the recommended setting, THRESHOLD 2
+and MAX 4 (the rows marked "with erasure decoding", all outside CI). The
+4,096-burst acquisition ran with one antenna in both erasure modes. The
+tables below give each figure with the make target that measured it.
+
+All release checks ran on the RTL of this release (cda7533; later commits
+change tests and documents only): synthesis, layout at both corners, both
+equivalence proofs, the whole register test on the synthesized netlist, its
+short form on both netlists, and the reset from an unknown state on both
+netlists. Not run: a DRC check beyond the router's own (the platform has no
+other deck for ASAP7) and any end-to-end case at gate level.
+
+doc/known_issues.rst lists every miss and weakness. The misses are the CI
+time aims, the 4,096-burst run (its rate is met, but two parts each deliver
+one codeword decoded to other data without a flag, in both erasure modes)
+CODEWORDS_MISS. None of them is a known data corruption or hang of the block. Two
+limits come from the frame format itself: a Reed-Solomon decoder cannot flag
+a word that lies within three bytes of another codeword, and a false header
+passes its CRC with a probability of 2^-16.
 
 ## Measured results
 
@@ -135,13 +126,13 @@ make targets that `make ci` does not run.
 | Line and branch coverage of the RTL (macro models excluded) | at least 90 % each, every cover point hit | 99.1 % lines, 96.5 % branches, 27 of 27 cover points hit, with erasure decoding | yes | `make test COVERAGE=1` then `make coverage-check` |
 | One-line faults (48 rows: ten on lines the second antenna added or changed and eight on lines erasure decoding added or changed, half of each group in control logic) | every fault killed or proved equivalent, at most 2 waived | 36 killed, 11 proved equivalent, 1 waived (M32 left the table when its line was folded into a shared module) | yes | `make mutants` |
 | CI time | about half an hour on 8 cores, 90 minutes on 2 | 48.4 minutes for `make ci` through `.ci/run` in a fresh clone held to 6 of the 8 cores, about 16,300 processor seconds in all, so at least 34 minutes on 8 and 136 on 2; a run held to 2 cores had finished 8 of its 80 test runs after 66 minutes and was not run to its end (70.5 minutes on 8 cores before the cuts) | no | `make ci` |
-| Slow-corner timing at 2,778 ps, full design, before layout | no negative slack | 91 ps to spare by the synthesis estimate (501,762 cells, area 97,666 um2), with erasure decoding; 15 ps (471,516 cells) at release 1.1 | yes | `make synth` |
-| Layout at 2,778 ps, full design: routing, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, minimum and maximum delays on all ports | with erasure decoding: 679,979 standard cells (24,067 of them taps and row ends) and 14 macros, 877,824 fill cells besides, area 112,331 um2, utilization 45.9 %; WC setup +225.9 ps, hold +48.2 ps; BC setup +390.1 ps, hold +2.1 ps; 0 DRC violations, 0 unrouted nets; 193 inputs and 244 outputs with minimum and maximum delays | yes | `make pnr` |
-| Routed netlist equal to the RTL, macros compared at their pins | proved; undecided or timed out fails | proved in 643 s with erasure decoding on a machine loaded by other work (262 s at release 1.1) | yes | `make lec` |
-| Synthesized netlist equal to the RTL, macros compared at their pins | proved; undecided or timed out fails | proved in 963 s with erasure decoding on a machine loaded by other work (264 s at release 1.1) | yes | `make lec-synth` |
-| Register test, whole (dv/top/test_regs.cpp), on the synthesized netlist | pass | 1,649,433 cycles, no error, with erasure decoding, in 61 minutes with its build on a machine loaded by other work (1,647,038 cycles in 29 minutes at release 1.1) | yes | `make gatelevel-regs GL_REGS_TEST=dv/top/test_regs.cpp` |
-| Register test without its counter phase on the routed netlist | pass | 17,818 cycles, no error, and the same on the synthesized netlist, with erasure decoding | yes | `make gatelevel-regs GL_NETLIST=<routed netlist>` |
-| Synthesized and routed netlist from unknown state, four-state: PREADY, PSLVERR, AWVALID, WVALID, BREADY and IRQ | known in reset and after it | known from the first clock edge in reset and for 200 cycles after it, on both netlists, with erasure decoding | yes | `make gatelevel-reset` |
+| Slow-corner timing at 2,778 ps, full design, before layout | no negative slack | 47 ps to spare by the synthesis estimate (501,591 cells, area 97,634 um2) on the release 1.2 RTL; 15 ps (471,516 cells) at release 1.1 | yes | `make synth` |
+| Layout at 2,778 ps, full design: routing, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, minimum and maximum delays on all ports | release 1.2: 679,832 standard cells (24,029 of them taps and row ends) and 14 macros, 882,635 fill cells besides, area 112,671 um2, utilization 46.0 %; WC setup +127.6 ps, hold +37.0 ps; BC setup +318.7 ps, hold +2.7 ps; 0 DRC violations, 0 unrouted nets; 193 inputs and 244 outputs with minimum and maximum delays | yes | `make pnr` |
+| Routed netlist equal to the RTL, macros compared at their pins | proved; undecided or timed out fails | proved in 865 s on the release 1.2 RTL, on a machine loaded by other work (262 s at release 1.1) | yes | `make lec` |
+| Synthesized netlist equal to the RTL, macros compared at their pins | proved; undecided or timed out fails | proved in 656 s on the release 1.2 RTL, on a machine loaded by other work (264 s at release 1.1) | yes | `make lec-synth` |
+| Register test, whole (dv/top/test_regs.cpp), on the synthesized netlist | pass | 1,649,433 cycles, no error, on the release 1.2 RTL, in 52 minutes with its build on a machine loaded by other work | yes | `make gatelevel-regs GL_REGS_TEST=dv/top/test_regs.cpp` |
+| Register test without its counter phase on the routed netlist | pass | 17,818 cycles, no error, and the same on the synthesized netlist, on the release 1.2 RTL | yes | `make gatelevel-regs GL_NETLIST=<routed netlist>` |
+| Synthesized and routed netlist from unknown state, four-state: PREADY, PSLVERR, AWVALID, WVALID, BREADY and IRQ | known in reset and after it | known from the first clock edge in reset and for 200 cycles after it, on both netlists, on the release 1.2 RTL | yes | `make gatelevel-reset` |
 
 ### Erasure decoding
 
