@@ -38,7 +38,7 @@ minutes and a run past 120 minutes would not land. A run held to two cores
 beside it had finished 8 of its 80 test runs and started 7 of its 23 proofs
 after 66 minutes, and was not run to its end. Most of the time is
 simulation of the RTL at the sizes the targets need: the back-end
-measurements simulate about 216 million cycles at about 20 us a cycle, and
+measurements simulated about 216 million cycles in that run (188 million now) at about 20 us a cycle, and
 the longest test, ``e2e_erasure``, takes 1,606 processor seconds
 (Verification document, section CI time).
 
@@ -68,7 +68,7 @@ Weaknesses found by tests, reviews and reasoning
      - A codeword with more than three byte errors lies within three bytes of
        another codeword about 16 % of the time, and the decoder then corrects
        it to that codeword without a failure flag. At the 1e-2 symbol error
-       point the accuracy test saw 25 of 128 full codewords decoded to other
+       point the accuracy test saw 11 of 64 full codewords decoded to other
        data. No decoder of RS(255,249) can detect these, and the frame format
        carries no payload check that would. ``backend_offset_full`` saw two such
        codewords in the 2,000-byte frames at 15 dB, exactly as the model
@@ -200,7 +200,7 @@ Weaknesses found by tests, reviews and reasoning
        one antenna and 9.1e-2 with two, under 0.1 dB. With at most five
        erasures at ``n = 255`` it helps only when every wrong byte is among
        the five least reliable, and bytes of reliability 0 are only about
-       38 % wrong at 18 dB. The back-end test at 16.5 dB recovered 1 of 31
+       38 % wrong at 18 dB. ``make test-backend_erasure_noisy_full`` at 16.5 dB recovered 1 of 31
        failed codewords over 192 frames.
    * - Erasure reset values
      - ``THRESHOLD`` and ``MAX`` reset to 4 and 5. The float study

@@ -79,7 +79,7 @@ short form on both netlists, and the reset from an unknown state on both
 netlists. Not run: a DRC check beyond the router's own (the platform has no
 other deck for ASAP7) and any end-to-end case at gate level.
 
-doc/known_issues.rst lists every miss and weakness. The misses are the CI
+The Known issues document lists every miss and weakness. The misses are the CI
 time aims, the 4,096-burst run (its rate is met, but two parts each deliver
 one codeword decoded to other data without a flag, in both erasure modes)
 CODEWORDS_MISS. None of them is a known data corruption or hang of the block. Two
@@ -103,8 +103,8 @@ make targets that `make ci` does not run.
 | Symbol error rate as above, with erasure decoding (outside CI) | at most 1.2 x the model's over at least 2 x 10^4 symbols | 8.94e-3 against 1.02e-2 (0.88 x) at 16.74 dB, 35,139 symbols | 9.08e-3 against 9.55e-3 (0.95 x) at 13.82 dB, 38,454 symbols | yes | `make test-backend_erasure_accuracy`, `make test-backend_erasure_accuracy_diversity` |
 | Bursts acquired at Es/N0 = 15 dB (record with the sent header) | at least 98 % | 98.6 % (505 of 512) | 99.0 % (507 of 512) | yes | `make test-backend_acquisition`, `make test-backend_acquisition_diversity` |
 | Bursts acquired at 15 dB and noise-only windows as above, with erasure decoding (outside CI) | at least 98 %, and no frame with a failed check delivered as good in at least 500 windows | 98.6 % (505 of 512), none in 512 windows | 99.0 % (507 of 512), none in 512 windows | yes | `make test-backend_erasure_acquisition`, `make test-backend_erasure_acquisition_diversity` |
-| Bursts acquired at 15 dB over 4,096 bursts in eight parts (outside CI) | at least 98 % | 98.97 % (4,054 of 4,096); two parts fail another check, one codeword each of a received frame decoded to other data without a flag | measured with one antenna only | rate yes, run fails (doc/known_issues.rst) | `make test-backend_acquisition_4096` |
-| Bursts acquired at 15 dB over 4,096 bursts in eight parts, with erasure decoding (outside CI) | at least 98 % | 98.97 % (4,054 of 4,096), as with erasure decoding off; parts 0 and 1 fail on one codeword each decoded to other data without a flag, as with it off | not run | rate yes, run fails (doc/known_issues.rst) | `make test-backend_erasure_acquisition_4096` |
+| Bursts acquired at 15 dB over 4,096 bursts in eight parts (outside CI) | at least 98 % | 98.97 % (4,054 of 4,096); two parts fail another check, one codeword each of a received frame decoded to other data without a flag | measured with one antenna only | rate yes, run fails (Known issues) | `make test-backend_acquisition_4096` |
+| Bursts acquired at 15 dB over 4,096 bursts in eight parts, with erasure decoding (outside CI) | at least 98 % | 98.97 % (4,054 of 4,096), as with erasure decoding off; parts 0 and 1 fail on one codeword each decoded to other data without a flag, as with it off | not run | rate yes, run fails (Known issues) | `make test-backend_erasure_acquisition_4096` |
 | Noise-only windows: frames with a failed check delivered as good | none in at least 500 | none in 512 | none in 512, noise on both antennas | yes | `make test-backend_acquisition`, `make test-backend_acquisition_diversity` |
 | Codeword failure rate with erasure decoding at the float model's errors-only 1e-1 point, single-codeword frames of random length (outside CI) | at most 1.2 x the float model's with erasure decoding and below the RTL's errors-only rate on the same streams, over at least 2,000 codewords | not run | not run | not measured | `make test-backend_erasure_codewords`, `make test-backend_erasure_codewords_diversity` |
 | Latency, one channel alone, last symbol to header response, 500 ns AXI response latency | at most 720 cycles (2 us) | 582 cycles | 582 cycles | yes | `make test-backend_latency`, `make test-backend_latency_diversity` |
@@ -124,15 +124,15 @@ make targets that `make ci` does not run.
 |---|---|---|---|---|
 | Adjacent-channel rejection at the matched filter output | at least the filter's 70.2 dB less 3 dB | 90.4 to 97.5 dB | yes | `make test-fe_adjacent` |
 | Line and branch coverage of the RTL (macro models excluded) | at least 90 % each, every cover point hit | 99.1 % lines, 96.5 % branches, 27 of 27 cover points hit, with erasure decoding | yes | `make test COVERAGE=1` then `make coverage-check` |
-| One-line faults (48 rows: ten on lines the second antenna added or changed and eight on lines erasure decoding added or changed, half of each group in control logic) | every fault killed or proved equivalent, at most 2 waived | 36 killed, 11 proved equivalent, 1 waived (M32 left the table when its line was folded into a shared module) | yes | `make mutants` |
+| One-line faults (48 rows: ten on lines the second antenna added or changed and eight on lines erasure decoding added or changed, half of each group in control logic) | every fault killed or proved equivalent, at most 2 waived | 36 killed, 11 proved equivalent, 1 waived (M31); M21 and M32 left the table when their lines went | yes | `make mutants` |
 | CI time | about half an hour on 8 cores, 90 minutes on 2 | 48.4 minutes for `make ci` through `.ci/run` in a fresh clone held to 6 of the 8 cores, about 16,300 processor seconds in all, so at least 34 minutes on 8 and 136 on 2; a run held to 2 cores had finished 8 of its 80 test runs after 66 minutes and was not run to its end (70.5 minutes on 8 cores before the cuts) | no | `make ci` |
-| Slow-corner timing at 2,778 ps, full design, before layout | no negative slack | 47 ps to spare by the synthesis estimate (501,591 cells, area 97,634 um2) on the release 1.2 RTL; 15 ps (471,516 cells) at release 1.1 | yes | `make synth` |
-| Layout at 2,778 ps, full design: routing, slow (WC) and fast (BC) corners | every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, minimum and maximum delays on all ports | release 1.2: 679,832 standard cells (24,029 of them taps and row ends) and 14 macros, 882,635 fill cells besides, area 112,671 um2, utilization 46.0 %; WC setup +127.6 ps, hold +37.0 ps; BC setup +318.7 ps, hold +2.7 ps; 0 DRC violations, 0 unrouted nets; 193 inputs and 244 outputs with minimum and maximum delays | yes | `make pnr` |
-| Routed netlist equal to the RTL, macros compared at their pins | proved; undecided or timed out fails | proved in 865 s on the release 1.2 RTL, on a machine loaded by other work (262 s at release 1.1) | yes | `make lec` |
-| Synthesized netlist equal to the RTL, macros compared at their pins | proved; undecided or timed out fails | proved in 656 s on the release 1.2 RTL, on a machine loaded by other work (264 s at release 1.1) | yes | `make lec-synth` |
-| Register test, whole (dv/top/test_regs.cpp), on the synthesized netlist | pass | 1,649,433 cycles, no error, on the release 1.2 RTL, in 52 minutes with its build on a machine loaded by other work | yes | `make gatelevel-regs GL_REGS_TEST=dv/top/test_regs.cpp` |
-| Register test without its counter phase on the routed netlist | pass | 17,818 cycles, no error, and the same on the synthesized netlist, on the release 1.2 RTL | yes | `make gatelevel-regs GL_NETLIST=<routed netlist>` |
-| Synthesized and routed netlist from unknown state, four-state: PREADY, PSLVERR, AWVALID, WVALID, BREADY and IRQ | known in reset and after it | known from the first clock edge in reset and for 200 cycles after it, on both netlists, on the release 1.2 RTL | yes | `make gatelevel-reset` |
+| Slow-corner timing at 2,778 ps, full design, before layout (outside CI) | no negative slack | 47 ps to spare by the synthesis estimate (501,591 cells, area 97,634 um2) on the release 1.2 RTL; 15 ps (471,516 cells) at release 1.1 | yes | `make synth` |
+| Layout at 2,778 ps, full design: routing, slow (WC) and fast (BC) corners (outside CI) | every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, minimum and maximum delays on all ports | release 1.2: 679,832 standard cells (24,029 of them taps and row ends) and 14 macros, 882,635 fill cells besides, area 112,671 um2, utilization 46.0 %; WC setup +127.6 ps, hold +37.0 ps; BC setup +318.7 ps, hold +2.7 ps; 0 DRC violations, 0 unrouted nets; 193 inputs and 244 outputs with minimum and maximum delays | yes | `make pnr` |
+| Routed netlist equal to the RTL, macros compared at their pins (outside CI) | proved; undecided or timed out fails | proved in 865 s on the release 1.2 RTL, on a machine loaded by other work (262 s at release 1.1) | yes | `make lec` |
+| Synthesized netlist equal to the RTL, macros compared at their pins (outside CI) | proved; undecided or timed out fails | proved in 656 s on the release 1.2 RTL, on a machine loaded by other work (264 s at release 1.1) | yes | `make lec-synth` |
+| Register test, whole (dv/top/test_regs.cpp), on the synthesized netlist (outside CI) | pass | 1,649,433 cycles, no error, on the release 1.2 RTL, in 52 minutes with its build on a machine loaded by other work | yes | `make gatelevel-regs GL_REGS_TEST=dv/top/test_regs.cpp` |
+| Register test without its counter phase on the routed netlist (outside CI) | pass | 17,818 cycles, no error, and the same on the synthesized netlist, on the release 1.2 RTL | yes | `make gatelevel-regs GL_NETLIST=<routed netlist>` |
+| Synthesized and routed netlist from unknown state, four-state: PREADY, PSLVERR, AWVALID, WVALID, BREADY and IRQ (outside CI) | known in reset and after it | known from the first clock edge in reset and for 200 cycles after it, on both netlists, on the release 1.2 RTL | yes | `make gatelevel-reset` |
 
 ### Erasure decoding
 
@@ -168,6 +168,6 @@ The CI command is
 
 It runs `make lint`, `make elab`, `make formal`, `make test COVERAGE=1`
 followed by `make coverage-check`, and `make mutants` side by side, each into
-its own log in build/ (see doc/verification.rst, section CI time). `make help` lists
+its own log in build/ (see the Verification document, section CI time). `make help` lists
 every target. `make synth` and the layout flow run outside CI. The
 tool-specific commands live in tools/ (see tools/README.rst).
