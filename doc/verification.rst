@@ -1626,7 +1626,9 @@ with erasure decoding off was not repeated on this RTL, so the comparison is
 with the release 1.1 run, which gave the same sums.
 
 Processor time of these runs (user and system seconds of ``make
-test-<name>``, shared machine, simulation model already built):
+test-<name>``, shared machine, simulation model already built). The accuracy
+and 250-byte load rows are the runs on the shortened scenarios and give user
+seconds only, with the case generation, on a heavily loaded machine:
 
 ==================================================  =========  ========
 Target                                              Processor  Wall
@@ -1635,12 +1637,12 @@ Target                                              Processor  Wall
 ``test-backend_erasure_latency_diversity``          557 s      1,077 s
 ``test-backend_erasure_latency_loaded``             804 s      1,688 s
 ``test-backend_erasure_latency_loaded_diversity``   741 s      745 s
-``test-backend_erasure_accuracy``                   400 s      866 s
-``test-backend_erasure_accuracy_diversity``         379 s      379 s
+``test-backend_erasure_accuracy``                   227 s      362 s
+``test-backend_erasure_accuracy_diversity``         222 s      350 s
 ``test-backend_erasure_acquisition``                452 s      452 s
 ``test-backend_erasure_acquisition_diversity``      455 s      454 s
-``test-backend_erasure_load``                       381 s      392 s
-``test-backend_erasure_load_diversity``             356 s      356 s
+``test-backend_erasure_load``                       439 s      607 s
+``test-backend_erasure_load_diversity``             424 s      590 s
 ==================================================  =========  ========
 
 Design review cases
