@@ -31,15 +31,15 @@ erasure decoding enabled every target was measured again outside CI, in both
 antenna modes, and is met (README, Measured results).
 
 ``make ci`` misses both of its time aims. Through ``.ci/run`` in a fresh
-clone held to six of the eight cores it took 2,906 s (48.4 minutes), and its
-steps used about 16,300 processor seconds, so it needs at least 34 minutes
-on eight cores and 136 on two, where the aims are half an hour and 90
-minutes and a run past 120 minutes would not land. A run held to two cores
-beside it had finished 8 of its 80 test runs and started 7 of its 23 proofs
-after 66 minutes, and was not run to its end. Most of the time is
-simulation of the RTL at the sizes the targets need: the back-end
-measurements simulated about 216 million cycles in that run (188 million now) at about 20 us a cycle, and
-the longest test, ``e2e_erasure``, takes 1,606 processor seconds
+clone it took 2,435 s (40.6 minutes) on eight cores shared with four long
+simulations, and 48.4 minutes held to six cores before the last cuts. Its
+steps use about 16,000 processor seconds, so it needs at least 33 minutes on
+eight cores and 133 on two, where the aims are half an hour and 90 minutes
+and a run past 120 minutes would not land. No run held to two cores was
+made. Most of the time is simulation of the RTL at the sizes the targets
+need: the back-end measurements simulate about 188 million cycles at about
+20 us a cycle, and the longest test, ``e2e_erasure``, takes about 1,600
+processor seconds in the coverage build, which its coverage needs
 (Verification document, section CI time).
 
 Erasure decoding is built in every unit, both models and the tests. Of its

@@ -1882,6 +1882,49 @@ its processor time ``make ci`` needs at least 34 minutes on eight cores and
 takes 1,606 processor seconds, and the back-end measurements simulate about
 216 million cycles at about 20 us a cycle (Cost of the back-end tests).
 
+The run of release 1.2
+----------------------
+
+After the run above the back-end measurements were shortened (Cost of the
+back-end tests), ``fe_timestamp_records`` moved to the plain build,
+``cover-burst_detect`` runs the four scenarios that give its coverage, the
+register test's fault rows stop at their first failed check, and fault row
+M15 is proved with the CORDIC as a black box. A fresh clone of the release
+tree (cdf6c6a, later commits change documents and the gate-level register
+test only) then ran ``.ci/run`` with an empty ``HOME`` on all eight cores.
+Four back-end simulations of the codeword target and two gate-level runs
+shared the machine for the whole run, so its times are long and its
+processor seconds are inflated:
+
+============================  ==========  =================  =====================================
+Step                          Wall        Processor seconds  Note
+============================  ==========  =================  =====================================
+``lint``                      61 s
+``elab``                      3 s
+``formal``                    2,432 s                        23 proofs
+``test``                      1,920 s     12,963             77 tests in 80 runs on 8 slots, none
+                                                             failed and none known to fail
+``coverage-check``            within                         99.1 % of lines, 96.5 % of
+                              ``test``                       branches, 27 of 27 cover points hit
+``mutants``                   2,435 s     2,805              48 rows: 36 killed, 11 proved
+                                                             equivalent, 1 waived
+``make ci``                   2,435 s                        40.6 minutes
+============================  ==========  =================  =====================================
+
+Measured one by one on the loaded machine, the cuts saved about 560
+processor seconds in the back-end measurements, 210 in the front-end tests
+and 96 in the fault rows, so ``make ci`` still needs about 16,000 processor
+seconds, at least 33 minutes on eight cores and 133 on two. Neither aim is
+met, and no run held to two cores was made. We also looked at three other
+cuts and left them. A coverage instance of ``e2e_erasure`` or ``e2e_stall``
+does not pay, because the points that only they hit come late in their runs
+(the last of ``e2e_erasure`` after about two thirds of it, none of
+``e2e_stall``'s five in its first half). Compiling the models with profile
+feedback would add a second compile of the two largest files of each model,
+several processor minutes each. Cheaper forms of the M40 proof (optimizing
+both designs after memory mapping, a bit-by-bit proof) took longer than the
+present one.
+
 Erasure decoding study
 ======================
 

@@ -125,13 +125,13 @@ make targets that `make ci` does not run.
 | Adjacent-channel rejection at the matched filter output | at least the filter's 70.2 dB less 3 dB | 90.4 to 97.5 dB | yes | `make test-fe_adjacent` |
 | Line and branch coverage of the RTL (macro models excluded) | at least 90 % each, every cover point hit | 99.1 % lines, 96.5 % branches, 27 of 27 cover points hit, with erasure decoding | yes | `make test COVERAGE=1` then `make coverage-check` |
 | One-line faults (48 rows: ten on lines the second antenna added or changed and eight on lines erasure decoding added or changed, half of each group in control logic) | every fault killed or proved equivalent, at most 2 waived | 36 killed, 11 proved equivalent, 1 waived (M31); M21 and M32 left the table when their lines went | yes | `make mutants` |
-| CI time | about half an hour on 8 cores, 90 minutes on 2 | 48.4 minutes for `make ci` through `.ci/run` in a fresh clone held to 6 of the 8 cores, about 16,300 processor seconds in all, so at least 34 minutes on 8 and 136 on 2; a run held to 2 cores had finished 8 of its 80 test runs after 66 minutes and was not run to its end (70.5 minutes on 8 cores before the cuts) | no | `make ci` |
+| CI time | about half an hour on 8 cores, 90 minutes on 2 | 40.6 minutes for `make ci` through `.ci/run` in a fresh clone on 8 cores shared with four long simulations and gate-level runs (48.4 minutes on 6 cores before this release's cuts); about 16,000 processor seconds in all, so at least 33 minutes on 8 cores and 133 on 2; no full run held to 2 cores | no | `make ci` |
 | Slow-corner timing at 2,778 ps, full design, before layout (outside CI) | no negative slack | 47 ps to spare by the synthesis estimate (501,591 cells, area 97,634 um2) on the release 1.2 RTL; 15 ps (471,516 cells) at release 1.1 | yes | `make synth` |
 | Layout at 2,778 ps, full design: routing, slow (WC) and fast (BC) corners (outside CI) | every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, minimum and maximum delays on all ports | release 1.2: 679,832 standard cells (24,029 of them taps and row ends) and 14 macros, 882,635 fill cells besides, area 112,671 um2, utilization 46.0 %; WC setup +127.6 ps, hold +37.0 ps; BC setup +318.7 ps, hold +2.7 ps; 0 DRC violations, 0 unrouted nets; 193 inputs and 244 outputs with minimum and maximum delays | yes | `make pnr` |
 | Routed netlist equal to the RTL, macros compared at their pins (outside CI) | proved; undecided or timed out fails | proved in 865 s on the release 1.2 RTL, on a machine loaded by other work (262 s at release 1.1) | yes | `make lec` |
 | Synthesized netlist equal to the RTL, macros compared at their pins (outside CI) | proved; undecided or timed out fails | proved in 656 s on the release 1.2 RTL, on a machine loaded by other work (264 s at release 1.1) | yes | `make lec-synth` |
 | Register test, whole (dv/top/test_regs.cpp), on the synthesized netlist (outside CI) | pass | 1,649,433 cycles, no error, on the release 1.2 RTL, in 52 minutes with its build on a machine loaded by other work | yes | `make gatelevel-regs GL_REGS_TEST=dv/top/test_regs.cpp` |
-| Register test without its counter phase on the routed netlist (outside CI) | pass | 17,818 cycles, no error, and the same on the synthesized netlist, on the release 1.2 RTL | yes | `make gatelevel-regs GL_NETLIST=<routed netlist>` |
+| Register test without its counter phase on the routed netlist (outside CI) | pass | 19,247 cycles, no error, and the same on the synthesized netlist, on the release 1.2 RTL (the ERASURE_CTRL phase and its reset case included) | yes | `make gatelevel-regs GL_NETLIST=<routed netlist>` |
 | Synthesized and routed netlist from unknown state, four-state: PREADY, PSLVERR, AWVALID, WVALID, BREADY and IRQ (outside CI) | known in reset and after it | known from the first clock edge in reset and for 200 cycles after it, on both netlists, on the release 1.2 RTL | yes | `make gatelevel-reset` |
 
 ### Erasure decoding
