@@ -984,9 +984,10 @@ Scenario                            Before       After        Run
 ``accuracy_diversity``              not run      157 s
 ==================================  ===========  ===========  ============================
 
-The thirteen instrumented back-end tests took 807 s in the coverage build, and
-the two remaining instances 236 s (acquisition) and 251 s (loaded latency),
-both measured before the scenarios were shortened.
+In the CI run before the scenarios were shortened (The run after the cuts)
+the thirteen instrumented back-end tests took 815 processor seconds in the
+coverage build, and the two remaining instances 238 s (acquisition) and 239 s
+(loaded latency).
 
 Top-level testbench
 ===================
