@@ -28,7 +28,8 @@ Every statistical target is met with one antenna and with both antennas
 enabled (README, Measured results). ``make test`` measures all of them but
 the 2,000-byte loads, which run outside CI in both modes and passed. With
 erasure decoding enabled every target was measured again outside CI, in both
-antenna modes, and is met (README, Measured results).
+antenna modes (the 4,096-burst run with one antenna), and is met (README,
+Measured results).
 
 ``make ci`` misses both of its time aims. Through ``.ci/run`` in a fresh
 clone it took 2,435 s (40.6 minutes) on eight cores shared with four long
@@ -42,16 +43,19 @@ need: the back-end measurements simulate about 188 million cycles at about
 processor seconds in the coverage build, which its coverage needs
 (Verification document, section CI time).
 
-Erasure decoding is built in every unit, both models and the tests. Of its
-closing checks, two targets have not been measured with it enabled: the
-codeword failure rate against the float model at the errors-only 1e-1 point
-(``make test-backend_erasure_codewords`` and its two-antenna twin, about
-3,400 processor seconds a run and two runs each, not yet run) and the
-2,000-byte loads (``make test-backend_erasure_load_full`` and its twin). Release 1.2 waits
-for these.
+Erasure decoding is built in every unit, both models and the tests, and
+every target was measured with it enabled at the recommended setting, with
+one antenna and with two (the 4,096-burst run with one). All are met, the
+codeword failure rate at the errors-only 1e-1 point included (1.00 x and
+0.83 x the float model's, below the RTL's own errors-only rate), but the
+4,096-burst run fails as described above. The four simulations of the
+codeword targets ran side by side by hand with the targets' commands and
+seed, and their checks then ran on the record files, so the make targets
+themselves did not run from start to end (Verification document, section
+Codeword failure rate).
 
 ``make test-backend_erasure_acquisition_4096`` fails as its twin with erasure
-decoding off does: parts 0 and 1 each deliver one codeword decoded to other
+decoding off does. Parts 0 and 1 each deliver one codeword decoded to other
 data without a flag, which the errata decode does not change. The rate is
 98.97 % in both modes.
 

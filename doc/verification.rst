@@ -1482,9 +1482,9 @@ figures, as in the release runs.
      - yes
    * - Codeword failure rate at the errors-only 1e-1 point (``test-backend_erasure_codewords``, ``test-backend_erasure_codewords_diversity``)
      - at most 1.2 x the float model's with erasure decoding, below the RTL's errors-only rate, over at least 2,000 codewords
-     - not run
-     - not run
-     - not measured
+     - 2.90e-2 against 2.90e-2 (1.00 x), errors-only 3.25e-2, 2,000 codewords
+     - 2.25e-2 against 2.70e-2 (0.83 x), errors-only 2.45e-2, 2,000 codewords
+     - yes
    * - Acquisition at 15 dB over 4,096 bursts in eight parts (``test-backend_erasure_acquisition_4096``)
      - at least 98 %
      - 98.97 % (4,054 of 4,096), the release figure; parts 0 and 1 fail on one codeword each delivered as good with wrong data, as with erasure decoding off
@@ -1580,13 +1580,36 @@ It requires at least 2,000 received codewords, an erasure-mode failure rate
 of at most 1.2 times the float model's, and a rate below the RTL's own
 errors-only rate on the same streams.
 
-This target was not run. One run of the one-antenna case is 228,320 periods
-(146 million cycles). At the speed of the load run (16.4 million cycles in
-381 processor seconds) that is an estimated 3,400 processor seconds, and the
-target needs two such runs per antenna count.
-The float model's part took 3.7 processor seconds for 30 bursts. The target
-and its script were checked only on a synthetic record file, which exercised
-the parsing and every failure message.
+Both runs passed. Each simulation of 146 million cycles took about an hour
+of processor time on the loaded machine. The four simulations of the two
+targets ran side by side by hand, each with the command and seed of its make
+target, because the targets run their two simulations one after the other,
+and ``compare_erasure.py`` and ``check_codewords.py`` then ran on their
+record files as the targets run them. Every record of all four runs equalled
+the bit-true model's.
+
+=====================================  ====================  ====================
+Figure                                 One antenna           Two antennas
+=====================================  ====================  ====================
+Es/N0 (per antenna)                    17.95 dB              15.00 dB
+Codewords received                     2,000                 2,000
+RTL, errors-only (erasure off)         65 failed, 3.25e-2    49 failed, 2.45e-2
+RTL, erasure decoding on               58 failed, 2.90e-2    45 failed, 2.25e-2
+Errata corrections, conflicts (RTL)    7, 0                  4, 0
+Float model, errors-only               66 failed, 3.30e-2    54 failed, 2.70e-2
+Float model, erasure decoding          58 failed, 2.90e-2    54 failed, 2.70e-2
+RTL against float, erasure decoding    1.00 x                0.83 x
+=====================================  ====================  ====================
+
+The rates are lower than 1e-1 because these frames are single codewords of
+random length, and a short codeword sees fewer wrong bytes than the full
+codewords of the study's 996-byte frames at the same Es/N0. The off and on
+runs agreed on every codeword but the errata corrections, and every errata
+correction equalled the model's. Both runs of each antenna count delivered
+the same codewords decoded to other data without a flag (one with one
+antenna, two with two), which the errata decode neither caused nor removed.
+The float model's two-antenna run took no errata correction, so its two
+rates are equal there.
 
 Acquisition over 4,096 bursts
 -----------------------------

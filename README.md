@@ -82,7 +82,7 @@ other deck for ASAP7) and any end-to-end case at gate level.
 The Known issues document lists every miss and weakness. The misses are the CI
 time aims, the 4,096-burst run (its rate is met, but two parts each deliver
 one codeword decoded to other data without a flag, in both erasure modes)
-CODEWORDS_MISS. None of them is a known data corruption or hang of the block. Two
+and some weaknesses of the erasure decoding. None of them is a known data corruption or hang of the block. Two
 limits come from the frame format itself: a Reed-Solomon decoder cannot flag
 a word that lies within three bytes of another codeword, and a false header
 passes its CRC with a probability of 2^-16.
@@ -106,7 +106,7 @@ make targets that `make ci` does not run.
 | Bursts acquired at 15 dB over 4,096 bursts in eight parts (outside CI) | at least 98 % | 98.97 % (4,054 of 4,096); two parts fail another check, one codeword each of a received frame decoded to other data without a flag | measured with one antenna only | rate yes, run fails (Known issues) | `make test-backend_acquisition_4096` |
 | Bursts acquired at 15 dB over 4,096 bursts in eight parts, with erasure decoding (outside CI) | at least 98 % | 98.97 % (4,054 of 4,096), as with erasure decoding off; parts 0 and 1 fail on one codeword each decoded to other data without a flag, as with it off | not run | rate yes, run fails (Known issues) | `make test-backend_erasure_acquisition_4096` |
 | Noise-only windows: frames with a failed check delivered as good | none in at least 500 | none in 512 | none in 512, noise on both antennas | yes | `make test-backend_acquisition`, `make test-backend_acquisition_diversity` |
-| Codeword failure rate with erasure decoding at the float model's errors-only 1e-1 point, single-codeword frames of random length (outside CI) | at most 1.2 x the float model's with erasure decoding and below the RTL's errors-only rate on the same streams, over at least 2,000 codewords | not run | not run | not measured | `make test-backend_erasure_codewords`, `make test-backend_erasure_codewords_diversity` |
+| Codeword failure rate with erasure decoding at the float model's errors-only 1e-1 point, single-codeword frames of random length (outside CI) | at most 1.2 x the float model's with erasure decoding and below the RTL's errors-only rate on the same streams, over at least 2,000 codewords | 2.90e-2 (58 of 2,000) against the float model's 2.90e-2 (1.00 x) at 17.95 dB, errors-only 3.25e-2 (65) on the same streams, 7 errata corrections, no conflict | 2.25e-2 (45 of 2,000) against the float model's 2.70e-2 (0.83 x) at 15.00 dB, errors-only 2.45e-2 (49), 4 errata corrections, no conflict | yes | `make test-backend_erasure_codewords`, `make test-backend_erasure_codewords_diversity` |
 | Latency, one channel alone, last symbol to header response, 500 ns AXI response latency | at most 720 cycles (2 us) | 582 cycles | 582 cycles | yes | `make test-backend_latency`, `make test-backend_latency_diversity` |
 | Latency, one channel alone, with erasure decoding and the errata correction on every job it can take (outside CI) | at most 720 cycles (2 us) | 584 cycles | 584 cycles | yes | `make test-backend_erasure_latency`, `make test-backend_erasure_latency_diversity` |
 | Latency, one channel with 15 channels in mid-frame | at most 720 cycles | 580 cycles | 580 cycles | yes | `make test-backend_latency_loaded`, `make test-backend_latency_loaded_diversity` |
