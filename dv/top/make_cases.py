@@ -392,11 +392,16 @@ CASES = {
     # at amplitude 400, so that a change of the other channels' levels moves
     # their floors by a few units at most. The harness checks the differences
     # in its model, so a change that moves the floors fails the case, and the
-    # levels must then be chosen again.
+    # levels must then be chosen again. The noise is drawn for the 449 samples
+    # of the case the levels were chosen on, so that the shorter end keeps
+    # every word before it.
     "diversity_weights": dict(
         seed=6101,
         antennas=True,
         end_period=0,
+        tail_periods=20,
+        drain_cycles=60000,
+        noise_samples=449,
         enable_word=40,
         registers=[("SQUELCH_OPEN", 0x3000), ("SQUELCH_CLOSE", 0x2F00)],
         channels=[
@@ -664,7 +669,7 @@ def build(name):
         last = max(b.start_period + burst_samples(b.length) for b in burst_list if b.phase == final)
         end_period = last + spec.get("tail_periods", 60)
     total_words = phase2_word + end_period * WORDS_PER_PERIOD
-    samples = total_words // WORDS_PER_PERIOD + 1
+    samples = max(total_words // WORDS_PER_PERIOD + 1, spec.get("noise_samples", 0))
 
     lines = [f"# e2e case {name}, written by dv/top/make_cases.py --case {name}", f"case {name}",
              f"seed {spec['seed']}", f"adc_words {total_words}", f"reset_word {reset_word}",
