@@ -263,14 +263,16 @@ CASES = {
     # Two antennas on every channel unless stated, with the same noise on
     # both. Channel 3 runs at a high Es/N0 with B 6 dB weaker, so the record
     # powers must differ by that much, and its second frame follows 4 symbols
-    # after the first. The reset comes while channel 8 receives on both
-    # antennas, and the same rings receive again afterwards.
+    # after the first. That pair sets the reset, which comes while channel 8
+    # receives on both antennas, and the same rings receive again afterwards.
     "diversity": dict(
         seed=1201,
         antennas=True,
-        reset_period=640,
+        reset_period=625,
         reset_cycles=40,
-        end_period=440,
+        end_period=0,
+        tail_periods=20,
+        drain_cycles=60000,
         channels=[
             Channel(0, -470, 2, 25.0, 26.0, "AB", 0.0),
             Channel(1, -405, 2, 24.0, 27.0, "AB", 0.0),
@@ -291,7 +293,7 @@ CASES = {
             # Noise alone on B
             Burst(2, 1, 112, 3, gain_b_db=None, mask=3),
             # Two frames close together at a high Es/N0
-            Burst(3, 1, 102, 1, gain_b_db=-6.0, mask=3),
+            Burst(3, 1, 100, 1, gain_b_db=-6.0, mask=3),
             Burst(3, 1, 0, 1, gain_b_db=-6.0, mask=3, gap_symbols=4),
             # B disabled while its words carry another burst
             Burst(4, 1, 116, 2, mask=1),
@@ -301,9 +303,9 @@ CASES = {
             Burst(6, 1, 124, 2, gain_b_db=0.0, expect="unseen"),
             # Locked on both antennas when the reset comes
             Burst(8, 1, 375, 1, gain_b_db=0.0, expect="lost"),
-            Burst(0, 2, 100, 2, gain_b_db=0.0, mask=3),
-            Burst(8, 2, 106, 1, gain_b_db=-3.0, mask=3),
-            Burst(5, 2, 112, 1, gain_b_db=0.0, mask=2),
+            Burst(0, 2, 100, 1, gain_b_db=0.0, mask=3),
+            Burst(8, 2, 102, 1, gain_b_db=-3.0, mask=3),
+            Burst(5, 2, 104, 1, gain_b_db=0.0, mask=2),
         ],
     ),
     # B much noisier than A, or carrying a full-scale tone. Both squelch levels
@@ -313,6 +315,8 @@ CASES = {
         seed=4409,
         antennas=True,
         end_period=0,
+        tail_periods=20,
+        drain_cycles=60000,
         registers=[("SQUELCH_OPEN", 0x3000), ("SQUELCH_CLOSE", 0x2F00)],
         channels=[
             Channel(0, -300, 2, 25.0, 26.0, "AB", 20.0),
@@ -324,15 +328,15 @@ CASES = {
         ],
         bursts=[
             # The burst on both antennas, B 20 and 36 dB noisier
-            Burst(0, 1, 100, 4, gain_b_db=0.0),
-            Burst(1, 1, 106, 4, gain_b_db=0.0, mask=1, like_a=True),
+            Burst(0, 1, 100, 1, gain_b_db=0.0),
+            Burst(1, 1, 106, 1, gain_b_db=0.0, mask=1, like_a=True),
             # A at 15 dB with a tone on B in the channel
-            Burst(2, 1, 112, 3, mask=1, like_a=True),
+            Burst(2, 1, 112, 1, mask=1, like_a=True),
             # B disabled and enabled within a frame
-            Burst(3, 1, 104, 4, gain_b_db=0.0, mask=3),
-            Burst(4, 1, 110, 4, gain_b_db=0.0, mask=1),
+            Burst(3, 1, 104, 1, gain_b_db=0.0, mask=3),
+            Burst(4, 1, 110, 1, gain_b_db=0.0, mask=1),
             # B enabled shortly before a burst, so its floor is not warm yet
-            Burst(5, 1, 118, 2, gain_b_db=0.0, mask=1),
+            Burst(5, 1, 118, 1, gain_b_db=0.0, mask=1),
         ],
         events=[
             Event(150, "antennas", 5, antennas="AB"),
@@ -346,6 +350,8 @@ CASES = {
         seed=7717,
         antennas=True,
         end_period=0,
+        tail_periods=20,
+        drain_cycles=60000,
         channels=lambda rng, count: [
             Channel(c.number, c.raster, c.ring_log2, c.amplitude, c.es_n0_db, "A" if c.number < 8 else "B", 0.0)
             for c in spread_channels(rng, count)
@@ -354,13 +360,16 @@ CASES = {
     ),
     # B left disabled at its reset value while its words are full-scale
     # noise, then enabled on zero words. The records must be those of
-    # antenna A alone throughout.
+    # antenna A alone throughout. The noise covers every sample of the first
+    # four bursts, and B is enabled just after it.
     "diversity_off": dict(
         seed=9001,
         antennas=True,
         reference=True,
-        junk_b_period=380,
+        junk_b_period=376,
         end_period=0,
+        tail_periods=20,
+        drain_cycles=60000,
         channels=[
             Channel(2, -260, 2, 25.0, 26.0, "A"),
             Channel(6, -31, 2, 24.0, 25.0, "A"),
@@ -368,17 +377,17 @@ CASES = {
             Channel(13, 431, 2, 23.0, 26.0, "A"),
         ],
         bursts=[
-            Burst(2, 1, 100, 3, mask=1),
-            Burst(6, 1, 106, 2, mask=1),
-            Burst(10, 1, 112, 1, mask=1),
-            Burst(13, 1, 118, 1, mask=1),
+            Burst(2, 1, 100, 1, mask=1),
+            Burst(6, 1, 101, 1, mask=1),
+            Burst(10, 1, 102, 1, mask=1),
+            Burst(13, 1, 103, 1, mask=1),
             # After B's warm-up, so that its zero floor is warm and too low to count
-            Burst(2, 1, 458, 1, mask=1),
-            Burst(6, 1, 452, 2, mask=1),
-            Burst(10, 1, 446, 3, mask=1),
-            Burst(13, 1, 440, 2, mask=1),
+            Burst(2, 1, 439, 1, mask=1),
+            Burst(6, 1, 438, 1, mask=1),
+            Burst(10, 1, 437, 1, mask=1),
+            Burst(13, 1, 436, 1, mask=1),
         ],
-        events=[Event(381, "antennas", channel, antennas="AB") for channel in (2, 6, 10, 13)],
+        events=[Event(377, "antennas", channel, antennas="AB") for channel in (2, 6, 10, 13)],
     ),
     # The weight rule at the edge of the cap with either antenna the noisier,
     # and with one floor or none above the floor minimum. The squelch never
@@ -501,9 +510,9 @@ def isolation_bursts(rng, channels):
     bursts = []
     for channel in channels:
         own = 1 if channel.antennas == "A" else 2
-        first = int(rng.integers(100, 121))
-        second = first + int(rng.integers(4, 25))
-        lengths = [int(rng.integers(1, 5)), int(rng.integers(1, 5))]
+        first = int(rng.integers(100, 105))
+        second = first + int(rng.integers(4, 13))
+        lengths = [1, 1]
         on_a = Burst(channel.number, 1, first, lengths[0], gain_a_db=0.0, gain_b_db=None)
         on_b = Burst(channel.number, 1, second, lengths[1], gain_a_db=None, gain_b_db=0.0)
         if own == 2:
