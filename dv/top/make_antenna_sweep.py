@@ -18,11 +18,14 @@ NAME = "antenna_enable"
 # with 6 dB more noise, and B is enabled from the start, so it is warm at the
 # bursts. The squelch never opens, as in diversity_noisy. The bursts come two
 # periods apart, so that no two writes of the sweep fall on the same word.
+# The test bench drains for 60,000 cycles after the last word.
 RASTERS = [-470, -390, -310, -230, -150, -70, 10, 90, 170, 250, 330, 410]
 CASE = dict(
     seed=7321,
     antennas=True,
     end_period=0,
+    tail_periods=20,
+    drain_cycles=60000,
     registers=[("SQUELCH_OPEN", 0x3000), ("SQUELCH_CLOSE", 0x2F00)],
     channels=[mc.Channel(number, raster, 2, 25.0, 26.0, "AB", 6.0) for number, raster in enumerate(RASTERS)],
     bursts=[mc.Burst(number, 1, 100 + 2 * number, 1, gain_b_db=0.0) for number in range(len(RASTERS))],
