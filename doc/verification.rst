@@ -1231,7 +1231,8 @@ periods after its enable, and again after a reset, before its first burst
 may start, a frame of 1 byte takes 269 periods (8,571 cycles each) from its
 first to its last sample, and after the last burst the run needs the
 front-end delay of 43.5 periods and the record. Between its first and its
-last burst no case has more than 45 periods without a burst on some channel.
+last burst no case has more than 45 periods without a burst on some channel,
+except ``e2e_diversity_off``, which waits 60 periods for B's warm-up.
 The generator fails a case whose first-phase frame ends less than 30 periods
 before the reset or whose last frame ends less than 20 periods before the end
 of the drain. The table gives the cycles of each run (ADC words at 100 / 7
@@ -1247,13 +1248,13 @@ Test                         Cycles before          Cycles now      Processor
 ``e2e_erasure``              36.03 million in       14.78 million   1,312 s
                              three runs
 ``e2e_stall``                8.66 million           unchanged
-``e2e_diversity``            9.46 million           unchanged
-``e2e_diversity_noisy``      4.27 million           unchanged
-``e2e_diversity_isolation``  4.44 million           unchanged
-``e2e_diversity_off``        7.08 million           unchanged
-``e2e_diversity_weights``    4.04 million           unchanged       360 s
-``e2e_antenna_enable``       3.96 million           unchanged
-All                          105.4 million          68.8 million
+``e2e_diversity``            9.46 million           8.82 million
+``e2e_diversity_noisy``      4.27 million           3.58 million
+``e2e_diversity_isolation``  4.44 million           3.57 million
+``e2e_diversity_off``        7.08 million           6.33 million
+``e2e_diversity_weights``    4.04 million           3.56 million
+``e2e_antenna_enable``       3.96 million           3.62 million
+All                          105.4 million          65.0 million
 ===========================  =====================  ==============  ===========
 
 The three runs before ``e2e`` were ``e2e`` itself (12.54 million cycles),
@@ -1267,7 +1268,7 @@ merged runs also passed in the plain build (``make test-e2e`` and ``make
 test-e2e_erasure``), at a load average of about 8, in 489 and 552 processor
 seconds.
 
-The other runs were left as they are. ``e2e_stall`` is a sequence of three
+The other runs were not merged. ``e2e_stall`` is a sequence of three
 frames on one channel, and its withheld write responses would hold up the
 records of every other channel. The two-antenna cases each depend on a
 setting or stimulus of the whole block: antenna B's full-scale noise in
@@ -1277,7 +1278,63 @@ setting or stimulus of the whole block: antenna B's full-scale noise in
 ``e2e_diversity_noisy``, ``e2e_diversity_weights`` and
 ``e2e_antenna_enable``. Of these three the last has a test bench of its own,
 and the floors of ``e2e_diversity_weights`` were tuned on the model with its
-own channels, so other channels' words would move them.
+own channels, so other channels' words would move them. The B words of
+``e2e_diversity_noisy`` and ``e2e_diversity_weights`` added together also
+peak at 35,747, so the full-scale tone would clip in a merged case.
+
+The two-antenna runs and ``e2e_antenna_enable`` were shortened instead. Their
+leads stay at 100 periods. The seed window of the burst detector's warm-up,
+samples 64 to 127 after the enable, takes in ADC words up to about period
+100 through the front-end delay of 43.5 periods and the matched filter's
+half span of 16, and it must hold noise only. Every other part was cut to
+what its check needs:
+
+* Each case ends 20 periods after its last burst and drains for 60,000
+  cycles, as ``e2e`` does, instead of 60 periods and 200,000 cycles.
+* Bursts that set a run's length carry 1 byte. No check of these cases
+  depends on the payload length, and the mid-frame writes of
+  ``e2e_diversity_noisy`` keep their periods, so they still fall inside
+  the frames they were placed in.
+* In ``e2e_diversity`` the back-to-back pair of channel 3 sets the reset.
+  It now starts at period 100, and the reset comes at 625 instead of 640.
+  The frames after the reset start at periods 100 to 104.
+* In ``e2e_diversity_off`` the first four bursts start at periods 100 to 103,
+  and B's full-scale noise ends after period 375, when the last of them has
+  ended. B is enabled in period 377 and the second four bursts start 59
+  periods after that, as before, so B is warm when they fire.
+* In ``e2e_diversity_isolation`` the first burst of a channel starts at
+  periods 100 to 104, and the other antenna's 4 to 12 periods later.
+* ``e2e_diversity_weights`` draws its noise for the 449 samples of the case
+  its levels were chosen on, so the first 244,800 words of both antennas are
+  those of the longer case and the floors at every burst start are unchanged.
+
+Every shortened run passed and printed the same lines as before (each
+frame's outcome, the counters and the record comparisons), with the values of
+the new frames. In ``e2e_diversity_weights`` every record's antennas, shift
+and powers are also unchanged. The processor seconds are user and system
+time of the case generation and the simulation in the plain build, as ``make
+test COVERAGE=1`` runs these tests. Each pair ran side by side, one core
+each, on the shared machine at a load average of 13 to 17:
+
+===========================  ============  ===========
+Test                         Before        Now
+===========================  ============  ===========
+``e2e_diversity``            206 s         182 s
+``e2e_diversity_noisy``      96 s          77 s
+``e2e_diversity_isolation``  111 s         90 s
+``e2e_diversity_off``        157 s         128 s
+``e2e_diversity_weights``    93 s          83 s
+``e2e_antenna_enable``       104 s         84 s
+All                          766 s         645 s
+===========================  ============  ===========
+
+The processor time per simulated cycle moved between 19 and 27 us from run to
+run with the load, so the cut in cycles (11 %) is the firmer figure. An
+earlier set of the same runs, not side by side, gave 815 s before and 625 s
+now.
+
+``regs`` (1.65 million cycles) and ``fe_timestamp_records`` (3.42 million)
+were not changed. Their lengths are set by their own test benches.
 
 A payload overrun close is not driven at the top level. With frames of one
 codeword a channel's next frame is refused until its last record has been
