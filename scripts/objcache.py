@@ -9,6 +9,9 @@ rows the test benches, reference models and model files that the fault does not
 change. The key leaves out the output names and the -I folders (the
 preprocessed text already says what they gave), so copies of the tree in other
 folders share the objects. Anything but a plain compile (-c) runs unchanged.
+With OBJCACHE_LOG set, every compile appends a line to that file: hit or miss,
+processor seconds of this call (start, preprocessing and compile or copy), the
+source's name and the object's folder.
 """
 
 import hashlib
@@ -71,6 +74,17 @@ def preprocess(command, output):
     return result.stdout
 
 
+def record(outcome, source, output):
+    log = os.environ.get("OBJCACHE_LOG")
+    if not log:
+        return
+    times = os.times()
+    seconds = times.user + times.system + times.children_user + times.children_system
+    folder = os.path.dirname(os.path.abspath(output))
+    with open(log, "a", encoding="utf-8") as handle:
+        handle.write(f"{outcome} {seconds:.2f} {os.path.basename(source)} {folder}\n")
+
+
 def main():
     command = sys.argv[1:]
     cache = os.environ.get("OBJCACHE_DIR")
@@ -93,9 +107,11 @@ def main():
     kept = os.path.join(cache, digest.hexdigest() + ".o")
     if os.path.exists(kept):
         shutil.copyfile(kept, output)
+        record("hit", source, output)
         return 0
 
     code = subprocess.run(command).returncode
+    record("miss", source, output)
     if code == 0:
         # Write under a temporary name first, so that a build running beside
         # this one never copies half an object
