@@ -511,14 +511,18 @@ def shape(symbols, sps=BACKEND_SPS, delay=0.0, span=RRC_SPAN, alpha=RRC_ALPHA):
     total = int(np.ceil((symbols.size - 1 + span + delay) * sps)) + 1
     out = np.zeros(total, dtype=complex)
     offsets = np.arange(-int(np.ceil(half * sps)) - 1, int(np.ceil(half * sps)) + 2)
-    for k, value in enumerate(symbols):
-        peak = (k + half + delay) * sps
-        index = int(np.floor(peak)) + offsets
-        index = index[(index >= 0) & (index < total)]
-        t = index / sps - (k + half + delay)
-        inside = np.abs(t) <= half
-        window = 0.5 + 0.5 * np.cos(np.pi * t[inside] / half)
-        out[index[inside]] += value * rrc_pulse(t[inside], alpha) * window
+
+    # All pulses at once, one row per symbol. np.add.at adds in row order, so
+    # every sample sums its symbols in the same order as a loop over them and
+    # the result is the same to the last bit.
+    centre = np.arange(symbols.size) + half + delay
+    index = np.floor(centre * sps).astype(np.int64)[:, None] + offsets
+    t = index / sps - centre[:, None]
+    inside = (index >= 0) & (index < total) & (np.abs(t) <= half)
+    t = t[inside]
+    window = 0.5 + 0.5 * np.cos(np.pi * t / half)
+    value = np.broadcast_to(symbols[:, None], inside.shape)[inside]
+    np.add.at(out, index[inside], value * rrc_pulse(t, alpha) * window)
     return out
 
 
