@@ -279,11 +279,22 @@ requires), ``backend_acquisition``
 specification states. ``backend_acquisition`` and ``backend_latency_loaded``
 have a coverage instance, ``cover-<name>`` in their fragments: the same
 scenario in the coverage build, ended after its first
-``BACKEND_COVER_CYCLES`` (4,000,000) cycles with the harness's ``+stop``
+``BACKEND_COVER_CYCLES`` (3,000,000) cycles with the harness's ``+stop``
 knob, which still writes the coverage data. An instance passes when no check
 of the harness and no assertion failed up to that cycle. The figures
 themselves are checked only by the full-size run. The instances build their
 cases in ``build/<test>_cover``.
+
+The instances ran for 4,000,000 cycles until we compared their coverage
+files point by point (every line, branch and cover point of every hierarchy,
+as the coverage build writes them). We ran both instances in the coverage
+build for 4,000,000, 3,000,000 and 2,000,000 cycles. At 3,000,000 the two
+files together hit exactly the 1,741 of 1,925 points that they hit at
+4,000,000, so the merged coverage of ``make test COVERAGE=1`` cannot change.
+At 2,000,000 they missed 18 of them, mostly the pointer wraps of the DMA's
+issue queues. The simulation took 124 and 115 processor seconds
+(acquisition and loaded latency) at 3,000,000 against 184 and 176 at
+4,000,000.
 
 ``backend_accuracy``, ``backend_load`` and ``backend_latency`` had instances
 of their own too, which took 235, 230 and 495 processor seconds (user time of

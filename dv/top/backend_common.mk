@@ -40,8 +40,10 @@ $(BACKEND_SIM): $(BACKEND_DEPS)
 	  -F rtl/lrx_backend.f -F rtl/sim_macros.f dv/backend/tb_lrx_backend_wrap.sv \
 	  $(BACKEND_HARNESS) -CFLAGS -I$(CURDIR)/dv/backend --Mdir $(BACKEND_SIM_DIR) -o sim
 
-# Cycles of a coverage instance: some frames of every scenario past its lead
-BACKEND_COVER_CYCLES ?= 4000000
+# Cycles of a coverage instance: some frames of every scenario past its lead.
+# Both instances hit the same lines, branches and cover points at 3,000,000 as
+# at 4,000,000, and lose FIFO pointer wraps at 2,000,000.
+BACKEND_COVER_CYCLES ?= 3000000
 
 # $(call backend_cover_run,<case folder>[,<name>]) runs the first
 # BACKEND_COVER_CYCLES cycles of a case. A case shorter than that runs to its end
