@@ -1341,7 +1341,7 @@ Test                         What it drives and checks
                              This map's entries for the new registers are typed in from
                              the Interface specification, and the C header must agree.
 ``backend_erasure``          Four channels at 40 dB, 13 frames, threshold 8, at most five
-                             candidates, 2.0 million cycles a run. Five wrong bytes in
+                             candidates, 1.1 million cycles a run. Five wrong bytes in
                              final codewords of 106 and 75 bytes, two wrong and three
                              right candidates (errors-only, nested roots), four wrong
                              bytes at lengths 13 and 74 (the second beside a stronger
@@ -1351,11 +1351,11 @@ Test                         What it drives and checks
                              conflicts built on a codeword of weight seven at lengths 80
                              and 40, and a list of seven candidates with one parity byte
                              among the five kept. Four wrong bytes in a full codeword
-                             were meant to be corrected, but in both frames that carry
-                             them the errors-only decode finds another codeword within
-                             three bytes, so they are conflicts. That is right by the
-                             selection rule and makes four conflicts and five errata
-                             corrections in all.
+                             are meant to be corrected. The 249-byte frame is, but in
+                             the first codeword of the 318-byte frame the errors-only
+                             decode finds another codeword within three bytes, so it is
+                             a conflict. That is right by the selection rule and makes
+                             three conflicts and six errata corrections in all.
 ``backend_erasure_noisy``    Four channels at 16.5 dB, near the symbol error rate of 1e-2,
                              16 frames with lengths drawn from 6, 7, 40, 68, 69 and 100
                              bytes, so that final codewords fall in all three bands, 0.9
@@ -1386,6 +1386,20 @@ Test                         What it drives and checks
                              (14.8 million cycles).
 ===========================  ================================================================
 
+``backend_erasure`` used to send all four frames of 100 to 318 bytes on
+channel 0, which then ran alone for most of the run, after a lead of 300
+symbols and before a tail of 200. The 318-byte and 249-byte frames now go on
+channels 1 and 3, and the lead and tail are 100 and 40 symbols, as in the load
+scenarios. That shortened the run from 12,304 to 6,896 periods, and its two
+simulations in the coverage build from 153 to 83 processor seconds. The
+coverage files of the two runs hit exactly the same points before and after
+(1,773 of the 1,925 of the back-end testbench). The 249-byte frame's
+codeword now comes out as an errata correction, where on channel 0 the
+errors-only decode had found another codeword within three bytes and made it
+a conflict (four conflicts and five errata corrections then). Its sequence
+number, and with it the scrambling that decides the values of its wrong
+bytes, changed with its channel. Both outcomes are checked against the model.
+
 ``e2e_erasure`` used to be three runs, with the long codewords
 (``e2e_erasure_long``) and the two antennas (``e2e_erasure_diversity``) in runs
 of their own. They now share one run on channels of their own, so the case has
@@ -1413,8 +1427,8 @@ change by exactly their difference. Whether each of them is right is decided
 by the erasure-on run's comparison with the model.
 
 A coverage build of ``backend_erasure`` hits every cover point of erasure
-decoding in its erasure-on run: ``cover_errata_selected`` (5 times),
-``cover_conflict`` (4), ``cover_errata_band_m1`` (7), ``cover_errata_band_m2``
+decoding in its erasure-on run: ``cover_errata_selected`` (6 times),
+``cover_conflict`` (3), ``cover_errata_band_m1`` (7), ``cover_errata_band_m2``
 (4) and ``cover_errata_band_m3`` (3) of the decoder, and
 ``cover_erasure_list_full`` (6) and ``cover_erasure_parity_candidate`` (6) of
 the payload unit. The erasure-off run hits none of them. The two runs write

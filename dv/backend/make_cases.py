@@ -920,12 +920,13 @@ def scenario_erasure(fields, plan):
         errors, erasures = weight_seven_split(length, rng)
         return dict(coded_errors=errors, edges=[right(erasures)])
 
+    # The two longest frames go on channels 1 and 3, so that no channel runs on alone for long
     frames = [
         # Lengths from 75 up: five wrong bytes, in the final codeword and in a full one
         (0, 100, lambda: dict(edges=[wrong(final_codeword_bytes(100, 5, rng))])),
-        (0, 318, lambda: dict(edges=[wrong([int(i) for i in rng.choice(255, 4, replace=False)]),
+        (1, 318, lambda: dict(edges=[wrong([int(i) for i in rng.choice(255, 4, replace=False)]),
                                      wrong(final_codeword_bytes(318, 5, rng))])),
-        (0, 249, lambda: dict(edges=[wrong(final_codeword_bytes(249, 4, rng))])),
+        (3, 249, lambda: dict(edges=[wrong(final_codeword_bytes(249, 4, rng))])),
         # Two wrong and three right candidates: both decodes agree, so errors-only
         (0, 150, lambda: dict(edges=[wrong(final_codeword_bytes(150, 2, rng, 0, 70)),
                                      right(final_codeword_bytes(150, 3, rng, 70))])),

@@ -146,7 +146,7 @@ decoding).
 | Codeword failure rate at the errors-only 1e-1 point, float model, 996-byte frames, ±500 Hz, random timing | 1.00e-1 errors-only against 9.5e-2 (one antenna, 17.95 dB) and 9.1e-2 (two antennas, 15.00 dB per antenna) with erasures, at best | `make float-erasure-study` (outside CI) |
 | Recommended setting by the study's rule | THRESHOLD 2, MAX 4 | `make float-erasure-study` (outside CI) |
 | Check syndromes M(n) | the specification's bands (3 below 13 bytes, 2 up to 74, 1 above) confirmed exactly at every length and by counting with the decoders | `make float-erasure-accept` (outside CI) |
-| Same received streams with erasure decoding off and on, every codeword compared | identical except errata corrections and counted conflicts, each equal to the bit-true model (5 errata corrections and 4 conflicts in `backend_erasure`) | `make test-backend_erasure`, `make test-backend_erasure_noisy` |
+| Same received streams with erasure decoding off and on, every codeword compared | identical except errata corrections and counted conflicts, each equal to the bit-true model (6 errata corrections and 3 conflicts in `backend_erasure`) | `make test-backend_erasure`, `make test-backend_erasure_noisy` |
 | RS decoder against the bit-true model and reedsolo | every result field equal on 8,940 jobs, 626 errata corrections and 173 conflicts among them | `make test-rs_decoder` |
 
 ## Documents
