@@ -37,7 +37,8 @@ VL_RUN_ARGS ?= +verilator+rand+reset+2 +verilator+seed+$(VL_SEED)
 # each object under the hash of its preprocessed source, so the run-time library
 # and every unchanged C++ file is compiled once per set of flags, also across
 # the fault rows' copies of the tree (they inherit OBJCACHE_DIR). Set OBJCACHE=
-# to compile everything afresh.
+# to compile everything afresh, or OBJCACHE_LOG=<file> in the environment to
+# log each compile as a hit or a miss with its processor seconds.
 export OBJCACHE ?= $(PYTHON) $(abspath scripts/objcache.py)
 export OBJCACHE_DIR ?= $(abspath $(BUILD))/objcache
 

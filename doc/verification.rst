@@ -232,7 +232,9 @@ Scheduling
   in its own copy of the tree, reuse the test benches, reference models and
   every model file that their fault leaves unchanged. A miss costs the
   preprocessing on top of the compile. ``make OBJCACHE=`` compiles
-  everything afresh.
+  everything afresh, and with ``OBJCACHE_LOG=<file>`` in the environment
+  every compile appends a line to that file: hit or miss, its processor
+  seconds, the source and the build folder.
 * A fault row stops its test at the first line that already makes it a kill
   (a ``FAIL`` line, a failed assertion or ``%Fatal``), because the tests that
   loop over their scenarios (``burst_detect``, ``timing``, ``dma_issue``)
@@ -700,6 +702,80 @@ compiled once for both programs. It now takes 151 s and prints the same
 results line for line (only the printed run times differ). Most of what is
 left is the frame generator's pulse shaping and the Python reference of the
 burst detector.
+
+The frame generator now shapes the pulses of all symbols of a burst in one
+array operation instead of a loop over the symbols, and adds them in the
+same order, so every sample is the same to the last bit. We generated every
+scenario of ``dv/tests/cases/backend_scenarios.txt`` with the old and the new
+generator and compared the files, and they are equal byte for byte, as are
+the cases of ``chain_clean``, ``chain_offset``, ``fe_channels`` and the
+ADC words of ``e2e``. The back-end cases of ``make test`` (the coverage
+instances' cases included) took 15 processor seconds to generate instead of
+64, and ``make test-model`` took 50 instead of 72 with the same output (both
+run one after the other on one core, programs built).
+
+Builds in a fresh clone
+-----------------------
+
+We measured every simulation build of ``make test COVERAGE=1`` in a fresh
+clone with an empty ``build/`` folder (at the commit before the changes
+below). The builds ran one after another on two cores with
+``VL_BUILD_JOBS=2``, with the commands and flags of the tests and one object
+cache for all of them, as in ``make ci``. The shared models came first, then
+the links, the unit models and the two programs of ``model``. A wrapper
+around ``VERILATOR`` took the processor time (user and system) of each call,
+Verilation and C++ build together. Other work kept the load average at 10 to
+16 on 8 cores.
+
+=====================================  =========  ==========  =================
+Build                                  Processor  Of it,      Runs
+                                       seconds    Verilator
+=====================================  =========  ==========  =================
+Back-end model, plain (``-O2``)        147.7      14.0        10 measurements
+Back-end model, coverage               90.2       10.4        13 tests, 2
+                                                              instances
+``lrx_top`` model, plain (``-O2``)     212.1      14.0        5 tests, 2 links
+``lrx_top`` model, coverage            265.2      14.9        3 tests, 1 link
+Chain model, coverage                  38.4       2.2         9 tests
+Front-end model, coverage              32.8       1.3         the fe tests
+Three links to the ``lrx_top`` models  7.1                    ``regs`` and two
+                                                              plain tests
+27 unit models and ``model``           450.6      0.1 to 6.2  one test each
+All builds                             1,244.2
+=====================================  =========  ==========  =================
+
+A unit model took 3.1 (``fifo_props``) to 33.2 (``dma_props``) processor
+seconds, ``timing`` 33.0, ``frontend`` 29.2 for its two models and
+``payload`` 28.9. The builds are about 8 % of the 16,000 processor seconds
+of ``make ci``. The four large models took 715 s, nearly all of it in the
+C++ compiler.
+
+The object cache served 138 of the 478 compiles of the run, in 22 s. The
+run-time library was compiled 17 times (54 s), once for each of its five
+sets of flags: plain, coverage, the coverage builds with ``--binary``, and
+the plain ``timing`` and the coverage ``matched_filter`` builds, which add
+``-std=c++20``. It came from the cache 111 times. A model of more than one
+file also builds two precompiled headers of about 80 MB, about 3 s each on
+``detector``, which the cache does not keep because of their size. ``-g`` is
+not among Verilator's compiler flags, so ``-g0`` would gain nothing, and we
+did not try ``-pipe``.
+
+With ``-j 2`` Verilator joins the model's files into two large ones, one per
+build job. The larger of the two took 125 s of the 265 of the coverage
+``lrx_top`` model. We built the models with ``--output-groups 0``, which
+compiles every file on its own. The plain back-end model then took 87
+processor seconds against 137 (the 148 above less its run-time library, which
+came from the cache here), the coverage back-end model 89 against 90, the
+plain ``lrx_top`` model 139 against 173 (built side by side in the same hour)
+and the coverage ``lrx_top`` model 218 against 265. A fault row
+of ``regs`` recompiled one file of ``lrx_top`` (29 s) where it recompiles one
+of the two large files now (46 s). But the first 1,000,000 cycles of
+``latency_loaded`` took 15.6 and 14.8 processor seconds in the plain back-end
+model built that way against 12.8 and 13.0 in the one built as now, in turns
+on one core. The compiler can no longer inline across the former files, and
+the plain back-end measurements simulate for about 3,700 s, so the builds
+stay as they are. ``regs`` ran as fast in both ``lrx_top`` models (28 to
+32 s).
 
 Back-end tests
 ==============
