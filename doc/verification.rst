@@ -294,9 +294,12 @@ build for 4,000,000, 3,000,000 and 2,000,000 cycles. At 3,000,000 the two
 files together hit exactly the 1,741 of 1,925 points that they hit at
 4,000,000, so the merged coverage of ``make test COVERAGE=1`` cannot change.
 At 2,000,000 they missed 18 of them, mostly the pointer wraps of the DMA's
-issue queues. The simulation took 124 and 115 processor seconds
-(acquisition and loaded latency) at 3,000,000 against 184 and 176 at
-4,000,000.
+issue queues. At 2,500,000 they hit all 1,741 again, but we kept 3,000,000,
+a million cycles above a count that loses points, so that a small change of
+the scenarios or the RTL does not drop a branch unnoticed (``coverage-check``
+fails on a lost cover point, but not on a lost branch while the total stays
+above 90 %). The simulation took 124 and 115 processor seconds (acquisition
+and loaded latency) at 3,000,000 against 184 and 176 at 4,000,000.
 
 ``backend_accuracy``, ``backend_load`` and ``backend_latency`` had instances
 of their own too, which took 235, 230 and 495 processor seconds (user time of
