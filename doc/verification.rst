@@ -922,6 +922,18 @@ Test                       Scenario
                            on each channel. At least one frame must be dropped
 =========================  =================================================================
 
+These eight scenarios and the two-antenna scenarios ``diversity``,
+``antenna_switch`` and ``dead_antenna`` start their first frame 100 symbols
+after reset (100 to 110 where the lead is drawn) and end 40 symbols after
+their last, as the sixteen-channel measurements do, where they used a lead of
+300 symbols and a tail of 200 before. We ran all eleven in the coverage build
+both ways, one way per core side by side. All passed, their coverage files
+together hit exactly the same 1,788 of the 1,925 points of the back-end
+testbench, and the runs took 267 processor seconds against 345. The noise
+is new, so counts that no check bounds moved (``backend_ring_full`` counted
+22 CRC failures on noise instead of 27), while ``backend_drift`` still
+measured +6 and -7 samples and ``backend_ring_full`` dropped 7 frames.
+
 A coverage build of the record-level tests hits these cover points of
 ``lrx_backend``: ``cover_burst_start_in_frame`` and ``cover_frame_abort``
 (``backend_abort``), ``cover_decoder_corrects_three`` (``backend_rs_errors``),
