@@ -721,8 +721,8 @@ Builds in a fresh clone
 -----------------------
 
 We measured every simulation build of ``make test COVERAGE=1`` in a fresh
-clone with an empty ``build/`` folder (at the commit before the changes
-below). The builds ran one after another on two cores with
+clone with an empty ``build/`` folder, before the changes to the frame
+generator and the back-end scenarios described in this document. The builds ran one after another on two cores with
 ``VL_BUILD_JOBS=2``, with the commands and flags of the tests and one object
 cache for all of them, as in ``make ci``. The shared models came first, then
 the links, the unit models and the two programs of ``model``. A wrapper
@@ -749,9 +749,10 @@ All builds                             1,244.2
 
 A unit model took 3.1 (``fifo_props``) to 33.2 (``dma_props``) processor
 seconds, ``timing`` 33.0, ``frontend`` 29.2 for its two models and
-``payload`` 28.9. The builds are about 8 % of the 16,000 processor seconds
-of ``make ci``. The four large models took 715 s, nearly all of it in the
-C++ compiler.
+``payload`` 28.9. These builds are about 8 % of the 16,000 processor seconds
+of ``make ci``. The fault rows build their tests' models again in their own
+copies of the tree, and we did not measure those builds here. The four large
+models took 715 s, nearly all of it in the C++ compiler.
 
 The object cache served 138 of the 478 compiles of the run, in 22 s. The
 run-time library was compiled 17 times (54 s), once for each of its five
@@ -759,7 +760,8 @@ sets of flags: plain, coverage, the coverage builds with ``--binary``, and
 the plain ``timing`` and the coverage ``matched_filter`` builds, which add
 ``-std=c++20``. It came from the cache 111 times. A model of more than one
 file also builds two precompiled headers of about 80 MB, about 3 s each on
-``detector``, which the cache does not keep because of their size. ``-g`` is
+``detector``. The cache keeps no headers, and these would add 160 MB per
+model to it. ``-g`` is
 not among Verilator's compiler flags, so ``-g0`` would gain nothing, and we
 did not try ``-pipe``.
 
@@ -769,15 +771,15 @@ build job. The larger of the two took 125 s of the 265 of the coverage
 compiles every file on its own. The plain back-end model then took 87
 processor seconds against 137 (the 148 above less its run-time library, which
 came from the cache here), the coverage back-end model 89 against 90, the
-plain ``lrx_top`` model 139 against 173 (built side by side in the same hour)
+plain ``lrx_top`` model 139 against 173 (built one after the other)
 and the coverage ``lrx_top`` model 218 against 265. A fault row
 of ``regs`` recompiled one file of ``lrx_top`` (29 s) where it recompiles one
 of the two large files now (46 s). But the first 1,000,000 cycles of
 ``latency_loaded`` took 15.6 and 14.8 processor seconds in the plain back-end
 model built that way against 12.8 and 13.0 in the one built as now, in turns
-on one core. The compiler can no longer inline across the former files, and
-the plain back-end measurements simulate for about 3,700 s, so the builds
-stay as they are. ``regs`` ran as fast in both ``lrx_top`` models (28 to
+on one core, presumably because the compiler can no longer inline across the
+former files. The plain back-end measurements simulate for about 3,700 s, so
+the builds stay as they are. ``regs`` ran as fast in both ``lrx_top`` models (28 to
 32 s).
 
 Back-end tests
