@@ -754,6 +754,46 @@ of ``make ci``. The fault rows build their tests' models again in their own
 copies of the tree, and we did not measure those builds here. The four large
 models took 715 s, nearly all of it in the C++ compiler.
 
+We then ran the simulations of the unit tests on those models, the commands
+of each test without its build (for ``burst_detect`` its 39 runs), one test
+at a time on one core. The model column repeats the build from above. Apart
+from ``burst_detect`` and ``frontend`` the build is nearly all of a unit
+test's cost, and the 25 unit models cost more than all their runs but those
+of ``burst_detect``. We did not measure the runs of the chain, front-end,
+back-end and end-to-end tests here, except where the sections on the
+back-end tests give them.
+
+==============================  =========  =======  =======
+Test                            Build      Model    Runs
+==============================  =========  =======  =======
+``burst_detect``                plain      15.9     222.9
+``frontend``                    coverage   29.2     17.6
+``timing``                      plain      33.0     9.2
+``dma_props``                   coverage   33.2     1.1
+``payload``                     coverage   28.9     4.9
+``matched_filter``              coverage   27.3     1.5
+``cover-burst_detect``          coverage   17.9     10.8
+``rs_decoder``                  plain      24.8     1.7
+``detector_diversity_props``    coverage   21.8     0.8
+``dma_issue``                   coverage   20.3     0.0
+``timing_weights_props``        coverage   15.8     4.3
+``dma``                         coverage   19.3     0.7
+``chan_filter_ram``             coverage   18.5     1.3
+``frame_sync``                  plain      17.2     0.1
+``detector``                    coverage   15.2     1.0
+``frame_sync_directed``         plain      15.7     0.1
+``timing_replay``               coverage   15.5     0.1
+``payload_props``               coverage   14.6     0.9
+``detector_stall_props``        coverage   15.0     0.5
+``ram``                         coverage   4.4      0.0
+``dma_axi_props``               coverage   3.9      0.4
+``fifo``                        coverage   4.2      0.0
+``cordic``                      coverage   3.6      0.6
+``job_queue_props``             coverage   3.4      0.1
+``fifo_props``                  coverage   3.1      0.0
+All 25                                     421.7    280.8
+==============================  =========  =======  =======
+
 The object cache served 138 of the 478 compiles of the run, in 22 s. The
 run-time library was compiled 17 times (54 s), once for each of its five
 sets of flags: plain, coverage, the coverage builds with ``--binary``, and
