@@ -756,15 +756,15 @@ models took 715 s, nearly all of it in the C++ compiler.
 
 We then ran the simulations of the unit tests on those models, the commands
 of each test without its build (for ``burst_detect`` its 39 runs), one test
-at a time on one core. The model column repeats the build from above. Apart
-from ``burst_detect`` and ``frontend`` the build is nearly all of a unit
-test's cost, and the 25 unit models cost more than all their runs but those
-of ``burst_detect``. We did not measure the runs of the chain, front-end,
+at a time on one core. The table gives processor seconds, the build from
+above. Apart from ``burst_detect`` and ``frontend`` the build is nearly all
+of a unit test's cost: the 25 unit models took 422 s to build and their runs
+281 s, 223 of them in ``burst_detect``. We did not measure the runs of the chain, front-end,
 back-end and end-to-end tests here, except where the sections on the
 back-end tests give them.
 
 ==============================  =========  =======  =======
-Test                            Build      Model    Runs
+Test                            Flags      Build    Runs
 ==============================  =========  =======  =======
 ``burst_detect``                plain      15.9     222.9
 ``frontend``                    coverage   29.2     17.6
