@@ -10,5 +10,5 @@ test-matched_filter:
 	@mkdir -p build/matched_filter
 	$(VERILATOR) $(VL_FLAGS) --cc --exe --build --top-module lrx_matched_filter \
 	  $(MATCHED_FILTER_SOURCES) dv/unit/matched_filter/tb_matched_filter.cpp $(MATCHED_FILTER_MODEL) \
-	  -CFLAGS "-std=c++20 -I$(CURDIR)/dv/unit/frontend -I$(CURDIR)/dv/model" --Mdir build/matched_filter -o sim
+	  -CFLAGS "-I$(CURDIR)/dv/unit/frontend -I$(CURDIR)/dv/model" --Mdir build/matched_filter -o sim
 	build/matched_filter/sim $(VL_RUN_ARGS)

@@ -14,7 +14,7 @@ test-timing:
 	@mkdir -p build/timing
 	$(VERILATOR) $(VL_FLAGS) --cc --exe --build --top-module lrx_timing \
 	  $(TIMING_SOURCES) dv/unit/timing/tb_timing.cpp $(TIMING_MODEL) \
-	  -CFLAGS "-std=c++20 -I$(CURDIR)/dv/model" --Mdir build/timing -o sim
+	  -CFLAGS "-I$(CURDIR)/dv/model" --Mdir build/timing -o sim
 	@status=0; \
 	for scenario in $(TIMING_SCENARIOS); do \
 	  for seed in 1 2; do \
