@@ -223,7 +223,14 @@ Scheduling
   with ``scripts/vl_link.mk`` instead of building ``lrx_top`` again. The test
   bench files are compiled with the flags of that folder, so the executable
   runs the same model. ``regs`` printed the same log, line for line, from
-  both builds.
+  both builds. ``frame_sync_directed`` links its bench in the same way against
+  the model that ``frame_sync`` builds (``build/frame_sync_sim/<hash>``), and
+  both printed the same logs as from their own builds. It took 5 processor
+  seconds with the link, where its own build took 16.
+* ``timing`` and ``matched_filter`` compiled with ``-std=c++20``, which gave
+  the run-time library two more sets of flags. They now use the compiler's
+  default standard, take the library from the cache, and printed the same
+  logs (``matched_filter`` hit the same coverage points).
 * Every Verilator build compiles through ``scripts/objcache.py``
   (``OBJCACHE`` in the Makefile). It keeps each object under the hash of its
   preprocessed source and options, without the output names and ``-I``
