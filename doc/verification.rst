@@ -804,8 +804,9 @@ All 25                                     421.7    280.8
 The object cache served 138 of the 478 compiles of the run, in 22 s. The
 run-time library was compiled 17 times (54 s), once for each of its five
 sets of flags: plain, coverage, the coverage builds with ``--binary``, and
-the plain ``timing`` and the coverage ``matched_filter`` builds, which add
-``-std=c++20``. It came from the cache 111 times. A model of more than one
+the plain ``timing`` and the coverage ``matched_filter`` builds, which added
+``-std=c++20`` then (no longer, see Scheduling). It came from the cache 111
+times. A model of more than one
 file also builds two precompiled headers of about 80 MB, about 3 s each on
 ``detector``. The cache keeps no headers, and these would add 160 MB per
 model to it. ``-g`` is
