@@ -223,10 +223,12 @@ Scheduling
   with ``scripts/vl_link.mk`` instead of building ``lrx_top`` again. The test
   bench files are compiled with the flags of that folder, so the executable
   runs the same model. ``regs`` printed the same log, line for line, from
-  both builds. ``frame_sync_directed`` links its bench in the same way against
-  the model that ``frame_sync`` builds (``build/frame_sync_sim/<hash>``), and
-  both printed the same logs as from their own builds. It took 5 processor
-  seconds with the link, where its own build took 16.
+  both builds. ``frame_sync`` and ``frame_sync_directed`` share one model
+  (``build/frame_sync_sim/<hash>``), built by whichever of them takes its
+  lock first, and ``frame_sync_directed`` links its own bench against it in
+  the same way. Both printed the same logs as from their own builds. With
+  the model built, ``frame_sync_directed`` took 5 processor seconds for its
+  link and run, where its own build had taken 16.
 * ``timing`` and ``matched_filter`` compiled with ``-std=c++20``, which gave
   the run-time library two more sets of flags. They now use the compiler's
   default standard, take the library from the cache, and printed the same
