@@ -223,7 +223,16 @@ Scheduling
   with ``scripts/vl_link.mk`` instead of building ``lrx_top`` again. The test
   bench files are compiled with the flags of that folder, so the executable
   runs the same model. ``regs`` printed the same log, line for line, from
-  both builds.
+  both builds. ``frame_sync`` and ``frame_sync_directed`` share one model
+  (``build/frame_sync_sim/<hash>``), built by whichever of them takes its
+  lock first, and ``frame_sync_directed`` links its own bench against it in
+  the same way. Both printed the same logs as from their own builds. With
+  the model built, ``frame_sync_directed`` took 5 processor seconds for its
+  link and run, where its own build had taken 16.
+* ``timing`` and ``matched_filter`` compiled with ``-std=c++20``, which gave
+  the run-time library two more sets of flags. They now use the compiler's
+  default standard, take the library from the cache, and printed the same
+  logs (``matched_filter`` hit the same coverage points).
 * Every Verilator build compiles through ``scripts/objcache.py``
   (``OBJCACHE`` in the Makefile). It keeps each object under the hash of its
   preprocessed source and options, without the output names and ``-I``
@@ -232,7 +241,9 @@ Scheduling
   in its own copy of the tree, reuse the test benches, reference models and
   every model file that their fault leaves unchanged. A miss costs the
   preprocessing on top of the compile. ``make OBJCACHE=`` compiles
-  everything afresh.
+  everything afresh, and with ``OBJCACHE_LOG=<file>`` in the environment
+  every compile appends a line to that file: hit or miss, its processor
+  seconds, the source and the build folder.
 * A fault row stops its test at the first line that already makes it a kill
   (a ``FAIL`` line, a failed assertion or ``%Fatal``), because the tests that
   loop over their scenarios (``burst_detect``, ``timing``, ``dma_issue``)
@@ -279,11 +290,25 @@ requires), ``backend_acquisition``
 specification states. ``backend_acquisition`` and ``backend_latency_loaded``
 have a coverage instance, ``cover-<name>`` in their fragments: the same
 scenario in the coverage build, ended after its first
-``BACKEND_COVER_CYCLES`` (4,000,000) cycles with the harness's ``+stop``
+``BACKEND_COVER_CYCLES`` (3,000,000) cycles with the harness's ``+stop``
 knob, which still writes the coverage data. An instance passes when no check
 of the harness and no assertion failed up to that cycle. The figures
 themselves are checked only by the full-size run. The instances build their
 cases in ``build/<test>_cover``.
+
+The instances ran for 4,000,000 cycles until we compared their coverage
+files point by point (every line, branch and cover point of every hierarchy,
+as the coverage build writes them). We ran both instances in the coverage
+build for 4,000,000, 3,000,000 and 2,000,000 cycles. At 3,000,000 the two
+files together hit exactly the 1,741 of 1,925 points that they hit at
+4,000,000, so the merged coverage of ``make test COVERAGE=1`` cannot change.
+At 2,000,000 they missed 18 of them, mostly the pointer wraps of the DMA's
+issue queues. At 2,500,000 they hit all 1,741 again, but we kept 3,000,000,
+a million cycles above a count that loses points, so that a small change of
+the scenarios or the RTL does not drop a branch unnoticed (``coverage-check``
+fails on a lost cover point, but not on a lost branch while the total stays
+above 90 %). The simulation took 124 and 115 processor seconds (acquisition
+and loaded latency) at 3,000,000 against 184 and 176 at 4,000,000.
 
 ``backend_accuracy``, ``backend_load`` and ``backend_latency`` had instances
 of their own too, which took 235, 230 and 495 processor seconds (user time of
@@ -690,6 +715,123 @@ results line for line (only the printed run times differ). Most of what is
 left is the frame generator's pulse shaping and the Python reference of the
 burst detector.
 
+The frame generator now shapes the pulses of all symbols of a burst in one
+array operation instead of a loop over the symbols, and adds them in the
+same order, so every sample is the same to the last bit. We generated every
+scenario of ``dv/tests/cases/backend_scenarios.txt`` with the old and the new
+generator and compared the files, and they are equal byte for byte, as are
+the cases of ``chain_clean``, ``chain_offset``, ``fe_channels`` and the
+ADC words of ``e2e``. The back-end cases of ``make test`` (the coverage
+instances' cases included) took 15 processor seconds to generate instead of
+64, and ``make test-model`` took 50 instead of 72 with the same output (both
+run one after the other on one core, programs built).
+
+Builds in a fresh clone
+-----------------------
+
+We measured every simulation build of ``make test COVERAGE=1`` in a fresh
+clone with an empty ``build/`` folder, before the changes to the frame
+generator and the back-end scenarios described in this document. The builds ran one after another on two cores with
+``VL_BUILD_JOBS=2``, with the commands and flags of the tests and one object
+cache for all of them, as in ``make ci``. The shared models came first, then
+the links, the unit models and the two programs of ``model``. A wrapper
+around ``VERILATOR`` took the processor time (user and system) of each call,
+Verilation and C++ build together. Other work kept the load average at 10 to
+16 on 8 cores.
+
+=====================================  =========  ==========  =================
+Build                                  Processor  Of it,      Runs
+                                       seconds    Verilator
+=====================================  =========  ==========  =================
+Back-end model, plain (``-O2``)        147.7      14.0        10 measurements
+Back-end model, coverage               90.2       10.4        13 tests, 2
+                                                              instances
+``lrx_top`` model, plain (``-O2``)     212.1      14.0        5 tests, 2 links
+``lrx_top`` model, coverage            265.2      14.9        3 tests, 1 link
+Chain model, coverage                  38.4       2.2         9 tests
+Front-end model, coverage              32.8       1.3         the fe tests
+Three links to the ``lrx_top`` models  7.1                    ``regs`` and two
+                                                              plain tests
+27 unit models and ``model``           450.6      0.1 to 6.2  one test each
+All builds                             1,244.2
+=====================================  =========  ==========  =================
+
+A unit model took 3.1 (``fifo_props``) to 33.2 (``dma_props``) processor
+seconds, ``timing`` 33.0, ``frontend`` 29.2 for its two models and
+``payload`` 28.9. These builds are about 8 % of the 16,000 processor seconds
+of ``make ci``. The fault rows build their tests' models again in their own
+copies of the tree, and we did not measure those builds here. The four large
+models took 715 s, nearly all of it in the C++ compiler.
+
+We then ran the simulations of the unit tests on those models, the commands
+of each test without its build (for ``burst_detect`` its 39 runs), one test
+at a time on one core. The table gives processor seconds, the build from
+above. Apart from ``burst_detect`` and ``frontend`` the build is nearly all
+of a unit test's cost: the 25 unit models took 422 s to build and their runs
+281 s, 223 of them in ``burst_detect``. We did not measure the runs of the chain, front-end,
+back-end and end-to-end tests here, except where the sections on the
+back-end tests give them.
+
+==============================  =========  =======  =======
+Test                            Flags      Build    Runs
+==============================  =========  =======  =======
+``burst_detect``                plain      15.9     222.9
+``frontend``                    coverage   29.2     17.6
+``timing``                      plain      33.0     9.2
+``dma_props``                   coverage   33.2     1.1
+``payload``                     coverage   28.9     4.9
+``matched_filter``              coverage   27.3     1.5
+``cover-burst_detect``          coverage   17.9     10.8
+``rs_decoder``                  plain      24.8     1.7
+``detector_diversity_props``    coverage   21.8     0.8
+``dma_issue``                   coverage   20.3     0.0
+``timing_weights_props``        coverage   15.8     4.3
+``dma``                         coverage   19.3     0.7
+``chan_filter_ram``             coverage   18.5     1.3
+``frame_sync``                  plain      17.2     0.1
+``detector``                    coverage   15.2     1.0
+``frame_sync_directed``         plain      15.7     0.1
+``timing_replay``               coverage   15.5     0.1
+``payload_props``               coverage   14.6     0.9
+``detector_stall_props``        coverage   15.0     0.5
+``ram``                         coverage   4.4      0.0
+``dma_axi_props``               coverage   3.9      0.4
+``fifo``                        coverage   4.2      0.0
+``cordic``                      coverage   3.6      0.6
+``job_queue_props``             coverage   3.4      0.1
+``fifo_props``                  coverage   3.1      0.0
+All 25                                     421.7    280.8
+==============================  =========  =======  =======
+
+The object cache served 138 of the 478 compiles of the run, in 22 s. The
+run-time library was compiled 17 times (54 s), once for each of its five
+sets of flags: plain, coverage, the coverage builds with ``--binary``, and
+the plain ``timing`` and the coverage ``matched_filter`` builds, which added
+``-std=c++20`` then (no longer, see Scheduling). It came from the cache 111
+times. A model of more than one
+file also builds two precompiled headers of about 80 MB, about 3 s each on
+``detector``. The cache keeps no headers, and these would add 160 MB per
+model to it. ``-g`` is
+not among Verilator's compiler flags, so ``-g0`` would gain nothing, and we
+did not try ``-pipe``.
+
+With ``-j 2`` Verilator joins the model's files into two large ones, one per
+build job. The larger of the two took 125 s of the 265 of the coverage
+``lrx_top`` model. We built the models with ``--output-groups 0``, which
+compiles every file on its own. The plain back-end model then took 87
+processor seconds against 137 (the 148 above less its run-time library, which
+came from the cache here), the coverage back-end model 89 against 90, the
+plain ``lrx_top`` model 139 against 173 (built one after the other)
+and the coverage ``lrx_top`` model 218 against 265. A fault row
+of ``regs`` recompiled one file of ``lrx_top`` (29 s) where it recompiles one
+of the two large files now (46 s). But the first 1,000,000 cycles of
+``latency_loaded`` took 15.6 and 14.8 processor seconds in the plain back-end
+model built that way against 12.8 and 13.0 in the one built as now, in turns
+on one core, presumably because the compiler can no longer inline across the
+former files. The plain back-end measurements simulate for about 3,700 s, so
+the builds stay as they are. ``regs`` ran as fast in both ``lrx_top`` models (28 to
+32 s).
+
 Back-end tests
 ==============
 
@@ -831,6 +973,18 @@ Test                       Scenario
                            the host reads a record, with six short frames 30 symbols apart
                            on each channel. At least one frame must be dropped
 =========================  =================================================================
+
+These eight scenarios and the two-antenna scenarios ``diversity``,
+``antenna_switch`` and ``dead_antenna`` start their first frame 100 symbols
+after reset (100 to 110 where the lead is drawn) and end 40 symbols after
+their last, as the sixteen-channel measurements do, where they used a lead of
+300 symbols and a tail of 200 before. We ran all eleven in the coverage build
+both ways, one way per core side by side. All passed, their coverage files
+together hit exactly the same 1,788 of the 1,925 points of the back-end
+testbench, and the runs took 267 processor seconds against 345. The noise
+is new, so counts that no check bounds moved (``backend_ring_full`` counted
+22 CRC failures on noise instead of 27), while ``backend_drift`` still
+measured +6 and -7 samples and ``backend_ring_full`` dropped 7 frames.
 
 A coverage build of the record-level tests hits these cover points of
 ``lrx_backend``: ``cover_burst_start_in_frame`` and ``cover_frame_abort``
@@ -1387,7 +1541,7 @@ Test                         What it drives and checks
                              This map's entries for the new registers are typed in from
                              the Interface specification, and the C header must agree.
 ``backend_erasure``          Four channels at 40 dB, 13 frames, threshold 8, at most five
-                             candidates, 2.0 million cycles a run. Five wrong bytes in
+                             candidates, 1.1 million cycles a run. Five wrong bytes in
                              final codewords of 106 and 75 bytes, two wrong and three
                              right candidates (errors-only, nested roots), four wrong
                              bytes at lengths 13 and 74 (the second beside a stronger
@@ -1397,11 +1551,11 @@ Test                         What it drives and checks
                              conflicts built on a codeword of weight seven at lengths 80
                              and 40, and a list of seven candidates with one parity byte
                              among the five kept. Four wrong bytes in a full codeword
-                             were meant to be corrected, but in both frames that carry
-                             them the errors-only decode finds another codeword within
-                             three bytes, so they are conflicts. That is right by the
-                             selection rule and makes four conflicts and five errata
-                             corrections in all.
+                             are meant to be corrected. The 249-byte frame is, but in
+                             the first codeword of the 318-byte frame the errors-only
+                             decode finds another codeword within three bytes, so it is
+                             a conflict. That is right by the selection rule and makes
+                             three conflicts and six errata corrections in all.
 ``backend_erasure_noisy``    Four channels at 16.5 dB, near the symbol error rate of 1e-2,
                              16 frames with lengths drawn from 6, 7, 40, 68, 69 and 100
                              bytes, so that final codewords fall in all three bands, 0.9
@@ -1432,6 +1586,20 @@ Test                         What it drives and checks
                              (14.8 million cycles).
 ===========================  ================================================================
 
+``backend_erasure`` used to send all four frames of 100 to 318 bytes on
+channel 0, which then ran alone for most of the run, after a lead of 300
+symbols and before a tail of 200. The 318-byte and 249-byte frames now go on
+channels 1 and 3, and the lead and tail are 100 and 40 symbols, as in the load
+scenarios. That shortened the run from 12,304 to 6,896 periods, and its two
+simulations in the coverage build from 153 to 83 processor seconds. The
+coverage files of the two runs hit exactly the same points before and after
+(1,773 of the 1,925 of the back-end testbench). The 249-byte frame's
+codeword now comes out as an errata correction, where on channel 0 the
+errors-only decode had found another codeword within three bytes and made it
+a conflict (four conflicts and five errata corrections then). Its sequence
+number, and with it the scrambling that decides the values of its wrong
+bytes, changed with its channel. Both outcomes are checked against the model.
+
 ``e2e_erasure`` used to be three runs, with the long codewords
 (``e2e_erasure_long``) and the two antennas (``e2e_erasure_diversity``) in runs
 of their own. They now share one run on channels of their own, so the case has
@@ -1459,8 +1627,8 @@ change by exactly their difference. Whether each of them is right is decided
 by the erasure-on run's comparison with the model.
 
 A coverage build of ``backend_erasure`` hits every cover point of erasure
-decoding in its erasure-on run: ``cover_errata_selected`` (5 times),
-``cover_conflict`` (4), ``cover_errata_band_m1`` (7), ``cover_errata_band_m2``
+decoding in its erasure-on run: ``cover_errata_selected`` (6 times),
+``cover_conflict`` (3), ``cover_errata_band_m1`` (7), ``cover_errata_band_m2``
 (4) and ``cover_errata_band_m3`` (3) of the decoder, and
 ``cover_erasure_list_full`` (6) and ``cover_erasure_parity_candidate`` (6) of
 the payload unit. The erasure-off run hits none of them. The two runs write
