@@ -1,26 +1,0 @@
-# Output selection strobe tested in every state but the output state. The
-# strobe feeds only the checks, which synthesis leaves out.
-
-[gold]
-read_slang --top lrx_rs_chien rtl/pkg/lrx_pkg.sv rtl/pkg/lrx_tables_pkg.sv rtl/backend/lrx_rs_decoder_pkg.sv rtl/backend/lrx_rs_chien.sv
-prep -top lrx_rs_chien
-memory_map
-
-[gate]
-read_slang --top lrx_rs_chien rtl/pkg/lrx_pkg.sv rtl/pkg/lrx_tables_pkg.sv rtl/backend/lrx_rs_decoder_pkg.sv build/mutants_equiv/src/M43/lrx_rs_chien.sv
-prep -top lrx_rs_chien
-memory_map
-
-# The Forney products form one partition that the SAT strategy takes minutes
-# on, so it goes to an SMT solver, which proves it by one-step induction in
-# seconds. A partition that this strategy cannot prove fails the job.
-[strategy forney]
-use sby
-depth 1
-engine smtbmc bitwuzla
-pin lrx_rs_chien.error_value_nxt
-noapply *
-
-[strategy sat]
-use sat
-depth 5
