@@ -219,7 +219,7 @@ def keep_only_log(workdir, log):
 
 
 def equivalence_proof(row):
-    for suffix in (".eqy", ".sby"):
+    for suffix in (".equiv", ".eqy", ".sby"):
         path = os.path.join(ROOT, "formal", "mutants", row["id"] + suffix)
         if os.path.exists(path):
             return path
@@ -293,27 +293,11 @@ def run_row(row, timeout):
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
     command = ["make", "-C", workdir, f"test-{row['test']}"]
-    if row["test"] in FIRST_ERROR_TESTS:
-        command.append(f"VL_RUN_ARGS={run_args(workdir)} +stop_at_first_error")
     log, code, timed_out, seconds = run_until_failure(command, timeout)
     keep_only_log(workdir, log)
     if timed_out:
         return "wall time-out", seconds
     return verdict(log, code), seconds
-
-
-# Tests whose bench ends at its first failed check when given +stop_at_first_error.
-# The bench of regs runs every section to its end otherwise, which took a fault
-# caught in its first sections over a hundred processor seconds more.
-FIRST_ERROR_TESTS = {"regs"}
-
-
-def run_args(workdir):
-    """The simulator run arguments that the copy's make would pass by default."""
-    result = subprocess.run(["make", "-s", "--no-print-directory", "-C", workdir,
-                             "--eval=mutants-run-args: ; @echo $(VL_RUN_ARGS)", "mutants-run-args"],
-                            capture_output=True, text=True, env=child_env(), check=True)
-    return result.stdout.strip()
 
 
 def verdict(log, code):

@@ -1,8 +1,8 @@
-# Equivalence proofs of surviving one-line faults, one per formal/mutants/M*.eqy
-# or M*.sby, run into build/mutants_equiv/. Rows whose lines are gone are
+# Equivalence proofs of surviving one-line faults, one per formal/mutants/M*.equiv,
+# M*.eqy or M*.sby, run into build/mutants_equiv/. Rows whose lines are gone are
 # reported and leave the table, as in the fault runner.
 
-MUTANT_EQUIV_IDS := $(sort $(basename $(notdir $(wildcard formal/mutants/M*.eqy formal/mutants/M*.sby))))
+MUTANT_EQUIV_IDS := $(sort $(basename $(notdir $(wildcard formal/mutants/M*.equiv formal/mutants/M*.eqy formal/mutants/M*.sby))))
 
 .PHONY: mutant-equiv
 

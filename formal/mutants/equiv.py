@@ -1,10 +1,17 @@
 #!/usr/bin/env python3
 """Run the equivalence proofs of the fault table rows in formal/mutants.
 
-Each row with a proof has formal/mutants/<id>.eqy (eqy, gold against the
-mutated copy) or formal/mutants/<id>.sby (SymbiYosys miter, prepared by
-<id>_prepare.ys and <id>_miter.py when those exist). The mutated copy is
-written into build/mutants_equiv/src first, where the proof scripts read it.
+Each row with a proof has one of these in formal/mutants:
+
+  <id>.equiv  gold and gate reads ([gold] and [gate] sections), proved in one
+              Yosys run by equiv_make, equiv_simple, equiv_induct and
+              equiv_status -assert
+  <id>.eqy    eqy job, gold against the mutated copy
+  <id>.sby    SymbiYosys miter, prepared by <id>_prepare.ys and <id>_miter.py
+              when those exist
+
+The mutated copy is written into build/mutants_equiv/src first, where the
+proof scripts read it.
 
 Exit status: 0 when every row is proved, 1 when any row is not proved, and 3
 when nothing failed but some rows have lost their lines (they leave the table,
@@ -12,6 +19,7 @@ as in the fault runner).
 """
 import argparse
 import os
+import re
 import subprocess
 import sys
 
@@ -24,6 +32,62 @@ def run(command, log, cwd=ROOT):
         result = subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
                                 env=dict(os.environ, TMPDIR=os.environ.get("TMPDIR", "/tmp")))
     return result.returncode
+
+
+def sections(path):
+    """Lines of each [section] of a job file, comments and blank lines left out."""
+    found = {}
+    name = None
+    with open(path) as handle:
+        for text in handle:
+            line = text.strip()
+            if not line or line.startswith("#"):
+                continue
+            header = re.fullmatch(r"\[(.+)\]", line)
+            if header:
+                name = header.group(1)
+                found.setdefault(name, [])
+            elif name:
+                found[name].append(line)
+    return found
+
+
+def direct_script(job_file):
+    """One Yosys script that proves the gold and gate reads of a job equal."""
+    job = sections(job_file)
+    gold, gate = job["gold"], job["gate"]
+    top = re.search(r"prep -top (\S+)", " ".join(gold)).group(1)
+    boxes = sorted(set(re.findall(r"--blackboxed-module (\S+)", " ".join(gold + gate))))
+
+    # The macros stay black boxes: equiv_make merges each gold and gate pair
+    # into one cell whose inputs are compared, and the solvers leave them out,
+    # so their outputs are free values shared by both designs
+    without_boxes = "*" + "".join(f" t:{box} %d" for box in boxes)
+
+    lines = gold + ["opt -keepdc", f"rename {top} gold", "design -stash gold"]
+    lines += gate + ["opt -keepdc", f"rename {top} gate", "design -stash gate"]
+    lines += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate"]
+    lines += [f"design -copy-from gold ={box}" for box in boxes]
+    lines += [
+        "equiv_make gold gate equiv",
+        "hierarchy -top equiv",
+        "equiv_status",
+        f"equiv_simple {without_boxes}",
+        f"equiv_induct {without_boxes}",
+        "equiv_status -assert",
+    ]
+    return "\n".join(lines) + "\n"
+
+
+def prove_direct(job_file, workdir):
+    script = os.path.join(workdir, "direct.ys")
+    with open(script, "w") as handle:
+        handle.write(direct_script(job_file))
+    log = os.path.join(workdir, "direct.log")
+    code = run(["yosys", "-q", "-l", log, "-s", script], os.path.join(workdir, "direct.out"))
+    with open(log) as handle:
+        text = handle.read()
+    return code == 0 and "Equivalence successfully proven!" in text
 
 
 def prove(mutant, build, jobs):
@@ -39,8 +103,12 @@ def prove(mutant, build, jobs):
             return "line gone"
         return "mutation failed"
 
+    direct_file = os.path.join(HERE, f"{mutant}.equiv")
     eqy_file = os.path.join(HERE, f"{mutant}.eqy")
     sby_file = os.path.join(HERE, f"{mutant}.sby")
+    if os.path.exists(direct_file):
+        return "proved (equiv)" if prove_direct(direct_file, workdir) else "not proved (equiv)"
+
     if os.path.exists(eqy_file):
         eqy_dir = os.path.join(workdir, "eqy")
         code = run(["eqy", "-f", "-j", str(jobs), "-d", eqy_dir, eqy_file],
