@@ -36,11 +36,7 @@ single rows) copies the tree for each row, replaces the line and runs the
 row's test there. The fault is killed when the test fails, whether by a
 ``FAIL``, an assertion or the cycle watchdog. A build error or a wall-clock
 time-out is not a kill. The runner stops a row's make at the first line that
-already decides the kill. The ``regs`` bench prints its ``FAIL`` line only
-once every section has run, so for the rows of ``regs`` the runner adds
-``+stop_at_first_error`` to the run arguments, and the bench then ends in the
-cycle after its first failed check. The checks and their expected values are
-the same with and without the plusarg. A surviving fault fails the run unless its row is
+already decides the kill. A surviving fault fails the run unless its row is
 waived, and at most two rows may carry a waiver.
 
 A survivor is closed in one of two ways. Either a new test catches it, with
@@ -53,24 +49,42 @@ Equivalence proofs
 
 The proofs are in ``formal/mutants``, one file per row. ``mutate.py`` applies
 the row exactly as the fault runner does and writes the mutated file into
-``build/mutants_equiv/src/<id>``, so no mutated RTL is ever committed. An
-``<id>.eqy`` job reads the packages, the unit and its submodules twice with
-the built-in SystemVerilog frontend, once from ``rtl/`` (gold) and once with
-the mutated file (gate), keeps the RAM macros as black boxes, and proves every
-matched signal equal with the SAT strategy. The Chien stage is the exception.
-One of its partitions, the Forney products (``error_value_nxt``), took the SAT
-strategy about eight minutes of processor time, nearly all of the job. The
-jobs of the Chien stage therefore pin that partition to a strategy of its own
-that hands it to SymbiYosys with the SMT solver bitwuzla at depth 1, which
-proves it by one-step induction in about twelve seconds of processor time.
-It is the same partition and the same complete proof, and a partition that
-this strategy cannot prove fails the job. As a check of the strategy we
-applied, in a scratch copy, a fault to the Forney product (``inverse_r ^
-8'h01`` in place of ``inverse_r``), and the strategy found the partition not
-equivalent and the job failed. ``make mutant-equiv`` runs every
-proof into ``build/mutants_equiv`` and fails on anything but a proof. A row
-whose line is gone is reported and skipped, as in the fault runner. The make
-fragment is ``formal/mutants/equiv.mk``.
+``build/mutants_equiv/src/<id>``, so no mutated RTL is ever committed. Every
+proof reads the packages, the unit and its submodules twice with the built-in
+SystemVerilog frontend, once from ``rtl/`` (gold) and once with the mutated
+file (gate), and keeps the RAM macros as black boxes. A unit with parameters
+is read with the values of its instance in the design, which the proof file
+states (M26).
+
+Most rows are proved in one Yosys run (``<id>.equiv``). The file holds only
+the two reads, and ``equiv.py`` adds the proof: both designs are optimized
+with ``opt -keepdc``, so that no don't-care is resolved differently in the two,
+``equiv_make`` pairs every signal of the same name, ``equiv_simple`` proves
+the pairs whose cones differ only within one cycle, and ``equiv_induct``
+proves the rest, the registers among them, by induction over all pairs at
+once. The row is proved only if ``equiv_status -assert`` then finds no
+unproved pair. ``equiv_make`` merges the gold and gate instance of each macro
+into one cell and compares its inputs, and the solvers leave the cell out, so
+its outputs are free values that both designs share. This is the same claim
+as eqy's, that two designs started in the same state stay equal at every
+matched signal.
+
+The other rows keep an ``<id>.eqy`` job, which partitions the unit at its
+matched signals and proves every partition with the SAT strategy. We chose
+per row whichever of the two took less processor time (see Cost). ``make
+mutant-equiv`` runs every proof into ``build/mutants_equiv`` and fails on
+anything but a proof. A row whose line is gone is reported and skipped, as in
+the fault runner. The make fragment is ``formal/mutants/equiv.mk``.
+
+We checked that the one-run proof can fail. On scratch copies with a real
+fault planted in the unit of a proved row, the proof left pairs unproved and
+failed, for the DMA buffer (free-list reset value ``index ^ 1``), the Farrow
+interpolator (``>>> (Q - 1)`` in place of ``>>> Q``), the timing estimator
+(``>`` in place of ``<`` in the same minimum as M15) and the Chien stage
+(``out_nxt.errata`` cleared). ``equiv_struct`` is not used. It would have
+merged most of the pairs structurally and made the proofs several times
+faster, but with it the Farrow fault above was reported as proved equivalent
+while eqy found the two designs different.
 
 A fault in a reset value cannot be matched signal by signal, because the two
 designs really do differ in the cycle after reset. For such a row we use a
@@ -107,17 +121,17 @@ M09    Burst detector bridge time ``>=`` to ``>``            Killed by ``burst_d
 M13    DMA header round robin ``+`` to ``-``                 Killed by ``dma_issue``
 M14    DMA AW register free only when empty and ready        Killed by ``dma_issue``
 M15    Timing estimator minimum ``<`` to ``<=``              Proved equivalent (eqy)
-M18    DMA free-list reset loop one index past the end       Proved equivalent (eqy)
+M18    DMA free-list reset loop one index past the end       Proved equivalent (one run)
 M23    Channel filter accumulator loop one part past the     Proved equivalent (eqy)
        end
 M25    Timing replay round robin ``+`` to ``-``              Killed by ``timing_replay``
-M26    Farrow ``>>>`` to ``>>`` ahead of a narrowing cast    Proved equivalent (eqy)
+M26    Farrow ``>>>`` to ``>>`` ahead of a narrowing cast    Proved equivalent (one run)
 M29    Frame sync ``stamp_fresh_r`` reset value 0 to 1       Proved equivalent (SymbiYosys miter)
-M30    Chien root slot loop one index past the end           Proved equivalent (eqy)
+M30    Chien root slot loop one index past the end           Proved equivalent (one run)
 M31    DMA issue ``last_header_valid_r`` reset value 0 to 1  Waived (see below)
 M32    Berlekamp-Massey locator loop one term past the end   Proved equivalent (eqy)
-M43    Chien output strobe ``==`` to ``!=``                  Proved equivalent (eqy)
-M48    Chien lane term loop one term past the end            Proved equivalent (eqy)
+M43    Chien output strobe ``==`` to ``!=``                  Proved equivalent (one run)
+M48    Chien lane term loop one term past the end            Proved equivalent (one run)
 =====  ====================================================  ====================================================
 
 Survivors
@@ -170,7 +184,7 @@ M15, M18, M23, M26, M30, M32, M40, M41 and M42
    Equal operands give the same minimum (M15). The loops of M18, M23, M30, M32,
    M40, M41 and M42 run one index past their arrays, and a write to an index out of range does
    nothing. In M26 the cast keeps only bits below the ones where a logical and
-   an arithmetic shift differ. eqy proves each of them equivalent over the
+   an arithmetic shift differ. Each of them is proved equivalent over the
    whole unit, except that the M15 job leaves out the CORDIC (see Cost).
 
 M29
@@ -194,12 +208,12 @@ M43
    and only the checks at the end of the module read it. The fault moves
    that strobe to every other state, so the checks run at the wrong times,
    but synthesis leaves the checks out and nothing else reads the strobe.
-   ``rs_decoder`` passed with the fault, and eqy proves the stage equivalent.
+   ``rs_decoder`` passed with the fault, and the stage is proved equivalent.
 
 M48
    The fault runs the lane term loop to ``term = 4``, one past the packed
    array ``term_value``. The language drops a write outside a packed array,
-   so the design is unchanged, and eqy proves the stage equivalent. Note that
+   so the design is unchanged, and the stage is proved equivalent. Note that
    ``rs_decoder`` does fail on this copy (``a_roots_bounded`` fires), so
    the simulator does not drop the write as the language requires. We did
    not look further into what it writes instead. We count the row as proved
@@ -218,6 +232,35 @@ M31
    design. No stimulus can tell the two apart. A proof would need the DMA's
    reset state around the issue stage, as the M29 miter needs the frame
    sync's, and it was not written, so the row is waived with that reason.
+
+Register block rows
+-------------------
+
+M03, M10 and M17 were first killed by ``regs``, the register test of the
+whole block, which runs ``lrx_top`` and so rebuilt the top-level model in
+every row's copy. They now name ``regs_unit``, a bench of ``lrx_regs`` alone
+(``dv/unit/regs``). Its addresses and field values are typed in from the
+register map of the Interface specification, and its expected results follow
+the rules of the sections APB completer and Requests that meet. It checks:
+
+* ``IRQ_STATUS``: events set their bits, a write of one clears only the bits
+  written, a write of zeros changes nothing, an event in the access cycle of
+  the clear wins, and ``o_irq`` follows the enabled bits,
+* ``RING_SIZE`` and ``RING_BASE`` of channel 3: a size above 8, a set bit
+  above the field and an unaligned base are refused with ``PSLVERR`` and leave
+  the register as it was, and every ring write is refused while
+  ``DMA_CTRL.ENABLE`` is set, in the transfer right after the disable and
+  while ``DMA_STATUS.IDLE`` is clear,
+* ``CNT_BURSTS``: a read returns the count and clears it, other channels and
+  counters keep theirs, and events in the setup and access cycles of a read
+  are kept (the counter then holds 2).
+
+On the unchanged RTL the bench passes its 120 checks in 182 cycles. Each
+fault fails it at its first check of the rule it breaks: M03 counts every
+counter read as an event and reads 4 in place of 3 bursts, M10 takes a
+``RING_SIZE`` of 9 with the DMA idle and a size of 2 with the DMA enabled,
+and M17 sets the other three bits of ``IRQ_STATUS`` (``0xF`` in place of
+``0x1``) on the first clear.
 
 Final run
 ---------
@@ -253,33 +296,33 @@ Row    Unit            Test                Outcome             Processor s
 =====  ==============  ==================  ==================  ===========
 M01    chan_filter     frontend            Killed                       41
 M02    payload         payload             Killed                       50
-M03    regs            regs                Killed                      134
+M03    regs            regs_unit           Killed                       21
 M04    dma             dma                 Killed                       33
 M05    timing          timing              Killed                       55
 M06    chan_filter     frontend            Killed                       38
 M07    fifo            fifo                Killed                       20
 M08    chan_filter     chan_filter_ram     Killed                       48
 M09    burst_detect    burst_detect        Killed                       42
-M10    regs            regs                Killed                      134
+M10    regs            regs_unit           Killed                       12
 M11    cordic          cordic              Killed                       21
 M12    rs_decoder      rs_decoder          Killed                       47
 M13    dma             dma_issue           Killed                       43
 M14    dma             dma_issue           Killed                       42
 M15    timing          timing              Proved equivalent            84
 M16    matched_filter  matched_filter      Killed                       42
-M17    regs            regs                Killed                      145
-M18    dma             dma                 Proved equivalent            81
+M17    regs            regs_unit           Killed                       11
+M18    dma             dma                 Proved equivalent            19
 M19    detector        detector            Killed                       32
 M20    detector        detector            Killed                       34
 M22    frame_sync      frame_sync          Killed                       39
 M23    chan_filter     frontend            Proved equivalent           n/m
 M24    chan_filter     frontend            Killed                       36
 M25    timing          timing_replay       Killed                       39
-M26    timing          timing              Proved equivalent            32
+M26    timing          timing              Proved equivalent             4
 M27    chan_filter     frontend            Killed                       36
 M28    tuner           frontend            Killed                       34
 M29    frame_sync      frame_sync          Proved equivalent           137
-M30    rs_decoder      rs_decoder          Proved equivalent            72
+M30    rs_decoder      rs_decoder          Proved equivalent            32
 M31    dma             dma                 Waived                       42
 M33    detector        detector            Killed                       37
 M34    burst_detect    burst_detect        Killed                       36
@@ -288,15 +331,15 @@ M36    burst_detect    burst_detect        Killed                       37
 M37    burst_detect    burst_detect        Killed                       34
 M38    timing          timing              Killed                       48
 M39    matched_filter  matched_filter      Killed                       43
-M40    cic             frontend            Proved equivalent           678
+M40    cic             frontend            Proved equivalent           563
 M41    matched_filter  matched_filter      Proved equivalent           161
 M42    matched_filter  matched_filter      Proved equivalent           139
-M43    rs_decoder      rs_decoder          Proved equivalent            72
+M43    rs_decoder      rs_decoder          Proved equivalent            29
 M44    payload         payload             Killed                       44
 M45    rs_decoder      rs_decoder          Killed                       47
 M46    payload         payload             Killed                       48
 M47    rs_decoder      rs_decoder          Killed                       48
-M48    rs_decoder      rs_decoder          Proved equivalent            72
+M48    rs_decoder      rs_decoder          Proved equivalent            26
 M49    frame_sync      frame_sync          Killed                       37
 M50    rs_decoder      rs_decoder          Killed                       42
 =====  ==============  ==================  ==================  ===========
@@ -306,53 +349,60 @@ In total 36 rows are killed, 11 are proved equivalent and one is waived.
 Cost
 ====
 
-The processor seconds above are user plus system time of each row run alone
-with one job on the shared machine, at a load average near 20. For a test row
-they are what ``python3 scripts/mutants.py run --id <row> --jobs 1`` prints
-beside the row, and for a proof they are ``/usr/bin/time`` of
-``formal/mutants/equiv.py --jobs 1 <row>``. The runner now prints each row's
-processor seconds and the total of the step. For a row stopped at its first
-failure it counts the processes of the row's session at the stop.
+The processor seconds in the table are user plus system time of each row run
+alone on the shared machine, at a load average near 20. For a test row they
+are what ``python3 scripts/mutants.py run --id <row> --jobs 1`` prints beside
+the row. For the proofs of M15, M23, M29, M40, M41 and M42 they are
+``/usr/bin/time`` of ``formal/mutants/equiv.py --jobs 1 <row>``, and for the
+other proofs and the ``regs_unit`` rows what the runner printed, as for the
+test rows. The runner prints each row's processor seconds and the total of
+the step. For a row stopped at its first failure it counts the processes of
+the row's session at the stop.
 
 The requirements give the whole fault step about 1,500 processor seconds.
-The table adds up to about 3,590 s, so the step is still more than twice
-that figure.
-The 37 test rows take 1,770 s. Every one of them already names the unit test
-of its own unit, and most cost 35 to 50 s, which is mostly the build of the
-unit in the row's copy of the tree. The three ``regs`` rows cost about 135 s
-each, because the only tests that read the register file run ``lrx_top`` and
-link against the top-level model, which the row rebuilds. We did not try
-other tests for the test rows. Of the proofs, the Forney strategy brought
-M30 from 581 s to 72 s, and M43 and M48 use it from the start. M40 (678 s,
-1,676 eqy partitions of the CIC) is left as it was, because its time is
-spread over many small partitions.
-M29 took 137 s with yices and 127 s with bitwuzla, too small a difference
-under this load to change its engine.
+The last CI run took 2,805. The changes below bring that to about 2,180 by
+the row figures of that run and of the table, so the step is still well
+above that figure.
+What is left is mostly M40 (662 s in that run), the other four eqy jobs (M23,
+M41, M42 and M15, about 500 s together), M29 (111 s) and the 33 other test
+rows (about 790 s), whose cost is the build of their unit in the row's copy.
 
-With ``+stop_at_first_error`` the three ``regs`` rows end their runs at
-cycles 4,361 (M03), 10,591 (M10) and 14,135 (M17), each at its first failed
-check, in place of running every section of the test. Run together with ``python3
-scripts/mutants.py run --id M17 --id M10 --id M03 --jobs 2`` on two cores of
-the loaded machine, they took 309 s (M17), 271 s (M10) and 82 s (M03). Nearly
-all of that is the row's build of the top-level model, because the fault
-changes the model's largest files, which the object cache cannot reuse. The
-two rows that started first built them side by side, and M03, which started
-later, probably found some of their objects in the cache (we did not check
-which). The build of the top-level model, and not the run, therefore sets the
-cost of these rows now, and the step stays well above its 1,500 processor
-seconds.
+Register rows
+   The ``regs`` rows cost 69, 182 and 166 s in the last CI run, nearly all of
+   it the rebuild of the top-level model. With ``regs_unit`` they took 21
+   (M03), 12 (M10) and 11 (M17) processor seconds, run with ``--jobs 1``. The
+   bench is built at ``-O0``, because it runs only 182 cycles. Its build
+   without the object cache took 17 processor seconds at ``-O0`` against 70
+   at the default ``-O1``.
 
-The M15 job keeps the CORDIC of the timing estimator as a black box in both
-reads, because the fault lies outside it. Its inputs are then proved equal as
-partitions of their own, and its outputs are shared by the two copies. The job
-has 200 partitions in place of 425 and took 84 processor seconds, against 180
-in the last CI run. On the unchanged tree, ``make test-regs`` with
-``+stop_at_first_error`` passed (65 processor seconds with the link).
+One-run proofs
+   M18, M26, M30, M43 and M48 took 19, 4, 32, 29 and 26 processor seconds in
+   one Yosys run each (110 together, 360 in the last CI run with eqy). Most of
+   eqy's time on these units went into starting one process per partition,
+   not into the solver. We also ran the one-run proof on the other eqy rows
+   and kept eqy where it was not faster: M15 took 157 s (67 with eqy and the
+   CORDIC as a black box), M23 145 s (119), M41 144 s (156, too close to
+   change), and M40 was stopped unproved after about 600 s in the induction
+   over its 49,819 pairs.
 
-We also tried to shrink the M40 job by optimizing both reads after
-``memory_map`` (``opt -keepdc``). The netlists shrank from 132 MB to 10 MB of
-RTLIL, but eqy's partitioning then took more than 6 processor minutes in
-place of 1.5, so the job was stopped and left as it was. M41 with the SAT
-strategy at depth 1 in place of 5 proved all 655 partitions but took 164
-processor seconds, no less than before, because reading and partitioning the
-unit, and not the solver, take most of its time. It stays at depth 5.
+M40
+   eqy's time on the CIC goes to three parts. On one core, reading both
+   designs and combining them took about 70 s, partitioning about 100 s,
+   and the 1,676 partitions about 400 s, each a Yosys run of a fraction of a
+   second. The job took 563 processor seconds in all (726 s wall). Merging
+   the partitions of the adder halves and input words into a few large ones
+   made one of them (the low adder inputs) run for more than seven minutes,
+   so that was stopped.
+
+Earlier changes
+   The Forney strategy brought M30 from 581 s to 72 s before M30 moved to the
+   one-run proof. The M15 job keeps the CORDIC of the timing estimator as a
+   black box in both reads, because the fault lies outside it. Its inputs are
+   then proved equal as partitions of their own, and its outputs are shared
+   by the two copies, which gives 200 partitions in place of 425. M29 took
+   137 s with yices and 127 s with bitwuzla, too small a difference under
+   this load to change its engine. M41 with the SAT strategy at depth 1 in
+   place of 5 proved all 655 partitions but took 164 processor seconds, no
+   less than before. An M40 job that optimized both reads after
+   ``memory_map`` shrank the netlists from 132 MB to 10 MB of RTLIL, but its
+   partitioning took more than 6 processor minutes in place of 1.5.
