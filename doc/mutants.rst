@@ -389,10 +389,12 @@ M40
    eqy's time on the CIC goes to three parts. On one core, reading both
    designs and combining them took about 70 s, partitioning about 100 s,
    and the 1,676 partitions about 400 s, each a Yosys run of a fraction of a
-   second. The job took 563 processor seconds in all (726 s wall). Merging
-   the partitions of the adder halves and input words into a few large ones
-   made one of them (the low adder inputs) run for more than seven minutes,
-   so that was stopped.
+   second. The job took 563 processor seconds in all (726 s wall). We tried
+   fewer partitions with eqy's ``merge``. Merging the adder halves and the
+   input words into a few large partitions made one of them (the low adder
+   inputs) run for more than seven minutes, and merging only the input words
+   and the token tags made a partition of the adder state run for more than
+   four. Both were stopped, and the job is left as it was.
 
 Earlier changes
    The Forney strategy brought M30 from 581 s to 72 s before M30 moved to the
