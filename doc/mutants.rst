@@ -56,17 +56,17 @@ file (gate), and keeps the RAM macros as black boxes. A unit with parameters
 is read with the values of its instance in the design, which the proof file
 states (M26).
 
-Most rows are proved in one Yosys run (``<id>.equiv``). The file holds only
-the two reads, and ``equiv.py`` adds the proof: both designs are optimized
+Five rows (M18, M26, M30, M43 and M48) are proved in one Yosys run
+(``<id>.equiv``). The file holds only the two reads, and ``equiv.py`` adds the proof: both designs are optimized
 with ``opt -keepdc``, so that no don't-care is resolved differently in the two,
 ``equiv_make`` pairs every signal of the same name, ``equiv_simple`` proves
-the pairs whose cones differ only within one cycle, and ``equiv_induct``
+each pair from its logic cone back to other pairs, and ``equiv_induct``
 proves the rest, the registers among them, by induction over all pairs at
 once. The row is proved only if ``equiv_status -assert`` then finds no
 unproved pair. ``equiv_make`` merges the gold and gate instance of each macro
 into one cell and compares its inputs, and the solvers leave the cell out, so
-its outputs are free values that both designs share. This is the same claim
-as eqy's, that two designs started in the same state stay equal at every
+its outputs are free values that both designs share. The claim is the same
+kind as eqy's: two designs started in the same state stay equal at every
 matched signal.
 
 The other rows keep an ``<id>.eqy`` job, which partitions the unit at its
@@ -79,8 +79,7 @@ the fault runner. The make fragment is ``formal/mutants/equiv.mk``.
 We checked that the one-run proof can fail. On scratch copies with a real
 fault planted in the unit of a proved row, the proof left pairs unproved and
 failed, for the DMA buffer (free-list reset value ``index ^ 1``), the Farrow
-interpolator (``>>> (Q - 1)`` in place of ``>>> Q``), the timing estimator
-(``>`` in place of ``<`` in the same minimum as M15) and the Chien stage
+interpolator (``>>> (Q - 1)`` in place of ``>>> Q``) and the Chien stage
 (``out_nxt.errata`` cleared). ``equiv_struct`` is not used. It would have
 merged most of the pairs structurally and made the proofs several times
 faster, but with it the Farrow fault above was reported as proved equivalent
