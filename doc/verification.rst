@@ -264,8 +264,7 @@ Scheduling
   measurements and the end-to-end cases, each of a million cycles or more,
   and the measurement below shows that ``-O2`` pays for its longer build
   there. The ``regs`` test took 292 processor seconds with its ``-O2``
-  build of the end-to-end model. No fault row uses these models except the
-  three rows of ``regs``.
+  build of the end-to-end model. No fault row uses these models.
 
 Tests measured without coverage instrumentation
 -----------------------------------------------
@@ -2137,7 +2136,8 @@ The run of release 1.2
 After the run above the back-end measurements were shortened (Cost of the
 back-end tests), ``fe_timestamp_records`` moved to the plain build,
 ``cover-burst_detect`` runs the four scenarios that give its coverage, the
-register test's fault rows stop at their first failed check, and fault row
+register test's fault rows stopped at their first failed check (they now run
+the register block bench instead), and fault row
 M15 is proved with the CORDIC as a black box. A fresh clone of the release
 tree (cdf6c6a, later commits change documents and the gate-level register
 test only) then ran ``.ci/run`` with an empty ``HOME`` on all eight cores.

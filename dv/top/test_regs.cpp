@@ -32,17 +32,6 @@ constexpr double kToneAmplitudeB = 30000.0;
 constexpr int kWarmPeriods = 130;
 constexpr int kDetectPeriods = 60;
 
-// With +stop_at_first_error (set by the fault runner) the run ends in the
-// cycle after the first failed check instead of running every section. The
-// checks and their expected values are the same either way.
-class FirstErrorStop : public Agent {
- public:
-  void drive(Bench &) override {}
-  void sample(Bench &bench) override {
-    if (bench.errors() > 0) bench.abort_run("stopped at the first failed check (+stop_at_first_error)");
-  }
-};
-
 uint32_t phase_increment(double hertz) {
   double turns = hertz / kAdcRate;
   turns -= std::floor(turns);
@@ -56,7 +45,6 @@ class RegsTest {
     bench_.add_agent(&adc_);
     bench_.add_agent(&apb_);
     bench_.add_agent(&memory_);
-    if (bench_.context().commandArgsPlusMatch("stop_at_first_error")[0]) bench_.add_agent(&first_error_stop_);
     adc_.set_generator([this](uint64_t index) { return tone_word(index); });
   }
 
@@ -599,7 +587,6 @@ class RegsTest {
   AdcSource adc_;
   ApbDriver apb_;
   AxiMemory memory_;
-  FirstErrorStop first_error_stop_;
   std::map<uint32_t, uint32_t> shadow_;
 
   bool tone_on_ = false;
