@@ -90,7 +90,22 @@ formal: $(addprefix formal-,$(FORMAL_RUN))
 formal-%: formal/%.sby
 	@mkdir -p $(BUILD)/formal
 	@rm -rf $(BUILD)/formal/$*
-	cd formal && TMPDIR=/tmp sby -f $*.sby -d ../$(BUILD)/formal/$*
+	cd formal && LRX_FORMAL_MODELS=$(FORMAL_MODELS) TMPDIR=/tmp sby -f $*.sby -d ../$(BUILD)/formal/$*
+
+# A proof and its cover job read one prepared model. Yosys runs
+# formal/models/<model>.ys once into $(BUILD)/formal/models/<model>.il, and a
+# job whose [files] list $$LRX_FORMAL_MODELS/<model>.il waits for it.
+FORMAL_MODELS := $(abspath $(BUILD)/formal/models)
+FORMAL_MODEL_USES := $(shell awk '/^\$$LRX_FORMAL_MODELS\// { job = FILENAME; \
+  sub(/^.*\//, "", job); sub(/\.sby$$/, "", job); model = $$0; sub(/^.*\//, "", model); \
+  print job ":" model }' formal/*.sby)
+$(foreach use,$(FORMAL_MODEL_USES),$(eval formal-$(firstword $(subst :, ,$(use))): \
+  $(FORMAL_MODELS)/$(lastword $(subst :, ,$(use)))))
+
+$(FORMAL_MODELS)/%.il: formal/models/%.ys $(wildcard $(RTL)/*/*.sv formal/*.sv)
+	@mkdir -p $(FORMAL_MODELS)
+	cd formal && yosys -ql $(FORMAL_MODELS)/$*.log -p 'script models/$*.ys; write_rtlil $@.tmp'
+	mv $@.tmp $@
 
 # The checks CI runs on every landing. Lint, elab, the proofs, the tests (then
 # coverage-check on their data) and the fault table share nothing, so they run

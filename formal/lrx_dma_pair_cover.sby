@@ -10,27 +10,7 @@ vcd off
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL lrx_pkg.sv lrx_dma_pkg.sv lrx_fifo.sv lrx_ram_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv lrx_dma_buffer_free.sv lrx_dma_issue.sv lrx_dma_write.sv lrx_dma_response.sv lrx_dma.sv lrx_dma_formal.sv --top lrx_dma_formal -G CHANNEL_BITS=1 -G FIXED_RINGS=1 -G RECORD_BEATS=1 -G ALL_COVERS=0
-cutpoint a:anyseq
-prep -top lrx_dma_formal
-memory_map
-opt -fast
-flatten
-opt -full
-splitcells
-splitnets -driver
-opt_clean
+read_rtlil lrx_dma_pair.il
 
 [files]
-../rtl/pkg/lrx_pkg.sv
-../rtl/backend/lrx_dma_pkg.sv
-../rtl/common/lrx_fifo.sv
-../rtl/common/lrx_ram_1r1w.sv
-../rtl/macros/fakeregfile_32x46.sv
-../rtl/macros/fakeregfile_64x64.sv
-lrx_dma_buffer_free.sv
-../rtl/backend/lrx_dma_issue.sv
-../rtl/backend/lrx_dma_write.sv
-../rtl/backend/lrx_dma_response.sv
-../rtl/backend/lrx_dma.sv
-lrx_dma_formal.sv
+$LRX_FORMAL_MODELS/lrx_dma_pair.il
