@@ -2,7 +2,6 @@
 prove
 
 [options]
-vcd_sim on
 prove: mode prove
 prove: depth 2
 

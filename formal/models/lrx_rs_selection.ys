@@ -6,4 +6,7 @@ cutpoint w:u_dec.u_bm.step_delta w:u_dec.u_bm.step_locator w:u_dec.u_bm.u_errata
 memory_map
 opt -fast
 flatten
+opt -full
+splitcells
+splitnets -driver
 opt_clean
