@@ -2,6 +2,7 @@
 prove
 
 [options]
+vcd_sim on
 prove: mode prove
 prove: depth 2
 

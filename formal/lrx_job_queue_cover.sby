@@ -2,9 +2,9 @@
 cover
 
 [options]
+vcd_sim on
 cover: mode cover
 cover: depth 18
-vcd off
 
 [engines]
 smtbmc bitwuzla

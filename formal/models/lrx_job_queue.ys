@@ -3,8 +3,3 @@ read_slang -DFORMAL ../rtl/pkg/lrx_pkg.sv ../rtl/common/lrx_fifo.sv ../rtl/backe
 prep -top lrx_job_queue_formal
 memory_map
 opt -fast
-flatten
-opt -full
-splitcells
-splitnets -driver
-opt_clean
