@@ -28,64 +28,101 @@ about later cycles, and a proof that ends undecided counts as a failure.
 Results
 =======
 
-Every job uses the ``smtbmc`` engine, with the solver given in the table. The
-time is the processor time (user and system, Yosys and the solver together)
-of one run of the job's ``.sby`` file, as ``make formal-<job>`` runs it. We
-measured all 23 jobs with the settings below on the shared eight-core
-machine, at most three jobs at a time and under a load average of about 20,
-which made their wall-clock times about 3.3 times longer. Together they took
-1,685 processor seconds, and the longest job, ``lrx_dma_ring_reset``, took
-262 s. We had no idle machine, so the wall-clock time of a job on an idle core
-was not measured. It should be close to the processor time, because a bounded
-or cover job runs one solver at a time. The ``formal:<job>`` lines of the
-durations table, which set the start order of ``make formal``, hold these
-figures.
+Every job uses the ``smtbmc`` engine, with the solver given in the table. A
+proof and its cover job read one prepared model. The Yosys script of each
+shared model (reading the sources, the cut points, ``prep``, flattening and
+splitting) is ``formal/models/<model>.ys``. ``make`` runs it once into
+``build/formal/models/<model>.il`` before the first job that needs it, and the
+``.sby`` files of both jobs read that file. Their ``[files]`` section names it
+as ``$LRX_FORMAL_MODELS/<model>.il``, which ``make formal-<job>`` sets, so a
+job started by hand needs that variable as well. The proofs ``lrx_dma``,
+``lrx_dma_rings`` and ``lrx_dma_ring_reset`` read the models of their cover
+jobs, which are built with ``ALL_COVERS=0``. A bounded proof does not look at
+cover statements, so this changes nothing that it checks.
 
-==============================  ===========================  =======  ========  =====  =======  =========
-Job                             Unit and size                Kind     Solver    Depth  Result   Processor
-==============================  ===========================  =======  ========  =====  =======  =========
-``lrx_fifo``                    ``lrx_fifo``, 4 bits x 3     full     Yices     12     pass     4 s
-``lrx_job_queue``               ``lrx_job_queue``, full      full     Bitwuzla  2      pass     185 s
-``lrx_job_queue_cover``         same                         cover    Bitwuzla  18     reached  9 s
-``lrx_dma_axi``                 DMA issue, write, response   full     Bitwuzla  2      pass     6 s
-``lrx_dma_axi_cover``           same                         cover    Bitwuzla  23     reached  14 s
-``lrx_dma``                     ``lrx_dma``, channels 0, 1,  bounded  Bitwuzla  14     pass     82 s
+The time is the processor time (user and system, Yosys and the solver
+together) of ``make formal-<job>`` with its model already built. On the
+shared eight-core machine it moves with the load: the settings before this
+change took 1,685 s in all under a load average of about 20, at most three
+jobs at a time, and 1,121 s in a run of their own under a load average of 10
+to 13. We therefore ran every job twice at the same time on two cores, once
+as it was before the models were shared (Before) and once as it is now
+(After), one job after another and under a load average of about 16.
+Together the jobs took 855 s before and 785 s after. The eight models took
+37 s more by the count in their Yosys logs, so ``make formal`` now costs
+about 822 processor seconds. The longest job, ``lrx_dma_ring_reset``, took
+123 s. Note that ``lrx_payload``, ``lrx_timing_weights``, the
+detector, frame sync and FIFO jobs run as before, so their two columns show
+how far two runs of the same job differ. We had no idle machine, so the
+wall-clock time of a job on an idle core was not measured. It should be close
+to the processor time, because a bounded or cover job runs one solver at a
+time. The ``formal:<job>`` lines of the durations table, which set the start
+order of ``make formal``, hold the After figures.
+
+==============================  ===========================  =======  ========  =====  =======  ======  ======
+Job                             Unit and size                Kind     Solver    Depth  Result   Before  After
+==============================  ===========================  =======  ========  =====  =======  ======  ======
+``lrx_fifo``                    ``lrx_fifo``, 4 bits x 3     full     Yices     12     pass     2 s     2 s
+``lrx_job_queue``               ``lrx_job_queue``, full      full     Bitwuzla  2      pass     82 s    82 s
+``lrx_job_queue_cover``         same                         cover    Bitwuzla  18     reached  4 s     4 s
+``lrx_dma_axi``                 DMA issue, write, response   full     Bitwuzla  2      pass     3 s     2 s
+``lrx_dma_axi_cover``           same                         cover    Bitwuzla  23     reached  7 s     7 s
+``lrx_dma``                     ``lrx_dma``, channels 0, 1,  bounded  Bitwuzla  14     pass     46 s    39 s
                                 one-beat records
-``lrx_dma_pair_cover``          same                         cover    Bitwuzla  10     reached  17 s
-``lrx_dma_reuse``               ``lrx_dma``, channel 0,      bounded  Bitwuzla  28     pass     186 s
+``lrx_dma_pair_cover``          same                         cover    Bitwuzla  10     reached  9 s     3 s
+``lrx_dma_reuse``               ``lrx_dma``, channel 0,      bounded  Bitwuzla  28     pass     81 s    78 s
                                 one-beat records
-``lrx_dma_cover``               same as ``lrx_dma_reuse``    cover    Bitwuzla  20     reached  30 s
-``lrx_dma_rings``               ``lrx_dma``, channel 0,      bounded  Bitwuzla  20     pass     198 s
+``lrx_dma_cover``               same as ``lrx_dma_reuse``    cover    Bitwuzla  20     reached  16 s    11 s
+``lrx_dma_rings``               ``lrx_dma``, channel 0,      bounded  Bitwuzla  20     pass     107 s   105 s
                                 one-beat records
-``lrx_dma_rings_cover``         same                         cover    Bitwuzla  10     reached  16 s
-``lrx_dma_ring_reset``          ``lrx_dma``, channel 0,      bounded  Bitwuzla  18     pass     262 s
+``lrx_dma_rings_cover``         same                         cover    Bitwuzla  10     reached  9 s     3 s
+``lrx_dma_ring_reset``          ``lrx_dma``, channel 0,      bounded  Bitwuzla  18     pass     130 s   123 s
                                 one-beat records
-``lrx_dma_ring_reset_cover``    same                         cover    Bitwuzla  10     reached  17 s
-``lrx_payload``                 ``lrx_payload``, channels    bounded  Bitwuzla  18     pass     231 s
+``lrx_dma_ring_reset_cover``    same                         cover    Bitwuzla  10     reached  9 s     3 s
+``lrx_payload``                 ``lrx_payload``, channels    bounded  Bitwuzla  18     pass     109 s   117 s
                                 0, 1, 1- or 2-byte frames
-``lrx_payload_record``          same, fixed opening          bounded  Bitwuzla  36     pass     162 s
-``lrx_payload_cover``           same as                      cover    Bitwuzla  36     reached  35 s
+``lrx_payload_record``          same, fixed opening          bounded  Bitwuzla  36     pass     81 s    84 s
+``lrx_payload_cover``           same as                      cover    Bitwuzla  36     reached  18 s    13 s
                                 ``lrx_payload_record``
-``lrx_detector_diversity``      ``lrx_detector``, three      full     Bitwuzla  2      pass     10 s
+``lrx_detector_diversity``      ``lrx_detector``, three      full     Bitwuzla  2      pass     5 s     5 s
                                 copies, 16 channels
-``lrx_timing_weights``          ``lrx_timing``, 16           full     Bitwuzla  2      pass     42 s
+``lrx_timing_weights``          ``lrx_timing``, 16           full     Bitwuzla  2      pass     24 s    24 s
                                 channels, estimator and
                                 sample buffer free
-``lrx_detector_stall``          ``lrx_detector``, 16         full     Bitwuzla  2      pass     2 s
+``lrx_detector_stall``          ``lrx_detector``, 16         full     Bitwuzla  2      pass     1 s     1 s
                                 channels
-``lrx_frame_sync_hold``         ``lrx_frame_sync``, header   full     Bitwuzla  3      pass     14 s
+``lrx_frame_sync_hold``         ``lrx_frame_sync``, header   full     Bitwuzla  3      pass     8 s     8 s
                                 decision cut
-``lrx_frame_sync_hold_paced``   same, paced payload side     full     Bitwuzla  3      pass     14 s
-``lrx_rs_selection``            ``lrx_rs_decoder``, lane     full     Bitwuzla  2      pass     106 s
+``lrx_frame_sync_hold_paced``   same, paced payload side     full     Bitwuzla  3      pass     7 s     8 s
+``lrx_rs_selection``            ``lrx_rs_decoder``, lane     full     Bitwuzla  2      pass     72 s    58 s
                                 results and Berlekamp-Massey
                                 updates free
-``lrx_rs_selection_cover``      same                         cover    Yices     27     reached  43 s
-==============================  ===========================  =======  ========  =====  =======  =========
+``lrx_rs_selection_cover``      same                         cover    Yices     27     reached  24 s    6 s
+==============================  ===========================  =======  ========  =====  =======  ======  ======
 
-Yosys takes 11 to 13 s of each DMA and payload job and 21 s of
-``lrx_timing_weights``. A bounded job spends most of its time in its last few
-steps: ``lrx_dma_reuse`` is about a third of its way when it starts step 20 of
-28, and ``lrx_dma_ring_reset`` spends about half of its time on its last step.
+==========================  ===================================================  =========
+Model                       Read by                                              Processor
+==========================  ===================================================  =========
+``lrx_dma_pair``            ``lrx_dma``, ``lrx_dma_pair_cover``                  7 s
+``lrx_dma_rings``           ``lrx_dma_rings``, ``lrx_dma_rings_cover``           6 s
+``lrx_dma_reuse``           ``lrx_dma_reuse``, ``lrx_dma_cover``                 6 s
+``lrx_dma_ring_reset``      ``lrx_dma_ring_reset``, ``lrx_dma_ring_reset_cover`` 6 s
+``lrx_payload_record``      ``lrx_payload_record``, ``lrx_payload_cover``        6 s
+``lrx_rs_selection``        ``lrx_rs_selection``, ``lrx_rs_selection_cover``     4 s
+``lrx_job_queue``           ``lrx_job_queue``, ``lrx_job_queue_cover``           1 s
+``lrx_dma_axi``             ``lrx_dma_axi``, ``lrx_dma_axi_cover``               1 s
+==========================  ===================================================  =========
+
+Preparing a DMA or payload model takes about 6 s of processor time, and
+before the change every job prepared its own. A DMA cover job reaches its
+points within a few seconds, so the four of them took 9 to 16 s each in the
+run above and now take 3 to 11 s. Flattening the RS selection model and splitting its
+registers made its induction shorter by a fifth and its cover job much
+shorter (see below). The bounded jobs of ``lrx_dma`` and
+``lrx_payload`` are now about seven tenths of the total. They spend most of
+their time in their last few steps: ``lrx_dma_reuse`` is about a third of its
+way when it starts step 20 of 28, and ``lrx_dma_ring_reset`` spends about half
+of its time on its last step. None of the settings we tried made them faster.
 
 Other solvers and settings
 --------------------------
@@ -127,12 +164,56 @@ options that passed is a clear gain, and ``--nopresat`` would also drop the
 check that the assumptions can be met at every step. We kept the settings
 as they were.
 
-The scripts already flatten the DMA and payload designs and split their
-registers by use, so the wide data that no property reads (the header RAM,
-the buffered and W data, the syndromes and the payload bytes) drops out
-before the solver sees it. The designs have one clock and a synchronous
-reset, so the multiclock and asynchronous-reset options do not apply, and we
-did not time them.
+The scripts flatten the DMA and payload designs and split their registers by
+use, so the wide data that no property reads (the header RAM, the buffered
+and W data, the syndromes and the payload bytes) drops out before the solver
+sees it. The designs have one clock and a synchronous reset, so the
+multiclock and asynchronous-reset options do not apply, and we did not time
+them.
+
+In the round that shared the models we tried the settings below, one job at
+a time beside another of our jobs, under a load average of 10 to 17. The
+Bitwuzla options were timed on ``lrx_dma_ring_reset`` cut to depth 16, which
+took 51 s of processor time as it was. Each run to the end passed.
+
+==========================  ==============================  ==========================================
+Job                         Trial                           Result
+==========================  ==============================  ==========================================
+``lrx_dma_ring_reset``,     Bitwuzla without skeleton       52 s
+depth 16                    preprocessing
+same                        Bitwuzla without preprocessing  61 s
+same                        Bitwuzla without abstraction    50 s
+same                        Bitwuzla rewrite level 1        52 s
+same                        CryptoMiniSat as Bitwuzla's     Not compiled into this Bitwuzla (nor is
+                            SAT solver                      Kissat)
+same                        ``--nounroll``                  60 s
+same                        ``--stbv``                      71 s
+``lrx_dma_ring_reset``      ``btor btormc``                 Bound 11 after about 60 s, where
+                                                            ``smtbmc`` needs 11 s, because it checks
+                                                            every property on its own at every bound;
+                                                            stopped
+``lrx_dma_reuse``           ABC PDR, as a full proof        Frame 25 after 92 s with 27 properties
+                                                            timed out, stopped
+``lrx_rs_selection``        ABC PDR                         Frame 20 after 19 s with 40 properties
+                                                            timed out, stopped
+``lrx_timing_weights``      ABC PDR                         Frame 34 after 20 s with 8 properties
+                                                            timed out, stopped
+``lrx_job_queue``           Flattened, ``opt -full``,       95 s and 89 s, against 114 s as it was,
+                            registers split                 but 101 s against 100 s when run beside
+                                                            the job as it was; not kept
+``lrx_job_queue``           ``--nounroll``                  99 s
+``lrx_rs_selection``        Flattened, ``opt -full``,       54 s and 51 s, against 73 s as it was;
+                            registers split                 kept
+``lrx_rs_selection_cover``  The same model                  11 s, against 28 s as it was; kept
+``lrx_timing_weights``      Flattened, ``opt -full``,       22 s and 26 s, against 26 s as it was
+                            registers split
+``lrx_timing_weights``      ``memory -nomap``               38 s
+==========================  ==============================  ==========================================
+
+The times of whole jobs in this table include Yosys. We did not take
+``--nopresat`` again, for the reason given above, and did not lower a
+depth.
+
 
 Job queue
 =========
@@ -281,8 +362,8 @@ Buffer use                 A beat is written only into an offered entry and read
 which two channels' records, their data beats and a header write can meet: two
 channels, rings of one and two slots and records of one data beat. The depths
 were chosen so that each job takes a few minutes of processor time (82 to 262
-s, see Results). A depth of 15 for ``lrx_dma`` took about three times as long
-as 14.
+s when they were set, see Results for the latest figures). A depth of 15 for
+``lrx_dma`` took about three times as long as 14.
 
 We kept every depth when we last measured the jobs. Every cover point of the
 reuse configuration is reached by cycle 18 (``lrx_dma_cover``, depth 20), so
@@ -312,8 +393,9 @@ Job                      Configuration                   Depth   What the depth 
 Each configuration has a cover job. ``lrx_dma_pair_cover``,
 ``lrx_dma_rings_cover`` and ``lrx_dma_ring_reset_cover`` run three of them to
 depth 10 and reach a beat written into the stand-in at cycle 3 and a data beat
-on W at cycle 8, each in 16 or 17 s of processor time. ``lrx_dma_cover`` runs the reuse configuration and reaches
-these cover points:
+on W at cycle 8, each in about 3 s of processor time once its model is
+built. ``lrx_dma_cover`` runs the reuse configuration and reaches these cover
+points:
 
 ==============================================================  =====
 Cover point                                                     Cycle
@@ -761,6 +843,12 @@ cores, with a load average of about 22 on the machine. The proof took 119 s
 second run, and the cover job 56 s (43 s). Together they are above the 120 processor seconds we aim at for a
 proof in CI. Without the conflict note's position check the proof needed
 58 s.
+
+The model is now flattened and its registers split by use, as in the DMA and
+payload jobs, which took a fifth off the induction and more than half off the
+cover job (see Results). Both jobs write their traces from the solver, as
+before. The fault runs below were made with the earlier script, and of them
+only the first was run again on the split model.
 
 The cover job reaches, from reset, an errata correction at step 26, and a
 conflict, an errors-only correction of a job whose errata decode also
