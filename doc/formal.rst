@@ -847,8 +847,10 @@ proof in CI. Without the conflict note's position check the proof needed
 The model is now flattened and its registers split by use, as in the DMA and
 payload jobs, which took a fifth off the induction and more than half off the
 cover job (see Results). Both jobs write their traces from the solver, as
-before. The fault runs below were made with the earlier script, and of them
-only the first was run again on the split model.
+before. The fault runs below were made with the earlier script. Of them only
+the first was run again on the split model, where the induction failed in
+10 s of processor time, model included, on the Forney schedule's step bound
+(``forney_step_r <= forney_last``) instead of the selection property.
 
 The cover job reaches, from reset, an errata correction at step 26, and a
 conflict, an errors-only correction of a job whose errata decode also
