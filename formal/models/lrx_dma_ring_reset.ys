@@ -9,3 +9,10 @@ opt -full
 splitcells
 splitnets -driver
 opt_clean
+
+# Map the logic to gates. This takes about a fifth off this search, but it made
+# the other DMA and payload searches slower.
+techmap
+opt -fast
+abc
+opt_clean
