@@ -47,11 +47,13 @@ change took 1,685 s in all under a load average of about 20, at most three
 jobs at a time, and 1,121 s in a run of their own under a load average of 10
 to 13. We therefore ran every job twice at the same time on two cores, once
 as it was before the models were shared (Before) and once as it is now
-(After), one job after another and under a load average of about 16.
-Together the jobs took 855 s before and 785 s after. The eight models took
-37 s more by the count in their Yosys logs, so ``make formal`` now costs
-about 822 processor seconds. The longest job, ``lrx_dma_ring_reset``, took
-123 s. Note that ``lrx_payload``, ``lrx_timing_weights``, the
+(After), one job after another and under a load average of about 16. The
+two ring reset jobs were measured again in the same way, under a lower load,
+after their model had been mapped to gates (see below), and the table gives
+that run. Together the jobs took 833 s before and 748 s after. The eight models took
+40 s more by the count in their Yosys logs, so ``make formal`` now costs
+about 789 processor seconds. The longest job, ``lrx_payload``, took
+117 s. Note that ``lrx_payload``, ``lrx_timing_weights``, the
 detector, frame sync and FIFO jobs run as before, so their two columns show
 how far two runs of the same job differ. We had no idle machine, so the
 wall-clock time of a job on an idle core was not measured. It should be close
@@ -59,59 +61,59 @@ to the processor time, because a bounded or cover job runs one solver at a
 time. The ``formal:<job>`` lines of the durations table, which set the start
 order of ``make formal``, hold the After figures.
 
-==============================  ===========================  =======  ========  =====  =======  ======  ======
-Job                             Unit and size                Kind     Solver    Depth  Result   Before  After
-==============================  ===========================  =======  ========  =====  =======  ======  ======
-``lrx_fifo``                    ``lrx_fifo``, 4 bits x 3     full     Yices     12     pass     2 s     2 s
-``lrx_job_queue``               ``lrx_job_queue``, full      full     Bitwuzla  2      pass     82 s    82 s
-``lrx_job_queue_cover``         same                         cover    Bitwuzla  18     reached  4 s     4 s
-``lrx_dma_axi``                 DMA issue, write, response   full     Bitwuzla  2      pass     3 s     2 s
-``lrx_dma_axi_cover``           same                         cover    Bitwuzla  23     reached  7 s     7 s
-``lrx_dma``                     ``lrx_dma``, channels 0, 1,  bounded  Bitwuzla  14     pass     46 s    39 s
+==============================  ============================  =======  ========  =====  =======  ======  ======
+Job                             Unit and size                 Kind     Solver    Depth  Result   Before  After
+==============================  ============================  =======  ========  =====  =======  ======  ======
+``lrx_fifo``                    ``lrx_fifo``, 4 bits x 3      full     Yices     12     pass     2 s     2 s
+``lrx_job_queue``               ``lrx_job_queue``, full       full     Bitwuzla  2      pass     82 s    82 s
+``lrx_job_queue_cover``         same                          cover    Bitwuzla  18     reached  4 s     4 s
+``lrx_dma_axi``                 DMA issue, write, response    full     Bitwuzla  2      pass     3 s     2 s
+``lrx_dma_axi_cover``           same                          cover    Bitwuzla  23     reached  7 s     7 s
+``lrx_dma``                     ``lrx_dma``, channels 0, 1,   bounded  Bitwuzla  14     pass     46 s    39 s
                                 one-beat records
-``lrx_dma_pair_cover``          same                         cover    Bitwuzla  10     reached  9 s     3 s
-``lrx_dma_reuse``               ``lrx_dma``, channel 0,      bounded  Bitwuzla  28     pass     81 s    78 s
+``lrx_dma_pair_cover``          same                          cover    Bitwuzla  10     reached  9 s     3 s
+``lrx_dma_reuse``               ``lrx_dma``, channel 0,       bounded  Bitwuzla  28     pass     81 s    78 s
                                 one-beat records
-``lrx_dma_cover``               same as ``lrx_dma_reuse``    cover    Bitwuzla  20     reached  16 s    11 s
-``lrx_dma_rings``               ``lrx_dma``, channel 0,      bounded  Bitwuzla  20     pass     107 s   105 s
+``lrx_dma_cover``               same as ``lrx_dma_reuse``     cover    Bitwuzla  20     reached  16 s    11 s
+``lrx_dma_rings``               ``lrx_dma``, channel 0,       bounded  Bitwuzla  20     pass     107 s   105 s
                                 one-beat records
-``lrx_dma_rings_cover``         same                         cover    Bitwuzla  10     reached  9 s     3 s
-``lrx_dma_ring_reset``          ``lrx_dma``, channel 0,      bounded  Bitwuzla  18     pass     130 s   123 s
+``lrx_dma_rings_cover``         same                          cover    Bitwuzla  10     reached  9 s     3 s
+``lrx_dma_ring_reset``          ``lrx_dma``, channel 0,       bounded  Bitwuzla  18     pass     108 s   83 s
                                 one-beat records
-``lrx_dma_ring_reset_cover``    same                         cover    Bitwuzla  10     reached  9 s     3 s
-``lrx_payload``                 ``lrx_payload``, channels    bounded  Bitwuzla  18     pass     109 s   117 s
+``lrx_dma_ring_reset_cover``    same                          cover    Bitwuzla  10     reached  9 s     6 s
+``lrx_payload``                 ``lrx_payload``, channels     bounded  Bitwuzla  18     pass     109 s   117 s
                                 0, 1, 1- or 2-byte frames
-``lrx_payload_record``          same, fixed opening          bounded  Bitwuzla  36     pass     81 s    84 s
-``lrx_payload_cover``           same as                      cover    Bitwuzla  36     reached  18 s    13 s
+``lrx_payload_record``          same, fixed opening           bounded  Bitwuzla  36     pass     81 s    84 s
+``lrx_payload_cover``           same as                       cover    Bitwuzla  36     reached  18 s    13 s
                                 ``lrx_payload_record``
-``lrx_detector_diversity``      ``lrx_detector``, three      full     Bitwuzla  2      pass     5 s     5 s
+``lrx_detector_diversity``      ``lrx_detector``, three       full     Bitwuzla  2      pass     5 s     5 s
                                 copies, 16 channels
-``lrx_timing_weights``          ``lrx_timing``, 16           full     Bitwuzla  2      pass     24 s    24 s
+``lrx_timing_weights``          ``lrx_timing``, 16            full     Bitwuzla  2      pass     24 s    24 s
                                 channels, estimator and
                                 sample buffer free
-``lrx_detector_stall``          ``lrx_detector``, 16         full     Bitwuzla  2      pass     1 s     1 s
+``lrx_detector_stall``          ``lrx_detector``, 16          full     Bitwuzla  2      pass     1 s     1 s
                                 channels
-``lrx_frame_sync_hold``         ``lrx_frame_sync``, header   full     Bitwuzla  3      pass     8 s     8 s
+``lrx_frame_sync_hold``         ``lrx_frame_sync``, header    full     Bitwuzla  3      pass     8 s     8 s
                                 decision cut
-``lrx_frame_sync_hold_paced``   same, paced payload side     full     Bitwuzla  3      pass     7 s     8 s
-``lrx_rs_selection``            ``lrx_rs_decoder``, lane     full     Bitwuzla  2      pass     72 s    58 s
+``lrx_frame_sync_hold_paced``   same, paced payload side      full     Bitwuzla  3      pass     7 s     8 s
+``lrx_rs_selection``            ``lrx_rs_decoder``, lane      full     Bitwuzla  2      pass     72 s    58 s
                                 results and Berlekamp-Massey
                                 updates free
-``lrx_rs_selection_cover``      same                         cover    Yices     27     reached  24 s    6 s
-==============================  ===========================  =======  ========  =====  =======  ======  ======
+``lrx_rs_selection_cover``      same                          cover    Yices     27     reached  24 s    6 s
+==============================  ============================  =======  ========  =====  =======  ======  ======
 
-==========================  ===================================================  =========
-Model                       Read by                                              Processor
-==========================  ===================================================  =========
-``lrx_dma_pair``            ``lrx_dma``, ``lrx_dma_pair_cover``                  7 s
-``lrx_dma_rings``           ``lrx_dma_rings``, ``lrx_dma_rings_cover``           6 s
-``lrx_dma_reuse``           ``lrx_dma_reuse``, ``lrx_dma_cover``                 6 s
-``lrx_dma_ring_reset``      ``lrx_dma_ring_reset``, ``lrx_dma_ring_reset_cover`` 6 s
-``lrx_payload_record``      ``lrx_payload_record``, ``lrx_payload_cover``        6 s
-``lrx_rs_selection``        ``lrx_rs_selection``, ``lrx_rs_selection_cover``     4 s
-``lrx_job_queue``           ``lrx_job_queue``, ``lrx_job_queue_cover``           1 s
-``lrx_dma_axi``             ``lrx_dma_axi``, ``lrx_dma_axi_cover``               1 s
-==========================  ===================================================  =========
+==========================  ======================================================  =========
+Model                       Read by                                                 Processor
+==========================  ======================================================  =========
+``lrx_dma_ring_reset``      ``lrx_dma_ring_reset``, ``lrx_dma_ring_reset_cover``    10 s
+``lrx_dma_pair``            ``lrx_dma``, ``lrx_dma_pair_cover``                     7 s
+``lrx_dma_rings``           ``lrx_dma_rings``, ``lrx_dma_rings_cover``              6 s
+``lrx_dma_reuse``           ``lrx_dma_reuse``, ``lrx_dma_cover``                    6 s
+``lrx_payload_record``      ``lrx_payload_record``, ``lrx_payload_cover``           6 s
+``lrx_rs_selection``        ``lrx_rs_selection``, ``lrx_rs_selection_cover``        4 s
+``lrx_job_queue``           ``lrx_job_queue``, ``lrx_job_queue_cover``              1 s
+``lrx_dma_axi``             ``lrx_dma_axi``, ``lrx_dma_axi_cover``                  1 s
+==========================  ======================================================  =========
 
 Preparing a DMA or payload model takes about 6 s of processor time, and
 before the change every job prepared its own. A DMA cover job reaches its
@@ -122,7 +124,14 @@ shorter (see below). The bounded jobs of ``lrx_dma`` and
 ``lrx_payload`` are now about seven tenths of the total. They spend most of
 their time in their last few steps: ``lrx_dma_reuse`` is about a third of its
 way when it starts step 20 of 28, and ``lrx_dma_ring_reset`` spends about half
-of its time on its last step. None of the settings we tried made them faster.
+of its time on its last step. Of the settings we tried, only mapping the logic
+of the model to gates (``techmap`` and ``abc`` after the split) made one of
+them faster, ``lrx_dma_ring_reset``, by 15 to 21 % in three runs beside the
+job as it was. Its cover job then takes 6 s instead of 3 s. The same mapping
+made ``lrx_dma_reuse`` and ``lrx_payload`` much slower, so only that model is
+mapped. We ran the mapped model with the host of the first ring lock
+(``HOST_SETTLE=1``), and the search still fails at the same cycle as in
+section Ring writes after a disable.
 
 Other solvers and settings
 --------------------------
@@ -208,6 +217,14 @@ same                        ``--stbv``                      71 s
 ``lrx_timing_weights``      Flattened, ``opt -full``,       22 s and 26 s, against 26 s as it was
                             registers split
 ``lrx_timing_weights``      ``memory -nomap``               38 s
+``lrx_dma_ring_reset``      Logic mapped to gates           121 s, 124 s and 108 s as it was, against
+                            (``techmap``, ``abc``)          100 s, 98 s and 92 s (model included)
+                                                            beside them; kept
+``lrx_dma_rings``           The same                        95 s, against 96 s as it was
+``lrx_dma_reuse``           The same                        120 s, against 77 s as it was
+``lrx_payload``             The same                        288 s, against 95 s as it was
+``lrx_payload_record``      The same                        Stopped unfinished to make room for the
+                                                            runs above
 ==========================  ==============================  ==========================================
 
 The times of whole jobs in this table include Yosys. We did not take
@@ -393,7 +410,7 @@ Job                      Configuration                   Depth   What the depth 
 Each configuration has a cover job. ``lrx_dma_pair_cover``,
 ``lrx_dma_rings_cover`` and ``lrx_dma_ring_reset_cover`` run three of them to
 depth 10 and reach a beat written into the stand-in at cycle 3 and a data beat
-on W at cycle 8, each in about 3 s of processor time once its model is
+on W at cycle 8, each in 3 to 6 s of processor time once its model is
 built. ``lrx_dma_cover`` runs the reuse configuration and reaches these cover
 points:
 
