@@ -41,25 +41,25 @@ jobs, which are built with ``ALL_COVERS=0``. A bounded proof does not look at
 cover statements, so this changes nothing that it checks.
 
 The time is the processor time (user and system, Yosys and the solver
-together) of ``make formal-<job>`` with its model already built. On the
-shared eight-core machine it moves with the load: the settings before this
-change took 1,685 s in all under a load average of about 20, at most three
-jobs at a time, and 1,121 s in a run of their own under a load average of 10
-to 13. We therefore ran every job twice at the same time on two cores, once
-as it was before the models were shared (Before) and once as it is now
-(After), one job after another and under a load average of about 16. The
-two ring reset jobs were measured again in the same way, under a lower load,
-after their model had been mapped to gates (see below), and the table gives
-that run. Together the jobs took 833 s before and 748 s after. The eight models took
-40 s more by the count in their Yosys logs, so ``make formal`` now costs
-about 789 processor seconds. The longest job, ``lrx_payload``, took
-117 s. Note that ``lrx_payload``, ``lrx_timing_weights``, the
-detector, frame sync and FIFO jobs run as before, so their two columns show
-how far two runs of the same job differ. We had no idle machine, so the
-wall-clock time of a job on an idle core was not measured. It should be close
-to the processor time, because a bounded or cover job runs one solver at a
-time. The ``formal:<job>`` lines of the durations table, which set the start
-order of ``make formal``, hold the After figures.
+together) of ``make formal-<job>`` with its model already built. On the shared
+eight-core machine it moves with the load: the settings before this change
+took 1,685 s in all under a load average of about 20, at most three jobs at a
+time, and 1,121 s in a run of their own, two at a time, under a load average
+of 10 to 13. We therefore ran every job twice at the same time on two cores,
+once as it was before the models were shared (Before) and once as it is now
+(After), one job after another and under a load average of about 16. The two
+ring reset jobs were measured again in the same way, under a lower load, after
+their model had been mapped to gates (see below), and the table gives that
+run. Together the jobs took 833 s before and 748 s after. The eight models
+took 40 s more by the count in their Yosys logs, so ``make formal`` now costs
+about 789 processor seconds. The longest job, ``lrx_payload``, took 117 s.
+Note that ``lrx_payload``, ``lrx_timing_weights``, the detector, frame sync
+and FIFO jobs run as before, so their two columns show how far two runs of the
+same job differ. We had no idle machine, so the wall-clock time of a job on an
+idle core was not measured. It should be close to the processor time, because
+a bounded or cover job runs one solver at a time. The ``formal:<job>`` lines
+of the durations table, which set the start order of ``make formal``, hold the
+After figures.
 
 ==============================  ============================  =======  ========  =====  =======  ======  ======
 Job                             Unit and size                 Kind     Solver    Depth  Result   Before  After
@@ -115,20 +115,20 @@ Model                       Read by                                             
 ``lrx_dma_axi``             ``lrx_dma_axi``, ``lrx_dma_axi_cover``                  1 s
 ==========================  ======================================================  =========
 
-Preparing a DMA or payload model takes about 6 s of processor time, and
-before the change every job prepared its own. A DMA cover job reaches its
-points within a few seconds, so the four of them took 9 to 16 s each in the
-run above and now take 3 to 11 s. Flattening the RS selection model and splitting its
-registers made its induction shorter by a fifth and its cover job much
-shorter (see below). The bounded jobs of ``lrx_dma`` and
-``lrx_payload`` are now about seven tenths of the total. They spend most of
-their time in their last few steps: ``lrx_dma_reuse`` is about a third of its
-way when it starts step 20 of 28, and ``lrx_dma_ring_reset`` spends about half
-of its time on its last step. Of the settings we tried, only mapping the logic
-of the model to gates (``techmap`` and ``abc`` after the split) made one of
-them faster, ``lrx_dma_ring_reset``, by 15 to 21 % in three runs beside the
-job as it was. Its cover job then takes 6 s instead of 3 s. The same mapping
-made ``lrx_dma_reuse`` and ``lrx_payload`` much slower, so only that model is
+Preparing a DMA or payload model takes about 6 s of processor time, and before
+the change every job prepared its own. A DMA cover job reaches its points
+within a few seconds, so the four of them took 9 to 16 s each in the run above
+and now take 3 to 11 s. Flattening the RS selection model and splitting its
+registers made its induction shorter by a fifth and its cover job much shorter
+(see below). The bounded jobs of ``lrx_dma`` and ``lrx_payload`` are now about
+seven tenths of the total. They spend most of their time in their last few
+steps: ``lrx_dma_reuse`` is about a third of its way when it starts step 20 of
+28, and ``lrx_dma_ring_reset`` spends about half of its time on its last step.
+Of the settings we tried, only mapping the logic of the model to gates
+(``techmap`` and ``abc`` after the split) made one of them faster,
+``lrx_dma_ring_reset``, by 15 to 21 % in three runs beside the job as it was.
+Its cover job then takes 6 s instead of 3 s. The same mapping made
+``lrx_dma_reuse`` and ``lrx_payload`` much slower, so only that model is
 mapped. We ran the mapped model with the host of the first ring lock
 (``HOST_SETTLE=1``), and the search still fails at the same cycle as in
 section Ring writes after a disable.
