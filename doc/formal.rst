@@ -52,7 +52,10 @@ ring reset jobs were measured again in the same way, under a lower load, after
 their model had been mapped to gates (see below), and the table gives that
 run. Together the jobs took 833 s before and 748 s after. The eight models
 took 40 s more by the count in their Yosys logs, so ``make formal`` now costs
-about 789 processor seconds. The longest job, ``lrx_payload``, took 117 s.
+about 789 processor seconds. A whole ``make -j2 formal`` from an empty
+``build/formal``, run afterwards beside another ``make ci`` under a load
+average of 16 to 18, passed in 847 processor seconds (1,113 s of wall-clock
+time). The longest job, ``lrx_payload``, took 117 s.
 Note that ``lrx_payload``, ``lrx_timing_weights``, the detector, frame sync
 and FIFO jobs run as before, so their two columns show how far two runs of the
 same job differ. We had no idle machine, so the wall-clock time of a job on an
