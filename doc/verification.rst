@@ -690,6 +690,120 @@ results line for line (only the printed run times differ). Most of what is
 left is the frame generator's pulse shaping and the Python reference of the
 burst detector.
 
+Simulator and compiler settings
+-------------------------------
+
+We measured simulator and compiler settings on the three models that simulate
+the most cycles in ``make ci``: the coverage build of ``lrx_top`` (about 36
+million cycles a run), its plain build (about 40 million) and the plain
+back-end model (about 190 million). Each setting was built in its own model
+folder and timed on a fixed stretch. For ``lrx_top`` this is the start of the
+``e2e_stall`` case, run as ``make test-e2e_stall`` runs it, with a copy of the
+test bench that stops at a given cycle (kept outside the repository). For the
+back end it is the start of the ``backend_accuracy`` case with the harness's
+``+stop`` knob. The figures are user seconds of single runs on the shared
+machine, with the number of runs in parentheses where there were more than
+two. Runs of one model differed by up to 15 % from each other, so a smaller
+difference is not resolved here. Some variants were built with three or four
+build jobs instead of two, which changes only how Verilator groups the C++
+files.
+
+================================  ===============  ===============  ===============
+Setting                           ``lrx_top``      ``lrx_top``      Back end,
+                                  coverage,        plain,           plain,
+                                  500,000 cycles   2,000,000        2,000,000
+                                                   cycles           cycles
+================================  ===============  ===============  ===============
+Before (``-O2``)                  30.1 to 34.2     33.5 to 39.6     25.7 to 31.6
+                                  (6)              (3)              (6)
+``OPT_FAST=-O3``                  30.3 to 34.5
+                                  (4)
+``OPT_FAST=-Os``                                   53.5, 56.9       40.4
+``-O2`` without code alignment    31.4, 31.6
+Verilator ``-O3``                 34.9
+Linked statically                 30.0 to 31.5     35.8, 36.0       29.7, 30.3
+                                  (3)
+``OPT_GLOBAL=-O2``                32.9, 34.3                        25.8 to 30.1
+                                                                    (4)
+``OPT_GLOBAL=-O3``                                                  29.7
+``--coverage-line`` alone         29.3, 30.0
+``--unroll-count 8``              21.2, 23.4
+================================  ===============  ===============  ===============
+
+Only ``--unroll-count 8`` made a difference larger than the noise. Verilator
+unrolls every loop of up to 64 iterations by default, so a loop over the
+sixteen channels becomes sixteen copies of its body, each with its own
+counter increments and branches in the coverage build. The per-cycle code of
+the coverage model is about 0.9 MB (0.6 MB in the plain model), and the
+model's sequential blocks run in every cycle. That is far more than the
+512 kB second-level cache of a core on the build machine. A profile of the
+coverage model spreads the time evenly over jumps and counter increments in
+these blocks, with no hot loop, which is how a simulation looks when
+instruction fetch limits it. The counters alone do not explain the slowdown,
+because the model increments only about 7,000 of them per cycle. With
+``--unroll-count 8`` a loop of more than eight iterations stays a loop, and the
+coverage executable's code shrinks from 4.6 MB to 3.3 MB. The plain models
+are the other way round: rolled loops made them slower (table below), so they
+keep Verilator's default.
+
+The other settings:
+
+* ``-fno-stack-protector`` and ``-fomit-frame-pointer`` are already the
+  compiler's behaviour at ``-O2`` here. ``-fno-plt`` and
+  ``-fno-semantic-interposition`` change only calls into shared libraries,
+  which take a negligible share of the profile, and the static link above
+  gained nothing either.
+* Verilator's ``-O3`` wrote the same model code for ``lrx_top`` as ``-O2``, so
+  only the grouping of the files differed. The design is already inlined into
+  one module, which leaves nothing for ``--inline-mult`` to change.
+* ``OPT_GLOBAL`` compiles Verilator's run-time library, which holds the
+  assertion enable checks (``assertCtlGet`` and ``assertOnMask``, 4 % of the
+  coverage profile). ``-O2`` inlines one into the other, but the gain is below
+  the noise.
+* ``--coverage-line`` alone ran at the low end of the runs before, so
+  ``--coverage-user`` costs a few percent at most (6 % in the back-end model,
+  as measured above). It stays, because ``make coverage-check`` requires the
+  cover points.
+* ``OPT_FAST=-Os`` makes the models smaller but much slower, and ``-O3`` was
+  no faster than ``-O2``. ``--output-split``, ``--output-split-cfuncs`` and
+  ``-fprofile-use`` were not measured.
+
+``--unroll-count 8`` is now in ``E2E_VL_FLAGS`` for the coverage build only.
+The whole cases, with and without it:
+
+==========================================  ==========  ====================
+Run (processor seconds)                     Default     ``--unroll-count 8``
+==========================================  ==========  ====================
+``lrx_top`` coverage build                  205         135
+``e2e_stall`` in it, 8,660,037 cycles       582         367
+``regs`` in it, linked to that model        101         62
+``lrx_top`` plain build                     208         75
+``e2e_stall`` in it                         159         227
+Back-end plain build                        121         58
+``backend_accuracy`` in it                  114         125, 130
+==========================================  ==========  ====================
+
+The plain ``lrx_top`` build with the default also compiled the run-time
+library, which the other builds took from the object cache, and the runs of
+one row did not all run at the same time.
+
+Both coverage models printed the same log for ``e2e_stall`` and for ``regs``,
+line for line. The coverage data of ``e2e_stall`` has the same 2,365 points in
+both and the same 2,074 of them hit, so the summary of
+``scripts/coverage_summary.py`` (lines and branches hit per file and the hits
+of every cover point) is the same. The counts of 87 points differ. All of them
+lie in combinational logic (``always_comb`` blocks, continuous assignments and
+functions), where a count is the number of times the model evaluated the
+statement, which depends on how Verilator schedules the logic. ``make
+coverage-check`` uses only whether a point was hit. In ``regs`` the same
+1,746 points were hit in both, and 77 counts differed.
+
+At 67.2 against 42.3 microseconds a cycle, the 36 million cycles of the
+coverage model save about 900 processor seconds per ``make ci``, and its build
+about 70. ``fe_timestamp_records`` also links against this model and was not
+rerun, nor were the three fault rows of ``regs``, which build the model with
+their fault.
+
 Back-end tests
 ==============
 
