@@ -768,8 +768,10 @@ The other settings:
   no faster than ``-O2``. ``--output-split``, ``--output-split-cfuncs`` and
   ``-fprofile-use`` were not measured.
 
-``--unroll-count 8`` is now in ``E2E_VL_FLAGS`` for the coverage build only.
-The whole cases, with and without it:
+``--unroll-count 8`` is now in the coverage builds of ``lrx_top``
+(``E2E_VL_FLAGS``) and of the back-end model (``BACKEND_VL_FLAGS``) only. The
+whole cases, with and without it, and the coverage instance of
+``backend_acquisition`` as ``make cover-backend_acquisition`` runs it:
 
 ==========================================  ==========  ====================
 Run (processor seconds)                     Default     ``--unroll-count 8``
@@ -781,6 +783,9 @@ Run (processor seconds)                     Default     ``--unroll-count 8``
 ``e2e_stall`` in it                         159         227
 Back-end plain build                        121         58
 ``backend_accuracy`` in it                  114         125, 130
+Back-end coverage build                     74          60
+``backend_acquisition``, first              181         97
+4,000,000 cycles in it
 ==========================================  ==========  ====================
 
 The plain ``lrx_top`` build with the default also compiled the run-time
@@ -796,13 +801,21 @@ lie in combinational logic (``always_comb`` blocks, continuous assignments and
 functions), where a count is the number of times the model evaluated the
 statement, which depends on how Verilator schedules the logic. ``make
 coverage-check`` uses only whether a point was hit. In ``regs`` the same
-1,746 points were hit in both, and 77 counts differed.
+1,746 points were hit in both, and 77 counts differed. The two back-end
+coverage models gave the same log and the same summary for the coverage
+instance, with the same 1,724 of 1,925 points hit and 48 counts that differ,
+again all in combinational logic.
 
 At 67.2 against 42.3 microseconds a cycle, the 36 million cycles of the
 coverage model save about 900 processor seconds per ``make ci``, and its build
-about 70. ``fe_timestamp_records`` also links against this model and was not
-rerun, nor were the three fault rows of ``regs``, which build the model with
-their fault.
+about 70. The back-end coverage model runs the two coverage instances and the
+instrumented back-end tests, whose lines in ``scripts/test_durations.txt`` add
+up to about 1,650 s. It simulated the coverage instance in 46 % less time, but
+we did not measure which share of those tests is simulation, so we give no
+total for it. ``fe_timestamp_records`` also links against the coverage model
+of ``lrx_top`` and was not rerun, nor were the three fault rows of ``regs``,
+which build that model with their fault, nor the other instrumented back-end
+tests.
 
 Back-end tests
 ==============
