@@ -804,7 +804,12 @@ coverage-check`` uses only whether a point was hit. In ``regs`` the same
 1,746 points were hit in both, and 77 counts differed. The two back-end
 coverage models gave the same log and the same summary for the coverage
 instance, with the same 1,724 of 1,925 points hit and 48 counts that differ,
-again all in combinational logic.
+again all in combinational logic. Six instrumented back-end tests
+(``backend_abort``, ``backend_back_to_back``, ``backend_drift``,
+``backend_false_sync``, ``backend_overrun`` and ``backend_ring_full``, each
+run by ``make test-<name>`` in the coverage build) printed the same logs in
+both models and hit the same points, and took 78 processor seconds together
+instead of 123, with their case generation.
 
 At 67.2 against 42.3 microseconds a cycle, the 36 million cycles of the
 coverage model save about 900 processor seconds per ``make ci``, and its build
@@ -812,10 +817,8 @@ about 70. The back-end coverage model runs the two coverage instances and the
 instrumented back-end tests, whose lines in ``scripts/test_durations.txt`` add
 up to about 1,650 s. It simulated the coverage instance in 46 % less time, but
 we did not measure which share of those tests is simulation, so we give no
-total for it. ``fe_timestamp_records`` also links against the coverage model
-of ``lrx_top`` and was not rerun, nor were the three fault rows of ``regs``,
-which build that model with their fault, nor the other instrumented back-end
-tests.
+total for it. The three fault rows of ``regs``, which build the coverage
+model of ``lrx_top`` with their fault, were not rerun.
 
 Back-end tests
 ==============
