@@ -742,7 +742,9 @@ these blocks, with no hot loop, which is how a simulation looks when
 instruction fetch limits it. The counters alone do not explain the slowdown,
 because the model increments only about 7,000 of them per cycle. With
 ``--unroll-count 8`` a loop of more than eight iterations stays a loop, and the
-coverage executable's code shrinks from 4.6 MB to 3.3 MB. The plain models
+coverage executable's code shrinks from 4.6 MB to 3.3 MB. With
+``--unroll-count 2`` it shrinks to 3.0 MB, but the stretch took 18.9 s against
+18.5 s for ``--unroll-count 8`` run right after it, so eight stays. The plain models
 are the other way round: rolled loops made them slower (table below), so they
 keep Verilator's default.
 
