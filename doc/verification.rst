@@ -780,6 +780,7 @@ Run (processor seconds)                     Default     ``--unroll-count 8``
 ==========================================  ==========  ====================
 ``lrx_top`` coverage build                  205         135
 ``e2e_stall`` in it, 8,660,037 cycles       582         367
+``e2e`` in it, 12,069,146 cycles            879         480
 ``regs`` in it, linked to that model        101         62
 ``lrx_top`` plain build                     208         75
 ``e2e_stall`` in it                         159         227
@@ -794,16 +795,17 @@ The plain ``lrx_top`` build with the default also compiled the run-time
 library, which the other builds took from the object cache, and the runs of
 one row did not all run at the same time.
 
-Both coverage models printed the same log for ``e2e_stall`` and for ``regs``,
-line for line. The coverage data of ``e2e_stall`` has the same 2,365 points in
+Both coverage models printed the same log for ``e2e``, ``e2e_stall`` and
+``regs``, line for line. The coverage data of ``e2e_stall`` has the same 2,365 points in
 both and the same 2,074 of them hit, so the summary of
 ``scripts/coverage_summary.py`` (lines and branches hit per file and the hits
 of every cover point) is the same. The counts of 87 points differ. All of them
 lie in combinational logic (``always_comb`` blocks, continuous assignments and
 functions), where a count is the number of times the model evaluated the
 statement, which depends on how Verilator schedules the logic. ``make
-coverage-check`` uses only whether a point was hit. In ``regs`` the same
-1,746 points were hit in both, and 77 counts differed. The two back-end
+coverage-check`` uses only whether a point was hit. In ``e2e`` the same 2,162
+points were hit in both and 89 counts differed, and in ``regs`` the same 1,746
+points were hit and 77 counts differed. The two back-end
 coverage models gave the same log and the same summary for the coverage
 instance, with the same 1,724 of 1,925 points hit and 48 counts that differ,
 again all in combinational logic. Six instrumented back-end tests
@@ -813,9 +815,10 @@ run by ``make test-<name>`` in the coverage build) printed the same logs in
 both models and hit the same points, and took 78 processor seconds together
 instead of 123, with their case generation.
 
-At 67.2 against 42.3 microseconds a cycle, the 36 million cycles of the
-coverage model save about 900 processor seconds per ``make ci``, and its build
-about 70. The back-end coverage model runs the two coverage instances and the
+``e2e`` and ``e2e_stall`` alone save about 610 processor seconds. At about
+25 microseconds a cycle less, as in those two, the 36 million cycles of the
+coverage model save about 1,000 processor seconds per ``make ci``, and its
+build about 70. ``e2e_erasure`` was not rerun. The back-end coverage model runs the two coverage instances and the
 instrumented back-end tests, whose lines in ``scripts/test_durations.txt`` add
 up to about 1,650 s. It simulated the coverage instance in 46 % less time, but
 we did not measure which share of those tests is simulation, so we give no
