@@ -6,7 +6,7 @@ TESTS += e2e
 # compiled at -O2 in both builds (a later OPT_FAST overrides the one in VL_FLAGS).
 # The coverage build keeps loops of more than eight iterations, such as those
 # over the sixteen channels, as loops instead of unrolling them. Its code is then
-# a quarter smaller and it simulates about a third faster. The plain build
+# a quarter smaller and it simulates in about 40 % less time. The plain build
 # simulates faster with its loops unrolled, so it keeps Verilator's default
 # (the Verification document, section Simulator and compiler settings).
 E2E_VL_FLAGS := $(strip $(VL_FLAGS) -MAKEFLAGS OPT_FAST=-O2 $(if $(findstring --coverage,$(VL_FLAGS)),--unroll-count 8))
