@@ -44,7 +44,11 @@ export OBJCACHE_DIR ?= $(abspath $(BUILD))/objcache
 
 # Coverage builds add this to VL_FLAGS. Line coverage also counts each arm of
 # an if or case as a branch point, which the summary reports as branches.
-VL_COVERAGE_FLAGS := --coverage-line --coverage-user
+# Loops of more than eight iterations, such as those over the sixteen
+# channels, stay loops in these builds: the instrumented code is then about a
+# quarter smaller and simulates up to twice as fast, with the same points hit.
+# Plain builds simulate faster with their loops unrolled and keep the default.
+VL_COVERAGE_FLAGS := --coverage-line --coverage-user --unroll-count 8
 
 # Test runner settings. A simulation runs on one core, so the runner keeps one
 # test per core; builds (VL_BUILD_JOBS each) overlap only at the start.

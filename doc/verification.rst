@@ -911,8 +911,11 @@ The other settings:
   no faster than ``-O2``. ``--output-split``, ``--output-split-cfuncs`` and
   ``-fprofile-use`` were not measured.
 
-``--unroll-count 8`` is now in the coverage builds of ``lrx_top``
-(``E2E_VL_FLAGS``) and of the back-end model (``BACKEND_VL_FLAGS``) only. The
+``--unroll-count 8`` is now in ``VL_COVERAGE_FLAGS``, so every coverage
+build has it and no plain build does. It was measured on the coverage builds
+of ``lrx_top`` and of the back-end model, and the other coverage builds (the
+chain, front-end and unit models) took it on the strength of those results;
+their coverage is compared in the whole run under The run of this change. The
 whole cases, with and without it, and the coverage instance of
 ``backend_acquisition`` as ``make cover-backend_acquisition`` runs it:
 

@@ -16,9 +16,8 @@
 # The plain model runs the long measurements, so its per-cycle code is compiled
 # at -O2 (a later OPT_FAST overrides the one in VL_FLAGS). It simulates about
 # 14 % faster for about 100 processor seconds more build. The coverage model
-# keeps loops of more than eight iterations as loops, as the coverage build of
-# the end-to-end model does (dv/top/e2e.mk), and simulates in about 40 % less time.
-BACKEND_VL_FLAGS := $(if $(findstring --coverage,$(VL_FLAGS)),$(VL_FLAGS) --unroll-count 8,$(VL_FLAGS) -MAKEFLAGS OPT_FAST=-O2)
+# keeps the flags of VL_FLAGS.
+BACKEND_VL_FLAGS := $(if $(findstring --coverage,$(VL_FLAGS)),$(VL_FLAGS),$(VL_FLAGS) -MAKEFLAGS OPT_FAST=-O2)
 
 # One model per set of simulator flags, so that a coverage build never reuses a
 # plain one and the plain and coverage builds of one make ci run side by side

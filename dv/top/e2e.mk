@@ -3,13 +3,8 @@
 TESTS += e2e
 
 # Every case runs for a million cycles or more, so the model's per-cycle code is
-# compiled at -O2 in both builds (a later OPT_FAST overrides the one in VL_FLAGS).
-# The coverage build keeps loops of more than eight iterations, such as those
-# over the sixteen channels, as loops instead of unrolling them. Its code is then
-# a quarter smaller and it simulates in about 40 % less time. The plain build
-# simulates faster with its loops unrolled, so it keeps Verilator's default
-# (the Verification document, section Simulator and compiler settings).
-E2E_VL_FLAGS := $(strip $(VL_FLAGS) -MAKEFLAGS OPT_FAST=-O2 $(if $(findstring --coverage,$(VL_FLAGS)),--unroll-count 8))
+# compiled at -O2 in both builds (a later OPT_FAST overrides the one in VL_FLAGS)
+E2E_VL_FLAGS := $(VL_FLAGS) -MAKEFLAGS OPT_FAST=-O2
 
 # One model per set of simulator flags, so a coverage build never reuses a plain one
 E2E_SIM_DIR := build/e2e_sim/$(shell echo '$(E2E_VL_FLAGS)' | md5sum | cut -c1-8)
