@@ -1,4 +1,5 @@
-# Write responses withheld until a channel's third frame stalls the record tokens
+# Three frames back to back on one channel with the write responses withheld,
+# so that the third one stalls the record tokens
 TESTS += e2e_stall
 
 test-e2e_stall: e2e-sim

@@ -36,6 +36,14 @@ RESET_CLEARANCE = 30
 # Periods from the end of the last burst to the end of the drain, for the
 # same delays without the poll before a reset
 END_CLEARANCE = 20
+# Periods from a channel's enable to its first burst. Its first ramp symbol
+# then reaches the matched filter 15 to 20 samples after the burst detector's
+# warm-up of 128 samples, so the floor seed in the warm-up's second half sees
+# noise only.
+LEAD = 68
+# Symbols from the last symbol of a frame to the first of the next one on its
+# channel, where a case sends frames back to back
+CLOSE_GAP = 6
 ADC_RATE = 25.2e6
 SPAN = fg.RRC_SPAN
 LAST_SYNC_SYMBOL = fg.RAMP_SYMBOLS + len(fg.SYNC_WORD) - 1
@@ -138,14 +146,14 @@ def spread_channels(rng, count, numbers=None, taken=()):
 
 
 def channel_bursts(rng, channels):
-    """Two short bursts per channel, the first ones overlapping in time."""
+    """Two short bursts per channel, the first ones overlapping in time and the second a few symbols
+    after the first."""
     bursts = []
     for channel in channels:
-        first = Burst(channel.number, 1, int(rng.integers(100, 131)), int(rng.integers(1, 9)))
+        first = Burst(channel.number, 1, LEAD + int(rng.integers(0, 31)), int(rng.integers(1, 7)))
         bursts.append(first)
-    for channel, first in zip(channels, list(bursts)):
-        end = first.start_period + burst_samples(first.length)
-        bursts.append(Burst(channel.number, 1, end + int(rng.integers(8, 41)), int(rng.integers(1, 7))))
+    for channel in channels:
+        bursts.append(Burst(channel.number, 1, 0, int(rng.integers(1, 5)), gap_symbols=int(rng.integers(5, 9))))
     return bursts
 
 
@@ -154,11 +162,31 @@ def burst_samples(length):
     return int(np.ceil((fg.frame_symbol_count(length) - 1 + SPAN + 1) * fg.BACKEND_SPS)) + 1
 
 
+def follow_start(start, length, gap_symbols):
+    """Start of a burst whose first symbol comes gap_symbols after the last symbol of a burst of
+    this length that starts at start"""
+    return start + int(round((fg.frame_symbol_count(length) - 1 + gap_symbols) * fg.BACKEND_SPS))
+
+
+def phase_starts(burst_list, phase):
+    """Starts of the bursts of a phase from its origin, with the followers placed"""
+    starts = []
+    previous = {}
+    for burst in burst_list:
+        start = burst.start_period
+        if burst.gap_symbols is not None:
+            start = follow_start(*previous[(burst.phase, burst.channel)], burst.gap_symbols)
+        previous[(burst.phase, burst.channel)] = (start, burst.length)
+        if burst.phase == phase:
+            starts.append((start, burst))
+    return starts
+
+
 # Four channels on different raster frequencies. The signals stay above the
 # squelch open level, so the squelch is open for a whole frame, and the noise
-# below the squelch close level, so a channel is armed between bursts. Every
-# burst starts after the burst detector's warm-up of 128 samples, whose second
-# half seeds the noise floor and must hold noise only.
+# below the squelch close level, so a channel is armed between bursts. The
+# second frame of channels 4 and 7 follows the first one closely, and the
+# reset comes while channel 7's second frame is received.
 BASIC_CHANNELS = [
     Channel(1, -412, 2, 24.0, 26.0),
     Channel(4, -37, 0, 26.0, 25.0),
@@ -166,16 +194,16 @@ BASIC_CHANNELS = [
     Channel(12, 389, 2, 30.0, 28.0),
 ]
 BASIC_BURSTS = [
-    Burst(1, 1, 100, 30, offset_hz=487.5),
-    Burst(4, 1, 108, 1),
-    Burst(7, 1, 116, 17, corrupt=True),
-    Burst(12, 1, 124, 23, offset_hz=-496.0),
-    Burst(4, 1, 420, 6),
-    Burst(7, 1, 600, 3, expect="lost"),
-    Burst(1, 2, 100, 9, error="payload"),
-    Burst(12, 2, 108, 14, offset_hz=499.0),
-    Burst(7, 2, 116, 4),
-    Burst(4, 2, 124, 2, error="header"),
+    Burst(1, 1, LEAD, 30, offset_hz=487.5),
+    Burst(4, 1, LEAD + 8, 1),
+    Burst(7, 1, LEAD + 16, 17, corrupt=True),
+    Burst(12, 1, LEAD + 24, 23, offset_hz=-496.0),
+    Burst(4, 1, 0, 6, gap_symbols=CLOSE_GAP),
+    Burst(7, 1, 0, 3, expect="lost", gap_symbols=CLOSE_GAP),
+    Burst(1, 2, LEAD, 9, error="payload"),
+    Burst(12, 2, LEAD + 8, 9, offset_hz=499.0),
+    Burst(7, 2, LEAD + 16, 4),
+    Burst(4, 2, LEAD + 24, 2, error="header"),
 ]
 
 # The error paths, one channel each and all at the same time. The bridge time
@@ -188,25 +216,26 @@ FAULT_CHANNELS = [
 ]
 FAULT_RETUNE_RASTER = -60
 FAULT_BURSTS = [
-    # Disabled in its payload, enabled again, then a new burst
-    Burst(2, 1, 100, 4, expect="aborted"),
-    Burst(2, 1, 480, 1),
+    # Disabled in its payload, enabled again after its last symbol, then a
+    # new burst after the warm-up
+    Burst(2, 1, LEAD, 4, expect="aborted"),
+    Burst(2, 1, 344 + LEAD, 1),
     # Retuned in its payload, then a burst on the new raster
-    Burst(5, 1, 104, 4, expect="garbled"),
-    Burst(5, 1, 430, 1, raster=FAULT_RETUNE_RASTER),
+    Burst(5, 1, LEAD + 4, 4, expect="garbled"),
+    Burst(5, 1, 398, 1, raster=FAULT_RETUNE_RASTER),
     # Faded out after its header, and a new burst while it is open
-    Burst(9, 1, 108, 24, expect="aborted", cut_symbol=40),
-    Burst(9, 1, 410, 1),
+    Burst(9, 1, LEAD + 8, 24, expect="aborted", cut_symbol=40),
+    Burst(9, 1, 378, 1),
     # One slot that the host keeps, so the second frame finds no room
-    Burst(14, 1, 112, 1),
-    Burst(14, 1, 388, 1, expect="dropped"),
+    Burst(14, 1, LEAD + 12, 1),
+    Burst(14, 1, 356, 1, expect="dropped"),
 ]
 FAULT_EVENTS = [
     Event(0, "hold", 14),
-    Event(292, "retune", 5, raster=FAULT_RETUNE_RASTER),
-    Event(350, "disable", 2),
-    Event(400, "enable", 2),
-    Event(640, "free", 14),
+    Event(260, "retune", 5, raster=FAULT_RETUNE_RASTER),
+    Event(318, "disable", 2),
+    Event(344, "enable", 2),
+    Event(608, "free", 14),
 ]
 
 # The remaining eight channels on random rasters of their own, two short
@@ -231,33 +260,35 @@ CASES = {
     # the first four receive.
     "basic": dict(
         seed=20417,
-        reset_period=860,
+        reset_period=730,
         reset_cycles=40,
         end_period=0,
-        tail_periods=20,
+        tail_periods=14,
         drain_cycles=60000,
         registers=[("BRIDGE_TIME", 64)],
         channels=basic_channels,
         bursts=basic_bursts,
         events=FAULT_EVENTS,
     ),
-    # Write responses withheld for three frames of one channel. The third
-    # frame's open finds the channel's first record bank still waiting for its
-    # data response, so the DMA stops taking record tokens until the thaw. The
-    # thaw comes after the third frame's data beat, which is the token that
-    # finds the DMA not ready.
+    # Write responses withheld for three frames of one channel, sent back to
+    # back. The third frame's open finds the channel's first record bank still
+    # waiting for its data response, so the DMA stops taking record tokens
+    # until the thaw. The thaw comes after the third frame's data beat, which
+    # is the token that finds the DMA not ready.
     "stall": dict(
         seed=8191,
         end_period=0,
+        tail_periods=36,
+        drain_cycles=60000,
         channels=[Channel(3, 211, 2, 25.0, 26.0)],
         bursts=[
-            Burst(3, 1, 100, 1),
-            Burst(3, 1, 377, 1),
-            Burst(3, 1, 654, 1),
+            Burst(3, 1, LEAD, 1),
+            Burst(3, 1, 0, 1, gap_symbols=CLOSE_GAP),
+            Burst(3, 1, 0, 1, gap_symbols=CLOSE_GAP),
         ],
         events=[
             Event(150, "freeze"),
-            Event(960, "thaw"),
+            Event(830, "thaw"),
         ],
     ),
     # Two antennas on every channel unless stated, with the same noise on
@@ -491,6 +522,7 @@ CASES = {
 }
 
 
+
 def isolation_bursts(rng, channels):
     """A burst on each antenna of every channel, the second a little later."""
     bursts = []
@@ -661,7 +693,7 @@ def build(name):
         # Room after the last burst of the last phase for the front-end delay
         # and the drain
         final = 2 if reset_word else 1
-        last = max(b.start_period + burst_samples(b.length) for b in burst_list if b.phase == final)
+        last = max(start + burst_samples(b.length) for start, b in phase_starts(burst_list, final))
         end_period = last + spec.get("tail_periods", 60)
     total_words = phase2_word + end_period * WORDS_PER_PERIOD
     samples = total_words // WORDS_PER_PERIOD + 1
@@ -790,10 +822,8 @@ def build(name):
         origin = 0 if burst.phase == 1 else phase2_word // WORDS_PER_PERIOD + 1
         start = origin + burst.start_period
         if burst.gap_symbols is not None:
-            # Its first symbol comes gap_symbols after the last symbol of the one before
-            before, symbols = previous[(burst.phase, burst.channel)]
-            start = before + int(round((symbols - 1 + burst.gap_symbols) * fg.BACKEND_SPS))
-        previous[(burst.phase, burst.channel)] = (start, fg.frame_symbol_count(burst.length))
+            start = follow_start(*previous[(burst.phase, burst.channel)], burst.gap_symbols)
+        previous[(burst.phase, burst.channel)] = (start, burst.length)
         end = start + signal.size
         if end > samples:
             raise SystemExit(f"burst {number} runs past the end of the case")
