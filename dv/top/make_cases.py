@@ -522,6 +522,39 @@ CASES = {
 }
 
 
+# The erasure case shortened: first bursts after LEAD periods, every final
+# codeword of the long frames at 75 bytes, the reset in period 1110 and a
+# 7-byte frame on channel 4 after it. Its faded frame on channel 12 was
+# answered after the accounting bound, so it stays out of make test and is
+# listed among the known issues.
+CASES["erasure_short"] = dict(
+    CASES["erasure"],
+    reset_period=1110,
+    tail_periods=14,
+    bursts=[
+        Burst(1, 1, LEAD, 7, wrong_bytes=4, mask=1),
+        Burst(4, 1, LEAD + 4, 12, hard_errors=3, mask=1),
+        Burst(7, 1, LEAD + 8, 12, hard_errors=4, mask=1),
+        Burst(12, 1, LEAD + 12, 6, fade_payload=True, expect="faded", mask=1),
+        Burst(1, 1, 418, 7, wrong_bytes=4, mask=1),
+        Burst(4, 1, 422, 12, hard_errors=3, mask=1),
+        Burst(7, 1, 426, 12, hard_errors=4, mask=1),
+        Burst(12, 1, 830, 7, wrong_bytes=4, expect="lost", mask=1),
+        Burst(1, 2, LEAD, 7, wrong_bytes=4, mask=1),
+        Burst(4, 2, LEAD + 4, 7, hard_errors=3, mask=1),
+        Burst(14, 1, LEAD, 69, conflict=True, mask=1),
+        Burst(6, 1, LEAD + 2, 69, wrong_bytes=4, mask=1),
+        Burst(3, 1, LEAD + 4, 69, wrong_bytes=5, mask=1),
+        Burst(10, 1, LEAD + 6, 69, wrong_bytes=5, mask=1),
+        Burst(2, 1, LEAD, 69, wrong_bytes=5, gain_b_db=0.0),
+        Burst(9, 1, LEAD + 6, 7, wrong_bytes=4, gain_b_db=-6.0),
+    ],
+    events=[
+        Event(310, "erasure", value=ERASURE_OFF),
+        Event(710, "erasure", value=ERASURE_ON),
+    ],
+)
+
 
 def isolation_bursts(rng, channels):
     """A burst on each antenna of every channel, the second a little later."""
