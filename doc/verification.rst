@@ -1113,26 +1113,33 @@ Test                 Case
                      and is aborted by the next burst start, and a one-slot ring
                      that the host keeps, so that the next frame is dropped. The
                      other eight channels, each on its own raster centre, receive
-                     two bursts of 1 to 8 bytes each, and the first bursts of all
-                     sixteen channels overlap in time
-``e2e_stall``        One channel, three bursts of 1 byte while the memory holds
-                     back every write response, so that the third frame's open
-                     finds the channel's two record banks taken and the DMA stops
-                     taking record tokens until the responses come
+                     a burst of 1 to 6 bytes and then one of 1 to 4 bytes 4 to 9
+                     symbols after it, and the first bursts of all sixteen
+                     channels overlap in time
+``e2e_stall``        One channel, three bursts of 1 byte back to back while the
+                     memory holds back every write response, so that the third
+                     frame's open finds the channel's two record banks taken and
+                     the DMA stops taking record tokens until the responses come
 ===================  ==============================================================
 
 The signals lie 24 to 28 dB Es/N0 above noise with a random timing phase,
 a random carrier phase and frequency offsets of up to 500 Hz. The first burst
-of a channel starts 100 to 130 periods after the enable, which puts its ramp at the
-matched filter just after the burst detector's warm-up of 128 samples, and the
-frames are short (1 to 30 bytes).
+of a channel starts 68 to 98 periods after the enable. The matched filter
+output of period ``q`` is centred on word ``600 q - 26098.5``, and a burst's
+first symbol lies 32 to 36 samples after its start, so the first ramp symbol
+reaches the matched filter as sample 144 to 178. That is 16 to 50 samples
+after the burst detector's warm-up of 128 samples, and the samples 65 to 128
+that seed the noise floor hold noise only. The frames are short (1 to 30
+bytes). Where a channel receives two frames in a row, the second follows the
+first after 4 to 9 symbols, and it still fires on its own ramp because the
+release of the first frame arms the channel.
 
 ``e2e`` used to be three runs: the reset case alone on four channels, all
 sixteen channels with two bursts each (``e2e_channels``) and the error paths
 (``e2e_faults``). The front end processes all sixteen channels on every ADC
 word whether they carry bursts or not, so the three now share one run, which
 keeps every channel, burst, event and check of the three. The frames of the
-other two end at least 60 periods before the reset. ``make
+other two end at least 46 periods before the reset. ``make
 test-e2e_channels`` and ``make test-e2e_faults`` run ``e2e``.
 
 In ``e2e`` the block is reset with a frame locked and still being received,
@@ -1211,9 +1218,10 @@ sample as the matched-filter output two samples after the centre of the last
 symbol, rounded up to the sample grid, which is the sample that lets the
 timing unit interpolate the symbol. With the memory's stalls of up to 1,440
 cycles the bound is 20,880 cycles after it. In the coverage run of ``e2e``
-the records were answered 449 to 3,691 cycles after that sample, and those
-of the corrupted and the retuned frame, each with a failed codeword, 10,635
-and 9,898 cycles after it. Aborted
+the records were answered 595 to 3,071 cycles after that sample, and those
+of the corrupted and the retuned frame, each with a failed codeword, 2,033
+and 1,298 cycles after it (10,635 and 9,898 in the longer case before the
+last cut). Aborted
 and dropped frames end before their symbol count, so the bound is loose for
 them. In ``e2e_stall`` the time the responses are held back is added to the
 bound of every frame whose bound falls after the hold begins.
@@ -1221,39 +1229,43 @@ bound of every frame whose bound falls after the hold begins.
 A coverage build of ``e2e`` hits the cover points
 ``cover_burst_start_in_frame``, ``cover_frame_abort`` and
 ``cover_ring_full_drop`` of ``lrx_backend``, and one of ``e2e_stall`` hits
-``cover_record_stall`` (the DMA holds its ready low for 175,457 cycles).
+``cover_record_stall`` (the DMA holds its ready low for 175,467 cycles).
 
 Run lengths
 -----------
 
-Nearly all of an end-to-end run is burst air time. A channel needs about 100
+Nearly all of an end-to-end run is burst air time. A channel needs 68
 periods after its enable, and again after a reset, before its first burst
-may start, a frame of 1 byte takes 269 periods (8,571 cycles each) from its
-first to its last sample, and after the last burst the run needs the
-front-end delay of 43.5 periods and the record. Between its first and its
+may start (the cases other than ``e2e`` and ``e2e_stall`` still wait 100), a
+frame of 1 byte takes 273 periods (8,571 cycles each) from its first to its
+last sample, and after the last burst the run needs the front-end delay of
+43.5 periods and the record. Between its first and its
 last burst no case has more than 45 periods without a burst on some channel.
 The generator fails a case whose first-phase frame ends less than 30 periods
 before the reset or whose last frame ends less than 20 periods before the end
 of the drain. The table gives the cycles of each run (ADC words at 100 / 7
 cycles each, the drain and the reset) and, where we measured it, the
-processor time of ``make test-<name>`` in the coverage build (user and
-system seconds, on the shared machine at a load average of 20 to 25):
+processor time in the coverage build (user and system seconds of ``make
+test-<name>`` on the shared machine at a load average of 20 to 25, and for
+``e2e`` and ``e2e_stall`` of the simulation alone, measured as described
+below):
 
 ===========================  =====================  ==============  ===========
 Test                         Cycles before          Cycles now      Processor
 ===========================  =====================  ==============  ===========
-``e2e``                      27.43 million in       12.07 million   1,147 s
-                             three runs
+``e2e``                      27.43 million in       10.18 million   774 s
+                             three runs, then
+                             12.07 million
 ``e2e_erasure``              36.03 million in       14.78 million   1,312 s
                              three runs
-``e2e_stall``                8.66 million           unchanged
+``e2e_stall``                8.66 million           7.20 million    497 s
 ``e2e_diversity``            9.46 million           unchanged
 ``e2e_diversity_noisy``      4.27 million           unchanged
 ``e2e_diversity_isolation``  4.44 million           unchanged
 ``e2e_diversity_off``        7.08 million           unchanged
 ``e2e_diversity_weights``    4.04 million           unchanged       360 s
 ``e2e_antenna_enable``       3.96 million           unchanged
-All                          105.4 million          68.8 million
+All                          105.4 million          65.4 million
 ===========================  =====================  ==============  ===========
 
 The three runs before ``e2e`` were ``e2e`` itself (12.54 million cycles),
@@ -1267,10 +1279,62 @@ merged runs also passed in the plain build (``make test-e2e`` and ``make
 test-e2e_erasure``), at a load average of about 8, in 489 and 552 processor
 seconds.
 
-The other runs were left as they are. ``e2e_stall`` is a sequence of three
-frames on one channel, and its withheld write responses would hold up the
-records of every other channel. The two-antenna cases each depend on a
-setting or stimulus of the whole block: antenna B's full-scale noise in
+``e2e`` and ``e2e_stall`` were then shortened within their runs. Their first
+bursts start 68 periods after the enable instead of 100 (see End-to-end
+tests). In ``e2e`` the second frames of channels 4 and 7 and of the eight
+other channels follow their first ones after a few symbols, the disable,
+enable, retune and free keep their places relative to their frames, the
+reset moved from period 860 to 730 with the frame it cuts, and the 14-byte
+frame of channel 12 after the reset became a 9-byte one. ``e2e_stall``
+sends its three frames back to back, and the thaw still comes about 22
+periods after the third frame's data beat. The runs end 14 and 36 periods
+after their last burst with a drain of 60,000 cycles, where ``e2e_stall``
+had 60 periods and 200,000 cycles. The ADC words went from 840,604 to
+708,604 and from 592,200 to 499,800, and every frame, event, reset, error
+injection and check stayed. We ran both cases before and after the change
+in the coverage build, timing only the simulation that ``make test-e2e`` and
+``make test-e2e_stall`` run with ``COVERAGE=1``, two runs at a time on two
+cores that other work shared:
+
+===============  ==============  ==============  ==========  ==========
+Test             Cycles before   Cycles after    Processor   Processor
+                                                 before      after
+===============  ==============  ==============  ==========  ==========
+``e2e``          12.07 million   10.18 million   897 s       774 s
+``e2e_stall``    8.66 million    7.20 million    586 s       497 s
+===============  ==============  ==============  ==========  ==========
+
+Both passed before and after. We compared their coverage files point by
+point (2,365 points of the ``lrx_top`` hierarchy in each). ``e2e`` hit
+2,162 points before and 2,161 after. The one it lost is the arm of
+``lrx_regs`` that keeps a counter event which lands in the setup cycle of a
+read of the same counter, which the old case hit once by chance. The
+shortened erasure case below hits it, but ``e2e_erasure`` and ``regs`` (run
+in the coverage build for this) do not, so no test of ``make test`` reaches
+it now (Known issues). ``e2e_stall`` hit
+2,074 before and 2,075 after. It lost seven points that depend on the carrier
+phases and data of its three frames (six entries of the detector's rotation
+table and one arm of the lock symbol's margin in the header unit) and gained
+eight others, and the new ``e2e`` run hits all seven. ``cover_record_stall``
+is hit in both runs (the DMA holds its ready low for 175,458 and 175,467
+cycles).
+
+``e2e_erasure`` was shortened in the same way as the case ``erasure_short``
+(``make test-e2e_erasure_short``): first bursts after 68 periods, every long
+frame of 69 bytes, so that all four wrong-byte and conflict codewords are 75
+bytes long, the reset in period 1110 and a 7-byte frame for the three byte
+errors after it. That gives 919,804 ADC words (13.20 million cycles) against
+1,030,204, and 943 processor seconds against 1,015 for the present case in
+the same conditions. Its faded frame on channel 12 was answered after the
+accounting bound, while every other check passed (Known issues), so it is
+not part of ``make test`` and ``e2e_erasure`` runs the longer case. The
+coverage of the short case differs from the long one's by one point, the
+``lrx_regs`` arm above, which only the short case hits.
+
+``e2e_stall`` still runs on its own, because its withheld write responses
+would hold up the records of every other channel. The other runs were left
+as they are. The two-antenna cases each depend on a setting or stimulus of
+the whole block: antenna B's full-scale noise in
 ``e2e_diversity_off``, one antenna on every channel in
 ``e2e_diversity_isolation``, the default squelch levels with a reset in
 ``e2e_diversity``, and the squelch levels that never open in
