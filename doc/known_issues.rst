@@ -24,6 +24,19 @@ the frame format cannot flag, and the testbench counts them as failures.
 Over the 4,096 noise bursts one false header passed its CRC, and its record
 was closed as aborted with no payload, so no noise burst gave good data.
 
+``make test-e2e_erasure_short``, the ``e2e_erasure`` case shortened by 1.6
+million cycles and kept outside CI, fails one check. Its faded frame (frame
+3, 6 bytes on channel 12, whose payload fades into noise after the lock
+symbol) was answered at cycle 3,618,890, 6,391 cycles after the accounting
+bound that the testbench computes from the sent frame's last symbol. Every
+other check passed and the record equals the bit-true model's. In the
+longer case that ``make test`` runs, the same frame was answered only 1,607
+cycles inside the bound, while the other frames of both runs were answered
+about 20,000 cycles inside it, so the faded frame's record comes late in
+both. The cause was not traced. The timing unit may place the last symbol
+of a frame that ends in noise later than the sent one, which would move the
+bound, or the record may wait for something else.
+
 Every statistical target is met with one antenna and with both antennas
 enabled (README, Measured results). ``make test`` measures all of them but
 the 2,000-byte loads, which run outside CI in both modes and passed. With
@@ -250,7 +263,19 @@ Weaknesses found by tests, reviews and reasoning
        corrupted frame and a retuned one) were written 10,635 and 9,898
        cycles after their last symbol, against 449 to 3,691 for the others.
        Both lie inside the test's bound of 20,880 cycles, which allows for
-       its AXI stalls, and the cause of the difference was not traced.
+       its AXI stalls, and the cause of the difference was not traced. In
+       the shortened ``e2e`` case the same two frames took 2,033 and 1,298
+       cycles (the others 595 to 3,071), so the delay depends on the
+       stimulus. The faded frame of ``e2e_erasure``, whose codeword fails
+       too, took 19,273 cycles and in the shortened erasure case 27,271,
+       past the bound (Missed targets and failing tests).
+   * - Counter event in the setup cycle of its read
+     - The arm of ``lrx_regs`` that keeps a counter event arriving in the
+       setup cycle of a read of the same counter was hit only by chance,
+       once, in the ``e2e`` case before its last cut. The shortened case,
+       ``e2e_erasure`` and ``regs`` do not reach it, so its branch is not
+       covered in ``make test``. A directed read against a counter event in
+       the register test would cover it.
    * - Fault M48 in the simulator
      - M48 writes one term past the end of a packed array in the Chien
        stage. The language drops such a write and the equivalence proof
