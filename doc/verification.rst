@@ -1306,7 +1306,9 @@ Test             Cycles before   Cycles after    Processor   Processor
 
 Both passed before and after. We compared their coverage files point by
 point (2,365 points of the ``lrx_top`` hierarchy in each). ``e2e`` hit
-2,162 points before and 2,161 after. The one it lost is the arm of
+2,162 points before and 2,161 after, and ``scripts/coverage_summary.py``
+counts 4,129 and 4,127 lines and 2,025 and 2,024 branches. The point it lost,
+with both lines, is the arm of
 ``lrx_regs`` that keeps a counter event which lands in the setup cycle of a
 read of the same counter, which the old case hit once by chance. The
 shortened erasure case below hits it, but ``e2e_erasure`` and ``regs`` (run
