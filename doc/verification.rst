@@ -64,6 +64,11 @@ Test                          What it drives and checks
                               ring-full drops. The frequency of every record of a sent frame
                               must lie within 15 Hz of the sent offset at 30 dB and above and
                               within 80 Hz at 15 dB, and is only reported at other levels.
+``regs_unit``                 ``lrx_regs`` alone: write-one-to-clear of ``IRQ_STATUS`` with an
+                              event in the clearing access, refused ring register writes
+                              (size above the limit, unaligned base, DMA enabled or not
+                              idle) and read-to-clear of a counter with events in the
+                              setup and access cycles of the read
 ``regs``, ``e2e``,            ``lrx_top``: registers, and bursts from ADC words to records
 ``e2e_stall``                 compared with the model and with what was sent, on all
                               sixteen channels at once with a reset in mid-traffic and the
@@ -915,7 +920,8 @@ The other settings:
 build has it and no plain build does. It was measured on the coverage builds
 of ``lrx_top`` and of the back-end model, and the other coverage builds (the
 chain, front-end and unit models) took it on the strength of those results;
-their coverage is compared in the whole run under The run of this change. The
+their coverage is compared in the whole runs under Runs on eight and two
+cores. The
 whole cases, with and without it, and the coverage instance of
 ``backend_acquisition`` as ``make cover-backend_acquisition`` runs it:
 
