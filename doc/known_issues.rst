@@ -273,9 +273,11 @@ Weaknesses found by tests, reviews and reasoning
      - The arm of ``lrx_regs`` that keeps a counter event arriving in the
        setup cycle of a read of the same counter was hit only by chance,
        once, in the ``e2e`` case before its last cut. The shortened case,
-       ``e2e_erasure`` and ``regs`` do not reach it, so its branch is not
-       covered in ``make test``. A directed read against a counter event in
-       the register test would cover it.
+       ``e2e_erasure`` and ``regs`` do not reach it, so in ``make test`` its
+       branch is hit only in the hierarchy of the register block bench
+       (``regs_unit``), which drives exactly that case, and not in the
+       ``lrx_top`` hierarchy. A directed read against a counter event in
+       the register test would cover it there.
    * - Fault M48 in the simulator
      - M48 writes one term past the end of a packed array in the Chien
        stage. The language drops such a write and the equivalence proof
