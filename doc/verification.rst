@@ -974,6 +974,51 @@ up to about 1,650 s. It simulated the coverage instance in 46 % less time, but
 we did not measure which share of those tests is simulation, so we give no
 total for it.
 
+Runs on eight and two cores
+---------------------------
+
+The changes above (the shorter end-to-end and back-end cases, the register
+block bench for the fault rows, the one-run equivalence proofs, the shared
+proof models and the rolled loops of the coverage builds) were measured in
+three fresh clones, each running ``.ci/run`` with an empty ``HOME``. The
+first ran at an earlier commit on all eight cores under ``nice`` while other
+work loaded the machine. The other two ran at the same commit (239b675) at
+the same time, one held to cores 0 and 1 with ``taskset -c 0,1`` and one to
+the other six cores, so that neither took processor time from the other.
+
+=========================  ==============  ==============  ==============
+Step (wall seconds)        8 cores,        6 cores,        2 cores,
+                           6c92f1c         239b675         239b675
+=========================  ==============  ==============  ==============
+``lint``                   50              25              40
+``elab``                   2               2               2
+``formal``                 1,364           1,279           2,276
+``test``                   1,629           1,247           3,566
+``mutants``                1,774           1,550           4,276
+``make ci``                1,774 (29.6     1,550 (25.8     4,276 (71.3
+                           minutes)        minutes)        minutes)
+Tests, processor s         8,000           6,521           6,272
+Fault rows, processor s    1,415           1,383           1,414
+=========================  ==============  ==============  ==============
+
+Every run passed, with the same 81 test runs, 23 proofs and 48 fault rows
+(36 killed, 11 proved equivalent, 1 waived). Both aims are met: 25.8 minutes
+on six cores, so no more on eight, and 71.3 minutes on two. On two cores the
+proofs ran one at a time beside the tests and the fault rows filled the
+slots the tests freed, so the steps ended within twelve minutes of each
+other. The coverage of the two runs at
+239b675 is the same: 4,331 of 4,370 lines (99.1 %) and 21,596 of 22,445
+branches (96.2 %), with all 27 cover points hit. The register block bench
+adds its own hierarchy of ``lrx_regs``, 510 branch points of which it hits
+420. Without its data the same run gives 4,329 lines and 21,176 of 21,935
+branches, against 4,331 lines and 21,177 of 21,935 branches in the run of
+release 1.2. The branch point that went is the arm of ``lrx_regs`` in the
+``lrx_top`` hierarchy that keeps a counter event which lands in the setup
+cycle of a read of the same counter, which the longer ``e2e`` case hit by
+chance (Known issues), and the two lines are those of the same arm, which
+the register block bench still hits. The run at 6c92f1c, before the
+shorter ``e2e`` case, hit 21,599 branches.
+
 Back-end tests
 ==============
 
