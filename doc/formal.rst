@@ -886,8 +886,7 @@ in 8 to 12 s of processor time and fails the simulation twin:
 =======================================================  ============================  ==================================
 Fault                                                    Twin assertions that fail     Induction fails on
 =======================================================  ============================  ==================================
-Errata correction preferred (``select_errata =           ``a_result_selected``         the selection property
-errata_ok``)
+Errata preferred (``select_errata = errata_ok``)         ``a_result_selected``         the selection property
 Conflict without ``failed``                              ``a_conflict_failed``,        the selection and the conflict
                                                          ``a_result_selected``         property
 ``erasures_used`` ignores the enable                     ``a_erasures_used``,          the errata unit's erasures

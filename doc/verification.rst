@@ -1004,9 +1004,8 @@ Fault rows, processor s    1,415           1,383           1,414
 Every run passed, with the same 81 test runs, 23 proofs and 48 fault rows
 (36 killed, 11 proved equivalent, 1 waived). Both aims are met: 25.8 minutes
 on six cores, so no more on eight, and 71.3 minutes on two. On two cores the
-proofs ran one at a time beside the tests and the fault rows filled the
-slots the tests freed, so the steps ended within twelve minutes of each
-other. The coverage of the two runs at
+proofs ran one at a time beside the tests, and the fault rows took the slots
+that the tests freed and ended 12 minutes after the last test. The coverage of the two runs at
 239b675 is the same: 4,331 of 4,370 lines (99.1 %) and 21,596 of 22,445
 branches (96.2 %), with all 27 cover points hit. The register block bench
 adds its own hierarchy of ``lrx_regs``, 510 branch points of which it hits
