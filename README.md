@@ -80,9 +80,9 @@ netlists. Not run: a DRC check beyond the router's own (the platform has no
 other deck for ASAP7) and any end-to-end case at gate level.
 
 The Known issues document lists every miss and weakness. At the release the
-misses were the CI time aims, which have since been met, and the 4,096-burst run (its rate is met, but two parts each deliver
-one codeword decoded to other data without a flag, in both erasure modes).
-None of them is a known data corruption or hang of the block. Two
+misses were the CI time aims, which have since been met, and the 4,096-burst
+run, whose rate is met but where two parts each deliver one codeword decoded
+to other data without a flag, in both erasure modes. Neither is a known data corruption or hang of the block. Two
 limits come from the frame format itself: a Reed-Solomon decoder cannot flag
 a word that lies within three bytes of another codeword, and a false header
 passes its CRC with a probability of 2^-16.
