@@ -15,7 +15,8 @@ The block has one clock and one reset. Two sub-tops split the chain where the
 rate is fixed on one side and handshaked on the other. ``lrx_frontend``
 holds the tuner, the CIC decimator and the channel filter. It runs at the ADC
 rate, is never stalled and has no ready. ``lrx_backend`` holds everything
-from the matched filter to the AXI master. ``lrx_top`` joins them with the
+from the interference canceller, which passes every channel that is not a
+victim unchanged, to the AXI master. ``lrx_top`` joins them with the
 register block ``lrx_regs``.
 
 ============================  =================================================
@@ -25,6 +26,8 @@ Unit                          Job
 ``lrx_cic``                   5-stage CIC, R = 150, 52-bit state per channel
 ``lrx_chan_filter``           96-tap CIC compensation and decimate-by-4 FIR,
                               block normalization to 12 bits
+``lrx_canceller``             adjacent-channel interference canceller, delay
+                              line, symbol rings, adaptive leakage filters
 ``lrx_matched_filter``        33-tap root-raised-cosine, alpha 0.6
 ``lrx_burst_detect``          power, noise floor, ramp, squelch, arming rule
 ``lrx_timing``                Oerder-Meyr estimate, replay, Farrow interpolator
@@ -164,4 +167,5 @@ Units
 .. include:: design/payload.rst
 .. include:: design/rs_decoder.rst
 .. include:: design/erasure.rst
+.. include:: design/canceller.rst
 .. include:: design/dma.rst

@@ -198,17 +198,50 @@ Bytes whose reliability is below ``THRESHOLD`` become erasure candidates, and
 at most ``MAX`` of them are kept per codeword. ``MAX`` reads back as stored,
 so a write of 0 reads as 1 and a write of 6 or 7 reads as 5. With ``ENABLE``
 clear, the reset value, every record, counter and interrupt is exactly that
-of release 1.1. The float study recommends ``THRESHOLD`` 2 and ``MAX`` 4
-(Verification document, section Erasure decoding study), so software that
-sets ``ENABLE`` should write those values with it. The reset values, 4 and 5,
-deliver slightly more wrong data as good than errors-only decoding in that
-study.
+of release 1.1. The reset values, ``THRESHOLD`` 2 and ``MAX`` 4, are the setting that the
+float study recommends (Verification document, section Erasure decoding
+study), so setting ``ENABLE`` alone gives that setting.
 
 A channel samples all three fields when its frame opens, in the cycle in
 which the payload unit takes the channel's ``FRAME_OPEN`` token, and keeps
 them to the end of that frame, so every codeword of a record is decoded
 under one setting. A write during a frame therefore applies to each channel
 from its next frame on (see Requests that meet).
+
+Interference canceller settings
+-------------------------------
+
+A channel whose ``CANCEL_CTRL.ENABLE`` is set when its ``CHAN_ENABLE`` bit
+rises becomes a victim of the channel named in ``CANCEL_CTRL.SOURCE``, and the
+canceller removes that source's emission from the victim's samples (Design
+specification, section Adjacent-channel interference canceller). Both fields
+are taken only at that rising enable and kept while the channel stays
+enabled, so a write while the channel is enabled applies from its next
+enable. With ``ENABLE`` clear on every channel, the reset value, every
+record, counter, interrupt and cycle at the ports is exactly that of release
+1.2.
+
+A victim's samples are delayed by 48 periods (1.14 ms) before its matched
+filter, so its records reach the host that much later in air time than with
+cancellation off. The latency bounds, which start at the matched filter, do
+not change, and neither do the time stamps: the block subtracts the delay, so
+a frame gets the same time stamp with cancellation on and off. A victim
+named as its own source, whose source is disabled, or whose source is itself
+a victim is not cancelled, but its samples keep the delay and its records
+are otherwise those with cancellation off. Only a source that the block
+receives can be cancelled, and only on the antennas that the source
+receives. Nothing is cancelled during the source's acquisition (about the
+first 26 symbols of each source burst), and a source burst that starts in a
+victim's frame is learned only at the slow step, so the victim's frames are
+protected once the source burst is established.
+
+``CANCEL_STEP`` holds the two step sizes, read at every sample, and
+``CANCEL_STATUS.SATURATED`` is a sticky bit per channel that a victim's
+output had to be saturated, which happens only while the canceller's taps
+are far off. A write to a channel's ``PHASE_INC`` clears the taps of every
+victim of which that channel is the victim or the source, at that victim's
+next sample. Record status bit 6 tells that the canceller held reference
+symbols across the frame's whole sync word.
 
 Requests that meet
 ==================
@@ -264,6 +297,22 @@ same channel                                       of the cycle in which the fir
                                                    is not warm, and a disabled one is left out although its
                                                    last samples still carry signal. The record's mask tells
                                                    which enables applied.
+``CANCEL_CTRL`` write while the channel is        The channel keeps the setting it took at its enable. The
+enabled                                            new value applies from its next rising enable. A write in
+                                                   the same APB access as the rising ``CHAN_ENABLE`` bit is
+                                                   not possible, because they are different registers, and
+                                                   a write in an earlier access is taken.
+``PHASE_INC`` write meets a victim's sample        A write whose access cycle comes before the cycle in which
+                                                   the victim's sample arrives clears the taps before that
+                                                   sample's computation, a later one before the next.
+``CANCEL_STEP`` write meets a victim's sample      The computation uses the value held in the cycle its
+                                                   sample arrives.
+A source becomes a victim while its victim runs    From the source's enable on, its victim is not cancelled
+                                                   and leaves its samples as they entered, with the delay
+                                                   it took at its own enable.
+Two victims share one source                       Each keeps its own taps. Both read the source's symbols.
+W1C write and a saturation on ``CANCEL_STATUS``    The new event wins and the bit stays set.
+in the same cycle
 DMA disabled while records are open                Open records are closed as aborted. Their header is
                                                    written once their outstanding data responses are in.
                                                    New frames are dropped and counted as ring-full drops.
@@ -349,7 +398,10 @@ Bits  Meaning
 4     At least one codeword was corrected by the errata decode
 5     At least one codeword failed because the errors-only and the errata
       decodes disagreed (a conflict). Bit 3 is then set as well.
-7:6   Zero
+6     The interference canceller held reference symbols of the channel's
+      source across all 16 sync symbols of the frame. Always zero on a
+      channel that is not a victim.
+7     Zero
 ====  ==========================================================================
 
 Units of the estimates: power is ``256 * log2(P)`` where ``P`` is the squared
@@ -534,4 +586,6 @@ index and come in increasing channel order, one per enabled channel. The
 period index increments by one from one period to the next and wraps at 256.
 In normal operation a period is 600 ADC words, which is 8,571.4 cycles at the
 paced rate of 7 words in 100 cycles. The statistical tests may shorten it to
-as little as the spacing of its samples allows.
+as little as the spacing of its samples allows, except that while any channel
+is a victim of the interference canceller a period must last at least 640
+cycles, the length of a period of sixteen channels at the closest spacing.

@@ -63,11 +63,22 @@ REGISTERS = [
     ], "Antenna enables. An antenna takes part only on an enabled channel, and a rising enable restarts its noise floor."),
     ("ERASURE_CTRL", 0x04C, "RW", 1, 0, [
         ("ENABLE", 0, 1, 0, "Erasure decoding enable"),
-        ("THRESHOLD", 4, 4, 4, "Bytes of reliability below this are erasure candidates"),
-        ("MAX", 8, 3, 5, "Most candidates per codeword, 1 to 5. A write of 0 stores 1, a write above 5 stores 5"),
+        ("THRESHOLD", 4, 4, 2, "Bytes of reliability below this are erasure candidates"),
+        ("MAX", 8, 3, 4, "Most candidates per codeword, 1 to 5. A write of 0 stores 1, a write above 5 stores 5"),
     ], "Erasure decoding. A channel samples the fields when its frame opens and keeps them to the end of the frame."),
+    ("CANCEL_STEP", 0x050, "RW", 1, 0, [
+        ("FAST", 0, 5, 5, "Fast step, normalized LMS step of about 2**-FAST"),
+        ("SLOW", 8, 5, 10, "Slow step, used while the victim's own signal may be present"),
+    ], "Interference canceller step sizes, read at every sample."),
+    ("CANCEL_STATUS", 0x054, "W1C", 1, 0, [
+        ("SATURATED", 0, 16, 0, "A victim output of channel n was saturated, bit n is channel n"),
+    ], "Interference canceller status, write one to clear."),
     ("PHASE_INC", 0x100, "RW", NUM_CHANNELS, 4, [("VALUE", 0, 32, 0, "NCO increment, f / 25.2 MHz * 2**32")],
-     "Tuner phase increment of channel n."),
+     "Tuner phase increment of channel n. Every write also clears the canceller taps of each victim of which channel n is the victim or the source."),
+    ("CANCEL_CTRL", 0x140, "RW", NUM_CHANNELS, 4, [
+        ("ENABLE", 0, 1, 0, "Channel n is a victim of the interference canceller"),
+        ("SOURCE", 4, 4, 0, "Source channel whose leakage is cancelled"),
+    ], "Interference canceller setting of channel n, taken when the channel's enable rises."),
     ("RING_BASE", 0x200, "RW", NUM_CHANNELS, 0x20, [("ADDRESS", 0, 32, 0, "Ring base address, 2 KB aligned")],
      "Host ring base of channel n. Writable only while the DMA is disabled and idle."),
     ("RING_SIZE", 0x204, "RW", NUM_CHANNELS, 0x20, [("LOG2_SLOTS", 0, 4, 0, "Ring size, 2**LOG2_SLOTS slots, 0 to 8")],

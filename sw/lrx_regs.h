@@ -120,10 +120,29 @@
 #define LRX_ERASURE_CTRL_MAX_SHIFT 8u
 #define LRX_ERASURE_CTRL_MAX_MASK 0x00000700u
 
-/* Tuner phase increment of channel n. (RW) */
+/* Interference canceller step sizes, read at every sample. (RW) */
+#define LRX_CANCEL_STEP 0x050u
+#define LRX_CANCEL_STEP_FAST_SHIFT 0u
+#define LRX_CANCEL_STEP_FAST_MASK 0x0000001Fu
+#define LRX_CANCEL_STEP_SLOW_SHIFT 8u
+#define LRX_CANCEL_STEP_SLOW_MASK 0x00001F00u
+
+/* Interference canceller status, write one to clear. (W1C) */
+#define LRX_CANCEL_STATUS 0x054u
+#define LRX_CANCEL_STATUS_SATURATED_SHIFT 0u
+#define LRX_CANCEL_STATUS_SATURATED_MASK 0x0000FFFFu
+
+/* Tuner phase increment of channel n. Every write also clears the canceller taps of each victim of which channel n is the victim or the source. (RW) */
 #define LRX_PHASE_INC(n) (0x100u + (n) * 0x4u)
 #define LRX_PHASE_INC_VALUE_SHIFT 0u
 #define LRX_PHASE_INC_VALUE_MASK 0xFFFFFFFFu
+
+/* Interference canceller setting of channel n, taken when the channel's enable rises. (RW) */
+#define LRX_CANCEL_CTRL(n) (0x140u + (n) * 0x4u)
+#define LRX_CANCEL_CTRL_ENABLE_SHIFT 0u
+#define LRX_CANCEL_CTRL_ENABLE_MASK 0x00000001u
+#define LRX_CANCEL_CTRL_SOURCE_SHIFT 4u
+#define LRX_CANCEL_CTRL_SOURCE_MASK 0x000000F0u
 
 /* Host ring base of channel n. Writable only while the DMA is disabled and idle. (RW) */
 #define LRX_RING_BASE(n) (0x200u + (n) * 0x20u)

@@ -82,6 +82,24 @@ package lrx_pkg;
 
   // Interpolated symbol
   localparam int SYM_W = 16;
+  localparam int SLIP_W = 8;
+
+  // Adjacent-channel interference canceller
+  localparam int CANCEL_TAPS = 48;
+  localparam int CANCEL_LEAD = 40;
+  localparam int CANCEL_DELAY = 48;
+  localparam int CANCEL_SLOTS = 16;
+  localparam int CANCEL_READY_LAG = 4;
+  localparam int CANCEL_REPLAY_WAIT = 8;
+  localparam int CANCEL_TAP_W = 32;
+  localparam int CANCEL_TAP_FRAC = 36;
+  localparam int CANCEL_LEAK_GUARD = 8;
+  localparam int CANCEL_NORM_UP = 6;
+  localparam int CANCEL_RISE_DELTA = 768;
+  localparam int CANCEL_RISE_HOLD = 80;
+  localparam int CANCEL_RISE_WARMUP = 64;
+  localparam int CANCEL_STEP_W = 5;
+  typedef logic [CANCEL_STEP_W-1:0] cancel_step_t;
 
   // Frame format
   localparam int SYNC_LEN = 16;
@@ -190,6 +208,10 @@ package lrx_pkg;
     timing_t                           timing;
     power_t [NUM_ANTENNAS-1:0]         power;
     weights_t                          weights;
+    logic signed [SLIP_W-1:0]          slip;
+    period_t                           ready;
+    logic                              replay;
+    logic                              squelch;
   } symbol_t;
 
   // Detector to frame sync, one decided symbol
@@ -223,6 +245,7 @@ package lrx_pkg;
     angle_t                    frequency;
     power_t [NUM_ANTENNAS-1:0] power;
     weights_t                  weights;
+    logic                      reference;
   } frame_header_t;
 
   typedef struct packed {
@@ -320,6 +343,12 @@ package lrx_pkg;
     logic [23:0]                               irq_timeout;
     logic                                      header_error_clear;
     chan_mask_t                                ring_reset;
+    chan_mask_t                                cancel_enable;
+    logic [NUM_CHANNELS-1:0][CHAN_W-1:0]       cancel_source;
+    cancel_step_t                              cancel_fast;
+    cancel_step_t                              cancel_slow;
+    logic [NUM_CHANNELS-1:0][PHASE_W-1:0]      phase_increment;
+    chan_mask_t                                retune;
   } backend_cfg_t;
 
   // Per-channel event, one cycle
@@ -342,6 +371,7 @@ package lrx_pkg;
     chan_event_t record_done;
     chan_event_t burst_start;
     chan_event_t sync_lock;
+    chan_event_t cancel_saturation;
   } backend_events_t;
 
   typedef struct packed {

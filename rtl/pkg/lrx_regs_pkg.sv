@@ -120,16 +120,38 @@ package lrx_regs_pkg;
   localparam logic [0:0] ERASURE_CTRL_ENABLE_RESET = 1'h0;
   localparam int unsigned ERASURE_CTRL_THRESHOLD_LSB = 4;
   localparam int unsigned ERASURE_CTRL_THRESHOLD_WIDTH = 4;
-  localparam logic [3:0] ERASURE_CTRL_THRESHOLD_RESET = 4'h4;
+  localparam logic [3:0] ERASURE_CTRL_THRESHOLD_RESET = 4'h2;
   localparam int unsigned ERASURE_CTRL_MAX_LSB = 8;
   localparam int unsigned ERASURE_CTRL_MAX_WIDTH = 3;
-  localparam logic [2:0] ERASURE_CTRL_MAX_RESET = 3'h5;
+  localparam logic [2:0] ERASURE_CTRL_MAX_RESET = 3'h4;
+
+  localparam logic [11:0] ADDR_CANCEL_STEP = 12'h050;
+  localparam int unsigned CANCEL_STEP_FAST_LSB = 0;
+  localparam int unsigned CANCEL_STEP_FAST_WIDTH = 5;
+  localparam logic [4:0] CANCEL_STEP_FAST_RESET = 5'h5;
+  localparam int unsigned CANCEL_STEP_SLOW_LSB = 8;
+  localparam int unsigned CANCEL_STEP_SLOW_WIDTH = 5;
+  localparam logic [4:0] CANCEL_STEP_SLOW_RESET = 5'hA;
+
+  localparam logic [11:0] ADDR_CANCEL_STATUS = 12'h054;
+  localparam int unsigned CANCEL_STATUS_SATURATED_LSB = 0;
+  localparam int unsigned CANCEL_STATUS_SATURATED_WIDTH = 16;
+  localparam logic [15:0] CANCEL_STATUS_SATURATED_RESET = 16'h0;
 
   localparam logic [11:0] ADDR_PHASE_INC = 12'h100;
   localparam int unsigned STRIDE_PHASE_INC = 4;
   localparam int unsigned PHASE_INC_VALUE_LSB = 0;
   localparam int unsigned PHASE_INC_VALUE_WIDTH = 32;
   localparam logic [31:0] PHASE_INC_VALUE_RESET = 32'h0;
+
+  localparam logic [11:0] ADDR_CANCEL_CTRL = 12'h140;
+  localparam int unsigned STRIDE_CANCEL_CTRL = 4;
+  localparam int unsigned CANCEL_CTRL_ENABLE_LSB = 0;
+  localparam int unsigned CANCEL_CTRL_ENABLE_WIDTH = 1;
+  localparam logic [0:0] CANCEL_CTRL_ENABLE_RESET = 1'h0;
+  localparam int unsigned CANCEL_CTRL_SOURCE_LSB = 4;
+  localparam int unsigned CANCEL_CTRL_SOURCE_WIDTH = 4;
+  localparam logic [3:0] CANCEL_CTRL_SOURCE_RESET = 4'h0;
 
   localparam logic [11:0] ADDR_RING_BASE = 12'h200;
   localparam int unsigned STRIDE_RING_BASE = 32;
