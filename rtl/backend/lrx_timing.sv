@@ -5,7 +5,10 @@
 // before the detection point: buffered symbols are replayed at full speed,
 // and afterwards each symbol is interpolated as soon as its last support
 // sample is written. Real-time symbols are started ahead of replays. After
-// the acquisition every symbol moves with the newest sliding estimate.
+// the acquisition every symbol moves with the newest sliding estimate. For the
+// interference canceller each symbol also carries its net slip, the period it
+// is due in, whether it came from the replay, and the squelch bit stored with
+// its last support sample.
 
 module lrx_timing
   import lrx_pkg::*;
@@ -17,6 +20,7 @@ module lrx_timing
     input  mf_sample_t   i_sample,
     input  logic         i_burst_start_valid,
     input  burst_start_t i_burst_start,
+    input  chan_mask_t   i_squelch_open,
     output logic         o_valid,
     output symbol_t      o_symbol,
     input  logic         i_ready
@@ -26,7 +30,6 @@ module lrx_timing
   localparam int BUFFER_SAMPLES = 1 << BUFFER_LOG2;
   localparam int RAM_DEPTH = NUM_CHANNELS * BUFFER_SAMPLES;
   localparam int RAM_ADDR_W = CHAN_W + BUFFER_LOG2;
-  localparam int WORD_W = NUM_ANTENNAS * $bits(mf_lane_t);
   localparam int MU_W = TIMING_W - 2;
   localparam int PRE_SAMPLES = 16;
   localparam int TAPS = 4;
@@ -44,7 +47,14 @@ module lrx_timing
       shift: '0
   };
 
+  // The canceller's fields sit above the others, so the low bits keep the
+  // layout that the formal harness of the weights reads
+  typedef logic signed [SLIP_W-1:0] slip_t;
+
   typedef struct packed {
+    slip_t    slip;
+    period_t  ready;
+    logic     replay;
     chan_t    channel;
     logic     burst_start;
     period_t  period;
@@ -52,11 +62,24 @@ module lrx_timing
     weights_t weights;
   } job_meta_t;
 
-  localparam int META_W = $bits(job_meta_t);
+  typedef struct packed {
+    logic      squelch;
+    job_meta_t job;
+  } meta_t;
+
+  localparam int META_W = $bits(meta_t);
   localparam int SYMBOL_W = $bits(symbol_t);
 
-  // Both antennas' lanes share one word and one address
-  typedef mf_lane_t [NUM_ANTENNAS-1:0] word_t;
+  // Both antennas' lanes share one word and one address, with the squelch
+  // state that the burst detector showed when the sample was written
+  typedef mf_lane_t [NUM_ANTENNAS-1:0] lanes_t;
+
+  typedef struct packed {
+    logic   squelch;
+    lanes_t lane;
+  } word_t;
+
+  localparam int WORD_W = $bits(word_t);
   typedef logic [NUM_ANTENNAS-1:0][1:0][SQUARE_SUM_W-1:0] squares_t;
 
   // Input stages: read the old word, then write the new one
@@ -94,6 +117,14 @@ module lrx_timing
   timing_t                       timing_r                 [NUM_CHANNELS];
   weights_t                      weights_r                [NUM_CHANNELS];
   chan_mask_t                    first_r;
+
+  // Canceller fields: net slip, base of the last symbol, replay still running
+  slip_t                         slip_r                   [NUM_CHANNELS];
+  period_t                       last_base_r              [NUM_CHANNELS];
+  chan_mask_t                    replay_r;
+  slip_t                         slip_nxt                 [NUM_CHANNELS];
+  period_t                       ready_period_nxt         [NUM_CHANNELS];
+  chan_mask_t                    replay_nxt;
 
   // Estimator result
   logic                          estimate_valid;
@@ -152,18 +183,19 @@ module lrx_timing
   logic       [         TAP_W:0] job_reads_r;
   logic                          capture_r;
   logic       [       TAP_W-1:0] capture_tap_r;
-  word_t                         taps_r                   [        TAPS];
+  lanes_t                        taps_r                   [        TAPS];
   logic                          engine_read;
   period_t                       read_period;
   logic                          last_capture;
 
   // Interpolator and output
   logic                          farrow_valid;
-  word_t                         farrow_taps              [        TAPS];
+  lanes_t                        farrow_taps              [        TAPS];
+  meta_t                         farrow_in_meta;
   logic                          farrow_out_valid;
   sym_lane_t  [NUM_ANTENNAS-1:0] farrow_lane;
   squares_t                      farrow_square;
-  job_meta_t                     farrow_meta;
+  meta_t                         farrow_meta;
   symbol_t                       farrow_symbol;
   logic                          push;
   symbol_t                       push_symbol;
@@ -204,7 +236,7 @@ module lrx_timing
     ram_en    = 1'b0;
     ram_we    = 1'b0;
     ram_addr  = {job_channel_r, read_period[BUFFER_LOG2-1:0]};
-    ram_wdata = write_sample_r.lane;
+    ram_wdata = '{squelch: i_squelch_open[write_sample_r.channel], lane: write_sample_r.lane};
     if (in_valid_r) begin
       ram_en   = 1'b1;
       ram_addr = {in_sample_r.channel, in_sample_r.period[BUFFER_LOG2-1:0]};
@@ -238,7 +270,7 @@ module lrx_timing
       .i_sample  (write_sample_r),
       .i_clear   (write_clear_r),
       .i_weights (write_weights_r),
-      .i_old_lane(ram_rdata),
+      .i_old_lane(ram_rdata.lane),
       .o_valid   (estimate_valid),
       .o_acquired(estimate_acquired),
       .o_channel (estimate_channel),
@@ -310,7 +342,10 @@ module lrx_timing
       first_r         <= '0;
       resolved_r      <= '0;
       tracking_r      <= '0;
+      replay_r        <= '0;
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        slip_r[channel]            <= '0;
+        last_base_r[channel]       <= '0;
         acquired_period_r[channel] <= '0;
         estimated_r[channel]       <= '0;
         newest_r[channel]          <= '0;
@@ -334,6 +369,7 @@ module lrx_timing
           first_r[channel]         <= 1'b0;
           resolved_r[channel]      <= 1'b0;
           tracking_r[channel]      <= 1'b0;
+          replay_r[channel]        <= 1'b0;
         end else begin
           // Sample written
           if (write_valid_r && write_sample_r.channel == chan_t'(channel)) begin
@@ -351,9 +387,12 @@ module lrx_timing
 
           // Symbol started, the next one is at its nominal place until resolved
           if (issue && pick == chan_t'(channel)) begin
-            base_r[channel]     <= base_r[channel] + period_t'(SAMPLES_PER_SYMBOL);
-            first_r[channel]    <= 1'b0;
-            resolved_r[channel] <= 1'b0;
+            base_r[channel]      <= base_r[channel] + period_t'(SAMPLES_PER_SYMBOL);
+            first_r[channel]     <= 1'b0;
+            resolved_r[channel]  <= 1'b0;
+            slip_r[channel]      <= slip_nxt[channel];
+            last_base_r[channel] <= base_r[channel];
+            replay_r[channel]    <= replay_nxt[channel];
           end
 
           if (job_channel_r == chan_t'(channel)) begin
@@ -385,6 +424,7 @@ module lrx_timing
           if (estimate_accept && estimate_channel == chan_t'(channel)) begin
             estimate_wait_r[channel]                              <= 1'b0;
             run_r[channel]                                        <= 1'b1;
+            replay_r[channel]                                     <= 1'b1;
             stop_r[channel]                                       <= 1'b0;
             first_r[channel]                                      <= 1'b1;
             resolved_r[channel]                                   <= 1'b1;
@@ -411,6 +451,26 @@ module lrx_timing
           end
         end
       end
+    end
+  end
+
+  // Canceller fields of each channel's next symbol. A replay symbol is due
+  // at the replay bound, the acquired period plus the replay wait. During a
+  // replay the bound is at most 120 periods ahead, and a base moves by six at
+  // most, so the first base at or past the bound is 0 to 5 periods beyond it
+  // and the modulo difference cannot be mistaken.
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      period_t step;
+      period_t bound;
+      period_t left;
+      step = base_r[channel] - last_base_r[channel] - period_t'(SAMPLES_PER_SYMBOL);
+      bound = acquired_period_r[channel] + period_t'(CANCEL_REPLAY_WAIT);
+      left = bound - base_r[channel] - period_t'(CANCEL_READY_LAG);
+      slip_nxt[channel] = first_r[channel] ? '0 : slip_r[channel] + $signed(step);
+      replay_nxt[channel] = replay_r[channel] && left != '0 && !left[PERIOD_W-1];
+      ready_period_nxt[channel] = replay_nxt[channel] ? bound
+                                  : base_r[channel] + period_t'(CANCEL_READY_LAG);
     end
   end
 
@@ -503,7 +563,7 @@ module lrx_timing
   always_ff @(posedge i_clk) begin
     capture_tap_r <= job_reads_r[TAP_W-1:0];
     if (capture_r) begin
-      taps_r[capture_tap_r] <= ram_rdata;
+      taps_r[capture_tap_r] <= ram_rdata.lane;
     end
     if (issue) begin
       job_channel_r          <= pick;
@@ -514,17 +574,22 @@ module lrx_timing
       job_meta_r.period      <= base_r[pick];
       job_meta_r.timing      <= timing_r[pick];
       job_meta_r.weights     <= weights_r[pick];
+      job_meta_r.slip        <= slip_nxt[pick];
+      job_meta_r.ready       <= ready_period_nxt[pick];
+      job_meta_r.replay      <= replay_nxt[pick];
     end
   end
 
   // Interpolator input: the last tap comes straight from the RAM
   always_comb begin
     for (int tap = 0; tap < TAPS; tap++) begin
-      farrow_taps[tap] = (tap == TAPS - 1) ? ram_rdata : taps_r[tap];
+      farrow_taps[tap] = (tap == TAPS - 1) ? ram_rdata.lane : taps_r[tap];
     end
   end
 
-  assign farrow_valid = last_capture;
+  // The last support sample's squelch bit comes with the last tap
+  assign farrow_valid   = last_capture;
+  assign farrow_in_meta = '{squelch: ram_rdata.squelch, job: job_meta_r};
 
   lrx_farrow #(
       .MU_W  (MU_W),
@@ -535,7 +600,7 @@ module lrx_timing
       .i_valid(farrow_valid),
       .i_taps (farrow_taps),
       .i_mu   (job_mu_r),
-      .i_meta (job_meta_r),
+      .i_meta (farrow_in_meta),
       .o_valid(farrow_out_valid),
       .o_lane (farrow_lane),
       .o_square(farrow_square),
@@ -543,13 +608,17 @@ module lrx_timing
   );
 
   // Running power of both antennas
-  assign farrow_symbol.channel     = farrow_meta.channel;
-  assign farrow_symbol.burst_start = farrow_meta.burst_start;
-  assign farrow_symbol.period      = farrow_meta.period;
+  assign farrow_symbol.channel     = farrow_meta.job.channel;
+  assign farrow_symbol.burst_start = farrow_meta.job.burst_start;
+  assign farrow_symbol.period      = farrow_meta.job.period;
   assign farrow_symbol.lane        = farrow_lane;
-  assign farrow_symbol.timing      = farrow_meta.timing;
+  assign farrow_symbol.timing      = farrow_meta.job.timing;
   assign farrow_symbol.power       = '0;
-  assign farrow_symbol.weights     = farrow_meta.weights;
+  assign farrow_symbol.weights     = farrow_meta.job.weights;
+  assign farrow_symbol.slip        = farrow_meta.job.slip;
+  assign farrow_symbol.ready       = farrow_meta.job.ready;
+  assign farrow_symbol.replay      = farrow_meta.job.replay;
+  assign farrow_symbol.squelch     = farrow_meta.squelch;
 
   lrx_timing_power u_power (
       .i_clk   (i_clk),
@@ -669,7 +738,7 @@ module lrx_timing
   // lands at that sample's channel and period, where its old word was read
   word_from_one_sample_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   ram_we |-> $past(in_accept, 2) && ram_wdata == $past(i_sample.lane, 2) &&
+                   ram_we |-> $past(in_accept, 2) && ram_wdata.lane == $past(i_sample.lane, 2) &&
                    ram_addr == {$past(i_sample.channel, 2),
                                 $past(i_sample.period[BUFFER_LOG2-1:0], 2)} &&
                    $past(ram_en && !ram_we) && ram_addr == $past(ram_addr))
@@ -748,6 +817,121 @@ module lrx_timing
                    |-> stall_samples_r[i_sample.channel] != STALL_COUNT_W'(STALL_SAMPLES))
   else $error("lrx_timing: symbol output stalled over more than %0d samples of channel %0d",
               STALL_SAMPLES, i_sample.channel);
+
+  // Canceller fields of each pushed symbol against the channel's previous one
+  period_t    pushed_period_r [NUM_CHANNELS];
+  slip_t      pushed_slip_r   [NUM_CHANNELS];
+  period_t    replay_bound_r  [NUM_CHANNELS];
+  chan_mask_t pushed_replay_r;
+  chan_mask_t replay_ended_r;
+  period_t    push_step;
+  period_t    push_lead;
+  period_t    push_past_bound;
+
+  assign push_step = push_symbol.period - pushed_period_r[push_symbol.channel]
+                     - period_t'(SAMPLES_PER_SYMBOL);
+  assign push_lead = push_symbol.ready - push_symbol.period - period_t'(CANCEL_READY_LAG);
+  assign push_past_bound = push_symbol.period + period_t'(CANCEL_READY_LAG)
+                           - replay_bound_r[push_symbol.channel];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pushed_replay_r <= '0;
+      replay_ended_r  <= '0;
+    end else if (push) begin
+      pushed_period_r[push_symbol.channel] <= push_symbol.period;
+      pushed_slip_r[push_symbol.channel]   <= push_symbol.slip;
+      pushed_replay_r[push_symbol.channel] <= push_symbol.replay;
+      replay_ended_r[push_symbol.channel]  <= !push_symbol.replay;
+      if (push_symbol.replay) begin
+        replay_bound_r[push_symbol.channel] <= push_symbol.ready;
+      end
+    end
+  end
+
+  first_slip_zero_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   push && push_symbol.burst_start |-> push_symbol.slip == '0)
+  else $error("lrx_timing: burst start symbol with a slip");
+
+  slip_follows_base_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   push && !push_symbol.burst_start && pushed_r[push_symbol.channel]
+                   |-> push_symbol.slip == pushed_slip_r[push_symbol.channel] + $signed(push_step))
+  else $error("lrx_timing: slip of channel %0d moved other than by the base step less 4",
+              push_symbol.channel);
+
+  ready_after_base_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !push_lead[PERIOD_W-1])
+  else $error("lrx_timing: symbol due before its base plus %0d", CANCEL_READY_LAG);
+
+  replay_before_bound_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   push && push_symbol.replay |-> push_lead != '0)
+  else $error("lrx_timing: replay symbol at or past its replay bound");
+
+  live_ready_at_lag_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   push && !push_symbol.replay |-> push_lead == '0)
+  else $error("lrx_timing: symbol after the replay not due at its base plus %0d", CANCEL_READY_LAG);
+
+  replay_starts_burst_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   push && push_symbol.burst_start |-> push_symbol.replay)
+  else $error("lrx_timing: burst start symbol outside the replay");
+
+  replay_bound_fixed_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   push && push_symbol.replay && !push_symbol.burst_start
+                   |-> pushed_replay_r[push_symbol.channel]
+                   && push_symbol.ready == replay_bound_r[push_symbol.channel])
+  else $error("lrx_timing: replay of channel %0d resumed or moved its bound", push_symbol.channel);
+
+  replay_ends_at_bound_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   push && !push_symbol.replay && !push_symbol.burst_start
+                   && pushed_r[push_symbol.channel] && !replay_ended_r[push_symbol.channel]
+                   |-> !push_past_bound[PERIOD_W-1])
+  else $error("lrx_timing: replay of channel %0d ended before its bound", push_symbol.channel);
+
+  // Stored squelch bits, one per buffer word, and the one read for the last tap
+  logic                   stored_squelch_r  [NUM_CHANNELS][BUFFER_SAMPLES];
+  logic                   stored_valid_r    [NUM_CHANNELS][BUFFER_SAMPLES];
+  logic [BUFFER_LOG2-1:0] last_support_slot;
+  logic                   read_squelch;
+
+  assign last_support_slot = job_base_r[BUFFER_LOG2-1:0] + BUFFER_LOG2'(2);
+  assign read_squelch = stored_squelch_r[job_channel_r][last_support_slot];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        for (int slot = 0; slot < BUFFER_SAMPLES; slot++) begin
+          stored_valid_r[channel][slot] <= 1'b0;
+        end
+      end
+    end else if (ram_we) begin
+      stored_squelch_r[write_sample_r.channel][write_sample_r.period[BUFFER_LOG2-1:0]] <=
+          i_squelch_open[write_sample_r.channel];
+      stored_valid_r[write_sample_r.channel][write_sample_r.period[BUFFER_LOG2-1:0]] <= 1'b1;
+    end
+  end
+
+  last_tap_squelch_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   last_capture && job_kept_r && i_enable[job_channel_r]
+                   && stored_valid_r[job_channel_r][last_support_slot]
+                   |-> ram_rdata.squelch == read_squelch)
+  else $error("lrx_timing: last support sample read with another squelch bit than stored");
+
+  // Interpolator and power stages between the last tap and the FIFO
+  localparam int SQUELCH_LATENCY = 8;
+
+  token_squelch_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   push |-> $past(farrow_valid, SQUELCH_LATENCY)
+                   && push_symbol.squelch == $past(ram_rdata.squelch, SQUELCH_LATENCY))
+  else $error("lrx_timing: symbol squelch is not its last support sample's bit");
 `endif
 
 endmodule
