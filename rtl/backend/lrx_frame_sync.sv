@@ -7,7 +7,9 @@
 // Payload symbols are corrected against the frame frequency one by one, which
 // undoes a branch move of the detector's estimate. All control state is read
 // and written in the control stage, and a station time ring gives each record
-// its time stamp.
+// its time stamp. The interference canceller's reference flag of every
+// decision is read as the decision enters and counted in the control stage,
+// and a victim's time stamp is read the canceller's delay earlier.
 
 module lrx_frame_sync
   import lrx_pkg::*;
@@ -25,10 +27,15 @@ module lrx_frame_sync
     input  logic                            i_mf_valid,
     input  period_t                         i_mf_period,
     input  logic         [      TIME_W-1:0] i_station_time,
+    input  chan_mask_t                      i_victim,
+    output chan_t                           o_reference_channel,
+    output period_t                         o_reference_period,
+    input  logic                            i_reference,
     output logic                            o_valid,
     output frame_token_t                    o_token,
     input  logic                            i_ready,
     output chan_mask_t                      o_frame_open,
+    output chan_mask_t                      o_frame_active,
     output chan_event_t                     o_release,
     output chan_event_t                     o_sync_lock,
     output chan_event_t                     o_crc_failure,
@@ -51,6 +58,9 @@ module lrx_frame_sync
   localparam int OUTPUT_PTR_W = $clog2(OUTPUT_DEPTH);
   localparam int OUTPUT_COUNT_W = $clog2(OUTPUT_DEPTH + 1);
   localparam int STAMP_MAX_AGE = 200;
+  localparam int REFERENCE_STAGES = CHECK_STAGES - 1;
+  localparam int RUN_W = $clog2(SYNC_LEN + 1);
+  localparam logic [RUN_W-1:0] RUN_FULL = RUN_W'(SYNC_LEN);
   localparam logic [SEARCH_LEN_W-1:0] SEARCH_MAX = '1;
   localparam logic [QUEUE_COUNT_W-1:0] QUEUE_FULL = QUEUE_COUNT_W'(QUEUE_DEPTH);
   localparam angle_t HALF_SECTOR = angle_t'(4096);
@@ -69,6 +79,7 @@ module lrx_frame_sync
     logic               strong_sync;
     timing_t            timing;
     weights_t           weights;
+    logic               reference;
   } candidate_t;
 
   typedef power_t [NUM_ANTENNAS-1:0] antenna_power_t;
@@ -80,6 +91,13 @@ module lrx_frame_sync
   // Input register
   logic in_valid_r;
   decision_t in_decision_r;
+
+  // Reference flags, read for the input register's decision and carried to
+  // the control stage
+  logic reference_advance_r;
+  logic reference_held_r;
+  logic reference_in;
+  logic [REFERENCE_STAGES-1:0] reference_r;
 
   // Header lookup in the input stage
   chan_t lookup_channel;
@@ -139,6 +157,7 @@ module lrx_frame_sync
   angle_t frame_reference_r[NUM_CHANNELS];
   logic [PAYLOAD_BITS_W-1:0] remaining_r[NUM_CHANNELS];
   chan_mask_t abort_pending_r;
+  logic [RUN_W-1:0] reference_run_r[NUM_CHANNELS];
 
   // Control stage
   mode_e mode;
@@ -157,6 +176,9 @@ module lrx_frame_sync
   logic overflow;
   logic push;
   logic [QUEUE_PTR_W-1:0] tail;
+  logic referenced;
+  logic [RUN_W-1:0] reference_run_nxt;
+  logic sync_referenced;
   logic payload;
   // Only the sector bits of the difference are used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -197,6 +219,8 @@ module lrx_frame_sync
 
   // Station-time ring
   logic ring_read;
+  period_t stamp_period;
+  period_t ring_address;
   logic ring_capture;
   logic ring_written_r;
   period_t ring_last_period_r;
@@ -223,6 +247,28 @@ module lrx_frame_sync
   always_ff @(posedge i_clk) begin
     if (!hold && i_valid) begin
       in_decision_r <= i_decision;
+    end
+  end
+
+  // The canceller answers a read one cycle later. The flag of the decision
+  // that left the input register arrives in the next cycle, and it is kept
+  // while the pipeline holds that decision in the first correlator stage.
+  assign o_reference_channel = in_decision_r.channel;
+  assign o_reference_period  = in_decision_r.period - period_t'(SYNC_LEN);
+  assign reference_in        = reference_advance_r ? i_reference : reference_held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reference_advance_r <= 1'b0;
+    end else begin
+      reference_advance_r <= !hold;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    reference_held_r <= reference_in;
+    if (!hold) begin
+      reference_r <= {reference_r[REFERENCE_STAGES-2:0], reference_in};
     end
   end
 
@@ -348,6 +394,13 @@ module lrx_frame_sync
   assign coded_bytes = CODED_W'(header_length_r) + CODED_W'(codewords) * CODED_W'(RS_PARITY);
   assign remaining_after_lock = {coded_bytes, 3'b000} - PAYLOAD_BITS_W'(2);
 
+  // Run of referenced decisions, so a candidate is referenced when its 16
+  // sync symbols all were
+  assign referenced = reference_r[REFERENCE_STAGES-1];
+  assign reference_run_nxt = !referenced ? '0 :
+      (reference_run_r[channel] == RUN_FULL) ? RUN_FULL : reference_run_r[channel] + 1'b1;
+  assign sync_referenced = reference_run_nxt == RUN_FULL;
+
   assign count_after_check = count_r[channel] - QUEUE_COUNT_W'(due);
   assign push_wanted = mode == MODE_SEARCH && !decision_r.burst_start && !lock && candidate_r &&
       search_step <= i_search_length;
@@ -426,6 +479,7 @@ module lrx_frame_sync
       token_first.header.frequency      = head.frequency;
       token_first.header.power          = head_power;
       token_first.header.weights        = head.weights;
+      token_first.header.reference      = head.reference;
       token_first_valid                 = 1'b1;
       token_second.kind                 = FRAME_BITS;
       token_second.bit_count            = 2'd2;
@@ -452,10 +506,11 @@ module lrx_frame_sync
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int index = 0; index < NUM_CHANNELS; index++) begin
-        mode_r[index]         <= MODE_IDLE;
-        search_count_r[index] <= '0;
-        head_r[index]         <= '0;
-        count_r[index]        <= '0;
+        mode_r[index]          <= MODE_IDLE;
+        search_count_r[index]  <= '0;
+        head_r[index]          <= '0;
+        count_r[index]         <= '0;
+        reference_run_r[index] <= '0;
       end
       release_pending_r <= '0;
       abort_pending_r   <= '0;
@@ -467,14 +522,16 @@ module lrx_frame_sync
           head_r[index]            <= '0;
           count_r[index]           <= '0;
           release_pending_r[index] <= 1'b0;
+          reference_run_r[index]   <= '0;
           if (mode_r[index] == MODE_OPEN) begin
             abort_pending_r[index] <= 1'b1;
           end
         end else if (active && channel == chan_t'(index)) begin
-          mode_r[index]         <= mode_nxt;
-          search_count_r[index] <= search_nxt;
-          head_r[index]         <= head_r[index] + QUEUE_PTR_W'(due);
-          count_r[index]        <= count_nxt;
+          mode_r[index]          <= mode_nxt;
+          search_count_r[index]  <= search_nxt;
+          head_r[index]          <= head_r[index] + QUEUE_PTR_W'(due);
+          count_r[index]         <= count_nxt;
+          reference_run_r[index] <= reference_run_nxt;
           if (decision_r.burst_start) begin
             release_pending_r[index] <= !expire;
           end else if (release_now) begin
@@ -499,6 +556,7 @@ module lrx_frame_sync
 
         queue_r[channel][tail].frequency <= frame_frequency_r;
         queue_r[channel][tail].strong_sync <= strong_sync_r;
+        queue_r[channel][tail].reference <= sync_referenced;
       end
       if (lock) begin
         frame_reference_r[channel] <= head.frequency + HALF_SECTOR;
@@ -594,11 +652,16 @@ module lrx_frame_sync
   end
 
   for (genvar index = 0; index < NUM_CHANNELS; index++) begin : gen_frame_open
-    assign o_frame_open[index] = mode_r[index] == MODE_OPEN;
+    assign o_frame_open[index]   = mode_r[index] == MODE_OPEN;
+    assign o_frame_active[index] = mode_r[index] != MODE_IDLE;
   end
 
-  // Station-time ring: writes wait while the port serves a lock
+  // Station-time ring: writes wait while the port serves a lock. A victim's
+  // samples reach the matched filter the canceller's delay late, so its
+  // stamp is read that many periods earlier.
   assign ring_read = active && lock;
+  assign stamp_period = i_victim[channel] ? head.period - period_t'(CANCEL_DELAY) : head.period;
+  assign ring_address = ring_read ? stamp_period : ring_pending_period_r;
   assign ring_capture = i_mf_valid && (!ring_written_r || i_mf_period != ring_last_period_r);
 
   always_ff @(posedge i_clk) begin
@@ -630,7 +693,7 @@ module lrx_frame_sync
       .i_clk  (i_clk),
       .i_en   (ring_read || ring_pending_r),
       .i_we   (!ring_read),
-      .i_addr (ring_read ? head.period : ring_pending_period_r),
+      .i_addr (ring_address),
       .i_wdata(ring_pending_time_r),
       .o_rdata(ring_rdata)
   );
@@ -700,9 +763,15 @@ module lrx_frame_sync
 
   stamp_age_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   ring_read |-> PERIOD_W'(ring_last_period_r - head.period) <
+                   ring_read |-> PERIOD_W'(ring_last_period_r - stamp_period) <
                    PERIOD_W'(STAMP_MAX_AGE))
   else $error("lrx_frame_sync: time stamp entry too old");
+
+  stamp_period_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ring_read |-> PERIOD_W'(head.period - ring_address) ==
+                   (i_victim[channel] ? PERIOD_W'(CANCEL_DELAY) : '0))
+  else $error("lrx_frame_sync: time stamp of channel %0d read at the wrong period", channel);
 
   for (genvar index = 0; index < NUM_CHANNELS; index++) begin : gen_queue_checks
     queue_count_a :
@@ -853,6 +922,82 @@ module lrx_frame_sync
   hold_backlog_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_ready |-> backlog <= HOLD_STEPS + 2)
   else $error("lrx_frame_sync: a hold gained backlog, %0d", backlog);
+
+  // Reference run against the flags of each channel's last 16 decisions
+  // since its enable
+  logic [SYNC_LEN-1:0] flags_r     [NUM_CHANNELS];
+  logic [   RUN_W-1:0] flags_seen_r[NUM_CHANNELS];
+  logic [SYNC_LEN-1:0] flags_nxt;
+  logic                window_full;
+
+  assign flags_nxt   = {flags_r[channel][SYNC_LEN-2:0], referenced};
+  assign window_full = flags_seen_r[channel] >= RUN_W'(SYNC_LEN - 1) && &flags_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int index = 0; index < NUM_CHANNELS; index++) begin
+        flags_seen_r[index] <= '0;
+      end
+    end else begin
+      for (int index = 0; index < NUM_CHANNELS; index++) begin
+        if (!i_enable[index]) begin
+          flags_seen_r[index] <= '0;
+        end else if (active && channel == chan_t'(index)) begin
+          flags_r[index] <= flags_nxt;
+          if (flags_seen_r[index] != RUN_FULL) begin
+            flags_seen_r[index] <= flags_seen_r[index] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar index = 0; index < NUM_CHANNELS; index++) begin : gen_reference_checks
+    reference_run_range_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) reference_run_r[index] <= RUN_FULL)
+    else $error("lrx_frame_sync: reference run of channel %0d above %0d", index, SYNC_LEN);
+
+    // The channel becomes active only through a burst start decision
+    frame_active_rises_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     !o_frame_active[index] ##1 o_frame_active[index]
+                     |-> $past(active && decision_r.burst_start && channel == chan_t'(index)))
+    else $error("lrx_frame_sync: channel %0d became active without a burst start", index);
+  end
+
+  candidate_reference_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   active && push |-> sync_referenced == window_full)
+  else $error("lrx_frame_sync: candidate referenced other than by its 16 sync symbols");
+
+  open_is_active_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_frame_open & ~o_frame_active) == '0)
+  else $error("lrx_frame_sync: a frame open on a channel that is not active");
+
+  // Reference flags of each channel's queued candidates, oldest in bit 0,
+  // so that a frame takes the flag of the candidate that locked it and not
+  // that of a failed one before it or a later one behind it
+  logic [QUEUE_DEPTH-1:0] queued_flags_r[NUM_CHANNELS];
+  logic [QUEUE_DEPTH-1:0] queued_flags_nxt;
+
+  always_comb begin
+    queued_flags_nxt = queued_flags_r[channel] >> due;
+    if (push) begin
+      queued_flags_nxt[count_after_check[QUEUE_PTR_W-1:0]] = sync_referenced;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (active) begin
+      queued_flags_r[channel] <= queued_flags_nxt;
+    end
+  end
+
+  open_reference_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   active && lock |-> token_first.header.reference == queued_flags_r[channel][0])
+  else $error("lrx_frame_sync: frame on channel %0d opened with another candidate's reference flag",
+              channel);
 `endif
 
 endmodule
