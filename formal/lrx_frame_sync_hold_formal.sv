@@ -16,6 +16,8 @@ module lrx_frame_sync_hold_formal
     input logic                          i_mf_valid,
     input period_t                       i_mf_period,
     input logic       [      TIME_W-1:0] i_station_time,
+    input chan_mask_t                    i_victim,
+    input logic                          i_reference,
     input logic                          i_ready
 );
 
@@ -31,6 +33,9 @@ module lrx_frame_sync_hold_formal
   logic                       valid;
   frame_token_t               token;
   chan_mask_t                 frame_open;
+  chan_mask_t                 frame_active;
+  chan_t                      reference_channel;
+  period_t                    reference_period;
   chan_event_t                release_event;
   chan_event_t                lock_event;
   chan_event_t                crc_event;
@@ -60,10 +65,15 @@ module lrx_frame_sync_hold_formal
       .i_mf_valid          (i_mf_valid),
       .i_mf_period         (i_mf_period),
       .i_station_time      (i_station_time),
+      .i_victim            (i_victim),
+      .o_reference_channel (reference_channel),
+      .o_reference_period  (reference_period),
+      .i_reference         (i_reference),
       .o_valid             (valid),
       .o_token             (token),
       .i_ready             (i_ready),
       .o_frame_open        (frame_open),
+      .o_frame_active      (frame_active),
       .o_release           (release_event),
       .o_sync_lock         (lock_event),
       .o_crc_failure       (crc_event),

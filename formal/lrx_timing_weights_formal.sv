@@ -12,6 +12,7 @@ module lrx_timing_weights_formal
     input mf_sample_t   i_sample,
     input logic         i_burst_start_valid,
     input burst_start_t i_burst_start,
+    input chan_mask_t   i_squelch_open,
     input logic         i_ready,
     input logic         i_watch,
     // Estimator outputs, read by the stand-in estimator of the proof only
@@ -73,6 +74,7 @@ module lrx_timing_weights_formal
       .i_sample           (i_sample),
       .i_burst_start_valid(i_burst_start_valid),
       .i_burst_start      (i_burst_start),
+      .i_squelch_open     (i_squelch_open),
       .o_valid            (out_valid),
       .o_symbol           (out_symbol),
       .i_ready            (i_ready)

@@ -39,6 +39,9 @@ module tb_lrx_frame_sync_hold_formal;
   logic                      output_valid;
   frame_token_t              token;
   chan_mask_t                frame_open;
+  chan_mask_t                frame_active;
+  chan_t                     reference_channel;
+  period_t                   reference_period;
   chan_event_t               release_event;
   chan_event_t               lock_event;
   chan_event_t               crc_event;
@@ -57,10 +60,15 @@ module tb_lrx_frame_sync_hold_formal;
       .i_mf_valid          (mf_valid),
       .i_mf_period         (mf_period),
       .i_station_time      (station_time),
+      .i_victim            ('0),
+      .o_reference_channel (reference_channel),
+      .o_reference_period  (reference_period),
+      .i_reference         (1'b0),
       .o_valid             (output_valid),
       .o_token             (token),
       .i_ready             (output_ready),
       .o_frame_open        (frame_open),
+      .o_frame_active      (frame_active),
       .o_release           (release_event),
       .o_sync_lock         (lock_event),
       .o_crc_failure       (crc_event),

@@ -26,6 +26,8 @@ module tb_lrx_timing_weights_formal;
   mf_sample_t   sample;
   logic         burst_start_valid;
   burst_start_t burst_start;
+  chan_mask_t   squelch_open;
+  logic [15:0]  squelch_lfsr;
   logic         ready;
   logic         watch;
 
@@ -48,6 +50,7 @@ module tb_lrx_timing_weights_formal;
       .i_sample           (sample),
       .i_burst_start_valid(burst_start_valid),
       .i_burst_start      (burst_start),
+      .i_squelch_open     (squelch_open),
       .i_ready            (ready),
       .i_watch            (watch),
       .i_estimate_valid   (1'b0),
@@ -111,6 +114,9 @@ module tb_lrx_timing_weights_formal;
     sample = '0;
     burst_start_valid = 1'b0;
     burst_start = '0;
+    squelch_open = '0;
+    // The squelch has a generator of its own, so the other stimulus stays as it was
+    squelch_lfsr = 16'hACE1;
     ready = 1'b1;
     watch = 1'b0;
     // Reset is released at a falling edge, away from the sampling edge
@@ -154,6 +160,12 @@ module tb_lrx_timing_weights_formal;
         if (step > 0) @(negedge clk);
         valid = (step == 0);
         burst_start_valid = fire && step == DETECT_DELAY;
+        // The burst detector's squelch of the channel moves after its sample
+        if (step == DETECT_DELAY) begin
+          squelch_lfsr = {squelch_lfsr[14:0], squelch_lfsr[15] ^ squelch_lfsr[13]
+                          ^ squelch_lfsr[12] ^ squelch_lfsr[10]};
+          if (squelch_lfsr[3:0] == '0) squelch_open[channel] = !squelch_open[channel];
+        end
         if (burst_start_valid) begin
           burst_start.channel = chan_t'(channel);
           burst_start.period = sample.period;

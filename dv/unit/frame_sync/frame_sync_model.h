@@ -6,6 +6,7 @@
 #include <cstdio>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <vector>
 
 #include "lrx_cordic_model.h"
@@ -15,6 +16,9 @@ namespace lrx_model {
 constexpr int kSyncWord[16] = {2, 6, 3, 6, 5, 1, 0, 7, 3, 4, 0, 2, 2, 2, 0, 1};
 constexpr int kSectorToGray[8] = {0, 1, 3, 2, 6, 7, 5, 4};
 constexpr int kGrayToSector[8] = {0, 1, 3, 2, 7, 6, 4, 5};
+// Interference canceller: a victim's delay in periods, and the reference flag's lag behind a decision
+constexpr int kCancelDelay = 48;
+constexpr int kReferenceLag = 16;
 
 enum TokenKind { kOpen = 0, kBits = 1, kAbort = 2 };
 enum EventKind { kCrcFailure = 0, kOverflow = 1, kLock = 2, kAborted = 3, kRelease = 4 };
@@ -53,13 +57,14 @@ struct Token {
   int power = 0;
   int power_b = 0;
   int weights = 0;
+  bool reference = false;
 
   bool operator==(const Token &o) const {
     return kind == o.kind && channel == o.channel && bit_count == o.bit_count && bits == o.bits &&
            reliability == o.reliability && last == o.last && time_stamp == o.time_stamp && length == o.length &&
            frame_type == o.frame_type && frame_sequence == o.frame_sequence &&
            timing == o.timing && frequency == o.frequency && power == o.power &&
-           power_b == o.power_b && weights == o.weights;
+           power_b == o.power_b && weights == o.weights && reference == o.reference;
   }
 };
 
@@ -128,6 +133,10 @@ class FrameSyncModel {
 
   int threshold = 320;
   int search_length = 60;
+  // The canceller's victims, whose time stamps are read the delay earlier, and its flag of a
+  // channel's output sample of a period; none is referenced without one
+  uint16_t victims = 0;
+  std::function<bool(int channel, int period)> reference_flag;
 
   // Outputs of the last call
   std::vector<Token> tokens;
@@ -174,6 +183,7 @@ class FrameSyncModel {
   }
 
   bool frame_open(int channel) const { return channels_[channel].mode == kModeOpen; }
+  bool frame_active(int channel) const { return channels_[channel].mode != kModeIdle; }
   int queued(int channel) const { return int(channels_[channel].queue.size()); }
   int fill(int channel) const { return channels_[channel].fill; }
   uint16_t column(int bit) const { return columns_[bit]; }
@@ -277,6 +287,10 @@ class FrameSyncModel {
     last_checked = false;
     Channel &s = channels_[d.channel];
 
+    // Run of referenced decisions, up to the sync word's length
+    const bool referenced = reference_flag && reference_flag(d.channel, (d.period - kReferenceLag) & 255);
+    s.referenced = referenced ? std::min(s.referenced + 1, 16) : 0;
+
     // Correlator on the 10-bit phases
     const int phase = ((d.diff_phase + 32) >> 6) & 1023;
     int window[16];
@@ -351,7 +365,9 @@ class FrameSyncModel {
           Token open;
           open.kind = kOpen;
           open.channel = d.channel;
-          open.time_stamp = ring[head.period];
+          const bool victim = (victims >> d.channel) & 1;
+          open.time_stamp = ring[(head.period - (victim ? kCancelDelay : 0)) & 255];
+          open.reference = head.reference;
           open.length = h.length;
           open.frame_type = field(12, 4);
           open.frame_sequence = field(16, 8);
@@ -394,6 +410,7 @@ class FrameSyncModel {
           entry.power = d.power;
           entry.power_b = d.power_b;
           entry.weights = d.weights;
+          entry.reference = s.referenced == 16;
           s.queue.push_back(entry);
         }
       }
@@ -454,6 +471,7 @@ class FrameSyncModel {
     int power = 0;
     int power_b = 0;
     int weights = 0;
+    bool reference = false;
   };
 
   struct Channel {
@@ -466,6 +484,7 @@ class FrameSyncModel {
     std::deque<Entry> queue;
     int f_frame = 0;
     int remaining = 0;
+    int referenced = 0;
   };
 
   static uint16_t received_crc(const int *bits) {
@@ -482,6 +501,7 @@ class FrameSyncModel {
     s.release_pending = false;
     s.index = 0;
     s.queue.clear();
+    s.referenced = 0;
   }
 
   Channel channels_[kChannels];

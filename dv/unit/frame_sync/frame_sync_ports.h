@@ -57,27 +57,28 @@ void pack_decision(Wide &word, const FsDecision &d) {
   set_field(word, 103, 4, d.channel);
 }
 
-// frame_token_t, LSB first: weights 6, power A 16, power B 16, frequency 16, timing 16,
-// sequence 8, type 4, length 12, time stamp 64, last 1, reliability 3 x 4, bits 3, bit_count 2,
-// channel 4, kind 2
+// frame_token_t, LSB first: reference 1, weights 6, power A 16, power B 16, frequency 16,
+// timing 16, sequence 8, type 4, length 12, time stamp 64, last 1, reliability 3 x 4, bits 3,
+// bit_count 2, channel 4, kind 2
 template <typename Wide>
 Token unpack_token(const Wide &word) {
   Token t;
-  t.weights = int(get_field(word, 0, 6));
-  t.power = int(get_field(word, 6, 16));
-  t.power_b = int(get_field(word, 22, 16));
-  t.frequency = int(wrap_signed(int64_t(get_field(word, 38, 16)), 16));
-  t.timing = int(get_field(word, 54, 16));
-  t.frame_sequence = int(get_field(word, 70, 8));
-  t.frame_type = int(get_field(word, 78, 4));
-  t.length = int(get_field(word, 82, 12));
-  t.time_stamp = get_field(word, 94, 64);
-  t.last = get_field(word, 158, 1);
-  t.reliability = int(get_field(word, 159, 12));
-  t.bits = int(get_field(word, 171, 3));
-  t.bit_count = int(get_field(word, 174, 2));
-  t.channel = int(get_field(word, 176, 4));
-  t.kind = int(get_field(word, 180, 2));
+  t.reference = get_field(word, 0, 1);
+  t.weights = int(get_field(word, 1, 6));
+  t.power = int(get_field(word, 7, 16));
+  t.power_b = int(get_field(word, 23, 16));
+  t.frequency = int(wrap_signed(int64_t(get_field(word, 39, 16)), 16));
+  t.timing = int(get_field(word, 55, 16));
+  t.frame_sequence = int(get_field(word, 71, 8));
+  t.frame_type = int(get_field(word, 79, 4));
+  t.length = int(get_field(word, 83, 12));
+  t.time_stamp = get_field(word, 95, 64);
+  t.last = get_field(word, 159, 1);
+  t.reliability = int(get_field(word, 160, 12));
+  t.bits = int(get_field(word, 172, 3));
+  t.bit_count = int(get_field(word, 175, 2));
+  t.channel = int(get_field(word, 177, 4));
+  t.kind = int(get_field(word, 181, 2));
   return t;
 }
 
@@ -87,6 +88,7 @@ inline Token normalize(Token t) {
     t.time_stamp = 0;
     t.length = t.frame_type = t.frame_sequence = t.timing = t.frequency = t.power = 0;
     t.power_b = t.weights = 0;
+    t.reference = false;
   }
   if (t.kind != kBits) {
     t.bit_count = 0;
@@ -97,13 +99,13 @@ inline Token normalize(Token t) {
 }
 
 inline std::string describe(const Token &t) {
-  char text[280];
+  char text[300];
   std::snprintf(text, sizeof text,
                 "kind %d ch %d count %d bits %d reliability %d,%d,%d last %d len %d type %d seq %d freq %d "
-                "timing %d power %d,%d weights %02x stamp %llu",
+                "timing %d power %d,%d weights %02x reference %d stamp %llu",
                 t.kind, t.channel, t.bit_count, t.bits, reliability_of(t, 2), reliability_of(t, 1),
                 reliability_of(t, 0), t.last, t.length, t.frame_type,
-                t.frame_sequence, t.frequency, t.timing, t.power, t.power_b, t.weights,
+                t.frame_sequence, t.frequency, t.timing, t.power, t.power_b, t.weights, int(t.reference),
                 (unsigned long long)t.time_stamp);
   return text;
 }

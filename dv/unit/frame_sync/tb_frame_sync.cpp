@@ -24,6 +24,10 @@ constexpr int kChannels = 16;
 constexpr uint64_t kWatchdogCycles = 6000000;
 constexpr int kSearchLength = 60;
 constexpr int kNormalThreshold = 320;
+// Canceller victims, and periods of station time written before the first decision so that a
+// victim's time stamp, 48 periods back, is always one of this run
+constexpr uint16_t kVictims = 0x9C63;
+constexpr int kStampPrefill = 64;
 
 // One scripted step of a channel
 struct Step {
@@ -81,6 +85,27 @@ int main(int argc, char **argv) {
   };
 
   FrameSyncModel model;
+  // The canceller's reference flags of the last 256 periods, one mask a period, written as each
+  // period begins. Channels 0, 4, 8 and 12 are always referenced, 1, 5, 9 and 13 mostly, 2, 6,
+  // 10 and 14 never and the others half the time. A flag is read 16 periods after it is written
+  // and rewritten 240 periods later, so the model and the unit read the same one.
+  std::mt19937_64 reference_rng(seed * 31 + 7);
+  std::vector<uint16_t> reference_table(256);
+  auto draw_reference = [&]() {
+    uint16_t mask = 0;
+    for (int c = 0; c < kChannels; c++) {
+      const int chance = std::uniform_int_distribution<int>(0, 99)(reference_rng);
+      const int kind = c % 4;
+      const bool flag = kind == 0 || (kind == 1 && chance < 85) || (kind == 3 && chance < 50);
+      if (flag) mask |= uint16_t(1u << c);
+    }
+    return mask;
+  };
+  for (uint16_t &mask : reference_table) mask = draw_reference();
+  model.victims = kVictims;
+  model.reference_flag = [&](int channel, int period) {
+    return bool((reference_table[period & 255] >> channel) & 1);
+  };
   const bool trace = std::getenv("TB_TRACE") != nullptr;
   model.debug = trace;
   model.search_length = kSearchLength;
@@ -366,6 +391,8 @@ int main(int argc, char **argv) {
   dut->i_enable = enable;
   dut->i_sync_threshold = kNormalThreshold;
   dut->i_search_length = kSearchLength;
+  dut->i_victim = kVictims;
+  dut->i_reference = 0;
   dut->eval();
   for (int n = 0; n < 4; n++) {
     dut->i_clk = 1;
@@ -378,6 +405,33 @@ int main(int argc, char **argv) {
   int mf_period = 0;
   int periods_seen = 0;
   int mf_samples_in_period = 0;
+
+  // Station time of the first periods, before any decision
+  for (uint64_t prefill = 0; periods_seen < kStampPrefill; prefill++) {
+    dut->i_station_time = 900000011ull + prefill * 17;
+    dut->i_mf_valid = prefill % 45 == 1;
+    if (dut->i_mf_valid) {
+      if (++mf_samples_in_period == 4) {
+        mf_samples_in_period = 0;
+        mf_period = (mf_period + 1) & 255;
+        reference_table[mf_period] = draw_reference();
+        periods_seen++;
+      }
+      dut->i_mf_period = mf_period;
+      model.mf_sample(mf_period, dut->i_station_time);
+    }
+    dut->eval();
+    dut->i_clk = 1;
+    dut->eval();
+    dut->i_clk = 0;
+    dut->eval();
+  }
+  dut->i_mf_valid = 0;
+  bool reference_next = false;
+  int referenced_opens = 0;
+  int unreferenced_opens = 0;
+  int victim_opens = 0;
+  int active_checks = 0;
   uint64_t last_accept[kChannels] = {};
   int disable_wait[kChannels] = {};
   int disabled_left[kChannels] = {};
@@ -502,6 +556,7 @@ int main(int argc, char **argv) {
       if (++mf_samples_in_period == 4) {
         mf_samples_in_period = 0;
         mf_period = (mf_period + 1) & 255;
+        reference_table[mf_period] = draw_reference();
         periods_seen++;
       }
       dut->i_mf_valid = 1;
@@ -577,7 +632,25 @@ int main(int argc, char **argv) {
       if (uniform(0, 999) == 0) stall_left = uniform(20, 80);
       dut->i_ready = uniform(0, 99) < 75;
     }
+    // The canceller answers the reference read of the previous cycle
+    dut->i_reference = reference_next;
     dut->eval();
+    reference_next = (reference_table[dut->o_reference_period] >> dut->o_reference_channel) & 1;
+
+    // Searching or open, once the channel's decisions have passed the pipeline
+    if (dut->i_rst_n) {
+      for (int c = 0; c < kChannels; c++) {
+        if (!(enable >> c & 1) || cycle - last_accept[c] < 150 || (pending_valid && pending.channel == c))
+          continue;
+        active_checks++;
+        if (bool(dut->o_frame_active >> c & 1) != model.frame_active(c) ||
+            bool(dut->o_frame_open >> c & 1) != model.frame_open(c)) {
+          fail("channel " + std::to_string(c) + " active " + std::to_string(dut->o_frame_active >> c & 1) +
+               " open " + std::to_string(dut->o_frame_open >> c & 1) + ", model active " +
+               std::to_string(int(model.frame_active(c))) + " open " + std::to_string(int(model.frame_open(c))));
+        }
+      }
+    }
 
     const bool in_fire = dut->i_rst_n && dut->i_valid && dut->o_ready;
     const bool out_fire = dut->i_rst_n && dut->o_valid && dut->i_ready;
@@ -592,6 +665,10 @@ int main(int argc, char **argv) {
         expected[got.channel].pop_front();
         tokens_checked++;
         if (!(got == want)) fail("token mismatch, got " + describe(got) + " want " + describe(want));
+        if (want.kind == kOpen) {
+          (want.reference ? referenced_opens : unreferenced_opens)++;
+          if (kVictims >> want.channel & 1) victim_opens++;
+        }
       }
     }
 
@@ -754,8 +831,14 @@ int main(int argc, char **argv) {
   std::printf("frame_sync: %d intended frames delivered and checked against the transmitter, "
               "%d behind a false sync (%d early candidates seen, %d of them locked), %d refused as ambiguous\n",
               delivered, false_sync_frames, false_sync_windows, false_locks, ambiguous_intents);
+  std::printf("frame_sync: %d frames opened with the reference flag and %d without, %d on victims, "
+              "searching and open state compared in %d channel cycles\n",
+              referenced_opens, unreferenced_opens, victim_opens, active_checks);
   (void)intended_checked;
   (void)reset_cycle;
+  if (referenced_opens == 0 || unreferenced_opens == 0) fail("the reference flag of a frame did not take both values");
+  if (victim_opens == 0) fail("no frame opened on a victim");
+  if (active_checks == 0) fail("the searching and open state was never compared");
 
   if (!reset_done) fail("reset in mid-traffic did not happen");
   if (offered_first_cycle != 2) fail("no decision in the first cycle after each reset");

@@ -205,6 +205,27 @@ class Bench {
 
   void begin(const std::string &name) { test_ = name; }
 
+  // The canceller as the unit sees it: its victims and its reference flags, one mask a period
+  uint16_t victims = 0;
+  std::array<uint16_t, 256> reference_table{};
+
+  void attach_canceller(FrameSyncModel &model) {
+    dut_->i_victim = victims;
+    dut_->i_reference = 0;
+    reference_next_ = false;
+    model.victims = victims;
+    model.reference_flag = [this](int channel, int period) {
+      return bool((reference_table[period & 255] >> channel) & 1);
+    };
+  }
+
+  // The flag read in the previous cycle, then this cycle's read
+  void answer_reference() {
+    dut_->i_reference = reference_next_;
+    dut_->eval();
+    reference_next_ = (reference_table[dut_->o_reference_period] >> dut_->o_reference_channel) & 1;
+  }
+
   FsDecision burst_start(int channel, int phase) {
     FsDecision d;
     d.channel = channel;
@@ -230,6 +251,7 @@ class Bench {
     FrameSyncModel model;
     model.threshold = threshold;
     model.search_length = search_length;
+    attach_canceller(model);
     std::deque<Token> expected[kChannels];
 
     dut_->i_rst_n = 0;
@@ -316,7 +338,7 @@ class Bench {
         if (uniform(0, 499) == 0) stall_left = uniform(10, 60);
         dut_->i_ready = uniform(0, 99) < 75;
       }
-      dut_->eval();
+      answer_reference();
 
       const bool in_fire = dut_->i_valid && dut_->o_ready;
       const bool out_fire = dut_->o_valid && dut_->i_ready;
@@ -379,6 +401,7 @@ class Bench {
     FrameSyncModel model;
     model.threshold = threshold;
     model.search_length = search_length;
+    attach_canceller(model);
     std::deque<Token> expected[kChannels];
 
     dut_->i_rst_n = 0;
@@ -443,7 +466,7 @@ class Bench {
       }
       dut_->i_valid = offering;
       if (offering) pack_decision(dut_->i_decision, offered);
-      dut_->eval();
+      answer_reference();
 
       const bool moving = dut_->o_ready;
       out.ready_out.push_back(moving);
@@ -559,6 +582,7 @@ class Bench {
   }
 
   Vlrx_frame_sync *dut_;
+  bool reference_next_ = false;
   std::mt19937_64 rng_;
   std::string test_;
 };
@@ -2133,6 +2157,148 @@ void test_longest_hold(Bench &bench) {
 }
 }  // namespace
 
+// Reference flags and victim time stamps. One decision of each channel a period, so every decision reads
+// a flag of its own, and each channel has a sync word referenced in full or broken in one place. A frame
+// carries the flag when its 16 sync symbols were all referenced (Design specification, Adjacent-channel
+// interference canceller, Reference flag and time stamps). Channels 2 and 6 also fail a first candidate
+// before the frame that locks, one with the flag and one without, so the frame must take its own.
+struct ReferenceCase {
+  int channel;
+  bool victim;
+  int broken;        // sync symbol 0 to 15 whose flag is clear, -1 for none
+  bool lead_clear;   // clear flags on every decision before the sync word
+  int failed;        // a failed candidate ahead: -1 none, 0 unreferenced, 1 referenced
+  bool want;
+};
+
+void test_reference_run(Bench &bench) {
+  bench.begin("reference_run");
+  const ReferenceCase cases[] = {
+      {1, true, -1, false, -1, true},   // all referenced, on a victim
+      {3, false, 7, false, -1, false},  // one sync symbol not referenced
+      {4, true, -1, true, -1, true},    // exactly the 16 sync symbols referenced
+      {5, false, 0, false, -1, false},  // the first sync symbol not referenced, a run of 15
+      {2, true, 9, false, 1, false},    // referenced failed candidate, then a broken one locks
+      {6, false, -1, false, 0, true},   // unreferenced failed candidate, then a full one locks
+  };
+  const int offset = 640;
+  const int threshold = 320;
+  const int search_length = 250;
+  const uint64_t period_cycles = 180;  // four matched filter samples 45 cycles apart
+  // Period of the matched filter in a cycle of run_timed: the fourth sample of each period is at cycle
+  // 136 + 180 * k, and the period steps there
+  auto period_at = [&](uint64_t cycle) { return cycle < 136 ? 0 : int((cycle - 136) / period_cycles) + 1; };
+  const uint64_t start = 70 * period_cycles;  // the ring holds 48 periods and more before the first lock
+
+  bench.victims = 0;
+  bench.reference_table.fill(0);
+  Timeline line;
+  struct Planned {
+    int last_sync_offer = 0;
+    uint64_t last_sync_cycle = 0;
+  };
+  std::vector<Planned> planned;
+  size_t longest = 0;
+  std::vector<std::vector<FsDecision>> bursts;
+  std::vector<std::vector<bool>> flags;
+  for (const ReferenceCase &rc : cases) {
+    const int c = rc.channel;
+    if (rc.victim) bench.victims |= uint16_t(1u << c);
+    std::vector<FsDecision> sent;
+    std::vector<bool> flag;
+    int lead = bench.uniform(3, 8);
+    if (rc.failed >= 0) {
+      // A first frame whose header fails, with a header symbol three sectors off
+      const Frame bad = bench.make_frame(bench.uniform(5, 15));
+      std::vector<FsDecision> first = clean_burst(bench, c, bad, lead + kSyncEnd, offset, threshold);
+      first.resize(1 + lead + kLockSymbol + 1);
+      for (int attempt = 0; attempt < 20; attempt++) {
+        const int victim = 1 + lead + kSyncEnd + bench.uniform(0, 12);
+        first[victim] = bench.placed(c, (bad.sectors[victim - 1 - lead] + 3) & 7, 0, offset, offset);
+        if (!expect_after(first, lead + kSyncEnd).lock) break;
+      }
+      if (expect_after(first, lead + kSyncEnd).lock) bench.fail("no failing header drawn");
+      for (size_t n = 0; n < first.size(); n++) {
+        const bool in_sync = int(n) > lead + kSyncEnd - 16 && int(n) <= lead + kSyncEnd;
+        flag.push_back(rc.failed ? true : !in_sync || int(n) != lead + kSyncEnd - 4);
+      }
+      sent = first;
+      const std::vector<FsDecision> gap = quiet_noise(bench, c, 20, offset, threshold);
+      sent.insert(sent.end(), gap.begin(), gap.end());
+      flag.insert(flag.end(), gap.size(), true);
+    }
+    const Frame f = bench.make_frame(bench.uniform(5, 15));
+    std::vector<FsDecision> second = clean_burst(bench, c, f, lead + kSyncEnd, offset, threshold);
+    if (rc.failed >= 0) second.erase(second.begin(), second.begin() + 1 + lead);
+    const int sync_last = int(sent.size()) + (rc.failed >= 0 ? kSyncEnd - 1 : lead + kSyncEnd);
+    sent.insert(sent.end(), second.begin(), second.end());
+    for (size_t n = flag.size(); n < sent.size(); n++) {
+      const int sync_index = int(n) - (sync_last - 15);
+      bool value = true;
+      if (sync_index < 0 && rc.lead_clear) value = false;
+      if (sync_index == rc.broken) value = false;
+      flag.push_back(value);
+    }
+    planned.push_back({sync_last, 0});
+    longest = std::max(longest, sent.size());
+    bursts.push_back(sent);
+    flags.push_back(flag);
+  }
+
+  // Offers by the cycle, each channel one period after the other, and their flags by period
+  for (size_t n = 0; n < longest; n++) {
+    for (size_t k = 0; k < bursts.size(); k++) {
+      if (n >= bursts[k].size()) continue;
+      const uint64_t cycle = start + n * period_cycles + 20 * k;
+      line.offer(cycle, bursts[k][n]);
+      const int period = period_at(cycle);
+      if (flags[k][n]) bench.reference_table[(period - kReferenceLag) & 255] |= uint16_t(1u << cases[k].channel);
+      if (int(n) == planned[k].last_sync_offer) planned[k].last_sync_cycle = cycle;
+    }
+  }
+  line.length = start + longest * period_cycles + 400;
+  if (period_at(line.length) - period_at(start) + kReferenceLag >= 256) bench.fail("the run spans more than 256 periods");
+
+  Timed out;
+  bench.run_timed("reference_run", line, threshold, search_length, out);
+  for (size_t n = 0; n < line.offers.size(); n++) {
+    if (out.taken[n] != line.offers[n].cycle) {
+      bench.fail("reference_run: decision " + std::to_string(n) + " taken in cycle " + std::to_string(out.taken[n]) +
+                 ", offered in " + std::to_string(line.offers[n].cycle));
+      break;
+    }
+  }
+
+  for (size_t k = 0; k < bursts.size(); k++) {
+    const ReferenceCase &rc = cases[k];
+    const std::string where = "reference_run channel " + std::to_string(rc.channel);
+    const std::vector<Assembled> got = assemble(out.tokens[rc.channel]);
+    if (got.size() != 1) {
+      bench.fail(where + ": " + std::to_string(got.size()) + " frames");
+      continue;
+    }
+    const bool crc_failed =
+        std::find(out.events[rc.channel].begin(), out.events[rc.channel].end(), kCrcFailure) !=
+        out.events[rc.channel].end();
+    if (crc_failed != (rc.failed >= 0))
+      bench.fail(where + (crc_failed ? ": a candidate failed" : ": the first candidate did not fail"));
+    if (got[0].open.reference != rc.want)
+      bench.fail(where + ": reference flag " + std::to_string(int(got[0].open.reference)) + ", want " +
+                 std::to_string(int(rc.want)));
+    // The station time written at the first sample of the candidate's period, less the delay on a victim
+    // (no period of this run wraps)
+    const int period = period_at(planned[k].last_sync_cycle) - (rc.victim ? kCancelDelay : 0);
+    const uint64_t written = 136 + period_cycles * uint64_t(period - 1);
+    const uint64_t stamp = 7000000019ull + written * 11;
+    if (got[0].open.time_stamp != stamp)
+      bench.fail(where + ": time stamp " + std::to_string(got[0].open.time_stamp) + ", want " + std::to_string(stamp));
+    std::printf("%s: %s, reference flag %d, time stamp of period %d\n", where.c_str(),
+                rc.victim ? "victim" : "not a victim", int(got[0].open.reference), period);
+  }
+  bench.victims = 0;
+  bench.reference_table.fill(0);
+}
+
 int main(int argc, char **argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
@@ -2160,6 +2326,7 @@ int main(int argc, char **argv) {
   test_burst_start_on_due_count(bench);
   test_reliability(bench);
   test_longest_hold(bench);
+  test_reference_run(bench);
   dut->final();
   if (bench.failures) {
     std::printf("FAIL: %d errors\n", bench.failures);

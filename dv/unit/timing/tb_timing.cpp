@@ -13,6 +13,8 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <type_traits>
+#include <utility>
 #include <vector>
 
 #include "Vlrx_timing.h"
@@ -30,6 +32,9 @@ constexpr int kAcq = 96;
 constexpr int kLatencyBound = 25;
 constexpr int kLatencyBoundLargeStep = 53;  // estimate step of a quarter symbol or more
 constexpr int kTimingTolerance = 8;  // CORDIC against atan2 of the exact sums
+constexpr int kReadyLag = 4;
+constexpr int kReplayWait = 8;
+constexpr int kSquelchDelay = 6;  // cycles from a sample to the burst detector's squelch update
 constexpr double kRolloff = 0.6;
 constexpr uint64_t kWatchdog = 20000000;
 
@@ -228,7 +233,46 @@ struct Symbol {
   int timing = 0;
   int power[kAntennas] = {};
   int weights = 0;
+  int slip = 0;
+  int ready = 0;
+  int replay = 0;
+  int squelch = 0;
 };
+
+// The canceller fields of the model's symbols, compared once the model has them
+template <typename T, typename = void>
+struct HasCancelFields : std::false_type {};
+template <typename T>
+struct HasCancelFields<T, std::void_t<decltype(std::declval<T>().slip),
+                                      decltype(std::declval<T>().squelch)>> : std::true_type {};
+
+// Whether the model's canceller fields match; false with an empty message when it has none
+template <typename ModelSymbol>
+bool same_cancel_fields(const Symbol &got, const ModelSymbol &want, char *msg, size_t size) {
+  msg[0] = 0;
+  if constexpr (HasCancelFields<ModelSymbol>::value) {
+    if (got.slip == want.slip && got.ready == want.ready && got.replay == (int)want.replay &&
+        got.squelch == (int)want.squelch)
+      return true;
+    std::snprintf(msg, size,
+                  "ch %d period %d model: got slip %d ready %d replay %d squelch %d, model slip %d "
+                  "ready %d replay %d squelch %d",
+                  got.channel, got.period, got.slip, got.ready, got.replay, got.squelch, want.slip,
+                  want.ready, (int)want.replay, (int)want.squelch);
+  }
+  return false;
+}
+
+template <typename Model>
+void push_with_squelch(Model &model, const lrx::MfSample &sample, std::vector<lrx::Symbol> &out,
+                       bool squelch) {
+  if constexpr (HasCancelFields<typename std::decay_t<decltype(out)>::value_type>::value) {
+    model.push(sample, out, squelch);
+  } else {
+    (void)squelch;
+    model.push(sample, out);
+  }
+}
 
 Lane interpolate(const std::vector<Sample> &samples, int64_t base, int timing) {
   int64_t m = (int64_t)(timing & 0x3FFF) << 2;
@@ -300,6 +344,7 @@ struct Expected {
   int64_t last_base = 0;
   int last_timing = 0;
   int average[kAntennas] = {};
+  int slip = 0;         // 8-bit two's complement net slip of the symbols so far
   double tau = -1.0;    // true timing of the burst it should lock to, -1 when unknown
 };
 
@@ -311,7 +356,7 @@ struct ChannelCheck {
 
 class Bench {
  public:
-  Bench(uint64_t seed) : rng_(seed) {
+  Bench(uint64_t seed) : rng_(seed), squelch_rng_(seed * 104729 + 3) {
     context_ = std::make_unique<VerilatedContext>();
     context_->randReset(2);
     top_ = std::make_unique<Vlrx_timing>(context_.get());
@@ -334,6 +379,11 @@ class Bench {
   int stall_cycles = 0;
   int stall_channel = 0;
   int model_checked = 0;
+  int model_cancel_checked = 0;
+  int cancel_checked = 0;
+  int replays_checked = 0;
+  int slipped_symbols = 0;
+  int squelch_open_symbols = 0;
   int powers_checked[kAntennas] = {};
 
   struct Event {
@@ -351,6 +401,7 @@ class Bench {
     top_->i_valid = 0;
     top_->i_burst_start_valid = 0;
     top_->i_ready = 1;
+    top_->i_squelch_open = squelch_;
     for (int c = 0; c < cycles; c++) tick();
     top_->i_rst_n = 1;
   }
@@ -411,6 +462,7 @@ class Bench {
     for (const Event &e : events) pending[e.channel].push_back(e);
     for (int c = 0; c < kChannels; c++) {
       sample_cycle[c].assign(length, 0);
+      stored_squelch_[c].assign(length, 0);
       std::sort(pending[c].begin(), pending[c].end(),
                 [](const Event &a, const Event &b) { return a.p0 < b.p0; });
     }
@@ -428,6 +480,9 @@ class Bench {
         drive_ready();
         top_->i_valid = 1;
         drive_sample(c, n);
+        // The sample is stored with the squelch as the channel's previous sample left it
+        stored_squelch_[c][n] = squelch_ >> c & 1;
+        top_->i_squelch_open = squelch_;
         model_push(c, n);
         sample_cycle[c][n] = cycle_;
         newest_[c] = n;
@@ -454,6 +509,7 @@ class Bench {
             count_crossing(c);
             add_expected(c, n, e.weights, e.tau);
           }
+          if (g + 1 == kSquelchDelay) update_squelch(c);
           drive_ready();
           tick();
           top_->i_burst_start_valid = 0;
@@ -504,6 +560,15 @@ class Bench {
   int epoch_ = 0;
   lrx::Timing model_;
   std::deque<lrx::Symbol> model_symbols_[kChannels];
+  std::mt19937_64 squelch_rng_;
+  uint32_t squelch_ = 0;
+  std::vector<int> stored_squelch_[kChannels];
+
+  // The burst detector's squelch of a channel after its sample: long runs open and closed
+  void update_squelch(int c) {
+    if (std::uniform_int_distribution<int>(0, 15)(squelch_rng_) == 0) squelch_ ^= 1u << c;
+    top_->i_squelch_open = squelch_;
+  }
 
   // Sample fields: lane 0 in bits 34:0, lane 1 in 69:35, period 77:70, channel 81:78
   void drive_sample(int c, int64_t n) {
@@ -537,7 +602,7 @@ class Bench {
       sample.lane[a].q = s.q;
     }
     std::vector<lrx::Symbol> out;
-    model_.push(sample, out);
+    push_with_squelch(model_, sample, out, squelch_ >> c & 1);
     for (const lrx::Symbol &symbol : out) model_symbols_[symbol.channel].push_back(symbol);
   }
 
@@ -560,6 +625,11 @@ class Bench {
       same = same && got.lane[a].exponent == want.lane[a].exponent &&
              got.lane[a].i == want.lane[a].i && got.lane[a].q == want.lane[a].q &&
              got.power[a] == want.power[a];
+    }
+    if (same_cancel_fields(got, want, msg, sizeof msg)) {
+      model_cancel_checked++;
+    } else if (msg[0]) {
+      fail(msg);
     }
     if (!same) {
       std::snprintf(msg, sizeof msg,
@@ -635,21 +705,26 @@ class Bench {
       }
       return (uint32_t)v;
     };
-    // weights 5:0, power A 21:6, power B 37:22, timing 53:38, lane A 88:54,
-    // lane B 123:89, period 131:124, burst_start 132, channel 136:133
+    // squelch 0, replay 1, ready 9:2, slip 17:10, weights 23:18, power A 39:24,
+    // power B 55:40, timing 71:56, lane A 106:72, lane B 141:107, period 149:142,
+    // burst_start 150, channel 154:151
     Symbol got;
-    got.weights = bits(0, 6);
+    got.squelch = bits(0, 1);
+    got.replay = bits(1, 1);
+    got.ready = bits(2, 8);
+    got.slip = (int8_t)bits(10, 8);
+    got.weights = bits(18, 6);
     for (int a = 0; a < kAntennas; a++) {
-      got.power[a] = bits(6 + 16 * a, 16);
-      int lsb = 54 + 35 * a;
+      got.power[a] = bits(24 + 16 * a, 16);
+      int lsb = 72 + 35 * a;
       got.lane[a].q = (int16_t)bits(lsb, 16);
       got.lane[a].i = (int16_t)bits(lsb + 16, 16);
       got.lane[a].exponent = bits(lsb + 32, 3);
     }
-    got.timing = bits(38, 16);
-    got.period = bits(124, 8);
-    got.burst_start = bits(132, 1);
-    got.channel = bits(133, 4);
+    got.timing = bits(56, 16);
+    got.period = bits(142, 8);
+    got.burst_start = bits(150, 1);
+    got.channel = bits(151, 4);
     check_model(got);
     check_symbol(got);
   }
@@ -762,6 +837,33 @@ class Bench {
                     want.timing, want.power[0], want.power[1], want.weights);
       fail(msg);
     }
+    // Canceller fields from the timing unit's additions: the slip sums the base
+    // steps less 4, a symbol before the replay bound A + K is due there and
+    // every later one at its base plus 4, and the squelch is the one stored
+    // with the last support sample
+    if (e.next > 0) {
+      e.slip = (int)(int8_t)(uint8_t)(e.slip + (int)(base - e.last_base) - 4);
+    } else {
+      e.slip = 0;
+    }
+    int64_t replay_bound = e.p0 + kAcq + kReplayWait;
+    int want_replay = base + kReadyLag < replay_bound;
+    int want_ready = (int)((want_replay ? replay_bound : base + kReadyLag) & 255);
+    int want_squelch = stored_squelch_[got.channel][base + 2];
+    cancel_checked++;
+    if (want_replay) replays_checked++;
+    if (e.slip != 0) slipped_symbols++;
+    if (want_squelch) squelch_open_symbols++;
+    if (got.slip != e.slip || got.ready != want_ready || got.replay != want_replay ||
+        got.squelch != want_squelch) {
+      std::snprintf(msg, sizeof msg,
+                    "ch %d symbol %ld at %ld: got slip %d ready %d replay %d squelch %d, want slip "
+                    "%d ready %d replay %d squelch %d",
+                    got.channel, (long)e.next, (long)base, got.slip, got.ready, got.replay,
+                    got.squelch, e.slip, want_ready, want_replay, want_squelch);
+      fail(msg);
+    }
+
     // Latency from the last support sample, real-time symbols without a stall
     int64_t last = base + 2;
     if (last >= e.p0 + kAcq + latency_skip_after && last < (int64_t)sample_cycle[got.channel].size()) {
@@ -876,7 +978,18 @@ void report(Bench &bench, const char *name) {
               bench.starts_during_replay, bench.latency_checked);
   for (auto &kv : bench.latency_max) std::printf(" [%d] %d", kv.first, kv.second);
   std::printf("\n");
+  std::printf("%s: canceller fields on %d symbols, %d in a replay, %d with a slip, %d with the "
+              "squelch open, ",
+              name, bench.cancel_checked, bench.replays_checked, bench.slipped_symbols,
+              bench.squelch_open_symbols);
+  if (HasCancelFields<lrx::Symbol>::value) {
+    std::printf("%d against the model\n", bench.model_cancel_checked);
+  } else {
+    std::printf("not against the model, which does not have them yet\n");
+  }
   if (bench.model_checked == 0) fail("no symbol compared with the model");
+  if (bench.cancel_checked == 0) fail("no canceller fields checked");
+  if (bench.replays_checked == 0) fail("no replay symbol checked");
 }
 
 }  // namespace

@@ -31,6 +31,7 @@ module tb_timing_replay;
   mf_sample_t sample = '0;
   logic burst_start_valid = 1'b0;
   burst_start_t burst_start = '0;
+  chan_mask_t squelch_open = '0;
   logic symbol_valid;
   symbol_t symbol;
 
@@ -42,6 +43,7 @@ module tb_timing_replay;
       .i_sample           (sample),
       .i_burst_start_valid(burst_start_valid),
       .i_burst_start      (burst_start),
+      .i_squelch_open     (squelch_open),
       .o_valid            (symbol_valid),
       .o_symbol           (symbol),
       .i_ready            (1'b1)
@@ -60,6 +62,8 @@ module tb_timing_replay;
   int symbol_base[$];
   int symbol_first[$];
   weights_t symbol_weights[$];
+  int symbol_ready[$];
+  int symbol_replay[$];
 
   always @(posedge clk) begin
     if (rst_n && symbol_valid) begin
@@ -67,6 +71,8 @@ module tb_timing_replay;
       symbol_base.push_back(int'(symbol.period));
       symbol_first.push_back(int'(symbol.burst_start));
       symbol_weights.push_back(symbol.weights);
+      symbol_ready.push_back(int'(symbol.ready));
+      symbol_replay.push_back(int'(symbol.replay));
     end
   end
 
@@ -130,6 +136,7 @@ module tb_timing_replay;
     int window_start = 0;
     int window_end;
     int checked = 0;
+    int replays_checked = 0;
     foreach (first_index[k]) begin
       first_index[k] = -1;
       last_replay[k] = -1;
@@ -149,6 +156,22 @@ module tb_timing_replay;
         end
       end
       if (is_replay(symbol_base[index])) last_replay[k] = index;
+      // Before the replay bound A + K, A = P0 + 96, a symbol is due at the
+      // bound, and after it at its base plus 4. No period wraps in this run.
+      begin
+        int bound = FIRE_PERIOD + ACQUISITION + CANCEL_REPLAY_WAIT;
+        int replay = symbol_base[index] + CANCEL_READY_LAG < bound;
+        int ready = replay ? bound : symbol_base[index] + CANCEL_READY_LAG;
+        if (symbol_replay[index] != replay || symbol_ready[index] != ready) begin
+          if (errors < 20) begin
+            $display("FAIL: symbol %0d of channel %0d at %0d has replay %0d ready %0d, want %0d %0d",
+                     index, symbol_channel[index], symbol_base[index], symbol_replay[index],
+                     symbol_ready[index], replay, ready);
+          end
+          errors++;
+        end
+        if (replay) replays_checked++;
+      end
       if (symbol_weights[index] != replay_weights[k]) begin
         if (errors < 20) begin
           $display("FAIL: symbol %0d of channel %0d has weights %b, its burst %b", index,
@@ -198,6 +221,12 @@ module tb_timing_replay;
           symbol_channel.size(), window_start, window_end, checked);
     end else begin
       $display("timing_replay: %0d symbols, the replays do not overlap", symbol_channel.size());
+    end
+    $display("timing_replay: replay flag and due period checked on %0d symbols, %0d in the replay",
+             symbol_channel.size(), replays_checked);
+    if (replays_checked == 0) begin
+      $display("FAIL: no replay symbol");
+      errors++;
     end
     if (checked < 3 * NUM_REPLAYS && errors == 0) begin
       $display("FAIL: only %0d turns checked", checked);
