@@ -36,10 +36,15 @@ Port                      Dir    Type             Meaning
 ``i_mf_valid``            in     1                Matched filter output sample
 ``i_mf_period``           in     period_t         Period index of that sample
 ``i_station_time``        in     64               Station time
+``i_victim``              in     chan_mask_t      Victims of the interference canceller
+``o_reference_channel``   out    chan_t           Channel of the reference flag read
+``o_reference_period``    out    period_t         Period of the reference flag read
+``i_reference``           in     1                Flag read in the previous cycle
 ``o_valid``               out    1                Token present
 ``o_token``               out    frame_token_t    Token to the payload unit
 ``i_ready``               in     1                Token taken
 ``o_frame_open``          out    chan_mask_t      A frame is open on the channel
+``o_frame_active``        out    chan_mask_t      The channel searches or has a frame open
 ``o_release``             out    chan_event_t     The burst has ended for the back end
 ``o_sync_lock``           out    chan_event_t     A candidate passed and locked
 ``o_crc_failure``         out    chan_event_t     A candidate failed its header check
@@ -137,7 +142,8 @@ symbols of the channel, the checking decision and the 13 before it, whose
 
 The queue holds up to 4 candidates per channel. An entry contains the check
 counter value (mod 16), ``f_frame``, the strong flag (see Header decision),
-and the ``period``, ``timing``, both antennas' ``power`` and the ``weights`` of the candidate's decision. A candidate that arrives when the
+the reference flag (see Reference flag), and the ``period``, ``timing``, both
+antennas' ``power`` and the ``weights`` of the candidate's decision. A candidate that arrives when the
 queue holds 4 entries (after this decision's own check) is dropped and raises
 ``o_candidate_overflow``.
 
@@ -295,7 +301,7 @@ Lock and payload
 A passing candidate locks the channel. The queue is cleared, ``o_sync_lock``
 pulses, ``o_frame_open`` rises and the unit emits a ``FRAME_OPEN`` token with
 the header fields, the time stamp, ``f_frame`` as the frequency and the candidate's
-timing, powers and weights. The payload bit count is ``8 * C`` with ``C = L + 6 * w``
+timing, powers, weights and reference flag. The payload bit count is ``8 * C`` with ``C = L + 6 * w``
 coded bytes, where ``w`` is the number of codewords, ``w = ceil(L / 249)``,
 computed as the count of ``i`` in 0 to 8 with ``L > 249 * i``.
 
@@ -358,6 +364,8 @@ arrives while an earlier search is still waiting for its release takes the
 release over, so the two bursts end with one ``o_release`` pulse.
 
 Decisions of an idle channel only update the correlator and the history.
+``o_frame_active`` shows the channels that search or have a frame open. The
+canceller adapts a victim at its slow step while it is high.
 
 Aborts
 ======
@@ -379,6 +387,36 @@ lock in the cycle of the disable is dropped and no ``FRAME_OPEN`` escapes.
 While disabled, the channel's state is held at its reset values, except the
 pending abort, which is cleared only when its token is pushed.
 
+Reference flag
+==============
+
+The interference canceller notes for every output sample of a victim whether
+it was cancelled with reference symbols of its source, and the frame sync
+tells whether a frame's whole sync word was (Adjacent-channel interference
+canceller, section Reference flag and time stamps). Every decision of period
+``p`` in the input register presents its channel and ``(p - 16) mod 256`` on
+``o_reference_channel`` and ``o_reference_period``, the output sample at the
+centre of the symbol's matched-filter support. The canceller answers on
+``i_reference`` in the next cycle. A decision that stays in the first
+correlator stage while the pipeline holds keeps the flag it got, and the flag
+travels with the decision to the control stage.
+
+The control stage keeps per channel the run of consecutive referenced
+decisions, saturating at 16. An unreferenced decision sets it to 0, and so do
+reset and the channel's disable, while a burst start does not. A candidate is
+referenced when the run is 16 after its own decision, that is, when its 16
+sync symbols were all referenced. The flag is stored in the candidate's queue
+entry, and the ``FRAME_OPEN`` token of the candidate that locks carries it as
+``header.reference``, which becomes record status bit 6. A candidate that
+fails its check takes its flag with it, so a frame found after a failed
+candidate or a new search has only its own. For example, with the run at 9
+when a sync word starts and every sync symbol referenced, the run is 16 at
+the last sync symbol and the frame is referenced. With the fifth sync symbol
+unreferenced, the run reaches only 11 and the frame is not.
+
+On a channel that is not a victim the canceller's flags are 0, so its frames
+never carry the flag.
+
 Per-channel state
 =================
 
@@ -391,18 +429,20 @@ symbol counter         4               Decisions since the burst start, mod 16  
 mode                   2               Idle, searching or open                     idle
 search counter         8               Symbols of the current search               0
 release pending        1               The search began with a burst start         0
-queue                  4 x 83          Candidates waiting for their check          none
+queue                  4 x 84          Candidates waiting for their check          none
 queue head, count      2, 3            Queue pointers                              0
 frame reference        16              ``f_frame + 4096`` of the open frame        none
 remaining bits         15              Payload bits still to send                  none
 abort pending          1               Disabled with a frame open, abort not sent  0
+reference run          5               Consecutive referenced decisions, up to 16  0
 =====================  ==============  ==========================================  ===========
 
 All are register arrays of 16 entries. The phase history, the fill count and
 the symbol counter belong to the input stage, where every decision reads and
 writes them, and the rest belongs to the control stage. A queue entry holds the
 check count (4 bits), ``f_frame`` (16), ``period`` (8), ``timing`` (16),
-``power`` of each antenna (2 x 16) and the ``weights`` (6). The frame reference is kept half a sector up, so that
+``power`` of each antenna (2 x 16), the ``weights`` (6) and the reference flag
+(1). The frame reference is kept half a sector up, so that
 ``k_sym`` is the top three bits of the reference minus ``g``.
 
 The phase history and the queue entries are not reset. A header is checked
@@ -428,6 +468,16 @@ passed since the matched filter emitted that period, that is, as long as the
 header check comes less than about 50 symbols after the sync in real time. The
 replay of the timing unit keeps the stream well inside that, and an assertion
 checks the distance at every read.
+
+A victim's samples leave the canceller 48 periods (``CANCEL_DELAY``) after
+they arrived, under the period of their output. Its time stamp is therefore
+read at ``(period - 48) mod 256``, so a record has the same time stamp with
+cancellation on and off. ``i_victim`` is taken in the cycle of the lock. The
+lock comes 14 symbols, 56 periods and a few slips, after the candidate's
+period, and the lock decision leaves the timing unit within a period of its
+last support sample, so the entry read is about 60 periods old on other
+channels and about 110 on a victim. Either is well below the 200 periods
+that the assertion allows.
 
 Timing
 ======
@@ -530,7 +580,8 @@ Assertions
 * The queue count never exceeds 4, and the entry at the head is due no
   earlier than the current decision.
 * A ring write never waits while a second period arrives.
-* A time stamp read is within 200 periods of the newest period written.
+* A time stamp read is within 200 periods of the newest period written, and
+  its address is the candidate's period, less 48 on a victim.
 * ``FRAME_BITS`` tokens carry 1 to 3 bits.
 * The reliability of a bit that a token does not carry is zero, and at most
   one bit of a token has a reliability below 15.
@@ -555,3 +606,8 @@ Assertions
 * A header corrected by a pattern flips one to three symbols.
 * The weights of a channel's decisions do not change between its burst
   starts, and a ``FRAME_OPEN`` token never has an empty mask.
+* The reference run never exceeds 16. A candidate is referenced exactly when
+  the flags of its channel's last 16 decisions since the enable are all set,
+  and a ``FRAME_OPEN`` token carries the flag of the candidate that locked.
+* ``o_frame_active`` rises only after a burst start decision of its channel,
+  and is high whenever ``o_frame_open`` is.

@@ -34,6 +34,7 @@ i_valid                in         1                Matched filter sample present
 i_sample               in         mf_sample_t      Matched filter sample
 i_burst_start_valid    in         1                Burst start event present
 i_burst_start          in         burst_start_t    Channel, period and weights of the burst start
+i_squelch_open         in         chan_mask_t      Squelch state of every channel (burst detector)
 o_valid                out        1                Symbol present
 o_symbol               out        symbol_t         Interpolated symbol of both antennas
 i_ready                in         1                The detector takes the symbol
@@ -56,12 +57,17 @@ stall tolerance.
 Sample buffer
 -------------
 
-The buffer is one single-port RAM of 2,048 words of 70 bits (``lrx_ram_sp``,
+The buffer is one single-port RAM of 2,048 words of 71 bits (``lrx_ram_sp``,
 two ``fakeram7_2048x39`` macros side by side). The word holds both lanes,
-``{exponent, i, q}`` of antenna B above that of antenna A, and the address is
-``{channel, period[6:0]}``, so a sample stays in the buffer until the
-channel's sample 128 periods later overwrites it. Both lanes are always read
-and written together.
+``{exponent, i, q}`` of antenna B above that of antenna A, and the squelch bit
+above both. The address is ``{channel, period[6:0]}``, so a sample stays in
+the buffer until the channel's sample 128 periods later overwrites it. Both
+lanes are always read and written together.
+
+The squelch bit is ``i_squelch_open`` of the sample's channel in the cycle the
+word is written, two cycles after the sample arrives. The burst detector
+changes a channel's squelch no earlier than six cycles after the sample, so
+the bit is the squelch as the channel's previous sample left it.
 
 A sample accepted in cycle ``t`` (``i_valid`` high and its channel enabled)
 reads the word it is about to overwrite in cycle ``t+1`` and writes itself in
@@ -193,6 +199,40 @@ is abandoned and the earlier burst produces no symbols. The replay reads the
 buffer as it is, so a burst start less than 17 samples after the channel's
 enable would replay words from before the enable. The burst detector's
 warm-up rules this out.
+
+Canceller fields
+----------------
+
+Every symbol also carries four fields for the interference canceller
+(Adjacent-channel interference canceller, section Reference symbols). They
+change nothing else on the token.
+
+=========  =====  ==========================================================
+Field      Bits   Value
+=========  =====  ==========================================================
+slip       8      Sum of ``b[k] - b[k-1] - 4`` over the burst's symbols so far,
+                  two's complement and wrapping, 0 on symbol 0
+ready      8      ``A + K`` while ``replay`` is set, otherwise ``b + 4``
+                  (modulo 256)
+replay     1      Set on every symbol of the burst up to the last one with
+                  ``b + 4 < A + K``
+squelch    1      Squelch bit stored with the last support sample ``b + 2``
+=========  =====  ==========================================================
+
+``b`` is the symbol's base, ``A = P0 + 96`` the acquired period of its burst
+and ``K = CANCEL_REPLAY_WAIT = 8``. A stuff (base moved by 5) adds one to
+``slip`` and a slip (base moved by 3) subtracts one, so ``b - slip`` steps by
+exactly 4. The replay bound is counted from the burst start, not modulo 256.
+The unit keeps a replay flag per channel, which the acquisition sets and the
+first symbol at or past the bound clears for the rest of the burst. For
+example, with ``P0 = 40`` and symbol 0 at base 25, ``A + K = 144`` and the
+symbols with bases 25 to 137 are replay symbols due in period 144, while the
+symbol at 141 is due in period 145.
+
+The fields of a symbol are worked out per channel from the base, the base of
+the channel's previous symbol and the acquired period, and they are taken
+into the job when the symbol starts. The squelch bit comes with the fourth
+read of the support and travels through the interpolator with the symbol.
 
 Interpolator
 ------------
@@ -350,6 +390,8 @@ history               16x16   Sliding estimates by period modulo 16
 first                 1       The next symbol is the burst's first
 stop, stop period     1, 8    End rule of the running stream after a new start
 power average         2x18    Running power ``v`` of antennas A and B
+slip, last base       8, 8    Net slip of the burst and base of its last symbol
+replay                1       The running burst is still in its replay
 ====================  ======  ====================================================
 
 The window weights are needed beside the start weights because a burst start
@@ -410,3 +452,10 @@ Assertions
   alone without a shift gives exactly its own sums.
 * An all-zero support gives a zero lane, and the running power never exceeds
   the largest log power.
+* A burst's first symbol has slip 0 and is a replay symbol, and every later
+  symbol's slip is its predecessor's plus the base step less 4.
+* ``ready`` is never before ``b + 4``. A replay symbol is due at its burst's
+  replay bound and lies before it, a later symbol is due at ``b + 4``, the
+  replay ends at or past the bound and never resumes within a burst.
+* The squelch bit read with the last tap is the one stored with that sample,
+  and a symbol's squelch is that bit.
