@@ -79,7 +79,7 @@ module lrx_frame_sync
     logic               strong_sync;
     timing_t            timing;
     weights_t           weights;
-    logic               reference;
+    logic               referenced;
   } candidate_t;
 
   typedef power_t [NUM_ANTENNAS-1:0] antenna_power_t;
@@ -479,7 +479,7 @@ module lrx_frame_sync
       token_first.header.frequency      = head.frequency;
       token_first.header.power          = head_power;
       token_first.header.weights        = head.weights;
-      token_first.header.reference      = head.reference;
+      token_first.header.reference      = head.referenced;
       token_first_valid                 = 1'b1;
       token_second.kind                 = FRAME_BITS;
       token_second.bit_count            = 2'd2;
@@ -556,7 +556,7 @@ module lrx_frame_sync
 
         queue_r[channel][tail].frequency <= frame_frequency_r;
         queue_r[channel][tail].strong_sync <= strong_sync_r;
-        queue_r[channel][tail].reference <= sync_referenced;
+        queue_r[channel][tail].referenced <= sync_referenced;
       end
       if (lock) begin
         frame_reference_r[channel] <= head.frequency + HALF_SECTOR;
