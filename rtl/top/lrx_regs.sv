@@ -37,6 +37,7 @@ module lrx_regs
   localparam int COUNTER_W = 32;
   localparam int IRQ_BITS = 4;
   localparam logic [APB_ADDR_W-1:0] PHASE_BLOCK = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] CANCEL_BLOCK = ADDR_CANCEL_CTRL;
   localparam logic [APB_ADDR_W-1:0] RING_BLOCK = 12'h200;
   localparam logic [APB_ADDR_W-1:0] COUNTER_BLOCK = 12'h400;
   localparam int RING_STRIDE_LOG2 = 5;
@@ -77,7 +78,13 @@ module lrx_regs
   logic           [    IRQ_BITS-1:0] irq_enable_r;
   logic           [             7:0] irq_count_r;
   logic           [            23:0] irq_timeout_r;
+  cancel_step_t                      cancel_fast_r;
+  cancel_step_t                      cancel_slow_r;
+  chan_mask_t                        cancel_status_r;
   phase_t                            phase_inc_r         [NUM_CHANNELS];
+  chan_mask_t                        cancel_enable_r;
+  chan_t                             cancel_source_r     [NUM_CHANNELS];
+  chan_mask_t                        retune_r;
   logic           [  AXI_ADDR_W-1:0] ring_base_r         [NUM_CHANNELS];
   logic           [ RING_LOG2_W-1:0] ring_size_r         [NUM_CHANNELS];
   ring_index_t                       ring_free_r         [NUM_CHANNELS];
@@ -90,11 +97,13 @@ module lrx_regs
   logic                              access;
   logic                              write_access;
   chan_t                             phase_channel;
+  chan_t                             cancel_channel;
   chan_t                             ring_channel;
   logic           [             2:0] ring_field;
   chan_t                             counter_channel;
   logic           [             3:0] counter_field;
   logic                              in_phase_block;
+  logic                              in_cancel_block;
   logic                              in_ring_block;
   logic                              in_counter_block;
   logic                              address_ok_r;
@@ -106,9 +115,11 @@ module lrx_regs
   assign setup = i_psel && !i_penable;
   assign access = i_psel && i_penable;
   assign in_phase_block = (i_paddr & 12'hF00) == PHASE_BLOCK && i_paddr[7:6] == 2'b00;
+  assign in_cancel_block = (i_paddr & 12'hFC0) == CANCEL_BLOCK;
   assign in_ring_block = (i_paddr & 12'hE00) == RING_BLOCK;
   assign in_counter_block = (i_paddr & 12'hC00) == COUNTER_BLOCK;
   assign phase_channel = i_paddr[5:2];
+  assign cancel_channel = i_paddr[5:2];
   assign ring_channel = i_paddr[RING_STRIDE_LOG2+CHAN_W-1:RING_STRIDE_LOG2];
   assign ring_field = i_paddr[4:2];
   assign counter_channel = i_paddr[COUNTER_STRIDE_LOG2+CHAN_W-1:COUNTER_STRIDE_LOG2];
@@ -134,7 +145,7 @@ module lrx_regs
 
   always_comb begin
     address_ok = 1'b0;
-    if (in_phase_block) begin
+    if (in_phase_block || in_cancel_block) begin
       address_ok = 1'b1;
     end else if (in_ring_block) begin
       address_ok = ring_field <= 3'd4 && i_paddr[1:0] == 2'b00;
@@ -146,7 +157,7 @@ module lrx_regs
         ADDR_SQUELCH_OPEN, ADDR_SQUELCH_CLOSE, ADDR_SQUELCH_HANG, ADDR_BRIDGE_TIME,
         ADDR_NOISE_SHIFT, ADDR_SYNC_THRESHOLD, ADDR_SEARCH_LENGTH, ADDR_IRQ_STATUS,
         ADDR_IRQ_ENABLE, ADDR_IRQ_COUNT, ADDR_IRQ_TIMEOUT, ADDR_HDR_ERR, ADDR_HDR_ERR_SEQ,
-        ADDR_ERASURE_CTRL:
+        ADDR_ERASURE_CTRL, ADDR_CANCEL_STEP, ADDR_CANCEL_STATUS:
         address_ok = 1'b1;
         default: address_ok = 1'b0;
       endcase
@@ -206,6 +217,20 @@ module lrx_regs
   assign hdr_err_clear = write_ok && i_paddr == ADDR_HDR_ERR && i_pstrb[0]
       && i_pwdata[HDR_ERR_VALID_LSB];
 
+  // Canceller saturation, set and clear per channel
+  chan_mask_t saturation_set;
+  chan_mask_t saturation_clear;
+
+  always_comb begin
+    saturation_set = '0;
+    if (i_events.cancel_saturation.valid) begin
+      saturation_set[i_events.cancel_saturation.channel] = 1'b1;
+    end
+  end
+
+  assign saturation_clear = (write_ok && i_paddr == ADDR_CANCEL_STATUS)
+      ? i_pwdata[NUM_CHANNELS-1:0] & byte_mask[NUM_CHANNELS-1:0] : '0;
+
   // Erasure maximum, stored clamped to 1 to ERASURE_MAX
   erasure_count_t erasure_max_write;
 
@@ -239,6 +264,9 @@ module lrx_regs
       irq_enable_r                <= IRQ_ENABLE_MASK_RESET;
       irq_count_r                 <= IRQ_COUNT_RECORDS_RESET;
       irq_timeout_r               <= IRQ_TIMEOUT_CYCLES_RESET;
+      cancel_fast_r               <= CANCEL_STEP_FAST_RESET;
+      cancel_slow_r               <= CANCEL_STEP_SLOW_RESET;
+      cancel_status_r             <= CANCEL_STATUS_SATURATED_RESET;
       header_error_seen_r         <= 1'b0;
       irq_r                       <= 1'b0;
     end else begin
@@ -251,6 +279,9 @@ module lrx_regs
       end else begin
         irq_status_r <= irq_status_r | irq_set;
       end
+
+      // W1C, a new saturation in the same cycle wins
+      cancel_status_r <= (cancel_status_r & ~saturation_clear) | saturation_set;
 
       if (write_ok) begin
         unique case (i_paddr)
@@ -292,6 +323,10 @@ module lrx_regs
             end
             if (i_pstrb[1]) erasure_max_r <= erasure_max_write;
           end
+          ADDR_CANCEL_STEP: begin
+            if (i_pstrb[0]) cancel_fast_r <= i_pwdata[CANCEL_STEP_FAST_LSB+:CANCEL_STEP_FAST_WIDTH];
+            if (i_pstrb[1]) cancel_slow_r <= i_pwdata[CANCEL_STEP_SLOW_LSB+:CANCEL_STEP_SLOW_WIDTH];
+          end
           default: ;
         endcase
       end
@@ -312,6 +347,8 @@ module lrx_regs
     if (!i_rst_n) begin
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
         phase_inc_r[ch] <= PHASE_INC_VALUE_RESET;
+        cancel_enable_r[ch] <= CANCEL_CTRL_ENABLE_RESET;
+        cancel_source_r[ch] <= CANCEL_CTRL_SOURCE_RESET;
         ring_base_r[ch] <= RING_BASE_ADDRESS_RESET;
         ring_size_r[ch] <= RING_SIZE_LOG2_SLOTS_RESET;
         ring_free_r[ch] <= RING_FREE_INDEX_RESET;
@@ -320,6 +357,10 @@ module lrx_regs
       if (in_phase_block) begin
         phase_inc_r[phase_channel] <= (phase_inc_r[phase_channel] & ~byte_mask)
                                       | (i_pwdata & byte_mask);
+      end
+      if (in_cancel_block && i_pstrb[0]) begin
+        cancel_enable_r[cancel_channel] <= i_pwdata[CANCEL_CTRL_ENABLE_LSB];
+        cancel_source_r[cancel_channel] <= i_pwdata[CANCEL_CTRL_SOURCE_LSB+:CANCEL_CTRL_SOURCE_WIDTH];
       end
       if (in_ring_block) begin
         unique case (ring_field)
@@ -339,6 +380,25 @@ module lrx_regs
           default: ;
         endcase
       end
+    end
+  end
+
+  // Retune pulse. Every accepted PHASE_INC write counts, whatever its
+  // strobes, so a rewrite of the same value still clears the canceller taps.
+  chan_mask_t retune;
+
+  always_comb begin
+    retune = '0;
+    if (write_ok && in_phase_block) begin
+      retune[phase_channel] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retune_r <= '0;
+    end else begin
+      retune_r <= retune;
     end
   end
 
@@ -392,6 +452,9 @@ module lrx_regs
     begin
       if (in_phase_block) begin
         read_value = phase_inc_r[phase_channel];
+      end else if (in_cancel_block) begin
+        read_value[CANCEL_CTRL_ENABLE_LSB] = cancel_enable_r[cancel_channel];
+        read_value[CANCEL_CTRL_SOURCE_LSB+:CANCEL_CTRL_SOURCE_WIDTH] = cancel_source_r[cancel_channel];
       end else if (in_ring_block) begin
         unique case (ring_field)
           3'd0: read_value = ring_base_r[ring_channel];
@@ -435,6 +498,11 @@ module lrx_regs
             read_value[ERASURE_CTRL_THRESHOLD_LSB+:ERASURE_CTRL_THRESHOLD_WIDTH] = erasure_threshold_r;
             read_value[ERASURE_CTRL_MAX_LSB+:ERASURE_CTRL_MAX_WIDTH] = erasure_max_r;
           end
+          ADDR_CANCEL_STEP: begin
+            read_value[CANCEL_STEP_FAST_LSB+:CANCEL_STEP_FAST_WIDTH] = cancel_fast_r;
+            read_value[CANCEL_STEP_SLOW_LSB+:CANCEL_STEP_SLOW_WIDTH] = cancel_slow_r;
+          end
+          ADDR_CANCEL_STATUS: read_value = 32'(cancel_status_r);
           default: read_value = '0;
         endcase
       end
@@ -481,6 +549,8 @@ module lrx_regs
       o_backend_cfg.ring_base[ch] = ring_base_r[ch];
       o_backend_cfg.ring_log2_slots[ch] = ring_size_r[ch];
       o_backend_cfg.free_index[ch] = ring_free_r[ch];
+      o_backend_cfg.cancel_source[ch] = cancel_source_r[ch];
+      o_backend_cfg.phase_increment[ch] = phase_inc_r[ch];
     end
     o_backend_cfg.enable = chan_enable_r;
     o_backend_cfg.ramp_delta = ramp_delta_r;
@@ -499,6 +569,10 @@ module lrx_regs
     o_backend_cfg.irq_timeout = irq_timeout_r;
     o_backend_cfg.header_error_clear = hdr_err_clear;
     o_backend_cfg.ring_reset = ring_reset;
+    o_backend_cfg.cancel_enable = cancel_enable_r;
+    o_backend_cfg.cancel_fast = cancel_fast_r;
+    o_backend_cfg.cancel_slow = cancel_slow_r;
+    o_backend_cfg.retune = retune_r;
   end
 
   // Gated so the output is low from the first cycle of a reset
@@ -553,6 +627,59 @@ module lrx_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     erasure_max_r != '0 && erasure_max_r <= erasure_count_t'(ERASURE_MAX))
   else $error("erasure maximum out of range");
+
+  // Canceller settings, saturation status and retune pulse per channel
+  logic apb_write_done;
+  assign apb_write_done = i_psel && i_penable && i_pwrite && o_pready && !o_pslverr;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_backend_cfg.retune))
+  else $error("retune pulse on more than one channel");
+
+  for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_cancel_checks
+    logic phase_write;
+    logic control_write;
+    logic status_clear;
+    logic saturation;
+    logic [CHAN_W:0] control_value;
+
+    assign phase_write = apb_write_done && in_phase_block && phase_channel == chan_t'(ch);
+    assign control_write = apb_write_done && in_cancel_block && cancel_channel == chan_t'(ch)
+        && i_pstrb[0];
+    assign status_clear = apb_write_done && i_paddr == ADDR_CANCEL_STATUS && i_pstrb[ch/8]
+        && i_pwdata[ch];
+    assign saturation = i_events.cancel_saturation.valid
+        && i_events.cancel_saturation.channel == chan_t'(ch);
+    assign control_value = {cancel_enable_r[ch], cancel_source_r[ch]};
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      phase_write |=> o_backend_cfg.retune[ch])
+    else $error("no retune pulse on channel %0d after its PHASE_INC write", ch);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_backend_cfg.retune[ch] |-> $past(
+        phase_write
+    ))
+    else $error("retune pulse on channel %0d without a PHASE_INC write", ch);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_backend_cfg.retune[ch] |=> !o_backend_cfg.retune[ch])
+    else $error("retune pulse on channel %0d longer than one cycle", ch);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) saturation |=> cancel_status_r[ch])
+    else $error("saturation of channel %0d not recorded", ch);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cancel_status_r[ch] && !status_clear |=> cancel_status_r[ch])
+    else $error("saturation bit of channel %0d cleared without a W1C write", ch);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !cancel_status_r[ch] && !saturation |=> !cancel_status_r[ch])
+    else $error("saturation bit of channel %0d set without a saturation", ch);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !control_write |=> $stable(
+        control_value
+    ))
+    else $error("CANCEL_CTRL of channel %0d changed without a write", ch);
+  end
 `endif
 
 endmodule
