@@ -111,11 +111,12 @@ Offset  Bytes  Content
 The status byte holds the close status in bits 1:0, bit 2 set when any data
 burst of the record got an error response, bit 3 set when ``failed_codewords``
 is not zero, ``errata_corrected`` of the RECORD_CLOSE in bit 4, its
-``conflict`` in bit 5, and zero in bits 7:6. The payload bytes written count
+``conflict`` in bit 5, ``reference`` of the RECORD_OPEN header in bit 6, and
+zero in bit 7. The payload bytes written count
 is the sum, over every RECORD_DATA beat the DMA accepted for the record, of
 the number of strobe bits set. A record closed by a DMA disable (see below)
 has close status 1 (aborted), corrected bytes 0, failed codewords 0 and
-status bits 4 and 5 clear. The payload unit's own aborted and overrun closes
+status bits 4 and 5 clear. Bit 6 comes with the header, so it is kept. The payload unit's own aborted and overrun closes
 carry the fields of the codewords it drained, and the DMA copies them like
 those of a complete record.
 
@@ -178,7 +179,7 @@ issued, its data not read yet). The bank holds the slot index and address,
 the count of bursts not yet answered, the close status, the corrected bytes,
 the failed codewords, the errata and conflict flags, the payload byte count
 and the data error bit. The
-header fields of the RECORD_OPEN go into a 32 x 158 RAM at address
+header fields of the RECORD_OPEN go into a 32 x 159 RAM at address
 ``channel * 2 + bank``.
 
 At RECORD_CLOSE the open bank becomes closed and the channel moves to its

@@ -249,8 +249,9 @@ A FRAME_OPEN is accepted only when the channel's previous record has been
 closed on the output. Its RECORD_OPEN is queued with the header, and the
 channel's corrected byte count, failed codeword map, errata bit and conflict
 bit are cleared. The header
-(158 bits, with both antennas' powers and the burst's weights) is passed on
-unchanged, so each entry of the open queue is 162 bits wide with the channel. The drain
+(159 bits, with both antennas' powers, the burst's weights and the frame
+sync's ``reference`` flag for record status bit 6) is passed on unchanged, so
+each entry of the open queue is 163 bits wide with the channel. The drain
 sends no data of a record before its open, and an early close waits until the
 open has gone out and both halves of the channel are free.
 
