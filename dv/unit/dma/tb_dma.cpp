@@ -77,6 +77,7 @@ struct Record {
   uint8_t close_status = 0;
   uint16_t corrected = 0, failed = 0;
   bool errata_corrected = false, conflict = false;
+  bool reference = false;
   std::vector<uint8_t> payload;
   std::vector<Beat> beats;
   int codewords = 0;
@@ -123,6 +124,7 @@ std::unique_ptr<Record> make_record(Rng& rng, int channel, int payload_bytes, bo
   rec->failed = static_cast<uint16_t>(rng.chance(0.7) ? 0 : rng.below(65536));
   rec->errata_corrected = rng.chance(0.3);
   rec->conflict = rec->failed != 0 && rng.chance(0.3);
+  rec->reference = rng.chance(0.5);
   rec->payload.resize(payload_bytes);
   for (auto& byte : rec->payload) byte = static_cast<uint8_t>(rng.engine());
   rec->codewords = (payload_bytes + kCodewordBytes - 1) / kCodewordBytes;
@@ -272,6 +274,7 @@ struct Generator {
     top->i_power = rec->power;
     top->i_power_b = rec->power_b;
     top->i_weights = rec->mask << 4 | rec->shifted << 3 | rec->shift;
+    top->i_reference = rec->reference;
     top->i_status = rec->close_status;
     top->i_corrected_bytes = rec->corrected;
     top->i_failed_codewords = rec->failed;
@@ -335,7 +338,7 @@ struct Bench {
   bool host_active = true;
   double host_rate = 1.0;
   uint64_t records_checked = 0, header_errors_seen = 0, aborted_checked = 0, partial_bursts = 0;
-  uint64_t errata_status_seen = 0, conflict_status_seen = 0;
+  uint64_t errata_status_seen = 0, conflict_status_seen = 0, reference_status_seen = 0;
   std::deque<std::pair<uint64_t, std::pair<int, uint16_t>>> pending_frees;
   int host_free_delay = 0;
 
@@ -621,7 +624,7 @@ struct Bench {
     uint8_t status = static_cast<uint8_t>((aborted ? 1 : rec->close_status) | (rec->error_codewords.empty() ? 0 : 4) |
                                           ((!aborted && rec->failed) ? 8 : 0) |
                                           ((!aborted && rec->errata_corrected) ? 16 : 0) |
-                                          ((!aborted && rec->conflict) ? 32 : 0));
+                                          ((!aborted && rec->conflict) ? 32 : 0) | (rec->reference ? 64 : 0));
     int beats_written = static_cast<int>(rec->beats.size());
     int payload_bytes = 0;
     for (auto& beat : rec->beats) payload_bytes += popcount16(beat.strobe);
@@ -684,6 +687,7 @@ struct Bench {
     records_checked++;
     if (slot[13] & 16) errata_status_seen++;
     if (slot[13] & 32) conflict_status_seen++;
+    if (slot[13] & 64) reference_status_seen++;
   }
 
   void host() {
@@ -1328,11 +1332,15 @@ int main(int argc, char** argv) {
 
   top->final();
   if (!only) {
-    std::printf("status bits: %llu records with errata, %llu with conflict\n",
+    std::printf("status bits: %llu records with errata, %llu with conflict, %llu with reference of %llu\n",
                 static_cast<unsigned long long>(bench.errata_status_seen),
-                static_cast<unsigned long long>(bench.conflict_status_seen));
+                static_cast<unsigned long long>(bench.conflict_status_seen),
+                static_cast<unsigned long long>(bench.reference_status_seen),
+                static_cast<unsigned long long>(bench.records_checked));
     if (bench.errata_status_seen == 0 || bench.conflict_status_seen == 0)
       error("status bits 4 and 5 were never seen set");
+    if (bench.reference_status_seen == 0 || bench.reference_status_seen == bench.records_checked)
+      error("status bit 6 was never seen both set and clear");
   }
   if (g_errors) {
     std::printf("FAIL: %d errors\n", g_errors);

@@ -40,6 +40,7 @@ module tb_lrx_dma
     input  logic     [      POWER_W-1:0] i_power,
     input  logic     [      POWER_W-1:0] i_power_b,
     input  weights_t                     i_weights,
+    input  logic                         i_reference,
     output logic                         o_ready,
 
     // AXI
@@ -127,6 +128,7 @@ module tb_lrx_dma
     token.header.power[ANTENNA_A] = i_power;
     token.header.power[ANTENNA_B] = i_power_b;
     token.header.weights = i_weights;
+    token.header.reference = i_reference;
   end
 
   assign o_ring_full_drop_valid = ring_full_drop.valid;
