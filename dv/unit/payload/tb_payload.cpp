@@ -94,6 +94,7 @@ struct Frame {
   int length = 0, type = 0, sequence = 0;
   uint64_t time = 0;
   int timing = 0, frequency = 0, power = 0, power_b = 0, weights = 0;
+  int reference = 0;
   std::vector<std::vector<Beat>> beats;  // per codeword
   std::vector<int> corrections;          // per codeword, 0 when failed
   std::vector<bool> fails;
@@ -178,6 +179,7 @@ Frame make_frame(int channel, int length, int error_percent, int fail_percent, i
   fr.power = rand_int(0, 65535);
   fr.power_b = rand_int(0, 65535);
   fr.weights = rand_int(0, 63);  // weights_t as packed: mask 2, shifted 1, shift 3
+  fr.reference = rand_int(0, 1);
 
   std::vector<uint8_t> payload(length);
   for (auto& b : payload) b = static_cast<uint8_t>(rand_int(0, 255));
@@ -411,6 +413,7 @@ struct Scoreboard {
   int burst_channel = -1;
   int records = 0;
   int beats = 0;
+  int reference_opens[2] = {0, 0};
   bool allow_overrun = false;
 
   void reset() {
@@ -425,7 +428,7 @@ struct Record {
   int kind, channel, offset, first, last, final_codeword, strobe, status, corrected, failed, errata, conflict;
   uint8_t data[16];
   uint64_t time;
-  int length, type, sequence, timing, frequency, power, power_b, weights;
+  int length, type, sequence, timing, frequency, power, power_b, weights, reference;
 };
 
 void check_record(Scoreboard& sb, const Record& r) {
@@ -449,9 +452,10 @@ void check_record(Scoreboard& sb, const Record& r) {
     c.sent.pop_front();
     if (r.time != fr->time || r.length != fr->length || r.type != fr->type || r.timing != fr->timing ||
         r.frequency != fr->frequency || r.power != fr->power || r.power_b != fr->power_b ||
-        r.weights != fr->weights) {
+        r.weights != fr->weights || r.reference != fr->reference) {
       error("channel %d: OPEN header differs for frame %d", r.channel, fr->id);
     }
+    sb.reference_opens[r.reference ? 1 : 0]++;
     c.current = fr;
     c.codeword = 0;
     c.beat = 0;
@@ -705,6 +709,7 @@ struct Bench {
       dut->i_header_power = fr->power;
       dut->i_header_power_b = fr->power_b;
       dut->i_header_weights = fr->weights;
+      dut->i_header_reference = fr->reference;
     }
     dut->i_record_ready = chance(ready_percent);
   }
@@ -755,6 +760,7 @@ struct Bench {
     r.power = dut->o_record_power;
     r.power_b = dut->o_record_power_b;
     r.weights = dut->o_record_weights;
+    r.reference = dut->o_record_reference;
     return r;
   }
 
@@ -1130,6 +1136,10 @@ int main(int argc, char** argv) {
   if (totals_overrun == 0 || totals_aborted == 0 || totals_failed == 0 || totals_ok < 60) {
     error("a case was not exercised: ok %d, aborted %d, overrun %d, failed %d", totals_ok, totals_aborted,
           totals_overrun, totals_failed);
+  }
+  std::printf("opens with the reference flag set %d, clear %d\n", b.sb.reference_opens[1], b.sb.reference_opens[0]);
+  if (b.sb.reference_opens[0] == 0 || b.sb.reference_opens[1] == 0) {
+    error("the reference flag was not seen both set and clear");
   }
   dut->final();
 #if VM_COVERAGE

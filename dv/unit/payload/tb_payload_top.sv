@@ -20,6 +20,7 @@ module tb_payload_top
     input  logic     [             POWER_W-1:0] i_header_power,
     input  logic     [             POWER_W-1:0] i_header_power_b,
     input  weights_t                            i_header_weights,
+    input  logic                                i_header_reference,
     input  logic                                i_erasure_enable,
     input  logic     [               REL_W-1:0] i_erasure_threshold,
     input  logic     [     ERASURE_COUNT_W-1:0] i_erasure_max,
@@ -59,6 +60,7 @@ module tb_payload_top
     output logic     [             POWER_W-1:0] o_record_power,
     output logic     [             POWER_W-1:0] o_record_power_b,
     output weights_t                            o_record_weights,
+    output logic                                o_record_reference,
     input  logic                                i_record_ready,
     output logic                                o_overrun,
     output logic     [              CHAN_W-1:0] o_overrun_channel,
@@ -113,6 +115,7 @@ module tb_payload_top
     frame.header.power[ANTENNA_A] = i_header_power;
     frame.header.power[ANTENNA_B] = i_header_power_b;
     frame.header.weights = i_header_weights;
+    frame.header.reference = i_header_reference;
   end
 
   lrx_payload u_payload (
@@ -193,6 +196,7 @@ module tb_payload_top
   assign o_record_power = record.header.power[ANTENNA_A];
   assign o_record_power_b = record.header.power[ANTENNA_B];
   assign o_record_weights = record.header.weights;
+  assign o_record_reference = record.header.reference;
   assign o_overrun = overrun.valid;
   assign o_overrun_channel = overrun.channel;
   assign o_failed = failed.valid;
