@@ -635,12 +635,22 @@ module lrx_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_backend_cfg.retune))
   else $error("retune pulse on more than one channel");
 
+  // Previous values are kept in registers and only |-> is used. With $past,
+  // $stable or |=> inside this loop the simulator flagged channel 1 for an
+  // event of channel 0.
   for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_cancel_checks
-    logic phase_write;
-    logic control_write;
-    logic status_clear;
-    logic saturation;
+    logic            phase_write;
+    logic            control_write;
+    logic            status_clear;
+    logic            saturation;
     logic [CHAN_W:0] control_value;
+    logic            phase_write_prev_r;
+    logic            control_write_prev_r;
+    logic            status_clear_prev_r;
+    logic            saturation_prev_r;
+    logic            retune_prev_r;
+    logic            status_prev_r;
+    logic [CHAN_W:0] control_prev_r;
 
     assign phase_write = apb_write_done && in_phase_block && phase_channel == chan_t'(ch);
     assign control_write = apb_write_done && in_cancel_block && cancel_channel == chan_t'(ch)
@@ -651,33 +661,51 @@ module lrx_regs
         && i_events.cancel_saturation.channel == chan_t'(ch);
     assign control_value = {cancel_enable_r[ch], cancel_source_r[ch]};
 
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        phase_write_prev_r   <= 1'b0;
+        control_write_prev_r <= 1'b0;
+        status_clear_prev_r  <= 1'b0;
+        saturation_prev_r    <= 1'b0;
+        retune_prev_r        <= 1'b0;
+        status_prev_r        <= 1'b0;
+      end else begin
+        phase_write_prev_r   <= phase_write;
+        control_write_prev_r <= control_write;
+        status_clear_prev_r  <= status_clear;
+        saturation_prev_r    <= saturation;
+        retune_prev_r        <= o_backend_cfg.retune[ch];
+        status_prev_r        <= cancel_status_r[ch];
+      end
+      control_prev_r <= control_value;
+    end
+
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      phase_write |=> o_backend_cfg.retune[ch])
+      phase_write_prev_r |-> o_backend_cfg.retune[ch])
     else $error("no retune pulse on channel %0d after its PHASE_INC write", ch);
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_backend_cfg.retune[ch] |-> $past(
-        phase_write
-    ))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_backend_cfg.retune[ch] |-> phase_write_prev_r)
     else $error("retune pulse on channel %0d without a PHASE_INC write", ch);
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_backend_cfg.retune[ch] |=> !o_backend_cfg.retune[ch])
+      retune_prev_r |-> !o_backend_cfg.retune[ch])
     else $error("retune pulse on channel %0d longer than one cycle", ch);
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) saturation |=> cancel_status_r[ch])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      saturation_prev_r |-> cancel_status_r[ch])
     else $error("saturation of channel %0d not recorded", ch);
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cancel_status_r[ch] && !status_clear |=> cancel_status_r[ch])
+      status_prev_r && !status_clear_prev_r |-> cancel_status_r[ch])
     else $error("saturation bit of channel %0d cleared without a W1C write", ch);
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !cancel_status_r[ch] && !saturation |=> !cancel_status_r[ch])
+      !status_prev_r && !saturation_prev_r |-> !cancel_status_r[ch])
     else $error("saturation bit of channel %0d set without a saturation", ch);
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !control_write |=> $stable(
-        control_value
-    ))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !control_write_prev_r |-> control_value == control_prev_r)
     else $error("CANCEL_CTRL of channel %0d changed without a write", ch);
   end
 `endif
