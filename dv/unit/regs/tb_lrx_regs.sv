@@ -1,4 +1,5 @@
-// Register block alone: write-one-to-clear, ring register refusal and counter clear
+// Register block alone: write-one-to-clear, ring register refusal, counter clear,
+// canceller settings and the retune pulse
 module tb_lrx_regs;
   import lrx_pkg::*;
 
@@ -9,6 +10,13 @@ module tb_lrx_regs;
   localparam logic [11:0] DMA_STATUS = 12'h00C;
   localparam logic [11:0] IRQ_STATUS = 12'h030;
   localparam logic [11:0] IRQ_ENABLE = 12'h034;
+  localparam logic [11:0] ERASURE_CTRL = 12'h04C;
+  localparam logic [11:0] CANCEL_STEP = 12'h050;
+  localparam logic [11:0] CANCEL_STATUS = 12'h054;
+  localparam logic [11:0] PHASE_INC_0 = 12'h100;
+  localparam logic [11:0] CANCEL_CTRL_0 = 12'h140;
+  localparam logic [11:0] CHANNEL_STRIDE = 12'h004;
+  localparam logic [11:0] UNMAPPED_AFTER_CANCEL = 12'h180;
   localparam logic [11:0] RING_BASE_0 = 12'h200;
   localparam logic [11:0] RING_SIZE_0 = 12'h204;
   localparam logic [11:0] RING_STRIDE = 12'h020;
@@ -19,6 +27,13 @@ module tb_lrx_regs;
   localparam logic [31:0] IRQ_BUS_ERROR = 32'h4;
   localparam logic [31:0] IRQ_INPUT_OVERRUN = 32'h8;
   localparam int MAX_LOG2_SLOTS = 8;
+
+  // Reset values and fields of the register description
+  localparam logic [31:0] ERASURE_CTRL_RESET = 32'h0000_0420;
+  localparam logic [31:0] CANCEL_STEP_RESET = 32'h0000_0A05;
+  localparam logic [31:0] CANCEL_STEP_FIELDS = 32'h0000_1F1F;
+  localparam logic [31:0] CANCEL_STATUS_FIELDS = 32'h0000_FFFF;
+  localparam logic [31:0] CANCEL_CTRL_FIELDS = 32'h0000_00F1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -67,6 +82,16 @@ module tb_lrx_regs;
       .i_input_overrun(input_overrun),
       .o_irq         (irq)
   );
+
+  // Retune pulses seen at the falling edges, against the PHASE_INC writes made
+  int retune_pulses = 0;
+  int phase_writes = 0;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      retune_pulses += $countones(backend_cfg.retune);
+    end
+  end
 
   always @(posedge clk) begin
     if (cycle > WATCHDOG_CYCLES) begin
@@ -289,16 +314,337 @@ module tb_lrx_regs;
     expect_read(other, 32'd2, "CNT_BURSTS(5) after its two events");
   endtask
 
-  initial begin
-    repeat (4) @(negedge clk);
+  function automatic logic [11:0] phase_address(int channel);
+    return PHASE_INC_0 + 12'(channel) * CHANNEL_STRIDE;
+  endfunction
+
+  function automatic logic [11:0] control_address(int channel);
+    return CANCEL_CTRL_0 + 12'(channel) * CHANNEL_STRIDE;
+  endfunction
+
+  // Reset, then a transfer whose setup cycle is the first cycle after reset
+  task automatic reset_then_access(logic write, logic [11:0] address, logic [31:0] data,
+                                   output logic [31:0] read_data);
+    @(negedge clk);
+    rst_n = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    idle(4);
+    @(negedge clk);
     rst_n = 1'b1;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = address;
+    pwdata = data;
+    pstrb = write ? 4'hF : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    check(pready && !pslverr, $sformatf("transfer to 0x%03h in the first cycle after reset: PREADY %0b PSLVERR %0b",
+                                        address, pready, pslverr));
+    read_data = prdata;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // Reset values of the erasure and canceller registers, read and at the outputs
+  task automatic reset_values(string when);
+    expect_read(ERASURE_CTRL, ERASURE_CTRL_RESET, {"ERASURE_CTRL ", when});
+    expect_read(CANCEL_STEP, CANCEL_STEP_RESET, {"CANCEL_STEP ", when});
+    expect_read(CANCEL_STATUS, '0, {"CANCEL_STATUS ", when});
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      expect_read(control_address(ch), '0, $sformatf("CANCEL_CTRL(%0d) %s", ch, when));
+      expect_read(phase_address(ch), '0, $sformatf("PHASE_INC(%0d) %s", ch, when));
+    end
+    check(!backend_cfg.erasure_enable && backend_cfg.erasure_threshold == 4'd2
+          && backend_cfg.erasure_max == 3'd4, {"erasure settings at the outputs ", when});
+    check(backend_cfg.cancel_fast == 5'd5 && backend_cfg.cancel_slow == 5'd10,
+          $sformatf("canceller steps %0d and %0d at the outputs %s, expected 5 and 10",
+                    backend_cfg.cancel_fast, backend_cfg.cancel_slow, when));
+    check(backend_cfg.cancel_enable == '0 && backend_cfg.cancel_source == '0
+          && backend_cfg.retune == '0, {"canceller enables, sources or retune set ", when});
+  endtask
+
+  // CANCEL_STEP: both fields, byte strobes and bits outside the fields
+  task automatic cancel_steps();
+    expect_write(CANCEL_STEP, 32'hFFFF_FFFF, 1'b0, "CANCEL_STEP all ones");
+    expect_read(CANCEL_STEP, CANCEL_STEP_FIELDS, "CANCEL_STEP after all ones");
+    check(backend_cfg.cancel_fast == 5'h1F && backend_cfg.cancel_slow == 5'h1F,
+          "canceller steps at the outputs after all ones");
+    expect_write(CANCEL_STEP, 32'h0, 1'b0, "CANCEL_STEP zero");
+    expect_read(CANCEL_STEP, 32'h0, "CANCEL_STEP after zero");
+
+    apb_write_strobed(CANCEL_STEP, 32'hE0E0_0C03, 4'h1);
+    expect_read(CANCEL_STEP, 32'h0000_0003, "CANCEL_STEP after a write of byte 0");
+    apb_write_strobed(CANCEL_STEP, 32'hE0E0_0C1E, 4'h2);
+    expect_read(CANCEL_STEP, 32'h0000_0C03, "CANCEL_STEP after a write of byte 1");
+    apb_write_strobed(CANCEL_STEP, 32'hFFFF_FFFF, 4'hC);
+    expect_read(CANCEL_STEP, 32'h0000_0C03, "CANCEL_STEP after a write of bytes 2 and 3");
+    check(backend_cfg.cancel_fast == 5'd3 && backend_cfg.cancel_slow == 5'd12, $sformatf(
+          "canceller steps at the outputs %0d and %0d, expected 3 and 12", backend_cfg.cancel_fast,
+          backend_cfg.cancel_slow));
+
+    expect_write(CANCEL_STEP, CANCEL_STEP_RESET, 1'b0, "CANCEL_STEP back to its reset value");
+  endtask
+
+  // CANCEL_CTRL of every channel, its fields and strobes, and its neighbours
+  task automatic cancel_controls();
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      logic [31:0] data = 32'hA5A5_A50E | 32'(15 - ch) << 4 | 32'(ch % 3 == 0);
+      expect_write(control_address(ch), data, 1'b0, $sformatf("CANCEL_CTRL(%0d)", ch));
+    end
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      logic [31:0] expected = 32'(15 - ch) << 4 | 32'(ch % 3 == 0);
+      expect_read(control_address(ch), expected, $sformatf("CANCEL_CTRL(%0d)", ch));
+      check(backend_cfg.cancel_enable[ch] == (ch % 3 == 0) && backend_cfg.cancel_source[ch] == chan_t'(15 - ch),
+            $sformatf("channel %0d: enable %0b source %0d at the outputs", ch, backend_cfg.cancel_enable[ch],
+                      backend_cfg.cancel_source[ch]));
+      expect_read(phase_address(ch), '0, $sformatf("PHASE_INC(%0d) after the CANCEL_CTRL writes", ch));
+    end
+
+    apb_write_strobed(control_address(4), 32'h0000_0031, 4'hE);
+    expect_read(control_address(4), 32'h0000_00B0, "CANCEL_CTRL(4) after a write without byte 0");
+    apb_write_strobed(control_address(4), 32'hFFFF_FF31, 4'h1);
+    expect_read(control_address(4), 32'h0000_0031, "CANCEL_CTRL(4) after a write of byte 0");
+    expect_read(control_address(3), 32'h0000_00C1, "CANCEL_CTRL(3) after writes to CANCEL_CTRL(4)");
+    expect_read(control_address(5), 32'h0000_00A0, "CANCEL_CTRL(5) after writes to CANCEL_CTRL(4)");
+
+    expect_write(UNMAPPED_AFTER_CANCEL, 32'h1, 1'b1, "first address after CANCEL_CTRL");
+
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      expect_write(control_address(ch), '0, 1'b0, $sformatf("CANCEL_CTRL(%0d) back to zero", ch));
+    end
+    check(backend_cfg.cancel_enable == '0 && backend_cfg.cancel_source == '0,
+          "canceller enables or sources set after clearing every CANCEL_CTRL");
+  endtask
+
+  task automatic apb_write_strobed(logic [11:0] address, logic [31:0] data, logic [3:0] strobe);
+    logic [31:0] unused;
+    logic error;
+    setup_cycle(1'b1, address, data, strobe);
+    access_cycle(unused, error);
+    check(!error, $sformatf("PSLVERR on a write of 0x%0h strobe 0x%0h to 0x%03h", data, strobe, address));
+  endtask
+
+  // One-cycle saturation event
+  task automatic saturation(chan_t channel);
+    @(negedge clk);
+    events.cancel_saturation = '{valid: 1'b1, channel: channel};
+    @(negedge clk);
+    events.cancel_saturation = '0;
+  endtask
+
+  // W1C of CANCEL_STATUS with a saturation on `channel` one cycle before the
+  // access cycle (offset -1), in it (0) or one cycle after it (1)
+  task automatic clear_against_saturation(logic [31:0] clear, chan_t channel, int offset);
+    chan_event_t event_on;
+    event_on = '{valid: 1'b1, channel: channel};
+    setup_cycle(1'b1, CANCEL_STATUS, clear, 4'hF);
+    events.cancel_saturation = offset == -1 ? event_on : '0;
+    @(negedge clk);
+    events.cancel_saturation = offset == 0 ? event_on : '0;
+    penable = 1'b1;
+    @(posedge clk);
+    check(pready && !pslverr, "CANCEL_STATUS clear not completed cleanly");
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    events.cancel_saturation = offset == 1 ? event_on : '0;
+    @(negedge clk);
+    events.cancel_saturation = '0;
+  endtask
+
+  // CANCEL_STATUS: sticky per channel, write one to clear byte by byte, and a
+  // saturation in the cycle of the clear wins
+  task automatic cancel_status();
+    saturation(chan_t'(3));
+    saturation(chan_t'(12));
+    saturation(chan_t'(3));
+    idle(1);
+    expect_read(CANCEL_STATUS, 32'h0000_1008, "CANCEL_STATUS after saturations on channels 3 and 12");
+    idle(50);
+    expect_read(CANCEL_STATUS, 32'h0000_1008, "CANCEL_STATUS 50 cycles later and after a read");
+    check(backend_cfg.retune == '0 && !irq, "retune or interrupt after saturations");
+
+    expect_write(CANCEL_STATUS, 32'h0, 1'b0, "CANCEL_STATUS write of zeros");
+    expect_read(CANCEL_STATUS, 32'h0000_1008, "CANCEL_STATUS after a write of zeros");
+    expect_write(CANCEL_STATUS, 32'hFFFF_0000, 1'b0, "CANCEL_STATUS write of ones above the field");
+    expect_read(CANCEL_STATUS, 32'h0000_1008, "CANCEL_STATUS after ones above the field");
+    apb_write_strobed(CANCEL_STATUS, 32'hFFFF_FFFF, 4'h1);
+    expect_read(CANCEL_STATUS, 32'h0000_1000, "CANCEL_STATUS after clearing byte 0 alone");
+    apb_write_strobed(CANCEL_STATUS, 32'hFFFF_FFFF, 4'hD);
+    expect_read(CANCEL_STATUS, 32'h0000_1000, "CANCEL_STATUS after a clear without byte 1");
+    apb_write_strobed(CANCEL_STATUS, 32'h0000_1000, 4'h2);
+    expect_read(CANCEL_STATUS, 32'h0, "CANCEL_STATUS after clearing byte 1");
+
+    // Every channel sets its own bit
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      saturation(chan_t'(ch));
+      idle(1);
+      expect_read(CANCEL_STATUS, 32'(1) << ch, $sformatf("CANCEL_STATUS after a saturation on channel %0d", ch));
+      expect_write(CANCEL_STATUS, 32'(1) << ch, 1'b0, $sformatf("CANCEL_STATUS clear of channel %0d", ch));
+    end
+    expect_read(CANCEL_STATUS, 32'h0, "CANCEL_STATUS after clearing each channel");
+
+    // A saturation in the access cycle of the clear wins. One cycle earlier
+    // the clear removes it, one cycle later it stays.
+    saturation(chan_t'(5));
+    idle(1);
+    clear_against_saturation(32'h0000_0020, chan_t'(5), 0);
+    expect_read(CANCEL_STATUS, 32'h0000_0020, "CANCEL_STATUS cleared with a saturation in the access cycle");
+    expect_write(CANCEL_STATUS, 32'h0000_0020, 1'b0, "CANCEL_STATUS clear of channel 5");
+    clear_against_saturation(32'h0000_0020, chan_t'(5), -1);
+    expect_read(CANCEL_STATUS, 32'h0, "CANCEL_STATUS cleared with a saturation in the setup cycle");
+    clear_against_saturation(32'h0000_0020, chan_t'(5), 1);
+    expect_read(CANCEL_STATUS, 32'h0000_0020, "CANCEL_STATUS with a saturation after the clear");
+    clear_against_saturation(32'h0000_0020, chan_t'(9), 0);
+    expect_read(CANCEL_STATUS, 32'h0000_0200,
+                "CANCEL_STATUS cleared with a saturation on another channel in the access cycle");
+
+    // A read returns the value of its setup cycle
+    begin
+      logic [31:0] data;
+      logic error;
+      setup_cycle(1'b0, CANCEL_STATUS, '0, 4'h0);
+      events.cancel_saturation = '{valid: 1'b1, channel: chan_t'(14)};
+      access_cycle(data, error);
+      events.cancel_saturation = '0;
+      check(!error && data == 32'h0000_0200, $sformatf(
+            "CANCEL_STATUS read with a saturation in its setup cycle: 0x%0h, expected 0x200", data));
+    end
+    expect_read(CANCEL_STATUS, 32'h0000_4200, "CANCEL_STATUS after the saturation during the read");
+    expect_write(CANCEL_STATUS, 32'hFFFF_FFFF, 1'b0, "CANCEL_STATUS clear of every bit");
+    expect_read(CANCEL_STATUS, 32'h0, "CANCEL_STATUS at the end");
+  endtask
+
+  // PHASE_INC write with its retune pulse, checked at the falling edges: none
+  // in the access cycle, exactly this channel's in the next, none after
+  task automatic phase_write(int channel, logic [31:0] data, logic [3:0] strobe, logic [31:0] expected);
+    string what = $sformatf("PHASE_INC(%0d) write of 0x%0h strobe 0x%0h", channel, data, strobe);
+    setup_cycle(1'b1, phase_address(channel), data, strobe);
+    check(backend_cfg.retune == '0, {what, ": retune in the setup cycle"});
+    @(negedge clk);
+    penable = 1'b1;
+    check(backend_cfg.retune == '0, {what, ": retune in the access cycle"});
+    @(posedge clk);
+    check(pready && !pslverr, {what, ": not completed cleanly"});
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    phase_writes++;
+    check(backend_cfg.retune == chan_mask_t'(1) << channel, $sformatf(
+          "%s: retune 0x%04h in the next cycle, expected 0x%04h", what, backend_cfg.retune,
+          chan_mask_t'(1) << channel));
+    check(backend_cfg.phase_increment[channel] == expected && frontend_cfg.phase_increment[channel] == expected,
+          $sformatf("%s: phase increments 0x%0h and 0x%0h at the outputs, expected 0x%0h", what,
+                    backend_cfg.phase_increment[channel], frontend_cfg.phase_increment[channel], expected));
+    @(negedge clk);
+    check(backend_cfg.retune == '0, {what, ": retune longer than one cycle"});
+  endtask
+
+  // Retune: the channel it names, writes of the same value and without
+  // strobes, back-to-back writes, and no pulse from anything else
+  task automatic retune_pulses_check();
+    logic [31:0] value[NUM_CHANNELS];
+
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      value[ch] = 32'h1357_0000 + 32'(ch) * 32'h0101_0123;
+      phase_write(ch, value[ch], 4'hF, value[ch]);
+    end
+    for (int ch = NUM_CHANNELS - 1; ch >= 0; ch--) begin
+      expect_read(phase_address(ch), value[ch], $sformatf("PHASE_INC(%0d)", ch));
+    end
+
+    phase_write(6, value[6], 4'hF, value[6]);
+    phase_write(6, 32'hFFFF_FFFF, 4'h0, value[6]);
+    phase_write(6, 32'hAB00_0000, 4'h8, {8'hAB, value[6][23:0]});
+    expect_read(phase_address(6), {8'hAB, value[6][23:0]}, "PHASE_INC(6) after a write of byte 3");
+
+    // Back to back, the second setup cycle in the cycle after the first access
+    setup_cycle(1'b1, phase_address(2), 32'h2222_2222, 4'hF);
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    check(pready && !pslverr, "first of two back-to-back PHASE_INC writes");
+    @(negedge clk);
+    phase_writes++;
+    check(backend_cfg.retune == chan_mask_t'(1) << 2, $sformatf(
+          "retune 0x%04h after the first back-to-back write, expected channel 2", backend_cfg.retune));
+    penable = 1'b0;
+    paddr = phase_address(9);
+    pwdata = 32'h9999_9999;
+    @(negedge clk);
+    penable = 1'b1;
+    check(backend_cfg.retune == '0, "retune in the access cycle of the second back-to-back write");
+    @(posedge clk);
+    check(pready && !pslverr, "second of two back-to-back PHASE_INC writes");
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    phase_writes++;
+    check(backend_cfg.retune == chan_mask_t'(1) << 9, $sformatf(
+          "retune 0x%04h after the second back-to-back write, expected channel 9", backend_cfg.retune));
+    @(negedge clk);
+    check(backend_cfg.retune == '0, "retune after the back-to-back writes");
+
+    // Other transfers never pulse
+    begin
+      int pulses_before = retune_pulses;
+      logic [31:0] data;
+      apb_read(phase_address(9), data);
+      check(data == 32'h9999_9999, "PHASE_INC(9) after the back-to-back writes");
+      expect_write(control_address(9), 32'h0000_0021, 1'b0, "CANCEL_CTRL(9)");
+      expect_write(CANCEL_STEP, CANCEL_STEP_RESET, 1'b0, "CANCEL_STEP");
+      expect_write(UNMAPPED_AFTER_CANCEL, 32'h0, 1'b1, "first address after CANCEL_CTRL");
+      expect_write(control_address(9), 32'h0, 1'b0, "CANCEL_CTRL(9)");
+      idle(2);
+      check(retune_pulses == pulses_before, $sformatf("%0d retune pulses from transfers other than PHASE_INC writes",
+                                               retune_pulses - pulses_before));
+    end
+
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      phase_write(ch, '0, 4'hF, '0);
+    end
+  endtask
+
+  // A PHASE_INC write in the first cycle after reset pulses like any other
+  task automatic retune_after_reset();
+    logic [31:0] unused;
+    reset_then_access(1'b1, phase_address(11), 32'hCAFE_F00D, unused);
+    phase_writes++;
+    check(backend_cfg.retune == chan_mask_t'(1) << 11, $sformatf(
+          "retune 0x%04h after a PHASE_INC(11) write in the first cycle after reset", backend_cfg.retune));
+    @(negedge clk);
+    check(backend_cfg.retune == '0, "retune longer than one cycle after reset");
+    expect_read(phase_address(11), 32'hCAFE_F00D, "PHASE_INC(11) written in the first cycle after reset");
+    phase_write(11, '0, 4'hF, '0);
+  endtask
+
+  initial begin
+    logic [31:0] first_read;
+
+    repeat (4) @(negedge clk);
+    reset_then_access(1'b0, CANCEL_STEP, '0, first_read);
+    check(first_read == CANCEL_STEP_RESET, $sformatf(
+          "CANCEL_STEP read in the first cycle after reset: 0x%0h, expected 0x%0h", first_read, CANCEL_STEP_RESET));
     idle(2);
+    reset_values("after reset");
 
     interrupts();
     ring_registers();
     counters();
+    cancel_steps();
+    cancel_controls();
+    cancel_status();
+    retune_pulses_check();
+    retune_after_reset();
+    reset_values("after the second reset");
 
     idle(2);
+    check(retune_pulses == phase_writes, $sformatf("%0d retune pulses for %0d PHASE_INC writes", retune_pulses,
+                                                   phase_writes));
     if (errors == 0) begin
       $display("PASS: regs_unit, %0d checks in %0d cycles", checks, cycle);
     end else begin
