@@ -1,7 +1,7 @@
 // Register map for the tests: addresses and masks from the C header, reset
 // values and access types typed in from the register description. The
-// erasure decoding registers are typed in whole from the Interface
-// specification, and the header must agree with them.
+// erasure decoding and interference canceller registers are typed in whole
+// from the Interface specification, and the header must agree with them.
 #pragma once
 
 #include <cstdint>
@@ -29,7 +29,7 @@ constexpr uint32_t kErasureThreshold = 0x0F0u;
 constexpr uint32_t kErasureMax = 0x700u;
 constexpr int kErasureThresholdShift = 4;
 constexpr int kErasureMaxShift = 8;
-constexpr uint32_t kErasureCtrlReset = (4u << kErasureThresholdShift) | (5u << kErasureMaxShift);
+constexpr uint32_t kErasureCtrlReset = (2u << kErasureThresholdShift) | (4u << kErasureMaxShift);
 constexpr uint32_t kCntErrataCw = 0x428u;
 constexpr uint32_t kCntConflict = 0x42Cu;
 constexpr uint32_t kCounterStride = 0x40u;
@@ -39,6 +39,27 @@ static_assert(LRX_ERASURE_CTRL == kErasureCtrl && LRX_ERASURE_CTRL_ENABLE_MASK =
 static_assert(LRX_CNT_ERRATA_CW(1) == kCntErrataCw + kCounterStride &&
                   LRX_CNT_CONFLICT(1) == kCntConflict + kCounterStride,
               "the erasure decoding counters in the C header differ from the Interface specification");
+
+// Interference canceller registers
+constexpr uint32_t kCancelStep = 0x050u;
+constexpr uint32_t kCancelFast = 0x01Fu;
+constexpr uint32_t kCancelSlow = 0x1F00u;
+constexpr int kCancelSlowShift = 8;
+constexpr uint32_t kCancelStepReset = 5u | (10u << kCancelSlowShift);
+constexpr uint32_t kCancelStatus = 0x054u;
+constexpr uint32_t kCancelSaturated = 0xFFFFu;
+constexpr uint32_t kCancelCtrl = 0x140u;
+constexpr uint32_t kCancelCtrlStride = 0x4u;
+constexpr uint32_t kCancelEnable = 0x01u;
+constexpr uint32_t kCancelSource = 0xF0u;
+constexpr int kCancelSourceShift = 4;
+static_assert(LRX_CANCEL_STEP == kCancelStep && LRX_CANCEL_STEP_FAST_MASK == kCancelFast &&
+                  LRX_CANCEL_STEP_SLOW_MASK == kCancelSlow && LRX_CANCEL_STATUS == kCancelStatus &&
+                  LRX_CANCEL_STATUS_SATURATED_MASK == kCancelSaturated,
+              "CANCEL_STEP or CANCEL_STATUS in the C header differs from the Interface specification");
+static_assert(LRX_CANCEL_CTRL(0) == kCancelCtrl && LRX_CANCEL_CTRL(1) == kCancelCtrl + kCancelCtrlStride &&
+                  LRX_CANCEL_CTRL_ENABLE_MASK == kCancelEnable && LRX_CANCEL_CTRL_SOURCE_MASK == kCancelSource,
+              "CANCEL_CTRL in the C header differs from the Interface specification");
 
 // MAX as stored: a written 0 becomes 1 and anything above 5 becomes 5
 inline uint32_t erasure_max_stored(uint32_t written) {
@@ -75,8 +96,11 @@ inline const std::vector<RegisterSpec> &register_map() {
        0x0000FFFFu, 0},
       {"ERASURE_CTRL", kErasureCtrl, 0, 1, Access::kReadWrite, kErasureEnable | kErasureThreshold | kErasureMax,
        kErasureCtrlReset, 0},
+      {"CANCEL_STEP", kCancelStep, 0, 1, Access::kReadWrite, kCancelFast | kCancelSlow, kCancelStepReset, 0},
+      {"CANCEL_STATUS", kCancelStatus, 0, 1, Access::kWriteOneToClear, kCancelSaturated, 0, kCancelSaturated},
       {"PHASE_INC", LRX_PHASE_INC(0), LRX_PHASE_INC(1) - LRX_PHASE_INC(0), 16, Access::kReadWrite,
        LRX_PHASE_INC_VALUE_MASK, 0, 0},
+      {"CANCEL_CTRL", kCancelCtrl, kCancelCtrlStride, 16, Access::kReadWrite, kCancelEnable | kCancelSource, 0, 0},
       {"RING_BASE", LRX_RING_BASE(0), LRX_RING_BASE(1) - LRX_RING_BASE(0), 16, Access::kReadWrite,
        LRX_RING_BASE_ADDRESS_MASK, 0, 0},
       {"RING_SIZE", LRX_RING_SIZE(0), LRX_RING_SIZE(1) - LRX_RING_SIZE(0), 16, Access::kReadWrite,

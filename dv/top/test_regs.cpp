@@ -59,10 +59,12 @@ class RegsTest {
     counters();
     antenna_enables();
     erasure_settings();
+    canceller_settings();
     reset_in_transfer(true, false, "in the setup cycle of a write", LRX_DMA_STATUS);
     reset_in_transfer(true, true, "in the access cycle of a write", LRX_ANT_ENABLE);
     reset_in_transfer(false, true, "in the access cycle of a read", LRX_DMA_STATUS);
     reset_in_transfer(true, true, "in the access cycle of a write, ERASURE_CTRL read first", kErasureCtrl);
+    reset_in_transfer(false, true, "in the access cycle of a read, CANCEL_STEP read first", kCancelStep);
     bench_.check(memory_.bursts() == 0, "%llu AXI bursts in a test without records",
                  (unsigned long long)memory_.bursts());
     return bench_.finish();
@@ -194,6 +196,7 @@ class RegsTest {
     // Ones to clear with nothing set
     bench_.check(!apb_.write(LRX_IRQ_STATUS, 0xFFFFFFFFu), "write to IRQ_STATUS returned PSLVERR");
     bench_.check(!apb_.write(LRX_HDR_ERR, 0xFFFFFFFFu), "write to HDR_ERR returned PSLVERR");
+    bench_.check(!apb_.write(kCancelStatus, 0xFFFFFFFFu), "write to CANCEL_STATUS returned PSLVERR");
     check_all("after writes to read-only registers");
   }
 
@@ -445,6 +448,14 @@ class RegsTest {
       apb_.write_ok(address, value);
       shadow_[address] = value;
     }
+    // No channel may become a victim of the canceller with the random
+    // settings of the field pass
+    for (int channel = 0; channel < 16; channel++) {
+      apb_.write_ok(kCancelCtrl + uint32_t(channel) * kCancelCtrlStride, 0);
+      shadow_[kCancelCtrl + uint32_t(channel) * kCancelCtrlStride] = 0;
+    }
+    apb_.write_ok(kCancelStep, kCancelStepReset);
+    shadow_[kCancelStep] = kCancelStepReset;
     apb_.write_ok(LRX_PHASE_INC(kToneChannel), phase_increment(kToneRaster * kRaster));
     apb_.write_ok(LRX_PHASE_INC(kQuietChannel), phase_increment(kQuietRaster * kRaster));
     shadow_[LRX_PHASE_INC(kToneChannel)] = phase_increment(kToneRaster * kRaster);
@@ -545,12 +556,62 @@ class RegsTest {
     check_all("after the ERASURE_CTRL writes");
   }
 
+  // CANCEL_CTRL of every channel with its own value, every step size in both
+  // CANCEL_STEP fields, and CANCEL_STATUS clears with nothing set. A
+  // saturation cannot be raised from the ports, so setting and clearing the
+  // status bits is checked in the register block's own bench.
+  void canceller_settings() {
+    auto control_address = [](int channel) { return kCancelCtrl + uint32_t(channel) * kCancelCtrlStride; };
+    auto control_value = [](int channel) {
+      return (uint32_t((channel * 5 + 3) & 15) << kCancelSourceShift) | uint32_t(channel % 3 == 1);
+    };
+    for (int channel = 0; channel < 16; channel++) {
+      apb_.write_ok(control_address(channel), control_value(channel) | 0x5A5A5A0Eu);
+    }
+    for (int channel = 0; channel < 16; channel++) {
+      const uint32_t value = apb_.read_ok(control_address(channel));
+      bench_.check(value == control_value(channel), "CANCEL_CTRL[%d] reads 0x%08X, expected 0x%08X", channel, value,
+                   control_value(channel));
+      shadow_[control_address(channel)] = control_value(channel);
+    }
+    apb_.write_ok(control_address(7), kCancelEnable | kCancelSource, 0xE);
+    bench_.check(apb_.read_ok(control_address(7)) == control_value(7), "a write without byte 0 changed CANCEL_CTRL[7]");
+    check_all("after the CANCEL_CTRL writes");
+
+    for (uint32_t step = 0; step < 32; step++) {
+      const uint32_t data = step | ((31 - step) << kCancelSlowShift);
+      apb_.write_ok(kCancelStep, data | 0xE0E0E0E0u);
+      const uint32_t value = apb_.read_ok(kCancelStep);
+      bench_.check(value == data, "CANCEL_STEP reads 0x%08X after writing FAST %u and SLOW %u", value, step, 31 - step);
+    }
+    apb_.write_ok(kCancelStep, 0x00000A0Cu, 0x2);
+    uint32_t value = apb_.read_ok(kCancelStep);
+    bench_.check(value == 0x00000A1Fu, "CANCEL_STEP reads 0x%08X after a write of byte 1 alone, expected 0x00000A1F",
+                 value);
+    apb_.write_ok(kCancelStep, 0x0000000Cu, 0x1);
+    value = apb_.read_ok(kCancelStep);
+    bench_.check(value == 0x00000A0Cu, "CANCEL_STEP reads 0x%08X after a write of byte 0 alone, expected 0x00000A0C",
+                 value);
+    apb_.write_ok(kCancelStep, kCancelStepReset);
+    shadow_[kCancelStep] = kCancelStepReset;
+
+    for (int strobe = 0; strobe < 16; strobe++) {
+      apb_.write_ok(kCancelStatus, 0xFFFFFFFFu, uint8_t(strobe));
+      value = apb_.read_ok(kCancelStatus);
+      bench_.check(value == 0, "CANCEL_STATUS reads 0x%08X after a clear with strobe 0x%X and nothing set", value,
+                   strobe);
+    }
+    check_all("after the canceller settings");
+  }
+
   void reset_in_transfer(bool write, bool in_access, const char *where, uint32_t first_read) {
     // Leave state that reset must clear: settings, an interrupt, a pending overrun
     apb_.write_ok(kErasureCtrl, 0x3F1u);
     apb_.write_ok(LRX_RAMP_DELTA, 0x1357);
     apb_.write_ok(LRX_ANT_ENABLE, 0xA5C3005Au);
     apb_.write_ok(LRX_PHASE_INC(9), 0x12345678u);
+    apb_.write_ok(kCancelStep, 0x1F1Fu);
+    apb_.write_ok(kCancelCtrl + 12 * kCancelCtrlStride, kCancelEnable | kCancelSource);
     apb_.write_ok(LRX_RING_SIZE(2), 5);
     apb_.write_ok(LRX_IRQ_ENABLE, LRX_IRQ_STATUS_INPUT_OVERRUN_MASK);
     next_paced_word(12);
@@ -576,6 +637,10 @@ class RegsTest {
     if (first_read == kErasureCtrl) {
       bench_.check(first->rdata == kErasureCtrlReset,
                    "ERASURE_CTRL read in the first cycle after reset returned 0x%08X", first->rdata);
+    }
+    if (first_read == kCancelStep) {
+      bench_.check(first->rdata == kCancelStepReset, "CANCEL_STEP read in the first cycle after reset returned 0x%08X",
+                   first->rdata);
     }
     bench_.check(transfer->aborted, "APB transfer caught by a reset %s completed", where);
     reset_shadow();
