@@ -67,8 +67,13 @@ Test                          What it drives and checks
 ``regs_unit``                 ``lrx_regs`` alone: write-one-to-clear of ``IRQ_STATUS`` with an
                               event in the clearing access, refused ring register writes
                               (size above the limit, unaligned base, DMA enabled or not
-                              idle) and read-to-clear of a counter with events in the
-                              setup and access cycles of the read
+                              idle), read-to-clear of a counter with events in the
+                              setup and access cycles of the read, the canceller
+                              registers (reset values, fields and strobes, sticky
+                              ``CANCEL_STATUS`` bits with a saturation before, in and
+                              after the clearing access), the retune pulse of each
+                              channel's ``PHASE_INC`` write and accesses in the first
+                              cycle after reset
 ``regs``, ``e2e``,            ``lrx_top``: registers, and bursts from ADC words to records
 ``e2e_stall``                 compared with the model and with what was sent, on all
                               sixteen channels at once with a reset in mid-traffic and the
@@ -76,7 +81,8 @@ Test                          What it drives and checks
                               of the write responses. These cases leave antenna B at its
                               reset value (disabled) and drive unrelated words on it.
                               ``regs`` adds ``ANT_ENABLE`` (reset value, strobed writes,
-                              a read in the first cycle after reset) and a full-scale tone
+                              a read in the first cycle after reset), ``CANCEL_CTRL`` and
+                              ``CANCEL_STEP`` in the same way, and a full-scale tone
                               on the disabled antenna B of a counted channel
 ``fe_antennas``               Front end with both antennas: B on some channels, enables
                               changed in mid-stream, a full-scale tone on B beside a weak A,
