@@ -407,7 +407,7 @@ reset and the channel's disable, while a burst start does not. A candidate is
 referenced when the run is 16 after its own decision, that is, when its 16
 sync symbols were all referenced. The flag is stored in the candidate's queue
 entry, and the ``FRAME_OPEN`` token of the candidate that locks carries it as
-``header.reference``, which becomes record status bit 6. A candidate that
+``header.sync_referenced``, which becomes record status bit 6. A candidate that
 fails its check takes its flag with it, so a frame found after a failed
 candidate or a new search has only its own. For example, with the run at 9
 when a sync word starts and every sync symbol referenced, the run is 16 at

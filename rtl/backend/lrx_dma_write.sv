@@ -181,7 +181,7 @@ module lrx_dma_write
     status_byte[3] = inflight_info_r.failed_codewords != '0;
     status_byte[4] = inflight_info_r.errata_corrected;
     status_byte[5] = inflight_info_r.conflict;
-    status_byte[6] = i_header_fields.reference;
+    status_byte[6] = i_header_fields.sync_referenced;
 
     header_low = '0;
     header_low[63:0] = i_header_fields.time_stamp;

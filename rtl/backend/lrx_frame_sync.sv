@@ -471,21 +471,21 @@ module lrx_frame_sync
       token_first.kind  = FRAME_ABORT;
       token_first_valid = 1'b1;
     end else if (lock) begin
-      token_first.kind                  = FRAME_OPEN;
-      token_first.header.length         = header_length_r;
-      token_first.header.frame_type     = header_type_r;
-      token_first.header.frame_sequence = header_sequence_r;
-      token_first.header.timing         = head.timing;
-      token_first.header.frequency      = head.frequency;
-      token_first.header.power          = head_power;
-      token_first.header.weights        = head.weights;
-      token_first.header.reference      = head.referenced;
-      token_first_valid                 = 1'b1;
-      token_second.kind                 = FRAME_BITS;
-      token_second.bit_count            = 2'd2;
-      token_second.bits                 = {1'b0, first_bits_r};
-      token_second.reliability          = {reliability_t'(0), first_reliability_r};
-      token_second_valid                = 1'b1;
+      token_first.kind                   = FRAME_OPEN;
+      token_first.header.length          = header_length_r;
+      token_first.header.frame_type      = header_type_r;
+      token_first.header.frame_sequence  = header_sequence_r;
+      token_first.header.timing          = head.timing;
+      token_first.header.frequency       = head.frequency;
+      token_first.header.power           = head_power;
+      token_first.header.weights         = head.weights;
+      token_first.header.sync_referenced = head.referenced;
+      token_first_valid                  = 1'b1;
+      token_second.kind                  = FRAME_BITS;
+      token_second.bit_count             = 2'd2;
+      token_second.bits                  = {1'b0, first_bits_r};
+      token_second.reliability           = {reliability_t'(0), first_reliability_r};
+      token_second_valid                 = 1'b1;
     end else if (payload) begin
       token_first.kind  = FRAME_BITS;
       token_first_valid = 1'b1;
@@ -961,7 +961,9 @@ module lrx_frame_sync
     frame_active_rises_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      !o_frame_active[index] ##1 o_frame_active[index]
-                     |-> $past(active && decision_r.burst_start && channel == chan_t'(index)))
+                     |-> $past(
+        active && decision_r.burst_start && channel == chan_t'(index)
+    ))
     else $error("lrx_frame_sync: channel %0d became active without a burst start", index);
   end
 
@@ -995,9 +997,12 @@ module lrx_frame_sync
 
   open_reference_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   active && lock |-> token_first.header.reference == queued_flags_r[channel][0])
-  else $error("lrx_frame_sync: frame on channel %0d opened with another candidate's reference flag",
-              channel);
+                   active && lock |-> token_first.header.sync_referenced == queued_flags_r[channel][0])
+  else
+    $error(
+        "lrx_frame_sync: frame on channel %0d opened with another candidate's reference flag",
+        channel
+    );
 `endif
 
 endmodule

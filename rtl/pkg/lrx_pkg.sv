@@ -245,7 +245,7 @@ package lrx_pkg;
     angle_t                    frequency;
     power_t [NUM_ANTENNAS-1:0] power;
     weights_t                  weights;
-    logic                      reference;
+    logic                      sync_referenced;
   } frame_header_t;
 
   typedef struct packed {

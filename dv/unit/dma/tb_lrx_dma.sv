@@ -128,7 +128,7 @@ module tb_lrx_dma
     token.header.power[ANTENNA_A] = i_power;
     token.header.power[ANTENNA_B] = i_power_b;
     token.header.weights = i_weights;
-    token.header.reference = i_reference;
+    token.header.sync_referenced = i_reference;
   end
 
   assign o_ring_full_drop_valid = ring_full_drop.valid;

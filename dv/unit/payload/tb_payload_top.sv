@@ -115,7 +115,7 @@ module tb_payload_top
     frame.header.power[ANTENNA_A] = i_header_power;
     frame.header.power[ANTENNA_B] = i_header_power_b;
     frame.header.weights = i_header_weights;
-    frame.header.reference = i_header_reference;
+    frame.header.sync_referenced = i_header_reference;
   end
 
   lrx_payload u_payload (
@@ -196,7 +196,7 @@ module tb_payload_top
   assign o_record_power = record.header.power[ANTENNA_A];
   assign o_record_power_b = record.header.power[ANTENNA_B];
   assign o_record_weights = record.header.weights;
-  assign o_record_reference = record.header.reference;
+  assign o_record_reference = record.header.sync_referenced;
   assign o_overrun = overrun.valid;
   assign o_overrun_channel = overrun.channel;
   assign o_failed = failed.valid;
