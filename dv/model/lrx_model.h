@@ -126,6 +126,10 @@ struct Symbol {
   int timing = 0;
   std::array<int, NUM_ANTENNAS> power{};
   Weights weights;
+  int slip = 0;          // net stuffs less slips since the burst start, -128 to 127
+  int ready = 0;         // period in which the canceller may use the symbol
+  bool replay = false;   // delivered before its use, from the acquisition's replay
+  bool squelch = false;  // squelch state at the symbol's last support sample
 };
 
 struct Decision {
@@ -151,6 +155,7 @@ struct FrameHeader {
   int frequency = 0;
   std::array<int, NUM_ANTENNAS> power{};
   Weights weights;
+  bool reference = false;  // record status bit 6
 };
 
 enum class FrameKind { Open, Bits, Abort };
@@ -465,8 +470,9 @@ class Detector {
 class Timing {
  public:
   Timing() { reset(); }
-  // One matched filter sample; symbols that become ready are appended
-  void push(const MfSample& sample, std::vector<Symbol>& out);
+  // One matched filter sample; symbols that become ready are appended. squelch is the burst
+  // detector's state as the channel's previous sample left it
+  void push(const MfSample& sample, std::vector<Symbol>& out, bool squelch = false);
   // Burst start event of the channel's latest sample, applied at its next sample
   void burst_start(const BurstStart& start);
   void clear_channel(int channel);
@@ -485,6 +491,7 @@ class Timing {
   using Entry = std::array<Lane, NUM_ANTENNAS>;
   struct State {
     std::array<Entry, 128> buffer{};
+    std::array<bool, 128> squelch{};
     bool written = false;
     int64_t newest = 0;  // unwrapped period of the newest sample
     int fill = 0;
@@ -506,6 +513,8 @@ class Timing {
     Weights weights;                       // of the running burst
     std::array<int, NUM_ANTENNAS> average{};  // running log power, 4 fraction bits
     bool first = false;
+    int64_t previous_base = 0;
+    int slip = 0;
     Acquisition acquisition;
   };
   Symbol interpolate(State& st);
@@ -592,10 +601,15 @@ class FrameSync {
   // Station time of each matched filter period, written when the period changes
   void station_time(int period, uint64_t time);
   uint64_t ring_entry(int period) const { return ring_[period & 255]; }
-  void push(const Decision& decision, std::vector<FrameToken>& out, FrameSyncEvents& events);
+  // referenced is the canceller's flag of the decision's period less SYNC_LEN
+  void push(const Decision& decision, std::vector<FrameToken>& out, FrameSyncEvents& events,
+            bool referenced = false);
+  // Victims of the canceller, whose time stamps are read CANCEL_DELAY periods earlier
+  uint16_t delayed = 0;
   // A channel disable: an open frame is aborted
   void disable_channel(int channel, std::vector<FrameToken>& out, FrameSyncEvents& events);
   bool frame_open(int channel) const { return state_[channel].mode == Mode::Open; }
+  bool frame_active(int channel) const { return state_[channel].mode != Mode::Idle; }
   void reset();
   // Figures of the latest decision, for the tests
   int last_cx = 0, last_cy = 0;
@@ -625,6 +639,7 @@ class FrameSync {
     bool search_from_start = false;
     int f_frame = 0;
     int remaining = 0;
+    int referenced = 0;  // consecutive referenced decisions, saturating at SYNC_LEN
   };
   std::array<State, NUM_CHANNELS> state_;
   std::array<uint64_t, 256> ring_{};
@@ -738,6 +753,113 @@ class Dma {
   std::array<State, NUM_CHANNELS> state_;
 };
 
+// Interference canceller (Design specification, Adjacent-channel interference canceller)
+inline constexpr int CANCEL_TAPS = 48;          // N
+inline constexpr int CANCEL_LEAD = 40;          // J0
+inline constexpr int CANCEL_DELAY = 48;         // D, a multiple of CF_BLOCK
+inline constexpr int CANCEL_SLOTS = 16;
+inline constexpr int CANCEL_READY_LAG = 4;
+inline constexpr int CANCEL_REPLAY_WAIT = 8;    // K
+inline constexpr int CANCEL_TAP_W = 32;
+inline constexpr int CANCEL_TAP_FRAC = 36;
+inline constexpr int CANCEL_LEAK_GUARD = 8;
+inline constexpr int CANCEL_NORM_UP = 6;
+inline constexpr int CANCEL_RISE_DELTA = 768;
+inline constexpr int CANCEL_RISE_HOLD = 80;
+inline constexpr int CANCEL_RISE_WARMUP = 64;
+inline constexpr int CANCEL_STEP_W = 5;
+inline constexpr int CANCEL_DELAY_ENTRIES = 64;
+inline constexpr int CANCEL_PHASE_STEP = CIC_DECIM * CF_DECIM;  // tuner phase words a period
+static_assert(CANCEL_DELAY % CF_BLOCK == 0 && CANCEL_DELAY <= CANCEL_DELAY_ENTRIES, "canceller delay");
+
+// Tuner sine S(m), m in 0 to 4095 (Design specification, Front end)
+int tuner_sine(int m);
+
+struct CancelConfig {
+  uint16_t enable = 0;                        // CANCEL_CTRL.ENABLE bits, taken at each channel's rising enable
+  std::array<int, NUM_CHANNELS> source{};     // CANCEL_CTRL.SOURCE
+  int step_fast = 5;                          // CANCEL_STEP.FAST
+  int step_slow = 10;                         // CANCEL_STEP.SLOW
+  std::array<uint32_t, NUM_CHANNELS> phase_increment{};  // PHASE_INC
+};
+
+// Figures of one victim compute, for the tests
+struct CancelObservation {
+  bool computed = false;
+  int channel = 0;
+  int out_period = 0;
+  std::array<bool, NUM_ANTENNAS> cancelled{};
+  int usable = 0;
+  int replayed = 0;
+  bool slow = false;
+  bool rise = false;
+  bool cleared = false;
+  int clear_cause = 0;  // bit 0 enable, bit 1 retune, bit 2 source burst start
+  bool saturated = false;
+  bool referenced = false;
+};
+
+class Canceller {
+ public:
+  CancelConfig config;
+  Canceller() { reset(); }
+  // CHAN_ENABLE; a rising bit latches the channel's CANCEL_CTRL and clears its state
+  void set_enable(uint16_t enable);
+  // A write to the phase increment of `channel`
+  void retune(int channel);
+  // One sample at the channel-filter boundary; the flags are the burst detector's squelch and
+  // the frame sync's searching or open state of every channel
+  CfSample push(const CfSample& sample, uint16_t squelch_open, uint16_t frame_active);
+  // One symbol token that the detector accepts
+  void push_symbol(const Symbol& symbol);
+  // Whether the channel's output of the period was referenced, kept for 256 periods
+  bool reference(int channel, int period) const { return (reference_[period & 255] >> channel) & 1; }
+  uint16_t victims() const;
+  uint16_t saturated = 0;  // CANCEL_STATUS.SATURATED
+  CancelObservation last;
+  void reset();
+
+ private:
+  struct Tap {
+    int64_t re = 0, im = 0;
+  };
+  struct RingEntry {
+    bool written = false;
+    int position = 0;  // q
+    int ready = 0;
+    bool replay = false;
+    bool squelch = false;
+    std::array<Lane, NUM_ANTENNAS> lane{};
+  };
+  struct Channel {
+    bool enabled = false;
+    bool victim = false;
+    int source = 0;
+    std::array<RingEntry, CANCEL_SLOTS> ring{};
+    bool start_toggle = false;
+    int start_ready = 0;
+    // victim state
+    std::array<std::array<Lane, NUM_ANTENNAS>, CANCEL_DELAY_ENTRIES> delay{};
+    std::array<bool, CANCEL_DELAY_ENTRIES> delay_written{};
+    std::array<std::array<Tap, CANCEL_TAPS>, NUM_ANTENNAS> taps{};
+    uint32_t phi = 0;
+    bool stored = false;
+    std::array<Lane, NUM_ANTENNAS> output{};
+    bool output_referenced = false;
+    bool computed = false;  // a compute since the enable
+    std::array<bool, NUM_ANTENNAS> block_cancelled{};
+    std::array<int, NUM_ANTENNAS> rise_short{}, rise_slow{};
+    int count = 0;
+    int hold = 0;
+    bool retune_pending = false;
+    bool applied_toggle = false;
+  };
+  void enable_channel(int channel);
+  void compute(Channel& victim, int channel, int period, uint16_t squelch_open, uint16_t frame_active);
+  std::array<Channel, NUM_CHANNELS> channel_;
+  std::array<uint16_t, 256> reference_{};
+};
+
 // Back end chain from the channel-filter boundary to the records
 struct BackendConfig {
   uint16_t enable = 0xFFFF;
@@ -750,6 +872,7 @@ struct BackendConfig {
   DmaConfig dma;
   // The station clock of the tests counts cycles: station time = cycle + station_time_base
   uint64_t station_time_base = 0;
+  CancelConfig cancel;
 };
 
 // Everything the chain produced, in production order
@@ -779,11 +902,16 @@ class Backend {
   void set_dma_enable(bool enable);
   // ERASURE_CTRL, taken by each channel at its next FRAME_OPEN
   void set_erasure(const ErasureConfig& erasure) { payload.erasure = erasure; }
+  // CANCEL_CTRL, CANCEL_STEP and the phase increments the canceller reads
+  void set_cancel(const CancelConfig& cancel) { canceller.config = cancel; }
+  // A write to the phase increment of `channel`
+  void retune(int channel) { canceller.retune(channel); }
   // Enters the chain at the payload unit
   void push_frame_token(const FrameToken& token);
   std::vector<Record> records;
   Counters counters;
   Trace trace;
+  Canceller canceller;
   MatchedFilter matched_filter;
   BurstDetect burst_detect;
   Timing timing;
