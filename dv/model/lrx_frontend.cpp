@@ -13,7 +13,14 @@ constexpr int CF_CLAMP_HIGH = 262079;
 constexpr int CF_FIRST_OUTPUT = 133;   // cycles from the decimation word to the first output
 constexpr int CF_JOB_CYCLES = 106;
 
-int sine_full(int m) {
+int64_t wrap52(int64_t value) { return wrap_signed(value, CIC_STATE_W); }
+
+int block_limit_high(int e) { return e == 0 ? 2047 : (1 << (e + 11)) - (1 << (e - 1)) - 1; }
+int block_limit_low(int e) { return e == 0 ? -2048 : -(1 << (e + 11)) - (1 << (e - 1)); }
+
+}  // namespace
+
+int tuner_sine(int m) {
   const int quadrant = (m >> 10) & 3;
   const int index = m & 1023;
   switch (quadrant) {
@@ -27,13 +34,6 @@ int sine_full(int m) {
       return -TUNER_SINE[1023 - index];
   }
 }
-
-int64_t wrap52(int64_t value) { return wrap_signed(value, CIC_STATE_W); }
-
-int block_limit_high(int e) { return e == 0 ? 2047 : (1 << (e + 11)) - (1 << (e - 1)) - 1; }
-int block_limit_low(int e) { return e == 0 ? -2048 : -(1 << (e + 11)) - (1 << (e - 1)); }
-
-}  // namespace
 
 // Tuner
 void Tuner::reset() {
@@ -57,8 +57,8 @@ void Tuner::mix(const AdcWord& word, const FrontendConfig& config, std::array<Tu
     TunerToken& token = out[c];
     const bool enable = (config.enable >> c) & 1;
     const int m = int(phase_[c] >> 20);
-    const int64_t sine = sine_full(m);
-    const int64_t cosine = sine_full((m + 1024) & 4095);
+    const int64_t sine = tuner_sine(m);
+    const int64_t cosine = tuner_sine((m + 1024) & 4095);
     token.channel = c;
     token.enable = enable;
     token.restart = enable && !enabled_[c];

@@ -815,6 +815,8 @@ class Canceller {
   // Whether the channel's output of the period was referenced, kept for 256 periods
   bool reference(int channel, int period) const { return (reference_[period & 255] >> channel) & 1; }
   uint16_t victims() const;
+  // The output a victim's latest compute stored for its next period
+  const std::array<Lane, NUM_ANTENNAS>& stored_output(int channel) const { return channel_[channel].output; }
   uint16_t saturated = 0;  // CANCEL_STATUS.SATURATED
   CancelObservation last;
   void reset();
