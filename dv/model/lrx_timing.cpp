@@ -16,6 +16,7 @@ constexpr int POWER_FRAC_W = 4;
 constexpr int POWER_AVG_SHIFT = 2;
 constexpr int SYM_MAX = 32767;
 constexpr int SYM_MIN = -32768;
+constexpr int SLIP_W = 8;
 
 bool fits16(int64_t v) { return v >= SYM_MIN && v <= SYM_MAX; }
 
@@ -77,8 +78,10 @@ void Timing::reset() {
 void Timing::clear_channel(int channel) {
   // the buffer is a RAM and keeps its contents
   const auto buffer = state_[channel].buffer;
+  const auto squelch = state_[channel].squelch;
   state_[channel] = State{};
   state_[channel].buffer = buffer;
+  state_[channel].squelch = squelch;
 }
 
 void Timing::burst_start(const BurstStart& start) {
@@ -101,6 +104,17 @@ Symbol Timing::interpolate(State& st) {
   symbol.period = int(st.base & 255);
   symbol.timing = st.timing;
   symbol.weights = st.weights;
+
+  // canceller fields
+  st.slip = st.first ? 0 : int(wrap_signed(st.slip + st.base - st.previous_base - SAMPLES_PER_SYMBOL, SLIP_W));
+  st.previous_base = st.base;
+  symbol.slip = st.slip;
+  const int64_t replay_end = st.acquired + CANCEL_REPLAY_WAIT;
+  symbol.replay = st.base + CANCEL_READY_LAG < replay_end;
+  symbol.ready = int((symbol.replay ? replay_end : st.base + CANCEL_READY_LAG) & 255);
+  const int64_t last_support = st.base + 2;
+  symbol.squelch = last_support >= st.newest - (BUFFER - 1) && st.squelch[last_support & (BUFFER - 1)];
+
   static const Lane zero{};
   for (int a = 0; a < NUM_ANTENNAS; a++) {
     std::array<const Lane*, 4> support;
@@ -141,19 +155,21 @@ Symbol Timing::interpolate(State& st) {
   return symbol;
 }
 
-void Timing::push(const MfSample& sample, std::vector<Symbol>& out) {
+void Timing::push(const MfSample& sample, std::vector<Symbol>& out, bool squelch) {
   State& st = state_[sample.channel];
   if (!st.written) {
     st.newest = sample.period;
     st.written = true;
     // older entries of the RAM are never read: see the window check in interpolate
     st.buffer.fill(Entry{});
+    st.squelch.fill(false);
   } else {
     st.newest += ((sample.period - st.newest) & 255);
   }
   Entry& slot = st.buffer[st.newest & (BUFFER - 1)];
   const Entry old = slot;
   slot = sample.lane;
+  st.squelch[st.newest & (BUFFER - 1)] = squelch;
 
   if (st.pending) {
     st.pending = false;
