@@ -11,11 +11,13 @@ Backend::Backend(const BackendConfig& config) {
   payload.erasure = config.erasure;
   dma.config = config.dma;
   station_time_base_ = config.station_time_base;
+  canceller.config = config.cancel;
   enable_ = 0;
   set_enable(config.enable);
 }
 
 void Backend::set_enable(uint16_t enable) {
+  canceller.set_enable(enable);
   for (int c = 0; c < NUM_CHANNELS; c++) {
     const bool was = (enable_ >> c) & 1;
     const bool now = (enable >> c) & 1;
@@ -94,12 +96,19 @@ void Backend::push_frame_token(const FrameToken& token) {
 
 void Backend::symbols_out(std::vector<Symbol>& symbols) {
   for (const Symbol& symbol : symbols) {
-    if (trace.keep) trace.symbols.push_back(symbol);
+    if (trace.keep) {
+      trace.symbols.push_back(symbol);
+      trace.symbol_cycles.push_back(cycle_);
+    }
+    canceller.push_symbol(symbol);
     const Decision decision = detector.push(symbol);
     if (trace.keep) trace.decisions.push_back(decision);
     frame_tokens_.clear();
     FrameSyncEvents events;
-    frame_sync.push(decision, frame_tokens_, events);
+    // the flag of the output sample at the centre of the symbol's matched filter support
+    const bool referenced = canceller.reference(decision.channel, (decision.period - SYNC_LEN) & 255);
+    frame_sync.delayed = canceller.victims();
+    frame_sync.push(decision, frame_tokens_, events, referenced);
     if (frame_sync.frame_open(decision.channel)) burst_detect.frame_open_seen(decision.channel);
     frame_tokens_out(frame_tokens_, events, decision.channel);
   }
@@ -108,18 +117,30 @@ void Backend::symbols_out(std::vector<Symbol>& symbols) {
 void Backend::push(const CfSample& sample) { push(sample, station_time_base_ + sample.cycle + MF_LATENCY); }
 
 void Backend::push(const CfSample& sample, uint64_t station_time) {
+  // the canceller sees the burst detector and frame sync as the channel's previous sample left them
+  uint16_t squelch = 0, active = 0;
+  for (int c = 0; c < NUM_CHANNELS; c++) {
+    if (burst_detect.squelch_open(c)) squelch |= uint16_t(1u << c);
+    if (frame_sync.frame_active(c)) active |= uint16_t(1u << c);
+  }
+  cycle_ = sample.cycle;
+  const CfSample cancelled = canceller.push(sample, squelch, active);
+  if (trace.keep && canceller.last.computed)
+    trace.cancel.push_back({sample.cycle, canceller.last, canceller.stored_output(sample.channel)});
+
   // the matched filter and the station-time ring take every sample, the later units only enabled channels
-  const MfSample mf = matched_filter.push(sample);
+  const MfSample mf = matched_filter.push(cancelled);
   frame_sync.station_time(mf.period, station_time);
   if (!((enable_ >> sample.channel) & 1)) return;
   if (trace.keep) trace.mf.push_back(mf);
 
   // the burst detector sees the frame sync's state from before this sample's symbols
   BurstStart start;
+  const bool squelch_before = burst_detect.squelch_open(mf.channel);
   const bool fired = burst_detect.push(mf, frame_sync.frame_open(mf.channel), start);
   if (trace.keep) trace.detector.push_back(burst_detect.last);
   symbols_.clear();
-  timing.push(mf, symbols_);
+  timing.push(mf, symbols_, squelch_before);
   if (fired) {
     counters.bursts[mf.channel]++;
     if (trace.keep) {

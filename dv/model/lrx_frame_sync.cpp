@@ -169,10 +169,12 @@ void FrameSync::disable_channel(int channel, std::vector<FrameToken>& out, Frame
   st = State{};
 }
 
-void FrameSync::push(const Decision& decision, std::vector<FrameToken>& out, FrameSyncEvents& events) {
+void FrameSync::push(const Decision& decision, std::vector<FrameToken>& out, FrameSyncEvents& events,
+                     bool referenced) {
   const int channel = decision.channel;
   State& st = state_[channel];
   last_checked = false;
+  st.referenced = referenced ? std::min(st.referenced + 1, SYNC_LEN) : 0;
 
   // correlator on the fine phases
   const int p = fine_phase(decision.diff_phase);
@@ -257,7 +259,10 @@ void FrameSync::push(const Decision& decision, std::vector<FrameToken>& out, Fra
         FrameToken open;
         open.kind = FrameKind::Open;
         open.channel = channel;
-        open.header.time_stamp = ring_[head.period & 255];
+        // a victim's samples reach the matched filter CANCEL_DELAY periods late
+        const int delay = ((delayed >> channel) & 1) ? CANCEL_DELAY : 0;
+        open.header.time_stamp = ring_[(head.period - delay) & 255];
+        open.header.reference = head.reference;
         open.header.length = length;
         open.header.frame_type = int(header.header >> 24) & 0xF;
         open.header.frame_sequence = int(header.header >> 16) & 0xFF;
@@ -291,6 +296,7 @@ void FrameSync::push(const Decision& decision, std::vector<FrameToken>& out, Fra
         entry.timing = decision.timing;
         entry.power = decision.power;
         entry.weights = decision.weights;
+        entry.reference = st.referenced == SYNC_LEN;
         st.queue.push_back(entry);
       }
     }

@@ -628,6 +628,7 @@ class FrameSync {
     int timing = 0;
     std::array<int, NUM_ANTENNAS> power{};
     Weights weights;
+    bool reference = false;  // all SYNC_LEN sync symbols referenced
   };
   struct State {
     std::array<uint16_t, SYNC_LEN - 1> phase{};
@@ -877,6 +878,13 @@ struct BackendConfig {
   CancelConfig cancel;
 };
 
+// One victim compute of the canceller with the output it stored
+struct CancelCompute {
+  uint64_t cycle = 0;
+  CancelObservation observation;
+  std::array<Lane, NUM_ANTENNAS> output{};
+};
+
 // Everything the chain produced, in production order
 struct Trace {
   bool keep = false;
@@ -889,6 +897,8 @@ struct Trace {
   std::vector<Decision> decisions;
   std::vector<FrameToken> frame_tokens;
   std::vector<RecordToken> record_tokens;
+  std::vector<uint64_t> symbol_cycles;  // boundary cycle of the sample that produced each symbol
+  std::vector<CancelCompute> cancel;
 };
 
 class Backend {
@@ -929,6 +939,7 @@ class Backend {
   uint16_t enable_ = 0;
   std::array<uint16_t, NUM_ANTENNAS> antenna_enable_{0xFFFF, 0};
   uint64_t station_time_base_ = 0;
+  uint64_t cycle_ = 0;
   std::array<uint64_t, NUM_CHANNELS> samples_{};
   std::vector<Symbol> symbols_;
   std::vector<FrameToken> frame_tokens_;
