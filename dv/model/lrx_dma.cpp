@@ -53,7 +53,8 @@ Record Dma::complete(int channel, State& st, int status, int corrected, int fail
   put(slot, 10, (st.header.frame_type & 0xF) | ((weights.shift & 7) << 4) | ((weights.shifted & 1) << 7), 1);
   put(slot, 11, st.header.frame_sequence & 0xFF, 1);
   put(slot, 12, (channel & 0xF) | ((weights.mask & 3) << 4), 1);
-  put(slot, 13, (status & 3) | (failed ? 8 : 0) | (errata ? 16 : 0) | (conflict ? 32 : 0), 1);
+  const int flags = (failed ? 8 : 0) | (errata ? 16 : 0) | (conflict ? 32 : 0) | (st.header.reference ? 64 : 0);
+  put(slot, 13, (status & 3) | flags, 1);
   put(slot, 14, st.header.power[ANTENNA_A] & 0xFFFF, 2);
   put(slot, 16, st.header.timing & 0xFFFF, 2);
   put(slot, 18, st.header.frequency & 0xFFFF, 2);
