@@ -1,4 +1,5 @@
 // Command-line driver of the bit-true model
+#include <cctype>
 #include <cinttypes>
 #include <cstdio>
 #include <cstdlib>
@@ -16,7 +17,7 @@
 namespace {
 
 const char* const USAGE =
-    "usage: lrx_model <frontend|backend|chain|payload|frame-sync> [options]\n"
+    "usage: lrx_model <frontend|backend|chain|payload|frame-sync|canceller> [options]\n"
     "inputs:\n"
     "  --adc FILE             ADC words, text lines 'cycle i q [b_i b_q]', and 'enable MASK', 'ant-enable VALUE',\n"
     "                         'erasure-ctrl VALUE' or 'phase-inc CH VALUE'\n"
@@ -27,8 +28,15 @@ const char* const USAGE =
     "                         'erasure-ctrl VALUE' or 'free CH INDEX'\n"
     "  --frame-tokens FILE    frame tokens for the payload unit, lines as written by --out-frame-tokens\n"
     "  --decisions FILE       decisions for the frame sync, lines as written by --out-decisions\n"
+    "  --symbols FILE         symbol tokens for the canceller command, lines as written by --out-symbols; a\n"
+    "                         token of cycle C is taken after every sample of --cf with a cycle up to C\n"
+    "  The --cf input also takes 'phase-inc CH VALUE' (PHASE_INC and a retune of CH), 'cancel-ctrl LIST' and\n"
+    "  'cancel-step FAST,SLOW', and in the canceller command 'squelch MASK' and 'frame MASK' (the canceller's\n"
+    "  squelch-open and frame-active flags, zero by default), each applying from the next sample\n"
     "configuration (register values):\n"
     "  --enable MASK --ant-enable VALUE (ANT_ENABLE, A in bits 15:0 and B in 31:16, default 0xFFFF)\n"
+    "  --cancel-ctrl LIST     CANCEL_CTRL as victim:source pairs (3:4,5:4), ENABLE clear on the others\n"
+    "  --cancel-step FAST,SLOW  CANCEL_STEP (default 5,10)\n"
     "  --phase-inc CH=VALUE --ramp-delta V --squelch-open V --squelch-close V\n"
     "  --squelch-hang V --bridge-time V --noise-shift V --sync-threshold V --search-length V\n"
     "  --ring-log2 CH=L|all=L --no-auto-free --dma-disable\n"
@@ -40,13 +48,18 @@ const char* const USAGE =
     "                         the matched filter latency, with the cycle count as station time); from ADC words\n"
     "                         the boundary cycle is the front end's output cycle, 133 + 106 j after the word\n"
     "outputs (text, one item a line, in production order):\n"
-    "  --out-cf --out-mf --out-detector --out-bursts --out-symbols --out-decisions --out-frame-tokens\n"
+    "  --out-cf --out-mf --out-detector --out-cancel --out-bursts --out-symbols --out-decisions --out-frame-tokens\n"
     "  --out-record-tokens --out-records --out-counters FILE\n"
     "  counters: name channel count, the names including errata_cw (CNT_ERRATA_CW) and conflict (CNT_CONFLICT)\n"
     "  record-tokens: CLOSE channel status corrected failed errata conflict\n"
     "  Antenna A takes the columns of a single-antenna line, and antenna B and the weights (mask shifted shift)\n"
     "  follow at the end of the line:\n"
-    "  cf: cycle channel period exponent i q, then exponent_b i_b q_b\n"
+    "  cf: cycle channel period exponent i q, then exponent_b i_b q_b; the front end's output, and in the\n"
+    "      canceller command the canceller's output\n"
+    "  cancel: one line per victim compute, cycle channel period exponent i q exponent_b i_b q_b cancelled_a\n"
+    "          cancelled_b usable replayed slow rise cleared clear_cause saturated referenced, where cycle is\n"
+    "          the arrival of the victim's sample and period and the lanes are those of the output it computed\n"
+    "          for the next period, which leaves with the victim's next sample\n"
     "  mf: channel period exponent i q, then exponent_b i_b q_b\n"
     "  detector: channel p s floor accumulator above squelch armed calm, then p_b s_b floor_b accumulator_b\n"
     "            above_a above_b valid_a valid_b, one line per matched filter sample of an enabled channel, the\n"
@@ -54,7 +67,8 @@ const char* const USAGE =
     "  bursts: channel period power sample, then mask shifted shift, the power being antenna A's short-term\n"
     "          power and the sample the channel's sample count since the start\n"
     "  symbols: channel burst_start period exponent i q timing power, then exponent_b i_b q_b power_b mask\n"
-    "           shifted shift\n"
+    "           shifted shift slip ready replay squelch cycle, cycle being that of the sample whose processing\n"
+    "           produced the symbol\n"
     "  decisions: channel burst_start period bits diff_phase frequency timing power, then power_b mask shifted\n"
     "             shift margin margin_up (the --decisions input takes the same, the B fields default to antenna A\n"
     "             alone and the margin to 15 with margin_up 0)\n"
@@ -86,6 +100,35 @@ std::array<uint16_t, lrx::NUM_ANTENNAS> antenna_enable(long long value) {
   return {uint16_t(value & 0xFFFF), uint16_t((value >> 16) & 0xFFFF)};
 }
 
+// CANCEL_CTRL of every channel from victim:source pairs, "none" for no victim
+void cancel_ctrl(const std::string& text, lrx::CancelConfig& config) {
+  config.enable = 0;
+  config.source.fill(0);
+  if (text == "none") return;
+  std::istringstream list(text);
+  std::string pair;
+  while (std::getline(list, pair, ',')) {
+    const auto colon = pair.find(':');
+    if (colon == std::string::npos) fail("expected VICTIM:SOURCE: " + pair);
+    const long long victim = number(pair.substr(0, colon));
+    const long long source = number(pair.substr(colon + 1));
+    if (victim < 0 || victim >= lrx::NUM_CHANNELS || source < 0 || source >= lrx::NUM_CHANNELS)
+      fail("channel out of range: " + pair);
+    config.enable |= uint16_t(1u << victim);
+    config.source[victim] = int(source);
+  }
+}
+
+// CANCEL_STEP from FAST,SLOW
+void cancel_step(const std::string& text, lrx::CancelConfig& config) {
+  const auto comma = text.find(',');
+  if (comma == std::string::npos) fail("expected FAST,SLOW: " + text);
+  config.step_fast = int(number(text.substr(0, comma)));
+  config.step_slow = int(number(text.substr(comma + 1)));
+  if (config.step_fast < 0 || config.step_fast > 31 || config.step_slow < 0 || config.step_slow > 31)
+    fail("step out of range: " + text);
+}
+
 // Optional trailing fields of a line: antenna B's power and the weights
 void read_antenna_b(std::istringstream& fields, std::array<int, lrx::NUM_ANTENNAS>& power, lrx::Weights& weights) {
   int power_b = 0;
@@ -101,7 +144,7 @@ void read_antenna_b(std::istringstream& fields, std::array<int, lrx::NUM_ANTENNA
 
 struct Options {
   std::string command;
-  std::string adc, adc_bin, adc_b_bin, cf, frame_tokens, decisions;
+  std::string adc, adc_bin, adc_b_bin, cf, frame_tokens, decisions, symbols;
   std::map<std::string, std::string> out;
   lrx::FrontendConfig frontend;
   lrx::BackendConfig backend;
@@ -134,6 +177,12 @@ Options parse(int argc, char** argv) {
       options.cf = value();
     } else if (flag == "--decisions") {
       options.decisions = value();
+    } else if (flag == "--symbols") {
+      options.symbols = value();
+    } else if (flag == "--cancel-ctrl") {
+      cancel_ctrl(value(), options.backend.cancel);
+    } else if (flag == "--cancel-step") {
+      cancel_step(value(), options.backend.cancel);
     } else if (flag == "--frame-tokens") {
       options.frame_tokens = value();
     } else if (flag == "--enable") {
@@ -142,7 +191,10 @@ Options parse(int argc, char** argv) {
     } else if (flag == "--phase-inc") {
       const auto [channel, increment] = channel_value(value());
       for (int c = 0; c < lrx::NUM_CHANNELS; c++)
-        if (channel < 0 || channel == c) options.frontend.phase_increment[c] = uint32_t(increment);
+        if (channel < 0 || channel == c) {
+          options.frontend.phase_increment[c] = uint32_t(increment);
+          options.backend.cancel.phase_increment[c] = uint32_t(increment);
+        }
     } else if (flag == "--ramp-delta") {
       options.backend.burst.ramp_delta = int(number(value()));
     } else if (flag == "--squelch-open") {
@@ -253,6 +305,7 @@ class AdcSource {
           antenna_changed = true;
         } else if (key == "phase-inc") {
           config.phase_increment[number(a) & 15] = uint32_t(number(b));
+          retuned |= uint16_t(1u << (number(a) & 15));
         } else {
           fail("bad ADC line: " + line);
         }
@@ -283,7 +336,58 @@ class AdcSource {
   // The latest 'erasure-ctrl' line, with erasure_changed set when one was read
   lrx::ErasureConfig erasure;
   bool erasure_changed = false;
+  // Channels with a 'phase-inc' line since the caller last cleared it
+  uint16_t retuned = 0;
 };
+
+void write_cancel(FILE* file, const lrx::CancelCompute& compute) {
+  const lrx::CancelObservation& o = compute.observation;
+  const auto& lane = compute.output;
+  std::fprintf(file, "%" PRIu64 " %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n", compute.cycle, o.channel,
+               o.out_period, lane[0].exponent, lane[0].i, lane[0].q, lane[1].exponent, lane[1].i, lane[1].q,
+               int(o.cancelled[0]), int(o.cancelled[1]), o.usable, o.replayed, int(o.slow), int(o.rise),
+               int(o.cleared), o.clear_cause, int(o.saturated), int(o.referenced));
+}
+
+void write_sample(FILE* file, const lrx::CfSample& s) {
+  std::fprintf(file, "%" PRIu64 " %d %d %d %d %d %d %d %d\n", s.cycle, s.channel, s.period,
+               s.lane[lrx::ANTENNA_A].exponent, s.lane[lrx::ANTENNA_A].i, s.lane[lrx::ANTENNA_A].q,
+               s.lane[lrx::ANTENNA_B].exponent, s.lane[lrx::ANTENNA_B].i, s.lane[lrx::ANTENNA_B].q);
+}
+
+// A sample line of --cf: cycle channel period exponent i q [exponent_b i_b q_b]
+lrx::CfSample read_sample(const std::string& line) {
+  std::istringstream fields(line);
+  long long cycle;
+  lrx::CfSample s;
+  lrx::Lane& a = s.lane[lrx::ANTENNA_A];
+  lrx::Lane& b = s.lane[lrx::ANTENNA_B];
+  if (!(fields >> cycle >> s.channel >> s.period >> a.exponent >> a.i >> a.q)) fail("bad sample line: " + line);
+  if (fields >> b.exponent) {
+    if (!(fields >> b.i >> b.q)) fail("bad sample line: " + line);
+  }
+  s.cycle = uint64_t(cycle);
+  return s;
+}
+
+// A symbol line as --out-symbols writes it, with the cycle it was produced in
+lrx::Symbol read_symbol(const std::string& line, uint64_t& cycle) {
+  std::istringstream fields(line);
+  lrx::Symbol s;
+  lrx::Lane& a = s.lane[lrx::ANTENNA_A];
+  lrx::Lane& b = s.lane[lrx::ANTENNA_B];
+  int start = 0, replay = 0, squelch = 0;
+  unsigned long long produced = 0;
+  if (!(fields >> s.channel >> start >> s.period >> a.exponent >> a.i >> a.q >> s.timing >> s.power[lrx::ANTENNA_A] >>
+        b.exponent >> b.i >> b.q >> s.power[lrx::ANTENNA_B] >> s.weights.mask >> s.weights.shifted >>
+        s.weights.shift >> s.slip >> s.ready >> replay >> squelch >> produced))
+    fail("bad symbol line: " + line);
+  s.burst_start = start != 0;
+  s.replay = replay != 0;
+  s.squelch = squelch != 0;
+  cycle = produced;
+  return s;
+}
 
 void write_records(const Options& options, lrx::Backend& backend) {
   Writer records(options.out.count("records") ? options.out.at("records") : "");
@@ -329,10 +433,15 @@ void write_records(const Options& options, lrx::Backend& backend) {
                    trace.burst_samples[k], b.weights.mask, b.weights.shifted, b.weights.shift);
     }
   if (Writer f = trace_file("symbols"))
-    for (const auto& s : trace.symbols)
-      std::fprintf(f.get(), "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n", s.channel, int(s.burst_start), s.period,
-                   s.lane[A].exponent, s.lane[A].i, s.lane[A].q, s.timing, s.power[A], s.lane[B].exponent, s.lane[B].i,
-                   s.lane[B].q, s.power[B], s.weights.mask, s.weights.shifted, s.weights.shift);
+    for (size_t k = 0; k < trace.symbols.size(); k++) {
+      const lrx::Symbol& s = trace.symbols[k];
+      std::fprintf(f.get(), "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %" PRIu64 "\n", s.channel,
+                   int(s.burst_start), s.period, s.lane[A].exponent, s.lane[A].i, s.lane[A].q, s.timing, s.power[A],
+                   s.lane[B].exponent, s.lane[B].i, s.lane[B].q, s.power[B], s.weights.mask, s.weights.shifted,
+                   s.weights.shift, s.slip, s.ready, int(s.replay), int(s.squelch), trace.symbol_cycles[k]);
+    }
+  if (Writer f = trace_file("cancel"))
+    for (const auto& compute : trace.cancel) write_cancel(f.get(), compute);
   if (Writer f = trace_file("decisions"))
     for (const auto& d : trace.decisions)
       std::fprintf(f.get(), "%d %d %d %d %d %d %d %d %d %d %d %d %d %d\n", d.channel, int(d.burst_start), d.period,
@@ -369,8 +478,78 @@ void write_records(const Options& options, lrx::Backend& backend) {
   }
 }
 
+// The canceller's lines of a --cf input; false for any other key
+bool cancel_line(const std::string& key, const std::string& a, const std::string& b, lrx::CancelConfig& config) {
+  if (key == "phase-inc") {
+    config.phase_increment[number(a) & 15] = uint32_t(number(b));
+  } else if (key == "cancel-ctrl") {
+    cancel_ctrl(a, config);
+  } else if (key == "cancel-step") {
+    cancel_step(a, config);
+  } else {
+    return false;
+  }
+  return true;
+}
+
+// The canceller alone, fed with boundary samples and symbol tokens
+int run_canceller(const Options& options) {
+  lrx::Canceller canceller;
+  canceller.config = options.backend.cancel;
+  canceller.set_enable(options.backend.enable);
+  Writer cf_out(options.out.count("cf") ? options.out.at("cf") : "");
+  Writer cancel_out(options.out.count("cancel") ? options.out.at("cancel") : "");
+
+  std::vector<std::pair<uint64_t, lrx::Symbol>> symbols;
+  if (!options.symbols.empty()) {
+    std::ifstream input(options.symbols);
+    if (!input) fail("cannot read " + options.symbols);
+    std::string line;
+    while (std::getline(input, line)) {
+      if (line.empty() || line[0] == '#') continue;
+      uint64_t cycle = 0;
+      const lrx::Symbol symbol = read_symbol(line, cycle);
+      symbols.emplace_back(cycle, symbol);
+    }
+  }
+  size_t next_symbol = 0;
+
+  std::ifstream input(options.cf);
+  if (!input) fail("cannot read " + options.cf);
+  uint16_t squelch = 0, frame = 0;
+  std::string line;
+  while (std::getline(input, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    if (std::isalpha(static_cast<unsigned char>(line[0]))) {
+      std::istringstream fields(line);
+      std::string key, a, b;
+      fields >> key >> a >> b;
+      if (cancel_line(key, a, b, canceller.config)) {
+        if (key == "phase-inc") canceller.retune(int(number(a)) & 15);
+      } else if (key == "enable") {
+        canceller.set_enable(uint16_t(number(a)));
+      } else if (key == "squelch") {
+        squelch = uint16_t(number(a));
+      } else if (key == "frame") {
+        frame = uint16_t(number(a));
+      } else {
+        fail("bad sample line: " + line);
+      }
+      continue;
+    }
+    const lrx::CfSample sample = read_sample(line);
+    while (next_symbol < symbols.size() && symbols[next_symbol].first < sample.cycle)
+      canceller.push_symbol(symbols[next_symbol++].second);
+    const lrx::CfSample out = canceller.push(sample, squelch, frame);
+    if (cf_out) write_sample(cf_out.get(), out);
+    if (cancel_out && canceller.last.computed)
+      write_cancel(cancel_out.get(), {sample.cycle, canceller.last, canceller.stored_output(sample.channel)});
+  }
+  return 0;
+}
+
 void keep_trace(const Options& options, lrx::Backend& backend) {
-  for (const char* key : {"mf", "detector", "bursts", "symbols", "decisions", "frame-tokens", "record-tokens"})
+  for (const char* key : {"mf", "detector", "bursts", "symbols", "decisions", "frame-tokens", "record-tokens", "cancel"})
     if (options.out.count(key)) backend.trace.keep = true;
 }
 
@@ -382,6 +561,7 @@ int main(int argc, char** argv) {
   const bool run_backend = options.command == "backend" || options.command == "chain";
   const bool run_payload = options.command == "payload";
   const bool run_frame_sync = options.command == "frame-sync";
+  if (options.command == "canceller") return run_canceller(options);
   if (!run_frontend && !run_backend && !run_payload && !run_frame_sync) fail("unknown command " + options.command);
 
   lrx::BackendConfig backend_config = options.backend;
@@ -477,14 +657,17 @@ int main(int argc, char** argv) {
       if (antenna_changed) backend.set_antenna_enable(frontend.config.antenna_enable);
       if (source.erasure_changed) backend.set_erasure(source.erasure);
       source.erasure_changed = false;
+      for (int c = 0; c < lrx::NUM_CHANNELS; c++) {
+        if (!((source.retuned >> c) & 1)) continue;
+        backend.canceller.config.phase_increment[c] = frontend.config.phase_increment[c];
+        backend.retune(c);
+      }
+      source.retuned = 0;
       antenna_changed = false;
       samples.clear();
       frontend.push(word, samples);
       for (const lrx::CfSample& s : samples) {
-        if (cf_out)
-          std::fprintf(cf_out.get(), "%" PRIu64 " %d %d %d %d %d %d %d %d\n", s.cycle, s.channel, s.period,
-                       s.lane[lrx::ANTENNA_A].exponent, s.lane[lrx::ANTENNA_A].i, s.lane[lrx::ANTENNA_A].q,
-                       s.lane[lrx::ANTENNA_B].exponent, s.lane[lrx::ANTENNA_B].i, s.lane[lrx::ANTENNA_B].q);
+        if (cf_out) write_sample(cf_out.get(), s);
         if (run_backend) backend.push(s);
       }
     }
@@ -496,11 +679,16 @@ int main(int argc, char** argv) {
     while (std::getline(input, line)) {
       if (line.empty() || line[0] == '#') continue;
       std::istringstream fields(line);
-      if (line[0] == 'e' || line[0] == 'd' || line[0] == 'f' || line[0] == 'a') {
-        // 'enable MASK', 'ant-enable VALUE', 'dma 0|1', 'free CH INDEX' apply from the next sample
+      if (std::isalpha(static_cast<unsigned char>(line[0]))) {
+        // 'enable MASK', 'ant-enable VALUE', 'dma 0|1', 'free CH INDEX' and the canceller's lines apply from the
+        // next sample
         std::string key, a, b;
         fields >> key >> a >> b;
-        if (key == "enable") {
+        lrx::CancelConfig cancel = backend.canceller.config;
+        if (cancel_line(key, a, b, cancel)) {
+          backend.set_cancel(cancel);
+          if (key == "phase-inc") backend.retune(int(number(a)) & 15);
+        } else if (key == "enable") {
           backend.set_enable(uint16_t(number(a)));
         } else if (key == "ant-enable") {
           backend.set_antenna_enable(antenna_enable(number(a)));
@@ -515,16 +703,7 @@ int main(int argc, char** argv) {
         }
         continue;
       }
-      long long cycle;
-      lrx::CfSample s;
-      lrx::Lane& a = s.lane[lrx::ANTENNA_A];
-      lrx::Lane& b = s.lane[lrx::ANTENNA_B];
-      if (!(fields >> cycle >> s.channel >> s.period >> a.exponent >> a.i >> a.q)) fail("bad sample line: " + line);
-      if (fields >> b.exponent) {
-        if (!(fields >> b.i >> b.q)) fail("bad sample line: " + line);
-      }
-      s.cycle = uint64_t(cycle);
-      backend.push(s);
+      backend.push(read_sample(line));
     }
   }
   if (run_backend) write_records(options, backend);
