@@ -4,6 +4,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <fstream>
+#include <functional>
 #include <map>
 #include <random>
 #include <sstream>
@@ -2799,6 +2800,506 @@ void test_payload_erasures() {
   }
 }
 
+// Interference canceller
+
+namespace {
+
+constexpr int VICTIM = 3;
+constexpr int SOURCE = 4;
+
+struct CancelRun {
+  lrx::Canceller canceller;
+  std::vector<lrx::CfSample> outputs;              // by period of the victim sample
+  std::vector<lrx::CancelObservation> computes;    // by compute period
+  std::vector<std::array<lrx::Lane, 2>> stored;    // output computed for the next period
+};
+
+lrx::Symbol ring_symbol(int position, int ready, const lrx::Lane& lane, bool squelch = true, bool start = false) {
+  lrx::Symbol symbol;
+  symbol.channel = SOURCE;
+  symbol.burst_start = start;
+  symbol.period = position;
+  symbol.slip = 0;
+  symbol.ready = ready;
+  symbol.squelch = squelch;
+  symbol.lane[lrx::ANTENNA_A] = lane;
+  return symbol;
+}
+
+void victim_sample(CancelRun& run, int period, const lrx::Lane& a, const lrx::Lane& b = {}, uint16_t squelch = 0,
+                   uint16_t frame = 0) {
+  lrx::CfSample sample;
+  sample.channel = VICTIM;
+  sample.period = period & 255;
+  sample.lane = {a, b};
+  run.outputs.push_back(run.canceller.push(sample, squelch, frame));
+  run.computes.push_back(run.canceller.last);
+  run.stored.push_back(run.canceller.stored_output(VICTIM));
+}
+
+void pair_up(CancelRun& run, int step_fast, int source = SOURCE, uint16_t enable = (1 << VICTIM) | (1 << SOURCE)) {
+  run.canceller.config.enable = 1 << VICTIM;
+  run.canceller.config.source[VICTIM] = source;
+  run.canceller.config.step_fast = step_fast;
+  run.canceller.config.step_slow = 10;
+  run.canceller.set_enable(enable);
+}
+
+// Symbol P (q 9, due from 63) is usable only in the compute of period 63, at tap 47, and symbol R (q 13, due
+// from 67) meets the same tap in the compute of period 67. The victim input is (1000, 0) at exponent 0.
+struct LearnCase {
+  int step_fast = 0;
+  lrx::Lane r_lane{1, 0, 8192};
+  bool r_start = false;
+  lrx::Lane input{0, 1000, 0};
+  int odd_period = -1;  // a victim sample of this period gets odd_lane
+  lrx::Lane odd_lane;
+  uint32_t source_increment = 0;
+  std::function<void(CancelRun&, int)> before;  // called ahead of the victim sample of each period
+};
+
+CancelRun learn(const LearnCase& c, int last = 80) {
+  CancelRun run;
+  run.canceller.config.phase_increment[SOURCE] = c.source_increment;
+  pair_up(run, c.step_fast);
+  lrx::Symbol p = ring_symbol(9, 63, lrx::Lane{0, 16384, 0});
+  p.replay = true;
+  run.canceller.push_symbol(p);
+  run.canceller.push_symbol(ring_symbol(13, 67, c.r_lane, true, c.r_start));
+  for (int t = 0; t <= last; t++) {
+    if (c.before) c.before(run, t);
+    victim_sample(run, t, t == c.odd_period ? c.odd_lane : c.input);
+  }
+  return run;
+}
+
+std::string lane_text(const lrx::Lane& lane) {
+  return "(" + std::to_string(lane.exponent) + ", " + std::to_string(lane.i) + ", " + std::to_string(lane.q) + ")";
+}
+
+bool lane_is(const lrx::Lane& got, const lrx::Lane& expected, const std::string& what) {
+  return check(same_lane(got, expected), what + ": " + lane_text(got) + ", expected " + lane_text(expected));
+}
+
+void test_canceller_learn() {
+  std::printf("canceller, one tap learned and used\n");
+  const int A = lrx::ANTENNA_A, B = lrx::ANTENNA_B;
+  const lrx::Lane input{0, 1000, 0}, zero{}, half{1, 500, 0};
+  const CancelRun run = learn(LearnCase{});
+
+  // delay line: zeros until the sample of period 0 is read in the compute of period 47
+  check(same_lane(run.outputs[0].lane[A], zero) && run.outputs[0].period == 0 && run.outputs[0].channel == VICTIM,
+        "the first output after the enable is a zero sample of the arriving period");
+  lane_is(run.stored[46][A], zero, "output of period 47 reads an unwritten entry");
+  lane_is(run.stored[47][A], input, "output of period 48 is the input of period 0, passed");
+  check(run.computes[0].cleared && run.computes[0].clear_cause == 1 && !run.computes[1].cleared,
+        "the enable clear shows at the first compute only");
+  check(run.computes[0].out_period == 1 && run.computes[47].out_period == 48, "a compute makes the next period");
+
+  // compute 63: error (1000, 0) turned back by (32767, 25) gives (1000, -1), times 16384 and 2**6 at step 0
+  const lrx::CancelObservation& first = run.computes[63];
+  check(run.computes[62].usable == 0 && first.usable == 1 && first.replayed == 1, "P is due in period 63 only");
+  check(first.cancelled[A] && first.cancelled[B] && first.referenced && !first.slow && !first.rise,
+        "block 64 is cancelled on both antennas at the fast step");
+  lane_is(run.stored[63][A], half, "zero taps: (1000, 0) leaves as (500, 0) at exponent 1");
+  lane_is(run.stored[63][B], lrx::Lane{1, 0, 0}, "antenna B carries zero at exponent 1");
+  for (int c = 64; c <= 66; c++) {
+    check(run.computes[c].usable == 0 && run.computes[c].cancelled[A] && !run.computes[c].referenced,
+          "computes 64 to 66: no usable symbol, still in the block's headroom mode");
+    lane_is(run.stored[c][A], half, "computes 64 to 66 give (500, 0)");
+  }
+
+  // compute 67: tap (1048576000, -1048576) >>> 8 times (0, 8192) << 1 is (2**26, 250 * 2**28), so S = (0, 250)
+  // and the rotated leakage (0, 250); d = (1000, -250) leaves as (500, -125)
+  check(run.computes[67].usable == 1 && run.computes[67].replayed == 0, "R is due in period 67");
+  lane_is(run.stored[67][A], lrx::Lane{1, 500, -125}, "the learned tap cancels (0, 250) from R");
+  lane_is(run.outputs[68].lane[A], lrx::Lane{1, 500, -125}, "the output leaves with the next sample");
+  lane_is(run.stored[67][B], lrx::Lane{1, 0, 0}, "antenna B learned nothing from a zero lane");
+  check(run.canceller.saturated == 0, "no saturation");
+
+  // reference flags of the periods that left
+  const lrx::Canceller& canceller = run.canceller;
+  check(canceller.reference(VICTIM, 64) && !canceller.reference(VICTIM, 65) && canceller.reference(VICTIM, 68) &&
+            !canceller.reference(VICTIM, 63) && !canceller.reference(SOURCE, 64),
+        "reference flags of periods 64 and 68 only");
+
+  // block 80: no usable symbol at its start, so it passes
+  check(!run.computes[79].cancelled[A] && !run.computes[79].cancelled[B], "block 80 is not cancelled");
+  lane_is(run.stored[79][A], input, "block 80 passes the delayed sample");
+
+  // step 5 instead: tap (32768000, -32768) gives S = (0, 8), L = (0, 8) and (500, -4)
+  LearnCase slow;
+  slow.step_fast = 5;
+  lane_is(learn(slow).stored[67][A], lrx::Lane{1, 500, -4}, "step 5: output (500, -4)");
+
+  // a phase difference of 28406 words a sample turns phi[31:20] to 1024 at compute 63 and 1089 at compute 67;
+  // the error turns back to (-1, -1000), the tap is (-1048576, -1048576000), S = (250, 0), L = (-25, 249)
+  LearnCase turned;
+  turned.source_increment = 28406;
+  lane_is(learn(turned).stored[67][A], lrx::Lane{1, 513, -124}, "rotated leakage, output (513, -124)");
+
+  // a large symbol: S = (64, 63998), L = (15, 63996), Lm = (15, 32767), h = (493, -16383) saturates
+  LearnCase large;
+  large.r_lane = lrx::Lane{7, 0, 32767};
+  const CancelRun saturated = learn(large);
+  lane_is(saturated.stored[67][A], lrx::Lane{1, 493, -2048}, "saturated output (493, -2048)");
+  check(saturated.computes[67].saturated && saturated.canceller.saturated == (1 << VICTIM) &&
+            !saturated.computes[66].saturated,
+        "the saturation is flagged in its compute and kept in the sticky bits");
+}
+
+void test_canceller_clears() {
+  std::printf("canceller clears and ring\n");
+  const int A = lrx::ANTENNA_A;
+  const lrx::Lane half{1, 500, 0};
+
+  // R is a burst start due in period 67: the taps are cleared ahead of that compute
+  LearnCase start;
+  start.r_start = true;
+  const CancelRun burst = learn(start);
+  check(!burst.computes[66].cleared && burst.computes[67].cleared && burst.computes[67].clear_cause == 4,
+        "burst-start clear in the compute of its ready period");
+  lane_is(burst.stored[67][A], half, "after the burst-start clear R meets a zero tap");
+  bool once = true;
+  for (int c = 68; c <= 80; c++) once &= !burst.computes[c].cleared;
+  check(once, "the burst start clears once");
+
+  // a retune of the source or the victim clears at the next compute, one of another channel does not
+  for (const int channel : {SOURCE, VICTIM, 5}) {
+    LearnCase retune;
+    retune.before = [channel](CancelRun& run, int t) {
+      if (t == 65) run.canceller.retune(channel);
+    };
+    const CancelRun run = learn(retune);
+    const bool clears = channel != 5;
+    check(run.computes[65].cleared == clears && (!clears || run.computes[65].clear_cause == 2) &&
+              !run.computes[66].cleared && !run.computes[64].cleared,
+          "retune of channel " + std::to_string(channel) + ": clear at compute 65 only when it is a party");
+    lane_is(run.stored[67][A], clears ? half : lrx::Lane{1, 500, -125},
+            "retune of channel " + std::to_string(channel) + ": output of period 68");
+  }
+
+  // R replaced by a token of its slot (q 77) that is out of the window
+  LearnCase replaced;
+  replaced.before = [](CancelRun& run, int t) {
+    if (t == 60) run.canceller.push_symbol(ring_symbol(77, 0, lrx::Lane{0, 30000, 0}));
+  };
+  const CancelRun slot = learn(replaced);
+  check(slot.computes[67].usable == 0, "slot 3 now holds q 77, out of the window");
+  lane_is(slot.stored[67][A], half, "no leakage without R");
+
+  // P replaced by an absent token at its own position: block 64 has nothing to cancel and passes
+  LearnCase absent;
+  absent.before = [](CancelRun& run, int t) {
+    if (t == 60) run.canceller.push_symbol(ring_symbol(9, 63, lrx::Lane{0, 16384, 0}, false));
+  };
+  const CancelRun quiet = learn(absent);
+  check(quiet.computes[63].usable == 0 && !quiet.computes[63].cancelled[A], "an absent symbol is not usable");
+  lane_is(quiet.stored[63][A], lrx::Lane{0, 1000, 0}, "block 64 passes");
+  lane_is(quiet.stored[67][A], lrx::Lane{0, 1000, 0}, "R alone does not cancel a passed block");
+}
+
+void test_canceller_passes() {
+  std::printf("canceller bypass and exponent 7\n");
+  const int A = lrx::ANTENNA_A, B = lrx::ANTENNA_B;
+
+  // exponent 7 on antenna A: its block passes, antenna B is cancelled
+  LearnCase loud;
+  loud.input = lrx::Lane{7, 1000, 0};
+  const CancelRun run = learn(loud);
+  check(!run.computes[63].cancelled[A] && run.computes[63].cancelled[B] && run.computes[63].referenced,
+        "exponent 7: A passes, B is cancelled and the output is referenced");
+  lane_is(run.stored[63][A], lrx::Lane{7, 1000, 0}, "exponent 7 passes unchanged");
+  lane_is(run.stored[67][A], lrx::Lane{7, 1000, 0}, "and learns nothing");
+
+  // one sample at exponent 7 inside a cancelled block (read in compute 65) passes alone
+  LearnCase odd;
+  odd.odd_period = 18;
+  odd.odd_lane = lrx::Lane{7, 1000, 0};
+  const CancelRun one = learn(odd);
+  check(!one.computes[65].cancelled[A] && one.computes[64].cancelled[A] && one.computes[66].cancelled[A],
+        "only the exponent-7 sample leaves the headroom mode");
+  lane_is(one.stored[65][A], lrx::Lane{7, 1000, 0}, "the exponent-7 sample passes");
+  lane_is(one.stored[67][A], lrx::Lane{1, 500, -125}, "the rest of the block is still cancelled");
+
+  // a victim named as its own source, whose source is disabled or is a victim itself, is a pure delay
+  for (int variant = 0; variant < 4; variant++) {
+    CancelRun bypass;
+    if (variant == 0) pair_up(bypass, 0, VICTIM);
+    if (variant == 1) pair_up(bypass, 0, SOURCE, 1 << VICTIM);
+    if (variant == 2) {
+      bypass.canceller.config.enable = (1 << VICTIM) | (1 << SOURCE);
+      bypass.canceller.config.source[VICTIM] = SOURCE;
+      bypass.canceller.config.source[SOURCE] = 5;
+      bypass.canceller.set_enable((1 << VICTIM) | (1 << SOURCE) | (1 << 5));
+    }
+    if (variant == 3) pair_up(bypass, 0);
+    for (int k = 0; k < 16; k++) {
+      lrx::Symbol symbol = ring_symbol(9 + 4 * k, 0, lrx::Lane{0, 16384, 0});
+      bypass.canceller.push_symbol(symbol);
+      symbol.channel = VICTIM;
+      bypass.canceller.push_symbol(symbol);
+    }
+    // the source of variant 3 goes down at period 50, and block 64 is the first decided without it
+    const int from = variant == 3 ? 63 : 0;
+    std::vector<std::array<lrx::Lane, 2>> input;
+    bool same = true, none = true;
+    for (int t = 0; t < 200; t++) {
+      if (variant == 3 && t == 50) bypass.canceller.set_enable(1 << VICTIM);
+      input.push_back({lrx::Lane{t % 3, 100 + t, -t}, lrx::Lane{(t / 7) % 8, 7 - t, t % 11}});
+      victim_sample(bypass, t, input[t][A], input[t][B]);
+      const std::array<lrx::Lane, 2> expected = t >= lrx::CANCEL_DELAY ? input[t - lrx::CANCEL_DELAY]
+                                                                        : std::array<lrx::Lane, 2>{};
+      if (t > from)
+        same &= same_lane(bypass.outputs[t].lane[A], expected[A]) && same_lane(bypass.outputs[t].lane[B], expected[B]);
+      if (t >= from)
+        none &= bypass.computes[t].usable == 0 && !bypass.computes[t].cancelled[A] && !bypass.computes[t].referenced;
+    }
+    const std::string name[] = {"own source", "disabled source", "source that is a victim", "source disabled later"};
+    check(same, name[variant] + ": every output is the input of 48 periods before, zero before that");
+    check(none, name[variant] + ": nothing usable, nothing cancelled");
+    check(bypass.canceller.victims() == (variant == 2 ? (1 << VICTIM) | (1 << SOURCE) : 1 << VICTIM),
+          name[variant] + ": victims mask");
+  }
+
+  // a channel that is not a victim passes in the same call and writes no reference flag
+  lrx::Canceller canceller;
+  lrx::CfSample sample;
+  sample.channel = 7;
+  sample.period = 12;
+  sample.lane = {lrx::Lane{2, 5, -6}, lrx::Lane{1, 3, 4}};
+  canceller.set_enable(0xFFFF);
+  const lrx::CfSample out = canceller.push(sample, 0xFFFF, 0xFFFF);
+  check(!canceller.last.computed && same_lane(out.lane[A], sample.lane[A]) && same_lane(out.lane[B], sample.lane[B]) &&
+            out.period == 12 && out.channel == 7 && canceller.victims() == 0,
+        "no victim: the sample passes unchanged");
+
+  // the settings are latched at the enable
+  CancelRun latched;
+  pair_up(latched, 0);
+  latched.canceller.config.enable = 0;
+  latched.canceller.config.source[VICTIM] = 9;
+  victim_sample(latched, 0, lrx::Lane{});
+  check(latched.canceller.victims() == (1 << VICTIM) && latched.computes[0].computed,
+        "a later CANCEL_CTRL waits for the next enable");
+  latched.canceller.set_enable(1 << SOURCE);
+  check(latched.canceller.victims() == 0, "a disabled channel is not a victim");
+}
+
+void test_canceller_rise() {
+  std::printf("canceller rise detector and step\n");
+  // after 64 zero samples, a jump to p on one sample: s = 4p and f = 4p >>> 6, so it fires when
+  // p >>> 2 > ((4p >>> 6) >>> 4) + 768, which holds for p = 3124 (781 > 780) and not for p = 3120 (780)
+  const lrx::Lane below{0, 62, 32}, above{0, 70, 6};
+  check(lrx::log_power(62, 32, 0) == 3120 && lrx::log_power(70, 6, 0) == 3124, "log powers 3120 and 3124");
+  for (const int jump : {63, 64}) {
+    for (const bool high : {false, true}) {
+      CancelRun run;
+      pair_up(run, 5);
+      for (int t = 0; t < 200; t++) victim_sample(run, t, t == jump ? (high ? above : below) : lrx::Lane{});
+      int rises = 0, first_rise = -1, slow_from = -1, slow_to = -1;
+      for (int t = 0; t < 200; t++) {
+        if (run.computes[t].rise && first_rise < 0) first_rise = t;
+        rises += run.computes[t].rise;
+        if (run.computes[t].slow && slow_from < 0) slow_from = t;
+        if (run.computes[t].slow) slow_to = t;
+      }
+      const std::string name = "jump to " + std::to_string(high ? 3124 : 3120) + " at sample " + std::to_string(jump);
+      if (jump == 64 && high) {
+        check(rises == 1 && first_rise == 64, name + ": one rise, at the jump");
+        check(slow_from == 64 && slow_to == 64 + lrx::CANCEL_RISE_HOLD - 1, name + ": slow step for 80 computes");
+      } else {
+        check(rises == 0 && slow_from < 0, name + ": no rise");
+      }
+    }
+  }
+
+  // the victim's own squelch or frame activity selects the slow step, another channel's does not
+  CancelRun run;
+  pair_up(run, 5);
+  victim_sample(run, 0, lrx::Lane{}, lrx::Lane{}, 1 << VICTIM, 0);
+  victim_sample(run, 1, lrx::Lane{}, lrx::Lane{}, 0, 1 << VICTIM);
+  victim_sample(run, 2, lrx::Lane{}, lrx::Lane{}, 0xFFFF & ~(1 << VICTIM), 0xFFFF & ~(1 << VICTIM));
+  check(run.computes[0].slow && run.computes[1].slow && !run.computes[2].slow, "squelch and frame flags");
+}
+
+void test_timing_canceller_fields() {
+  std::printf("timing unit fields for the canceller\n");
+  // a symbol rate of 4.01 samples makes the interpolator slip, and the squelch flags follow a pattern
+  lrx::Timing timing;
+  std::vector<lrx::Symbol> symbols;
+  auto squelch_of = [](int64_t n) { return (n / 5) % 3 != 0; };
+  std::vector<int64_t> period_of_symbol;
+  for (int64_t n = 0; n < 2400; n++) {
+    lrx::MfSample sample;
+    sample.channel = 6;
+    sample.period = int(n & 255);
+    const double envelope = 2000 + 1500 * std::cos(2 * M_PI * (n - 0.4) / 4.01);
+    sample.lane[lrx::ANTENNA_A] = lrx::Lane{1, int32_t(envelope * std::cos(0.02 * n)), int32_t(envelope * std::sin(0.02 * n))};
+    timing.push(sample, symbols, squelch_of(n - 1));
+    if (n == 30) {
+      lrx::BurstStart start;
+      start.channel = 6;
+      start.period = int(n & 255);
+      timing.burst_start(start);
+    }
+  }
+  if (!check(symbols.size() > 500 && symbols[0].burst_start, "one burst of symbols")) return;
+
+  // positions relative to the burst start P0 = 30, unwrapped from the 8-bit periods
+  const int64_t p0 = 30, acquired = p0 + 96;
+  int64_t base = p0 + int(lrx::wrap_signed(symbols[0].period - p0, 8));
+  int64_t net = 0;
+  bool slips_right = true, ready_right = true, squelch_right = true, grid = true, prefix = true;
+  int moved = 0, replayed = 0;
+  for (size_t k = 0; k < symbols.size(); k++) {
+    const lrx::Symbol& s = symbols[k];
+    if (k > 0) {
+      const int step = (s.period - symbols[k - 1].period) & 255;
+      base += step;
+      net += step - 4;
+      moved += step != 4;
+      grid &= ((s.period - s.slip) & 255) == ((symbols[k - 1].period - symbols[k - 1].slip + 4) & 255);
+    }
+    slips_right &= s.slip == int(lrx::wrap_signed(net, 8));
+    const bool replay = base + lrx::CANCEL_READY_LAG < acquired + lrx::CANCEL_REPLAY_WAIT;
+    ready_right &= s.replay == replay &&
+                   s.ready == int((replay ? acquired + lrx::CANCEL_REPLAY_WAIT : base + lrx::CANCEL_READY_LAG) & 255);
+    prefix &= !s.replay || k == 0 || symbols[k - 1].replay;
+    replayed += s.replay;
+    // the flag stored with the sample of period b + 2 is the state left by the sample before it
+    squelch_right &= s.squelch == squelch_of(base + 1);
+  }
+  check(moved >= 2, "the interpolator slipped or stuffed (" + std::to_string(moved) + " times)");
+  check(slips_right, "slip is the wrapped net count of base steps other than 4");
+  check(grid, "the nominal position b - slip steps by 4");
+  check(ready_right && prefix && replayed > 20 && replayed < 30,
+        "ready and replay from A + K = P0 + 104 (" + std::to_string(replayed) + " replayed)");
+  check(squelch_right, "squelch of the last support sample");
+}
+
+void test_frame_sync_reference() {
+  std::printf("frame sync reference flag and victim time stamps\n");
+  const int data_dphases[32] = {0, 0, 0, 1, 1, 0, 4, 6, 4, 2, 4, 5, 6, 7, 6, 1, 1, 4, 5, 0, 5, 1, 1, 7, 5, 0, 1, 1, 6, 5, 4, 4};
+  std::vector<int> dphases = {0, 0, 0};
+  for (int i = 0; i < lrx::SYNC_LEN; i++) dphases.push_back(lrx::SYNC_WORD[i]);
+  for (int d : data_dphases) dphases.push_back(d);
+
+  // unreferenced is the index into dphases of the one decision without the flag, -1 for none
+  auto run = [&](int unreferenced, bool victim, lrx::Backend& backend) {
+    backend.frame_sync.station_time(17, 123456789);
+    backend.frame_sync.station_time((17 - lrx::CANCEL_DELAY) & 255, 987654321);
+    backend.frame_sync.delayed = victim ? 1 : 0;
+    std::vector<lrx::FrameToken> tokens;
+    lrx::FrameSyncEvents events;
+    lrx::Decision first;
+    first.burst_start = true;
+    first.period = 1;
+    backend.frame_sync.push(first, tokens, events, true);
+    for (size_t k = 0; k < dphases.size(); k++) {
+      lrx::Decision d;
+      d.period = 17;
+      d.bits = lrx::SECTOR_TO_GRAY[dphases[k]];
+      d.diff_phase = int(lrx::wrap_signed(dphases[k] * 8192, 16));
+      backend.frame_sync.push(d, tokens, events, int(k) != unreferenced);
+    }
+    for (const auto& t : tokens) backend.push_frame_token(t);
+    return tokens;
+  };
+  const struct {
+    int unreferenced;
+    bool expected;
+    const char* name;
+  } cases[] = {{-1, true, "every decision referenced"},
+               {2, true, "a ramp symbol unreferenced"},
+               {3, false, "the first sync symbol unreferenced"},
+               {18, false, "the last sync symbol unreferenced"},
+               {19, true, "a data symbol unreferenced"}};
+  for (const auto& c : cases) {
+    lrx::BackendConfig config;
+    config.sync_threshold = 320;
+    lrx::Backend backend(config);
+    const auto tokens = run(c.unreferenced, false, backend);
+    bool found = false;
+    for (const auto& t : tokens)
+      if (t.kind == lrx::FrameKind::Open) found = t.header.reference == c.expected && t.header.time_stamp == 123456789;
+    check(found, std::string(c.name) + ": header reference flag");
+    check(backend.records.size() == 1 && ((backend.records[0].bytes[13] >> 6) & 1) == int(c.expected),
+          std::string(c.name) + ": record status bit 6");
+  }
+  lrx::BackendConfig config;
+  config.sync_threshold = 320;
+  lrx::Backend backend(config);
+  bool delayed = false;
+  for (const auto& t : run(-1, true, backend))
+    if (t.kind == lrx::FrameKind::Open) delayed = t.header.time_stamp == 987654321;
+  check(delayed, "a victim's time stamp is the ring entry 48 periods before the candidate's");
+}
+
+void test_backend_victim_delay() {
+  std::printf("back end with a victim that cancels nothing\n");
+  // a frame on channel 3; run A has no victim and 48 zero periods ahead of the stream, run B makes channel 3 its
+  // own source, which delays the same stream by 48 periods
+  std::mt19937 rng(61);
+  std::vector<uint8_t> payload(40);
+  for (auto& byte : payload) byte = uint8_t(rng());
+  const std::vector<int> dphases = frame_dphases(int(payload.size()), 2, 0x21, payload);
+  const int lead = 400, length = lead + 4 * int(dphases.size()) + 200;
+  std::normal_distribution<double> noise(0.0, 8.0);
+  std::vector<double> re(length), im(length);
+  for (int n = 0; n < length; n++) {
+    re[n] = noise(rng);
+    im[n] = noise(rng);
+  }
+  double phase = 0.3;
+  for (size_t k = 0; k < dphases.size(); k++) {
+    phase += dphases[k] * M_PI / 4;
+    for (int t = 0; t < lrx::MF_TAPS; t++) {
+      const int n = lead + 4 * int(k) + t;
+      re[n] += 600.0 * std::cos(phase) * lrx::MF_COEF[t] / lrx::MF_COEF[16];
+      im[n] += 600.0 * std::sin(phase) * lrx::MF_COEF[t] / lrx::MF_COEF[16];
+    }
+  }
+  std::vector<lrx::Lane> stream(length);
+  for (int n = 0; n < length; n++)
+    stream[n] = lrx::Lane{0, int32_t(std::clamp(std::lround(re[n]), -2048L, 2047L)),
+                          int32_t(std::clamp(std::lround(im[n]), -2048L, 2047L))};
+
+  auto run = [&](bool victim) {
+    lrx::BackendConfig config;
+    config.enable = 1 << VICTIM;
+    if (victim) {
+      config.cancel.enable = 1 << VICTIM;
+      config.cancel.source[VICTIM] = VICTIM;
+    }
+    lrx::Backend backend(config);
+    for (int n = 0; n < length + lrx::CANCEL_DELAY; n++) {
+      lrx::CfSample sample;
+      sample.channel = VICTIM;
+      sample.period = n & 255;
+      sample.cycle = 1000 * uint64_t(n);
+      const int index = victim ? n : n - lrx::CANCEL_DELAY;
+      if (index >= 0 && index < length) sample.lane[lrx::ANTENNA_A] = stream[index];
+      backend.push(sample);
+    }
+    return backend.records;
+  };
+  const auto plain = run(false);
+  const auto delayed = run(true);
+  if (!check(plain.size() == 1 && delayed.size() == 1, "one record from each run")) return;
+  const lrx::RecordHeader h1 = lrx::parse_record_header(plain[0].bytes);
+  const lrx::RecordHeader h2 = lrx::parse_record_header(delayed[0].bytes);
+  check(h1.failed_codewords == 0 && std::equal(payload.begin(), payload.end(), plain[0].bytes.begin() + 32),
+        "the frame is received");
+  check(h2.time_stamp + 1000 * lrx::CANCEL_DELAY == h1.time_stamp,
+        "the victim's time stamp is that of the same air time, 48 periods earlier in the ring");
+  bool rest_same = plain[0].bytes.size() == delayed[0].bytes.size();
+  for (size_t k = 8; rest_same && k < plain[0].bytes.size(); k++) rest_same = plain[0].bytes[k] == delayed[0].bytes[k];
+  check(rest_same && (h2.status & 0x40) == 0, "every other record byte is the same, status bit 6 clear");
+}
+
+}  // namespace
+
 int main(int argc, char** argv) {
   const std::string vectors = argc > 1 ? argv[1] : "dv/tests/cases/rs_vectors.txt";
   const std::string registers = argc > 2 ? argv[2] : "rtl/pkg/lrx_regs_pkg.sv";
@@ -2839,6 +3340,13 @@ int main(int argc, char** argv) {
   test_rs_erasure_vectors(erasure_vectors);
   test_rs_errata_directed();
   test_payload_erasures();
+  test_canceller_learn();
+  test_canceller_clears();
+  test_canceller_passes();
+  test_canceller_rise();
+  test_timing_canceller_fields();
+  test_frame_sync_reference();
+  test_backend_victim_delay();
   std::printf("%d checks, %d failed\n", checks, failures);
   if (failures) {
     std::printf("FAIL: %d model unit checks failed\n", failures);
