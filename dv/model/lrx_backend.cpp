@@ -124,6 +124,7 @@ void Backend::push(const CfSample& sample, uint64_t station_time) {
     if (frame_sync.frame_active(c)) active |= uint16_t(1u << c);
   }
   cycle_ = sample.cycle;
+  if (trace.keep) trace.cancel_input.push_back({sample, squelch, active});
   const CfSample cancelled = canceller.push(sample, squelch, active);
   if (trace.keep && canceller.last.computed)
     trace.cancel.push_back({sample.cycle, canceller.last, canceller.stored_output(sample.channel)});

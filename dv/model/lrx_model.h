@@ -885,6 +885,13 @@ struct CancelCompute {
   std::array<Lane, NUM_ANTENNAS> output{};
 };
 
+// A sample at the canceller's input with the flags it saw
+struct CancelInput {
+  CfSample sample;
+  uint16_t squelch_open = 0;
+  uint16_t frame_active = 0;
+};
+
 // Everything the chain produced, in production order
 struct Trace {
   bool keep = false;
@@ -899,6 +906,7 @@ struct Trace {
   std::vector<RecordToken> record_tokens;
   std::vector<uint64_t> symbol_cycles;  // boundary cycle of the sample that produced each symbol
   std::vector<CancelCompute> cancel;
+  std::vector<CancelInput> cancel_input;
 };
 
 class Backend {

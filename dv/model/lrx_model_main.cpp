@@ -48,7 +48,7 @@ const char* const USAGE =
     "                         the matched filter latency, with the cycle count as station time); from ADC words\n"
     "                         the boundary cycle is the front end's output cycle, 133 + 106 j after the word\n"
     "outputs (text, one item a line, in production order):\n"
-    "  --out-cf --out-mf --out-detector --out-cancel --out-bursts --out-symbols --out-decisions --out-frame-tokens\n"
+    "  --out-cf --out-mf --out-detector --out-cancel --out-cancel-input --out-bursts --out-symbols --out-decisions --out-frame-tokens\n"
     "  --out-record-tokens --out-records --out-counters FILE\n"
     "  counters: name channel count, the names including errata_cw (CNT_ERRATA_CW) and conflict (CNT_CONFLICT)\n"
     "  record-tokens: CLOSE channel status corrected failed errata conflict\n"
@@ -66,6 +66,8 @@ const char* const USAGE =
     "            floors before the sample and the rest after it, above being either antenna's\n"
     "  bursts: channel period power sample, then mask shifted shift, the power being antenna A's short-term\n"
     "          power and the sample the channel's sample count since the start\n"
+    "  cancel-input: the samples at the canceller's input in the --cf format, with a 'squelch MASK' or 'frame\n"
+    "                MASK' line ahead of a sample whose flags differ from the previous sample's (both start at 0)\n"
     "  symbols: channel burst_start period exponent i q timing power, then exponent_b i_b q_b power_b mask\n"
     "           shifted shift slip ready replay squelch cycle, cycle being that of the sample whose processing\n"
     "           produced the symbol\n"
@@ -442,6 +444,16 @@ void write_records(const Options& options, lrx::Backend& backend) {
     }
   if (Writer f = trace_file("cancel"))
     for (const auto& compute : trace.cancel) write_cancel(f.get(), compute);
+  if (Writer f = trace_file("cancel-input")) {
+    uint16_t squelch = 0, frame = 0;
+    for (const auto& input : trace.cancel_input) {
+      if (input.squelch_open != squelch) std::fprintf(f.get(), "squelch 0x%04x\n", input.squelch_open);
+      if (input.frame_active != frame) std::fprintf(f.get(), "frame 0x%04x\n", input.frame_active);
+      squelch = input.squelch_open;
+      frame = input.frame_active;
+      write_sample(f.get(), input.sample);
+    }
+  }
   if (Writer f = trace_file("decisions"))
     for (const auto& d : trace.decisions)
       std::fprintf(f.get(), "%d %d %d %d %d %d %d %d %d %d %d %d %d %d\n", d.channel, int(d.burst_start), d.period,
@@ -549,7 +561,8 @@ int run_canceller(const Options& options) {
 }
 
 void keep_trace(const Options& options, lrx::Backend& backend) {
-  for (const char* key : {"mf", "detector", "bursts", "symbols", "decisions", "frame-tokens", "record-tokens", "cancel"})
+  for (const char* key : {"mf", "detector", "bursts", "symbols", "decisions", "frame-tokens", "record-tokens", "cancel",
+                          "cancel-input"})
     if (options.out.count(key)) backend.trace.keep = true;
 }
 
