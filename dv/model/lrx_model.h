@@ -662,8 +662,8 @@ struct PayloadEvents {
 // ERASURE_CTRL: ENABLE in bit 0, THRESHOLD in bits 7:4, MAX in bits 10:8
 struct ErasureConfig {
   bool enable = false;
-  int threshold = 4;
-  int max = 5;
+  int threshold = 2;
+  int max = 4;
   // A written MAX of 0 is stored as 1 and one above 5 as 5
   static ErasureConfig from_register(uint32_t value);
   uint32_t to_register() const;

@@ -51,7 +51,7 @@ constexpr uint64_t kStallTimes = 12;
 
 // ERASURE_CTRL at reset: disabled, threshold 4, at most 5 candidates
 // (Interface specification, section Register map)
-constexpr uint32_t kErasureCtrlReset = 0x540;
+constexpr uint32_t kErasureCtrlReset = 0x420;
 
 // Slow host: consumed slots are freed this long after they were read
 constexpr uint64_t kFreeDelay = 30000;

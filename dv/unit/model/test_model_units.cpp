@@ -2392,7 +2392,7 @@ void test_candidate_list() {
   check(all, "random codewords: the list holds the F least reliable bytes below T, earlier first");
 
   const lrx::ErasureConfig reset;
-  check(reset.to_register() == 0x540 && !reset.enable && reset.threshold == 4 && reset.max == 5, "ERASURE_CTRL resets to 0x540");
+  check(reset.to_register() == 0x420 && !reset.enable && reset.threshold == 2 && reset.max == 4, "ERASURE_CTRL resets to 0x420");
   check(lrx::ErasureConfig::from_register(0x0F1).max == 1 && lrx::ErasureConfig::from_register(0x6F1).max == 5 &&
             lrx::ErasureConfig::from_register(0x7F1).max == 5 && lrx::ErasureConfig::from_register(0x3A1).max == 3,
         "MAX written 0 stores 1, above 5 stores 5");
