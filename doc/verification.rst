@@ -1790,7 +1790,7 @@ zero and the two new events to stay silent.
 ===========================  ================================================================
 Test                         What it drives and checks
 ===========================  ================================================================
-``regs``                     ``ERASURE_CTRL`` at reset (``0x540``) and after every reset,
+``regs``                     ``ERASURE_CTRL`` at reset (``0x420``) and after every reset,
                              all 16 strobe patterns with random data, MAX written 0 to 7
                              (0 stores 1, above 5 stores 5), every threshold, a write
                              without byte 1 that keeps MAX, a reset with the register

@@ -40,7 +40,7 @@ const char* const USAGE =
     "  --phase-inc CH=VALUE --ramp-delta V --squelch-open V --squelch-close V\n"
     "  --squelch-hang V --bridge-time V --noise-shift V --sync-threshold V --search-length V\n"
     "  --ring-log2 CH=L|all=L --no-auto-free --dma-disable\n"
-    "  --erasure-ctrl VALUE   ERASURE_CTRL (ENABLE bit 0, THRESHOLD bits 7:4, MAX bits 10:8, default 0x540); a\n"
+    "  --erasure-ctrl VALUE   ERASURE_CTRL (ENABLE bit 0, THRESHOLD bits 7:4, MAX bits 10:8, default 0x420); a\n"
     "                         MAX of 0 is stored as 1 and one above 5 as 5, as the register does. An\n"
     "                         'erasure-ctrl VALUE' line of an input applies from the next word or sample and\n"
     "                         each channel takes it at its next FRAME_OPEN\n"

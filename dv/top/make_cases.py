@@ -615,7 +615,7 @@ def erasure_setting(value):
 
 def erasure_in_force(spec, events, burst_phase, word, reset_word):
     """ERASURE_CTRL when a frame with its sync at `word` opens: the case's value, then the writes before it."""
-    value = dict(spec.get("registers", [])).get("ERASURE_CTRL", 0x540)
+    value = dict(spec.get("registers", [])).get("ERASURE_CTRL", 0x420)
     if burst_phase == 2:
         return value
     for event in events:
