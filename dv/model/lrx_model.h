@@ -779,7 +779,7 @@ int tuner_sine(int m);
 struct CancelConfig {
   uint16_t enable = 0;                        // CANCEL_CTRL.ENABLE bits, taken at each channel's rising enable
   std::array<int, NUM_CHANNELS> source{};     // CANCEL_CTRL.SOURCE
-  int step_fast = 5;                          // CANCEL_STEP.FAST
+  int step_fast = 4;                          // CANCEL_STEP.FAST
   int step_slow = 10;                         // CANCEL_STEP.SLOW
   std::array<uint32_t, NUM_CHANNELS> phase_increment{};  // PHASE_INC
 };

@@ -30,7 +30,7 @@ module tb_lrx_regs;
 
   // Reset values and fields of the register description
   localparam logic [31:0] ERASURE_CTRL_RESET = 32'h0000_0420;
-  localparam logic [31:0] CANCEL_STEP_RESET = 32'h0000_0A05;
+  localparam logic [31:0] CANCEL_STEP_RESET = 32'h0000_0A04;
   localparam logic [31:0] CANCEL_STEP_FIELDS = 32'h0000_1F1F;
   localparam logic [31:0] CANCEL_STATUS_FIELDS = 32'h0000_FFFF;
   localparam logic [31:0] CANCEL_CTRL_FIELDS = 32'h0000_00F1;
