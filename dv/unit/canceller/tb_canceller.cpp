@@ -28,7 +28,7 @@ namespace {
 
 constexpr int kSpacing = 40;
 constexpr int kVictimSpacing = 640;
-constexpr int kSaturationLatency = 40;
+constexpr int kSaturationLatency = 40;  // after the output left
 constexpr int kReferenceWindow = 200;
 constexpr uint64_t kWatchdog = 40000000;
 
@@ -212,6 +212,8 @@ class Bench {
     model_.reset();
     pending_.clear();
     saturation_queue_.clear();
+    saturation_due_ = 0;
+    sticky = 0;
     reference_check_.reset();
     pending_reference_.reset();
     for (auto& written : written_) written.reset();
@@ -273,11 +275,14 @@ class Bench {
   void finish_run() {
     flush_events();
     for (int k = 0; k < 2 * kVictimSpacing; k++) idle();
-    if (!saturation_queue_.empty())
-      fail("cycle " + std::to_string(cycle_) + ": " + std::to_string(saturation_queue_.size()) +
-           " saturation events of the model never came, first ch " +
-           std::to_string(saturation_queue_.front().first));
-    if (sticky != model_.saturated)
+    // The output of a victim's last compute never leaves, so its event need not come
+    for (const Saturation& entry : saturation_queue_) {
+      if (entry.left != 0)
+        fail("cycle " + std::to_string(cycle_) + ": no saturation event for ch " + std::to_string(entry.channel) +
+             " from the compute of cycle " + std::to_string(entry.compute));
+    }
+    saturation_queue_.clear();
+    if (sticky != (model_.saturated & saturation_due_))
       fail("saturation events seen on channels " + hex(sticky) + ", model's sticky bits " + hex(model_.saturated));
   }
 
@@ -288,6 +293,7 @@ class Bench {
   int64_t resets() const { return resets_; }
   int64_t first_cycle_samples() const { return first_cycle_samples_; }
   int64_t max_saturation_latency() const { return max_saturation_latency_; }
+  int64_t saturation_after_output() const { return saturation_after_output_; }
   std::array<int64_t, kChannels> cancelled_after_reset{};
   std::array<int64_t, kChannels> exact_by_channel{};
 
@@ -304,6 +310,7 @@ class Bench {
   int64_t first_cycle_samples_ = 0;
   int64_t settings_while_enabled_ = 0;
   int64_t max_saturation_latency_ = 0;
+  int64_t saturation_after_output_ = 0;
 
   std::vector<std::function<void()>> events_;
   std::vector<std::function<void()>> sample_events_;
@@ -333,7 +340,15 @@ class Bench {
   std::array<uint64_t, kChannels> out_cycle_{};
   std::array<std::bitset<256>, kChannels> written_{};
   std::vector<Pending> pending_;
-  std::deque<std::pair<int, uint64_t>> saturation_queue_;
+  // A saturated compute: its event may come from the compute until shortly after the
+  // output leaves with the victim's next sample
+  struct Saturation {
+    int channel = 0;
+    uint64_t compute = 0;
+    uint64_t left = 0;
+  };
+  std::deque<Saturation> saturation_queue_;
+  uint16_t saturation_due_ = 0;  // channels with a saturation whose event was seen or whose output left
   struct ReferenceRead {
     int channel;
     int period;
@@ -558,6 +573,12 @@ class Bench {
     }
     if (streams[c].tokens.size() > 0) schedule_tokens(c, p);
 
+    for (Saturation& entry : saturation_queue_) {
+      if (entry.channel == c && entry.left == 0) {
+        entry.left = cycle_;
+        saturation_due_ |= (uint16_t)(1u << c);
+      }
+    }
     bool victim = is_victim(c);
     std::optional<SpecOutput> spec = spec_[c];
     spec_[c].reset();
@@ -711,7 +732,7 @@ class Bench {
       for (int k = 0; k < 3; k++) counts.clears[(size_t)k] += obs.clear_cause >> k & 1;
     if (obs.saturated) {
       counts.saturations++;
-      saturation_queue_.push_back({c, cycle_});
+      saturation_queue_.push_back({c, cycle_, 0});
     }
   }
 
@@ -818,20 +839,24 @@ class Bench {
           fail("cycle " + std::to_string(cycle_) + ": saturation event on ch " + std::to_string(channel) +
                " that the model did not report");
         } else {
-          auto [want, when] = saturation_queue_.front();
+          Saturation want = saturation_queue_.front();
           saturation_queue_.pop_front();
-          int64_t latency = (int64_t)(cycle_ - when);
+          saturation_due_ |= (uint16_t)(1u << want.channel);
+          int64_t latency = (int64_t)(cycle_ - want.compute);
           max_saturation_latency_ = std::max(max_saturation_latency_, latency);
-          if (want != channel || latency > kSaturationLatency)
+          if (want.left != 0) saturation_after_output_++;
+          if (want.channel != channel)
             fail("cycle " + std::to_string(cycle_) + ": saturation event on ch " + std::to_string(channel) +
-                 ", model's was ch " + std::to_string(want) + " from the sample of cycle " +
-                 std::to_string(when));
+                 ", model's was ch " + std::to_string(want.channel) + " from the compute of cycle " +
+                 std::to_string(want.compute));
         }
       }
-      while (!saturation_queue_.empty() && cycle_ > saturation_queue_.front().second + kSaturationLatency) {
+      while (!saturation_queue_.empty() && saturation_queue_.front().left != 0 &&
+             cycle_ > saturation_queue_.front().left + kSaturationLatency) {
         fail("cycle " + std::to_string(cycle_) + ": no saturation event for ch " +
-             std::to_string(saturation_queue_.front().first) + " from the sample of cycle " +
-             std::to_string(saturation_queue_.front().second));
+             std::to_string(saturation_queue_.front().channel) + " from the compute of cycle " +
+             std::to_string(saturation_queue_.front().compute) + ", output left in cycle " +
+             std::to_string(saturation_queue_.front().left));
         saturation_queue_.pop_front();
       }
 
@@ -1147,8 +1172,10 @@ void case_saturation(Bench& bench) {
   bench.run(from, to);
   bench.finish_run();
   report("saturation", bench);
-  std::printf("saturation: sticky bits seen 0x%04x, model 0x%04x, longest event latency %lld cycles\n",
-              bench.sticky, bench.model().saturated, (long long)bench.max_saturation_latency());
+  std::printf("saturation: sticky bits seen 0x%04x, model 0x%04x, longest event latency %lld cycles, %lld events "
+              "after the output left\n",
+              bench.sticky, bench.model().saturated, (long long)bench.max_saturation_latency(),
+              (long long)bench.saturation_after_output());
   require("saturation", {{"saturation in the model", bench.counts.saturations},
                          {"saturation event at the port", bench.counts.saturation_events},
                          {"sticky bit", bench.sticky >> 5 & 1}});
