@@ -30,6 +30,7 @@ constexpr int kSpacing = 40;
 constexpr int kVictimSpacing = 640;
 constexpr int kSaturationLatency = 40;  // after the output left
 constexpr int kReferenceWindow = 200;
+constexpr int kRiseWarmup = 64;
 constexpr uint64_t kWatchdog = 40000000;
 
 int failures = 0;
@@ -99,6 +100,7 @@ struct Counts {
   int64_t victim_exponent_changes = 0;
   int64_t symbol_exponent_changes = 0;
   int64_t passed_full_scale = 0;  // blocks at exponent 7 with usable symbols, passed
+  int64_t warmup_rises = 0;       // rises on the first sample after the warm-up
   std::array<int64_t, kChannels> channel_cancelled{};
 };
 
@@ -468,6 +470,8 @@ class Bench {
     std::optional<lrx::CfSample> expected;
     lrx::CfSample input;
     top_->i_valid = channel >= 0;
+    if (channel < 0 && rng() % 2 == 0)
+      for (int k = 0; k < 3; k++) top_->i_sample[k] = (uint32_t)rng();
     if (channel >= 0) {
       input.channel = channel;
       input.period = (int)(p & 255);
@@ -487,6 +491,8 @@ class Bench {
 
   void write_token() {
     top_->i_symbol_valid = 0;
+    if (rng() % 2 == 0)
+      for (int k = 0; k < 5; k++) top_->i_symbol[k] = (uint32_t)rng();
     auto next = pending_.end();
     for (auto it = pending_.begin(); it != pending_.end(); ++it)
       if (it->desired <= cycle_ && (next == pending_.end() || it->desired < next->desired)) next = it;
@@ -719,6 +725,9 @@ class Bench {
     spec_[c] = spec;
 
     // Counts
+    if (obs.rise && computes_[c] <= kRiseWarmup)
+      fail(at + ": model rise on sample " + std::to_string(computes_[c]) + " after the enable, inside the warm-up");
+    counts.warmup_rises += obs.rise && computes_[c] == kRiseWarmup + 1;
     if (obs.cancelled[0] || obs.cancelled[1]) {
       counts.cancelled++;
       counts.channel_cancelled[c]++;
@@ -923,16 +932,16 @@ void report(const std::string& name, const Bench& bench) {
   std::printf(
       "%s: %lld samples, %lld victim outputs, %lld cancelled (A %lld, B %lld), %lld with a replayed symbol, "
       "%lld slow from the rise alone, clears enable %lld retune %lld burst start %lld, %lld saturations "
-      "(%lld events), %lld exact, %lld after a clear (%lld above half scale), %lld unchanged, %lld usable checks (%lld full windows), "
+      "(%lld events), %lld exact, %lld after a clear or without leakage (%lld lanes above half scale), %lld unchanged, %lld usable checks (%lld full windows), "
       "%lld reference reads, %lld tokens (%lld replayed, %lld slips, %lld stuffs), exponent changes %lld on "
-      "victims and %lld on symbols, %lld full-scale blocks passed\n",
+      "victims and %lld on symbols, %lld full-scale blocks passed, %lld rises right after the warm-up\n",
       name.c_str(), (long long)k.samples, (long long)k.victim_outputs, (long long)k.cancelled,
       (long long)k.lane_cancelled[0], (long long)k.lane_cancelled[1], (long long)k.replayed, (long long)k.slow_rise,
       (long long)k.clears[0], (long long)k.clears[1], (long long)k.clears[2], (long long)k.saturations,
       (long long)k.saturation_events, (long long)k.exact, (long long)k.zero_tap, (long long)k.zero_tap_large, (long long)k.wire,
       (long long)k.usable_checks, (long long)k.full_windows, (long long)k.references, (long long)k.tokens,
       (long long)k.replay_tokens, (long long)k.slips, (long long)k.stuffs, (long long)k.victim_exponent_changes,
-      (long long)k.symbol_exponent_changes, (long long)k.passed_full_scale);
+      (long long)k.symbol_exponent_changes, (long long)k.passed_full_scale, (long long)k.warmup_rises);
 }
 
 std::array<int, kChannels> own_sources() {
@@ -1361,6 +1370,8 @@ void case_settings(Bench& bench) {
   std::array<int, kChannels> sources = own_sources();
   sources[1] = 0;
   bench.set_cancel(0x0002, sources);
+  // One step for both, so a rise at the end of a warm-up (the warmup case) does not show here
+  bench.set_steps(6, 6);
   Burst burst;
   burst.start = from + 20;
   bench.streams[0].bursts.push_back(burst);
@@ -1401,6 +1412,38 @@ void case_settings(Bench& bench) {
   require("settings", {{"setting written while enabled", bench.settings_while_enabled()},
                        {"cancelled output of the new victim", bench.counts.channel_cancelled[5]},
                        {"cancelled output", bench.counts.cancelled}});
+}
+
+// Case: victims enabled while their source's symbols are usable, with a steady input, so
+// the rise detector finds its rise on the first sample after the warm-up and the step
+// of every compute around it matters. A second enable repeats it.
+void case_warmup(Bench& bench) {
+  const int64_t from = 300;
+  const int64_t to = 1000;
+  std::array<int, kChannels> sources = own_sources();
+  sources[1] = 0;
+  sources[2] = 0;
+  bench.set_cancel(0x0006, sources);
+  Burst burst;
+  burst.start = from + 20;
+  burst.radius = 22000.0;
+  bench.streams[0].bursts.push_back(burst);
+  bench.streams[0].build(to, bench.rng);
+  leak_into(bench, 1, 0, 0.1, 300.0);
+  leak_into(bench, 2, 0, 0.05, 200.0);
+  bench.hook = [from](Bench& b, int64_t p, int channel) {
+    if (channel != -1) return;
+    if (p == from + 200) b.set_enable(0x0003);
+    if (p == from + 207) b.set_enable(0x0007);
+    if (p == from + 450) b.set_enable(0x0005);
+    if (p == from + 453) b.set_enable(0x0007);
+  };
+  bench.set_enable(0x0001);
+  bench.run(from, to);
+  bench.finish_run();
+  report("warmup", bench);
+  require("warmup", {{"rise on the first sample after the warm-up", bench.counts.warmup_rises},
+                     {"cancelled output", bench.counts.cancelled}});
 }
 
 // Case: reset in mid-traffic, with a sample in the first cycle after it
@@ -1468,7 +1511,7 @@ const std::map<std::string, std::function<void(Bench&)>> kCases = {
     {"silent", case_silent},     {"headroom", case_headroom}, {"saturation", case_saturation},
     {"shared", case_shared},     {"own_source", case_own_source}, {"source_victim", case_source_victim},
     {"retune", case_retune},     {"antennas", case_antennas}, {"settings", case_settings},
-    {"reset", case_reset},       {"off", case_off},
+    {"reset", case_reset},       {"off", case_off},           {"warmup", case_warmup},
 };
 
 }  // namespace

@@ -7,10 +7,11 @@ CANCELLER_SOURCES := $(RTL)/pkg/lrx_pkg.sv $(RTL)/pkg/lrx_tables_pkg.sv $(RTL)/c
 CANCELLER_MODEL := $(addprefix $(CURDIR)/dv/model/,lrx_canceller.cpp lrx_common.cpp lrx_frontend.cpp \
   lrx_burst_detect.cpp)
 CANCELLER_CASES := random slips replay silent headroom saturation shared own_source source_victim retune \
-  antennas settings reset off
+  antennas settings warmup reset off
+CANCELLER_SEEDS := 1 2
 
 # In make test COVERAGE=1 every case runs in the plain build, and
-# cover-canceller runs every case once more in the coverage build
+# cover-canceller runs every case once more, on one seed, in the coverage build
 UNINSTRUMENTED_TESTS += canceller
 COVER_INSTANCES += canceller
 CANCELLER_COVER_CASES := $(CANCELLER_CASES)
@@ -23,15 +24,17 @@ define canceller_build
 	  -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/dv/unit/canceller" --Mdir $(1) -o sim
 endef
 
-# Each case writes its own coverage file (<test>_<case>.dat)
-canceller_args = $(patsubst +verilator+coverage+file+%.dat,+verilator+coverage+file+%_$$case.dat,$(VL_RUN_ARGS))
+# Each run writes its own coverage file (<test>_<case>_seed<seed>.dat)
+canceller_args = $(patsubst +verilator+coverage+file+%.dat,+verilator+coverage+file+%_$${case}_seed$$seed.dat,$(VL_RUN_ARGS))
 
-# $(call canceller_cases,<folder>,<cases>)
+# $(call canceller_cases,<folder>,<cases>,<seeds>)
 define canceller_cases
 	@status=0; \
 	for case in $(2); do \
-	  echo "canceller: $$case"; \
-	  $(1)/sim $(canceller_args) +case=$$case || status=1; \
+	  for seed in $(3); do \
+	    echo "canceller: $$case seed $$seed"; \
+	    $(1)/sim $(canceller_args) +case=$$case +seed=$$seed || status=1; \
+	  done; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "FAIL: canceller cases failed"; exit 1; fi; \
 	echo "PASS"
@@ -41,8 +44,8 @@ endef
 
 test-canceller:
 	$(call canceller_build,$(BUILD)/canceller_unit)
-	$(call canceller_cases,$(BUILD)/canceller_unit,$(CANCELLER_CASES))
+	$(call canceller_cases,$(BUILD)/canceller_unit,$(CANCELLER_CASES),$(CANCELLER_SEEDS))
 
 cover-canceller:
 	$(call canceller_build,$(BUILD)/canceller_unit_cover)
-	$(call canceller_cases,$(BUILD)/canceller_unit_cover,$(CANCELLER_COVER_CASES))
+	$(call canceller_cases,$(BUILD)/canceller_unit_cover,$(CANCELLER_COVER_CASES),1)
