@@ -49,6 +49,28 @@ Test                          What it drives and checks
 ``rs_decoder``, ``dma``,
 ``dma_issue``,
 ``chan_filter_ram``
+``canceller``                 ``lrx_canceller`` against the bit-true model on every cycle: each
+                              output sample, the victim flags, every saturation event and the
+                              reference flags read back at random addresses. The symbol
+                              streams are built as the timing unit sends them (the quick
+                              replay after the acquisition, real-time tokens after their last
+                              support sample, slips, stuffs and squelch bits), and the periods
+                              keep the boundary rules that hold while a channel is a victim.
+                              The bench also keeps the symbol ring, the block decisions and
+                              the clears as the Design specification gives them, so every
+                              lane that is not cancelled must equal the delayed input and the
+                              first sample after a clear must be the halved input. The cases
+                              are random traffic with exponent changes, slips and stuffs at
+                              the wrap of the period index, a replayed burst, a source that
+                              goes silent, freshly cleared taps on a strong leakage with
+                              full-scale blocks, a forced saturation, two victims of one
+                              source, a victim named as its own source, a source that becomes
+                              a victim, retunes of the victim and of the source, both
+                              antennas with a source that lacks antenna B, settings written
+                              while enabled, a rise at the end of a victim's warm-up, a reset
+                              in mid-traffic and every enable clear, where the unit must be a
+                              wire. A case fails when a count it was written for stays at
+                              zero (see Canceller unit test)
 ``fe_*``                      Front end and matched filter against the bit-true model from ADC
                               words paced at 7 in 100 cycles: all 16 channels, adjacent channel,
                               power step, time-stamp steps, reset, spacing violations
@@ -1427,6 +1449,95 @@ Interrupts and W1C              An early ADC word sets only
                                 event is recorded leaves the bit set, one
                                 cycle earlier or later behaves as usual.
 ==============================  ==============================================
+
+Canceller unit test
+===================
+
+``test-canceller`` drives ``lrx_canceller`` alone at its ports and runs the
+bit-true model's canceller beside it, cycle by cycle. In each cycle the model
+takes the register events first, then a symbol token, then a sample. The
+stimulus keeps the unit's input rules. Samples are at least 40 cycles apart,
+every period's samples come in channel order, and while any channel is a
+victim a channel's consecutive samples are at least 640 cycles apart.
+
+The symbol streams are built as the timing unit sends them. The symbols of a
+burst up to ``A + K`` are written in a quick run shortly after the source's
+sample of the acquisition period, and later ones shortly after the source's
+sample of ``b + 2``, so every token is in the ring before its ``ready``
+period. Slips and stuffs keep the net slip within two. A stream runs on with
+clear squelch bits after its source stops transmitting and ends at the next
+burst start. A victim's samples carry its own noise and its source's leakage
+through a 48-tap filter on the canceller's tap grid, quantized with a block
+exponent, and the random cases use random mantissas with a random exponent
+per 16-period block instead. Cycles without a sample or a token carry random
+data on those ports.
+
+==============================  ==============================================
+Check                           How
+==============================  ==============================================
+Output samples                  Every ``o_sample`` equals the model's output
+                                in channel, period, both exponents and
+                                mantissas, in the cycle of its ``i_valid``.
+                                ``o_valid`` equals ``i_valid`` in every cycle.
+Victim flags                    ``o_victim`` equals the model's victims, one
+                                cycle after an enable change at the latest.
+Saturation                      Every ``o_saturation`` event matches the
+                                model's next saturated compute, between the
+                                compute and 40 cycles after that output left.
+                                The channels with events equal the model's
+                                sticky bits.
+Reference flags                 In about one cycle in four, a channel and a
+                                period whose output left 2 cycles to 200
+                                periods before. ``o_reference`` in the next
+                                cycle equals the model's flag.
+Model against the Design        The bench keeps the ring, the pairings, the
+specification                   block decisions and the clears as the Design
+                                specification gives them. The model's usable
+                                and replayed counts, cancelled lanes,
+                                reference flag and clear causes must agree. A
+                                lane that is not cancelled must leave as the
+                                delayed input and a cancelled one with its
+                                exponent raised by one. The first output after
+                                a clear, and a cancelled lane whose source
+                                lane is zero, must be ``rs(x, 1)``. No rise
+                                may count inside the 64-sample warm-up.
+Counts                          Each case prints what it exercised and fails
+                                when a count it was written for is zero.
+==============================  ==============================================
+
+With the canceller RTL of commit 54a2985 and the model of commit c3c21da,
+13 of the 15 cases pass on seeds 1 and 2. The 30 runs take 27 s on one core
+without the build. ``cover-canceller``, every case once in the coverage
+build, covers every line and branch of the four canceller files (613 lines
+and 306 branches) and hits their three cover points. It was run by hand with
+the coverage flags, not through ``make test COVERAGE=1``. Two cases fail on
+both seeds:
+
+* In ``source_victim`` the source is disabled at period 800, inside a block
+  of its victim that was decided as cancelled. The model and the RTL agree and
+  leave outputs 801 to 815 halved at the raised exponent, with no leakage.
+  The Design specification calls a victim whose source is disabled a
+  disabled case whose samples leave exactly as they entered, and the
+  Interface specification says the same of a source that becomes a victim.
+  The same section also wants a victim's output exponent to change only at
+  block boundaries, which exact samples would break inside the block. The
+  bench follows the disabled-case rule until the specification says which
+  rule wins.
+* In ``warmup`` the victims are enabled while their source's symbols are
+  usable, with a steady input, so the rise is found right at the end of the
+  warm-up.
+  The model counts its first rise on the 65th sample after the enable and
+  the RTL already takes the slow step on the 64th. From there every fourth
+  output differs by a few units, because one phase of the taps got the other
+  step once. The constants table gives 64 samples after the enable before a
+  rise can count, so the RTL is taken to be wrong.
+
+The RTL raises ``o_saturation`` when the saturated output leaves with the
+victim's next sample, while the model marks the compute. The specification
+does not fix the cycle, so both are accepted. A victim disabled or reset
+between the two would lose the event in the RTL only, and no case does that.
+In cycles without ``i_valid`` the RTL's ``o_sample`` does not follow
+``i_sample``, which the valid-qualified boundary allows, so it is not checked.
 
 End-to-end tests
 ================
