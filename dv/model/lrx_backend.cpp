@@ -117,15 +117,15 @@ void Backend::symbols_out(std::vector<Symbol>& symbols) {
 void Backend::push(const CfSample& sample) { push(sample, station_time_base_ + sample.cycle + MF_LATENCY); }
 
 void Backend::push(const CfSample& sample, uint64_t station_time) {
-  // the canceller sees the burst detector and frame sync as the channel's previous sample left them
-  uint16_t squelch = 0, active = 0;
+  // the canceller sees the timing unit and frame sync as the channel's previous sample left them
+  uint16_t acquiring = 0, active = 0;
   for (int c = 0; c < NUM_CHANNELS; c++) {
-    if (burst_detect.squelch_open(c)) squelch |= uint16_t(1u << c);
+    if (timing.acquiring(c)) acquiring |= uint16_t(1u << c);
     if (frame_sync.frame_active(c)) active |= uint16_t(1u << c);
   }
   cycle_ = sample.cycle;
-  if (trace.keep) trace.cancel_input.push_back({sample, squelch, active});
-  const CfSample cancelled = canceller.push(sample, squelch, active);
+  if (trace.keep) trace.cancel_input.push_back({sample, acquiring, active});
+  const CfSample cancelled = canceller.push(sample, acquiring, active);
   if (trace.keep && canceller.last.computed)
     trace.cancel.push_back({sample.cycle, canceller.last, canceller.stored_output(sample.channel)});
 

@@ -97,7 +97,7 @@ void Canceller::push_symbol(const Symbol& symbol) {
   }
 }
 
-CfSample Canceller::push(const CfSample& sample, uint16_t squelch_open, uint16_t frame_active) {
+CfSample Canceller::push(const CfSample& sample, uint16_t acquiring, uint16_t frame_active) {
   const int channel = sample.channel & (NUM_CHANNELS - 1);
   const int period = sample.period & 255;
   const uint16_t bit = uint16_t(1u << channel);
@@ -139,11 +139,11 @@ CfSample Canceller::push(const CfSample& sample, uint16_t squelch_open, uint16_t
   ch.delay[period & (CANCEL_DELAY_ENTRIES - 1)] = sample.lane;
   ch.delay_written[period & (CANCEL_DELAY_ENTRIES - 1)] = true;
 
-  compute(ch, channel, period, squelch_open, frame_active);
+  compute(ch, channel, period, acquiring, frame_active);
   return out;
 }
 
-void Canceller::compute(Channel& ch, int channel, int period, uint16_t squelch_open, uint16_t frame_active) {
+void Canceller::compute(Channel& ch, int channel, int period, uint16_t acquiring, uint16_t frame_active) {
   const int m = (period + 1) & 255;
   const int n = (m - CANCEL_DELAY) & 255;
   const int slot = n & (CANCEL_DELAY_ENTRIES - 1);
@@ -193,7 +193,7 @@ void Canceller::compute(Channel& ch, int channel, int period, uint16_t squelch_o
     for (int a = 0; a < NUM_ANTENNAS; a++)
       ch.block_cancelled[a] = active && x[a].exponent < EXPONENT_MAX && count > 0;
 
-  const bool slow = ((squelch_open >> channel) & 1) || ((frame_active >> channel) & 1) || ch.hold > 0;
+  const bool slow = ((acquiring >> channel) & 1) || ((frame_active >> channel) & 1) || ch.hold > 0;
   const int step = (slow ? config.step_slow : config.step_fast) & STEP_MASK;
   last.slow = slow;
 

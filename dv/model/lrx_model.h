@@ -486,6 +486,8 @@ class Timing {
     Weights weights;
   };
   const Acquisition& last_acquisition(int channel) const { return state_[channel].acquisition; }
+  // From a burst start until its acquisition point, as the channel's newest sample left it
+  bool acquiring(int channel) const { return state_[channel].pending || state_[channel].acquire; }
 
  private:
   using Entry = std::array<Lane, NUM_ANTENNAS>;
@@ -810,7 +812,7 @@ class Canceller {
   void retune(int channel);
   // One sample at the channel-filter boundary; the flags are the burst detector's squelch and
   // the frame sync's searching or open state of every channel
-  CfSample push(const CfSample& sample, uint16_t squelch_open, uint16_t frame_active);
+  CfSample push(const CfSample& sample, uint16_t acquiring, uint16_t frame_active);
   // One symbol token that the detector accepts
   void push_symbol(const Symbol& symbol);
   // Whether the channel's output of the period was referenced, kept for 256 periods
@@ -858,7 +860,7 @@ class Canceller {
     bool applied_toggle = false;
   };
   void enable_channel(int channel);
-  void compute(Channel& victim, int channel, int period, uint16_t squelch_open, uint16_t frame_active);
+  void compute(Channel& victim, int channel, int period, uint16_t acquiring, uint16_t frame_active);
   std::array<Channel, NUM_CHANNELS> channel_;
   std::array<uint16_t, 256> reference_{};
 };
@@ -888,7 +890,7 @@ struct CancelCompute {
 // A sample at the canceller's input with the flags it saw
 struct CancelInput {
   CfSample sample;
-  uint16_t squelch_open = 0;
+  uint16_t acquiring = 0;
   uint16_t frame_active = 0;
 };
 

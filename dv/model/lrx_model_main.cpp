@@ -31,8 +31,8 @@ const char* const USAGE =
     "  --symbols FILE         symbol tokens for the canceller command, lines as written by --out-symbols; a\n"
     "                         token of cycle C is taken after every sample of --cf with a cycle up to C\n"
     "  The --cf input also takes 'phase-inc CH VALUE' (PHASE_INC and a retune of CH), 'cancel-ctrl LIST' and\n"
-    "  'cancel-step FAST,SLOW', and in the canceller command 'squelch MASK' and 'frame MASK' (the canceller's\n"
-    "  squelch-open and frame-active flags, zero by default), each applying from the next sample\n"
+    "  'cancel-step FAST,SLOW', and in the canceller command 'acquiring MASK' and 'frame MASK' (the canceller's\n"
+    "  acquiring and frame-active flags, zero by default), each applying from the next sample\n"
     "configuration (register values):\n"
     "  --enable MASK --ant-enable VALUE (ANT_ENABLE, A in bits 15:0 and B in 31:16, default 0xFFFF)\n"
     "  --cancel-ctrl LIST     CANCEL_CTRL as victim:source pairs (3:4,5:4), ENABLE clear on the others\n"
@@ -66,7 +66,7 @@ const char* const USAGE =
     "            floors before the sample and the rest after it, above being either antenna's\n"
     "  bursts: channel period power sample, then mask shifted shift, the power being antenna A's short-term\n"
     "          power and the sample the channel's sample count since the start\n"
-    "  cancel-input: the samples at the canceller's input in the --cf format, with a 'squelch MASK' or 'frame\n"
+    "  cancel-input: the samples at the canceller's input in the --cf format, with an 'acquiring MASK' or 'frame\n"
     "                MASK' line ahead of a sample whose flags differ from the previous sample's (both start at 0)\n"
     "  symbols: channel burst_start period exponent i q timing power, then exponent_b i_b q_b power_b mask\n"
     "           shifted shift slip ready replay squelch cycle, cycle being that of the sample whose processing\n"
@@ -445,11 +445,11 @@ void write_records(const Options& options, lrx::Backend& backend) {
   if (Writer f = trace_file("cancel"))
     for (const auto& compute : trace.cancel) write_cancel(f.get(), compute);
   if (Writer f = trace_file("cancel-input")) {
-    uint16_t squelch = 0, frame = 0;
+    uint16_t acquiring = 0, frame = 0;
     for (const auto& input : trace.cancel_input) {
-      if (input.squelch_open != squelch) std::fprintf(f.get(), "squelch 0x%04x\n", input.squelch_open);
+      if (input.acquiring != acquiring) std::fprintf(f.get(), "acquiring 0x%04x\n", input.acquiring);
       if (input.frame_active != frame) std::fprintf(f.get(), "frame 0x%04x\n", input.frame_active);
-      squelch = input.squelch_open;
+      acquiring = input.acquiring;
       frame = input.frame_active;
       write_sample(f.get(), input.sample);
     }
@@ -528,7 +528,7 @@ int run_canceller(const Options& options) {
 
   std::ifstream input(options.cf);
   if (!input) fail("cannot read " + options.cf);
-  uint16_t squelch = 0, frame = 0;
+  uint16_t acquiring = 0, frame = 0;
   std::string line;
   while (std::getline(input, line)) {
     if (line.empty() || line[0] == '#') continue;
@@ -540,8 +540,8 @@ int run_canceller(const Options& options) {
         if (key == "phase-inc") canceller.retune(int(number(a)) & 15);
       } else if (key == "enable") {
         canceller.set_enable(uint16_t(number(a)));
-      } else if (key == "squelch") {
-        squelch = uint16_t(number(a));
+      } else if (key == "acquiring") {
+        acquiring = uint16_t(number(a));
       } else if (key == "frame") {
         frame = uint16_t(number(a));
       } else {
@@ -552,7 +552,7 @@ int run_canceller(const Options& options) {
     const lrx::CfSample sample = read_sample(line);
     while (next_symbol < symbols.size() && symbols[next_symbol].first < sample.cycle)
       canceller.push_symbol(symbols[next_symbol++].second);
-    const lrx::CfSample out = canceller.push(sample, squelch, frame);
+    const lrx::CfSample out = canceller.push(sample, acquiring, frame);
     if (cf_out) write_sample(cf_out.get(), out);
     if (cancel_out && canceller.last.computed)
       write_cancel(cancel_out.get(), {sample.cycle, canceller.last, canceller.stored_output(sample.channel)});

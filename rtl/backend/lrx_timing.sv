@@ -21,6 +21,7 @@ module lrx_timing
     input  logic         i_burst_start_valid,
     input  burst_start_t i_burst_start,
     input  chan_mask_t   i_squelch_open,
+    output chan_mask_t   o_acquiring,
     output logic         o_valid,
     output symbol_t      o_symbol,
     input  logic         i_ready
@@ -129,6 +130,7 @@ module lrx_timing
   // Estimator result
   logic                          estimate_valid;
   logic                          estimate_acquired;
+  chan_mask_t                    estimator_acquiring;
   chan_t                         estimate_channel;
   period_t                       estimate_period;
   timing_t                       estimate_timing;
@@ -263,19 +265,20 @@ module lrx_timing
 
   // Estimator
   lrx_timing_estimator u_estimator (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_enable  (i_enable),
-      .i_valid   (write_valid_r),
-      .i_sample  (write_sample_r),
-      .i_clear   (write_clear_r),
-      .i_weights (write_weights_r),
-      .i_old_lane(ram_rdata.lane),
-      .o_valid   (estimate_valid),
-      .o_acquired(estimate_acquired),
-      .o_channel (estimate_channel),
-      .o_period  (estimate_period),
-      .o_timing  (estimate_timing)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_enable   (i_enable),
+      .i_valid    (write_valid_r),
+      .i_sample   (write_sample_r),
+      .i_clear    (write_clear_r),
+      .i_weights  (write_weights_r),
+      .i_old_lane (ram_rdata.lane),
+      .o_valid    (estimate_valid),
+      .o_acquired (estimate_acquired),
+      .o_acquiring(estimator_acquiring),
+      .o_channel  (estimate_channel),
+      .o_period   (estimate_period),
+      .o_timing   (estimate_timing)
   );
 
   // First symbol: four symbols before the detection point, on the estimated grid
@@ -656,7 +659,10 @@ module lrx_timing
       .o_count(fifo_level)
   );
 
-  assign o_valid  = !fifo_empty;
+  assign o_valid = !fifo_empty;
+
+  // From a burst start until its acquisition point, for the canceller's step
+  assign o_acquiring = pending_r | estimator_acquiring;
   assign o_symbol = symbol_t'(fifo_head);
 
 `ifndef SYNTHESIS
@@ -737,11 +743,19 @@ module lrx_timing
   // Both lanes of a written word come from one input sample, and the word
   // lands at that sample's channel and period, where its old word was read
   word_from_one_sample_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   ram_we |-> $past(in_accept, 2) && ram_wdata.lane == $past(i_sample.lane, 2) &&
-                   ram_addr == {$past(i_sample.channel, 2),
-                                $past(i_sample.period[BUFFER_LOG2-1:0], 2)} &&
-                   $past(ram_en && !ram_we) && ram_addr == $past(ram_addr))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_we |-> $past(
+      in_accept, 2
+  ) && ram_wdata.lane == $past(
+      i_sample.lane, 2
+  ) && ram_addr == {$past(
+      i_sample.channel, 2
+  ), $past(
+      i_sample.period[BUFFER_LOG2-1:0], 2
+  )} && $past(
+      ram_en && !ram_we
+  ) && ram_addr == $past(
+      ram_addr
+  ))
   else $error("lrx_timing: written word is not one input sample at its own address");
 
   // Weights change only at an acquisition and stay the same on every symbol of a burst
@@ -815,8 +829,12 @@ module lrx_timing
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    stalled && in_accept
                    |-> stall_samples_r[i_sample.channel] != STALL_COUNT_W'(STALL_SAMPLES))
-  else $error("lrx_timing: symbol output stalled over more than %0d samples of channel %0d",
-              STALL_SAMPLES, i_sample.channel);
+  else
+    $error(
+        "lrx_timing: symbol output stalled over more than %0d samples of channel %0d",
+        STALL_SAMPLES,
+        i_sample.channel
+    );
 
   // Canceller fields of each pushed symbol against the channel's previous one
   period_t    pushed_period_r [NUM_CHANNELS];
@@ -857,9 +875,14 @@ module lrx_timing
   slip_follows_base_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    push && !push_symbol.burst_start && pushed_r[push_symbol.channel]
-                   |-> push_symbol.slip == pushed_slip_r[push_symbol.channel] + $signed(push_step))
-  else $error("lrx_timing: slip of channel %0d moved other than by the base step less 4",
-              push_symbol.channel);
+                   |-> push_symbol.slip == pushed_slip_r[push_symbol.channel] + $signed(
+      push_step
+  ))
+  else
+    $error(
+        "lrx_timing: slip of channel %0d moved other than by the base step less 4",
+        push_symbol.channel
+    );
 
   ready_after_base_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !push_lead[PERIOD_W-1])
@@ -928,9 +951,11 @@ module lrx_timing
   localparam int SQUELCH_LATENCY = 8;
 
   token_squelch_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   push |-> $past(farrow_valid, SQUELCH_LATENCY)
-                   && push_symbol.squelch == $past(ram_rdata.squelch, SQUELCH_LATENCY))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> $past(
+      farrow_valid, SQUELCH_LATENCY
+  ) && push_symbol.squelch == $past(
+      ram_rdata.squelch, SQUELCH_LATENCY
+  ))
   else $error("lrx_timing: symbol squelch is not its last support sample's bit");
 `endif
 

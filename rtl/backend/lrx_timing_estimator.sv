@@ -18,6 +18,7 @@ module lrx_timing_estimator
     input  mf_lane_t   [NUM_ANTENNAS-1:0] i_old_lane,
     output logic                          o_valid,
     output logic                          o_acquired,
+    output chan_mask_t                    o_acquiring,
     output chan_t                         o_channel,
     output period_t                       o_period,
     output timing_t                       o_timing
@@ -410,9 +411,16 @@ module lrx_timing_estimator
   // Timing is the negated angle
   assign o_valid = cordic_valid;
   assign o_acquired = cordic_tag[TAG_W-1];
+
+  // Channels between a window clear and the acquisition point
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      o_acquiring[channel] = acquire_r[channel] && acq_count_r[channel] != ACQ_W'(ACQ_SAMPLES);
+    end
+  end
   assign o_channel = cordic_tag[PERIOD_W+:CHAN_W];
-  assign o_period = cordic_tag[PERIOD_W-1:0];
-  assign o_timing = timing_t'(-cordic_angle);
+  assign o_period  = cordic_tag[PERIOD_W-1:0];
+  assign o_timing  = timing_t'(-cordic_angle);
 
 `ifndef SYNTHESIS
   spacing_a :

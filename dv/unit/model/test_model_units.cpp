@@ -3114,13 +3114,13 @@ void test_canceller_rise() {
     }
   }
 
-  // the victim's own squelch or frame activity selects the slow step, another channel's does not
+  // the victim's own acquisition or frame activity selects the slow step, another channel's does not
   CancelRun run;
   pair_up(run, 5);
   victim_sample(run, 0, lrx::Lane{}, lrx::Lane{}, 1 << VICTIM, 0);
   victim_sample(run, 1, lrx::Lane{}, lrx::Lane{}, 0, 1 << VICTIM);
   victim_sample(run, 2, lrx::Lane{}, lrx::Lane{}, 0xFFFF & ~(1 << VICTIM), 0xFFFF & ~(1 << VICTIM));
-  check(run.computes[0].slow && run.computes[1].slow && !run.computes[2].slow, "squelch and frame flags");
+  check(run.computes[0].slow && run.computes[1].slow && !run.computes[2].slow, "acquisition and frame flags");
 }
 
 void test_timing_canceller_fields() {
