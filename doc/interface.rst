@@ -307,9 +307,10 @@ enabled                                            new value applies from its ne
                                                    sample's computation, a later one before the next.
 ``CANCEL_STEP`` write meets a victim's sample      The computation uses the value held in the cycle its
                                                    sample arrives.
-A source becomes a victim while its victim runs    From the source's enable on, its victim is not cancelled
-                                                   and leaves its samples as they entered, with the delay
-                                                   it took at its own enable.
+A source becomes a victim while its victim runs    From the source's enable on, its victim is not cancelled.
+                                                   From the next 16-period block boundary its samples leave
+                                                   as they entered, with the delay it took at its own
+                                                   enable.
 Two victims share one source                       Each keeps its own taps. Both read the source's symbols.
 W1C write and a saturation on ``CANCEL_STATUS``    The new event wins and the bit stays set.
 in the same cycle

@@ -69,7 +69,8 @@ pairing of a victim is *active* in a compute when
 
 A victim whose pairing is not active is a disabled case. Its samples are
 still delayed by D periods, because its delay was fixed at its enable, but
-they leave exactly as they entered. A victim named as its own source, a
+they leave exactly as they entered, from the first block boundary after the
+pairing went inactive (see Headroom mode per block). A victim named as its own source, a
 victim whose source became a victim at its own later enable (both channels'
 settings are taken at different enables) and a victim whose source is
 disabled are such cases. The two step sizes are read at every compute.
@@ -196,7 +197,8 @@ normalization, which does not depend on either channel's exponent, so a
 change of either block shift leaves the taps in place. The output has one
 bit of headroom: it is ``out`` with exponent ``ex + 1``. ``h`` that does not
 fit 12 bits is saturated and sets the victim's sticky saturation bit
-(``CANCEL_STATUS``). It needs an estimate larger than the victim's own block
+(``CANCEL_STATUS``). The event is raised by the compute that finds it, so a
+disable or reset before the output leaves cannot lose it. It needs an estimate larger than the victim's own block
 peak, so it happens only while the taps are far off.
 
 Headroom mode per block
@@ -208,7 +210,11 @@ boundaries (periods that are multiples of 16). The delay D is a multiple of
 of a victim decides once per output block whether the block is cancelled, in
 the compute of the block's first output (``m mod 16 == 0``) and in the first
 compute after the victim's enable. The block is cancelled when the pairing
-is active, ``ex < 7`` and ``U`` is not empty. A sample of a cancelled block
+is active, ``ex < 7`` and ``U`` is not empty. The decision holds to the end of
+the block. If the pairing goes inactive inside a cancelled block (the
+source is disabled or becomes a victim), ``U`` is empty for the rest of that
+block, whose samples still leave in headroom mode, and the exact bypass
+starts at the next block boundary. A sample of a cancelled block
 whose own exponent is below 7 leaves as ``out`` with exponent ``ex + 1``.
 Every other sample leaves exactly as it was read from the delay line, with
 no leakage, no update and no saturation.
@@ -246,11 +252,21 @@ reads the taps that the leakage read and needs no second RAM read.
 The step is ``CANCEL_STEP.SLOW`` when any of these holds in the compute, and
 ``CANCEL_STEP.FAST`` otherwise:
 
-* the victim's squelch is open (burst detector, as left by the victim's
-  previous output sample),
+* the victim's timing unit is acquiring, from a burst start to its
+  acquisition point (as the victim's previous output sample left it),
 * the victim's frame sync is searching or has a frame open (as left by the
   symbols of the victim's earlier samples), or
 * the victim's rise hold, below, is running.
+
+The plan also took the victim's squelch, but the float study showed that
+leakage from about 4 dB above the level L1 opens the victim's squelch, and
+from about 8 dB above it starts false bursts, so the step stayed slow and the
+canceller never converged (a residual 3 to 11 dB above the noise after 2,000
+symbols at L1 + 5 and L1 + 10 dB). A victim burst is covered without it: the
+rise hold starts D periods ahead of the ramp and lasts until after the burst
+start, the acquisition runs from the burst start for 96 periods, and the frame
+sync searches from the burst's first symbol on. With the acquisition in place
+of the squelch the canceller converged at L1 + 10 dB in about 900 symbols.
 
 During the victim's own burst its signal is noise to the LMS, and a fast step
 would leave a residual of about ``mu/2`` of the victim's power. The burst
@@ -265,13 +281,16 @@ slow average ``f`` (4 fraction bits each) of the log power of ``x(t)``, with
     rise = some antenna has count >= RISE_WARMUP and (s >> 4) > (f >> 4) + RISE_DELTA
     hold = rise ? RISE_HOLD : max(hold - 1, 0)
 
-``count`` counts the victim's samples since its enable, saturating at
-``RISE_WARMUP``, and the enable clears ``s``, ``f`` and ``hold``. The slow
-step therefore starts some D periods before a victim burst's ramp reaches
-the canceller, and covers the 24 or so periods until its squelch opens. A
-second frame found in the running stream is adapted at the slow step too,
-because the squelch or the frame sync is then active, and a rise on leakage
-alone costs one search period at the slow step.
+``count`` counts the victim's samples before the current one since its
+enable, saturating at ``RISE_WARMUP``, so the 65th sample after the enable is
+the first whose rise counts. The enable clears ``s``, ``f``, ``hold`` and
+``count``.
+
+The slow step therefore starts some D periods before a victim burst's ramp
+reaches the canceller, and covers the 24 or so periods until the burst start.
+A second frame found in the running stream is adapted at the slow step too,
+because the frame sync is then searching or has its frame open, and a rise
+on leakage alone costs one search period at the slow step.
 
 Clearing the taps
 ~~~~~~~~~~~~~~~~~
@@ -290,7 +309,7 @@ The burst-start clear waits for ``ready`` so that it falls on the same
 sample whatever cycle the token arrived in. The unit keeps, per channel, a
 toggle and the ``ready`` of its newest burst-start token, and per victim the
 toggle it last applied. A victim's taps are read as zero after a clear until
-each is written again, so no RAM sweep is needed. The canceller therefore
+each is written again, on each antenna, so no RAM sweep is needed. The canceller therefore
 protects a victim burst that starts after the source burst is established,
 which is its acquisition (about 26 symbols) plus the convergence time that
 the float study gives.
@@ -357,8 +376,8 @@ Assertions
 * No token is written into the ring in or after its ``ready`` period, and no
   unmarked token arrives after a compute that needed it.
 * ``victim`` and ``source`` stay the same while their channel is enabled.
-* A sample of a disabled case, or of a channel that is not a victim, leaves
-  exactly as it entered the delay line or the unit.
+* A sample of a block decided as passed, or of a channel that is not a
+  victim, leaves exactly as it entered the delay line or the unit.
 * A victim's output exponent changes only at block boundaries or where the
   delayed sample's own exponent changes.
 * No output of a channel depends on another channel's data except through
