@@ -644,6 +644,11 @@ class Bench {
     bool active = pairing_active(c);
     int replayed = 0;
     int used = usable(c, (int)(p & 255), (int)(n & 255), replayed);
+    // An inactive pairing has no usable symbols
+    if (!active) {
+      used = 0;
+      replayed = 0;
+    }
     bool first = computes_[c] == 0;
     computes_[c]++;
     if (m % kBlock == 0 || first) {
@@ -652,7 +657,8 @@ class Bench {
         counts.passed_full_scale += active && used > 0 && delayed[a].exponent == 7;
     }
     std::array<bool, kAntennas> cancelled{};
-    for (int a = 0; a < kAntennas; a++) cancelled[a] = decided_[c][a] && active && delayed[a].exponent < 7;
+    // A block keeps its decision to its end, also when the pairing goes inactive inside it
+    for (int a = 0; a < kAntennas; a++) cancelled[a] = decided_[c][a] && delayed[a].exponent < 7;
 
     // Clears: enable, retune, and the source's newest burst start once due
     int cause = 0;
@@ -699,7 +705,7 @@ class Bench {
            std::to_string(cause) + (burst_clear ? " (burst start due)" : ""));
     if (first && !(model_cause & 1))
       fail(at + ": model does not report the enable clear at the first compute");
-    if (!active && (obs.cancelled[0] || obs.cancelled[1] || obs.saturated))
+    if (!active && !cancelled[0] && !cancelled[1] && (obs.cancelled[0] || obs.cancelled[1] || obs.saturated))
       fail(at + ": model cancels or saturates a disabled case");
 
     // What the next output of this victim must be
