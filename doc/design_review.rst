@@ -10,7 +10,8 @@ redesigned, and a review of that change, by a reviewer who had only the
 requirements, the plan and the changed sections, added cases 14 to 18. The
 two-antenna diversity change was reviewed the same way and added cases D1 to
 D5, and a review of its RTL against the Design specification added D6. The
-erasure decoding change was reviewed the same way and added E1 and E2. Each
+erasure decoding change was reviewed the same way and added E1 and E2, and
+the adjacent-channel interference canceller added F1 to F5. Each
 case below held for the plan or the change as first written.
 The fix is now part of the specification, and the last column names the test
 or run that covers it.
@@ -338,3 +339,80 @@ or run that covers it.
        12/13 and 74/75), the float study's acceptance rates of random words
        at every length (``make float-erasure-study``), and ``e2e_erasure`` (a
        payload that fades into noise over a short final codeword, flagged).
+   * - F1
+     - The source's fraction drifts past 1.0, its interpolator stuffs a
+       sample and the base index moves by one, while the true position moves
+       by 0.04 period. Taps indexed by the base index then meet every later
+       symbol one period out of line, which across the victim's band is 137 to
+       275 degrees of phase, so the residual is 1.35 to 2 times the leakage,
+       and the slow step cannot recover within a victim frame.
+     - Missed target, failed codewords
+     - The tap index is taken on the source's nominal grid, the base index
+       less the net slips and stuffs since the burst start, which every
+       symbol token carries, with two taps of margin for drift.
+     - ``canceller`` case ``slips`` (net slip alternating at the wrap, every
+       output against the bit-true model, with the usable set checked against
+       the bench's own ring), the ``slips`` check of the model's unit checks,
+       and the timing unit's ``slip`` field checked on every symbol in
+       ``timing``.
+   * - F2
+     - A second victim frame 4 symbols after the first is found without a
+       burst start, so a step rule driven by burst start and release adapts it
+       at the fast step, whose excess of about ``mu/2`` of the victim's own
+       power fails every codeword. Every burst start also comes some 24
+       periods after the ramp has left the canceller.
+     - Data loss
+     - The slow step applies while the victim's frame sync is searching or
+       has a frame open, while its timing unit acquires, and from a power rise
+       at the delay line's input, which runs D periods ahead. The victim's
+       squelch was dropped from the rule, because leakage above L1 + 4 dB
+       opens it and kept the step slow for good.
+     - ``backend_cancel_back_to_back`` (two victim frames 4 symbols apart
+       with the source present, both received, records against the model),
+       ``canceller`` case ``warmup`` and the rise checks of the model's unit
+       checks, and the float study's disturbance at a victim burst start
+       (``make float-canceller-study``).
+   * - F3
+     - After its burst the source's timing unit keeps streaming noise
+       symbols, normalized to full scale, so the taps wander at the fast step
+       and the slow step then holds the excess through the victim's next
+       frame (about 1.2 times the victim's error rate with cancellation off).
+     - Missed target
+     - Every symbol token carries the source's squelch bit, and a symbol
+       taken with the squelch closed adds no leakage and no update. A block
+       whose first sample has no usable symbol passes exactly, so a silent
+       source leaves the victim's stream as with cancellation off.
+     - ``canceller`` case ``silent`` (every output after the silence equal to
+       the delayed input) and ``backend_cancel_silent`` (the source silent
+       since enable and after a burst, victim records equal with cancellation
+       on and off and equal to the model's).
+   * - F4
+     - The replay arrives about 96 periods after the source's burst start,
+       when the victim's window has moved past most replayed symbols, so a
+       late-symbol assertion fires on every source burst. A source that is
+       itself a victim delivers symbols D periods behind air time.
+     - Assertion failure in normal operation, added noise
+     - The timing unit marks replayed symbols and gives every symbol the
+       period from which it may be used, the acquisition period plus 8 for
+       the replay. The assertion covers every symbol against that period. A
+       victim whose source is a victim is not cancelled, checked against the
+       source's latched flag at every compute.
+     - ``canceller`` cases ``replay`` (no symbol used before its period, every
+       output against the model) and ``source_victim`` (the first victim then
+       passes exactly from the next block), the assertion in every test with
+       a source, and ``backend_cancel_retune`` (a source that becomes a
+       victim at its next enable).
+   * - F5
+     - Raising one sample's exponent where ``x - L`` needs a thirteenth bit
+       puts an exponent change inside a block, which the matched filter's
+       per-block alignment misreads by a factor of two over 33 outputs.
+     - Corrupt output or lost samples
+     - A cancelled block carries one bit of headroom on every sample, ``(x -
+       L)/2`` with the exponent raised by one, decided per 16-period block,
+       and a difference that still does not fit is saturated and sets a
+       sticky status bit. A block at exponent 7 passes unchanged.
+     - ``canceller`` cases ``headroom`` (a block peak that is mostly leakage
+       with the taps just cleared, and full-scale blocks) and ``saturation``
+       (the saturation event and sticky bit against the model), and
+       ``regs_unit`` (``CANCEL_STATUS`` set by the event, cleared by a write
+       of one, the event winning in the same cycle).
