@@ -588,5 +588,6 @@ period index increments by one from one period to the next and wraps at 256.
 In normal operation a period is 600 ADC words, which is 8,571.4 cycles at the
 paced rate of 7 words in 100 cycles. The statistical tests may shorten it to
 as little as the spacing of its samples allows, except that while any channel
-is a victim of the interference canceller a period must last at least 640
-cycles, the length of a period of sixteen channels at the closest spacing.
+is a victim of the interference canceller each channel's consecutive samples
+must be at least 640 cycles apart, the length of a period of sixteen
+channels at the closest spacing.

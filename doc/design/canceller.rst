@@ -145,8 +145,10 @@ A + K``, where ``A = P0 + 96`` is the burst's acquisition period, and ``ready
 = b + 4`` with ``replay`` clear on every later symbol (positions counted from
 the burst start, not modulo 256). A symbol's last support sample is ``b + 2``, and
 the victim's sample of period ``b + 4`` arrives at least 640 cycles after the
-source's sample of ``b + 3``, which the symbol path always meets. The replay
-of up to 28 symbols per burst finishes well inside K periods, also when all
+source's sample of ``b + 2`` (every channel's sample of ``b + 3`` lies between
+them, and a channel's samples are at least 640 cycles apart), which the
+symbol path, about 150 cycles, always meets. The replay of up to 29 symbols
+per burst finishes well inside K periods, also when all
 sixteen channels replay at once (about 2,300 cycles). So a replayed symbol
 serves only the samples whose compute comes after ``A + K``, which is the
 part of its window that is left, and the first 24 symbols or so of a source
@@ -159,7 +161,7 @@ the drift of the fraction. Indexing by ``b`` would put every later symbol one
 tap out of line. ``J0 = 40`` covers the matched filter's group delay (16
 periods) and a lead of 24 periods, so the taps span 24 periods before and 24
 after the symbol's centre at the channel-filter boundary. The newest symbol
-a sample needs has ``q = n + J0``. With up to two net slips its base is
+a sample needs has ``q = n + J0``. With up to two net stuffs its base is
 ``n + 42``, due in period ``n + 46``, and the compute of that sample happens
 in period ``n + D - 1 = n + 47``.
 
@@ -253,10 +255,16 @@ The step is ``CANCEL_STEP.SLOW`` when any of these holds in the compute, and
 ``CANCEL_STEP.FAST`` otherwise:
 
 * the victim's timing unit is acquiring, from a burst start to its
-  acquisition point (as the victim's previous output sample left it),
-* the victim's frame sync is searching or has a frame open (as left by the
-  symbols of the victim's earlier samples), or
+  acquisition point, or was so in one of the victim's last 16 computes,
+* the victim's frame sync is searching or has a frame open, or
 * the victim's rise hold, below, is running.
+
+The compute of output ``t + 1`` starts when output ``t`` leaves, which has not
+reached the matched filter yet, so both flags are taken as the victim's output
+of period ``t - 1`` and the symbols completed by it left them. The
+16 computes after the acquisition cover the replay, which can take a few
+periods when many channels replay at once, until the frame sync searches
+the replayed burst's symbols.
 
 The plan also took the victim's squelch, but the float study showed that
 leakage from about 4 dB above the level L1 opens the victim's squelch, and
@@ -274,17 +282,16 @@ start comes only after the ramp has passed the matched filter, so the unit
 watches the power at the delay line's input, which runs D periods ahead of
 the subtraction. Per victim and antenna it keeps a short average ``s`` and a
 slow average ``f`` (4 fraction bits each) of the log power of ``x(t)``, with
-``p = log_power`` of the package (256 per octave, exponent included)::
-
-    s = s + (((p << 4) - s) >>> 2)
-    f = f + ((s - f) >>> 6)                 (with the new s)
+``p = log_power`` of the package (256 per octave, exponent included)::    s = s + (((p << 4) - s) >>> 2)
+    f = count < RISE_WARMUP ? s : f + ((s - f) >>> 6)      (with the new s)
     rise = some antenna has count >= RISE_WARMUP and (s >> 4) > (f >> 4) + RISE_DELTA
     hold = rise ? RISE_HOLD : max(hold - 1, 0)
 
 ``count`` counts the victim's samples before the current one since its
 enable, saturating at ``RISE_WARMUP``, so the 65th sample after the enable is
-the first whose rise counts. The enable clears ``s``, ``f``, ``hold`` and
-``count``.
+the first whose rise counts. During the warm-up ``f`` follows ``s``, so the
+noise level does not read as a rise when the warm-up ends. The enable
+clears ``s``, ``f``, ``hold`` and ``count``.
 
 The slow step therefore starts some D periods before a victim burst's ramp
 reaches the canceller, and covers the 24 or so periods until the burst start.
@@ -303,13 +310,23 @@ A victim's taps and ``phi`` are cleared
   it arrives), and
 * at its first compute in or after the ``ready`` period of its source's
   burst-start symbol, because a new burst brings a new timing phase, carrier
-  offset and transmitter.
+  offset and transmitter, and
+* in every compute whose pairing is not active, so taps learned before the
+  source was disabled, re-enabled or made a victim are never used again.
 
 The burst-start clear waits for ``ready`` so that it falls on the same
 sample whatever cycle the token arrived in. The unit keeps, per channel, a
 toggle and the ``ready`` of its newest burst-start token, and per victim the
-toggle it last applied. A victim's taps are read as zero after a clear until
-each is written again, on each antenna, so no RAM sweep is needed. The canceller therefore
+toggle it last applied, which follows the source's toggle in every compute
+whose pairing is not active and at the victim's enable. A victim's taps are read as zero after a clear until
+each is written again, on each antenna, so no RAM sweep is needed.
+
+A ring entry carries only the low 8 bits of its position, so an entry left
+from a stream that ended could match a window again 256 periods later. Each
+channel therefore counts its samples since its last token, and when the
+count reaches 64 every slot of that channel is marked unwritten. No window
+reaches back 64 periods, so no usable entry is lost, and a running stream
+writes a token every four periods or so. The canceller therefore
 protects a victim burst that starts after the source burst is established,
 which is its acquisition (about 26 symbols) plus the convergence time that
 the float study gives.
@@ -329,8 +346,7 @@ frame whose 16 sync symbols were all referenced gets record status bit 6
 
 A victim's time stamps subtract D from the period at which the frame sync
 reads the station-time ring, so a record gives the same station time with
-cancellation on and off. The entry read is then at most about 150 periods
-old, well inside the 256 entries of the ring.
+cancellation on and off. The entry read is then about 110 periods old, well inside the 256 entries of the ring.
 
 Timing unit additions
 ~~~~~~~~~~~~~~~~~~~~~
