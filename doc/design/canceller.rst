@@ -45,6 +45,9 @@ Name                   Value    Meaning
                                 (study)
 ``RISE_HOLD``          80       Periods the slow step is held after a rise
 ``RISE_WARMUP``        64       Samples after enable before a rise can count
+``ACQUIRE_HOLD``       16       Computes the acquisition keeps the slow step
+``RING_AGE``           64       Samples of a channel without a token after
+                                which its ring slots are dropped
 =====================  =======  ===============================================
 
 In the arithmetic below all values are integers, ``>>>`` is an arithmetic

@@ -71,6 +71,7 @@ void Canceller::enable_channel(int channel) {
   ch.rise_slow.fill(0);
   ch.count = 0;
   ch.hold = 0;
+  ch.acquire_hold = 0;
   ch.retune_pending = false;
   // a burst start seen before the enable must not clear the taps later
   ch.applied_toggle = channel_[ch.source].start_toggle;
@@ -86,6 +87,7 @@ void Canceller::push_symbol(const Symbol& symbol) {
   const int position = (symbol.period - symbol.slip) & 255;
   RingEntry& entry = ch.ring[(position >> 2) & (CANCEL_SLOTS - 1)];
   entry.written = true;
+  ch.age = 0;
   entry.position = position;
   entry.ready = symbol.ready & 255;
   entry.replay = symbol.replay;
@@ -104,6 +106,11 @@ CfSample Canceller::push(const CfSample& sample, uint16_t acquiring, uint16_t fr
   Channel& ch = channel_[channel];
   last = CancelObservation{};
   last.channel = channel;
+
+  // ring slots of a stream that ended long ago are dropped
+  if (ch.age < CANCEL_RING_AGE && ++ch.age == CANCEL_RING_AGE)
+    for (RingEntry& entry : ch.ring) entry.written = false;
+
   if (!ch.victim) {
     reference_[period] &= uint16_t(~bit);
     return sample;
@@ -127,7 +134,10 @@ CfSample Canceller::push(const CfSample& sample, uint16_t acquiring, uint16_t fr
     const Lane& x = sample.lane[a];
     const int p = log_power(x.i, x.q, x.exponent);
     ch.rise_short[a] += ((p << 4) - ch.rise_short[a]) >> 2;
-    ch.rise_slow[a] += (ch.rise_short[a] - ch.rise_slow[a]) >> 6;
+    if (ch.count < CANCEL_RISE_WARMUP)
+      ch.rise_slow[a] = ch.rise_short[a];
+    else
+      ch.rise_slow[a] += (ch.rise_short[a] - ch.rise_slow[a]) >> 6;
     if (ch.count >= CANCEL_RISE_WARMUP && (ch.rise_short[a] >> 4) > (ch.rise_slow[a] >> 4) + CANCEL_RISE_DELTA)
       rise = true;
   }
@@ -152,14 +162,18 @@ void Canceller::compute(Channel& ch, int channel, int period, uint16_t acquiring
   last.computed = true;
   last.out_period = m;
 
-  // clears, ahead of this compute
+  // clears, ahead of this compute; an inactive pairing keeps its taps clear
   const Channel& src = channel_[ch.source];
+  const bool active = ch.source != channel && src.enabled && !src.victim;
   int cause = ch.computed ? 0 : 1;
   if (ch.retune_pending) {
     ch.retune_pending = false;
     cause |= 2;
   }
-  if (src.start_toggle != ch.applied_toggle && ring_distance(period, src.start_ready) < 128) {
+  if (!active) {
+    ch.applied_toggle = src.start_toggle;
+    cause |= 8;
+  } else if (src.start_toggle != ch.applied_toggle && ring_distance(period, src.start_ready) < 128) {
     ch.applied_toggle = src.start_toggle;
     cause |= 4;
   }
@@ -171,7 +185,6 @@ void Canceller::compute(Channel& ch, int channel, int period, uint16_t acquiring
   last.clear_cause = cause;
 
   // usable ring entries of an active pairing
-  const bool active = ch.source != channel && src.enabled && !src.victim;
   std::array<int, CANCEL_SLOTS> usable{};
   std::array<int, CANCEL_SLOTS> tap_index{};
   int count = 0;
@@ -193,7 +206,11 @@ void Canceller::compute(Channel& ch, int channel, int period, uint16_t acquiring
     for (int a = 0; a < NUM_ANTENNAS; a++)
       ch.block_cancelled[a] = active && x[a].exponent < EXPONENT_MAX && count > 0;
 
-  const bool slow = ((acquiring >> channel) & 1) || ((frame_active >> channel) & 1) || ch.hold > 0;
+  // the acquisition counts for 16 more computes, which cover the replay
+  const bool acquiring_now = (acquiring >> channel) & 1;
+  const bool acquisition = acquiring_now || ch.acquire_hold > 0;
+  ch.acquire_hold = acquiring_now ? CANCEL_ACQUIRE_HOLD : std::max(ch.acquire_hold - 1, 0);
+  const bool slow = acquisition || ((frame_active >> channel) & 1) || ch.hold > 0;
   const int step = (slow ? config.step_slow : config.step_fast) & STEP_MASK;
   last.slow = slow;
 

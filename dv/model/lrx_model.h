@@ -770,6 +770,8 @@ inline constexpr int CANCEL_NORM_UP = 6;
 inline constexpr int CANCEL_RISE_DELTA = 768;
 inline constexpr int CANCEL_RISE_HOLD = 80;
 inline constexpr int CANCEL_RISE_WARMUP = 64;
+constexpr int CANCEL_ACQUIRE_HOLD = 16;
+constexpr int CANCEL_RING_AGE = 64;
 inline constexpr int CANCEL_STEP_W = 5;
 inline constexpr int CANCEL_DELAY_ENTRIES = 64;
 inline constexpr int CANCEL_PHASE_STEP = CIC_DECIM * CF_DECIM;  // tuner phase words a period
@@ -797,7 +799,7 @@ struct CancelObservation {
   bool slow = false;
   bool rise = false;
   bool cleared = false;
-  int clear_cause = 0;  // bit 0 enable, bit 1 retune, bit 2 source burst start
+  int clear_cause = 0;  // bit 0 enable, bit 1 retune, bit 2 source burst start, bit 3 pairing not active
   bool saturated = false;
   bool referenced = false;
 };
@@ -856,8 +858,10 @@ class Canceller {
     std::array<int, NUM_ANTENNAS> rise_short{}, rise_slow{};
     int count = 0;
     int hold = 0;
+    int acquire_hold = 0;
     bool retune_pending = false;
     bool applied_toggle = false;
+    int age = 0;  // the channel's samples since its last token
   };
   void enable_channel(int channel);
   void compute(Channel& victim, int channel, int period, uint16_t acquiring, uint16_t frame_active);

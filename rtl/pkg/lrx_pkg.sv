@@ -98,6 +98,8 @@ package lrx_pkg;
   localparam int CANCEL_RISE_DELTA = 768;
   localparam int CANCEL_RISE_HOLD = 80;
   localparam int CANCEL_RISE_WARMUP = 64;
+  localparam int CANCEL_ACQUIRE_HOLD = 16;
+  localparam int CANCEL_RING_AGE = 64;
   localparam int CANCEL_STEP_W = 5;
   typedef logic [CANCEL_STEP_W-1:0] cancel_step_t;
 

@@ -3117,10 +3117,17 @@ void test_canceller_rise() {
   // the victim's own acquisition or frame activity selects the slow step, another channel's does not
   CancelRun run;
   pair_up(run, 5);
-  victim_sample(run, 0, lrx::Lane{}, lrx::Lane{}, 1 << VICTIM, 0);
+  victim_sample(run, 0, lrx::Lane{}, lrx::Lane{}, 0xFFFF & ~(1 << VICTIM), 0xFFFF & ~(1 << VICTIM));
   victim_sample(run, 1, lrx::Lane{}, lrx::Lane{}, 0, 1 << VICTIM);
-  victim_sample(run, 2, lrx::Lane{}, lrx::Lane{}, 0xFFFF & ~(1 << VICTIM), 0xFFFF & ~(1 << VICTIM));
-  check(run.computes[0].slow && run.computes[1].slow && !run.computes[2].slow, "acquisition and frame flags");
+  victim_sample(run, 2, lrx::Lane{}, lrx::Lane{}, 0, 0);
+  victim_sample(run, 3, lrx::Lane{}, lrx::Lane{}, 1 << VICTIM, 0);
+  // the acquisition holds the slow step for 16 more computes
+  for (int k = 4; k < 4 + lrx::CANCEL_ACQUIRE_HOLD + 1; k++) victim_sample(run, k, lrx::Lane{}, lrx::Lane{}, 0, 0);
+  bool held = true;
+  for (int k = 3; k < 4 + lrx::CANCEL_ACQUIRE_HOLD; k++) held = held && run.computes[k].slow;
+  check(!run.computes[0].slow && run.computes[1].slow && !run.computes[2].slow && held &&
+            !run.computes[4 + lrx::CANCEL_ACQUIRE_HOLD].slow,
+        "acquisition and frame flags, and the acquisition held for 16 computes");
 }
 
 void test_timing_canceller_fields() {
