@@ -14,6 +14,8 @@ host memory over AXI4. Software configures it over APB.
  ─────────────► tuner (16 NCOs, 2 mixer lanes) ─► CIC 5 x R150 ─► channel filter 96 taps, /4, block normalization
                                                                      │ 42 kS/s per channel and antenna (channel-filter boundary)
                                                                      ▼                               lrx_backend
+                    interference canceller (victims: delay line, source symbol rings, adaptive leakage filters) ◄── symbols
+                                                                     ▼
                     matched filter RRC 33 taps ─┬─► burst detector, floor per antenna ──(burst start, weights)──┐
                                                 └─► timing unit (Oerder-Meyr per antenna, Farrow) ◄─────────────┘
                                                         ▼ symbols of A and B, weights, powers
@@ -52,6 +54,14 @@ host memory over AXI4. Software configures it over APB.
   delivered failed and counted, and the number of erasures is limited by the
   codeword length so that short codewords are not accepted more often than
   without erasures. Off at reset, which gives release 1.1 behaviour.
+- Optional adjacent-channel interference canceller. A channel set up as a
+  victim names another channel as its source, and the block rebuilds the
+  source's emission into the victim's band from the source's interpolated
+  symbols with a normalized LMS filter per victim and antenna, and subtracts
+  it ahead of the victim's matched filter. The victim's samples are delayed
+  by 48 periods (1.14 ms), its time stamps are corrected for the delay, and
+  its records say whether the canceller held reference symbols across the
+  sync word. Off at reset, which gives release 1.2 behaviour.
 - Time-stamped 32-byte record headers, per-channel host rings, interrupt
   coalescing.
 
