@@ -1,5 +1,7 @@
 // One-read one-write RAM wrapper: register array up to 4,096 bits, ASAP7
 // register-file macros above. The macro is picked by shape as in lrx_ram_sp.
+// An array deeper than every macro is split into banks by its upper address
+// bits, with the shape that needs the fewest macros (fewest bits on a tie).
 // A read of the address being written in the same cycle returns the old word.
 
 module lrx_ram_1r1w #(
@@ -52,9 +54,30 @@ module lrx_ram_1r1w #(
     end
     return best;
   endfunction
+
+  function automatic int select_banked_shape();
+    int best = SHAPE_NONE;
+    int best_macros = 0;
+    int best_bits = 0;
+    for (int shape = 1; shape < NUM_SHAPES; shape++) begin
+      int macros;
+      int bits;
+      macros = ((DEPTH + SHAPE_DEPTH[shape] - 1) / SHAPE_DEPTH[shape]) *
+          ((WIDTH + SHAPE_WIDTH[shape] - 1) / SHAPE_WIDTH[shape]);
+      bits = macros * SHAPE_DEPTH[shape] * SHAPE_WIDTH[shape];
+      if (best == SHAPE_NONE || macros < best_macros ||
+          (macros == best_macros && bits < best_bits)) begin
+        best = shape;
+        best_macros = macros;
+        best_bits = bits;
+      end
+    end
+    return best;
+  endfunction
   /* verilator coverage_on */
 
-  localparam int SHAPE = select_shape();
+  localparam int SINGLE_SHAPE = select_shape();
+  localparam int SHAPE = (SINGLE_SHAPE == SHAPE_NONE) ? select_banked_shape() : SINGLE_SHAPE;
 
   if (DEPTH < 2) begin : gen_depth_error
     $error("lrx_ram_1r1w: DEPTH %0d is below 2", DEPTH);
@@ -78,7 +101,7 @@ module lrx_ram_1r1w #(
   end else if (SHAPE == SHAPE_NONE) begin : gen_shape_error
     $error("lrx_ram_1r1w: no macro holds %0d x %0d", DEPTH, WIDTH);
 
-  end else begin : gen_macro
+  end else if (DEPTH <= SHAPE_DEPTH[SHAPE]) begin : gen_macro
     localparam int MACRO_DEPTH = SHAPE_DEPTH[SHAPE];
     localparam int MACRO_WIDTH = SHAPE_WIDTH[SHAPE];
     localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
@@ -146,6 +169,100 @@ module lrx_ram_1r1w #(
         begin : gen_no_macro
         end
       endcase
+    end
+
+  end else begin : gen_banked
+    localparam int MACRO_DEPTH = SHAPE_DEPTH[SHAPE];
+    localparam int MACRO_WIDTH = SHAPE_WIDTH[SHAPE];
+    localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+    localparam int NUM_BANKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int BANK_W = $clog2(NUM_BANKS);
+    localparam int NUM_COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int PADDED_W = NUM_COLUMNS * MACRO_WIDTH;
+
+    logic [MACRO_ADDR_W-1:0] macro_wr_addr;
+    logic [MACRO_ADDR_W-1:0] macro_rd_addr;
+    logic [    PADDED_W-1:0] macro_wr_data;
+    logic [ MACRO_WIDTH-1:0] macro_mask;
+    logic [      BANK_W-1:0] wr_bank;
+    logic [      BANK_W-1:0] rd_bank;
+    logic [      BANK_W-1:0] rd_bank_r;
+    logic [   NUM_BANKS-1:0] bank_wr_en;
+    logic [   NUM_BANKS-1:0] bank_rd_en;
+    // Padding bits of the read word are left open on purpose
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [    PADDED_W-1:0] macro_rd_data [NUM_BANKS];
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Low address bits pick the row, high bits the bank
+    assign macro_wr_addr = i_wr_addr[MACRO_ADDR_W-1:0];
+    assign macro_rd_addr = i_rd_addr[MACRO_ADDR_W-1:0];
+    assign wr_bank = BANK_W'(i_wr_addr >> MACRO_ADDR_W);
+    assign rd_bank = BANK_W'(i_rd_addr >> MACRO_ADDR_W);
+    assign macro_wr_data = PADDED_W'(i_wr_data);
+    assign macro_mask = '1;
+
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_enable
+      assign bank_wr_en[bank] = i_wr_en && wr_bank == BANK_W'(bank);
+      assign bank_rd_en[bank] = i_rd_en && rd_bank == BANK_W'(bank);
+    end
+
+    // Every macro holds its last read word, so the bank of the last read picks it
+    always_ff @(posedge i_clk) begin
+      if (i_rd_en) begin
+        rd_bank_r <= rd_bank;
+      end
+    end
+
+    assign o_rd_data = macro_rd_data[rd_bank_r][WIDTH-1:0];
+
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank
+      for (genvar column = 0; column < NUM_COLUMNS; column++) begin : gen_column
+        case (SHAPE)
+          SHAPE_32X46: begin : gen_32x46
+            fakeregfile_32x46 u_macro (
+                .rclk     (i_clk),
+                .wclk     (i_clk),
+                .ren_in   (bank_rd_en[bank]),
+                .raddr_in (macro_rd_addr),
+                .rdata_out(macro_rd_data[bank][column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .wen_in   (bank_wr_en[bank]),
+                .waddr_in (macro_wr_addr),
+                .wdata_in (macro_wr_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .wmask_in (macro_mask)
+            );
+          end
+          SHAPE_64X64: begin : gen_64x64
+            fakeregfile_64x64 u_macro (
+                .rclk     (i_clk),
+                .wclk     (i_clk),
+                .ren_in   (bank_rd_en[bank]),
+                .raddr_in (macro_rd_addr),
+                .rdata_out(macro_rd_data[bank][column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .wen_in   (bank_wr_en[bank]),
+                .waddr_in (macro_wr_addr),
+                .wdata_in (macro_wr_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .wmask_in (macro_mask)
+            );
+          end
+          SHAPE_128X64: begin : gen_128x64
+            fakeregfile_128x64 u_macro (
+                .rclk     (i_clk),
+                .wclk     (i_clk),
+                .ren_in   (bank_rd_en[bank]),
+                .raddr_in (macro_rd_addr),
+                .rdata_out(macro_rd_data[bank][column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .wen_in   (bank_wr_en[bank]),
+                .waddr_in (macro_wr_addr),
+                .wdata_in (macro_wr_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .wmask_in (macro_mask)
+            );
+          end
+          default:
+          begin : gen_no_macro
+          end
+        endcase
+      end
     end
   end
 

@@ -3,7 +3,7 @@
 module tb_lrx_ram;
 
   localparam int WATCHDOG_CYCLES = 200000;
-  localparam int NUM_AGENTS = 5;
+  localparam int NUM_AGENTS = 6;
 
   logic clk = 0;
   always #5 clk = ~clk;
@@ -61,6 +61,17 @@ module tb_lrx_ram;
       .i_clk   (clk),
       .o_done  (done[4]),
       .o_errors(errors[4])
+  );
+
+  // Six banks of two 128x64 register files side by side
+  tb_ram_1r1w_agent #(
+      .DEPTH(768),
+      .WIDTH(128),
+      .EXPECTED_SHAPE(3)
+  ) u_1r1w_banked (
+      .i_clk   (clk),
+      .o_done  (done[5]),
+      .o_errors(errors[5])
   );
 
   initial begin
