@@ -3,10 +3,15 @@ pkg/lrx_tables_pkg.sv
 backend/lrx_rs_decoder_pkg.sv
 backend/lrx_payload_pkg.sv
 backend/lrx_dma_pkg.sv
+backend/lrx_canceller_pkg.sv
 common/lrx_ram_sp.sv
 common/lrx_ram_1r1w.sv
 common/lrx_fifo.sv
 common/lrx_cordic.sv
+backend/lrx_canceller_ring.sv
+backend/lrx_canceller_rise.sv
+backend/lrx_canceller_lms.sv
+backend/lrx_canceller.sv
 backend/lrx_matched_filter.sv
 backend/lrx_burst_detect.sv
 backend/lrx_farrow.sv

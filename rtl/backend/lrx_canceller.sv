@@ -1,0 +1,787 @@
+// Adjacent-channel interference canceller. Every channel-filter sample passes
+// in the cycle it arrives: a channel that is not a victim unchanged, a victim
+// with the output that was computed for this period when its previous sample
+// arrived. Each victim sample is written into the delay line and starts a
+// compute of the next output from the sample D periods back: the source's
+// ring entries in the tap window are read, the usable ones multiplied with
+// the victim's taps, and the leakage, turned into the victim's frame, is
+// subtracted in headroom mode. The error, turned back, then updates the taps
+// of the usable symbols. One compute engine on a fixed schedule serves all
+// victims, and a compute may overlap the next one by a few cycles only.
+
+module lrx_canceller
+  import lrx_pkg::*;
+  import lrx_canceller_pkg::*;
+(
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
+    input  chan_mask_t                                   i_enable,
+    input  chan_mask_t                                   i_cancel_enable,
+    input  logic         [NUM_CHANNELS-1:0][ CHAN_W-1:0] i_cancel_source,
+    input  cancel_step_t                                 i_step_fast,
+    input  cancel_step_t                                 i_step_slow,
+    input  logic         [NUM_CHANNELS-1:0][PHASE_W-1:0] i_phase_increment,
+    input  chan_mask_t                                   i_retune,
+    input  logic                                         i_valid,
+    input  cf_sample_t                                   i_sample,
+    output logic                                         o_valid,
+    output cf_sample_t                                   o_sample,
+    input  logic                                         i_symbol_valid,
+    input  symbol_t                                      i_symbol,
+    input  chan_mask_t                                   i_squelch_open,
+    input  chan_mask_t                                   i_frame_active,
+    input  chan_t                                        i_reference_channel,
+    input  period_t                                      i_reference_period,
+    output logic                                         o_reference,
+    output chan_mask_t                                   o_victim,
+    output chan_event_t                                  o_saturation
+);
+
+  localparam int MAX_EXP = 2 ** EXP_W - 1;
+  localparam int LANES_W = NUM_ANTENNAS * $bits(cf_lane_t);
+  localparam int TAP_WORD_W = NUM_ANTENNAS * $bits(tap_t);
+  localparam int PERIODS = 2 ** PERIOD_W;
+  localparam int BLOCK_W = $clog2(CF_BLOCK);
+  localparam int ANGLE_BITS = 2 + TUNER_LUT_ADDR_W;
+  localparam period_t DELAY_OFFSET = PERIOD_W'(PERIODS + 1 - CANCEL_DELAY);
+  localparam period_t WINDOW_OFFSET = PERIOD_W'(PERIODS + CANCEL_LEAD + 1 - CANCEL_DELAY);
+  localparam period_t FIRST_OFFSET = PERIOD_W'(2 * PERIODS + CANCEL_LEAD + 2 - CANCEL_DELAY
+                                               - CANCEL_TAPS);
+  localparam period_t TAP_SPAN = PERIOD_W'(CANCEL_TAPS);
+  localparam logic [FILL_W-1:0] FULL_FILL = FILL_W'(CANCEL_DELAY);
+  localparam logic [FILL_W-1:0] READ_FILL = FILL_W'(CANCEL_DELAY - 1);
+  localparam candidate_t LAST_CANDIDATE = CANDIDATE_W'(CANDIDATES - 1);
+  localparam exponent_t TOP_EXPONENT = EXP_W'(MAX_EXP);
+
+  typedef cf_lane_t [NUM_ANTENNAS-1:0] lanes_t;
+  typedef tap_t [NUM_ANTENNAS-1:0] tap_word_t;
+  typedef logic [TAP_ADDR_W-1:0] tap_address_t;
+
+  typedef struct packed {
+    logic                         usable;
+    tap_index_t                   tap;
+    sym_lane_t [NUM_ANTENNAS-1:0] lane;
+  } candidate_entry_t;
+
+  // Settings taken at the rising enable
+  chan_mask_t enabled_r;
+  chan_mask_t victim_r;
+  chan_t source_r[NUM_CHANNELS];
+  chan_mask_t rising;
+  chan_mask_t start_toggle;
+  period_t start_ready[NUM_CHANNELS];
+
+  assign rising = i_enable & ~enabled_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enabled_r <= '0;
+      victim_r  <= '0;
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        source_r[channel] <= '0;
+      end
+    end else begin
+      enabled_r <= i_enable;
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (!i_enable[channel]) begin
+          victim_r[channel] <= 1'b0;
+        end else if (rising[channel]) begin
+          victim_r[channel] <= i_cancel_enable[channel];
+          source_r[channel] <= i_cancel_source[channel];
+        end
+      end
+    end
+  end
+
+  assign o_victim = victim_r;
+
+  // Arrival
+  chan_t arrive_channel;
+  chan_t arrive_source;
+  logic arrive_victim;
+  logic arrive_active;
+  chan_mask_t retune_hit;
+
+  assign arrive_channel = i_sample.channel;
+  assign arrive_source = source_r[arrive_channel];
+  assign arrive_victim = i_valid && victim_r[arrive_channel];
+  assign arrive_active = arrive_source != arrive_channel && i_enable[arrive_source]
+                         && !victim_r[arrive_source];
+
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      retune_hit[channel] = i_retune[channel] || i_retune[source_r[channel]];
+    end
+  end
+
+  // Per-victim state of the sample path
+  chan_mask_t computed_r;
+  lanes_t stored_lanes_r[NUM_CHANNELS];
+  chan_mask_t stored_saturated_r;
+  chan_mask_t stored_reference_r;
+  logic [FILL_W-1:0] fill_r[NUM_CHANNELS];
+  chan_mask_t retune_pending_r;
+  chan_mask_t dropped_r;
+  chan_mask_t keep;
+
+  // Sample path, no added cycle
+  assign o_valid = i_valid;
+
+  always_comb begin
+    o_sample = i_sample;
+    if (victim_r[arrive_channel]) begin
+      o_sample.lane = computed_r[arrive_channel] ? stored_lanes_r[arrive_channel] : '0;
+    end
+  end
+
+  assign o_saturation.valid = arrive_victim && computed_r[arrive_channel]
+                              && stored_saturated_r[arrive_channel];
+  assign o_saturation.channel = arrive_channel;
+
+  // Retunes wait for the victim's next sample, and a compute started before
+  // a disable writes nothing back after it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retune_pending_r <= '0;
+      dropped_r <= '0;
+    end else begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (!i_enable[channel]) begin
+          retune_pending_r[channel] <= 1'b0;
+          dropped_r[channel] <= 1'b1;
+        end else if (arrive_victim && arrive_channel == chan_t'(channel)) begin
+          retune_pending_r[channel] <= 1'b0;
+          dropped_r[channel] <= 1'b0;
+        end else if (retune_hit[channel]) begin
+          retune_pending_r[channel] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign keep = i_enable & ~dropped_r;
+
+  // Compute launch, held until the next one
+  logic job_valid_r;
+  chan_t job_channel_r;
+  chan_t job_source_r;
+  period_t job_period_r;
+  lanes_t job_lanes_r;
+  logic job_active_r;
+  logic job_retune_r;
+  logic job_first_r;
+  logic job_filled_r;
+  logic job_block_start_r;
+  logic job_squelch_r;
+  logic job_frame_r;
+  cancel_step_t job_step_fast_r;
+  cancel_step_t job_step_slow_r;
+  logic [PHASE_W-1:0] job_difference_r;
+  period_t job_window_r;
+  slot_t job_first_slot_r;
+  logic [DELAY_POS_W-1:0] job_read_position_r;
+  tap_address_t job_tap_base_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_valid_r <= 1'b0;
+    end else begin
+      job_valid_r <= arrive_victim;
+    end
+    if (arrive_victim) begin
+      job_channel_r <= arrive_channel;
+      job_source_r <= arrive_source;
+      job_period_r <= i_sample.period;
+      job_lanes_r <= i_sample.lane;
+      job_active_r <= arrive_active;
+      job_retune_r <= retune_pending_r[arrive_channel] || retune_hit[arrive_channel];
+      job_first_r <= !computed_r[arrive_channel];
+      job_filled_r <= fill_r[arrive_channel] >= READ_FILL;
+      job_block_start_r <= BLOCK_W'(i_sample.period + 1'b1) == '0;
+      job_squelch_r <= i_squelch_open[arrive_channel];
+      job_frame_r <= i_frame_active[arrive_channel];
+      job_step_fast_r <= i_step_fast;
+      job_step_slow_r <= i_step_slow;
+      job_difference_r <= i_phase_increment[arrive_source] - i_phase_increment[arrive_channel];
+      job_window_r <= i_sample.period + WINDOW_OFFSET;
+      job_first_slot_r <= SLOT_W'((i_sample.period + FIRST_OFFSET) >> SLOT_LSB);
+      job_read_position_r <= DELAY_POS_W'(i_sample.period + DELAY_OFFSET);
+      job_tap_base_r <= TAP_ADDR_W'(arrive_channel * CANCEL_TAPS);
+    end
+  end
+
+  // Delay line of both antennas, written and read in the cycle after arrival
+  logic [LANES_W-1:0] delay_word;
+  lanes_t delayed_r;
+
+  lrx_ram_1r1w #(
+      .DEPTH(NUM_CHANNELS * DELAY_DEPTH),
+      .WIDTH(LANES_W)
+  ) u_delay (
+      .i_clk    (i_clk),
+      .i_wr_en  (job_valid_r),
+      .i_wr_addr({job_channel_r, job_period_r[DELAY_POS_W-1:0]}),
+      .i_wr_data(job_lanes_r),
+      .i_rd_en  (job_valid_r),
+      .i_rd_addr({job_channel_r, job_read_position_r}),
+      .o_rd_data(delay_word)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        fill_r[channel] <= '0;
+      end
+    end else begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (!i_enable[channel]) begin
+          fill_r[channel] <= '0;
+        end else if (job_valid_r && keep[channel] && job_channel_r == chan_t'(channel)
+                     && fill_r[channel] != FULL_FILL) begin
+          fill_r[channel] <= fill_r[channel] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Clears of the taps and the phase difference
+  chan_mask_t applied_r;
+  logic clear_start;
+  logic clear_r;
+  logic stage2_r;
+
+  assign clear_start = start_toggle[job_source_r] != applied_r[job_channel_r] && period_due(
+      job_period_r, start_ready[job_source_r]
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      applied_r <= '0;
+    end else begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (rising[channel]) begin
+          applied_r[channel] <= start_toggle[i_cancel_source[channel]];
+        end else if (job_valid_r && clear_start && keep[channel]
+                     && job_channel_r == chan_t'(channel)) begin
+          applied_r[channel] <= start_toggle[job_source_r];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_r  <= 1'b0;
+      stage2_r <= 1'b0;
+    end else begin
+      clear_r  <= job_valid_r && (job_retune_r || clear_start);
+      stage2_r <= job_valid_r;
+    end
+    if (stage2_r) begin
+      delayed_r <= job_filled_r ? lanes_t'(delay_word) : '0;
+    end
+  end
+
+  // Phase difference
+  phase_t phase_r[NUM_CHANNELS];
+  phase_t phase_used_r;
+  phase_t phase_delta_r;
+  logic stage3_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage3_r <= 1'b0;
+    end else begin
+      stage3_r <= stage2_r;
+    end
+    if (job_valid_r) begin
+      phase_delta_r <= PHASE_W'(job_difference_r * PERIOD_WORDS);
+    end
+    if (stage2_r) begin
+      phase_used_r <= clear_r ? '0 : phase_r[job_channel_r];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        phase_r[channel] <= '0;
+      end
+    end else begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (!i_enable[channel]) begin
+          phase_r[channel] <= '0;
+        end else if (stage3_r && keep[channel] && job_channel_r == chan_t'(channel)) begin
+          phase_r[channel] <= phase_used_r + phase_delta_r;
+        end
+      end
+    end
+  end
+
+  // Rotation from the tuner's table, sine then cosine through one lookup
+  logic [ANGLE_BITS-1:0] angle;
+  logic [1:0] quadrant;
+  logic [TUNER_LUT_ADDR_W-1:0] angle_index;
+  logic [TUNER_LUT_ADDR_W-1:0] table_address;
+  logic stage4_r;
+  logic stage5_r;
+  logic [TUNER_LUT_W-1:0] sin_magnitude_r;
+  logic [TUNER_LUT_W-1:0] cos_magnitude_r;
+  rotation_t rotation_sin_r;
+  rotation_t rotation_cos_r;
+
+  assign angle = phase_used_r[PHASE_W-1-:ANGLE_BITS];
+  assign quadrant = angle[ANGLE_BITS-1-:2];
+  assign angle_index = angle[TUNER_LUT_ADDR_W-1:0];
+
+  always_comb begin
+    if (stage4_r) begin
+      table_address = quadrant[0] ? angle_index : ~angle_index;
+    end else begin
+      table_address = quadrant[0] ? ~angle_index : angle_index;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage4_r <= 1'b0;
+      stage5_r <= 1'b0;
+    end else begin
+      stage4_r <= stage3_r;
+      stage5_r <= stage4_r;
+    end
+    if (stage3_r) begin
+      sin_magnitude_r <= lrx_tables_pkg::TUNER_SINE[table_address];
+    end
+    if (stage4_r) begin
+      cos_magnitude_r <= lrx_tables_pkg::TUNER_SINE[table_address];
+    end
+    if (stage5_r) begin
+      rotation_sin_r <= quadrant[1] ? -$signed(
+          {1'b0, sin_magnitude_r}
+      ) : $signed(
+          {1'b0, sin_magnitude_r}
+      );
+      rotation_cos_r <= (quadrant[1] ^ quadrant[0]) ? -$signed(
+          {1'b0, cos_magnitude_r}
+      ) : $signed(
+          {1'b0, cos_magnitude_r}
+      );
+    end
+  end
+
+  // Ring reads of the source's window, one slot a cycle
+  logic read_busy_r;
+  candidate_t read_index_r;
+  logic ring_read;
+  slot_t ring_slot;
+  ring_entry_t ring_entry;
+  logic ring_written;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_busy_r  <= 1'b0;
+      read_index_r <= '0;
+    end else if (arrive_victim) begin
+      read_busy_r  <= 1'b1;
+      read_index_r <= '0;
+    end else if (read_busy_r) begin
+      read_busy_r  <= read_index_r != LAST_CANDIDATE;
+      read_index_r <= read_index_r + 1'b1;
+    end
+  end
+
+  assign ring_read = read_busy_r && job_active_r;
+  assign ring_slot = job_first_slot_r + SLOT_W'(read_index_r);
+
+  lrx_canceller_ring u_ring (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_enable      (i_enable),
+      .i_symbol_valid(i_symbol_valid),
+      .i_symbol      (i_symbol),
+      .i_read        (ring_read),
+      .i_read_channel(job_source_r),
+      .i_read_slot   (ring_slot),
+      .o_read_entry  (ring_entry),
+      .o_read_written(ring_written),
+      .o_start_toggle(start_toggle),
+      .o_start_ready (start_ready)
+  );
+
+  logic fetch_valid_r;
+  logic fetch_first_r;
+  logic fetch_last_r;
+  candidate_t fetch_index_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_valid_r <= 1'b0;
+    end else begin
+      fetch_valid_r <= read_busy_r;
+    end
+    fetch_first_r <= read_busy_r && read_index_r == '0;
+    fetch_last_r  <= read_busy_r && read_index_r == LAST_CANDIDATE;
+    fetch_index_r <= read_index_r;
+  end
+
+  // Usable rule of each candidate
+  logic cand_valid_r;
+  logic cand_first_r;
+  logic cand_last_r;
+  candidate_t cand_index_r;
+  ring_entry_t cand_entry_r;
+  logic cand_written_r;
+  period_t cand_distance;
+  tap_index_t cand_tap;
+  logic cand_usable;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cand_valid_r <= 1'b0;
+    end else begin
+      cand_valid_r <= fetch_valid_r;
+    end
+    cand_first_r <= fetch_first_r;
+    cand_last_r <= fetch_last_r;
+    cand_index_r <= fetch_index_r;
+    cand_entry_r <= ring_entry;
+    cand_written_r <= ring_written;
+  end
+
+  assign cand_distance = job_window_r - cand_entry_r.position;
+  assign cand_tap = TAP_INDEX_W'(cand_distance);
+  assign cand_usable = cand_valid_r && job_active_r && cand_written_r
+                       && cand_distance < TAP_SPAN
+                       && period_due(
+      job_period_r, cand_entry_r.ready
+  ) && cand_entry_r.squelch;
+
+  // Candidates kept for the update pass
+  candidate_entry_t buffer_r[CANDIDATES];
+
+  always_ff @(posedge i_clk) begin
+    if (cand_valid_r) begin
+      buffer_r[cand_index_r].usable <= cand_usable;
+      buffer_r[cand_index_r].tap <= cand_tap;
+      buffer_r[cand_index_r].lane <= cand_entry_r.lane;
+    end
+  end
+
+  // Usable set of the compute
+  logic any_usable_r;
+  exponent_t emax_r[NUM_ANTENNAS];
+
+  always_ff @(posedge i_clk) begin
+    if (cand_valid_r) begin
+      any_usable_r <= (!cand_first_r && any_usable_r) || cand_usable;
+      for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
+        if (cand_first_r || (cand_usable && cand_entry_r.lane[lane].exponent > emax_r[lane])) begin
+          emax_r[lane] <= cand_usable ? cand_entry_r.lane[lane].exponent : '0;
+        end
+      end
+    end
+  end
+
+  // Taps and their written flags
+  logic [CANCEL_TAPS-1:0] tap_written_r[NUM_CHANNELS];
+  logic tap_read;
+  tap_address_t tap_read_address;
+  logic [TAP_WORD_W-1:0] tap_word;
+  logic tap_write;
+  tap_address_t tap_write_address;
+  tap_word_t tap_write_word;
+  logic cand_tap_written;
+
+  logic update_read;
+  tap_address_t update_read_address;
+
+  assign cand_tap_written = tap_written_r[job_channel_r][cand_tap];
+  assign tap_read = (cand_usable && cand_tap_written) || update_read;
+  assign tap_read_address = update_read ? update_read_address : job_tap_base_r + TAP_ADDR_W'(cand_tap);
+
+  lrx_ram_1r1w #(
+      .DEPTH(TAP_DEPTH),
+      .WIDTH(TAP_WORD_W)
+  ) u_taps (
+      .i_clk    (i_clk),
+      .i_wr_en  (tap_write),
+      .i_wr_addr(tap_write_address),
+      .i_wr_data(tap_write_word),
+      .i_rd_en  (tap_read),
+      .i_rd_addr(tap_read_address),
+      .o_rd_data(tap_word)
+  );
+
+  // Leakage pass operands
+  logic leak_valid_r;
+  logic leak_first_r;
+  logic leak_last_r;
+  logic leak_use_r;
+  sym_lane_t [NUM_ANTENNAS-1:0] leak_lane_r;
+  tap_word_t leak_taps;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      leak_valid_r <= 1'b0;
+    end else begin
+      leak_valid_r <= cand_valid_r;
+    end
+    leak_first_r <= cand_first_r;
+    leak_last_r  <= cand_last_r;
+    leak_use_r   <= cand_usable && cand_tap_written;
+    leak_lane_r  <= cand_entry_r.lane;
+  end
+
+  assign leak_taps = leak_use_r ? tap_word_t'(tap_word) : '0;
+
+  // Block mode, step and update setting, once the usable set is known
+  logic summary_valid_r;
+  logic [NUM_ANTENNAS-1:0] mode_r[NUM_CHANNELS];
+  logic [NUM_ANTENNAS-1:0] mode_now;
+  logic [NUM_ANTENNAS-1:0] cancel_r;
+  logic referenced_r;
+  logic hold_r;
+  logic rise_valid;
+  logic rise_hold;
+  logic slow_step;
+  cancel_step_t step;
+  norm_t norm_r[NUM_ANTENNAS];
+  logic [NUM_ANTENNAS-1:0] update_enable_r;
+  chan_t update_channel_r;
+  tap_address_t update_tap_base_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      summary_valid_r <= 1'b0;
+    end else begin
+      summary_valid_r <= cand_valid_r && cand_last_r;
+    end
+    if (rise_valid) begin
+      hold_r <= rise_hold;
+    end
+  end
+
+  assign slow_step = job_squelch_r || job_frame_r || hold_r;
+  assign step = slow_step ? job_step_slow_r : job_step_fast_r;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
+      if (job_block_start_r || job_first_r) begin
+        mode_now[lane] = job_active_r && delayed_r[lane].exponent != TOP_EXPONENT && any_usable_r;
+      end else begin
+        mode_now[lane] = mode_r[job_channel_r][lane];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (summary_valid_r) begin
+      referenced_r <= '0;
+      for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
+        cancel_r[lane] <= mode_now[lane] && delayed_r[lane].exponent != TOP_EXPONENT;
+        update_enable_r[lane] <= mode_now[lane] && delayed_r[lane].exponent != TOP_EXPONENT
+                                 && any_usable_r;
+        norm_r[lane] <= NORM_W'({emax_r[lane], 1'b0}) + NORM_W'(step);
+        if (mode_now[lane] && delayed_r[lane].exponent != TOP_EXPONENT && any_usable_r) begin
+          referenced_r <= 1'b1;
+        end
+      end
+      update_channel_r  <= job_channel_r;
+      update_tap_base_r <= job_tap_base_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        mode_r[channel] <= '0;
+      end
+    end else begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (!i_enable[channel]) begin
+          mode_r[channel] <= '0;
+        end else if (summary_valid_r && keep[channel] && job_channel_r == chan_t'(channel)) begin
+          mode_r[channel] <= mode_now;
+        end
+      end
+    end
+  end
+
+  // Rise detector on the delay line's input
+  lrx_canceller_rise u_rise (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_enable (i_enable),
+      .i_valid  (job_valid_r),
+      .i_channel(job_channel_r),
+      .i_lane   (job_lanes_r),
+      .o_valid  (rise_valid),
+      .o_hold   (rise_hold)
+  );
+
+  // Update pass, started by the error of the compute
+  logic [NUM_ANTENNAS-1:0] error_valid;
+  logic update_busy_r;
+  candidate_t update_index_r;
+  logic update_issue;
+  candidate_t update_index;
+  candidate_entry_t update_entry;
+
+  assign update_issue = error_valid[ANTENNA_A] || update_busy_r;
+  assign update_index = error_valid[ANTENNA_A] ? '0 : update_index_r;
+  assign update_entry = buffer_r[update_index];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      update_busy_r  <= 1'b0;
+      update_index_r <= '0;
+    end else if (update_issue) begin
+      update_busy_r  <= update_index != LAST_CANDIDATE;
+      update_index_r <= update_index + 1'b1;
+    end
+  end
+
+  // Tap addresses of the update pass: read two cycles after the issue,
+  // written five cycles after it
+  localparam int UPDATE_STAGES = 5;
+
+  logic update_valid_r[1:UPDATE_STAGES];
+  logic update_use_r[1:UPDATE_STAGES];
+  tap_index_t update_tap_r[1:UPDATE_STAGES];
+  logic update_written_r;
+  tap_word_t update_taps_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 1; stage <= UPDATE_STAGES; stage++) begin
+        update_valid_r[stage] <= 1'b0;
+      end
+    end else begin
+      update_valid_r[1] <= update_issue;
+      for (int stage = 2; stage <= UPDATE_STAGES; stage++) begin
+        update_valid_r[stage] <= update_valid_r[stage-1];
+      end
+    end
+    update_use_r[1] <= update_entry.usable;
+    update_tap_r[1] <= update_entry.tap;
+    for (int stage = 2; stage <= UPDATE_STAGES; stage++) begin
+      update_use_r[stage] <= update_use_r[stage-1];
+      update_tap_r[stage] <= update_tap_r[stage-1];
+    end
+    update_written_r <= tap_written_r[update_channel_r][update_tap_r[2]];
+    update_taps_r <= (update_valid_r[3] && update_written_r) ? tap_word_t'(tap_word) : '0;
+  end
+
+  assign update_read = update_valid_r[2] && update_use_r[2];
+  assign update_read_address = update_tap_base_r + TAP_ADDR_W'(update_tap_r[2]);
+
+  assign tap_write = update_valid_r[UPDATE_STAGES] && update_use_r[UPDATE_STAGES]
+                     && |update_enable_r && keep[update_channel_r];
+  assign tap_write_address = update_tap_base_r + TAP_ADDR_W'(update_tap_r[UPDATE_STAGES]);
+
+  // Written flags: a clear is one cycle, a tap reads as zero until written again
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        tap_written_r[channel] <= '0;
+      end
+    end else begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (!i_enable[channel] || (clear_r && job_channel_r == chan_t'(channel))) begin
+          tap_written_r[channel] <= '0;
+        end else if (tap_write && update_channel_r == chan_t'(channel)) begin
+          tap_written_r[channel][update_tap_r[UPDATE_STAGES]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Datapath of each antenna, in lockstep
+  logic [NUM_ANTENNAS-1:0] out_valid;
+  lanes_t out_lanes;
+  logic [NUM_ANTENNAS-1:0] out_saturated;
+
+  for (genvar lane = 0; lane < NUM_ANTENNAS; lane++) begin : gen_antenna
+    lrx_canceller_lms u_lms (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_leak_valid   (leak_valid_r),
+        .i_leak_first   (leak_first_r),
+        .i_leak_last    (leak_last_r),
+        .i_leak_tap     (leak_taps[lane]),
+        .i_leak_symbol  (leak_lane_r[lane]),
+        .i_cos          (rotation_cos_r),
+        .i_sin          (rotation_sin_r),
+        .i_delayed      (delayed_r[lane]),
+        .i_cancel       (cancel_r[lane]),
+        .i_update_valid (update_issue),
+        .i_update_symbol(update_entry.lane[lane]),
+        .i_update_norm  (norm_r[lane]),
+        .i_update_enable(update_enable_r[lane]),
+        .i_update_tap   (update_taps_r[lane]),
+        .o_out_valid    (out_valid[lane]),
+        .o_out          (out_lanes[lane]),
+        .o_saturated    (out_saturated[lane]),
+        .o_error_valid  (error_valid[lane]),
+        .o_tap          (tap_write_word[lane])
+    );
+  end
+
+  // Stored output of the victim's next period
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      computed_r <= '0;
+    end else begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (!i_enable[channel]) begin
+          computed_r[channel] <= 1'b0;
+        end else if (out_valid[ANTENNA_A] && keep[channel] && job_channel_r == chan_t'(channel)) begin
+          computed_r[channel] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_valid[ANTENNA_A]) begin
+      stored_lanes_r[job_channel_r] <= out_lanes;
+      stored_saturated_r[job_channel_r] <= |out_saturated;
+      stored_reference_r[job_channel_r] <= referenced_r;
+    end
+  end
+
+  // Reference flags of the last 256 periods, written for every output
+  logic flag_write_r;
+  chan_t flag_channel_r;
+  period_t flag_period_r;
+  logic flag_value_r;
+  chan_mask_t reference_r[PERIODS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flag_write_r <= 1'b0;
+    end else begin
+      flag_write_r <= i_valid;
+    end
+    flag_channel_r <= arrive_channel;
+    flag_period_r <= i_sample.period;
+    flag_value_r <= arrive_victim && computed_r[arrive_channel]
+                    && stored_reference_r[arrive_channel];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int period = 0; period < PERIODS; period++) begin
+        reference_r[period] <= '0;
+      end
+      o_reference <= 1'b0;
+    end else begin
+      if (flag_write_r) begin
+        reference_r[flag_period_r][flag_channel_r] <= flag_value_r;
+      end
+      o_reference <= reference_r[i_reference_period][i_reference_channel];
+    end
+  end
+
+endmodule

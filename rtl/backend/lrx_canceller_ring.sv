@@ -1,0 +1,182 @@
+// Symbol rings of the interference canceller. Every symbol the detector takes
+// is registered and written into its channel's ring at slot q[5:2] of its
+// nominal position q = period - slip, one token a cycle and never stalled.
+// Written flags per slot are kept in registers and held clear while the
+// channel is disabled. The compute engine reads one slot a cycle through the
+// second port. Each channel also keeps a toggle and the ready period of its
+// newest burst-start token for the victims' tap clears.
+
+module lrx_canceller_ring
+  import lrx_pkg::*;
+  import lrx_canceller_pkg::*;
+(
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    input  chan_mask_t  i_enable,
+    input  logic        i_symbol_valid,
+    // Only the fields a ring entry keeps are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  symbol_t     i_symbol,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        i_read,
+    input  chan_t       i_read_channel,
+    input  slot_t       i_read_slot,
+    output ring_entry_t o_read_entry,
+    output logic        o_read_written,
+    output chan_mask_t  o_start_toggle,
+    output period_t     o_start_ready [NUM_CHANNELS]
+);
+
+  // Token register
+  logic token_valid_r;
+  chan_t token_channel_r;
+  logic token_start_r;
+  ring_entry_t token_entry_r;
+  slot_t token_slot;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      token_valid_r <= 1'b0;
+    end else begin
+      token_valid_r <= i_symbol_valid && i_enable[i_symbol.channel];
+    end
+    token_channel_r <= i_symbol.channel;
+    token_start_r <= i_symbol.burst_start;
+    token_entry_r.position <= i_symbol.period - period_t'(i_symbol.slip);
+    token_entry_r.ready <= i_symbol.ready;
+    token_entry_r.squelch <= i_symbol.squelch;
+    token_entry_r.lane <= i_symbol.lane;
+  end
+
+  assign token_slot = token_entry_r.position[SLOT_LSB+:SLOT_W];
+
+  // Entries
+  logic token_write;
+  logic [RING_ADDR_W-1:0] write_address;
+  logic [RING_ADDR_W-1:0] read_address;
+  logic [$bits(ring_entry_t)-1:0] read_word;
+
+  assign token_write   = token_valid_r && i_enable[token_channel_r];
+  assign write_address = {token_channel_r, token_slot};
+  assign read_address  = {i_read_channel, i_read_slot};
+
+  lrx_ram_1r1w #(
+      .DEPTH(RING_DEPTH),
+      .WIDTH($bits(ring_entry_t))
+  ) u_entries (
+      .i_clk    (i_clk),
+      .i_wr_en  (token_write),
+      .i_wr_addr(write_address),
+      .i_wr_data(token_entry_r),
+      .i_rd_en  (i_read),
+      .i_rd_addr(read_address),
+      .o_rd_data(read_word)
+  );
+
+  assign o_read_entry = ring_entry_t'(read_word);
+
+  // Written flags, read in the same cycle as the entry
+  logic [CANCEL_SLOTS-1:0] written_r[NUM_CHANNELS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        written_r[channel] <= '0;
+      end
+    end else begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (!i_enable[channel]) begin
+          written_r[channel] <= '0;
+        end else if (token_write && token_channel_r == chan_t'(channel)) begin
+          written_r[channel][token_slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_read) begin
+      o_read_written <= written_r[i_read_channel][i_read_slot];
+    end
+  end
+
+  // Newest burst start of every channel
+  chan_mask_t start_toggle_r;
+  period_t start_ready_r[NUM_CHANNELS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_toggle_r <= '0;
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        start_ready_r[channel] <= '0;
+      end
+    end else if (token_write && token_start_r) begin
+      start_toggle_r[token_channel_r] <= !start_toggle_r[token_channel_r];
+      start_ready_r[token_channel_r]  <= token_entry_r.ready;
+    end
+  end
+
+  assign o_start_toggle = start_toggle_r;
+  assign o_start_ready  = start_ready_r;
+
+`ifndef SYNTHESIS
+  // Shadow of the written entries, to check the read port against
+  ring_entry_t shadow_r[NUM_CHANNELS][CANCEL_SLOTS];
+  logic read_r;
+  chan_t read_channel_r;
+  slot_t read_slot_r;
+  ring_entry_t expected_entry_r;
+  logic expected_written_r;
+
+  always_ff @(posedge i_clk) begin
+    if (token_write) begin
+      shadow_r[token_channel_r][token_slot] <= token_entry_r;
+    end
+    read_r <= i_rst_n && i_read;
+    if (i_read) begin
+      read_channel_r <= i_read_channel;
+      read_slot_r <= i_read_slot;
+      expected_entry_r <= shadow_r[i_read_channel][i_read_slot];
+      expected_written_r <= written_r[i_read_channel][i_read_slot];
+    end
+  end
+
+  // A written slot reads back the newest token written to it before the read
+  read_entry_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   read_r && expected_written_r |-> o_read_entry == expected_entry_r)
+  else
+    $error(
+        "lrx_canceller_ring: slot %0d of channel %0d read back a different entry",
+        read_slot_r,
+        read_channel_r
+    );
+
+  read_flag_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   read_r |-> o_read_written == expected_written_r)
+  else $error("lrx_canceller_ring: written flag of the read slot changed under the read");
+
+  // Tokens of a disabled channel are dropped and its slots stay clear
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : gen_channel_check
+    disabled_clear_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+        i_enable[channel]
+    ) |-> written_r[channel] == '0)
+    else $error("lrx_canceller_ring: channel %0d has written slots while disabled", channel);
+  end
+
+  // Every accepted token lands in the slot of its nominal position
+  token_slot_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) token_write |=> written_r[$past(
+      token_channel_r
+  )][$past(
+      token_slot
+  )])
+  else $error("lrx_canceller_ring: token left its slot unmarked");
+
+  cover_start_token :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) token_write && token_start_r);
+`endif
+
+endmodule
