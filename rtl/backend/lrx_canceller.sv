@@ -28,7 +28,7 @@ module lrx_canceller
     output cf_sample_t                                   o_sample,
     input  logic                                         i_symbol_valid,
     input  symbol_t                                      i_symbol,
-    input  chan_mask_t                                   i_squelch_open,
+    input  chan_mask_t                                   i_acquiring,
     input  chan_mask_t                                   i_frame_active,
     input  chan_t                                        i_reference_channel,
     input  period_t                                      i_reference_period,
@@ -117,7 +117,6 @@ module lrx_canceller
   // Per-victim state of the sample path
   chan_mask_t computed_r;
   lanes_t stored_lanes_r[NUM_CHANNELS];
-  chan_mask_t stored_saturated_r;
   chan_mask_t stored_reference_r;
   logic [FILL_W-1:0] fill_r[NUM_CHANNELS];
   chan_mask_t retune_pending_r;
@@ -134,9 +133,6 @@ module lrx_canceller
     end
   end
 
-  assign o_saturation.valid = arrive_victim && computed_r[arrive_channel]
-                              && stored_saturated_r[arrive_channel];
-  assign o_saturation.channel = arrive_channel;
 
   // Retunes wait for the victim's next sample, and a compute started before
   // a disable writes nothing back after it
@@ -172,7 +168,7 @@ module lrx_canceller
   logic job_first_r;
   logic job_filled_r;
   logic job_block_start_r;
-  logic job_squelch_r;
+  logic job_acquiring_r;
   logic job_frame_r;
   cancel_step_t job_step_fast_r;
   cancel_step_t job_step_slow_r;
@@ -198,7 +194,7 @@ module lrx_canceller
       job_first_r <= !computed_r[arrive_channel];
       job_filled_r <= fill_r[arrive_channel] >= READ_FILL;
       job_block_start_r <= BLOCK_W'(i_sample.period + 1'b1) == '0;
-      job_squelch_r <= i_squelch_open[arrive_channel];
+      job_acquiring_r <= i_acquiring[arrive_channel];
       job_frame_r <= i_frame_active[arrive_channel];
       job_step_fast_r <= i_step_fast;
       job_step_slow_r <= i_step_slow;
@@ -562,7 +558,7 @@ module lrx_canceller
     end
   end
 
-  assign slow_step = job_squelch_r || job_frame_r || hold_r;
+  assign slow_step = job_acquiring_r || job_frame_r || hold_r;
   assign step = slow_step ? job_step_slow_r : job_step_fast_r;
 
   always_comb begin
@@ -746,9 +742,18 @@ module lrx_canceller
   always_ff @(posedge i_clk) begin
     if (out_valid[ANTENNA_A]) begin
       stored_lanes_r[job_channel_r] <= out_lanes;
-      stored_saturated_r[job_channel_r] <= |out_saturated;
       stored_reference_r[job_channel_r] <= referenced_r;
     end
+  end
+
+  // Saturation event in the compute that finds it, also when a disable drops the output
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_saturation.valid <= 1'b0;
+    end else begin
+      o_saturation.valid <= out_valid[ANTENNA_A] && |out_saturated;
+    end
+    o_saturation.channel <= job_channel_r;
   end
 
   // Reference flags of the last 256 periods, written for every output

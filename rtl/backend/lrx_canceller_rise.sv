@@ -1,7 +1,8 @@
 // Rise detector of the interference canceller. For every victim sample at the
 // delay line's input it forms each antenna's log power, runs a short and a
 // slow average of it and starts the slow-step hold when the short average
-// rises RISE_DELTA above the slow one after the warm-up. The state of a
+// rises RISE_DELTA above the slow one, once RISE_WARMUP samples of the channel
+// came before this one. The state of a
 // channel is read and written back within seven cycles, so a sample always
 // finds the previous one of any channel written back.
 
@@ -115,6 +116,7 @@ module lrx_canceller_rise
   average_t s5_short_r[NUM_ANTENNAS];
   average_t s5_slow_r[NUM_ANTENNAS];
   logic [RISE_COUNT_W-1:0] s5_count_r;
+  logic s5_warm_r;
   logic [RISE_HOLD_W-1:0] s5_hold_r;
 
   always_comb begin
@@ -130,6 +132,7 @@ module lrx_canceller_rise
       s5_slow_r[lane]  <= slow_r[lane][s4_channel_r];
     end
     s5_count_r <= (count_r[s4_channel_r] == WARM_COUNT) ? WARM_COUNT : count_r[s4_channel_r] + 1'b1;
+    s5_warm_r <= count_r[s4_channel_r] == WARM_COUNT;
     s5_hold_r <= hold_r[s4_channel_r];
   end
 
@@ -138,6 +141,7 @@ module lrx_canceller_rise
   average_t s6_short_r[NUM_ANTENNAS];
   average_t s6_slow_r[NUM_ANTENNAS];
   logic [RISE_COUNT_W-1:0] s6_count_r;
+  logic s6_warm_r;
   logic [RISE_HOLD_W-1:0] s6_hold_r;
 
   always_comb begin
@@ -153,6 +157,7 @@ module lrx_canceller_rise
       s6_slow_r[lane]  <= RISE_W'($signed({1'b0, s5_slow_r[lane]}) + slow_step[lane]);
     end
     s6_count_r <= s5_count_r;
+    s6_warm_r  <= s5_warm_r;
     s6_hold_r  <= s5_hold_r;
   end
 
@@ -167,7 +172,7 @@ module lrx_canceller_rise
 
   always_comb begin
     for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
-      rise_lane[lane] = s6_count_r == WARM_COUNT
+      rise_lane[lane] = s6_warm_r
                         && LEVEL_W'(s6_short_r[lane] >> RISE_FRAC_W)
                            > LEVEL_W'(s6_slow_r[lane] >> RISE_FRAC_W) + DELTA;
     end
