@@ -10,6 +10,8 @@ common/lrx_fifo.sv
 common/lrx_cordic.sv
 backend/lrx_canceller_ring.sv
 backend/lrx_canceller_rise.sv
+backend/lrx_canceller_phase.sv
+backend/lrx_canceller_taps.sv
 backend/lrx_canceller_lms.sv
 backend/lrx_canceller.sv
 backend/lrx_matched_filter.sv

@@ -39,10 +39,8 @@ module lrx_canceller
 
   localparam int MAX_EXP = 2 ** EXP_W - 1;
   localparam int LANES_W = NUM_ANTENNAS * $bits(cf_lane_t);
-  localparam int TAP_WORD_W = NUM_ANTENNAS * $bits(tap_t);
   localparam int PERIODS = 2 ** PERIOD_W;
   localparam int BLOCK_W = $clog2(CF_BLOCK);
-  localparam int ANGLE_BITS = 2 + TUNER_LUT_ADDR_W;
   localparam period_t DELAY_OFFSET = PERIOD_W'(PERIODS + 1 - CANCEL_DELAY);
   localparam period_t WINDOW_OFFSET = PERIOD_W'(PERIODS + CANCEL_LEAD + 1 - CANCEL_DELAY);
   localparam period_t FIRST_OFFSET = PERIOD_W'(2 * PERIODS + CANCEL_LEAD + 2 - CANCEL_DELAY
@@ -54,14 +52,6 @@ module lrx_canceller
   localparam exponent_t TOP_EXPONENT = EXP_W'(MAX_EXP);
 
   typedef cf_lane_t [NUM_ANTENNAS-1:0] lanes_t;
-  typedef tap_t [NUM_ANTENNAS-1:0] tap_word_t;
-  typedef logic [TAP_ADDR_W-1:0] tap_address_t;
-
-  typedef struct packed {
-    logic                         usable;
-    tap_index_t                   tap;
-    sym_lane_t [NUM_ANTENNAS-1:0] lane;
-  } candidate_entry_t;
 
   // Settings taken at the rising enable
   chan_mask_t enabled_r;
@@ -278,93 +268,22 @@ module lrx_canceller
     end
   end
 
-  // Phase difference
-  phase_t phase_r[NUM_CHANNELS];
-  phase_t phase_used_r;
-  phase_t phase_delta_r;
-  logic stage3_r;
+  // Phase difference and rotation
+  rotation_t rotation_cos;
+  rotation_t rotation_sin;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stage3_r <= 1'b0;
-    end else begin
-      stage3_r <= stage2_r;
-    end
-    if (job_valid_r) begin
-      phase_delta_r <= PHASE_W'(job_difference_r * PERIOD_WORDS);
-    end
-    if (stage2_r) begin
-      phase_used_r <= clear_r ? '0 : phase_r[job_channel_r];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        phase_r[channel] <= '0;
-      end
-    end else begin
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        if (!i_enable[channel]) begin
-          phase_r[channel] <= '0;
-        end else if (stage3_r && keep[channel] && job_channel_r == chan_t'(channel)) begin
-          phase_r[channel] <= phase_used_r + phase_delta_r;
-        end
-      end
-    end
-  end
-
-  // Rotation from the tuner's table, sine then cosine through one lookup
-  logic [ANGLE_BITS-1:0] angle;
-  logic [1:0] quadrant;
-  logic [TUNER_LUT_ADDR_W-1:0] angle_index;
-  logic [TUNER_LUT_ADDR_W-1:0] table_address;
-  logic stage4_r;
-  logic stage5_r;
-  logic [TUNER_LUT_W-1:0] sin_magnitude_r;
-  logic [TUNER_LUT_W-1:0] cos_magnitude_r;
-  rotation_t rotation_sin_r;
-  rotation_t rotation_cos_r;
-
-  assign angle = phase_used_r[PHASE_W-1-:ANGLE_BITS];
-  assign quadrant = angle[ANGLE_BITS-1-:2];
-  assign angle_index = angle[TUNER_LUT_ADDR_W-1:0];
-
-  always_comb begin
-    if (stage4_r) begin
-      table_address = quadrant[0] ? angle_index : ~angle_index;
-    end else begin
-      table_address = quadrant[0] ? ~angle_index : angle_index;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stage4_r <= 1'b0;
-      stage5_r <= 1'b0;
-    end else begin
-      stage4_r <= stage3_r;
-      stage5_r <= stage4_r;
-    end
-    if (stage3_r) begin
-      sin_magnitude_r <= lrx_tables_pkg::TUNER_SINE[table_address];
-    end
-    if (stage4_r) begin
-      cos_magnitude_r <= lrx_tables_pkg::TUNER_SINE[table_address];
-    end
-    if (stage5_r) begin
-      rotation_sin_r <= quadrant[1] ? -$signed(
-          {1'b0, sin_magnitude_r}
-      ) : $signed(
-          {1'b0, sin_magnitude_r}
-      );
-      rotation_cos_r <= (quadrant[1] ^ quadrant[0]) ? -$signed(
-          {1'b0, cos_magnitude_r}
-      ) : $signed(
-          {1'b0, cos_magnitude_r}
-      );
-    end
-  end
+  lrx_canceller_phase u_phase (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_enable    (i_enable),
+      .i_keep      (keep),
+      .i_valid     (stage2_r),
+      .i_channel   (job_channel_r),
+      .i_clear     (clear_r),
+      .i_difference(job_difference_r),
+      .o_cos       (rotation_cos),
+      .o_sin       (rotation_sin)
+  );
 
   // Ring reads of the source's window, one slot a cycle
   logic read_busy_r;
@@ -453,17 +372,6 @@ module lrx_canceller
       job_period_r, cand_entry_r.ready
   ) && cand_entry_r.squelch;
 
-  // Candidates kept for the update pass
-  candidate_entry_t buffer_r[CANDIDATES];
-
-  always_ff @(posedge i_clk) begin
-    if (cand_valid_r) begin
-      buffer_r[cand_index_r].usable <= cand_usable;
-      buffer_r[cand_index_r].tap <= cand_tap;
-      buffer_r[cand_index_r].lane <= cand_entry_r.lane;
-    end
-  end
-
   // Usable set of the compute
   logic any_usable_r;
   exponent_t emax_r[NUM_ANTENNAS];
@@ -478,58 +386,6 @@ module lrx_canceller
       end
     end
   end
-
-  // Taps and their written flags
-  logic [CANCEL_TAPS-1:0] tap_written_r[NUM_CHANNELS];
-  logic tap_read;
-  tap_address_t tap_read_address;
-  logic [TAP_WORD_W-1:0] tap_word;
-  logic tap_write;
-  tap_address_t tap_write_address;
-  tap_word_t tap_write_word;
-  logic cand_tap_written;
-
-  logic update_read;
-  tap_address_t update_read_address;
-
-  assign cand_tap_written = tap_written_r[job_channel_r][cand_tap];
-  assign tap_read = (cand_usable && cand_tap_written) || update_read;
-  assign tap_read_address = update_read ? update_read_address : job_tap_base_r + TAP_ADDR_W'(cand_tap);
-
-  lrx_ram_1r1w #(
-      .DEPTH(TAP_DEPTH),
-      .WIDTH(TAP_WORD_W)
-  ) u_taps (
-      .i_clk    (i_clk),
-      .i_wr_en  (tap_write),
-      .i_wr_addr(tap_write_address),
-      .i_wr_data(tap_write_word),
-      .i_rd_en  (tap_read),
-      .i_rd_addr(tap_read_address),
-      .o_rd_data(tap_word)
-  );
-
-  // Leakage pass operands
-  logic leak_valid_r;
-  logic leak_first_r;
-  logic leak_last_r;
-  logic leak_use_r;
-  sym_lane_t [NUM_ANTENNAS-1:0] leak_lane_r;
-  tap_word_t leak_taps;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      leak_valid_r <= 1'b0;
-    end else begin
-      leak_valid_r <= cand_valid_r;
-    end
-    leak_first_r <= cand_first_r;
-    leak_last_r  <= cand_last_r;
-    leak_use_r   <= cand_usable && cand_tap_written;
-    leak_lane_r  <= cand_entry_r.lane;
-  end
-
-  assign leak_taps = leak_use_r ? tap_word_t'(tap_word) : '0;
 
   // Block mode, step and update setting, once the usable set is known
   logic summary_valid_r;
@@ -616,82 +472,47 @@ module lrx_canceller
       .o_hold   (rise_hold)
   );
 
-  // Update pass, started by the error of the compute
+  // Taps, the candidate buffer and the update pass
+  logic leak_valid;
+  logic leak_first;
+  logic leak_last;
+  tap_word_t leak_taps;
+  sym_lanes_t leak_lanes;
   logic [NUM_ANTENNAS-1:0] error_valid;
-  logic update_busy_r;
-  candidate_t update_index_r;
   logic update_issue;
-  candidate_t update_index;
-  candidate_entry_t update_entry;
+  sym_lanes_t update_lanes;
+  tap_word_t update_taps;
+  tap_word_t new_taps;
 
-  assign update_issue = error_valid[ANTENNA_A] || update_busy_r;
-  assign update_index = error_valid[ANTENNA_A] ? '0 : update_index_r;
-  assign update_entry = buffer_r[update_index];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      update_busy_r  <= 1'b0;
-      update_index_r <= '0;
-    end else if (update_issue) begin
-      update_busy_r  <= update_index != LAST_CANDIDATE;
-      update_index_r <= update_index + 1'b1;
-    end
-  end
-
-  // Tap addresses of the update pass: read two cycles after the issue,
-  // written five cycles after it
-  localparam int UPDATE_STAGES = 5;
-
-  logic update_valid_r[1:UPDATE_STAGES];
-  logic update_use_r[1:UPDATE_STAGES];
-  tap_index_t update_tap_r[1:UPDATE_STAGES];
-  logic update_written_r;
-  tap_word_t update_taps_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int stage = 1; stage <= UPDATE_STAGES; stage++) begin
-        update_valid_r[stage] <= 1'b0;
-      end
-    end else begin
-      update_valid_r[1] <= update_issue;
-      for (int stage = 2; stage <= UPDATE_STAGES; stage++) begin
-        update_valid_r[stage] <= update_valid_r[stage-1];
-      end
-    end
-    update_use_r[1] <= update_entry.usable;
-    update_tap_r[1] <= update_entry.tap;
-    for (int stage = 2; stage <= UPDATE_STAGES; stage++) begin
-      update_use_r[stage] <= update_use_r[stage-1];
-      update_tap_r[stage] <= update_tap_r[stage-1];
-    end
-    update_written_r <= tap_written_r[update_channel_r][update_tap_r[2]];
-    update_taps_r <= (update_valid_r[3] && update_written_r) ? tap_word_t'(tap_word) : '0;
-  end
-
-  assign update_read = update_valid_r[2] && update_use_r[2];
-  assign update_read_address = update_tap_base_r + TAP_ADDR_W'(update_tap_r[2]);
-
-  assign tap_write = update_valid_r[UPDATE_STAGES] && update_use_r[UPDATE_STAGES]
-                     && |update_enable_r && keep[update_channel_r];
-  assign tap_write_address = update_tap_base_r + TAP_ADDR_W'(update_tap_r[UPDATE_STAGES]);
-
-  // Written flags: a clear is one cycle, a tap reads as zero until written again
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        tap_written_r[channel] <= '0;
-      end
-    end else begin
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        if (!i_enable[channel] || (clear_r && job_channel_r == chan_t'(channel))) begin
-          tap_written_r[channel] <= '0;
-        end else if (tap_write && update_channel_r == chan_t'(channel)) begin
-          tap_written_r[channel][update_tap_r[UPDATE_STAGES]] <= 1'b1;
-        end
-      end
-    end
-  end
+  lrx_canceller_taps u_taps (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_enable         (i_enable),
+      .i_keep           (keep),
+      .i_clear          (clear_r),
+      .i_channel        (job_channel_r),
+      .i_tap_base       (job_tap_base_r),
+      .i_cand_valid     (cand_valid_r),
+      .i_cand_first     (cand_first_r),
+      .i_cand_last      (cand_last_r),
+      .i_cand_index     (cand_index_r),
+      .i_cand_usable    (cand_usable),
+      .i_cand_tap       (cand_tap),
+      .i_cand_lanes     (cand_entry_r.lane),
+      .o_leak_valid     (leak_valid),
+      .o_leak_first     (leak_first),
+      .o_leak_last      (leak_last),
+      .o_leak_taps      (leak_taps),
+      .o_leak_lanes     (leak_lanes),
+      .i_update_start   (error_valid[ANTENNA_A]),
+      .i_update_channel (update_channel_r),
+      .i_update_tap_base(update_tap_base_r),
+      .i_update_write   (|update_enable_r),
+      .o_update_valid   (update_issue),
+      .o_update_lanes   (update_lanes),
+      .o_update_taps    (update_taps),
+      .i_new_taps       (new_taps)
+  );
 
   // Datapath of each antenna, in lockstep
   logic [NUM_ANTENNAS-1:0] out_valid;
@@ -702,25 +523,25 @@ module lrx_canceller
     lrx_canceller_lms u_lms (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
-        .i_leak_valid   (leak_valid_r),
-        .i_leak_first   (leak_first_r),
-        .i_leak_last    (leak_last_r),
+        .i_leak_valid   (leak_valid),
+        .i_leak_first   (leak_first),
+        .i_leak_last    (leak_last),
         .i_leak_tap     (leak_taps[lane]),
-        .i_leak_symbol  (leak_lane_r[lane]),
-        .i_cos          (rotation_cos_r),
-        .i_sin          (rotation_sin_r),
+        .i_leak_symbol  (leak_lanes[lane]),
+        .i_cos          (rotation_cos),
+        .i_sin          (rotation_sin),
         .i_delayed      (delayed_r[lane]),
         .i_cancel       (cancel_r[lane]),
         .i_update_valid (update_issue),
-        .i_update_symbol(update_entry.lane[lane]),
+        .i_update_symbol(update_lanes[lane]),
         .i_update_norm  (norm_r[lane]),
         .i_update_enable(update_enable_r[lane]),
-        .i_update_tap   (update_taps_r[lane]),
+        .i_update_tap   (update_taps[lane]),
         .o_out_valid    (out_valid[lane]),
         .o_out          (out_lanes[lane]),
         .o_saturated    (out_saturated[lane]),
         .o_error_valid  (error_valid[lane]),
-        .o_tap          (tap_write_word[lane])
+        .o_tap          (new_taps[lane])
     );
   end
 

@@ -15,12 +15,13 @@ package lrx_canceller_pkg;
   localparam int CANDIDATES = (WINDOW_SLOTS < CANCEL_SLOTS) ? WINDOW_SLOTS : CANCEL_SLOTS;
   localparam int CANDIDATE_W = $clog2(CANDIDATES);
   typedef logic [CANDIDATE_W-1:0] candidate_t;
+  typedef sym_lane_t [NUM_ANTENNAS-1:0] sym_lanes_t;
 
   typedef struct packed {
-    period_t                      position;
-    period_t                      ready;
-    logic                         squelch;
-    sym_lane_t [NUM_ANTENNAS-1:0] lane;
+    period_t    position;
+    period_t    ready;
+    logic       squelch;
+    sym_lanes_t lane;
   } ring_entry_t;
 
   // Taps, both antennas of one tap index in one word
@@ -28,12 +29,15 @@ package lrx_canceller_pkg;
   localparam int TAP_DEPTH = NUM_CHANNELS * CANCEL_TAPS;
   localparam int TAP_ADDR_W = $clog2(TAP_DEPTH);
   typedef logic [TAP_INDEX_W-1:0] tap_index_t;
+  typedef logic [TAP_ADDR_W-1:0] tap_address_t;
   typedef logic signed [CANCEL_TAP_W-1:0] tap_part_t;
 
   typedef struct packed {
     tap_part_t re;
     tap_part_t im;
   } tap_t;
+
+  typedef tap_t [NUM_ANTENNAS-1:0] tap_word_t;
 
   // Delay line, a power of two of periods per channel
   localparam int DELAY_DEPTH = 2 ** $clog2(CANCEL_DELAY);
