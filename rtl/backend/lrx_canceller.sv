@@ -417,6 +417,8 @@ module lrx_canceller
   assign slow_step = job_acquiring_r || job_frame_r || hold_r;
   assign step = slow_step ? job_step_slow_r : job_step_fast_r;
 
+  logic [NUM_ANTENNAS-1:0] cancel_now;
+
   always_comb begin
     for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
       if (job_block_start_r || job_first_r) begin
@@ -424,20 +426,17 @@ module lrx_canceller
       end else begin
         mode_now[lane] = mode_r[job_channel_r][lane];
       end
+      cancel_now[lane] = mode_now[lane] && delayed_r[lane].exponent != TOP_EXPONENT;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (summary_valid_r) begin
-      referenced_r <= '0;
+      cancel_r <= cancel_now;
+      update_enable_r <= any_usable_r ? cancel_now : '0;
+      referenced_r <= any_usable_r && |cancel_now;
       for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
-        cancel_r[lane] <= mode_now[lane] && delayed_r[lane].exponent != TOP_EXPONENT;
-        update_enable_r[lane] <= mode_now[lane] && delayed_r[lane].exponent != TOP_EXPONENT
-                                 && any_usable_r;
         norm_r[lane] <= NORM_W'({emax_r[lane], 1'b0}) + NORM_W'(step);
-        if (mode_now[lane] && delayed_r[lane].exponent != TOP_EXPONENT && any_usable_r) begin
-          referenced_r <= 1'b1;
-        end
       end
       update_channel_r  <= job_channel_r;
       update_tap_base_r <= job_tap_base_r;
@@ -609,5 +608,277 @@ module lrx_canceller
       o_reference <= reference_r[i_reference_period][i_reference_channel];
     end
   end
+
+`ifndef SYNTHESIS
+  localparam int VICTIM_SPACING = NUM_CHANNELS * BOUNDARY_MIN_SPACING;
+  localparam int SINCE_W = $clog2(VICTIM_SPACING + 1);
+  localparam logic [SINCE_W-1:0] SINCE_MAX = SINCE_W'(VICTIM_SPACING);
+
+  // Samples at the boundary's spacing
+  sample_spacing_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid |=> !i_valid [* BOUNDARY_MIN_SPACING - 1])
+  else $error("lrx_canceller: samples closer than %0d cycles", BOUNDARY_MIN_SPACING);
+
+  // A victim's samples carry consecutive periods, at least 640 cycles apart
+  logic [SINCE_W-1:0] since_r[NUM_CHANNELS];
+  chan_mask_t seen_r;
+  period_t last_period_r[NUM_CHANNELS];
+
+  always_ff @(posedge i_clk) begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (!i_rst_n || !i_enable[channel]) begin
+        seen_r[channel] <= 1'b0;
+      end else if (arrive_victim && arrive_channel == chan_t'(channel)) begin
+        seen_r[channel] <= 1'b1;
+        since_r[channel] <= SINCE_W'(1);
+        last_period_r[channel] <= i_sample.period;
+      end else if (since_r[channel] != SINCE_MAX) begin
+        since_r[channel] <= since_r[channel] + 1'b1;
+      end
+    end
+  end
+
+  victim_spacing_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   arrive_victim && seen_r[arrive_channel] |-> since_r[arrive_channel] == SINCE_MAX)
+  else
+    $error(
+        "lrx_canceller: victim %0d samples closer than %0d cycles", arrive_channel, VICTIM_SPACING
+    );
+
+  victim_period_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   arrive_victim && seen_r[arrive_channel] |->
+                   i_sample.period == last_period_r[arrive_channel] + 1'b1)
+  else $error("lrx_canceller: victim %0d skipped a period", arrive_channel);
+
+  // A compute starts only once the previous one has left the ring and the
+  // usable rule, and the lockstep antennas stay together
+  launch_spacing_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   arrive_victim |-> !read_busy_r && !fetch_valid_r && !cand_valid_r
+                   && !summary_valid_r && !stage2_r)
+  else $error("lrx_canceller: compute started inside the previous one's schedule");
+
+  lockstep_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   out_valid[ANTENNA_A] == out_valid[ANTENNA_B]
+                   && error_valid[ANTENNA_A] == error_valid[ANTENNA_B])
+  else $error("lrx_canceller: antenna datapaths out of step");
+
+  // Settings held while the channel stays enabled
+  chan_mask_t enabled_seen_r;
+  chan_mask_t victim_seen_r;
+  chan_t source_seen_r[NUM_CHANNELS];
+
+  always_ff @(posedge i_clk) begin
+    enabled_seen_r <= i_rst_n ? enabled_r : '0;
+    victim_seen_r  <= victim_r;
+    source_seen_r  <= source_r;
+  end
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : gen_settings_check
+    settings_held_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     enabled_r[channel] && enabled_seen_r[channel] |->
+                     victim_r[channel] == victim_seen_r[channel]
+                     && source_r[channel] == source_seen_r[channel])
+    else $error("lrx_canceller: settings of channel %0d changed while enabled", channel);
+  end
+
+  // A channel that is not a victim leaves exactly as it entered
+  pass_through_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid && !victim_r[arrive_channel] |-> o_sample == i_sample)
+  else $error("lrx_canceller: sample of channel %0d changed without a pairing", arrive_channel);
+
+  // Shadow of every victim's input since its enable
+  lanes_t shadow_r[NUM_CHANNELS][PERIODS];
+  logic [PERIODS-1:0] shadow_written_r[NUM_CHANNELS];
+  period_t delayed_period;
+  lanes_t delayed_expected;
+  logic stage3_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (!i_rst_n || !i_enable[channel]) begin
+        shadow_written_r[channel] <= '0;
+      end else if (arrive_victim && arrive_channel == chan_t'(channel)) begin
+        shadow_written_r[channel][i_sample.period] <= 1'b1;
+      end
+    end
+    if (arrive_victim) begin
+      shadow_r[arrive_channel][i_sample.period] <= i_sample.lane;
+    end
+    stage3_r <= i_rst_n && stage2_r;
+  end
+
+  assign delayed_period = job_period_r + DELAY_OFFSET;
+  assign delayed_expected = shadow_written_r[job_channel_r][delayed_period]
+                            ? shadow_r[job_channel_r][delayed_period] : '0;
+
+  // The delay line returns the input of D periods back, never one from before the enable
+  delay_line_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   stage3_r && keep[job_channel_r] |-> delayed_r == delayed_expected)
+  else $error("lrx_canceller: delay line of victim %0d returned a wrong sample", job_channel_r);
+
+  // A lane that is not cancelled, a disabled case among them, leaves as the
+  // delay line gave it, and a pairing inactive at a block's decision cancels nothing
+  for (genvar lane = 0; lane < NUM_ANTENNAS; lane++) begin : gen_lane_check
+    uncancelled_exact_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     out_valid[ANTENNA_A] && !cancel_r[lane] |-> out_lanes[lane] == delayed_r[lane])
+    else $error("lrx_canceller: uncancelled lane %0d of victim %0d changed", lane, job_channel_r);
+
+    cancelled_exponent_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     out_valid[ANTENNA_A] && cancel_r[lane] |->
+                     out_lanes[lane].exponent == delayed_r[lane].exponent + 1'b1)
+    else $error("lrx_canceller: cancelled lane %0d without its headroom bit", lane);
+  end
+
+  inactive_block_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   summary_valid_r && !job_active_r |-> !any_usable_r
+                   && ((!job_block_start_r && !job_first_r) || mode_now == '0))
+  else $error("lrx_canceller: victim %0d used symbols without an active pairing", job_channel_r);
+
+  // Output exponent moves only at block boundaries or with the delayed sample's own
+  exponent_t out_exponent_r[NUM_CHANNELS][NUM_ANTENNAS];
+  exponent_t in_exponent_r [NUM_CHANNELS][NUM_ANTENNAS];
+
+  always_ff @(posedge i_clk) begin
+    if (out_valid[ANTENNA_A]) begin
+      for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
+        out_exponent_r[job_channel_r][lane] <= out_lanes[lane].exponent;
+        in_exponent_r[job_channel_r][lane]  <= delayed_r[lane].exponent;
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < NUM_ANTENNAS; lane++) begin : gen_exponent_check
+    output_exponent_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     out_valid[ANTENNA_A] && keep[job_channel_r] && !job_first_r
+                     && out_lanes[lane].exponent != out_exponent_r[job_channel_r][lane] |->
+                     job_block_start_r
+                     || delayed_r[lane].exponent != in_exponent_r[job_channel_r][lane])
+    else
+      $error(
+          "lrx_canceller: exponent of victim %0d lane %0d moved inside a block", job_channel_r, lane
+      );
+  end
+
+  // Data crosses channels only through an active pairing: the ring is read
+  // only for the compute's own source, and taps are written only for the
+  // victim whose update pass runs
+  ring_owner_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ring_read && keep[job_channel_r] |-> job_active_r
+                   && job_source_r == source_r[job_channel_r] && job_source_r != job_channel_r
+                   && victim_r[job_channel_r])
+  else $error("lrx_canceller: ring of channel %0d read outside an active pairing", job_source_r);
+
+  tap_owner_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   u_taps.write |-> victim_r[update_channel_r]
+                   && update_tap_base_r == TAP_ADDR_W'(update_channel_r * CANCEL_TAPS))
+  else $error("lrx_canceller: taps written outside victim %0d's update", update_channel_r);
+
+  leak_owner_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   cand_valid_r |-> job_tap_base_r == TAP_ADDR_W'(job_channel_r * CANCEL_TAPS))
+  else $error("lrx_canceller: leakage pass of victim %0d reads other taps", job_channel_r);
+
+  // No token is written into the ring in or after its ready period, while
+  // any channel is a victim
+  logic token_valid_r;
+  chan_t token_channel_r;
+  period_t token_ready_r;
+  period_t newest_r;
+  logic newest_seen_r;
+  period_t newest;
+
+  always_ff @(posedge i_clk) begin
+    token_valid_r   <= i_rst_n && i_symbol_valid && i_enable[i_symbol.channel];
+    token_channel_r <= i_symbol.channel;
+    token_ready_r   <= i_symbol.ready;
+    if (!i_rst_n) begin
+      newest_seen_r <= 1'b0;
+    end else if (i_valid && i_enable[arrive_channel]) begin
+      newest_seen_r <= 1'b1;
+      newest_r <= i_sample.period;
+    end
+  end
+
+  assign newest = (i_valid && i_enable[arrive_channel]) ? i_sample.period : newest_r;
+
+  token_before_ready_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   token_valid_r && i_enable[token_channel_r] && |victim_r
+                   && (newest_seen_r || i_valid) |-> !period_due(
+      newest, token_ready_r
+  ))
+  else
+    $error(
+        "lrx_canceller: token of channel %0d written in or after its ready period %0d",
+        token_channel_r,
+        token_ready_r
+    );
+
+  // Cover points
+  logic [CANCEL_SLOTS-1:0] replay_shadow_r[NUM_CHANNELS];
+  logic [CANCEL_SLOTS-1:0] slip_shadow_r[NUM_CHANNELS];
+  slot_t token_slot_r;
+  logic token_replay_r;
+  logic token_slipped_r;
+  slot_t cand_slot;
+  logic usable_replay_r;
+
+  always_ff @(posedge i_clk) begin
+    token_slot_r <= SLOT_W'((i_symbol.period - period_t'(i_symbol.slip)) >> SLOT_LSB);
+    token_replay_r <= i_symbol.replay;
+    token_slipped_r <= i_symbol.slip != '0;
+    if (token_valid_r && i_enable[token_channel_r]) begin
+      replay_shadow_r[token_channel_r][token_slot_r] <= token_replay_r;
+      slip_shadow_r[token_channel_r][token_slot_r]   <= token_slipped_r;
+    end
+    if (cand_valid_r) begin
+      usable_replay_r <= (!cand_first_r && usable_replay_r)
+                         || (cand_usable && replay_shadow_r[job_source_r][cand_slot]);
+    end
+  end
+
+  assign cand_slot = job_first_slot_r + SLOT_W'(cand_index_r);
+
+  cover_reference_replayed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+                  summary_valid_r && any_usable_r && |cancel_now && usable_replay_r);
+
+  cover_slip_realigned :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+                  cand_usable && slip_shadow_r[job_source_r][cand_slot]);
+
+  cover_slow_step_rise :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+                  summary_valid_r && any_usable_r && |cancel_now && hold_r && !job_acquiring_r
+                  && !job_frame_r);
+
+  cover_clear_retune :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+                  job_valid_r && job_retune_r && !job_first_r);
+
+  cover_clear_source_start :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+                  job_valid_r && clear_start && !job_first_r);
+
+  cover_headroom_saturation :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_saturation.valid);
+
+  cover_disabled_pairing :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) arrive_victim && !arrive_active);
+`endif
 
 endmodule
