@@ -240,8 +240,8 @@ keeps every symbol's mantissa within a few bits of full scale, so
 ``2**(2*emax)`` follows the power of the symbols in the window to within a
 constant, which ``NORM_UP`` and the step absorb. A step of ``s`` then
 corresponds to a normalized LMS step of about ``2**-s`` (the float study
-gives the exact relation). Each tap is used once per sample, so the update
-reads the taps that the leakage read and needs no second RAM read.
+gives the exact relation). Each tap index appears at most once in ``U``, so
+every update adds to exactly the tap value that the leakage used.
 
 The step is ``CANCEL_STEP.SLOW`` when any of these holds in the compute, and
 ``CANCEL_STEP.FAST`` otherwise:
@@ -330,26 +330,148 @@ burst. The four fields go on every token and do not change any other field.
 Unit structure
 ~~~~~~~~~~~~~~
 
-One compute engine serves every victim. Per sample and antenna it reads up to
-12 ring entries and taps, multiplies them on one complex multiplier per
-antenna (the two antennas in lockstep), rotates the leakage with one rotator
-per antenna, forms the output and the error, rotates the error back and runs
-the 12 updates on the same multipliers. It finishes within the 40-cycle
-spacing, so it never stalls and needs no queue. Computes of one victim are
-at least 640 cycles apart, so no forwarding is needed.
+One compute engine serves every victim. Per sample it reads the source's
+ring entries in the tap window, multiplies the usable ones with the taps on
+one complex multiplier per antenna (the two antennas in lockstep), rotates
+the leakage with one rotator per antenna, forms the output and the error,
+rotates the error back and runs the updates on the same multipliers. Every
+step has a fixed cycle after the sample's arrival, so nothing is queued and
+nothing stalls. A compute takes 45 cycles, but each shared resource is busy
+for less than 40 of them, so a compute that starts 40 cycles after the
+previous one never meets it. Computes of one victim are at least 640 cycles
+apart, so no per-victim state needs forwarding.
 
-=======================  ============================  =======================
+The unit is split into ``lrx_canceller`` (settings, sample path, delay line,
+ring reads and usable rule, block mode and step, stored outputs, reference
+flags), ``lrx_canceller_ring`` (symbol rings and burst-start toggles),
+``lrx_canceller_rise`` (rise detector), ``lrx_canceller_phase`` (phase
+difference and rotation lookup), ``lrx_canceller_taps`` (tap RAM, written
+flags, candidate buffer and update-pass addresses) and two instances of
+``lrx_canceller_lms`` (multipliers, accumulator, rotator and arithmetic of one
+antenna).
+
+Ring window
+^^^^^^^^^^^
+
+The window of sample ``n`` covers the nominal positions ``n + J0 - N + 1`` to
+``n + J0``. These 48 positions touch at most 13 slots, so a compute reads the
+13 slots from the one of ``q = n + J0 - N + 1`` upwards (modulo 16) and
+applies the usable rule to each entry it finds. One burst's grid gives at
+most 12 usable entries, and the 13th slot covers an entry of another burst at
+the far end of the window. In general the count is
+``min((N - 1) / 4 + 2, 16)`` and follows ``CANCEL_TAPS``.
+
+The ring is read in cycles ``t+1`` to ``t+13`` while tokens keep arriving. A
+token written into a slot in those cycles may or may not be seen by the
+compute. In the timing unit's token order this never changes a result. A
+token is never due in the period it is written in, and the entry it replaces
+is outside every window of that time: a streaming token replaces the entry
+64 positions back, and a replay, which starts 96 periods after the old stream
+ended, replaces entries older than the oldest position of any window then.
+
+Schedule
+^^^^^^^^
+
+With the victim's sample arriving in cycle ``t``:
+
+======================  =================================================================
+Cycle                   Step
+======================  =================================================================
+``t``                   Output of period ``t`` leaves, settings, steps, increments and
+                        flags sampled, retune taken
+``t+1``                 Delay line written and read, rise detector starts, clear decided
+``t+1`` to ``t+13``     Ring reads of the 13 window slots
+``t+2``                 Taps cleared (written flags), phase difference taken, delayed
+                        sample registered
+``t+3``                 Phase difference advanced, sine lookup
+``t+3`` to ``t+15``     Usable rule, tap reads of usable entries, candidate buffer written
+``t+4``, ``t+5``        Cosine lookup, quadrant signs
+``t+5`` to ``t+17``     Leakage operands on the multipliers
+``t+8``                 Rise hold known
+``t+16``                Usable set known: block mode, step, shift ``2*emax + step``
+``t+20``                Accumulator complete
+``t+21`` to ``t+24``    ``S``, forward rotation products, ``L``, ``Lm``
+``t+25``                ``out`` and ``E`` formed, output stored
+``t+26``                Saturation event, back rotation products
+``t+27``                ``es`` formed, update pass starts
+``t+28`` to ``t+40``    Update operands on the multipliers
+``t+29`` to ``t+41``    Taps of usable entries read again
+``t+32`` to ``t+44``    New taps written, written flags set
+======================  =================================================================
+
+The ring's read port is busy from ``t+1`` to ``t+13``, the tap RAM's read port
+from ``t+3`` to ``t+41``, the multipliers from ``t+5`` to ``t+40`` and the tap
+RAM's write port from ``t+32`` to ``t+44``, which is its only user. Values the
+update pass needs after ``t+40`` (victim, tap base, shifts, update enables)
+are copied in ``t+16``, because the next compute may take the launch
+registers in ``t+40``.
+
+The update pass reads every usable tap a second time instead of keeping the
+13 taps of the leakage pass, which saves 1,664 flip-flops. No other compute
+writes the victim's taps in between, so the read returns the value the
+leakage used.
+
+The update arithmetic folds ``<< e_k``, ``<< NORM_UP`` and the rounding shift
+into one shift by ``sh = 2*emax + step - e_k - NORM_UP``. For ``sh >= 1`` it
+adds ``2**(sh-1)`` to the complex sum ``v`` and shifts right by ``sh`` (the
+result is 0 from ``sh = 41`` on), and for ``sh <= 0`` it shifts ``v`` left by
+``-sh``. Both are exactly ``rs((v << e_k) << NORM_UP, 2*emax + step)``. The
+shifted value is saturated to 34 bits before the tap is added, which cannot
+change the clamped tap.
+
+Per-victim state
+^^^^^^^^^^^^^^^^
+
+Every write-back of a compute (fill count, phase difference, block mode, rise
+state, stored output, applied toggle, taps) is dropped when the victim's
+channel was disabled at any time since the sample arrived, so a short disable
+inside a compute still leaves the victim as cleared. Settings taken at a
+rising enable apply from the cycle after it. The phase difference advances
+at every compute of a victim, also in a disabled case, with the increments
+of that compute. At a victim's enable the unit takes its source's current
+burst-start toggle as applied, so only a burst start whose token arrives
+after the enable clears the victim's taps.
+
+A cleared tap has its written flag clear and reads as zero on both antennas.
+The update pass writes both antennas of a tap index together, the unchanged
+(or zero) word for an antenna whose sample was not cancelled, so a tap
+written for one antenna never shows the other antenna's value from before
+the clear. The saturation event is raised in ``t+26`` of the compute that
+saturates, with the victim's channel, and is raised also when a disable
+drops the stored output.
+
+The reference flag of an output is written in ``t+1`` of the sample with
+which it leaves, together with the zero flags of channels that are not
+victims. ``o_reference`` is registered, so the frame sync's address in cycle
+``c`` gives the flag in ``c+1``. The unit assumes that a victim's samples
+carry consecutive periods, which the front end's period counter gives, and
+checks it.
+
+Storage
+^^^^^^^
+
+=======================  ============================  =================================
 Storage                  Size                          Kind
-=======================  ============================  =======================
-Delay line               16 channels x 64 x 2 x 27     RAM, one write and one
-                         bits                          read a sample
-Taps                     16 x 48 x 2 x 2 x 32 bits     RAM
+=======================  ============================  =================================
+Delay line               1,024 x 54 bits (16 channels  ``lrx_ram_1r1w``, 8 banks of
+                         x 64 periods x 2 antennas)    ``fakeregfile_128x64``
+Taps                     768 x 128 bits (16 victims    ``lrx_ram_1r1w``, 6 banks of two
+                         x 48 taps, both antennas)     ``fakeregfile_128x64``
+Symbol ring              256 x 87 bits (position,      ``lrx_ram_1r1w``, 2 banks of two
+                         ready, squelch, both lanes)   ``fakeregfile_128x64``
+Ring written flags       16 x 16 bits                  registers
 Tap written flags        16 x 48 bits                  registers
-Symbol ring              16 x 16 entries               RAM (1R1W) and registers
+Candidate buffer         13 x 77 bits                  registers
 Reference flags          256 x 16 bits                 registers
-Per-victim state         settings, phi, step state,    registers
+Per-victim state         settings, phase difference,   registers
+                         block mode, rise state,
                          stored output, fill count
-=======================  ============================  =======================
+=======================  ============================  =================================
+
+No register-file macro is deeper than 128 words, so ``lrx_ram_1r1w`` splits
+these arrays into banks by the upper address bits. The tap address is
+``48 * victim + j``, which fills six banks exactly. The delay line's address
+is ``{channel, period mod 64}``, with 64 the power of two at or above ``D``.
 
 Assertions
 ~~~~~~~~~~
