@@ -54,6 +54,8 @@ module lrx_canceller_taps
   } candidate_entry_t;
 
   logic [CANCEL_TAPS-1:0] written_r[NUM_CHANNELS];
+  logic [2**TAP_INDEX_W-1:0] cand_row;
+  logic [2**TAP_INDEX_W-1:0] update_row;
   logic cand_written;
   logic leak_read;
   logic update_read;
@@ -64,7 +66,10 @@ module lrx_canceller_taps
   tap_address_t write_address;
 
   // Tap RAM, one port for each pass's reads and one for the writes
-  assign cand_written = written_r[i_channel][i_cand_tap];
+  // Rows padded to a power of two, so that no tap index passes their end
+  assign cand_row = (2 ** TAP_INDEX_W)'(written_r[i_channel]);
+  assign update_row = (2 ** TAP_INDEX_W)'(written_r[i_update_channel]);
+  assign cand_written = cand_row[i_cand_tap];
   assign leak_read = i_cand_usable && cand_written;
   assign read = leak_read || update_read;
 
@@ -114,10 +119,18 @@ module lrx_canceller_taps
   candidate_t update_index_r;
   candidate_t update_index;
   candidate_entry_t update_entry;
+  candidate_entry_t buffer_read[2**CANDIDATE_W];
+
+  // Read side padded to a power of two as well
+  always_comb begin
+    for (int index = 0; index < 2 ** CANDIDATE_W; index++) begin
+      buffer_read[index] = (index < CANDIDATES) ? buffer_r[index] : '0;
+    end
+  end
 
   assign o_update_valid = i_update_start || update_busy_r;
   assign update_index   = i_update_start ? '0 : update_index_r;
-  assign update_entry   = buffer_r[update_index];
+  assign update_entry   = buffer_read[update_index];
   assign o_update_lanes = update_entry.lane;
 
   always_ff @(posedge i_clk) begin
@@ -152,7 +165,7 @@ module lrx_canceller_taps
       stage_use_r[stage] <= stage_use_r[stage-1];
       stage_tap_r[stage] <= stage_tap_r[stage-1];
     end
-    update_written_r <= written_r[i_update_channel][stage_tap_r[READ_STAGE]];
+    update_written_r <= update_row[stage_tap_r[READ_STAGE]];
     o_update_taps <= (stage_valid_r[DATA_STAGE] && update_written_r) ? tap_word_t'(read_word) : '0;
   end
 

@@ -207,14 +207,25 @@ module lrx_ram_1r1w #(
       assign bank_rd_en[bank] = i_rd_en && rd_bank == BANK_W'(bank);
     end
 
-    // Every macro holds its last read word, so the bank of the last read picks it
+    // Every macro holds its last read word, so the bank of the last read picks it.
+    // The mux is padded to a power of two so that no select passes its end.
+    logic [PADDED_W-1:0] bank_word[2**BANK_W];
+
     always_ff @(posedge i_clk) begin
       if (i_rd_en) begin
         rd_bank_r <= rd_bank;
       end
     end
 
-    assign o_rd_data = macro_rd_data[rd_bank_r][WIDTH-1:0];
+    for (genvar bank = 0; bank < 2 ** BANK_W; bank++) begin : gen_bank_word
+      if (bank < NUM_BANKS) begin : gen_present
+        assign bank_word[bank] = macro_rd_data[bank];
+      end else begin : gen_absent
+        assign bank_word[bank] = '0;
+      end
+    end
+
+    assign o_rd_data = bank_word[rd_bank_r][WIDTH-1:0];
 
     for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : gen_bank
       for (genvar column = 0; column < NUM_COLUMNS; column++) begin : gen_column
