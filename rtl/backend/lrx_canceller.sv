@@ -431,10 +431,19 @@ module lrx_canceller
   end
 
   always_ff @(posedge i_clk) begin
-    if (summary_valid_r) begin
+    if (!i_rst_n) begin
+      cancel_r <= '0;
+      update_enable_r <= '0;
+      referenced_r <= 1'b0;
+    end else if (summary_valid_r) begin
       cancel_r <= cancel_now;
       update_enable_r <= any_usable_r ? cancel_now : '0;
       referenced_r <= any_usable_r && |cancel_now;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (summary_valid_r) begin
       for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
         norm_r[lane] <= NORM_W'({emax_r[lane], 1'b0}) + NORM_W'(step);
       end
