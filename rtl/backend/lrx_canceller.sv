@@ -1,13 +1,9 @@
-// Adjacent-channel interference canceller. Every channel-filter sample passes
-// in the cycle it arrives: a channel that is not a victim unchanged, a victim
-// with the output that was computed for this period when its previous sample
-// arrived. Each victim sample is written into the delay line and starts a
-// compute of the next output from the sample D periods back: the source's
-// ring entries in the tap window are read, the usable ones multiplied with
-// the victim's taps, and the leakage, turned into the victim's frame, is
-// subtracted in headroom mode. The error, turned back, then updates the taps
-// of the usable symbols. One compute engine on a fixed schedule serves all
-// victims, and a compute may overlap the next one by a few cycles only.
+// Adjacent-channel interference canceller. Every channel-filter sample leaves
+// in the cycle it arrives, a victim's with the output computed for its period
+// when the victim's previous sample arrived. Each victim sample then goes into
+// the delay line and starts a compute on one shared engine: the source's ring
+// window against the victim's taps gives the leakage, which is subtracted from
+// the sample D periods back in headroom mode, and the error updates the taps.
 
 module lrx_canceller
   import lrx_pkg::*;

@@ -1,10 +1,8 @@
 // Symbol rings of the interference canceller. Every symbol the detector takes
-// is registered and written into its channel's ring at slot q[5:2] of its
-// nominal position q = period - slip, one token a cycle and never stalled.
-// Written flags per slot are kept in registers and held clear while the
-// channel is disabled. The compute engine reads one slot a cycle through the
-// second port. Each channel also keeps a toggle and the ready period of its
-// newest burst-start token for the victims' tap clears.
+// is written into its channel's ring at slot q[5:2] of its nominal position
+// q = period - slip, one a cycle and never stalled, while the compute engine
+// reads one slot a cycle on the second port. Each channel also keeps a toggle
+// and the ready period of its newest burst-start token.
 
 module lrx_canceller_ring
   import lrx_pkg::*;
