@@ -100,7 +100,8 @@ module lrx_canceller
     end
   end
 
-  // Per-victim state of the sample path
+  // Per-victim state of the sample path, cleared when the enable rises, so
+  // that a disable never disturbs a compute already running
   chan_mask_t computed_r;
   lanes_t stored_lanes_r[NUM_CHANNELS];
   chan_mask_t stored_reference_r;
@@ -216,7 +217,7 @@ module lrx_canceller
       end
     end else begin
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        if (!i_enable[channel]) begin
+        if (rising[channel]) begin
           fill_r[channel] <= '0;
         end else if (job_valid_r && keep[channel] && job_channel_r == chan_t'(channel)
                      && fill_r[channel] != FULL_FILL) begin
@@ -271,7 +272,7 @@ module lrx_canceller
   lrx_canceller_phase u_phase (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_enable    (i_enable),
+      .i_restart   (rising),
       .i_keep      (keep),
       .i_valid     (stage2_r),
       .i_channel   (job_channel_r),
@@ -309,6 +310,7 @@ module lrx_canceller
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_enable      (i_enable),
+      .i_restart     (rising),
       .i_symbol_valid(i_symbol_valid),
       .i_symbol      (i_symbol),
       .i_read        (ring_read),
@@ -455,7 +457,7 @@ module lrx_canceller
       end
     end else begin
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        if (!i_enable[channel]) begin
+        if (rising[channel]) begin
           mode_r[channel] <= '0;
         end else if (summary_valid_r && keep[channel] && job_channel_r == chan_t'(channel)) begin
           mode_r[channel] <= mode_now;
@@ -491,7 +493,7 @@ module lrx_canceller
   lrx_canceller_taps u_taps (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_enable         (i_enable),
+      .i_restart        (rising),
       .i_keep           (keep),
       .i_clear          (clear_r),
       .i_channel        (job_channel_r),
@@ -555,7 +557,7 @@ module lrx_canceller
       computed_r <= '0;
     end else begin
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        if (!i_enable[channel]) begin
+        if (rising[channel]) begin
           computed_r[channel] <= 1'b0;
         end else if (out_valid[ANTENNA_A] && keep[channel] && job_channel_r == chan_t'(channel)) begin
           computed_r[channel] <= 1'b1;

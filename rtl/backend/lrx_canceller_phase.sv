@@ -11,7 +11,7 @@ module lrx_canceller_phase
 (
     input  logic       i_clk,
     input  logic       i_rst_n,
-    input  chan_mask_t i_enable,
+    input  chan_mask_t i_restart,
     input  chan_mask_t i_keep,
     input  logic       i_valid,
     input  chan_t      i_channel,
@@ -48,7 +48,7 @@ module lrx_canceller_phase
       end
     end else begin
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        if (!i_enable[channel]) begin
+        if (i_restart[channel]) begin
           phase_r[channel] <= '0;
         end else if (advance_r && i_keep[channel] && i_channel == chan_t'(channel)) begin
           phase_r[channel] <= used_r + delta_r;
@@ -145,11 +145,10 @@ module lrx_canceller_phase
   else $error("lrx_canceller_phase: compute started while the lookup runs");
 
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : gen_channel_check
-    disabled_clear_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
-        i_enable[channel]
-    ) |-> phase_r[channel] == '0)
-    else $error("lrx_canceller_phase: phase of disabled channel %0d not cleared", channel);
+    restart_clear_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_restart[channel] |=> phase_r[channel] == '0)
+    else $error("lrx_canceller_phase: phase of channel %0d kept over its enable", channel);
   end
 `endif
 

@@ -1,8 +1,10 @@
 // Symbol rings of the interference canceller. Every symbol the detector takes
 // is written into its channel's ring at slot q[5:2] of its nominal position
 // q = period - slip, one a cycle and never stalled, while the compute engine
-// reads one slot a cycle on the second port. Each channel also keeps a toggle
-// and the ready period of its newest burst-start token.
+// reads one slot a cycle on the second port. The slots are cleared when the
+// channel's enable rises, not while it is low, so a disable never changes a
+// compute already reading. Each channel also keeps a toggle and the ready
+// period of its newest burst-start token.
 
 module lrx_canceller_ring
   import lrx_pkg::*;
@@ -11,6 +13,7 @@ module lrx_canceller_ring
     input  logic        i_clk,
     input  logic        i_rst_n,
     input  chan_mask_t  i_enable,
+    input  chan_mask_t  i_restart,
     input  logic        i_symbol_valid,
     // Only the fields a ring entry keeps are used
     /* verilator lint_off UNUSEDSIGNAL */
@@ -83,7 +86,7 @@ module lrx_canceller_ring
       end
     end else begin
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        if (!i_enable[channel]) begin
+        if (i_restart[channel]) begin
           written_r[channel] <= '0;
         end else if (token_write && token_channel_r == chan_t'(channel)) begin
           written_r[channel][token_slot] <= 1'b1;
@@ -155,13 +158,12 @@ module lrx_canceller_ring
                    read_r |-> o_read_written == expected_written_r)
   else $error("lrx_canceller_ring: written flag of the read slot changed under the read");
 
-  // Tokens of a disabled channel are dropped and its slots stay clear
+  // A rising enable starts the channel's ring empty
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : gen_channel_check
-    disabled_clear_a :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
-        i_enable[channel]
-    ) |-> written_r[channel] == '0)
-    else $error("lrx_canceller_ring: channel %0d has written slots while disabled", channel);
+    restart_clear_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_restart[channel] |=> written_r[channel] == '0)
+    else $error("lrx_canceller_ring: channel %0d kept written slots over its enable", channel);
   end
 
   // Every accepted token lands in the slot of its nominal position

@@ -12,7 +12,7 @@ module lrx_canceller_taps
 (
     input  logic         i_clk,
     input  logic         i_rst_n,
-    input  chan_mask_t   i_enable,
+    input  chan_mask_t   i_restart,
     input  chan_mask_t   i_keep,
     input  logic         i_clear,
     input  chan_t        i_channel,
@@ -185,7 +185,7 @@ module lrx_canceller_taps
       end
     end else begin
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        if (!i_enable[channel] || (i_clear && i_channel == chan_t'(channel))) begin
+        if (i_restart[channel] || (i_clear && i_channel == chan_t'(channel))) begin
           written_r[channel] <= '0;
         end else if (write && i_update_channel == chan_t'(channel)) begin
           written_r[channel][stage_tap_r[WRITE_STAGE]] <= 1'b1;
