@@ -425,7 +425,11 @@ Per-victim state
 Every write-back of a compute (fill count, phase difference, block mode, rise
 state, stored output, applied toggle, taps) is dropped when the victim's
 channel was disabled at any time since the sample arrived, so a short disable
-inside a compute still leaves the victim as cleared. Settings taken at a
+inside a compute still leaves the victim as cleared. The per-channel state
+that a compute reads (ring slots, written flags, phase difference, block
+mode, fill count) is cleared when the enable rises rather than while it is
+low, so a disable of the victim or its source never changes a compute that
+has started, nor its saturation event. Settings taken at a
 rising enable apply from the cycle after it. The phase difference advances
 at every compute of a victim, also in a disabled case, with the increments
 of that compute. At a victim's enable the unit takes its source's current
