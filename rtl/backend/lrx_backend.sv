@@ -1,7 +1,8 @@
-// Back end: matched filter to AXI4 records
+// Back end: interference canceller and matched filter to AXI4 records
 //
-// The matched filter feeds the burst detector and the timing unit in the same
-// cycle. From the timing unit on, units pass tagged per-channel tokens with
+// The canceller passes every channel that is not a victim unchanged in the
+// same cycle and watches the symbols the detector takes. The matched filter
+// feeds the burst detector and the timing unit in the same cycle. From the timing unit on, units pass tagged per-channel tokens with
 // valid/ready, so the symbol path absorbs the short stalls of the frame path
 // while the matched filter and the timing buffer never stop.
 module lrx_backend
@@ -51,6 +52,15 @@ module lrx_backend
     output backend_status_t o_status
 );
 
+  // Canceller output to the matched filter
+  logic          cancel_valid;
+  cf_sample_t    cancel_sample;
+  chan_mask_t    victim;
+  logic          reference;
+  chan_t         reference_channel;
+  period_t       reference_period;
+  chan_mask_t    frame_active;
+
   // Matched filter output
   logic          mf_valid;
   mf_sample_t    mf_sample;
@@ -96,12 +106,37 @@ module lrx_backend
   record_token_t record;
   logic          record_ready;
 
+  lrx_canceller u_canceller (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_enable           (i_cfg.enable),
+      .i_cancel_enable    (i_cfg.cancel_enable),
+      .i_cancel_source    (i_cfg.cancel_source),
+      .i_step_fast        (i_cfg.cancel_fast),
+      .i_step_slow        (i_cfg.cancel_slow),
+      .i_phase_increment  (i_cfg.phase_increment),
+      .i_retune           (i_cfg.retune),
+      .i_valid            (i_cf_valid),
+      .i_sample           (i_cf_sample),
+      .o_valid            (cancel_valid),
+      .o_sample           (cancel_sample),
+      .i_symbol_valid     (symbol_valid && symbol_ready),
+      .i_symbol           (symbol),
+      .i_squelch_open     (squelch_open),
+      .i_frame_active     (frame_active),
+      .i_reference_channel(reference_channel),
+      .i_reference_period (reference_period),
+      .o_reference        (reference),
+      .o_victim           (victim),
+      .o_saturation       (o_events.cancel_saturation)
+  );
+
   lrx_matched_filter u_matched_filter (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_enable(i_cfg.enable),
-      .i_valid (i_cf_valid),
-      .i_sample(i_cf_sample),
+      .i_valid (cancel_valid),
+      .i_sample(cancel_sample),
       .o_valid (mf_valid),
       .o_sample(mf_sample)
   );
@@ -135,6 +170,7 @@ module lrx_backend
       .i_sample           (mf_sample),
       .i_burst_start_valid(burst_start_valid),
       .i_burst_start      (burst_start),
+      .i_squelch_open     (squelch_open),
       .o_valid            (symbol_valid),
       .o_symbol           (symbol),
       .i_ready            (symbol_ready)
@@ -164,6 +200,11 @@ module lrx_backend
       .i_mf_valid          (mf_valid),
       .i_mf_period         (mf_sample.period),
       .i_station_time      (i_station_time),
+      .i_victim            (victim),
+      .o_reference_channel (reference_channel),
+      .o_reference_period  (reference_period),
+      .i_reference         (reference),
+      .o_frame_active      (frame_active),
       .o_valid             (frame_valid),
       .o_token             (frame),
       .i_ready             (frame_ready),
@@ -258,10 +299,6 @@ module lrx_backend
   assign o_awvalid = dma_awvalid && i_rst_n;
   assign o_wvalid = dma_wvalid && i_rst_n;
   assign o_bready = dma_bready && i_rst_n;
-
-  // Squelch state is kept for status and test visibility only
-  logic unused_squelch;
-  assign unused_squelch = ^squelch_open;
 
 `ifndef SYNTHESIS
   // Every handshake holds its payload while it waits
