@@ -60,6 +60,7 @@ module lrx_backend
   chan_t         reference_channel;
   period_t       reference_period;
   chan_mask_t    frame_active;
+  chan_mask_t    acquiring;
 
   // Matched filter output
   logic          mf_valid;
@@ -122,7 +123,7 @@ module lrx_backend
       .o_sample           (cancel_sample),
       .i_symbol_valid     (symbol_valid && symbol_ready),
       .i_symbol           (symbol),
-      .i_squelch_open     (squelch_open),
+      .i_acquiring        (acquiring),
       .i_frame_active     (frame_active),
       .i_reference_channel(reference_channel),
       .i_reference_period (reference_period),
@@ -171,6 +172,7 @@ module lrx_backend
       .i_burst_start_valid(burst_start_valid),
       .i_burst_start      (burst_start),
       .i_squelch_open     (squelch_open),
+      .o_acquiring        (acquiring),
       .o_valid            (symbol_valid),
       .o_symbol           (symbol),
       .i_ready            (symbol_ready)

@@ -141,7 +141,7 @@ class Bench {
   std::array<Signal, kChannels> signals;
   std::function<void(Bench&, int64_t, int)> hook;  // before each sample, and with channel -1 at a period start
   std::function<bool(int, int64_t)> exact_output;  // outputs the case knows to be the delayed input
-  std::function<uint16_t(int64_t)> squelch_at;
+  std::function<uint16_t(int64_t)> acquiring_at;
   std::function<uint16_t(int64_t)> frame_at;
   bool short_periods = false;  // 40-cycle spacing only, allowed without victims
   // Victim lanes whose source lane is zero, so their leakage and updates are zero
@@ -317,7 +317,7 @@ class Bench {
   std::vector<std::function<void()>> events_;
   std::vector<std::function<void()>> sample_events_;
   uint16_t retune_pulse_ = 0;
-  uint16_t squelch_mask_ = 0;
+  uint16_t acquiring_mask_ = 0;
   uint16_t frame_mask_ = 0;
 
   // What the bench keeps of the unit's state, from the specification
@@ -387,7 +387,7 @@ class Bench {
   }
 
   void update_masks(int64_t p) {
-    if (squelch_at) squelch_mask_ = squelch_at(p);
+    if (acquiring_at) acquiring_mask_ = acquiring_at(p);
     if (frame_at) frame_mask_ = frame_at(p);
   }
 
@@ -428,7 +428,7 @@ class Bench {
     top_->i_step_slow = (uint8_t)step_slow;
     for (int c = 0; c < kChannels; c++) top_->i_phase_increment[c] = increment[c];
     top_->i_retune = retune_pulse_;
-    top_->i_squelch_open = squelch_mask_;
+    top_->i_acquiring = acquiring_mask_;
     top_->i_frame_active = frame_mask_;
   }
 
@@ -588,7 +588,7 @@ class Bench {
     bool victim = is_victim(c);
     std::optional<SpecOutput> spec = spec_[c];
     spec_[c].reset();
-    lrx::CfSample out = model_.push(input, squelch_mask_, frame_mask_);
+    lrx::CfSample out = model_.push(input, acquiring_mask_, frame_mask_);
     const lrx::CancelObservation& obs = model_.last;
     std::string at = where(c, p);
 
@@ -739,7 +739,7 @@ class Bench {
       counts.channel_cancelled[c]++;
       if (resets_ > 0) cancelled_after_reset[c]++;
       if (obs.replayed > 0) counts.replayed++;
-      bool other = (squelch_mask_ >> c & 1) || (frame_mask_ >> c & 1);
+      bool other = (acquiring_mask_ >> c & 1) || (frame_mask_ >> c & 1);
       if (obs.slow && !other && obs.usable > 0) counts.slow_rise++;
     }
     for (int a = 0; a < kAntennas; a++) counts.lane_cancelled[a] += obs.cancelled[a];
@@ -1001,7 +1001,7 @@ void case_random(Bench& bench) {
     bench.signals[v].exponent_high = 7;
   }
   leak_into(bench, 5, 6, 0.05, 3000.0);
-  bench.squelch_at = random_runs(bench.rng(), 40);
+  bench.acquiring_at = random_runs(bench.rng(), 40);
   bench.frame_at = random_runs(bench.rng(), 60);
   bench.hook = [](Bench& b, int64_t p, int channel) {
     if (channel < 0 || b.rng() % 97 != 0) return;
@@ -1214,7 +1214,7 @@ void case_shared(Bench& bench) {
   stream.build(to, bench.rng);
   leak_into(bench, 9, 10, 0.08, 400.0);
   leak_into(bench, 11, 10, 0.2, 100.0);
-  bench.squelch_at = random_runs(bench.rng(), 80);
+  bench.acquiring_at = random_runs(bench.rng(), 80);
   bench.set_enable(0x0E00);
   bench.run(from, to);
   bench.finish_run();
@@ -1496,7 +1496,7 @@ void case_off(Bench& bench) {
     bench.streams[s].bursts.push_back(burst);
     bench.streams[s].build(to, bench.rng);
   }
-  bench.squelch_at = random_runs(bench.rng(), 20);
+  bench.acquiring_at = random_runs(bench.rng(), 20);
   bench.frame_at = random_runs(bench.rng(), 20);
   bench.hook = [](Bench& b, int64_t p, int channel) {
     if (channel == 5 && p % 50 == 0) b.retune((int)(b.rng() % kChannels), (uint32_t)b.rng(), true);
