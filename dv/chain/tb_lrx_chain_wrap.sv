@@ -144,6 +144,8 @@ module tb_lrx_chain_wrap
       .i_sample           (mf_sample),
       .i_burst_start_valid(burst_start_valid),
       .i_burst_start      (burst_start),
+      .i_squelch_open     (squelch_open),
+      .o_acquiring        (),
       .o_valid            (symbol_valid),
       .o_symbol           (symbol),
       .i_ready            (symbol_ready)

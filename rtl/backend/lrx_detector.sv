@@ -70,6 +70,11 @@ module lrx_detector
   logic in_valid_r;
   symbol_t in_symbol_r;
 
+  // The canceller takes these fields at this unit's input handshake
+  logic unused_canceller_fields;
+  assign unused_canceller_fields = ^{in_symbol_r.slip, in_symbol_r.ready, in_symbol_r.replay,
+                                     in_symbol_r.squelch};
+
   // Reference selection, one word of both lanes per channel
   sym_lane_t [NUM_ANTENNAS-1:0] previous_r[NUM_CHANNELS];
   chan_mask_t stored_r;
