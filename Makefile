@@ -33,14 +33,16 @@ VL_FLAGS ?= --assert --timing -Wno-fatal -Wno-lint -Wno-style \
             $(foreach opt,$(VL_MAKE_OPT),-MAKEFLAGS $(opt)) -j $(VL_BUILD_JOBS)
 VL_RUN_ARGS ?= +verilator+rand+reset+2 +verilator+seed+$(VL_SEED)
 
-# Verilator's makefiles compile through $(OBJCACHE). scripts/objcache.py keeps
-# each object under the hash of its preprocessed source, so the run-time library
-# and every unchanged C++ file is compiled once per set of flags, also across
-# the fault rows' copies of the tree (they inherit OBJCACHE_DIR). Set OBJCACHE=
-# to compile everything afresh, or OBJCACHE_LOG=<file> in the environment to
-# log each compile as a hit or a miss with its processor seconds.
-export OBJCACHE ?= $(PYTHON) $(abspath scripts/objcache.py)
-export OBJCACHE_DIR ?= $(abspath $(BUILD))/objcache
+# Compile cache. Verilator's makefiles compile through $(OBJCACHE), here ccache
+# with its cache in the build folder. The fault rows' copies of the tree lie
+# below CCACHE_BASEDIR and inherit all three settings, so ccache sees the same
+# relative paths in every copy and a row takes the test bench, the run-time
+# library and every model file that its fault leaves unchanged from the cache.
+# No build uses -g, so the working folder is not part of the key. Set
+# OBJCACHE= to compile everything afresh.
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
 
 # Coverage builds add this to VL_FLAGS. Line coverage also counts each arm of
 # an if or case as a branch point, which the summary reports as branches.

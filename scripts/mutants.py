@@ -248,9 +248,10 @@ def child_env():
     head = re.sub(r"(^|\s)(-j\d*|--jobserver-(auth|fds)=\S+)(?=\s|$)", " ", head).strip()
     env["MAKEFLAGS"] = f"{head}{separator}{variables}" if separator else head
     env.pop("MFLAGS", None)
-    # A row's copy would otherwise start an empty object cache of its own when the
-    # runner is called without make, which exports the cache of the tree
-    env.setdefault("OBJCACHE_DIR", os.path.join(ROOT, "build", "objcache"))
+    # A row's copy would otherwise start an empty compile cache of its own when
+    # the runner is called without make, which exports the cache of the tree
+    env.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
+    env.setdefault("CCACHE_BASEDIR", ROOT)
     return env
 
 
@@ -401,8 +402,8 @@ def run(units, ids, timeout, jobs, durations_path=None, slots=None):
 
     # Rows of one test take turns: the first row of every test starts before
     # the second of any, so that a row's build finds the test bench and the
-    # unchanged model files in the object cache (scripts/objcache.py) that the
-    # test's first row left there
+    # unchanged model files in the compile cache that the test's first row left
+    # there
     turn = {}
     seen = {}
     for index, row in enumerate(selected):
