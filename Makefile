@@ -39,8 +39,11 @@ VL_RUN_ARGS ?= +verilator+rand+reset+2 +verilator+seed+$(VL_SEED)
 # relative paths in every copy and a row takes the test bench, the run-time
 # library and every model file that its fault leaves unchanged from the cache.
 # No build uses -g, so the working folder is not part of the key. Set
-# OBJCACHE= to compile everything afresh.
-export OBJCACHE ?= ccache
+# OBJCACHE= to compile everything afresh, as a machine without ccache does.
+ifeq ($(origin OBJCACHE),undefined)
+  OBJCACHE := $(if $(shell command -v ccache 2>/dev/null),ccache)
+endif
+export OBJCACHE
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 
