@@ -371,7 +371,7 @@ Register rows
    it the rebuild of the top-level model. With ``regs_unit`` they took 21
    (M03), 12 (M10) and 11 (M17) processor seconds, run with ``--jobs 1``. The
    bench is built at ``-O0``, because it runs only 182 cycles. Its build
-   without the object cache took 17 processor seconds at ``-O0`` against 70
+   without the compile cache took 17 processor seconds at ``-O0`` against 70
    at the default ``-O1``.
 
 One-run proofs

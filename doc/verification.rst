@@ -214,7 +214,7 @@ Scheduling
   leave idle instead of running after them. Rows start longest first, by their
   test's time in the same table, except that the rows of one test take turns:
   the first row of every test starts before the second row of any, so that
-  the later rows find the first row's objects in the object cache described
+  the later rows find the first row's objects in the compile cache described
   below. Rows print in table order. Each row has
   ``TEST_TIMEOUT`` (one hour), as a test has.
 * The back-end tests share one model per set of simulator flags
@@ -238,17 +238,12 @@ Scheduling
   the run-time library two more sets of flags. They now use the compiler's
   default standard, take the library from the cache, and printed the same
   logs (``matched_filter`` hit the same coverage points).
-* Every Verilator build compiles through ``scripts/objcache.py``
-  (``OBJCACHE`` in the Makefile). It keeps each object under the hash of its
-  preprocessed source and options, without the output names and ``-I``
-  folders, in ``build/objcache``. The run-time library, which every build
-  compiles, is then compiled once per set of flags, and the fault rows, each
-  in its own copy of the tree, reuse the test benches, reference models and
-  every model file that their fault leaves unchanged. A miss costs the
-  preprocessing on top of the compile. ``make OBJCACHE=`` compiles
-  everything afresh, and with ``OBJCACHE_LOG=<file>`` in the environment
-  every compile appends a line to that file: hit or miss, its processor
-  seconds, the source and the build folder.
+* Every Verilator build compiles through ccache, with its cache in
+  ``build/ccache``. The run-time library, which every build compiles, is then
+  compiled once per set of flags, and the fault rows, each in its own copy of
+  the tree, reuse the test benches, reference models and every model file
+  that their fault leaves unchanged (Compile cache below). ``make OBJCACHE=``
+  compiles everything afresh.
 * A fault row stops its test at the first line that already makes it a kill
   (a ``FAIL`` line, a failed assertion or ``%Fatal``), because the tests that
   loop over their scenarios (``burst_detect``, ``timing``, ``dma_issue``)
@@ -530,7 +525,7 @@ Item (plain build unless noted)            Before        After
                                                          e2e model
 ``regs`` simulation, 1,647,038 cycles      59 s          62 to 66 s,
                                                          same log
-``fifo`` build, object cache empty, then   23.2 s        2.3 s
+``fifo`` build, compile cache empty, then  23.2 s        2.3 s
 filled by the first build
 Verilator's run-time library, three        15.3 s        from the
 files compiled in every build                            cache
@@ -681,7 +676,7 @@ does there, but that model runs only the short coverage instance in ``make
 test COVERAGE=1``. Every build that contains cover points keeps
 ``--coverage-user``, because ``make coverage-check`` requires every cover
 point to be hit in the merged data. In the small unit tests the build is
-nearly all of the cost, and the object cache already holds most of it. The
+nearly all of the cost, and the compile cache already holds most of it. The
 ``-O2`` build of the back-end model costs about 100 s more once per run, and
 the plain back-end measurements simulate for about 3,700 processor seconds
 (0.42 of their lines in ``scripts/test_durations.txt``), so it saves about
@@ -807,15 +802,15 @@ Test                            Flags      Build    Runs
 All 25                                     421.7    280.8
 ==============================  =========  =======  =======
 
-The object cache served 138 of the 478 compiles of the run, in 22 s. The
+The compile cache served 138 of the 478 compiles of the run, in 22 s. The
 run-time library was compiled 17 times (54 s), once for each of its five
 sets of flags: plain, coverage, the coverage builds with ``--binary``, and
 the plain ``timing`` and the coverage ``matched_filter`` builds, which added
 ``-std=c++20`` then (no longer, see Scheduling). It came from the cache 111
 times. A model of more than one
 file also builds two precompiled headers of about 80 MB, about 3 s each on
-``detector``. The cache keeps no headers, and these would add 160 MB per
-model to it. ``-g`` is
+``detector``. The cache of that time kept no headers. ccache keeps them,
+compressed (Compile cache below). ``-g`` is
 not among Verilator's compiler flags, so ``-g0`` would gain nothing, and we
 did not try ``-pipe``.
 
@@ -942,7 +937,7 @@ Back-end coverage build                     74          60
 ==========================================  ==========  ====================
 
 The plain ``lrx_top`` build with the default also compiled the run-time
-library, which the other builds took from the object cache, and the runs of
+library, which the other builds took from the compile cache, and the runs of
 one row did not all run at the same time.
 
 Both coverage models printed the same log for ``e2e``, ``e2e_stall`` and
@@ -1017,6 +1012,75 @@ cycle of a read of the same counter, which the longer ``e2e`` case hit by
 chance (Known issues), and the two lines are those of the same arm, which
 the register block bench still hits. The run at 6c92f1c, before the
 shorter ``e2e`` case, hit 21,599 branches.
+
+Compile cache
+-------------
+
+Every Verilator build compiles through Debian's ccache, which ``.ci/run``
+installs when it is missing. Verilator's makefiles put ``$(OBJCACHE)`` in
+front of each compile, and the Makefile exports these settings, which the
+fault rows' copies of the tree inherit:
+
+==================  =====================  ===================================
+Variable            Value                  Purpose
+==================  =====================  ===================================
+``OBJCACHE``        ``ccache``             compile through the cache
+``CCACHE_DIR``      ``build/ccache``       keep the cache in the build folder
+``CCACHE_BASEDIR``  the top of the tree    make the paths below it relative
+==================  =====================  ===================================
+
+A fault row builds in ``build/mutants/<row>``, below the base folder, so ccache
+sees the same relative paths there as in the tree itself. This covers the
+``-I`` folders that some fragments pass as absolute paths (``-CFLAGS
+-I$(CURDIR)/dv/unit/detector``, for example). ccache adds the working folder
+to its key only when the compiler writes debug information, and no build uses
+``-g``, so ``hash_dir`` stays at its default. So does ``compiler_check``,
+which recognises the compiler by its size and time stamp. The key holds every
+option, the ``-O`` levels and ``-D`` defines included. We checked that a
+different ``-O`` level or ``-D`` value misses, both for a precompiled header
+and for a file that reads it, and that the same build in another folder under
+the base folder hits. Verilator's makefile sets ``CCACHE_SLOPPINESS`` to
+``pch_defines,time_macros``, which ccache needs to cache builds with
+precompiled headers. The headers are kept as well, compressed, and the cache
+is limited to ccache's default of 5 GB. ``make OBJCACHE=`` compiles
+everything afresh, and so does a machine without ccache on its ``PATH``.
+
+ccache replaced a compile cache of our own, a script that kept each object
+under the hash of its preprocessed source. We compared the two in fresh
+clones under ``/tmp``, each with an empty ``HOME``, one at the commit before
+the change and one at the change, with ``VL_BUILD_JOBS=2`` and
+``TEST_JOBS=2``. Each clone ran two targets: ``make test-regs_unit test-fifo
+test-cordic backend-sim`` (three unit tests and the plain back-end model),
+then ``make mutants MUTANT_UNITS="regs fifo detector"`` (seven fault rows in
+their own copies of the tree, two at a time). That is the cold run, from an
+empty cache as in CI. The warm run then deleted everything in ``build/`` but
+the cache and ran both targets again. The figures are user and system seconds
+of each make from ``/usr/bin/time``, for three runs of each cache, taken in
+turns while other work kept the load average at 3 to 9 on 8 cores.
+
+======================  ======================  ======================  ========
+Run (processor s)       Own cache               ccache                  No cache
+======================  ======================  ======================  ========
+Tests, cold             139.6, 158.1, 154.0     149.3, 174.1, 153.8     142.8
+Fault rows, cold        66.4, 78.2, 75.8        43.7, 52.7, 41.6        130.9
+Tests, warm             32.0, 41.1, 34.9        18.1, 19.1, 19.3
+Fault rows, warm        56.6, 61.1, 54.8        18.9, 23.6, 19.4
+Cache size              10 MB                   66 MB
+======================  ======================  ======================  ========
+
+The cold tests cost about the same with either cache and without one, since
+they share little but the run-time library. Each miss runs the preprocessor on
+top of the compile, and ccache also compresses what it keeps. Every hit is
+cheaper with ccache. It checks the source and the headers it read against
+its record without preprocessing anything (128 or 129 of the 129 compiles of
+a warm run hit that way), and it keeps the two precompiled headers of each
+model that Verilator splits into several files. Our own cache
+preprocessed every file in every call and compiled those headers afresh. A
+``regs_unit`` row took 4 to 5 processor seconds instead of 9 to 10. One run
+each with ccache's depend mode (``CCACHE_DEPEND=1``) and without compression
+(``CCACHE_NOCOMPRESS=1``) gave 136.6 and 144.5 s for the cold tests and 55.2
+and 47.6 s for the cold rows, no better than the defaults, and without
+compression the cache grew to 384 MB.
 
 Back-end tests
 ==============
