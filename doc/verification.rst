@@ -1058,15 +1058,16 @@ the cache and ran both targets again. The figures are user and system seconds
 of each make from ``/usr/bin/time``, for three runs of each cache, taken in
 turns while other work kept the load average at 3 to 9 on 8 cores.
 
-======================  ======================  ======================  ========
-Run (processor s)       Own cache               ccache                  No cache
-======================  ======================  ======================  ========
+======================  ======================  ======================  ==========
+Run (processor s)       Own cache               ccache                  No cache,
+                                                                        one run
+======================  ======================  ======================  ==========
 Tests, cold             139.6, 158.1, 154.0     149.3, 174.1, 153.8     142.8
 Fault rows, cold        66.4, 78.2, 75.8        43.7, 52.7, 41.6        130.9
 Tests, warm             32.0, 41.1, 34.9        18.1, 19.1, 19.3
 Fault rows, warm        56.6, 61.1, 54.8        18.9, 23.6, 19.4
 Cache size              10 MB                   66 MB
-======================  ======================  ======================  ========
+======================  ======================  ======================  ==========
 
 The cold tests cost about the same with either cache and without one, since
 they share little but the run-time library. Each miss runs the preprocessor on
@@ -1076,11 +1077,11 @@ its record without preprocessing anything (128 or 129 of the 129 compiles of
 a warm run hit that way), and it keeps the two precompiled headers of each
 model that Verilator splits into several files. Our own cache
 preprocessed every file in every call and compiled those headers afresh. A
-``regs_unit`` row took 4 to 5 processor seconds instead of 9 to 10. One run
-each with ccache's depend mode (``CCACHE_DEPEND=1``) and without compression
-(``CCACHE_NOCOMPRESS=1``) gave 136.6 and 144.5 s for the cold tests and 55.2
-and 47.6 s for the cold rows, no better than the defaults, and without
-compression the cache grew to 384 MB.
+``regs_unit`` row of a cold run took 4 to 6 processor seconds instead of 9
+to 12. One run each with ccache's depend mode (``CCACHE_DEPEND=1``) and
+without compression (``CCACHE_NOCOMPRESS=1``) gave 136.6 and 144.5 s for the
+cold tests and 55.2 and 47.6 s for the cold rows, no better than the
+defaults, and without compression the cache grew to 384 MB.
 
 Back-end tests
 ==============
