@@ -675,3 +675,251 @@ def adc_burst(frame, centre_hz, delay=0.0, offset_hz=0.0, es_n0_db=None, rng=Non
     baseband = burst(frame, BACKEND_SPS, delay, offset_hz, es_n0_db, rng, carrier_phase,
                      lead_symbols, tail_symbols)
     return to_adc_rate(baseband, centre_hz)
+
+
+# Adjacent-channel source and the channel-filter boundary of two channels (canceller float study)
+
+# The source transmitter's pulse: the RRC of the burst truncated to SOURCE_SPAN symbols with no
+# window, so its spectrum has the sidelobes of the truncation that the canceller is there to remove
+SOURCE_SPAN = 6
+# The streams are made at 840 kS/s, 80 samples a symbol, where 150 ADC words are 5 samples, so the
+# CIC by 150 is the FIR of five boxes of 5 samples followed by a decimation by 5 to 168 kS/s, as
+# in the front end, and +-25 kHz with the burst's band lies far from any alias
+WIDE_SPS = 80
+WIDE_RATE = SYMBOL_RATE * WIDE_SPS
+CIC_BOX = 5
+CIC_STAGES = 5
+CF_DECIM = 4
+# Channel-filter output limits and the block normalization (Design specification, Front end)
+NORM_BLOCK = 16
+CF_MIN = -262144
+CF_MAX = 262079
+MANT_MAX = 2047
+MAX_EXPONENT = 7
+NCO_WORDS = 600          # ADC words per period of 42 kS/s
+NCO_MODULUS = 2 ** 32
+EMISSION_SEED = 25000
+EMISSION_SYMBOLS = 20000
+
+
+def shape_fast(symbols, sps=WIDE_SPS, delay=0.0, span=RRC_SPAN, alpha=RRC_ALPHA, window=True):
+    """`shape` by a polyphase filter, for long streams at a high rate.
+
+    Symbol k peaks at sample (k + span/2 + delay) * sps, as in `shape`. The RRC is
+    truncated to |t| <= span/2 and, with `window`, weighted by the Hann window of
+    `shape`, whose result this equals to rounding. Without it the truncation is
+    a plain cut, the source transmitter's pulse.
+    """
+    from scipy import signal as scipy_signal
+
+    symbols = np.asarray(symbols, dtype=complex)
+    half = span / 2
+    taps, start = pulse_taps(sps, delay, span, alpha, window)
+    total = int(np.ceil((symbols.size - 1 + span + delay) * sps)) + 1
+    full = scipy_signal.upfirdn(taps, symbols, up=sps)
+    out = np.zeros(total, dtype=complex)
+    low, high = max(start, 0), min(start + full.size, total)
+    out[low:high] = full[low - start:high - start]
+    assert half > 0
+    return out
+
+
+def pulse_taps(sps, delay, span, alpha=RRC_ALPHA, window=True):
+    """The pulse as an FIR on the sample grid of a symbol that peaks at (span/2 + delay) * sps,
+    and the sample index of its first tap."""
+    half = span / 2
+    centre = (half + delay) * sps
+    whole = int(np.floor(centre))
+    m = np.arange(-int(np.ceil(half * sps)) - 1, int(np.ceil(half * sps)) + 2)
+    t = (m - (centre - whole)) / sps
+    inside = np.abs(t) <= half
+    taps = np.where(inside, rrc_pulse(t, alpha), 0.0)
+    if window:
+        taps *= np.where(inside, 0.5 + 0.5 * np.cos(np.pi * t / half), 0.0)
+    return taps, whole + int(m[0])
+
+
+def source_pulse(t, span=SOURCE_SPAN, alpha=RRC_ALPHA):
+    """The source transmitter's pulse at t symbols: the RRC cut to |t| <= span/2, no window."""
+    t = np.asarray(t, dtype=float)
+    return np.where(np.abs(t) <= span / 2, rrc_pulse(t, alpha), 0.0)
+
+
+def cic_taps():
+    """The five-stage CIC by 150 as an FIR at 840 kS/s (five boxes of 5 samples), unit DC gain."""
+    taps = np.ones(CIC_BOX)
+    for _ in range(CIC_STAGES - 1):
+        taps = np.convolve(taps, np.ones(CIC_BOX))
+    return taps / taps.sum()
+
+
+def channel_filter_taps():
+    """CF_COEF with the 2**-20 scale of the front end (DC gain 1,060,820 / 2**20)."""
+    return np.array(lrx_tables.CF_COEF, dtype=float) / 2 ** 20
+
+
+# Group delay from a wide sample to the boundary, in wide samples: the CIC (10) and the FIR (47.5
+# samples of 168 kS/s), less the phase of the decimations (sample 4 of 5 and output 3 of 4)
+BOUNDARY_DELAY_WIDE = (CIC_BOX * CIC_STAGES - CIC_STAGES) / 2 + (len(lrx_tables.CF_COEF) - 1) / 2 * CIC_BOX \
+    - (CIC_BOX - 1) - (CF_DECIM - 1) * CIC_BOX
+
+
+def to_boundary(wide, shift_hz=0.0):
+    """A 840 kS/s stream moved by shift_hz, through the CIC and the channel filter, at 42 kS/s.
+
+    Output p is the filter output of CIC sample 4p + 3, itself wide sample 5(4p + 3) + 4, so
+    a pulse that peaks at wide sample w peaks at period (w + BOUNDARY_DELAY_WIDE) / 20.
+    """
+    from scipy import signal as scipy_signal
+
+    wide = np.asarray(wide, dtype=complex)
+    if shift_hz:
+        wide = frequency_shift(wide, shift_hz, WIDE_RATE)
+    cic = scipy_signal.fftconvolve(wide, cic_taps())[:wide.size][CIC_BOX - 1::CIC_BOX]
+    return scipy_signal.fftconvolve(cic, channel_filter_taps())[:cic.size][CF_DECIM - 1::CF_DECIM]
+
+
+def boundary_symbol_delay():
+    """Symbols from a pulse's peak at the wide rate to its peak at the boundary."""
+    return BOUNDARY_DELAY_WIDE / WIDE_SPS
+
+
+def nco_increment(centre_hz):
+    """PHASE_INC of a channel centred at centre_hz."""
+    return int(round(centre_hz / ADC_RATE * NCO_MODULUS)) % NCO_MODULUS
+
+
+def nco_difference_hz(source_centre_hz, victim_centre_hz):
+    """Frequency at which a source appears in the victim's band: the difference of the two tuners,
+    600 * (inc_s - inc_v) words of phase a period, which is the rotation of the canceller."""
+    difference = (nco_increment(source_centre_hz) - nco_increment(victim_centre_hz)) % NCO_MODULUS
+    if difference >= NCO_MODULUS // 2:
+        difference -= NCO_MODULUS
+    return difference * ADC_RATE / NCO_MODULUS
+
+
+def adjacent_emission_dbc(span=SOURCE_SPAN, side=1, symbols=EMISSION_SYMBOLS, seed=EMISSION_SEED):
+    """The source pulse's emission into the adjacent channel, in dBc.
+
+    Random unit D8PSK symbols shaped with the source pulse go through the CIC and
+    the channel filter of their own channel and, moved by side * 25 kHz, of the
+    adjacent channel. The figure is the power of the adjacent channel's filter
+    output over that of the own channel's, both taken away from the ends.
+    """
+    rng = np.random.default_rng(seed)
+    wide = shape_fast(np.exp(1j * np.pi / 4 * rng.integers(0, SECTORS, symbols)), span=span, window=False)
+    own = to_boundary(wide)
+    adjacent = to_boundary(wide, side * CHANNEL_RASTER)
+    edge = 4 * (span + 8)
+    inner = slice(edge, -edge)
+    return 10 * np.log10(np.mean(np.abs(adjacent[inner]) ** 2) / np.mean(np.abs(own[inner]) ** 2))
+
+
+def block_normalize(values):
+    """The channel-filter output rounding, clamp and block normalization of the front end.
+
+    `values` are the filter outputs of one lane at periods 0, 1, ... (a multiple of 16
+    of them). Blocks are the 16 periods with the same p // 16, and every sample leaves with
+    its block's exponent, the smallest for which the block's extremes fit 12 bits after the
+    rounding shift. The normalization's own delay of 16 periods is left out. Returns the I
+    and Q mantissas and the exponent of every sample.
+    """
+    values = np.asarray(values, dtype=complex)
+    if values.size % NORM_BLOCK:
+        raise ValueError("a whole number of blocks")
+    lanes = [np.clip(np.round(part), CF_MIN, CF_MAX).astype(np.int64).reshape(-1, NORM_BLOCK)
+             for part in (values.real, values.imag)]
+    high = np.array([MANT_MAX] + [2 ** (e + 11) - 2 ** (e - 1) - 1 for e in range(1, MAX_EXPONENT + 1)])
+    low = np.array([-MANT_MAX - 1] + [-2 ** (e + 11) - 2 ** (e - 1) for e in range(1, MAX_EXPONENT + 1)])
+    top = np.maximum(0, np.maximum(lanes[0].max(axis=1), lanes[1].max(axis=1)))
+    bottom = np.minimum(0, np.minimum(lanes[0].min(axis=1), lanes[1].min(axis=1)))
+    fits = (top[:, None] <= high[None, :]) & (bottom[:, None] >= low[None, :])
+    exponent = np.argmax(fits, axis=1)
+    shift = exponent[:, None]
+    half = np.where(shift > 0, 1 << np.maximum(shift - 1, 0), 0)
+    mant_i, mant_q = ((lane + half) >> shift for lane in lanes)
+    return mant_i.reshape(-1), mant_q.reshape(-1), np.repeat(exponent, NORM_BLOCK)
+
+
+def denormalize(mant_i, mant_q, exponent):
+    """The boundary value mantissa * 2**exponent of normalized samples."""
+    scale = 2.0 ** np.asarray(exponent)
+    return (np.asarray(mant_i) + 1j * np.asarray(mant_q)) * scale
+
+
+@dataclass
+class Placed:
+    """A burst on the boundary: its frame, where its first ramp symbol starts (in symbols from
+    period 0, before the pulse's half span), timing phase, offset, carrier phase per antenna
+    and level in dB against the stream's unit amplitude."""
+
+    frame: Frame
+    start: float
+    offset_hz: float = 0.0
+    phases: tuple = (0.0,)
+    level_db: float = 0.0
+
+
+def wide_burst(placed, total, span, window, antenna):
+    """One antenna's 840 kS/s waveform of a placed burst in a stream of `total` wide samples."""
+    whole = int(np.floor(placed.start))
+    shaped = shape_fast(placed.frame.symbols(), WIDE_SPS, placed.start - whole, span, RRC_ALPHA, window)
+    out = np.zeros(total, dtype=complex)
+    first = whole * WIDE_SPS
+    size = min(shaped.size, total - first)
+    out[first:first + size] = shaped[:size]
+    n = np.arange(total)
+    rotation = np.exp(1j * (2 * np.pi * placed.offset_hz * n / WIDE_RATE + placed.phases[antenna]))
+    return out * rotation * 10 ** (placed.level_db / 20)
+
+
+def wide_noise(total, es_n0_db, rng):
+    """White noise at 840 kS/s for Es/N0 against unit symbols, so its density in the channel is that of
+    `add_noise` at 4 samples a symbol."""
+    variance = WIDE_SPS / 10 ** (es_n0_db / 10)
+    return (rng.normal(size=total) + 1j * rng.normal(size=total)) * np.sqrt(variance / 2)
+
+
+def adjacent_streams(periods, victim, source, side, es_n0_db, amplitude, rng, antennas=1,
+                     source_span=SOURCE_SPAN, source_noise=True):
+    """The channel-filter boundary of a victim channel and its adjacent source channel.
+
+    `victim` and `source` are Placed bursts (None for none), `side` +1 puts the source
+    25 kHz above the victim and -1 below. The victim's boundary is its own burst (the
+    RRC of `shape`, span 16 with the Hann window), the source's leakage and white noise of
+    Es/N0 `es_n0_db` against the victim's unit symbols, all through the CIC and the
+    victim's channel filter. The source's boundary is its own burst (the cut RRC of
+    `source_span` symbols) and, with `source_noise`, noise of the same density, through its
+    own filter. The source's burst appears in the victim's band at the difference of the two
+    tuners (nco_difference_hz), which the canceller's rotation follows. Every value is scaled
+    by `amplitude` (boundary LSB per unit symbol amplitude of the victim). Each antenna has
+    the bursts with its own carrier phase (Placed.phases) and its own noise.
+
+    Returns a dict of (antennas, periods) arrays: "victim" (the sum), its parts "signal",
+    "leakage" and "noise", "source", and the normalized "victim_norm" and "source_norm" as
+    (mant_i, mant_q, exponent) per antenna, with "shift_hz" the frequency of the source in
+    the victim's band.
+    """
+    periods = -(-periods // NORM_BLOCK) * NORM_BLOCK
+    # enough wide samples for every output period and the filters' delay
+    total = (periods + 8) * CF_DECIM * CIC_BOX
+    shift_hz = nco_difference_hz(side * CHANNEL_RASTER, 0.0)
+    names = ("signal", "leakage", "noise", "source")
+    out = {name: np.zeros((antennas, periods), dtype=complex) for name in names}
+    for a in range(antennas):
+        if victim is not None:
+            out["signal"][a] = to_boundary(wide_burst(victim, total, RRC_SPAN, True, a))[:periods]
+        out["noise"][a] = to_boundary(wide_noise(total, es_n0_db, rng))[:periods]
+        if source is not None:
+            wide = wide_burst(source, total, source_span, False, a)
+            out["leakage"][a] = to_boundary(wide, shift_hz)[:periods]
+            out["source"][a] = to_boundary(wide)[:periods]
+        if source_noise:
+            out["source"][a] += to_boundary(wide_noise(total, es_n0_db, rng))[:periods]
+    for name in names:
+        out[name] *= amplitude
+    out["victim"] = out["signal"] + out["leakage"] + out["noise"]
+    out["victim_norm"] = [block_normalize(row) for row in out["victim"]]
+    out["source_norm"] = [block_normalize(row) for row in out["source"]]
+    out["shift_hz"] = shift_hz
+    return out

@@ -314,10 +314,79 @@ def test_two_antennas():
           "both antennas at 25.2 MS/s")
 
 
+# Figure of the canceller float study, to 0.01 dB
+SOURCE_EMISSION_DBC = -52.38
+
+
+def test_adjacent_source():
+    print("adjacent-channel source")
+    # the source pulse is the RRC cut at +-SOURCE_SPAN/2 symbols with no window
+    t = np.linspace(-4.0, 4.0, 801)
+    pulse = fg.source_pulse(t)
+    inside = np.abs(t) <= fg.SOURCE_SPAN / 2
+    check(np.array_equal(pulse[inside], fg.rrc_pulse(t[inside])) and not pulse[~inside].any(),
+          "the source pulse is the RRC inside its span and zero outside")
+    one = np.zeros(9, dtype=complex)
+    one[4] = 1
+    delay = 0.37
+    shaped = fg.shape_fast(one, fg.WIDE_SPS, delay, fg.SOURCE_SPAN, window=False)
+    times = np.arange(shaped.size) / fg.WIDE_SPS - (4 + fg.SOURCE_SPAN / 2 + delay)
+    check(np.allclose(shaped, fg.source_pulse(times), rtol=0, atol=1e-12),
+          "one symbol shaped without the window is the cut RRC at the exact sample instants")
+    edge = np.abs(np.abs(times) - fg.SOURCE_SPAN / 2) < 1.5 / fg.WIDE_SPS
+    check(np.max(np.abs(shaped[edge])) > 0.01, "the cut is a step, not a taper")
+
+    # the polyphase shaping is the shaping of `shape`
+    rng = np.random.default_rng(SEED + 3)
+    symbols = np.exp(1j * np.pi / 4 * rng.integers(0, 8, 60))
+    check(np.allclose(fg.shape_fast(symbols, 4, 0.3), fg.shape(symbols, 4, 0.3), rtol=0, atol=1e-12),
+          "shape_fast with the window equals shape")
+
+    # a pulse's peak moves by the stated delay through the CIC and the channel filter
+    wide = np.zeros(40000, dtype=complex)
+    wide[20000] = 1
+    wide = np.convolve(wide, fg.pulse_taps(fg.WIDE_SPS, 0.0, 16)[0], mode="same")
+    out = fg.to_boundary(wide)
+    peak = np.argmax(np.abs(out))
+    expected = (20000 + fg.BOUNDARY_DELAY_WIDE) / (fg.CF_DECIM * fg.CIC_BOX)
+    check(abs(peak - expected) <= 0.5, f"boundary peak at period {peak}, expected {expected:.2f}")
+
+    # the emission figure is reproducible and the same on both sides
+    first = fg.adjacent_emission_dbc()
+    check(first == fg.adjacent_emission_dbc(), "the emission figure is reproducible")
+    check(abs(first - SOURCE_EMISSION_DBC) < 0.01, f"emission {first:.3f} dBc, the study's {SOURCE_EMISSION_DBC}")
+    check(abs(fg.adjacent_emission_dbc(side=-1) - first) < 0.1, "the emission below equals the one above")
+    check(fg.adjacent_emission_dbc(span=16) < first - 10, "a longer pulse emits far less")
+
+    # the block normalization of the front end
+    rng = np.random.default_rng(SEED + 4)
+    values = (rng.normal(size=256) + 1j * rng.normal(size=256)) * np.repeat(10.0 ** rng.uniform(1, 5, 16), 16)
+    mi, mq, e = fg.block_normalize(values)
+    check(np.all((-2048 <= mi) & (mi <= 2047) & (-2048 <= mq) & (mq <= 2047)), "12-bit mantissas")
+    check(np.all(e.reshape(-1, 16) == e.reshape(-1, 16)[:, :1]) and e.max() <= 7, "one exponent per block")
+    error = np.abs(fg.denormalize(mi, mq, e) - np.round(values.real) - 1j * np.round(values.imag))
+    check(np.all(error <= np.sqrt(2) * 2.0 ** (e - 1) + 1e-9), "mantissa times 2**exponent within half a step")
+    smallest = e.reshape(-1, 16)[:, 0] == 0
+    peak = np.maximum(np.abs(mi), np.abs(mq)).reshape(-1, 16).max(axis=1)
+    check(np.all(smallest | (peak >= 512)), "the smallest exponent that fits")
+
+    # the streams: the leakage is the source through the other channel's filter
+    frame = fg.Frame(60, 0, 1, payload_seed=3)
+    source = fg.Placed(frame, 20.5, 0.0, (0.3,), 40.0)
+    streams = fg.adjacent_streams(1024, None, source, 1, 20.0, 100.0, np.random.default_rng(SEED), 1,
+                                  source_noise=False)
+    ratio = 10 * np.log10(np.mean(np.abs(streams["leakage"][0, 200:800]) ** 2)
+                          / np.mean(np.abs(streams["source"][0, 200:800]) ** 2))
+    check(abs(ratio - first) < 3, f"the leakage of a burst lies near the emission figure ({ratio:.1f} dBc)")
+    check(np.array_equal(streams["victim"], streams["signal"] + streams["leakage"] + streams["noise"]),
+          "the victim's boundary is its burst, the leakage and the noise")
+    check(abs(streams["shift_hz"] - 25000) < 0.01, "the source 25 kHz above the victim")
+
+
 def main():
     tests = (test_crc, test_scrambler, test_round_trip, test_worked_example,
              test_shaped_round_trip, test_noise_level, test_reed_solomon,
-             test_tuner_quadrants, test_sync_word, test_adc_rate, test_two_antennas)
+             test_tuner_quadrants, test_sync_word, test_adc_rate, test_two_antennas, test_adjacent_source)
     for test in tests:
         test()
     if failures:
