@@ -2152,6 +2152,118 @@ def test_erasure_chain(model):
     check(errata >= 1, "chain: a codeword corrected by the errata decode")
 
 
+# Canceller: the float model against the bit-true model on one stream
+
+CANCEL_SOURCE = 2
+CANCEL_VICTIM = 3
+CANCEL_PERIOD_CYCLES = 1000
+# The float canceller's output may differ from the bit-true one by the rounding of the leakage,
+# the 12-bit sine table of the rotation and the rounding of every tap update, which the LMS
+# carries on. We ask the difference to stay 30 dB under the leakage it removes.
+CANCEL_TOLERANCE_DB = -30.0
+
+
+def test_canceller_float(model, level_db=46.0, side=1, antennas=2):
+    """The float canceller and the bit-true `canceller` command on the same boundary stream and tokens.
+
+    A 200-byte source burst at level_db 25 kHz above (side +1) or below the victim, noise on
+    both, no victim burst, both antennas. The tokens come from the float receiver with their
+    mantissas rounded. The victim's frame sync is marked active over a stretch in the middle
+    so that both steps and the rise detector are exercised. Every output sample, exponent,
+    cancelled flag and step decision is compared, and the output values within the tolerance
+    against the leakage.
+    """
+    import canceller as cn
+    import canceller_study as cs
+
+    print(f"canceller, float against bit-true, {level_db} dB, side {side:+d}, {antennas} antennas")
+    rng = np.random.default_rng([SEED, 77, side % 3])
+    source_frame = fg.Frame(200, 1, 7, payload_seed=int(rng.integers(0, 2 ** 31)))
+    source = fg.Placed(source_frame, 100.3, 180.0, tuple(rng.uniform(0, 2 * np.pi, antennas)), level_db)
+    es_n0 = 16.74
+    periods = 4 * (100 + source_frame.phases.size + 60)
+    streams = fg.adjacent_streams(periods, None, source, side, es_n0, cs.amplitude(es_n0), rng, antennas)
+    settings = cn.Settings.from_design()
+    tokens, _ = cs.source_tokens(settings, streams, antennas)
+    # integer mantissas, and the arrival as the bit-true merge gives it: a token made by the source
+    # sample of period p is seen by the victim's compute of period p (the source comes first)
+    tokens = [t._replace(arrival=t.arrival - 1, y=tuple(complex(round(v.real), round(v.imag)) for v in t.y))
+              for t in tokens]
+    frame_from, frame_to = periods // 2, periods // 2 + 200
+    slow_states = np.zeros(streams["victim"].shape[1], dtype=bool)
+    slow_states[frame_from:frame_to] = True
+    inc_s, inc_v = cs.increments(side)
+
+    work = model.work
+    cf_path, sym_path = work / "cancel_cf.txt", work / "cancel_symbols.txt"
+    lines = []
+    for p in range(periods):
+        if p == frame_from:
+            lines.append(f"frame 0x{1 << CANCEL_VICTIM:x}")
+        if p == frame_to:
+            lines.append("frame 0x0")
+        for channel, key in ((CANCEL_SOURCE, "source_norm"), (CANCEL_VICTIM, "victim_norm")):
+            fields = []
+            for a in range(2):
+                if a < antennas:
+                    mi, mq, ex = (int(v[p]) for v in streams[key][a])
+                else:
+                    mi, mq, ex = 0, 0, 0
+                fields += [ex, mi, mq]
+            cycle = p * CANCEL_PERIOD_CYCLES + (0 if channel == CANCEL_SOURCE else 500)
+            lines.append(f"{cycle} {channel} {p % 256} " + " ".join(str(v) for v in fields))
+    cf_path.write_text("\n".join(lines) + "\n")
+    sym_lines = []
+    for t in tokens:
+        lanes = []
+        for a in range(2):
+            y, e = (t.y[a], t.e[a]) if a < antennas else (0j, 0)
+            lanes.append((e, int(y.real), int(y.imag)))
+        produced = t.arrival
+        sym_lines.append(f"{CANCEL_SOURCE} {int(t.burst_start)} {t.period % 256} {lanes[0][0]} {lanes[0][1]} {lanes[0][2]} "
+                         f"0 0 {lanes[1][0]} {lanes[1][1]} {lanes[1][2]} 0 {(1 << antennas) - 1} 0 0 "
+                         f"{t.slip} {t.ready % 256} {int(t.replay)} {int(t.squelch)} "
+                         f"{produced * CANCEL_PERIOD_CYCLES}")
+    sym_path.write_text("\n".join(sym_lines) + "\n")
+    outputs, _ = model.run("canceller", "cancel_float", [
+        "--cf", cf_path, "--symbols", sym_path, "--enable", f"0x{(1 << CANCEL_SOURCE) | (1 << CANCEL_VICTIM):x}",
+        "--cancel-ctrl", f"{CANCEL_VICTIM}:{CANCEL_SOURCE}", "--cancel-step", f"{settings.fast},{settings.slow}",
+        "--phase-inc", f"{CANCEL_SOURCE}={inc_s}", "--phase-inc", f"{CANCEL_VICTIM}={inc_v}"], ["cancel"])
+    rows = [line.split() for line in outputs["cancel"] if line.strip() and not line.startswith("#")]
+    rows = [[int(v, 0) for v in row] for row in rows if int(row[1]) == CANCEL_VICTIM]
+
+    victim = [streams["victim_norm"][a] for a in range(antennas)]
+    out_m, out_e, leak = cn.run_stream(settings, victim, tokens, slow_states, cs.dinc(side), antennas,
+                                       slow_log=(slow_log := []))
+    # the bit-true line of compute t is the output of period t + 1
+    diff = 0.0
+    power = 0.0
+    exponent_mismatch = flag_mismatch = 0
+    compared = 0
+    for t, row in enumerate(rows[:periods - 1]):
+        m = t + 1
+        n = m - settings.delay
+        for a in range(antennas):
+            e_bt, i_bt, q_bt = row[3 + 3 * a:6 + 3 * a]
+            value_bt = complex(i_bt, q_bt) * 2.0 ** e_bt
+            value_fl = out_m[a, m] * 2.0 ** out_e[a, m]
+            exponent_mismatch += e_bt != out_e[a, m]
+            if n >= 0:
+                diff += abs(value_bt - value_fl) ** 2
+                power += abs(streams["leakage"][a, n]) ** 2
+                compared += 1
+        flag_mismatch += row[13] != slow_log[t]
+    ratio_db = 10 * np.log10(diff / power) if power else float("nan")
+    print(f"  {compared} output samples, difference {ratio_db:.1f} dB against the leakage, "
+          f"{exponent_mismatch} exponents and {flag_mismatch} step decisions differ, "
+          f"slow step on {sum(slow_log)} of {len(slow_log)} computes")
+    check(len(rows) >= periods - 1, "the bit-true model gave a line for every victim compute")
+    check(exponent_mismatch == 0, "the float and bit-true canceller outputs carry the same exponents")
+    check(flag_mismatch == 0, "the float and bit-true cancellers take the same step decisions")
+    check(ratio_db <= CANCEL_TOLERANCE_DB,
+          f"the float canceller's output is within {CANCEL_TOLERANCE_DB} dB of the leakage of the bit-true one")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--model", type=pathlib.Path)
@@ -2160,6 +2272,7 @@ def main():
     parser.add_argument("--float", action="store_true", help="run only the checks of the float model")
     parser.add_argument("--diversity", action="store_true", help="run only the checks with two antennas")
     parser.add_argument("--erasure", action="store_true", help="run only the checks of erasure decoding")
+    parser.add_argument("--canceller", action="store_true", help="run only the checks of the canceller")
     args = parser.parse_args()
     if args.float:
         test_float_receiver()
@@ -2176,6 +2289,10 @@ def main():
     if args.diversity:
         test_backend_diversity(model)
         test_ser_agreement(model, antennas=2)
+        return report()
+    if args.canceller:
+        test_canceller_float(model)
+        test_canceller_float(model, level_db=40.0, side=-1, antennas=1)
         return report()
     if args.erasure:
         test_float_erasure()
@@ -2200,6 +2317,8 @@ def main():
     test_frame_sync_agreement(model)
     test_ser_agreement(model)
     test_ser_agreement(model, antennas=2)
+    test_canceller_float(model)
+    test_canceller_float(model, level_db=40.0, side=-1, antennas=1)
     test_speed(model)
     return report()
 
