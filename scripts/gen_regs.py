@@ -67,7 +67,7 @@ REGISTERS = [
         ("MAX", 8, 3, 4, "Most candidates per codeword, 1 to 5. A write of 0 stores 1, a write above 5 stores 5"),
     ], "Erasure decoding. A channel samples the fields when its frame opens and keeps them to the end of the frame."),
     ("CANCEL_STEP", 0x050, "RW", 1, 0, [
-        ("FAST", 0, 5, 5, "Fast step, normalized LMS step of about 2**-FAST"),
+        ("FAST", 0, 5, 4, "Fast step, normalized LMS step of about 2**-(FAST+1)"),
         ("SLOW", 8, 5, 10, "Slow step, used while the victim's own signal may be present"),
     ], "Interference canceller step sizes, read at every sample."),
     ("CANCEL_STATUS", 0x054, "W1C", 1, 0, [

@@ -128,7 +128,7 @@ package lrx_regs_pkg;
   localparam logic [11:0] ADDR_CANCEL_STEP = 12'h050;
   localparam int unsigned CANCEL_STEP_FAST_LSB = 0;
   localparam int unsigned CANCEL_STEP_FAST_WIDTH = 5;
-  localparam logic [4:0] CANCEL_STEP_FAST_RESET = 5'h5;
+  localparam logic [4:0] CANCEL_STEP_FAST_RESET = 5'h4;
   localparam int unsigned CANCEL_STEP_SLOW_LSB = 8;
   localparam int unsigned CANCEL_STEP_SLOW_WIDTH = 5;
   localparam logic [4:0] CANCEL_STEP_SLOW_RESET = 5'hA;
