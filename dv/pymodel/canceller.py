@@ -69,10 +69,10 @@ class Settings:
     fast: int = 5
     slow: int = 10
     rise: bool = True
-    # step rule: "squelch" is the specification's (the victim's squelch, frame sync or rise hold),
-    # "acquire" replaces the squelch by the victim's acquisition (from a burst start until its
-    # frame sync search begins), so that leakage that opens the squelch cannot hold the slow step
-    rule: str = "squelch"
+    # Step rule. "acquire" reads the victim's acquisition (burst start to acquisition point), frame
+    # sync and rise hold. "squelch", the first version of the specification, read the victim's
+    # squelch in place of the acquisition, which leakage can hold open, and is kept for the study.
+    rule: str = "acquire"
 
     @property
     def tap_limit(self):

@@ -224,6 +224,7 @@ def trial(job):
 
 SEED = 7919
 SIDES = (1, -1)
+RAW = []
 
 
 def design_settings(name):
@@ -231,9 +232,9 @@ def design_settings(name):
     spec = cn.Settings.from_design()
     if name == "spec":
         return replace(spec, fast=5, slow=10, rule="squelch")
-    if name == "spec_fast4":
+    if name == "fast4":
         return replace(spec, fast=4, slow=10, rule="squelch")
-    if name == "study":
+    if name in ("acquire", "study"):
         return replace(spec, fast=4, slow=10, rule="acquire")
     raise ValueError(name)
 
@@ -253,12 +254,15 @@ def jobs_for(bursts, antennas, level, side, es_n0, conditions, settle=None, **ex
 
 
 def total(results, key):
-    found = [r[key] for r in results if r.get(key) is not None]
+    """Errors and symbols of the bursts of one condition that were found and did not slip."""
+    mine = [r for r in results if key in r]
+    found = [r[key] for r in mine if r[key] is not None]
     clean = [f for f in found if not f[2]]
     errors = sum(f[0] for f in clean)
     symbols = sum(f[1] for f in clean)
+    RAW.append({"key": key, "trials": [{k: v for k, v in r.items() if not k.endswith("_info")} for r in mine]})
     return {"errors": errors, "symbols": symbols, "ser": errors / symbols if symbols else math.nan,
-            "missed": len(results) - len(found), "slipped": len(found) - len(clean)}
+            "missed": len(mine) - len(found), "slipped": len(found) - len(clean), "bursts": len(mine)}
 
 
 def ser_text(point):
@@ -290,17 +294,19 @@ def find_l1(pool, antennas, side, es_n0, bursts, low=34.0, high=46.0, steps=6):
     return round((low + high) / 2, 1), history
 
 
-def convergence(profiles, leak, window=16, floor_from=1200, floor_to=1800):
-    """Mean residual profile in windows of `window` symbols and the symbols until it stays within
-    1 dB of its floor (the mean over symbols floor_from .. floor_to)."""
+def convergence(profiles, leak, window=16, smooth=64, floor_from=1200, floor_to=1800):
+    """Mean residual profile in windows of `window` symbols and the symbols until its running mean
+    over `smooth` symbols first comes within 1 dB of the floor (the mean over symbols floor_from
+    .. floor_to). The running mean keeps the scatter of a short window from deciding."""
     size = min(len(p) for p in profiles)
     mean = np.mean([p[:size] for p in profiles], axis=0)
     per = window * 4
     blocks = mean[:size // per * per].reshape(-1, per).mean(axis=1)
     floor = mean[floor_from * 4:floor_to * 4].mean()
-    within = blocks <= floor * 10 ** 0.1
-    last_out = np.flatnonzero(~within[:floor_to // window])
-    settled = int((last_out[-1] + 1) * window) if last_out.size else 0
+    span = smooth // window
+    running = np.convolve(blocks, np.ones(span) / span, mode="valid")
+    within = np.flatnonzero(running[:floor_to // window] <= floor * 10 ** 0.1)
+    settled = int((within[0] + span) * window) if within.size else -1
     return {"floor_db": float(10 * np.log10(floor)), "symbols": settled,
             "profile_db": [float(10 * np.log10(b)) for b in blocks[:floor_to // window]],
             "leak_db": float(10 * np.log10(np.mean([np.mean(l[:size]) for l in leak])))}
@@ -314,22 +320,27 @@ def main():
     parser.add_argument("--levels", type=float, nargs="+", default=[32.0, 36.0, 40.0, 44.0, 48.0])
     parser.add_argument("--smoke", action="store_true", help="a short run for CI: two bursts at one level")
     parser.add_argument("--output", type=pathlib.Path, default=ROOT / "build/float_canceller/results.json")
+    parser.add_argument("--designs", nargs="+", default=["spec", "fast4", "acquire"],
+                        choices=["spec", "fast4", "acquire"])
     parser.add_argument("--parts", nargs="+", default=["emission", "l1", "check", "sweep", "steps", "convergence",
                                                        "rise", "diversity"])
     args = parser.parse_args()
     started = time.monotonic()
     es_one, ser_one = read_point("ser_point.txt")
     es_two, ser_two = read_point("ser_point_diversity.txt")
-    study = asdict(design_settings("study"))
-    spec = asdict(design_settings("spec"))
-    results = {"settings": {"study": study, "spec": spec}, "seed": SEED, "settle": SETTLE,
+    # the specification's step rule with its reset values and with the study's FAST, and redesign 1
+    designs = {name: asdict(design_settings(name)) for name in args.designs}
+    study = designs.get("acquire", asdict(design_settings("acquire")))
+    spec = designs.get("spec", asdict(design_settings("spec")))
+    results = {"settings": designs, "seed": SEED, "settle": SETTLE,
                "es_n0": {"one": es_one, "two": es_two}}
     pool = Pool(args.jobs)
     status = 0
 
     if args.smoke:
         level = 42.0
-        res = pool.run(jobs_for(2, 1, level, 1, es_one, [("none", None), ("plain", None), ("cancel", study)]))
+        smoke = asdict(design_settings("acquire"))
+        res = pool.run(jobs_for(2, 1, level, 1, es_one, [("none", None), ("plain", None), ("cancel", smoke)]))
         none, plain, canc = (total(res, k) for k in ("none", "plain", "cancel"))
         burst = 10 * np.log10(np.mean([r["cancel_info"]["burst_all"] for r in res]))
         print(f"smoke at {level} dB: no source {ser_text(none)}, without cancellation {ser_text(plain)}, "
@@ -356,22 +367,25 @@ def main():
         results["check"] = {}
         for side in SIDES:
             level = l1.get(side, 40.5)
-            conditions = [("none", None), ("plain", None), ("cancel", study)]
-            res = pool.run(jobs_for(args.check_bursts, 1, level, side, es_one, conditions))
-            spec_res = pool.run(jobs_for(args.check_bursts, 1, level, side, es_one, [("cancel", spec)]))
-            points = {k: total(res, k) for k in ("none", "plain", "cancel")}
-            points["spec"] = total(spec_res, "cancel")
-            ratio = points["cancel"]["ser"] / points["none"]["ser"]
-            points["ratio"] = ratio
-            points["spec_ratio"] = points["spec"]["ser"] / points["none"]["ser"]
-            points["residual_db"] = float(10 * np.log10(np.mean([r["cancel_info"]["burst_all"] for r in res])))
+            jobs = jobs_for(args.check_bursts, 1, level, side, es_one, [("none", None), ("plain", None)])
+            for name, design in designs.items():
+                jobs += jobs_for(args.check_bursts, 1, level, side, es_one, [("cancel", design)], label=name)
+            res = pool.run(jobs)
+            points = {k: total(res, k) for k in ["none", "plain"] + list(designs)}
+            text = []
+            for name in designs:
+                points[name + "_ratio"] = points[name]["ser"] / points["none"]["ser"]
+                points[name + "_residual_db"] = float(10 * np.log10(np.mean(
+                    [r[name + "_info"]["burst_all"] for r in res if name + "_info" in r])))
+                met = points[name + "_ratio"] <= 1.5 and points[name]["symbols"] >= 20000
+                points[name + "_met"] = met
+                if name == args.designs[-1]:
+                    status |= 0 if met else 1
+                text.append(f"{name} {ser_text(points[name])} ({points[name + '_ratio']:.2f} x, "
+                            f"{points[name]['symbols']} symbols, {'met' if met else 'NOT met'})")
             results["check"][side] = points
-            met = ratio <= 1.5 and points["cancel"]["symbols"] >= 20000
-            status |= 0 if met else 1
             print(f"check at L1 = {level:.1f} dB, side {side:+d}: no source {ser_text(points['none'])}, without "
-                  f"{ser_text(points['plain'])}, with {ser_text(points['cancel'])} ({ratio:.2f} x, "
-                  f"{points['cancel']['symbols']} symbols), specification's design {ser_text(points['spec'])} "
-                  f"({points['spec_ratio']:.2f} x): {'met' if met else 'NOT met'}", flush=True)
+                  f"{ser_text(points['plain'])}, " + ", ".join(text), flush=True)
 
     def sweep(antennas, es_n0, designs):
         table = {}
@@ -399,11 +413,11 @@ def main():
 
     if "sweep" in args.parts:
         print("sweep, one antenna", flush=True)
-        results["sweep"] = sweep(1, es_one, {"study": study, "spec": spec})
+        results["sweep"] = sweep(1, es_one, designs)
 
     if "diversity" in args.parts:
         print("sweep, two antennas", flush=True)
-        results["sweep_diversity"] = sweep(2, es_two, {"study": study})
+        results["sweep_diversity"] = sweep(2, es_two, {name: designs[name] for name in designs if name != "spec"})
 
     if "steps" in args.parts:
         results["steps"] = {}
@@ -457,6 +471,7 @@ def main():
                           f"{point['before_db']:.1f} dB), SER {ser_text(point)} over {point['symbols']} symbols, "
                           f"slow step at the ramp in {point['covered']} of {point['bursts']} bursts", flush=True)
 
+    results["raw"] = RAW
     results["seconds"] = time.monotonic() - started
     args.output.parent.mkdir(parents=True, exist_ok=True)
     args.output.write_text(json.dumps(results, indent=1, default=str))
