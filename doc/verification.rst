@@ -34,9 +34,14 @@ Test                          What it drives and checks
 ``dma_axi_props``,
 ``detector_stall_props``
 ``framegen``                  Frame generator: CRC, scrambler period, Gray round trip, RS
-                              against reedsolo, the worked example, and the generated tables
-``model``,                    Bit-true model against the float model unit by unit, clean frames
-``model_life_cycle``          end to end, RS against reedsolo, burst life cycle on long bursts
+                              against reedsolo, the worked example, the generated tables, and
+                              the adjacent-channel source (its cut pulse, its emission figure,
+                              the boundary delay and the block normalization)
+``canceller_smoke``           The canceller float study on two bursts at one level (section
+                              Canceller float study)
+``model``,                    Bit-true model against the float model unit by unit, the
+``model_life_cycle``          canceller on one stream, clean frames end to end, RS against
+                              reedsolo, burst life cycle on long bursts
 ``frontend``,                 Each unit against its own reference: every sample, event or token
 ``matched_filter``,           exactly, random traffic on fixed seeds, reset mid-traffic, an
 ``burst_detect``,             input in the first cycle after reset, back-to-back same-channel
@@ -387,8 +392,8 @@ with the model built.
 The harnesses of ``timing``, ``rs_decoder``, ``frame_sync`` and
 ``frame_sync_directed`` write no coverage data, so their coverage builds
 gave nothing. They are in ``UNINSTRUMENTED_TESTS`` with no coverage instance,
-as are ``model``, ``model_life_cycle`` and ``framegen``, which simulate no
-RTL.
+as are ``model``, ``model_life_cycle``, ``framegen`` and ``canceller_smoke``,
+which simulate no RTL.
 
 The runner lists, after its table, every coverage run that wrote no coverage
 data (a test without a Verilator model, or a harness that does not write it).
@@ -2711,3 +2716,267 @@ n      Erasures f   M    Exact      Counted             99 % interval
 Each exact value again lies inside its interval, and inside that of the
 2 x 10^5 random words run through the syndromes. The 1.50e-5 at ``n = 255``
 and ``f = 2`` lies close to the lower end (1.46e-5).
+
+Canceller float study
+=====================
+
+Before the RTL of the interference canceller runs, we measured with the float
+model how much of a neighbour's emission it removes, and fixed the values
+marked (study) in the Design specification, section Adjacent-channel
+interference canceller. ``make float-canceller-study`` runs
+``dv/pymodel/canceller_study.py`` on two worker processes and writes its log to
+``build/float_canceller/study.log`` and every figure to
+``build/float_canceller/results.json``. Its seeds are fixed. It is a plain
+target and not a test, and its figures are not limits. The run behind the
+figures below took 15 minutes on two cores of the shared 8-core machine.
+``make test-canceller_smoke`` is a test of 7 seconds on one core: two victim
+bursts at 42 dB with the source 25 kHz above, which must stay within 1.5 times
+the SER with no source, below a third of the SER without cancellation, and
+with the residual at least 10 dB under the noise.
+
+==============================================  ===================================  ================================
+Figure                                          Value                                Make target
+==============================================  ===================================  ================================
+Emission of the source pulse into the           -52.4 dBc, above and below           ``make float-canceller-study``,
+adjacent channel                                                                     ``make test-framegen``
+L1, source level for a victim SER of 1e-1       39.9 dB (+25 kHz), 39.8 dB           ``make float-canceller-study``
+without cancellation, one antenna               (-25 kHz) above the victim
+Victim SER at L1 with cancellation against      1.11e-2 against 9.76e-3, 1.14 x      ``make float-canceller-study``
+no source, 27,760 symbols each                  (+25 kHz); 1.10e-2, 1.12 x
+(target at most 1.5 x)                          (-25 kHz); met
+Convergence at L1, ``FAST`` 4                   720 to 800 symbols to within 1 dB    ``make float-canceller-study``
+                                                of the floor, 14.5 dB under the
+                                                victim's noise
+Convergence at L1 + 8 dB, ``FAST`` 4            1,344 to 1,376 symbols               ``make float-canceller-study``
+Residual over a victim burst at L1, with and    15.5 dB and 12.9 dB under the        ``make float-canceller-study``
+without the rise detector (one antenna)         noise, SER 1.11e-2 and 1.44e-2
+Float canceller against the bit-true one,       within -46 dB (two antennas, 46 dB)  ``make test-model``
+same stream and tokens                          and -41 dB (one antenna, 40 dB) of
+                                                the leakage, same exponents and
+                                                steps
+Values fixed                                    N 48, J0 40, D 48, ``TAP_FRAC`` 36,  ``make float-canceller-study``
+                                                ``NORM_UP`` 6, ``RISE_DELTA`` 768,
+                                                ``FAST`` 4 (was 5), ``SLOW`` 10
+==============================================  ===================================  ================================
+
+Streams and levels
+------------------
+
+The source transmitter shapes its symbols with the root-raised-cosine of roll-off
+0.6 cut to six symbols with no window, so its spectrum keeps the sidelobes of the
+cut. Through the CIC and the channel filter of the channel 25 kHz away it puts
+-52.4 dBc into that channel, measured over 20,000 random symbols as the power at
+the neighbour's filter output over the power at its own filter output. The
+frame generator makes both channels' boundary streams at 840 kS/s, where 150 ADC
+words are five samples, so the CIC is the FIR of five boxes of five samples and
+its decimation by 5 gives the 168 kS/s of the channel filter. ``CF_COEF`` and the
+decimation by 4 follow, then the block normalization of the Design
+specification, section Front end, to 12-bit mantissas and exponents. The source
+appears in the victim's band at the difference of the two tuners' increments,
+which the canceller's rotation follows. The victim's boundary is its own burst
+(the pulse of the other tests, 16 symbols under a Hann window), the source's
+leakage and white noise of the victim's Es/N0, and the source's boundary is its
+own burst and noise of the same density. The normalization's own delay of 16
+periods is left out. The source's leakage pulse at the victim's boundary lies
+wholly within 24 periods either side of the symbol's centre.
+
+The victim's bursts are those of the search for the SER point (1,000-byte
+frames, +500 or -500 Hz, uniform timing, carrier and ramp phase) at the float
+model's 1e-2 point, 16.74 dB with one antenna and 13.82 dB per antenna with
+two. The noise sits at 2**18 in matched-filter output units, two octaves under
+the back-end tests, so that a source 50 dB above the victim stays inside the
+channel filter's range. The squelch opens 3.5 log2 units above the noise's
+short-term power and closes 2 below that, as in the back-end tests. The source
+sends a 2,000-byte burst (5,500 symbols) 100 symbols into the stream, with an
+offset uniform in +-500 Hz and its own timing and carrier phase on each
+antenna. The canceller starts at the ``ready`` period of the source's first
+symbol, 26 symbols after the source's ramp, and the victim's ramp comes 1,000
+symbols later, inside the source's burst. The source level is in dB above the
+victim, both as power per unit symbol.
+
+What the float receiver models
+------------------------------
+
+The canceller's float model (``dv/pymodel/canceller.py``) follows the
+specification without quantization of the signal path. Taps, leakage, rotation
+and error are complex floats, the rotation is the exact ``exp(+j*phi)``, and the
+update is ``w += es * conj(Y) * 2**(NORM_UP - TAP_FRAC - 2*emax - step)``, the
+same number as the bit-true update, with the specification's clamps. The control
+path (ring, usable set, ``ready``, block decisions, clears, rise detector) is the
+specification's integer logic. The source's symbols are the float model's own:
+its burst detector, timing and interpolated symbols of both antennas, with the
+exponent that the timing unit would give them and the squelch bit of the
+source's burst detector. The victim's receiver is the float model too, and runs
+on the canceller's output sample by sample, so that the step reads the victim's
+squelch (or acquisition) as the previous output left it. The frame sync is not
+run in that loop. Every burst start is taken to search for 64 symbols from its
+acquisition, and the start on the victim's own ramp to hold the frame open to
+its last symbol and search 64 symbols more. Errors are counted as in the search
+for the SER point, over the bursts that were found and did not slip.
+
+The bit-true model's ``canceller`` command and the float model run on the same
+stream in ``test-model``: a 200-byte source burst at 46 dB on two antennas and
+at 40 dB on one, its tokens from the float receiver with the mantissas rounded,
+and the victim's frame sync marked active over 200 periods. The outputs of
+5,848 and 2,924 samples differ by 46 dB and 41 dB less than the leakage, and
+every exponent and step decision is the same. The test asks for 30 dB.
+
+Symbol error rate against the source level
+------------------------------------------
+
+Each cell is the victim's SER over 8 bursts (22,208 symbols when none was lost).
+"First rule" is the specification's first step rule (the victim's squelch in the
+slow-step condition) with the reset value ``FAST`` 5, and "acquisition" the
+rule adopted after this study with ``FAST`` 4 (below). A burst that slipped or
+was missed is left out and counted in parentheses. With no source the victim's
+SER is 1.03e-2 on one antenna and 1.03e-2 on two, over 22,208 symbols each.
+
+=====  ==========  ==========  ===========  ==========  ==========  ===========
+Level  Without,    First rule  Acquisition  Without,    First rule  Acquisition
+(dB)   +25 kHz     +25 kHz     +25 kHz      -25 kHz     -25 kHz     -25 kHz
+=====  ==========  ==========  ===========  ==========  ==========  ===========
+**One antenna**
+-------------------------------------------------------------------------------
+32     1.88e-2     1.09e-2     1.11e-2      1.81e-2     1.08e-2     1.14e-2
+36     3.53e-2     1.18e-2     1.11e-2      3.54e-2     1.15e-2     1.08e-2
+40     1.00e-1     1.32e-2     1.16e-2      9.77e-2     1.25e-2     1.17e-2
+44     2.31e-1     1.31e-1     1.16e-2      2.00e-1     1.53e-1     1.18e-2
+       (3 s)       (1 s)                    (6 s)       (2 s)
+48     all 8 s     all 8 s     1.31e-2      all 8 s     all 8 s     1.34e-2
+**Two antennas**
+-------------------------------------------------------------------------------
+32     1.45e-2                 1.05e-2      1.39e-2                 1.05e-2
+                                            (1 m)
+36     2.15e-2                 1.00e-2      2.12e-2                 1.12e-2
+                               (1 m)        (1 m)
+40     6.08e-2                 1.03e-2      5.43e-2                 1.06e-2
+       (2 m)                                (2 m)
+44     9.08e-2                 1.18e-2      1.07e-1                 1.11e-2
+       (2 s)                                (3 m, 2 s)
+48     1.30e-1                 2.98e-2      9.36e-2                 1.41e-2
+       (5 s)                                (6 s)
+=====  ==========  ==========  ===========  ==========  ==========  ===========
+
+Without cancellation the victim reaches 1e-1 at 39.9 and 39.8 dB on one antenna
+(L1, found by bisection on 16 bursts a step) and two antennas stay below it up
+to about 44 dB. From 44 dB on, the first rule fails: the uncancelled leakage
+holds the victim's squelch open, and above about 45 dB it also starts a burst
+on the victim, whose search holds the slow step too, so the canceller never
+leaves the slow step. Its residual over the victim's burst was 2.9 and 3.4 dB
+above the noise at 44 dB and 8.7 dB above at 48 dB. This was our first
+redesign: the victim's squelch leaves the rule, and the timing unit's
+acquisition (from the burst start to the acquisition point) takes its place,
+so that the slow step still covers the victim's burst from its start until the
+frame sync searches. With it the victim stays within 1.14 x of its SER with no
+source up to 44 dB and within 1.30 x at 48 dB on one antenna. At 48 dB the
+canceller has not reached its floor when the victim's burst comes 1,000 symbols
+after the start (below), which costs 2.9 x on two antennas at +25 kHz, whose
+residual was 10.2 dB under the noise against 13.4 dB at -25 kHz.
+
+The check at L1 used 10 bursts a side (27,760 symbols). With the acquisition
+rule and ``FAST`` 4 the victim's SER was 1.11e-2 and 1.10e-2 against 9.76e-3
+with no source on the same bursts and noise, 1.14 x and 1.12 x. The first rule
+with ``FAST`` 5 gave 1.28e-2 and 1.12e-2 (1.31 x and 1.14 x), which meets the
+target at L1 too, because there the leakage does not yet open the squelch. The
+residual over the victim's bursts was 15.3 dB under the noise. Without
+cancellation the SER was 9.93e-2 and 9.44e-2.
+
+Steps
+-----
+
+A step register value ``s`` is a normalized LMS step of about ``2**-(s + 0.9)``:
+the sum of ``|y_k|**2 * 4**(e_k - emax)`` over the usable set averaged
+``2**29.1`` over the updates, and ``NORM_UP - TAP_FRAC`` is -30. The steps at L1
+(+25 kHz, 22,208 symbols each, the victim's ramp 1,000 symbols after the
+start), with the residual against the noise before and during the victim's
+burst:
+
+====  ====  ========  ==============  ==============
+FAST  SLOW  SER       Residual        Residual
+                      before (dB)     during (dB)
+====  ====  ========  ==============  ==============
+3     8     1.43e-2   -11.9           -12.5
+3     10    1.20e-2   -11.9           -12.9
+3     12    1.22e-2   -11.9           -12.4
+4     8     1.39e-2   -14.5           -13.6
+4     10    1.13e-2   -14.5           -15.2
+4     12    1.16e-2   -14.5           -14.9
+5     8     1.41e-2   -13.2           -12.9
+5     10    1.19e-2   -13.2           -13.9
+5     12    1.24e-2   -13.2           -13.6
+====  ====  ========  ==============  ==============
+
+``FAST`` 5 has not converged 1,000 symbols after the start, and ``FAST`` 3
+converges faster to a floor 3 dB higher. ``SLOW`` 8 lets the victim's own signal
+move the taps during its burst. We set ``FAST`` 4 and keep ``SLOW`` 10.
+
+Convergence is counted from the canceller's start (the ``ready`` period of the
+source's first symbol) on 8 runs a point with no victim burst. The residual is
+the leakage less the canceller's estimate, against the victim's noise, averaged
+over the runs and over 64 symbols, and the time is the first at which it lies
+within 1 dB of its mean over symbols 1,200 to 1,800:
+
+===============================  ============  ============  ============
+Design                           Floor (dB)    L1            L1 + 8 dB
+===============================  ============  ============  ============
+Acquisition rule, ``FAST`` 4     -14.5, -16.2  720, 800      1,344, 1,376
+Acquisition rule, ``FAST`` 3     -11.5, -14.6  320, 368      736, 800
+Acquisition rule, ``FAST`` 5     -16.0         1,248         not within
+                                                             1,800
+First rule, ``FAST`` 5           -15.5         1,328, 1,280  never, the
+                                                             residual
+                                                             stays 8.8 dB
+                                                             above the
+                                                             noise
+===============================  ============  ============  ============
+
+The two times are +25 and -25 kHz, the floors those at L1 and L1 + 8 dB. The
+leakage was 1.5 dB above the noise at L1 and 9.5 dB above it at L1 + 8 dB. A
+victim burst is therefore protected from about 26 + 800 symbols (79 ms) after
+the source's ramp at L1, and from about 1,400 symbols (133 ms) at L1 + 8 dB.
+
+Burst start and the rise detector
+---------------------------------
+
+Without the rise detector the fast step runs for the 20 or so samples between
+the victim's ramp reaching the canceller and its burst start, and the victim's
+signal moves the taps, which then stay at the slow step for the whole burst. On
+8 bursts at L1 (4 a side), one antenna:
+
+==============  ================  ===============  ========  ==============
+Rise detector   First 64 symbols  Whole burst      SER       Ramps covered
+==============  ================  ===============  ========  ==============
+With            -15.2 dB          -15.5 dB         1.11e-2   8 of 8
+Without         -12.7 dB          -12.9 dB         1.44e-2   0 of 8
+==============  ================  ===============  ========  ==============
+
+The residual before the burst was 14.7 dB under the noise. On two antennas at
+L1 the residual was 17.1 and 15.8 dB under the noise over the first 64 symbols
+with and without the detector (SER 9.91e-3 and 1.11e-2), and the detector held
+the step at every ramp with ``RISE_DELTA`` 768. At L1 + 8 dB it held none: the
+detector looks at the delay line's input, where the leakage lies 9.5 dB above
+the noise, and the victim's ramp raises that power by less than the 3 octaves
+of ``RISE_DELTA``. The cost was small there (SER 1.33e-2 on one antenna and
+1.28e-2 on two, the same with and without the detector, residual 11.8 and 13.9
+dB under the noise) because the canceller was still converging. A lower
+``RISE_DELTA`` would start slow spells on the noise, so we keep 768 and record
+this as a limit.
+
+Values
+------
+
+N = 48 and J0 = 40 cover the source's leakage pulse, which lies within 24
+periods either side of the symbol's centre at the boundary, and leave a tap
+window centred on it. D = 48 is the only delay that the specification allows
+with this lead: it must be a multiple of 16 and at least ``J0 + 8``, and at 64 a
+token 64 positions newer could take the ring slot of a symbol that is still in
+the window, because the ring has 16 slots. ``TAP_FRAC`` 36 keeps the largest tap
+seen (1.1 % of the range) 6.5 bits under the limit. ``NORM_UP`` 6 makes a step
+register value a normalized step of about ``2**-(s + 0.9)``. ``RISE_DELTA``
+stays 768 (see above), ``FAST`` becomes 4 and ``SLOW`` stays 10.
+
+Only the linear emission of a source the block receives is removed, the float
+receiver's source symbols are the float model's own at 50 to 60 dB Es/N0, and
+the study used one source pulse. A source with a longer pulse or a stronger
+emission may need more taps, and the convergence time grows with the level, as
+the table shows.
