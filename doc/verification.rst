@@ -2728,7 +2728,8 @@ interference canceller. ``make float-canceller-study`` runs
 ``build/float_canceller/study.log`` and every figure to
 ``build/float_canceller/results.json``. Its seeds are fixed. It is a plain
 target and not a test, and its figures are not limits. The run behind the
-figures below took 15 minutes on two cores of the shared 8-core machine.
+figures below took 18 minutes on two cores of the shared 8-core machine, and
+an earlier run without the first rule at ``FAST`` 4 gave the same figures.
 ``make test-canceller_smoke`` is a test of 7 seconds on one core: two victim
 bursts at 42 dB with the source 25 kHz above, which must stay within 1.5 times
 the SER with no source, below a third of the SER without cancellation, and
@@ -2863,7 +2864,11 @@ to about 44 dB. From 44 dB on, the first rule fails: the uncancelled leakage
 holds the victim's squelch open, and above about 45 dB it also starts a burst
 on the victim, whose search holds the slow step too, so the canceller never
 leaves the slow step. Its residual over the victim's burst was 2.9 and 3.4 dB
-above the noise at 44 dB and 8.7 dB above at 48 dB. This was our first
+above the noise at 44 dB and 8.7 dB above at 48 dB. The first rule with
+``FAST`` 4 fails in the same way (SER 5.47e-2 and 9.33e-2 at 44 dB, residual
+0.9 dB under and 0.4 dB above the noise, every burst lost at 48 dB, and on two
+antennas 8.35e-2 and 1.01e-1 at 44 dB), so the step size does not cure it. This
+was our first
 redesign: the victim's squelch leaves the rule, and the timing unit's
 acquisition (from the burst start to the acquisition point) takes its place,
 so that the slow step still covers the victim's burst from its start until the
@@ -2876,8 +2881,9 @@ residual was 10.2 dB under the noise against 13.4 dB at -25 kHz.
 The check at L1 used 10 bursts a side (27,760 symbols). With the acquisition
 rule and ``FAST`` 4 the victim's SER was 1.11e-2 and 1.10e-2 against 9.76e-3
 with no source on the same bursts and noise, 1.14 x and 1.12 x. The first rule
-with ``FAST`` 5 gave 1.28e-2 and 1.12e-2 (1.31 x and 1.14 x), which meets the
-target at L1 too, because there the leakage does not yet open the squelch. The
+gave 1.28e-2 and 1.12e-2 with ``FAST`` 5 (1.31 x and 1.14 x) and 1.12e-2 and
+1.08e-2 with ``FAST`` 4 (1.15 x and 1.11 x), which meets the target at L1 too,
+because there the leakage does not yet open the squelch. The
 residual over the victim's bursts was 15.3 dB under the noise. Without
 cancellation the SER was 9.93e-2 and 9.44e-2.
 
