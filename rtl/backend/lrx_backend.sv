@@ -384,6 +384,10 @@ module lrx_backend
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     burst_start_valid && frame_open[burst_start.channel]);
 
+  cover_sync_referenced :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    frame_valid && frame_ready && frame.kind == FRAME_OPEN && frame.header.sync_referenced);
+
   cover_frame_abort :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     frame_valid && frame_ready && frame.kind == FRAME_ABORT);
