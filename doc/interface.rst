@@ -488,6 +488,21 @@ of AW, W and B. For example, with stalls of up to 4 us (1,440 cycles) the
 bound is 20,880 cycles after the frame's last symbol. An aborted frame ends
 within the same bound after its abort.
 
+The frame's last symbol is the one that completes the symbol count of its
+length field in the timing unit's stream. Every symbol is placed by the
+newest timing estimate (Design specification, section Timing unit), which
+follows whatever the channel carries, so once a frame's signal fades into
+noise or gives way to another signal, each further symbol can come from two
+to six samples after the one before it instead of four. The last symbol of
+such a frame, and with it the bound, can therefore lie earlier or later than
+the end of the frame as it was sent, by up to two samples for every symbol
+after the signal was lost. Software that waits for a record from the length
+field must allow half as long again for those symbols. For example, in a
+6-byte frame whose payload faded into noise after the header, five symbols
+came five samples after their predecessor and one came two samples after it,
+so the frame ended three samples (about 25,700 cycles) after the frame that
+was sent.
+
 The decoder counters count codewords when the payload unit accounts them to
 their record, so a conflict is a failed codeword too and counts in both
 ``CNT_FAILED_CW`` and ``CNT_CONFLICT``. ``CNT_ERRATA_CW`` and ``CNT_CONFLICT``

@@ -177,6 +177,15 @@ the nominal base sample arrives 28 cycles after that sample and so before the
 next sample of the channel, which means a symbol that moves back by one sample
 is still found in time.
 
+The step lies between -2 and +2 samples, so ``base`` moves by 2 to 6 samples
+from one symbol to the next. On the frame's own signal the estimate moves by a
+small fraction of a sample per symbol. Once that signal has faded into noise
+or given way to another signal, the estimate follows what is left and can move
+by up to two samples at every symbol, and the stream runs on all the same. A
+frame whose payload ends in noise then ends where the stream has carried its
+last symbol, which can be several samples from the end of the frame as it was
+sent (Interface specification, section Frame accounting).
+
 Every symbol's cubic support is the samples ``base-1`` to ``base+2``. The
 symbol reports ``period = base``, its ``timing``, both lanes, both antennas'
 running ``power``, the ``weights`` of its burst start event, and
