@@ -1552,19 +1552,28 @@ End state                       ``DMA_STATUS.IDLE`` set and ``RING_ALLOC``
 ==============================  ==============================================
 
 The Interface specification bounds the time to a record or a drop by 3,600
-cycles after the matched filter emits the last sample of the frame's last
-symbol, plus 12 times the longest stall of the AXI slave. The tests take that
-sample as the matched-filter output two samples after the centre of the last
-symbol, rounded up to the sample grid, which is the sample that lets the
-timing unit interpolate the symbol. With the memory's stalls of up to 1,440
-cycles the bound is 20,880 cycles after it. In the coverage run of ``e2e``
-the records were answered 595 to 3,071 cycles after that sample, and those
-of the corrupted and the retuned frame, each with a failed codeword, 2,033
-and 1,298 cycles after it (10,635 and 9,898 in the longer case before the
-last cut). Aborted
-and dropped frames end before their symbol count, so the bound is loose for
-them. In ``e2e_stall`` the time the responses are held back is added to the
-bound of every frame whose bound falls after the hold begins.
+cycles after the matched filter emits the last support sample of the frame's
+last symbol as received, plus 12 times the longest stall of the AXI slave.
+The tests take that sample from the bit-true model. The model has no
+latency, so it closes a frame in the step that takes the sample completing
+its last symbol, and the bound starts in the cycle in which the matched
+filter emits that sample (the model's front-end output cycle plus 41). An
+aborted frame's bound starts where the model aborts it, at the first symbol
+of the next burst or at the disable write, and a dropped frame's at the end
+of the model's frame that the DMA dropped. With the memory's stalls of up to
+1,440 cycles the bound is 20,880 cycles after that cycle. The testbench
+reports for each record how many samples the received last symbol lies after
+the sent one, which it places two samples after the sent symbol's centre,
+rounded up to the sample grid. For frames that end on their own signal the
+two agree to a sample. The faded frames of ``e2e_erasure`` and
+``e2e_erasure_short`` end 2 and 3 samples late and the aborted frames of
+``e2e`` 52 and 66 samples early. In a run of ``e2e`` the records of
+complete frames were answered 463 to 1,920 cycles after the received end,
+those of the corrupted and the retuned frame, each with a failed codeword,
+among them at 1,306 and 782 cycles, and the two aborted records 193 and 543
+cycles after their aborts. In ``e2e_stall`` the time the responses are held
+back is added to the bound of every frame whose bound falls after the hold
+begins.
 
 A coverage build of ``e2e`` hits the cover points
 ``cover_burst_start_in_frame``, ``cover_frame_abort`` and

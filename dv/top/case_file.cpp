@@ -87,6 +87,7 @@ std::string CaseFile::load(const std::string &path) {
         if (values.count("errata_mask")) frame.errata_mask = uint16_t(std::stoul(values.at("errata_mask")));
         if (values.count("conflict_mask")) frame.conflict_mask = uint16_t(std::stoul(values.at("conflict_mask")));
         if (values.count("corrected")) frame.corrected = std::stoi(values.at("corrected"));
+        if (values.count("late_samples")) frame.late_samples = std::stoi(values.at("late_samples"));
         if (values.count("mask")) {
           frame.mask = std::stoi(values.at("mask"));
           frame.power_zero[0] = values.at("power_a_zero") == "1";

@@ -36,6 +36,9 @@ struct CaseFrame {
   uint16_t errata_mask = 0;
   uint16_t conflict_mask = 0;
   int corrected = -1;
+  // Samples by which the received frame's last symbol must come after the
+  // sent one, 0 where it is not checked
+  int late_samples = 0;
   std::vector<uint8_t> payload;   // as sent
   std::vector<uint8_t> received;  // as an uncorrected write of the received codewords gives it
 

@@ -40,14 +40,15 @@ constexpr uint64_t kMatchedFilterCycles = 174;
 constexpr int kSamplesPerSymbol = 4;
 
 // Frame accounting bound (Interface specification, section Frame
-// accounting): 3,600 cycles after the matched filter emits the last sample
-// of the frame's last symbol, plus 12 times the longest AXI stall of the
-// memory. We take that sample as the one two samples after the symbol's
-// centre, rounded up to the sample grid, which is the sample that lets the
-// timing unit interpolate the symbol.
+// accounting): 3,600 cycles after the matched filter emits the last support
+// sample of the frame's last symbol as received, plus 12 times the longest
+// AXI stall of the memory. The model gives that sample. On the sent frame it
+// is the one two samples after the symbol's centre, rounded up to the sample
+// grid, which the notes compare it with.
 constexpr double kLastSampleOffset = 2.0;
 constexpr uint64_t kAccountingBound = 3600;
 constexpr uint64_t kStallTimes = 12;
+constexpr double kPeriodCycles = kWordsPerPeriod * 100.0 / 7.0;
 
 // ERASURE_CTRL at reset: disabled, threshold 4, at most 5 candidates
 // (Interface specification, section Register map)
@@ -103,6 +104,10 @@ class ChainModel {
     config.dma.auto_free = false;
     backend_ = std::make_unique<lrx::Backend>(config);
     for (auto &floors : fire_floors_) floors.clear();
+    record_ends_.clear();
+    for (auto &ends : drop_ends_) ends.clear();
+    open_.fill(false);
+    dropping_.fill(false);
     set_antenna_enable(kAntEnableReset);
   }
   bool set_register(const std::string &name, uint32_t value) {
@@ -129,9 +134,11 @@ class ChainModel {
   }
   void set_free(int channel, uint16_t index) { backend_->dma.set_free_index(channel, index); }
   void set_phase_increment(int channel, uint32_t value) { frontend_.config.phase_increment[channel] = value; }
-  void set_enable(uint16_t mask) {
+  // A disable aborts the channel's open frame in the write's cycle
+  void set_enable(uint16_t mask, uint64_t cycle) {
     frontend_.config.enable = mask;
     backend_->set_enable(mask);
+    for (int channel = 0; channel < lrx::NUM_CHANNELS; channel++) note_ends(channel, cycle);
   }
   void set_dma(bool enable) { backend_->set_dma_enable(enable); }
   void push(uint64_t cycle, const AdcWord &word) {
@@ -145,12 +152,21 @@ class ChainModel {
     frontend_.push(input, samples_);
     for (const lrx::CfSample &sample : samples_) {
       const uint64_t bursts = backend_->counters.bursts[sample.channel];
+      const uint64_t drops = backend_->counters.ring_full[sample.channel];
       backend_->push(sample);
       if (backend_->counters.bursts[sample.channel] != bursts) {
         fire_floors_[sample.channel].push_back(backend_->burst_detect.last.floor);
       }
+      if (backend_->counters.ring_full[sample.channel] != drops) dropping_[sample.channel] = true;
+      note_ends(sample.channel, sample.cycle + lrx::MF_LATENCY);
     }
   }
+  // Frame ends as received: the cycle in which the matched filter emits the
+  // last support sample of the frame's last symbol, or the cycle of its
+  // abort. By model record, and by channel in order for the frames dropped
+  // at a full ring.
+  uint64_t record_end(size_t index) const { return index < record_ends_.size() ? record_ends_[index] : 0; }
+  const std::vector<uint64_t> &drop_ends(int channel) const { return drop_ends_[channel]; }
   // Both floors before the firing sample of each burst start, by channel
   const std::vector<std::array<int, lrx::NUM_ANTENNAS>> &fire_floors(int channel) const {
     return fire_floors_[channel];
@@ -167,6 +183,22 @@ class ChainModel {
   std::unique_ptr<lrx::Backend> backend_;
   std::vector<lrx::CfSample> samples_;
   std::array<std::vector<std::array<int, lrx::NUM_ANTENNAS>>, lrx::NUM_CHANNELS> fire_floors_;
+  std::vector<uint64_t> record_ends_;
+  std::array<std::vector<uint64_t>, lrx::NUM_CHANNELS> drop_ends_;
+  std::array<bool, lrx::NUM_CHANNELS> open_{};
+  std::array<bool, lrx::NUM_CHANNELS> dropping_{};
+
+  // The model has no latency, so a frame closes in the step that takes the
+  // sample completing its last symbol or the event that aborts it
+  void note_ends(int channel, uint64_t cycle) {
+    while (record_ends_.size() < backend_->records.size()) record_ends_.push_back(cycle);
+    const bool open = backend_->frame_sync.frame_open(channel);
+    if (open_[channel] && !open && dropping_[channel]) {
+      drop_ends_[channel].push_back(cycle);
+      dropping_[channel] = false;
+    }
+    open_[channel] = open;
+  }
 };
 
 uint32_t register_address(const std::string &name) {
@@ -372,8 +404,8 @@ class E2eTest {
       while (adc_.words_sent() < first_word) bench_.step();
     }
     write_between_words(LRX_CHAN_ENABLE, enable);
-    model_.set_enable(uint16_t(enable));
-    reference_.set_enable(uint16_t(enable));
+    model_.set_enable(uint16_t(enable), bench_.cycle());
+    reference_.set_enable(uint16_t(enable), bench_.cycle());
     enable_ = enable;
   }
 
@@ -415,8 +447,8 @@ class E2eTest {
     if (event.action == "enable") enable_ |= 1u << event.channel;
     if (event.action == "disable") enable_ &= ~(1u << event.channel);
     write_between_words(LRX_CHAN_ENABLE, enable_);
-    model_.set_enable(uint16_t(enable_));
-    reference_.set_enable(uint16_t(enable_));
+    model_.set_enable(uint16_t(enable_), bench_.cycle());
+    reference_.set_enable(uint16_t(enable_), bench_.cycle());
   }
 
   void service() {
@@ -696,16 +728,44 @@ class E2eTest {
 
   uint64_t phase_origin(const CaseFrame &frame) const { return frame.phase == 1 ? phase_origin_[1] : phase_origin_[2]; }
 
-  // Latest cycle by which the frame must have ended in a record or a counted
-  // drop
-  uint64_t frame_deadline(const CaseFrame &frame) const {
+  // Cycle in which the matched filter emits the last support sample of the
+  // sent frame's last symbol, for the first channel of a period
+  uint64_t sent_end(const CaseFrame &frame) const {
     const uint64_t origin = phase_origin(frame);
     const double last_symbol = frame.sync_word - double(origin) +
                                double((frame_symbols(frame.length) - 20) * kSamplesPerSymbol * kWordsPerPeriod);
     const double period =
         std::ceil((last_symbol + kLastSampleOffset * kWordsPerPeriod + kMatchedFilterWord) / kWordsPerPeriod);
-    uint64_t deadline = adc_.word_cycle(origin + uint64_t(period) * kWordsPerPeriod) + kMatchedFilterCycles +
-                        kAccountingBound + kStallTimes * uint64_t(StallPattern{}.long_max);
+    return adc_.word_cycle(origin + uint64_t(period) * kWordsPerPeriod) + kMatchedFilterCycles;
+  }
+
+  // Whole samples from the sent frame's last symbol to the received one
+  int end_shift(const CaseFrame &frame, uint64_t end) const {
+    return int(std::floor((double(end) - double(sent_end(frame))) / kPeriodCycles + 0.5));
+  }
+
+  // End of the frame of this record as the model received it, 0 when the
+  // model has no such record
+  uint64_t received_end(const Record &record) const {
+    const std::vector<lrx::Record> &expected = model_.records();
+    for (int pass = 0; pass < 2; pass++) {
+      for (size_t n = 0; n < expected.size(); n++) {
+        const lrx::Record &reference = expected[n];
+        if (reference.channel != int(record.channel) || reference.bytes.size() < size_t(Host::kHeaderBytes) ||
+            !same_fields(record, reference.bytes)) {
+          continue;
+        }
+        if (pass == 0 && std::memcmp(record.header.data(), reference.bytes.data(), 8) != 0) continue;
+        return model_.record_end(n);
+      }
+    }
+    return 0;
+  }
+
+  // Latest cycle by which a frame that ended at this cycle must have ended
+  // in a record or a counted drop
+  uint64_t frame_deadline(uint64_t end) const {
+    uint64_t deadline = end + kAccountingBound + kStallTimes * uint64_t(StallPattern{}.long_max);
     // Responses withheld by the case move the bound by as long
     for (const auto &freeze : freezes_) {
       if (freeze.first < deadline) deadline += (freeze.second ? freeze.second : bench_.cycle()) - freeze.first;
@@ -782,9 +842,21 @@ class E2eTest {
                  "%s: errata and conflict bits, expected %d and %d", what.c_str(), int(frame.errata_mask != 0),
                  int(frame.conflict_mask != 0));
     check_antennas(frame, record, what);
-    bench_.check(record.answered_cycle != 0 && record.answered_cycle <= frame_deadline(frame),
-                 "%s: header answered at cycle %llu, after the accounting bound %llu", what.c_str(),
-                 (unsigned long long)record.answered_cycle, (unsigned long long)frame_deadline(frame));
+    const uint64_t end = received_end(record);
+    const uint64_t deadline = frame_deadline(end);
+    bench_.check(end != 0, "%s: no record of the model gives the frame's end", what.c_str());
+    if (end != 0) {
+      bench_.check(record.answered_cycle != 0 && record.answered_cycle <= deadline,
+                   "%s: header answered at cycle %llu, after the accounting bound %llu", what.c_str(),
+                   (unsigned long long)record.answered_cycle, (unsigned long long)deadline);
+    }
+    // The case was built to move the last symbol, so a model that keeps it in
+    // place no longer tests the bound the case was made for
+    if (end != 0 && frame.late_samples) {
+      bench_.check(end_shift(frame, end) >= frame.late_samples,
+                   "%s: last symbol received %d samples after the sent one, the case needs %d or more",
+                   what.c_str(), end_shift(frame, end), frame.late_samples);
+    }
 
     if (aborted) {
       // Only whole codewords drained before the close are written
@@ -852,10 +924,10 @@ class E2eTest {
     const uint64_t stamp = record.time_stamp - Bench::kStationTimeBase;
     bench_.check(stamp >= low && stamp <= high, "%s: time stamp at cycle %llu, expected within %llu..%llu", what.c_str(),
                  (unsigned long long)stamp, (unsigned long long)low, (unsigned long long)high);
-    const int64_t slack = int64_t(frame_deadline(frame)) - int64_t(record.answered_cycle);
-    bench_.note("frame %d: record answered at cycle %llu, %lld cycles inside the accounting bound, frequency error "
-                "%.1f Hz, time stamp %lld cycles after the sync word",
-                frame.id, (unsigned long long)record.answered_cycle, (long long)slack,
+    const int64_t slack = int64_t(deadline) - int64_t(record.answered_cycle);
+    bench_.note("frame %d: record answered at cycle %llu, %lld cycles inside the accounting bound, last symbol "
+                "%d samples after the sent one, frequency error %.1f Hz, time stamp %lld cycles after the sync word",
+                frame.id, (unsigned long long)record.answered_cycle, (long long)slack, end_shift(frame, end),
                 hertz - frame.offset_hz,
                 (long long)(int64_t(stamp) - int64_t(adc_.word_cycle(uint64_t(frame.sync_word)))));
   }
@@ -971,7 +1043,7 @@ class E2eTest {
   }
 
   // The count-th drop of a channel must show in a CNT_RING_FULL read no later
-  // than one poll after the frame's deadline
+  // than one poll after the deadline of the model's count-th dropped frame
   void check_drop(const CaseFrame &frame, int count) {
     uint64_t seen = 0;
     for (const auto &entry : drop_log_[phase_][frame.channel]) {
@@ -980,7 +1052,12 @@ class E2eTest {
         break;
       }
     }
-    const uint64_t bound = frame_deadline(frame) + kPollCycles;
+    const std::vector<uint64_t> &ends = model_.drop_ends(frame.channel);
+    if (size_t(count) > ends.size()) {
+      bench_.error("frame %d: the model ends no dropped frame %d on channel %d", frame.id, count, frame.channel);
+      return;
+    }
+    const uint64_t bound = frame_deadline(ends[size_t(count) - 1]) + kPollCycles;
     bench_.check(seen != 0 && seen <= bound, "frame %d: ring-full drop counted at cycle %llu, bound %llu", frame.id,
                  (unsigned long long)seen, (unsigned long long)bound);
   }
