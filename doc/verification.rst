@@ -1460,6 +1460,15 @@ Test                 Case
                      memory holds back every write response, so that the third
                      frame's open finds the channel's two record banks taken and
                      the DMA stops taking record tokens until the responses come
+``e2e_late_end``     One channel at 28 dB, a 30-byte frame whose payload gives
+                     way after the lock symbol to random symbols at the same
+                     level on a symbol clock 2 % slow. The timing unit follows
+                     them, so the frame's last symbol as received must come at
+                     least 4 samples after the sent one (the model puts it 7
+                     samples, about 60,000 cycles, later), and the record with
+                     its failed codeword must still come within the bound
+                     counted from the received end. 424,800 ADC words (6.13
+                     million cycles)
 ===================  ==============================================================
 
 The signals lie 24 to 28 dB Es/N0 above noise with a random timing phase,

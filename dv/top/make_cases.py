@@ -47,6 +47,10 @@ CLOSE_GAP = 6
 ADC_RATE = 25.2e6
 SPAN = fg.RRC_SPAN
 LAST_SYNC_SYMBOL = fg.RAMP_SYMBOLS + len(fg.SYNC_WORD) - 1
+LOCK_SYMBOL_INDEX = LAST_SYNC_SYMBOL + 1 + fg.LOCK_SYMBOL
+# Symbols a slow tail runs on past the frame's own count, so that it still
+# fills the support of the last symbol the timing unit finds in it
+SLOW_TAIL_EXTRA = 8
 
 # Erasure decoding cases. Wrong bytes sit 4.5 margin steps past a sector edge,
 # so that the noise at 45 dB and the filters' residual distortion neither move
@@ -116,6 +120,13 @@ class Burst:
     conflict: bool = False
     # The signal stops after the lock symbol, so noise fills the payload
     fade_payload: bool = False
+    # After the lock symbol random symbols on a symbol clock slower by this
+    # fraction take the payload's place at the same level, so the timing unit
+    # follows them and the frame ends later than it was sent
+    slow_tail: float = None
+    # Whole samples by which the last symbol as received must come after the
+    # sent one, checked on the model
+    late_samples: int = 0
 
 
 @dataclass
@@ -160,6 +171,47 @@ def channel_bursts(rng, channels):
 def burst_samples(length):
     """Samples a burst of this length takes at the back-end rate, tails included."""
     return int(np.ceil((fg.frame_symbol_count(length) - 1 + SPAN + 1) * fg.BACKEND_SPS)) + 1
+
+
+def slow_tail_centres(length, slow, delay):
+    """Symbol centres in symbols of a burst whose symbols after the lock symbol are spaced 1 + slow apart"""
+    count = fg.frame_symbol_count(length) + SLOW_TAIL_EXTRA
+    index = np.arange(count, dtype=float)
+    after = index > LOCK_SYMBOL_INDEX
+    index[after] = LOCK_SYMBOL_INDEX + (index[after] - LOCK_SYMBOL_INDEX) * (1.0 + slow)
+    return index + SPAN / 2 + delay
+
+
+def burst_span(burst):
+    """Samples the burst takes at the back-end rate, tails included."""
+    if burst.slow_tail is None:
+        return burst_samples(burst.length)
+    return int(np.ceil((slow_tail_centres(burst.length, burst.slow_tail, 1.0)[-1] + SPAN / 2) * fg.BACKEND_SPS)) + 1
+
+
+def shape_at(symbols, centres, sps=fg.BACKEND_SPS, span=SPAN, alpha=fg.RRC_ALPHA):
+    """fg.shape with symbol k peaking at sample centres[k] * sps."""
+    half = span / 2
+    total = int(np.ceil((centres[-1] + half) * sps)) + 1
+    out = np.zeros(total, dtype=complex)
+    offsets = np.arange(-int(np.ceil(half * sps)) - 1, int(np.ceil(half * sps)) + 2)
+    index = np.floor(centres * sps).astype(np.int64)[:, None] + offsets
+    t = index / sps - centres[:, None]
+    inside = (index >= 0) & (index < total) & (np.abs(t) <= half)
+    t = t[inside]
+    window = 0.5 + 0.5 * np.cos(np.pi * t / half)
+    value = np.broadcast_to(symbols[:, None], inside.shape)[inside]
+    np.add.at(out, index[inside], value * fg.rrc_pulse(t, alpha) * window)
+    return out
+
+
+def slow_tail_burst(frame, burst, rng, delay, offset_hz, carrier_phase):
+    """The frame up to its lock symbol, then random 8-PSK symbols on the slower clock."""
+    centres = slow_tail_centres(burst.length, burst.slow_tail, delay)
+    head = frame.symbols()[:LOCK_SYMBOL_INDEX + 1]
+    tail = np.exp(1j * np.pi * rng.integers(0, 8, size=centres.size - head.size) / 4)
+    signal = shape_at(np.concatenate([head, tail]), centres)
+    return fg.frequency_shift(signal, offset_hz, fg.SYMBOL_RATE * fg.BACKEND_SPS, carrier_phase)
 
 
 def follow_start(start, length, gap_symbols):
@@ -536,6 +588,22 @@ CASES = {
 }
 
 
+# A frame whose payload gives way after the lock symbol to random symbols on
+# a symbol clock 2 % slow, at the frame's level so that no burst starts and
+# the squelch stays open. The timing unit follows them, stuffing a sample
+# about every twelve symbols, so the frame's last symbol as received comes
+# several samples after the sent one. Four samples are 34,000 cycles, more
+# than the 20,880 cycles the accounting bound adds to the frame's end.
+CASES["late_end"] = dict(
+    seed=5209,
+    end_period=0,
+    tail_periods=14,
+    drain_cycles=60000,
+    channels=[Channel(5, 120, 2, 25.0, 28.0)],
+    bursts=[Burst(5, 1, LEAD, 30, expect="faded", slow_tail=0.02, late_samples=4)],
+)
+
+
 # The erasure case shortened: first bursts after LEAD periods, every final
 # codeword of the long frames at 75 bytes, the reset in period 1110 and a
 # 7-byte frame on channel 4 after it. Its faded frame on channel 12 was
@@ -740,7 +808,7 @@ def build(name):
         # Room after the last burst of the last phase for the front-end delay
         # and the drain
         final = 2 if reset_word else 1
-        last = max(start + burst_samples(b.length) for start, b in phase_starts(burst_list, final))
+        last = max(start + burst_span(b) for start, b in phase_starts(burst_list, final))
         end_period = last + spec.get("tail_periods", 60)
     total_words = phase2_word + end_period * WORDS_PER_PERIOD
     samples = max(total_words // WORDS_PER_PERIOD + 1, spec.get("noise_samples", 0))
@@ -834,7 +902,7 @@ def build(name):
             setting = erasure_setting(erasure_in_force(spec, events, burst.phase, sync, reset_word))
             rotations, received, masks, corrected = erasure_frame(frame, burst, rng, setting)
             failed_mask, errata_mask, conflict_mask = masks
-        if burst.fade_payload:
+        if burst.fade_payload or burst.slow_tail is not None:
             failed_mask = (1 << len(fg.codeword_lengths(burst.length))) - 1
         offset_hz = float(np.round(rng.uniform(-500.0, 500.0), 1))
         if burst.offset_hz is not None:
@@ -844,6 +912,8 @@ def build(name):
         carrier_phase_b = float(np.round(rng.uniform(0.0, 2 * np.pi), 4)) if two_antennas else None
         signal = fg.burst(frame, fg.BACKEND_SPS, delay=delay, offset_hz=offset_hz, carrier_phase=carrier_phase,
                           rotations=rotations)
+        if burst.slow_tail is not None:
+            signal = slow_tail_burst(frame, burst, rng, delay, offset_hz, carrier_phase)
         signal_b = None
         if two_antennas and burst.gain_b_db is not None:
             signal_b = fg.burst(frame, fg.BACKEND_SPS, delay=delay, offset_hz=offset_hz,
@@ -898,6 +968,8 @@ def build(name):
             line += f" errata_mask {errata_mask} conflict_mask {conflict_mask}"
         if burst.expect == "delivered" and corrected is not None:
             line += f" corrected {corrected}"
+        if burst.late_samples:
+            line += f" late_samples {burst.late_samples}"
         if two_antennas:
             # An antenna disabled from before the burst to its last sync
             # symbol reports power 0. The powers of two antennas that both
