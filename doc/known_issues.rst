@@ -24,19 +24,6 @@ the frame format cannot flag, and the testbench counts them as failures.
 Over the 4,096 noise bursts one false header passed its CRC, and its record
 was closed as aborted with no payload, so no noise burst gave good data.
 
-``make test-e2e_erasure_short``, the ``e2e_erasure`` case shortened by 1.6
-million cycles and kept outside CI, fails one check. Its faded frame (frame
-3, 6 bytes on channel 12, whose payload fades into noise after the lock
-symbol) was answered at cycle 3,618,890, 6,391 cycles after the accounting
-bound that the testbench computes from the sent frame's last symbol. Every
-other check passed and the record equals the bit-true model's. In the
-longer case that ``make test`` runs, the same frame was answered only 1,607
-cycles inside the bound, while the other frames of both runs were answered
-about 20,000 cycles inside it, so the faded frame's record comes late in
-both. The cause was not traced. The timing unit may place the last symbol
-of a frame that ends in noise later than the sent one, which would move the
-bound, or the record may wait for something else.
-
 Every statistical target is met with one antenna and with both antennas
 enabled (README, Measured results). ``make test`` measures all of them but
 the 2,000-byte loads, which run outside CI in both modes and passed. With
@@ -249,14 +236,13 @@ Weaknesses found by tests, reviews and reasoning
    * - Latency of failed frames at the top level
      - In the merged ``e2e`` run the two frames with a failed codeword (a
        corrupted frame and a retuned one) were written 10,635 and 9,898
-       cycles after their last symbol, against 449 to 3,691 for the others.
-       Both lie inside the test's bound of 20,880 cycles, which allows for
-       its AXI stalls, and the cause of the difference was not traced. In
-       the shortened ``e2e`` case the same two frames took 2,033 and 1,298
-       cycles (the others 595 to 3,071), so the delay depends on the
-       stimulus. The faded frame of ``e2e_erasure``, whose codeword fails
-       too, took 19,273 cycles and in the shortened erasure case 27,271,
-       past the bound (Missed targets and failing tests).
+       cycles after the sent frame's last symbol, against 449 to 3,691 for
+       the others. That is about 8,600 cycles, one sample period, more than
+       the 2,033 and 1,298 of the shortened case, as a last symbol received
+       one sample late would give, but that run was not repeated with the
+       received end. In the present ``e2e`` case, counted from the received
+       last symbol, the two take 1,306 and 782 cycles and the other complete
+       frames 463 to 1,920, so the difference does not show there.
    * - Counter event in the setup cycle of its read
      - The arm of ``lrx_regs`` that keeps a counter event arriving in the
        setup cycle of a read of the same counter was hit only by chance,

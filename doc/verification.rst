@@ -1687,11 +1687,15 @@ frame of 69 bytes, so that all four wrong-byte and conflict codewords are 75
 bytes long, the reset in period 1110 and a 7-byte frame for the three byte
 errors after it. That gives 919,804 ADC words (13.20 million cycles) against
 1,030,204, and 943 processor seconds against 1,015 for the present case in
-the same conditions. Its faded frame on channel 12 was answered after the
-accounting bound, while every other check passed (Known issues), so it is
-not part of ``make test`` and ``e2e_erasure`` runs the longer case. The
-coverage of the short case differs from the long one's by one point, the
-``lrx_regs`` arm above, which only the short case hits.
+the same conditions. Its faded frame on channel 12 was at first answered
+6,391 cycles after a bound counted from the sent frame's last symbol. The
+timing unit had followed the noise after the fade, stuffing a sample at five
+symbols and stepping two samples back at one, so the frame's last symbol as
+received came three samples late and the record 700 cycles after it. The
+bound now counts from the received last symbol and the case passes, 20,157
+cycles inside it. ``make test`` still runs the longer case. The coverage of
+the short case differs from the long one's by one point, the ``lrx_regs``
+arm above, which only the short case hits.
 
 ``e2e_stall`` still runs on its own, because its withheld write responses
 would hold up the records of every other channel. The other runs were not

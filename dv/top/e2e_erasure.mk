@@ -12,8 +12,8 @@ test-e2e_erasure: e2e-sim
 .PHONY: test-e2e_erasure_long test-e2e_erasure_diversity
 test-e2e_erasure_long test-e2e_erasure_diversity: test-e2e_erasure
 
-# The same case shortened by 1.6 million cycles. Its faded frame misses the
-# accounting bound (Known issues), so it is not part of make test.
+# The same case shortened by 1.6 million cycles, outside make test, which runs
+# the longer case
 .PHONY: test-e2e_erasure_short
 test-e2e_erasure_short: e2e-sim
 	$(call e2e_run,e2e_erasure_short,erasure_short)

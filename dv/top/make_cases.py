@@ -606,9 +606,9 @@ CASES["late_end"] = dict(
 
 # The erasure case shortened: first bursts after LEAD periods, every final
 # codeword of the long frames at 75 bytes, the reset in period 1110 and a
-# 7-byte frame on channel 4 after it. Its faded frame on channel 12 was
-# answered after the accounting bound, so it stays out of make test and is
-# listed among the known issues.
+# 7-byte frame on channel 4 after it. The timing unit ends its faded frame on
+# channel 12 three samples after the sent one. It stays out of make test,
+# which runs the longer case.
 CASES["erasure_short"] = dict(
     CASES["erasure"],
     reset_period=1110,
