@@ -1691,7 +1691,7 @@ the same conditions. Its faded frame on channel 12 was at first answered
 6,391 cycles after a bound counted from the sent frame's last symbol. The
 timing unit had followed the noise after the fade, stuffing a sample at five
 symbols and stepping two samples back at one, so the frame's last symbol as
-received came three samples late and the record 700 cycles after it. The
+received came three samples late and the record 723 cycles after it. The
 bound now counts from the received last symbol and the case passes, 20,157
 cycles inside it. ``make test`` still runs the longer case. The coverage of
 the short case differs from the long one's by one point, the ``lrx_regs``
