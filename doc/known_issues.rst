@@ -194,13 +194,6 @@ Weaknesses found by tests, reviews and reasoning
        the five least reliable, and bytes of reliability 0 are only about
        38 % wrong at 18 dB. ``make test-backend_erasure_noisy_full`` at 16.5 dB recovered 1 of 31
        failed codewords over 192 frames.
-   * - Erasure reset values
-     - ``THRESHOLD`` and ``MAX`` reset to 4 and 5. The float study
-       recommends 2 and 4, because at ``MAX`` 3 and 5 the study's erasure
-       decoding delivered 1 to 10 more codewords with wrong data as good
-       than errors-only decoding at some points (Verification document,
-       section Erasure decoding study). The ranking rests on a few tens of
-       codewords of about 14,000 per point.
    * - Errata correction of a full codeword
      - No back-end or top-level test delivers an errata correction of a
        255-byte codeword. Both frames built for it became conflicts, because
@@ -263,6 +256,70 @@ Weaknesses found by tests, reviews and reasoning
        detector at once, not after the back-end latency, and does not model
        overruns, AXI errors or the DMA's cycle timing. Those are checked by the
        unit tests and the top-level tests against the specification instead.
+
+Interference canceller
+======================
+
+The adjacent-channel interference canceller is built in every unit it
+touches, both models and the tests. Its statistical targets with
+cancellation enabled (accuracy against the float model at L1, the silent
+source, acquisition with the source present, latency and load with eight
+pairs), its fault-table rows and its sign-off runs are not done yet, and
+release 1.3 is not made. These limits come from its design (Design
+specification, section Adjacent-channel interference canceller):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Item
+     - State and reason
+   * - Linear emission only
+     - The canceller rebuilds what is linear in the source's symbols (the
+       pulse's sidelobes and the channel filter's stopband). Phase noise and
+       amplifier regrowth of the source transmitter are not removed.
+   * - Only sources the block receives
+     - A victim can name only one of the block's own channels as its
+       source, on the antennas that the source receives. An antenna the
+       source does not receive is not cancelled.
+   * - Source acquisition
+     - Nothing is cancelled while the source's burst is acquired, the first
+       26 symbols or so of every source burst, and the taps restart at every
+       source burst start, so a victim is protected only once the source
+       burst is established (720 to 800 symbols to converge at L1 with
+       ``FAST`` 4 in the float study).
+   * - Source starting in a victim frame
+     - A source burst that starts while a victim frame is open is learned
+       only at the slow step, so that frame sees most of its leakage.
+   * - Source frame without a burst start
+     - A source frame found in the running stream, without a burst start of
+       its own, keeps the taps of the earlier burst. If another transmitter
+       sent it, the taps re-adapt at the step in force, and the residual can
+       exceed the leakage until they have.
+   * - Weak sources
+     - The update's normalization is taken from the symbols' block
+       exponents. A source whose channel-filter peak stays below 2,048 LSB
+       (exponent 0) gets a smaller effective step in proportion to its
+       power, so it converges more slowly (by reasoning, not measured).
+   * - Headroom at exponent 0
+     - A cancelled block carries one bit of headroom, which doubles the
+       quantization step. At block exponent 0 and a victim noise of about 1
+       LSB rms this costs about 0.9 dB (by reasoning, not measured). The
+       tests' victims sit well above that.
+   * - Rotation after a retune
+     - After a retune the taps clear, and for the 47 periods that the delay
+       line still holds samples mixed with the old increment, the rotation
+       already uses the new one, so those samples are not cancelled well.
+   * - Rise detector on strong leakage
+     - The rise detector watches the uncancelled input. At L1 it caught 8 of
+       8 victim ramps in the float study, at L1 + 8 dB none, where the
+       leakage sits 9.5 dB above the noise. It cost nothing there (SER 1.33e-2
+       with and without it).
+   * - Float study receiver
+     - The float study runs the victim's frame sync outside the canceller's
+       loop: its search and open-frame windows come from the burst starts
+       and the known end of the victim frame. It used one source pulse (the
+       root-raised-cosine cut to six symbols, -52.4 dBc).
 
 Not run
 =======
