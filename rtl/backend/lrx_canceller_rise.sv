@@ -2,9 +2,10 @@
 // delay line's input it forms each antenna's log power, runs a short and a
 // slow average of it and starts the slow-step hold when the short average
 // rises RISE_DELTA above the slow one, once RISE_WARMUP samples of the channel
-// came before this one. The state of a
-// channel is read and written back within seven cycles, so a sample always
-// finds the previous one of any channel written back.
+// came before this one. Until then the slow average follows the short one, so
+// the noise floor is in place when the warm-up ends. The state of a channel is
+// read and written back within seven cycles, so a sample always finds the
+// previous one of any channel written back.
 
 module lrx_canceller_rise
   import lrx_pkg::*;
@@ -136,7 +137,7 @@ module lrx_canceller_rise
     s5_hold_r <= hold_r[s4_channel_r];
   end
 
-  // Slow average
+  // Slow average, the short one during the warm-up
   logic signed [DIFF_W-1:0] slow_step[NUM_ANTENNAS];
   average_t s6_short_r[NUM_ANTENNAS];
   average_t s6_slow_r[NUM_ANTENNAS];
@@ -154,7 +155,11 @@ module lrx_canceller_rise
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < NUM_ANTENNAS; lane++) begin
       s6_short_r[lane] <= s5_short_r[lane];
-      s6_slow_r[lane]  <= RISE_W'($signed({1'b0, s5_slow_r[lane]}) + slow_step[lane]);
+      if (s5_warm_r) begin
+        s6_slow_r[lane] <= RISE_W'($signed({1'b0, s5_slow_r[lane]}) + slow_step[lane]);
+      end else begin
+        s6_slow_r[lane] <= s5_short_r[lane];
+      end
     end
     s6_count_r <= s5_count_r;
     s6_warm_r  <= s5_warm_r;
@@ -251,6 +256,14 @@ module lrx_canceller_rise
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      s7_valid_r |-> s7_short_r[lane] <= AVERAGE_MAX && s7_slow_r[lane] <= AVERAGE_MAX)
     else $error("lrx_canceller_rise: average out of range");
+  end
+
+  // The slow average holds the short one until the warm-up ends
+  for (genvar lane = 0; lane < NUM_ANTENNAS; lane++) begin : gen_warmup_check
+    warmup_floor_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     s6_valid_r && !s6_warm_r |-> s6_slow_r[lane] == s6_short_r[lane])
+    else $error("lrx_canceller_rise: slow average apart from the short one in the warm-up");
   end
 
   cover_rise :
