@@ -46,6 +46,8 @@ module lrx_canceller
   localparam logic [FILL_W-1:0] READ_FILL = FILL_W'(CANCEL_DELAY - 1);
   localparam candidate_t LAST_CANDIDATE = CANDIDATE_W'(CANDIDATES - 1);
   localparam exponent_t TOP_EXPONENT = EXP_W'(MAX_EXP);
+  localparam int ACQUIRE_W = $clog2(CANCEL_ACQUIRE_HOLD + 1);
+  localparam logic [ACQUIRE_W-1:0] ACQUIRE_START = ACQUIRE_W'(CANCEL_ACQUIRE_HOLD);
 
   typedef cf_lane_t [NUM_ANTENNAS-1:0] lanes_t;
 
@@ -109,6 +111,7 @@ module lrx_canceller
   chan_mask_t retune_pending_r;
   chan_mask_t dropped_r;
   chan_mask_t keep;
+  logic [ACQUIRE_W-1:0] acquire_hold_r[NUM_CHANNELS];
 
   // Sample path, no added cycle
   assign o_valid = i_valid;
@@ -156,6 +159,8 @@ module lrx_canceller
   logic job_filled_r;
   logic job_block_start_r;
   logic job_acquiring_r;
+  logic job_acquire_held_r;
+  logic [ACQUIRE_W-1:0] job_acquire_hold_r;
   logic job_frame_r;
   cancel_step_t job_step_fast_r;
   cancel_step_t job_step_slow_r;
@@ -182,6 +187,14 @@ module lrx_canceller
       job_filled_r <= fill_r[arrive_channel] >= READ_FILL;
       job_block_start_r <= BLOCK_W'(i_sample.period + 1'b1) == '0;
       job_acquiring_r <= i_acquiring[arrive_channel];
+      job_acquire_held_r <= acquire_hold_r[arrive_channel] != '0;
+      if (i_acquiring[arrive_channel]) begin
+        job_acquire_hold_r <= ACQUIRE_START;
+      end else if (acquire_hold_r[arrive_channel] != '0) begin
+        job_acquire_hold_r <= acquire_hold_r[arrive_channel] - 1'b1;
+      end else begin
+        job_acquire_hold_r <= '0;
+      end
       job_frame_r <= i_frame_active[arrive_channel];
       job_step_fast_r <= i_step_fast;
       job_step_slow_r <= i_step_slow;
@@ -227,15 +240,36 @@ module lrx_canceller
     end
   end
 
-  // Clears of the taps and the phase difference
+  // The acquisition keeps the slow step for ACQUIRE_HOLD more computes, which
+  // cover the replay
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        acquire_hold_r[channel] <= '0;
+      end
+    end else begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (rising[channel]) begin
+          acquire_hold_r[channel] <= '0;
+        end else if (job_valid_r && keep[channel] && job_channel_r == chan_t'(channel)) begin
+          acquire_hold_r[channel] <= job_acquire_hold_r;
+        end
+      end
+    end
+  end
+
+  // Clears of the taps and the phase difference. An inactive pairing clears
+  // them in every compute and takes the source's burst start as applied.
   chan_mask_t applied_r;
   logic clear_start;
+  logic follow_start;
   logic clear_r;
   logic stage2_r;
 
   assign clear_start = start_toggle[job_source_r] != applied_r[job_channel_r] && period_due(
       job_period_r, start_ready[job_source_r]
   );
+  assign follow_start = clear_start || !job_active_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -244,7 +278,7 @@ module lrx_canceller
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
         if (rising[channel]) begin
           applied_r[channel] <= start_toggle[i_cancel_source[channel]];
-        end else if (job_valid_r && clear_start && keep[channel]
+        end else if (job_valid_r && follow_start && keep[channel]
                      && job_channel_r == chan_t'(channel)) begin
           applied_r[channel] <= start_toggle[job_source_r];
         end
@@ -257,7 +291,7 @@ module lrx_canceller
       clear_r  <= 1'b0;
       stage2_r <= 1'b0;
     end else begin
-      clear_r  <= job_valid_r && (job_retune_r || clear_start);
+      clear_r  <= job_valid_r && (job_retune_r || follow_start);
       stage2_r <= job_valid_r;
     end
     if (stage2_r) begin
@@ -307,19 +341,21 @@ module lrx_canceller
   assign ring_slot = job_first_slot_r + SLOT_W'(read_index_r);
 
   lrx_canceller_ring u_ring (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_enable      (i_enable),
-      .i_restart     (rising),
-      .i_symbol_valid(i_symbol_valid),
-      .i_symbol      (i_symbol),
-      .i_read        (ring_read),
-      .i_read_channel(job_source_r),
-      .i_read_slot   (ring_slot),
-      .o_read_entry  (ring_entry),
-      .o_read_written(ring_written),
-      .o_start_toggle(start_toggle),
-      .o_start_ready (start_ready)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_enable        (i_enable),
+      .i_restart       (rising),
+      .i_sample_valid  (i_valid),
+      .i_sample_channel(arrive_channel),
+      .i_symbol_valid  (i_symbol_valid),
+      .i_symbol        (i_symbol),
+      .i_read          (ring_read),
+      .i_read_channel  (job_source_r),
+      .i_read_slot     (ring_slot),
+      .o_read_entry    (ring_entry),
+      .o_read_written  (ring_written),
+      .o_start_toggle  (start_toggle),
+      .o_start_ready   (start_ready)
   );
 
   logic fetch_valid_r;
@@ -412,7 +448,7 @@ module lrx_canceller
     end
   end
 
-  assign slow_step = job_acquiring_r || job_frame_r || hold_r;
+  assign slow_step = job_acquiring_r || job_acquire_held_r || job_frame_r || hold_r;
   assign step = slow_step ? job_step_slow_r : job_step_fast_r;
 
   logic [NUM_ANTENNAS-1:0] cancel_now;
@@ -746,6 +782,28 @@ module lrx_canceller
     else $error("lrx_canceller: cancelled lane %0d without its headroom bit", lane);
   end
 
+  // An inactive pairing clears the taps and phase and follows the source's
+  // burst starts in every compute
+  inactive_clear_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_valid_r && !job_active_r |=> clear_r)
+  else $error("lrx_canceller: victim %0d kept its taps without an active pairing", job_channel_r);
+
+  logic  follow_check_r;
+  chan_t follow_channel_r;
+  logic  follow_toggle_r;
+
+  always_ff @(posedge i_clk) begin
+    follow_check_r <= i_rst_n && job_valid_r && !job_active_r && keep[job_channel_r]
+                      && !rising[job_channel_r];
+    follow_channel_r <= job_channel_r;
+    follow_toggle_r <= start_toggle[job_source_r];
+  end
+
+  inactive_toggle_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   follow_check_r |-> applied_r[follow_channel_r] == follow_toggle_r)
+  else $error("lrx_canceller: victim %0d missed its source's burst start", follow_channel_r);
+
   inactive_block_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    summary_valid_r && !job_active_r |-> !any_usable_r
@@ -860,6 +918,38 @@ module lrx_canceller
 
   assign cand_slot = job_first_slot_r + SLOT_W'(cand_index_r);
 
+  // Samples of the source since each of its slots was written. Every usable
+  // entry is younger than the ring age, so aging out the ring loses none.
+  localparam int AGE_W = $clog2(CANCEL_RING_AGE + 1);
+  localparam logic [AGE_W-1:0] AGE_LIMIT = AGE_W'(CANCEL_RING_AGE);
+
+  logic [AGE_W-1:0] slot_age_r[NUM_CHANNELS][CANCEL_SLOTS];
+
+  always_ff @(posedge i_clk) begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      for (int slot = 0; slot < CANCEL_SLOTS; slot++) begin
+        if (token_valid_r && i_enable[token_channel_r] && token_channel_r == chan_t'(channel)
+            && token_slot_r == slot_t'(slot)) begin
+          slot_age_r[channel][slot] <= '0;
+        end else if (i_valid && arrive_channel == chan_t'(channel)
+                     && slot_age_r[channel][slot] != AGE_LIMIT) begin
+          slot_age_r[channel][slot] <= slot_age_r[channel][slot] + 1'b1;
+        end
+      end
+    end
+  end
+
+  usable_age_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   cand_usable |-> slot_age_r[job_source_r][cand_slot] < AGE_LIMIT)
+  else
+    $error(
+        "lrx_canceller: slot %0d of channel %0d usable %0d samples after its token",
+        cand_slot,
+        job_source_r,
+        slot_age_r[job_source_r][cand_slot]
+    );
+
   cover_reference_replayed :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
                   summary_valid_r && any_usable_r && |cancel_now && usable_replay_r);
@@ -871,7 +961,12 @@ module lrx_canceller
   cover_slow_step_rise :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
                   summary_valid_r && any_usable_r && |cancel_now && hold_r && !job_acquiring_r
-                  && !job_frame_r);
+                  && !job_acquire_held_r && !job_frame_r);
+
+  cover_slow_step_acquire_hold :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+                  summary_valid_r && any_usable_r && |cancel_now && job_acquire_held_r
+                  && !job_acquiring_r && !job_frame_r && !hold_r);
 
   cover_clear_retune :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)

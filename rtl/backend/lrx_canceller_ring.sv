@@ -3,8 +3,9 @@
 // q = period - slip, one a cycle and never stalled, while the compute engine
 // reads one slot a cycle on the second port. The slots are cleared when the
 // channel's enable rises, not while it is low, so a disable never changes a
-// compute already reading. Each channel also keeps a toggle and the ready
-// period of its newest burst-start token.
+// compute already reading, and when the channel has had RING_AGE samples
+// without a token. Each channel also keeps a toggle and the ready period of
+// its newest burst-start token.
 
 module lrx_canceller_ring
   import lrx_pkg::*;
@@ -14,6 +15,8 @@ module lrx_canceller_ring
     input  logic        i_rst_n,
     input  chan_mask_t  i_enable,
     input  chan_mask_t  i_restart,
+    input  logic        i_sample_valid,
+    input  chan_t       i_sample_channel,
     input  logic        i_symbol_valid,
     // Only the fields a ring entry keeps are used
     /* verilator lint_off UNUSEDSIGNAL */
@@ -25,10 +28,14 @@ module lrx_canceller_ring
     output ring_entry_t o_read_entry,
     output logic        o_read_written,
     output chan_mask_t  o_start_toggle,
-    output period_t     o_start_ready [NUM_CHANNELS]
+    output period_t     o_start_ready   [NUM_CHANNELS]
 );
 
+  localparam int AGE_W = $clog2(CANCEL_RING_AGE + 1);
+  localparam logic [AGE_W-1:0] AGE_LIMIT = AGE_W'(CANCEL_RING_AGE);
+
   // Token register
+  logic token_accept;
   logic token_valid_r;
   chan_t token_channel_r;
   logic token_start_r;
@@ -39,7 +46,7 @@ module lrx_canceller_ring
     if (!i_rst_n) begin
       token_valid_r <= 1'b0;
     end else begin
-      token_valid_r <= i_symbol_valid && i_enable[i_symbol.channel];
+      token_valid_r <= token_accept;
     end
     token_channel_r <= i_symbol.channel;
     token_start_r <= i_symbol.burst_start;
@@ -49,7 +56,40 @@ module lrx_canceller_ring
     token_entry_r.lane <= i_symbol.lane;
   end
 
-  assign token_slot = token_entry_r.position[SLOT_LSB+:SLOT_W];
+  assign token_accept = i_symbol_valid && i_enable[i_symbol.channel];
+  assign token_slot   = token_entry_r.position[SLOT_LSB+:SLOT_W];
+
+  // Samples of each channel since its last token
+  logic [AGE_W-1:0] age_r[NUM_CHANNELS];
+  chan_mask_t expire;
+
+  // A token taken in the cycle of a sample counts before it, as the symbol
+  // path delivers it ahead of the sample
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        age_r[channel] <= '0;
+      end
+    end else begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (token_accept && i_symbol.channel == chan_t'(channel)) begin
+          age_r[channel] <= (i_sample_valid && i_sample_channel == chan_t'(channel))
+                            ? AGE_W'(1) : '0;
+        end else if (i_sample_valid && i_sample_channel == chan_t'(channel)
+                     && age_r[channel] != AGE_LIMIT) begin
+          age_r[channel] <= age_r[channel] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      expire[channel] = i_sample_valid && i_sample_channel == chan_t'(channel)
+                        && age_r[channel] == AGE_LIMIT - 1'b1
+                        && !(token_accept && i_symbol.channel == chan_t'(channel));
+    end
+  end
 
   // Entries
   logic token_write;
@@ -86,7 +126,7 @@ module lrx_canceller_ring
       end
     end else begin
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        if (i_restart[channel]) begin
+        if (i_restart[channel] || expire[channel]) begin
           written_r[channel] <= '0;
         end else if (token_write && token_channel_r == chan_t'(channel)) begin
           written_r[channel][token_slot] <= 1'b1;
@@ -117,8 +157,16 @@ module lrx_canceller_ring
     end
   end
 
-  assign o_start_toggle = start_toggle_r;
-  assign o_start_ready  = start_ready_r;
+  // The token in its write cycle shows already, so a compute decided in the
+  // cycle after a sample sees every token taken up to that sample
+  always_comb begin
+    o_start_toggle = start_toggle_r;
+    o_start_ready  = start_ready_r;
+    if (token_write && token_start_r) begin
+      o_start_toggle[token_channel_r] = !start_toggle_r[token_channel_r];
+      o_start_ready[token_channel_r]  = token_entry_r.ready;
+    end
+  end
 
 `ifndef SYNTHESIS
   // Shadow of the written entries, to check the read port against
@@ -174,6 +222,18 @@ module lrx_canceller_ring
       token_slot
   )])
   else $error("lrx_canceller_ring: token left its slot unmarked");
+
+  // A channel past the ring age has no written slot
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : gen_age_check
+    aged_empty_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     age_r[channel] == AGE_LIMIT |-> written_r[channel] == '0)
+    else $error("lrx_canceller_ring: channel %0d kept written slots past the ring age", channel);
+  end
+
+  cover_ring_expire :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+                  |expire && written_r[i_sample_channel] != '0);
 
   cover_start_token :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) token_write && token_start_r);

@@ -222,6 +222,20 @@ module lrx_canceller_taps
                    i_clear && write |-> i_channel != i_update_channel)
   else $error("lrx_canceller_taps: clear and write of one victim's taps in one cycle");
 
+  // A clear leaves every tap of the victim unwritten
+  logic  cleared_r;
+  chan_t cleared_channel_r;
+
+  always_ff @(posedge i_clk) begin
+    cleared_r <= i_rst_n && i_clear;
+    cleared_channel_r <= i_channel;
+  end
+
+  clear_taps_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   cleared_r |-> written_r[cleared_channel_r] == '0)
+  else $error("lrx_canceller_taps: taps of victim %0d survived a clear", cleared_channel_r);
+
   // Every candidate of the update pass was written in the leakage pass before
   update_index_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
