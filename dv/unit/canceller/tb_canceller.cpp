@@ -101,6 +101,7 @@ struct Counts {
   int64_t symbol_exponent_changes = 0;
   int64_t passed_full_scale = 0;  // blocks at exponent 7 with usable symbols, passed
   int64_t warmup_rises = 0;       // rises on the first sample after the warm-up
+  int64_t warmup_ends = 0;        // computes on the first sample after the warm-up
   std::array<int64_t, kChannels> channel_cancelled{};
 };
 
@@ -734,6 +735,7 @@ class Bench {
     if (obs.rise && computes_[c] <= kRiseWarmup)
       fail(at + ": model rise on sample " + std::to_string(computes_[c]) + " after the enable, inside the warm-up");
     counts.warmup_rises += obs.rise && computes_[c] == kRiseWarmup + 1;
+    counts.warmup_ends += computes_[c] == kRiseWarmup + 1;
     if (obs.cancelled[0] || obs.cancelled[1]) {
       counts.cancelled++;
       counts.channel_cancelled[c]++;
@@ -1420,9 +1422,10 @@ void case_settings(Bench& bench) {
                        {"cancelled output", bench.counts.cancelled}});
 }
 
-// Case: victims enabled while their source's symbols are usable, with a steady input, so
-// the rise detector finds its rise on the first sample after the warm-up and the step
-// of every compute around it matters. A second enable repeats it.
+// Case: victims enabled while their source's symbols are usable, with a steady input.
+// The slow average follows the short one during the warm-up, so the noise level must
+// not read as a rise on the first sample after it, and the step of every compute
+// around it matters. A second enable repeats it.
 void case_warmup(Bench& bench) {
   const int64_t from = 300;
   const int64_t to = 1000;
@@ -1448,7 +1451,8 @@ void case_warmup(Bench& bench) {
   bench.run(from, to);
   bench.finish_run();
   report("warmup", bench);
-  require("warmup", {{"rise on the first sample after the warm-up", bench.counts.warmup_rises},
+  if (bench.counts.warmup_rises != 0) fail("warmup: the steady input read as a rise right after the warm-up");
+  require("warmup", {{"compute on the first sample after the warm-up", bench.counts.warmup_ends},
                      {"cancelled output", bench.counts.cancelled}});
 }
 
