@@ -380,11 +380,12 @@ previous one never meets it. Computes of one victim are at least 640 cycles
 apart, so no per-victim state needs forwarding.
 
 The unit is split into ``lrx_canceller`` (settings, sample path, delay line,
-ring reads and usable rule, block mode and step, stored outputs, reference
-flags), ``lrx_canceller_ring`` (symbol rings and burst-start toggles),
-``lrx_canceller_rise`` (rise detector), ``lrx_canceller_phase`` (phase
-difference and rotation lookup), ``lrx_canceller_taps`` (tap RAM, written
-flags, candidate buffer and update-pass addresses) and two instances of
+ring reads and usable rule, block mode and step, acquisition hold, stored
+outputs, reference flags), ``lrx_canceller_ring`` (symbol rings, ring age and
+burst-start toggles), ``lrx_canceller_rise`` (rise detector),
+``lrx_canceller_phase`` (phase difference and rotation lookup),
+``lrx_canceller_taps`` (tap RAM, written flags, candidate buffer and
+update-pass addresses) and two instances of
 ``lrx_canceller_lms`` (multipliers, accumulator, rotator and arithmetic of one
 antenna).
 
@@ -407,6 +408,19 @@ is outside every window of that time: a streaming token replaces the entry
 64 positions back, and a replay, which starts 96 periods after the old stream
 ended, replaces entries older than the oldest position of any window then.
 
+The ring age of a channel counts up with each of its samples and restarts at
+every token that the ring takes. A token taken in the cycle of a sample of
+its own channel counts as arriving before that sample, as the model takes
+them. The sample with which the count reaches 64 marks the channel's slots
+unwritten in its own cycle. That never falls inside another victim's read of
+those slots, because samples are at least 40 cycles apart.
+
+The burst-start toggle and its ``ready`` show a token already in the cycle it
+is written, one cycle after the ring takes it. The clear decided in ``t+1``
+therefore sees every token taken up to cycle ``t``, and a victim enabled in
+cycle ``t`` takes as applied every burst start up to ``t-1``, which is the
+model's order of symbols before samples.
+
 Schedule
 ^^^^^^^^
 
@@ -417,7 +431,8 @@ Cycle                   Step
 ======================  =================================================================
 ``t``                   Output of period ``t`` leaves, settings, steps, increments and
                         flags sampled, retune taken
-``t+1``                 Delay line written and read, rise detector starts, clear decided
+``t+1``                 Delay line written and read, rise detector starts, clear decided,
+                        acquisition hold written back
 ``t+1`` to ``t+13``     Ring reads of the 13 window slots
 ``t+2``                 Taps cleared (written flags), phase difference taken, delayed
                         sample registered
@@ -460,19 +475,28 @@ change the clamped tap.
 Per-victim state
 ^^^^^^^^^^^^^^^^
 
-Every write-back of a compute (fill count, phase difference, block mode, rise
-state, stored output, applied toggle, taps) is dropped when the victim's
-channel was disabled at any time since the sample arrived, so a short disable
-inside a compute still leaves the victim as cleared. The per-channel state
-that a compute reads (ring slots, written flags, phase difference, block
-mode, fill count) is cleared when the enable rises rather than while it is
-low, so a disable of the victim or its source never changes a compute that
-has started, nor its saturation event. Settings taken at a
-rising enable apply from the cycle after it. The phase difference advances
+Every write-back of a compute (fill count, acquisition hold, phase
+difference, block mode, rise state, stored output, applied toggle, taps) is
+dropped when the victim's channel was disabled at any time since the sample
+arrived, so a short disable inside a compute still leaves the victim as
+cleared. The per-channel state that a compute reads (ring slots, written
+flags, phase difference, block mode, fill count, acquisition hold) is cleared
+when the enable rises rather than while it is low, so a disable of the victim
+or its source never changes a compute that has started, nor its saturation
+event. The ring age is not cleared at the enable, which makes no difference
+because the enable empties the ring anyway. Settings taken at a rising
+enable apply from the cycle after it. The phase difference advances
 at every compute of a victim, also in a disabled case, with the increments
 of that compute. At a victim's enable the unit takes its source's current
 burst-start toggle as applied, so only a burst start whose token arrives
 after the enable clears the victim's taps.
+
+The acquisition hold is read with the acquiring bit in cycle ``t``, which
+decides the step, and its new value is written back in ``t+1``. The pairing
+is sampled in ``t`` as well. A compute whose pairing is not active clears the
+written flags and the phase difference in ``t+2`` like the other clears,
+after which the phase difference advances as usual, and it takes the
+source's toggle as applied in ``t+1``.
 
 A cleared tap has its written flag clear and reads as zero on both antennas.
 The update pass writes both antennas of a tap index together, the unchanged
@@ -502,12 +526,14 @@ Taps                     768 x 128 bits (16 victims    ``lrx_ram_1r1w``, 6 banks
 Symbol ring              256 x 87 bits (position,      ``lrx_ram_1r1w``, 2 banks of two
                          ready, squelch, both lanes)   ``fakeregfile_128x64``
 Ring written flags       16 x 16 bits                  registers
+Ring age                 16 x 7 bits                   registers
 Tap written flags        16 x 48 bits                  registers
 Candidate buffer         13 x 77 bits                  registers
 Reference flags          256 x 16 bits                 registers
 Per-victim state         settings, phase difference,   registers
                          block mode, rise state,
-                         stored output, fill count
+                         acquisition hold, stored
+                         output, fill count
 =======================  ============================  =================================
 
 No register-file macro is deeper than 128 words, so ``lrx_ram_1r1w`` splits
