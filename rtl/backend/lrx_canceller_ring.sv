@@ -63,8 +63,8 @@ module lrx_canceller_ring
   logic [AGE_W-1:0] age_r[NUM_CHANNELS];
   chan_mask_t expire;
 
-  // A token taken in the cycle of a sample counts before it, as the symbol
-  // path delivers it ahead of the sample
+  // A token taken in the cycle of a sample of its channel counts before the
+  // sample, which is the model's order
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
