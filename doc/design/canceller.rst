@@ -285,7 +285,9 @@ start comes only after the ramp has passed the matched filter, so the unit
 watches the power at the delay line's input, which runs D periods ahead of
 the subtraction. Per victim and antenna it keeps a short average ``s`` and a
 slow average ``f`` (4 fraction bits each) of the log power of ``x(t)``, with
-``p = log_power`` of the package (256 per octave, exponent included)::    s = s + (((p << 4) - s) >>> 2)
+``p = log_power`` of the package (256 per octave, exponent included)::
+
+    s = s + (((p << 4) - s) >>> 2)
     f = count < RISE_WARMUP ? s : f + ((s - f) >>> 6)      (with the new s)
     rise = some antenna has count >= RISE_WARMUP and (s >> 4) > (f >> 4) + RISE_DELTA
     hold = rise ? RISE_HOLD : max(hold - 1, 0)
