@@ -297,7 +297,7 @@ same channel                                       of the cycle in which the fir
                                                    is not warm, and a disabled one is left out although its
                                                    last samples still carry signal. The record's mask tells
                                                    which enables applied.
-``CANCEL_CTRL`` write while the channel is        The channel keeps the setting it took at its enable. The
+``CANCEL_CTRL`` write while the channel is         The channel keeps the setting it took at its enable. The
 enabled                                            new value applies from its next rising enable. A write in
                                                    the same APB access as the rising ``CHAN_ENABLE`` bit is
                                                    not possible, because they are different registers, and
