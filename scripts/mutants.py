@@ -36,6 +36,7 @@ UNITS = [
     ("rtl/frontend/lrx_chan_filter", "chan_filter", "frontend"),
     ("rtl/backend/lrx_matched_filter", "matched_filter", "matched_filter"),
     ("rtl/backend/lrx_burst_detect", "burst_detect", "burst_detect"),
+    ("rtl/backend/lrx_canceller", "canceller", "canceller"),
     ("rtl/backend/lrx_timing", "timing", "timing"),
     ("rtl/backend/lrx_farrow", "timing", "timing"),
     ("rtl/backend/lrx_detector", "detector", "detector"),
