@@ -4,6 +4,8 @@ TESTS += canceller
 CANCELLER_RTL := $(addprefix $(RTL)/,$(shell grep 'lrx_canceller' $(RTL)/lrx_backend.f))
 CANCELLER_SOURCES := $(RTL)/pkg/lrx_pkg.sv $(RTL)/pkg/lrx_tables_pkg.sv $(RTL)/common/lrx_ram_sp.sv \
   $(RTL)/common/lrx_ram_1r1w.sv -F $(RTL)/sim_macros.f $(CANCELLER_RTL)
+# Bypass and isolation checks of the proof, bound into the unit
+CANCELLER_CHECKS := formal/lrx_canceller_check.sv formal/lrx_canceller_bind.sv
 CANCELLER_MODEL := $(addprefix $(CURDIR)/dv/model/,lrx_canceller.cpp lrx_common.cpp lrx_frontend.cpp \
   lrx_burst_detect.cpp)
 CANCELLER_CASES := random slips replay silent headroom saturation shared own_source source_victim retune \
@@ -20,7 +22,7 @@ CANCELLER_COVER_CASES := $(CANCELLER_CASES)
 define canceller_build
 	@mkdir -p $(1)
 	$(VERILATOR) $(VL_FLAGS) --cc --exe --build --top-module lrx_canceller \
-	  $(CANCELLER_SOURCES) dv/unit/canceller/tb_canceller.cpp $(CANCELLER_MODEL) \
+	  $(CANCELLER_SOURCES) $(CANCELLER_CHECKS) dv/unit/canceller/tb_canceller.cpp $(CANCELLER_MODEL) \
 	  -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/dv/unit/canceller" --Mdir $(1) -o sim
 endef
 
