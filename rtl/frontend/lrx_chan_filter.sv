@@ -375,7 +375,8 @@ module lrx_chan_filter
     // Accumulate, round and clamp
     for (int part = 0; part < NUM_PARTS; part++) begin
       if (m3_valid_r) begin
-        acc_r[part] <= (m3_first_r ? '0 : acc_r[part]) + ACC_W'(m3_product_r[part]);
+        acc_r[part] <= m3_first_r ? ACC_W'(m3_product_r[part])
+                                  : acc_r[part] + ACC_W'(m3_product_r[part]);
       end
       rounded_r[part] <= acc_r[part] + ROUND_HALF;
       if (round_done_r) begin
