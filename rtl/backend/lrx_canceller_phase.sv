@@ -138,6 +138,11 @@ module lrx_canceller_phase
   ))
   else $error("lrx_canceller_phase: rotation differs from the table at angle %0d", angle);
 
+  // The advance follows its compute, also in the first cycle after reset
+  advance_order_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) advance_r |-> $past(i_valid && i_rst_n))
+  else $error("lrx_canceller_phase: phase advanced without a compute");
+
   // Computes of the phase are far enough apart that each finds the last one done
   spacing_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -246,6 +246,20 @@ module lrx_canceller_rise
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> in_flight == '0)
   else $error("lrx_canceller_rise: sample arrived while another is in the pipeline");
 
+  // Every stage follows the one before it, also in the first cycle after reset
+  stage_order_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   in_flight[PIPE_STAGES-2:0] != '0 |-> $past(
+      i_rst_n
+  ) && (in_flight[PIPE_STAGES-2:0] & ~$past(
+      in_flight[PIPE_STAGES-1:1]
+  )) == '0)
+  else $error("lrx_canceller_rise: a stage is valid without its predecessor");
+
+  first_stage_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> $past(i_valid && i_rst_n))
+  else $error("lrx_canceller_rise: first stage valid without a sample");
+
   for (genvar lane = 0; lane < NUM_ANTENNAS; lane++) begin : gen_lane_check
     log_range_a :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
