@@ -13,7 +13,7 @@ namespace backend {
 const char *const kEventNames[kEventCount] = {
     "sync_lock", "burst_start",  "record_done",    "bus_error",          "failed_codeword",
     "aborted_frame", "overrun", "ring_full_drop", "candidate_overflow", "crc_failure",
-    "errata_codeword", "conflict"};
+    "errata_codeword", "conflict", "cancel_saturation"};
 
 namespace {
 
@@ -37,6 +37,14 @@ std::string Scenario::text(const std::string &key) const {
 long long Scenario::integer(const std::string &key) const { return std::stoll(text(key), nullptr, 0); }
 
 double Scenario::real(const std::string &key) const { return std::stod(text(key)); }
+
+std::vector<long long> Scenario::integers(const std::string &key) const {
+  std::istringstream fields(text(key));
+  std::vector<long long> values;
+  std::string value;
+  while (fields >> value) values.push_back(std::stoll(value, nullptr, 0));
+  return values;
+}
 
 bool Scenario::load(const std::string &folder, std::string &error) {
   // Frame list and settings
@@ -127,6 +135,32 @@ bool Scenario::load(const std::string &folder, std::string &error) {
         error = "bad " + kind + " line: " + line;
         return false;
       }
+    } else if (kind == "event") {
+      SettingChange change;
+      std::string value;
+      fields >> change.period >> change.channel >> change.kind;
+      while (fields >> value) change.values.push_back(std::stoll(value, nullptr, 0));
+      const size_t needed = change.kind == "cancel_ctrl" ? 2 : 1;
+      const bool known = change.kind == "enable" || change.kind == "phase_inc" || change.kind == "cancel_ctrl";
+      if (!known || change.values.size() != needed || change.period < 1 || change.channel < 0 ||
+          change.channel >= kChannels) {
+        error = "bad event line: " + line;
+        return false;
+      }
+      setting_changes.push_back(change);
+    } else if (kind == "bits" || kind == "role") {
+      int id;
+      fields >> id;
+      if (!fields || id < 0 || id >= int(bursts.size())) {
+        error = kind + " of an unknown burst: " + line;
+        return false;
+      }
+      if (kind == "bits") fields >> bursts[id].bits;
+      if (kind == "role") fields >> bursts[id].role >> bursts[id].level;
+      if (!fields) {
+        error = "bad " + kind + " line: " + line;
+        return false;
+      }
     } else if (kind == "payload" || kind == "delivered" || kind == "erasure_delivered") {
       int id;
       std::string hex;
@@ -176,6 +210,8 @@ bool Scenario::load(const std::string &folder, std::string &error) {
   antenna_enable = {uint32_t(integer("antenna_enable_a")), uint32_t(integer("antenna_enable_b"))};
   std::stable_sort(antenna_changes.begin(), antenna_changes.end(),
                    [](const AntennaChange &a, const AntennaChange &b) { return a.period < b.period; });
+  std::stable_sort(setting_changes.begin(), setting_changes.end(),
+                   [](const SettingChange &a, const SettingChange &b) { return a.period < b.period; });
 
   // Boundary samples
   std::ifstream stim(folder + "/stim.bin", std::ios::binary);

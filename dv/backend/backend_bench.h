@@ -45,6 +45,7 @@ enum Event {
   kCrcFailure,
   kErrataCodeword,
   kConflict,
+  kCancelSaturation,
   kEventCount
 };
 extern const char *const kEventNames[kEventCount];
@@ -91,6 +92,14 @@ struct Burst {
   int stuffs = 0;
   int wraps = 0;  // the timing estimate crossed the symbol boundary
 
+  // Canceller scenarios: the frame's part (victim or source), its source's level in dB against the
+  // victim's own 1e-2 point, the payload bits sent, and the model's payload symbols decided and wrong
+  std::string role = "-";
+  std::string level = "-";
+  std::string bits;
+  int symbols_decided = 0;
+  int symbol_errors = 0;
+
   int record = -1;
   bool detected = false;
 
@@ -117,12 +126,23 @@ struct Stretch {
   uint64_t cycles = 0;
 };
 
+// A register write the testbench makes ahead of the samples of a boundary period:
+// enable (CHAN_ENABLE bit), phase_inc (PHASE_INC and its retune) or cancel_ctrl
+// (CANCEL_CTRL enable and source)
+struct SettingChange {
+  int period = 0;
+  int channel = 0;
+  std::string kind;
+  std::vector<long long> values;
+};
+
 struct Scenario {
   std::map<std::string, std::string> config;
   std::vector<int> ring_log2;
   std::vector<Stretch> stretches;
   std::vector<Hold> holds;
   std::vector<AntennaChange> antenna_changes;  // in period order
+  std::vector<SettingChange> setting_changes;  // in period order
   std::vector<Burst> bursts;
   std::array<std::vector<int>, kChannels> by_channel;  // burst ids in air order
 
@@ -137,6 +157,7 @@ struct Scenario {
   std::string text(const std::string &key) const;
   long long integer(const std::string &key) const;
   double real(const std::string &key) const;
+  std::vector<long long> integers(const std::string &key) const;
 };
 
 // A record as the host finds it in its ring

@@ -96,7 +96,9 @@ class Testbench {
     name_ = scenario_.text("scenario");
     spacing_ = int(scenario_.integer("spacing"));
     enabled_count_ = int(scenario_.enabled.size());
-    period_cycles_ = uint64_t(spacing_) * enabled_count_;
+    // With slots every channel keeps its own sample slot in the period, enabled or not
+    slots_ = scenario_.has("slots") ? int(scenario_.integer("slots")) : 0;
+    period_cycles_ = uint64_t(spacing_) * (slots_ ? slots_ : enabled_count_);
     payload_check_ = scenario_.text("payload_check");
     latency_mode_ = scenario_.text("latency");
     lock_bound_ = uint64_t(scenario_.integer("lock_bound"));
@@ -147,8 +149,38 @@ class Testbench {
     config.erasure = erasure_;
     for (int channel = 0; channel < kChannels; channel++) config.dma.ring_log2_slots[channel] = rings_[channel].log2;
     config.station_time_base = kStationTimeBase;
+
+    // Canceller: the scenario's CANCEL_CTRL, CANCEL_STEP and PHASE_INC values, with the
+    // ENABLE bits written only when +cancel (default 1 in a canceller scenario) asks
+    canceller_ = scenario_.has("cancel_enable");
+    cancel_on_ = plusarg(context_, "cancel", canceller_ ? "1" : "0") != "0";
+    if (canceller_) {
+      written_enable_ = uint16_t(scenario_.integer("cancel_enable"));
+      const std::vector<long long> sources = scenario_.integers("cancel_source");
+      const std::vector<long long> increments = scenario_.integers("phase_increment");
+      if (sources.size() != kChannels || increments.size() != kChannels) {
+        std::printf("FAIL: truth.txt needs 16 cancel sources and 16 phase increments\n");
+        std::exit(1);
+      }
+      for (int channel = 0; channel < kChannels; channel++) {
+        cancel_.source[channel] = int(sources[channel]);
+        cancel_.phase_increment[channel] = uint32_t(increments[channel]);
+      }
+      cancel_.step_fast = int(scenario_.integer("cancel_fast"));
+      cancel_.step_slow = int(scenario_.integer("cancel_slow"));
+      if (scenario_.has("equal_off")) equal_off_ = uint16_t(scenario_.integer("equal_off"));
+    }
+    enable_ = uint16_t(scenario_.enable);
+    for (int channel : scenario_.enabled) latch_victim(channel, 0);
+    config.cancel = model_cancel(cancel_on_);
     model_ = std::make_unique<lrx::Backend>(config);
     model_->trace.keep = true;
+    // The same chain with cancellation off, for the channels whose records must equal it
+    if (cancel_on_ && equal_off_) {
+      config.cancel = model_cancel(false);
+      model_off_ = std::make_unique<lrx::Backend>(config);
+    }
+    token_burst_.fill(-1);
   }
 
   int run(const std::string &records_path, bool verdict);
@@ -188,8 +220,26 @@ class Testbench {
   int match_burst(const Record &record);
   int symbol_base(double centre, int timing) const;
   uint64_t sample_cycle(int channel, int period) const {
-    return period_start(period) + uint64_t(rank_[channel]) * spacing_;
+    return period_start(period) + uint64_t(slots_ ? channel : rank_[channel]) * spacing_;
   }
+  uint64_t row_cycle(uint64_t row) const {
+    const int period = int(row / enabled_count_);
+    return sample_cycle(scenario_.enabled[row % enabled_count_], period);
+  }
+  // Setting changes land half a spacing before the first slot of their period
+  uint64_t change_cycle(int period) const { return period_start(period) - spacing_ / 2; }
+  lrx::CancelConfig model_cancel(bool on) const {
+    lrx::CancelConfig config = cancel_;
+    config.enable = on ? written_enable_ : 0;
+    return config;
+  }
+  void latch_victim(int channel, int period);
+  bool victim_at(int channel, int period) const;
+  void apply_changes();
+  void model_token(const lrx::FrameToken &token);
+  void count_compute(const lrx::CancelObservation &observation);
+  void compare_with_off_model();
+  void report_canceller();
   uint64_t period_start(int period) const {
     if (period < 0) return start_cycle_;
     if (period > scenario_.periods) period = scenario_.periods;
@@ -203,6 +253,7 @@ class Testbench {
   void report_frequency();
   void write_records(const std::string &path);
   void model_push(int channel, int period, const int16_t *value);
+  lrx::CfSample boundary_sample(int channel, int period, const int16_t *value) const;
   void model_symbol(const lrx::Symbol &symbol);
   void compare_with_model();
   void check_counts();
@@ -301,6 +352,36 @@ class Testbench {
   int worst_power_error_ = 0;
   std::array<uint64_t, 4> records_by_mask_{};
   std::array<uint64_t, 8> shifts_seen_{};
+
+  // Canceller settings as written, CHAN_ENABLE, and the RTL's retune pulses of this cycle
+  bool canceller_ = false;
+  bool cancel_on_ = false;
+  lrx::CancelConfig cancel_;
+  uint16_t written_enable_ = 0;  // CANCEL_CTRL.ENABLE bits as the scenario writes them
+  uint16_t enable_ = 0;
+  uint16_t retune_ = 0;
+  size_t setting_change_ = 0;
+  int slots_ = 0;
+  // Victim latched at each rising enable (Design specification, Settings and pairings), from which period
+  std::array<std::vector<std::pair<int, bool>>, kChannels> victim_from_;
+  uint16_t ever_victim_ = 0;
+  uint16_t equal_off_ = 0;
+  std::unique_ptr<lrx::Backend> model_off_;
+  size_t off_seen_ = 0;
+  std::array<std::vector<size_t>, kChannels> off_records_;
+  uint64_t equal_off_compared_ = 0;
+
+  // The model's canceller computes per victim. A cancelled compute changed the
+  // sample of some antenna (headroom mode), a referenced one also had usable symbols.
+  struct CancelCount {
+    uint64_t computes = 0, cancelled = 0, referenced = 0, saturated = 0;
+    std::array<uint64_t, 3> clears{};  // at the enable, at a retune, at a source burst start
+  };
+  std::array<CancelCount, kChannels> cancel_counts_{};
+  std::array<int, kChannels> token_burst_{};
+  std::array<size_t, kChannels> token_position_{};
+  uint64_t interfered_records_ = 0;
+  double interfered_worst_hz_ = 0;
 };
 
 void Testbench::error(const char *format, ...) {
@@ -498,8 +579,9 @@ void Testbench::events_sample() {
         break;
       }
       case kBurstStart: {
-        // Period of the matched-filter sample that fired the detector
-        const double period = period_at(cycle_ > 48 ? cycle_ - 48 : 0);
+        // Period of the matched-filter sample that fired the detector, in air time
+        int period = period_at(cycle_ > 48 ? cycle_ - 48 : 0);
+        if (victim_at(channel, period - lrx::CANCEL_DELAY)) period -= lrx::CANCEL_DELAY;
         for (int id : scenario_.by_channel[channel]) {
           Burst &burst = scenario_.bursts[id];
           if (period >= burst.centre0 - 12 && period <= burst.centre(24)) burst.detected = true;
@@ -647,8 +729,10 @@ void Testbench::check_record(Record &record) {
   if ((record.channel_field & 0xCF) != channel)
     error("channel %d: record says channel %d (byte 12 is 0x%02x)", channel, record.channel_field & 0xF,
           record.channel_field);
-  // Bits 4 and 5 belong to erasure decoding, and a conflict is a failed codeword
-  if (record.status & (erasure_.enable ? 0xC4 : 0xF4)) error("channel %d: status 0x%02x", channel, record.status);
+  // Bits 4 and 5 belong to erasure decoding, bit 6 to a victim of the canceller, and a conflict is a
+  // failed codeword
+  const int unused = (erasure_.enable ? 0x84 : 0xB4) | (ever_victim_ >> channel & 1 ? 0 : 0x40);
+  if (record.status & unused) error("channel %d: status 0x%02x", channel, record.status);
   if ((record.status & 0x20) && !(record.status & 8))
     error("channel %d: status 0x%02x has a conflict without a failed codeword", channel, record.status);
   if (bool(record.status & 8) != (record.failed_codewords != 0))
@@ -686,9 +770,11 @@ void Testbench::check_record(Record &record) {
   if (!burst) return;
 
   // Sync to record: the frame's symbol count plus the back-end latency bound,
-  // counted from the matched filter's last support sample of the last symbol
+  // counted from the matched filter's last support sample of the last symbol,
+  // which a victim's samples reach CANCEL_DELAY periods later
   const int last_base = int(std::floor(burst->centre(burst->symbols - 1)));
-  const uint64_t frame_end = sample_cycle(channel, last_base + 2) + kMatchedFilterLatency;
+  const int delay = victim_at(channel, last_base) ? lrx::CANCEL_DELAY : 0;
+  const uint64_t frame_end = sample_cycle(channel, last_base + 2 + delay) + kMatchedFilterLatency;
   if (record.header_cycle > frame_end) {
     const uint64_t waited = record.header_cycle - frame_end;
     longest_end_wait_ = std::max(longest_end_wait_, waited);
@@ -828,6 +914,12 @@ void Testbench::apply_antenna_changes(int channel, int period) {
 // Frame frequency in the record against the offset that was sent
 void Testbench::check_frequency(const Record &record, const Burst &burst) {
   const double error_hz = record.frequency * 10500.0 / 65536.0 - burst.offset_hz;
+  // No tolerance is stated beside an adjacent-channel source, so a victim's frame is only reported
+  if (burst.role == "victim") {
+    interfered_records_++;
+    if (std::fabs(error_hz) > std::fabs(interfered_worst_hz_)) interfered_worst_hz_ = error_hz;
+    return;
+  }
   frequency_errors_.push_back(error_hz);
   FrequencyGroup &group = frequency_groups_[burst.es_n0];
   group.records++;
@@ -898,7 +990,7 @@ void Testbench::check_payload(Record &record) {
       bad_codewords_++;
       // Below the decoder's operating point a codeword can lie within three
       // bytes of another one. The model comparison still holds it exactly.
-      if (burst && burst->check == "decoded") {
+      if (burst && burst->check != "strict") {
         undetected_codewords_++;
         std::printf("channel %d burst %d: codeword %d decoded to other data without a failure flag\n",
                     record.channel, burst->id, codeword);
@@ -914,7 +1006,7 @@ void Testbench::check_payload(Record &record) {
 
 // Model
 
-void Testbench::model_push(int channel, int period, const int16_t *value) {
+lrx::CfSample Testbench::boundary_sample(int channel, int period, const int16_t *value) const {
   lrx::CfSample sample;
   sample.channel = channel;
   sample.period = period & 0xFF;
@@ -924,21 +1016,122 @@ void Testbench::model_push(int channel, int period, const int16_t *value) {
     sample.lane[antenna].exponent = value[3 * antenna + 2];
   }
   sample.cycle = cycle_;
+  return sample;
+}
+
+void Testbench::model_push(int channel, int period, const int16_t *value) {
+  const lrx::CfSample sample = boundary_sample(channel, period, value);
   model_->push(sample);
 
+  // What the push produced, then a fresh trace so that nothing piles up
   lrx::Trace &trace = model_->trace;
   for (const lrx::Symbol &symbol : trace.symbols) model_symbol(symbol);
-  trace.mf.clear();
-  trace.detector.clear();
-  trace.bursts.clear();
-  trace.burst_samples.clear();
-  trace.burst_powers.clear();
-  trace.symbols.clear();
-  trace.decisions.clear();
-  trace.frame_tokens.clear();
-  trace.record_tokens.clear();
+  for (const lrx::FrameToken &token : trace.frame_tokens) model_token(token);
+  for (const lrx::CancelCompute &compute : trace.cancel) count_compute(compute.observation);
+  model_->trace = lrx::Trace{};
+  model_->trace.keep = true;
   for (; model_seen_ < model_->records.size(); model_seen_++)
     model_records_[model_->records[model_seen_].channel].push_back(model_seen_);
+
+  if (!model_off_) return;
+  model_off_->push(sample);
+  for (; off_seen_ < model_off_->records.size(); off_seen_++)
+    off_records_[model_off_->records[off_seen_].channel].push_back(off_seen_);
+}
+
+// Payload symbols of the model's frames against the bits sent. A token carries one
+// symbol's bits (two in the first, the rest of the last header symbol).
+void Testbench::model_token(const lrx::FrameToken &token) {
+  const int channel = token.channel;
+  if (token.kind == lrx::FrameKind::Open) {
+    token_burst_[channel] = -1;
+    for (int id : scenario_.by_channel[channel]) {
+      const Burst &burst = scenario_.bursts[id];
+      if (burst.signal && !burst.bits.empty() && burst.length == token.header.length &&
+          burst.frame_type == token.header.frame_type && burst.sequence == token.header.frame_sequence) {
+        token_burst_[channel] = id;
+        token_position_[channel] = 0;
+      }
+    }
+    return;
+  }
+  if (token.kind != lrx::FrameKind::Bits || token_burst_[channel] < 0) {
+    token_burst_[channel] = -1;
+    return;
+  }
+  Burst &burst = scenario_.bursts[token_burst_[channel]];
+  size_t &position = token_position_[channel];
+  if (position + token.bit_count > burst.bits.size()) {
+    error("channel %d burst %d: the model's frame has more payload bits than were sent", channel, burst.id);
+    token_burst_[channel] = -1;
+    return;
+  }
+  int sent = 0;
+  for (int k = 0; k < token.bit_count; k++) sent = sent << 1 | (burst.bits[position + k] == '1');
+  burst.symbols_decided++;
+  if (sent != token.bits) burst.symbol_errors++;
+  position += token.bit_count;
+  if (token.last) token_burst_[channel] = -1;
+}
+
+void Testbench::count_compute(const lrx::CancelObservation &observation) {
+  CancelCount &count = cancel_counts_[observation.channel];
+  count.computes++;
+  if (observation.cancelled[0] || observation.cancelled[1]) count.cancelled++;
+  if (observation.referenced) count.referenced++;
+  if (observation.saturated) count.saturated++;
+  for (int cause = 0; cause < 3; cause++)
+    if (observation.clear_cause >> cause & 1) count.clears[cause]++;
+}
+
+// A channel's victim flag from a rising enable on, as the canceller latches it
+void Testbench::latch_victim(int channel, int period) {
+  const bool victim = cancel_on_ && (enable_ >> channel & 1) && (written_enable_ >> channel & 1);
+  victim_from_[channel].push_back({period, victim});
+  if (victim) ever_victim_ |= uint16_t(1u << channel);
+}
+
+bool Testbench::victim_at(int channel, int period) const {
+  bool victim = false;
+  for (const auto &[from, value] : victim_from_[channel])
+    if (from <= period) victim = value;
+  return victim;
+}
+
+// Register writes of the scenario, in the RTL and both models before the period's samples
+void Testbench::apply_changes() {
+  retune_ = 0;
+  const auto &changes = scenario_.setting_changes;
+  while (setting_change_ < changes.size() && change_cycle(changes[setting_change_].period) <= cycle_) {
+    const SettingChange &change = changes[setting_change_++];
+    const int channel = change.channel;
+    const uint16_t bit = uint16_t(1u << channel);
+    if (trace_)
+      std::printf("%s of channel %d before period %d, cycle %" PRIu64 "\n", change.kind.c_str(), channel, change.period,
+                  cycle_);
+    if (change.kind == "enable") {
+      const uint16_t enable = change.values[0] ? enable_ | bit : enable_ & ~bit;
+      if (enable == enable_) continue;
+      enable_ = enable;
+      latch_victim(channel, change.period);
+      model_->set_enable(enable_);
+      if (model_off_) model_off_->set_enable(enable_);
+      continue;
+    }
+    if (change.kind == "phase_inc") {
+      cancel_.phase_increment[channel] = uint32_t(change.values[0]);
+      retune_ |= bit;
+    } else {
+      written_enable_ = change.values[0] ? written_enable_ | bit : written_enable_ & ~bit;
+      cancel_.source[channel] = int(change.values[1]);
+    }
+    model_->set_cancel(model_cancel(cancel_on_));
+    if (model_off_) model_off_->set_cancel(model_cancel(false));
+    if (change.kind == "phase_inc") {
+      model_->retune(channel);
+      if (model_off_) model_off_->retune(channel);
+    }
+  }
 }
 
 // A symbol's base moves by 4 samples, by 5 where a sample is stuffed (the
@@ -1094,6 +1287,18 @@ void Testbench::drive() {
   top_->i_rst_n = cycle_ >= kResetCycles;
   top_->i_station_time = kStationTimeBase + cycle_;
 
+  // Channel and canceller settings
+  apply_changes();
+  top_->i_enable = enable_;
+  top_->i_cancel_enable = cancel_on_ ? written_enable_ : 0;
+  top_->i_cancel_fast = uint32_t(cancel_.step_fast);
+  top_->i_cancel_slow = uint32_t(cancel_.step_slow);
+  top_->i_retune = retune_;
+  for (int channel = 0; channel < kChannels; channel++) {
+    top_->i_cancel_source[channel] = uint32_t(cancel_.source[channel]);
+    top_->i_phase_increment[channel] = cancel_.phase_increment[channel];
+  }
+
   // Antenna enables
   while (!rtl_antenna_changes_.empty() && rtl_antenna_changes_.front().first <= cycle_) {
     rtl_antenna_fields_ = rtl_antenna_changes_.front().second;
@@ -1102,27 +1307,28 @@ void Testbench::drive() {
   top_->i_antenna_enable_a = rtl_antenna_fields_[0];
   top_->i_antenna_enable_b = rtl_antenna_fields_[1];
 
-  // Boundary
+  // Boundary, where a disabled channel's slot stays empty
   top_->i_cf_valid = 0;
   if (samples_sent_ < total_samples_ && cycle_ == next_sample_) {
     const size_t row = size_t(samples_sent_);
     const int channel = scenario_.enabled[row % enabled_count_];
     const int period = int(row / enabled_count_);
     const int16_t *value = &scenario_.samples[row * kSampleWords];
-    top_->i_cf_valid = 1;
-    top_->i_cf_channel = channel;
-    top_->i_cf_period = period & 0xFF;
-    top_->i_cf_a_exponent = value[2];
-    top_->i_cf_a_i = uint16_t(value[0]) & 0xFFF;
-    top_->i_cf_a_q = uint16_t(value[1]) & 0xFFF;
-    top_->i_cf_b_exponent = value[5];
-    top_->i_cf_b_i = uint16_t(value[3]) & 0xFFF;
-    top_->i_cf_b_q = uint16_t(value[4]) & 0xFFF;
-    apply_antenna_changes(channel, period);
-    model_push(channel, period, value);
     samples_sent_++;
-    const int next_period = int(samples_sent_ / enabled_count_);
-    next_sample_ = period_start(next_period) + uint64_t(samples_sent_ % enabled_count_) * spacing_;
+    next_sample_ = samples_sent_ < total_samples_ ? row_cycle(samples_sent_) : 0;
+    if (enable_ >> channel & 1) {
+      top_->i_cf_valid = 1;
+      top_->i_cf_channel = channel;
+      top_->i_cf_period = period & 0xFF;
+      top_->i_cf_a_exponent = value[2];
+      top_->i_cf_a_i = uint16_t(value[0]) & 0xFFF;
+      top_->i_cf_a_q = uint16_t(value[1]) & 0xFFF;
+      top_->i_cf_b_exponent = value[5];
+      top_->i_cf_b_i = uint16_t(value[3]) & 0xFFF;
+      top_->i_cf_b_q = uint16_t(value[4]) & 0xFFF;
+      apply_antenna_changes(channel, period);
+      model_push(channel, period, value);
+    }
   }
 
   // Host writes of the free indices
@@ -1164,7 +1370,6 @@ bool Testbench::drained() const {
 
 int Testbench::run(const std::string &records_path, bool verdict) {
   // Settings that stay for the whole run
-  top_->i_enable = scenario_.enable;
   top_->i_ramp_delta = uint32_t(scenario_.integer("ramp_delta"));
   top_->i_squelch_open = uint32_t(scenario_.integer("squelch_open"));
   top_->i_squelch_close = uint32_t(scenario_.integer("squelch_close"));
@@ -1236,6 +1441,7 @@ int Testbench::run(const std::string &records_path, bool verdict) {
   top_->final();
   if (context_.gotFinish()) error("the simulation stopped early (an assertion or $finish)");
   compare_with_model();
+  if (model_off_) compare_with_off_model();
   check_counts();
   if (timed_out) {
     error("watchdog: the back end did not drain within %" PRIu64 " cycles after the stimulus", kDrainLimit);
@@ -1274,6 +1480,7 @@ int Testbench::run(const std::string &records_path, bool verdict) {
 
   report_frequency();
   report_antennas();
+  if (canceller_) report_canceller();
   if (payload_check_ == "acquisition") report_acquisition();
   if (payload_check_ == "strict" && latency_mode_ == "none") report_load();
   if (latency_mode_ != "none") report_latency();
@@ -1282,6 +1489,12 @@ int Testbench::run(const std::string &records_path, bool verdict) {
     std::array<uint64_t, kChannels> missing{};
     for (const Burst &burst : scenario_.bursts) {
       if (!burst.signal || burst.record >= 0) continue;
+      if (burst.check == "optional") {
+        std::printf("channel %d burst %d (length %d, sequence %d, %.2f dB) has no record, which this frame may "
+                    "lack\n",
+                    burst.channel, burst.id, burst.length, burst.sequence, burst.es_n0);
+        continue;
+      }
       missing[burst.channel]++;
       const uint64_t dropped = channel_events_[kRingFullDrop][burst.channel] + refusals_[burst.channel].size();
       if (missing[burst.channel] > dropped)
@@ -1372,6 +1585,9 @@ void Testbench::report_frequency() {
       error("%d of %d records at %.2f dB have a frequency more than %.0f Hz off the sent offset, %d allowed",
             group.misses, group.records, es_n0, tolerance, allowed);
   }
+  if (interfered_records_)
+    std::printf("frame frequency of %" PRIu64 " victim frames beside a source: worst error %+.1f Hz, not checked\n",
+                interfered_records_, interfered_worst_hz_);
 }
 
 void Testbench::report_load() {
@@ -1461,6 +1677,106 @@ void Testbench::report_latency() {
   if (latencies_.empty()) error("no latency was measured");
 }
 
+// Records of the channels that the scenario names against the model with
+// cancellation off: a victim whose pairing is not active leaves its samples as
+// they entered, so its records are those with cancellation off
+void Testbench::compare_with_off_model() {
+  for (int channel : scenario_.enabled) {
+    if (!(equal_off_ >> channel & 1)) continue;
+    const std::vector<size_t> &expected = off_records_[channel];
+    size_t next = 0;
+    for (const Record &record : records_) {
+      if (record.channel != channel) continue;
+      if (next == expected.size()) {
+        error("channel %d record %u (time stamp 0x%016" PRIx64 ") has no record with cancellation off", channel,
+              record.index, record.time_stamp);
+        continue;
+      }
+      const std::vector<uint8_t> &bytes = model_off_->records[expected[next++]].bytes;
+      const bool same = bytes.size() == kHeaderBytes + record.payload.size() &&
+                        std::equal(record.header.begin(), record.header.begin() + 28, bytes.begin()) &&
+                        std::equal(record.payload.begin(), record.payload.end(), bytes.begin() + kHeaderBytes);
+      if (!same) {
+        std::string differences;
+        for (int offset = 0; offset < 28 && offset < int(bytes.size()); offset++)
+          if (record.header[offset] != bytes[offset]) differences += " byte" + std::to_string(offset);
+        error("channel %d record %u (time stamp 0x%016" PRIx64 ") differs from the record with cancellation off "
+              "in%s%s",
+              channel, record.index, record.time_stamp, differences.c_str(), differences.empty() ? " payload" : "");
+        continue;
+      }
+      equal_off_compared_++;
+    }
+    if (next != expected.size())
+      error("channel %d: %zu records with cancellation off, %zu with it on", channel, expected.size(), next);
+  }
+  std::printf("records equal to those of the model with cancellation off, on channels 0x%04x: %" PRIu64 "\n",
+              equal_off_, equal_off_compared_);
+}
+
+// The canceller's work per victim in the model, the records that carry its
+// reference flag and the saturation events, with the counts the scenario asks for
+void Testbench::report_canceller() {
+  uint64_t referenced = 0;
+  for (const Record &record : records_)
+    if (record.status & 0x40) referenced++;
+  std::printf("canceller %s, steps fast %d slow %d, victims 0x%04x\n", cancel_on_ ? "enabled" : "disabled",
+              cancel_.step_fast, cancel_.step_slow, ever_victim_);
+  uint16_t cancelled = 0, retuned = 0;
+  for (int channel : scenario_.enabled) {
+    const CancelCount &count = cancel_counts_[channel];
+    const uint64_t saturations = channel_events_[kCancelSaturation][channel];
+    if (count.computes || saturations)
+      std::printf("  channel %d: %" PRIu64 " computes, %" PRIu64 " cancelled, %" PRIu64 " referenced, clears at the "
+                  "enable %" PRIu64 ", at a retune %" PRIu64 ", at a source burst start %" PRIu64
+                  ", saturated %" PRIu64 " (RTL saturation events %" PRIu64 ")\n",
+                  channel, count.computes, count.cancelled, count.referenced, count.clears[0], count.clears[1],
+                  count.clears[2], count.saturated, saturations);
+    if (count.cancelled) cancelled |= uint16_t(1u << channel);
+    if (count.clears[1]) retuned |= uint16_t(1u << channel);
+    // CANCEL_STATUS.SATURATED is sticky, so the register shows whether a channel saturated at all
+    if (bool(count.saturated) != bool(saturations))
+      error("channel %d: %" PRIu64 " saturation events, the model saturated %" PRIu64 " outputs", channel,
+            saturations, count.saturated);
+  }
+  for (const Burst &burst : scenario_.bursts) {
+    if (burst.role != "victim") continue;
+    std::printf("  channel %d burst %d at %.2f dB, source level %s: %s, %d of %d payload symbols wrong in the "
+                "model\n",
+                burst.channel, burst.id, burst.es_n0, burst.level.c_str(),
+                burst.record < 0 ? "no record"
+                                 : (records_[burst.record].status & 0x40 ? "record with status bit 6"
+                                                                         : "record without status bit 6"),
+                burst.symbol_errors, burst.symbols_decided);
+  }
+  std::printf("records with status bit 6: %" PRIu64 ", victims with cancelled samples 0x%04x, with taps cleared "
+              "at a retune 0x%04x\n",
+              referenced, cancelled, retuned);
+  if (!cancel_on_) {
+    if (referenced || cancelled) error("the canceller worked with every CANCEL_CTRL.ENABLE clear");
+    return;
+  }
+  if (scenario_.has("expect_reference_records")) {
+    const std::string wanted = scenario_.text("expect_reference_records");
+    const bool at_least = !wanted.empty() && wanted.back() == '+';
+    const uint64_t count = std::stoull(wanted);
+    if (at_least ? referenced < count : referenced != count)
+      error("%" PRIu64 " records with status bit 6, expected %s", referenced, wanted.c_str());
+  }
+  // Victims the model must show cancelling, leaving alone, and clearing at a retune
+  auto expect_channels = [&](const char *key, uint16_t seen, bool none) {
+    if (!scenario_.has(key)) return;
+    const uint16_t wanted = uint16_t(scenario_.integer(key));
+    if (none ? (seen & wanted) != 0 : (seen & wanted) != wanted)
+      error("%s 0x%04x, the model gives 0x%04x", key, wanted, seen);
+  };
+  expect_channels("expect_cancelled", cancelled, false);
+  expect_channels("expect_uncancelled", cancelled, true);
+  expect_channels("expect_retune_clears", retuned, false);
+  if (!cancelled && !scenario_.has("expect_uncancelled"))
+    error("the model cancelled nothing on any victim, so the scenario does not reach the canceller");
+}
+
 void Testbench::write_records(const std::string &path) {
   FILE *file = std::fopen(path.c_str(), "w");
   if (!file) {
@@ -1480,6 +1796,9 @@ void Testbench::write_records(const std::string &path) {
                  channel_events_[kFailedCodeword][channel], channel_events_[kErrataCodeword][channel],
                  channel_events_[kConflict][channel]);
   }
+  for (const Burst &burst : scenario_.bursts)
+    if (!burst.bits.empty())
+      std::fprintf(file, "symbols %d %d %d\n", burst.id, burst.symbols_decided, burst.symbol_errors);
   std::fclose(file);
 }
 

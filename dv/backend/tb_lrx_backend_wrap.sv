@@ -2,7 +2,7 @@
 module tb_lrx_backend_wrap
   import lrx_pkg::*;
 #(
-    parameter int EVENT_COUNT = 12
+    parameter int EVENT_COUNT = 13
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -43,6 +43,12 @@ module tb_lrx_backend_wrap
     input logic [               23:0] i_irq_timeout,
     input logic                       i_header_error_clear,
     input logic [   NUM_CHANNELS-1:0] i_ring_reset,
+    input logic [   NUM_CHANNELS-1:0] i_cancel_enable,
+    input logic [         CHAN_W-1:0] i_cancel_source     [NUM_CHANNELS],
+    input logic [  CANCEL_STEP_W-1:0] i_cancel_fast,
+    input logic [  CANCEL_STEP_W-1:0] i_cancel_slow,
+    input logic [        PHASE_W-1:0] i_phase_increment   [NUM_CHANNELS],
+    input logic [   NUM_CHANNELS-1:0] i_retune,
 
     // AXI4 write master
     output logic [  AXI_ID_W-1:0] o_awid,
@@ -100,6 +106,7 @@ module tb_lrx_backend_wrap
   localparam int EV_CRC_FAILURE = 9;
   localparam int EV_ERRATA_CODEWORD = 10;
   localparam int EV_CONFLICT = 11;
+  localparam int EV_CANCEL_SATURATION = 12;
 
   cf_sample_t      cf_sample;
   backend_cfg_t    cfg;
@@ -139,10 +146,16 @@ module tb_lrx_backend_wrap
     cfg.irq_timeout               = i_irq_timeout;
     cfg.header_error_clear        = i_header_error_clear;
     cfg.ring_reset                = i_ring_reset;
+    cfg.cancel_enable             = i_cancel_enable;
+    cfg.cancel_fast               = i_cancel_fast;
+    cfg.cancel_slow               = i_cancel_slow;
+    cfg.retune                    = i_retune;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       cfg.ring_base[c]       = i_ring_base[c];
       cfg.ring_log2_slots[c] = i_ring_log2_slots[c];
       cfg.free_index[c]      = i_free_index[c];
+      cfg.cancel_source[c]   = i_cancel_source[c];
+      cfg.phase_increment[c] = i_phase_increment[c];
     end
   end
 
@@ -190,6 +203,7 @@ module tb_lrx_backend_wrap
   assign event_list[EV_CRC_FAILURE]        = events.crc_failure;
   assign event_list[EV_ERRATA_CODEWORD]    = events.errata_codeword;
   assign event_list[EV_CONFLICT]           = events.conflict;
+  assign event_list[EV_CANCEL_SATURATION]  = events.cancel_saturation;
 
   always_comb begin
     for (int e = 0; e < EVENT_COUNT; e++) begin
