@@ -312,6 +312,14 @@ class Plan:
         # ERASURE_CTRL of the erasure-on runs, the reset values unless a scenario sets them
         self.erasure_threshold = 4
         self.erasure_max = 5
+        # Canceller scenarios: every channel keeps its own boundary slot, victim and source pairs are
+        # made at the wide rate, and settings change at events (boundary period, channel, kind, values)
+        self.slots = None
+        self.pairs = []
+        self.centre_hz = [fg.channel_centre(channel - NUM_CHANNELS // 2) for channel in range(NUM_CHANNELS)]
+        self.cancel = None
+        self.events = []
+        self.wide_noise_log2 = None
 
     def next_sequence(self, channel):
         value = self.sequence[channel]
@@ -444,6 +452,8 @@ class Plan:
         periods += (-periods) % BLOCK
         streams = np.zeros((NUM_ANTENNAS, NUM_CHANNELS, periods), dtype=complex)
         for burst in self.bursts:
+            if "wide" in burst:
+                continue
             if burst["drift"]:
                 shaped = shape_drift(burst["symbols"], burst["delay"], burst["drift"])
             else:
@@ -462,7 +472,10 @@ class Plan:
         sigma = np.sqrt(NOISE_VARIANCE / 2)
         noise = noise_rng.normal(size=streams.shape[1:]) + 1j * noise_rng.normal(size=streams.shape[1:])
         noise_b = self.antenna_rng.normal(size=streams.shape[1:]) + 1j * self.antenna_rng.normal(size=streams.shape[1:])
+        wide = self.render_pairs(streams)
         for channel in range(NUM_CHANNELS):
+            if channel in wide:
+                continue
             for antenna, values in enumerate((noise, noise_b)):
                 level = self.noise_db[channel][antenna]
                 if level is not None:
@@ -487,6 +500,67 @@ class Plan:
                 samples[:, channel, 3 * antenna + 1] = mant_q
                 samples[:, channel, 3 * antenna + 2] = exponent
         return samples
+
+    def add_pair(self, victim, source):
+        """A victim channel and the adjacent source whose emission reaches it."""
+        if abs(victim - source) != 1:
+            raise ValueError("a source sits on the raster next to its victim")
+        self.pairs.append((victim, source))
+        self.cancel["enable"] |= 1 << victim
+        self.cancel["source"][victim] = source
+
+    def add_wide_frame(self, channel, slot, length, es_n0_db, source=False, role="-", level="-", **options):
+        """A frame made at the wide rate, with the cut pulse of the source transmitter if `source`. The
+        role (victim or source) and the source level go into the frame list for the summary."""
+        burst = self.add_frame(channel, slot, length, es_n0_db, **options)
+        burst["wide"] = (fg.SOURCE_SPAN, False) if source else (fg.RRC_SPAN, True)
+        burst["role"] = role
+        burst["level"] = level
+        return burst
+
+    def render_pairs(self, streams):
+        """Antenna A of every paired channel: its bursts, the source's leakage into the victim and the
+        noise, all at 840 kS/s through the CIC and the channel filter. Returns the paired channels."""
+        channels = {channel for pair in self.pairs for channel in pair}
+        if not channels:
+            return channels
+        periods = streams.shape[2]
+        total = (periods + 8) * fg.CF_DECIM * fg.CIC_BOX
+        reference = self.cancel["es_n0"]
+        scale = np.sqrt(2 ** self.wide_noise_log2 / MF_POWER_GAIN * 10 ** (reference / 10) / SPS)
+        leaks = {source: victim for victim, source in self.pairs}
+        for burst in self.bursts:
+            if "wide" not in burst:
+                continue
+            channel = burst["channel"]
+            if channel not in channels:
+                raise ValueError(f"wide burst on channel {channel}, which is in no pair")
+            wave = wide_wave(burst, total) * scale * 10 ** ((burst["es_n0_db"] - reference) / 20)
+            streams[0, channel] += fg.to_boundary(wave)[:periods]
+            if channel in leaks:
+                victim = leaks[channel]
+                shift = fg.nco_difference_hz(self.centre_hz[channel], self.centre_hz[victim])
+                streams[0, victim] += fg.to_boundary(wave, shift)[:periods]
+        noise_rng = np.random.default_rng(self.rng.integers(0, 2 ** 63))
+        for channel in sorted(channels):
+            streams[0, channel] += scale * fg.to_boundary(fg.wide_noise(total, reference, noise_rng))[:periods]
+        return channels
+
+
+def wide_wave(burst, total):
+    """A burst at 840 kS/s whose symbol 0 peaks at boundary period SPS * (slot + delay), as the bursts
+    shaped at the boundary do."""
+    span, window = burst["wide"]
+    start = burst["slot"] + burst["delay"] - span / 2 - fg.BOUNDARY_DELAY_WIDE / fg.WIDE_SPS
+    whole = int(np.floor(start))
+    if whole < 0:
+        raise ValueError("a wide burst needs more symbol slots before it")
+    shaped = fg.shape_fast(burst["symbols"], fg.WIDE_SPS, start - whole, span, fg.RRC_ALPHA, window)
+    out = np.zeros(total, dtype=complex)
+    first = whole * fg.WIDE_SPS
+    size = min(shaped.size, total - first)
+    out[first:first + size] = shaped[:size]
+    return fg.frequency_shift(out, burst["offset_hz"], fg.WIDE_RATE, burst["phase"])
 
 
 def shape_drift(symbols, delay, drift_ppm, span=fg.RRC_SPAN):
@@ -1084,6 +1158,201 @@ def enable_erasure(plan, threshold, maximum):
     plan.config.update(erasure_enable=1, erasure_threshold=threshold, erasure_max=maximum)
 
 
+# Canceller scenarios. Every channel keeps its own slot of sixteen at the 40-cycle
+# spacing, so a period lasts 640 cycles, the shortest allowed while a channel is
+# a victim. Victims and sources are made as in the canceller float study: the
+# noise sits two octaves lower than in the scenarios above, so that a source 50
+# dB above a victim fits the channel filter's range, and the source's pulse is
+# the root-raised-cosine cut without a window.
+CANCEL_NOISE_LOG2 = 18.0
+
+
+def cancel_setup(fields, plan):
+    """Slots, levels and step sizes of a canceller scenario. Levels are in dB against a victim at its own
+    1e-2 point, whose Es/N0 comes from the float model."""
+    point = read_ser_point()
+    if point is None:
+        raise SystemExit(f"FAIL: {SER_POINT.relative_to(ROOT)} does not exist, so the canceller scenarios have "
+                         "no victim Es/N0")
+    plan.cancel = dict(enable=0, source=[0] * NUM_CHANNELS, fast=int(fields["fast"]), slow=int(fields["slow"]),
+                       es_n0=float(point["es_n0_db"]))
+    plan.slots = NUM_CHANNELS
+    plan.wide_noise_log2 = CANCEL_NOISE_LOG2
+    squelch_open = int(round(256 * (CANCEL_NOISE_LOG2 - (NOISE_LOG2 - NOISE_SHORT_TERM_LOG2) + 3.5)))
+    plan.config.update(slots=NUM_CHANNELS, squelch_open=squelch_open, squelch_close=squelch_open - 0x200,
+                       ramp_delta=int(point.get("ramp_delta", hex(DEFAULTS["ramp_delta"])), 0),
+                       es_n0=plan.cancel["es_n0"])
+    # A victim's first D periods leave the canceller as zeros, which the burst detector's noise floor
+    # remembers for a few thousand samples at the reset value of NOISE_SHIFT. Scenarios whose victims must
+    # give the records of cancellation off set a shorter floor time constant, so that their floors agree
+    # before the first frame.
+    if "noise_shift" in fields:
+        plan.config["noise_shift"] = int(fields["noise_shift"])
+    plan.tail = int(fields["tail"])
+    return plan.cancel["es_n0"]
+
+
+def source_levels(fields):
+    """L1 of a source 25 kHz above its victim and of one below, from the float study."""
+    return dict(zip((1, -1), parse_list(fields["l1"], float)))
+
+
+def symbols_to_length(symbols):
+    """The shortest frame of at least `symbols` symbols."""
+    length = fg.LENGTH_MIN
+    while fg.frame_symbol_count(length) < symbols:
+        length += 1
+    if length > fg.LENGTH_MAX:
+        raise ValueError("no frame is that long")
+    return length
+
+
+def source_frame(plan, victim, source, slot, symbols, level, **options):
+    """The source's frame from `slot`, `symbols` long or a little longer, `level` dB above the victim's
+    1e-2 point."""
+    plan.add_pair(victim, source)
+    return plan.add_wide_frame(source, slot, symbols_to_length(symbols), plan.cancel["es_n0"] + level,
+                               source=True, role="source", level=level, **options)
+
+
+def scenario_cancel(fields, plan):
+    """Four pairs side by side: sources at L1 and L1 + above dB, 25 kHz above and below their victims.
+    Once the source is established each victim sends a frame at its own 1e-2 point and one at `strong` dB,
+    `gap` symbols apart."""
+    reference = cancel_setup(fields, plan)
+    l1 = source_levels(fields)
+    above = float(fields["above"])
+    length = int(fields["length"])
+    strong = float(fields["strong"])
+    gap = int(fields["gap"])
+    settle = int(fields["settle"])
+    frame = fg.frame_symbol_count(length)
+    plan.enable = 0xFF
+    for index, (victim, source) in enumerate(((0, 1), (3, 2), (4, 5), (7, 6))):
+        level = l1[source - victim] + (above if index >= 2 else 0.0)
+        slot = int(fields["lead"]) + index
+        source_frame(plan, victim, source, slot, settle + 2 * frame + gap + 20, level)
+        first = plan.add_wide_frame(victim, slot + settle, length, reference, role="victim", level=level,
+                                    check="optional")
+        plan.add_wide_frame(victim, first["slot"] + first["count"] + gap, length, strong, role="victim",
+                            level=level, check="optional")
+
+
+def scenario_cancel_back_to_back(fields, plan):
+    """Two back-to-back victim frames, the second `gap` symbols after the first and half a symbol later,
+    with the source at L1 present through both."""
+    cancel_setup(fields, plan)
+    l1 = source_levels(fields)
+    length = int(fields["length"])
+    strong = float(fields["es_n0"])
+    weak = strong - float(fields["step_db"])
+    gap = int(fields["gap"])
+    settle = int(fields["settle"])
+    frame = fg.frame_symbol_count(length)
+    plan.enable = 0xF
+    for index, (victim, source) in enumerate(((0, 1), (3, 2))):
+        level = l1[source - victim]
+        slot = int(fields["lead"]) + index
+        source_frame(plan, victim, source, slot, settle + 2 * frame + gap + 20, level)
+        delay = float(plan.rng.uniform(0.0, 0.5))
+        first = plan.add_wide_frame(victim, slot + settle, length, strong, role="victim", level=level,
+                                    delay=delay, check="interfered")
+        plan.add_wide_frame(victim, first["slot"] + first["count"] + gap, length, weak, role="victim",
+                            level=level, delay=delay + 0.5, check="interfered")
+    plan.config["expect_reference_records"] = 4
+
+
+def scenario_cancel_silent(fields, plan):
+    """A source silent since its enable (pair 0 and 1) and one whose burst has ended (pair 3 and 2). The
+    victims' frames come `after` symbols after the source's last symbol."""
+    cancel_setup(fields, plan)
+    l1 = source_levels(fields)
+    length = int(fields["length"])
+    es_n0 = parse_list(fields["es_n0"], float)
+    gap = int(fields["gap"])
+    plan.enable = 0xF
+    plan.add_pair(0, 1)
+    burst = source_frame(plan, 3, 2, int(fields["lead"]), int(fields["source_symbols"]), l1[-1])
+    first = burst["slot"] + burst["count"] + int(fields["after"])
+    for victim in (0, 3):
+        slot = first + victim
+        for level in es_n0:
+            frame = plan.add_wide_frame(victim, slot, length, level, role="victim",
+                                        level=l1[-1] if victim == 3 else "-", check="interfered")
+            slot += frame["count"] + gap
+    plan.config.update(equal_off=hex(0b1001), expect_reference_records=0, expect_cancelled=hex(0b1000),
+                       expect_uncancelled=hex(0b0001))
+
+
+def scenario_cancel_retune(fields, plan):
+    """Changes in the middle of a victim frame while its source sends, at L1: the source disabled (pair 0
+    and 1), its phase increment written (3 and 2) and the victim's written (4 and 5). Pair 7 and 6 has its
+    source silent until it becomes a victim of its own victim, and then sends."""
+    reference = cancel_setup(fields, plan)
+    l1 = source_levels(fields)
+    length = int(fields["length"])
+    es_n0 = float(fields["es_n0"])
+    settle = int(fields["settle"])
+    middle = int(fields["middle"])
+    frame = fg.frame_symbol_count(length)
+    plan.enable = 0xFF
+    lead = int(fields["lead"])
+    events = []
+    for index, (victim, source) in enumerate(((0, 1), (3, 2), (4, 5))):
+        level = l1[source - victim]
+        slot = lead + index
+        source_frame(plan, victim, source, slot, settle + frame + 40, level, status=1 if index == 0 else 0)
+        first = plan.add_wide_frame(victim, slot + settle, length, es_n0, role="victim", level=level,
+                                    check="interfered")
+        change = SPS * (first["slot"] + middle)
+        if index == 0:
+            # inside the source's first codeword, so that its aborted record holds no codeword
+            assert middle + settle < fg.payload_symbol_offset() + 8 * fg.RS_N // 3
+            events.append((change, source, "enable", 0))
+        else:
+            channel = source if index == 1 else victim
+            events.append((change, channel, "phase_inc", fg.nco_increment(plan.centre_hz[channel])))
+    victim, source = 7, 6
+    plan.add_pair(victim, source)
+    switch = SPS * (lead + int(fields["switch"]))
+    events += [(switch, source, "enable", 0), (switch + 1, source, "cancel_ctrl", 1, victim),
+               (switch + 2, source, "enable", 1)]
+    slot = lead + int(fields["switch"]) + int(fields["rise"])
+    plan.add_wide_frame(source, slot, symbols_to_length(settle + frame + 40), reference + l1[-1], source=True,
+                        role="source", level=l1[-1])
+    plan.add_wide_frame(victim, slot + settle, length, es_n0, role="victim", level=l1[-1], check="interfered")
+    plan.events = events
+    plan.config.update(equal_off=hex(1 << victim), expect_retune_clears=hex(1 << 3 | 1 << 4),
+                       expect_cancelled=hex(0b11001), expect_uncancelled=hex(1 << victim | 1 << source),
+                       expect_aborted_frame=1)
+
+
+def scenario_cancel_pairs(fields, plan):
+    """Eight pairs at once on all sixteen channels, sources at L1 on either side and short victim frames."""
+    cancel_setup(fields, plan)
+    l1 = source_levels(fields)
+    length = parse_range(fields["length"])
+    es_n0 = float(fields["es_n0"])
+    lead = parse_range(fields["lead"])
+    settle = int(fields["settle"])
+    gap = int(fields["gap"])
+    frames = int(fields["frames"])
+    rng = plan.rng
+    plan.enable = (1 << NUM_CHANNELS) - 1
+    for pair in range(NUM_CHANNELS // 2):
+        victim, source = (2 * pair, 2 * pair + 1) if pair % 2 == 0 else (2 * pair + 1, 2 * pair)
+        slot = int(rng.integers(lead[0], lead[1] + 1)) + settle
+        victims = []
+        for _ in range(frames):
+            burst = plan.add_wide_frame(victim, slot, int(rng.integers(length[0], length[1] + 1)), es_n0,
+                                        role="victim", level=l1[source - victim], check="interfered")
+            victims.append(burst)
+            slot += burst["count"] + gap
+        start = victims[0]["slot"] - settle
+        source_frame(plan, victim, source, start, slot - start + 20, l1[source - victim])
+    plan.config["expect_reference_records"] = f"{frames * NUM_CHANNELS // 2}"
+
+
 def scenario_seed(name, fields, part):
     """The seed of a scenario, or of one part of a scenario split over seeds=low:high."""
     if "seeds" not in fields:
@@ -1340,6 +1609,11 @@ SCENARIO_BUILDERS = {
     "diversity": scenario_diversity,
     "antenna_switch": scenario_antenna_switch,
     "dead_antenna": scenario_dead_antenna,
+    "cancel": scenario_cancel,
+    "cancel_back_to_back": scenario_cancel_back_to_back,
+    "cancel_silent": scenario_cancel_silent,
+    "cancel_retune": scenario_cancel_retune,
+    "cancel_pairs": scenario_cancel_pairs,
 }
 
 
@@ -1355,17 +1629,24 @@ def write_stimulus(path, samples, plan):
 
 
 def write_truth(path, name, plan, periods):
-    enabled = bin(plan.enable).count("1")
+    enabled = plan.slots or bin(plan.enable).count("1")
     period_cycles = enabled * BOUNDARY_SPACING
     lines = [f"# back-end scenario {name}, written by dv/backend/make_cases.py"]
     config = dict(plan.config)
     config.update(scenario=name, seed=plan.seed, enable=hex(plan.enable), spacing=BOUNDARY_SPACING, periods=periods,
                   period_cycles=period_cycles, budget_one=BUDGET_ONE_CYCLES, budget_all=BUDGET_ALL_CYCLES,
-                  noise_log2=NOISE_LOG2, antenna_enable_a=hex(plan.antenna_enable[0]),
+                  noise_log2=plan.wide_noise_log2 or NOISE_LOG2, antenna_enable_a=hex(plan.antenna_enable[0]),
                   antenna_enable_b=hex(plan.antenna_enable[1]), power_tolerance=POWER_TOLERANCE)
     for key, value in config.items():
         lines.append(f"config {key} {value}")
     lines.append("config ring_log2 " + " ".join(str(v) for v in plan.ring_log2))
+    if plan.cancel is not None:
+        cancel = plan.cancel
+        lines.append(f"config cancel_enable {cancel['enable']:#06x}")
+        lines.append("config cancel_source " + " ".join(str(v) for v in cancel["source"]))
+        lines.append(f"config cancel_fast {cancel['fast']}")
+        lines.append(f"config cancel_slow {cancel['slow']}")
+        lines.append("config phase_increment " + " ".join(f"{fg.nco_increment(f):#010x}" for f in plan.centre_hz))
     for first, last, cycles in plan.stretches:
         lines.append(f"stretch {first} {last} {cycles}")
     bursts = sorted(plan.bursts, key=lambda b: (b["channel"], b["slot"]))
@@ -1384,17 +1665,34 @@ def write_truth(path, name, plan, periods):
             lines.append(f"erasure {index} {on['failed']} {on['corrected']} {on['status']}")
             if on["data"] != bytes(burst["payload"]):
                 lines.append(f"erasure_delivered {index} {bytes(on['data']).hex()}")
-        if burst["kind"] == "signal":
+        if burst["kind"] == "signal" and "wide" in burst:
+            lines.append(f"bits {index} {sent_payload_bits(burst)}")
+            lines.append(f"role {index} {burst['role']} {burst['level']}")
+        if burst["kind"] == "signal" and not any(e[1] == burst["channel"] for e in plan.events):
             weights = expected_weights(plan, burst)
             if weights is not None:
                 lines.append("weights {} {} {} {} {}".format(index, *weights))
-            powers = ["-" if p is None else str(p) for p in (expected_power(plan, burst, a) for a in range(2))]
+        if burst["kind"] == "signal":
+            powers = ["-" if p is None or "wide" in burst else str(p)
+                      for p in (expected_power(plan, burst, a) for a in range(2))]
             lines.append(f"power {index} {powers[0]} {powers[1]}")
     for first, last in plan.holds:
         lines.append(f"hold {first} {last}")
     for period, channel, enable_a, enable_b in sorted(plan.antenna_events):
         lines.append(f"antenna {period} {channel} {enable_a} {enable_b}")
+    for period, channel, kind, *values in sorted(plan.events):
+        lines.append(f"event {period} {channel} {kind} " + " ".join(str(v) for v in values))
     path.write_text("\n".join(lines) + "\n")
+
+
+def sent_payload_bits(burst):
+    """The frame's bits after its header as sent, read back from its symbols, for the symbol count of
+    the frame sync's payload tokens."""
+    phases = np.round(np.angle(burst["symbols"]) / (np.pi / 4)).astype(np.int64) % fg.SECTORS
+    dphases = (phases[fg.RAMP_SYMBOLS:] - phases[fg.RAMP_SYMBOLS - 1:-1]) % fg.SECTORS
+    bits = fg.dphases_to_bits(dphases[len(fg.SYNC_WORD):])
+    payload = bits[fg.HEADER_BITS:fg.HEADER_BITS + 8 * fg.coded_length(burst["length"])]
+    return "".join(str(int(b)) for b in payload)
 
 
 def main():
