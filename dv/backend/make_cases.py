@@ -519,8 +519,9 @@ class Plan:
         return burst
 
     def render_pairs(self, streams):
-        """Antenna A of every paired channel: its bursts, the source's leakage into the victim and the
-        noise, all at 840 kS/s through the CIC and the channel filter. Returns the paired channels."""
+        """Every paired channel: its bursts, the source's leakage into the victim and the noise, all at
+        840 kS/s through the CIC and the channel filter. Antenna B carries the bursts of a channel whose B
+        is enabled, with its own carrier phases and noise. Returns the paired channels."""
         channels = {channel for pair in self.pairs for channel in pair}
         if not channels:
             return channels
@@ -535,21 +536,29 @@ class Plan:
             channel = burst["channel"]
             if channel not in channels:
                 raise ValueError(f"wide burst on channel {channel}, which is in no pair")
-            wave = wide_wave(burst, total) * scale * 10 ** ((burst["es_n0_db"] - reference) / 20)
-            streams[0, channel] += fg.to_boundary(wave)[:periods]
-            if channel in leaks:
-                victim = leaks[channel]
-                shift = fg.nco_difference_hz(self.centre_hz[channel], self.centre_hz[victim])
-                streams[0, victim] += fg.to_boundary(wave, shift)[:periods]
+            placed = wide_wave(burst, total) * scale * 10 ** ((burst["es_n0_db"] - reference) / 20)
+            lanes = [(burst["phase"], 1.0)]
+            if burst["gain_b_db"] is not None:
+                lanes.append((burst["phase_b"], 10 ** (burst["gain_b_db"] / 20)))
+            for antenna, (phase, gain) in enumerate(lanes):
+                wave = fg.frequency_shift(placed * gain, burst["offset_hz"], fg.WIDE_RATE, phase)
+                streams[antenna, channel] += fg.to_boundary(wave)[:periods]
+                if channel in leaks:
+                    victim = leaks[channel]
+                    shift = fg.nco_difference_hz(self.centre_hz[channel], self.centre_hz[victim])
+                    streams[antenna, victim] += fg.to_boundary(wave, shift)[:periods]
         noise_rng = np.random.default_rng(self.rng.integers(0, 2 ** 63))
-        for channel in sorted(channels):
-            streams[0, channel] += scale * fg.to_boundary(fg.wide_noise(total, reference, noise_rng))[:periods]
+        for antenna in range(NUM_ANTENNAS):
+            for channel in sorted(channels):
+                if antenna == 0 or self.antenna_enable[1] >> channel & 1:
+                    noise = fg.to_boundary(fg.wide_noise(total, reference, noise_rng))[:periods]
+                    streams[antenna, channel] += scale * noise
         return channels
 
 
 def wide_wave(burst, total):
-    """A burst at 840 kS/s whose symbol 0 peaks at boundary period SPS * (slot + delay), as the bursts
-    shaped at the boundary do."""
+    """A burst at 840 kS/s, before its carrier offset and phase, whose symbol 0 peaks at boundary period
+    SPS * (slot + delay), as the bursts shaped at the boundary do."""
     span, window = burst["wide"]
     start = burst["slot"] + burst["delay"] - span / 2 - fg.BOUNDARY_DELAY_WIDE / fg.WIDE_SPS
     whole = int(np.floor(start))
@@ -560,7 +569,7 @@ def wide_wave(burst, total):
     first = whole * fg.WIDE_SPS
     size = min(shaped.size, total - first)
     out[first:first + size] = shaped[:size]
-    return fg.frequency_shift(out, burst["offset_hz"], fg.WIDE_RATE, burst["phase"])
+    return out
 
 
 def shape_drift(symbols, delay, drift_ppm, span=fg.RRC_SPAN):
@@ -1287,13 +1296,20 @@ def scenario_cancel_silent(fields, plan):
 def scenario_cancel_retune(fields, plan):
     """Changes in the middle of a victim frame while its source sends, at L1: the source disabled (pair 0
     and 1), its phase increment written (3 and 2) and the victim's written (4 and 5). Pair 7 and 6 has its
-    source silent until it becomes a victim of its own victim, and then sends."""
+    source silent until it becomes a victim of its own victim, and then sends.
+
+    Pair 3 and 2 receives on both antennas, and the victim's frame reaches its antenna B `strong_b` dB
+    above the noise, which puts B's blocks at exponent 7, so that B's taps are neither used nor written
+    after the retune while A's are. A second frame follows on both antennas at es_n0, in which B's taps
+    must start again from zero.
+    """
     reference = cancel_setup(fields, plan)
     l1 = source_levels(fields)
     length = int(fields["length"])
     es_n0 = float(fields["es_n0"])
     settle = int(fields["settle"])
     middle = int(fields["middle"])
+    gap = int(fields["gap"])
     frame = fg.frame_symbol_count(length)
     plan.enable = 0xFF
     lead = int(fields["lead"])
@@ -1301,9 +1317,19 @@ def scenario_cancel_retune(fields, plan):
     for index, (victim, source) in enumerate(((0, 1), (3, 2), (4, 5))):
         level = l1[source - victim]
         slot = lead + index
-        source_frame(plan, victim, source, slot, settle + frame + 40, level, status=1 if index == 0 else 0)
+        symbols = settle + (2 * frame + gap if index == 1 else frame) + 40
+        burst = source_frame(plan, victim, source, slot, symbols, level, status=1 if index == 0 else 0)
         first = plan.add_wide_frame(victim, slot + settle, length, es_n0, role="victim", level=level,
                                     check="interfered")
+        if index == 1:
+            for channel in (victim, source):
+                plan.antenna_enable[1] |= 1 << channel
+                plan.noise_db[channel] = [0.0, 0.0]
+            plan.add_antenna_b(burst)
+            plan.add_antenna_b(first, float(fields["strong_b"]) - es_n0)
+            second = plan.add_wide_frame(victim, first["slot"] + first["count"] + gap, length, es_n0,
+                                         role="victim", level=level, check="interfered")
+            plan.add_antenna_b(second)
         change = SPS * (first["slot"] + middle)
         if index == 0:
             # inside the source's first codeword, so that its aborted record holds no codeword
@@ -1323,8 +1349,8 @@ def scenario_cancel_retune(fields, plan):
     plan.add_wide_frame(victim, slot + settle, length, es_n0, role="victim", level=l1[-1], check="interfered")
     plan.events = events
     plan.config.update(equal_off=hex(1 << victim), expect_retune_clears=hex(1 << 3 | 1 << 4),
-                       expect_cancelled=hex(0b11001), expect_uncancelled=hex(1 << victim | 1 << source),
-                       expect_aborted_frame=1)
+                       expect_one_sided=hex(1 << 3), expect_cancelled=hex(0b11001),
+                       expect_uncancelled=hex(1 << victim | 1 << source), expect_aborted_frame=1)
 
 
 def scenario_cancel_pairs(fields, plan):
@@ -1337,19 +1363,27 @@ def scenario_cancel_pairs(fields, plan):
     settle = int(fields["settle"])
     gap = int(fields["gap"])
     frames = int(fields["frames"])
+    both = int(fields["both"])
     rng = plan.rng
     plan.enable = (1 << NUM_CHANNELS) - 1
     for pair in range(NUM_CHANNELS // 2):
         victim, source = (2 * pair, 2 * pair + 1) if pair % 2 == 0 else (2 * pair + 1, 2 * pair)
         slot = int(rng.integers(lead[0], lead[1] + 1)) + settle
-        victims = []
+        bursts = []
         for _ in range(frames):
             burst = plan.add_wide_frame(victim, slot, int(rng.integers(length[0], length[1] + 1)), es_n0,
                                         role="victim", level=l1[source - victim], check="interfered")
-            victims.append(burst)
+            bursts.append(burst)
             slot += burst["count"] + gap
-        start = victims[0]["slot"] - settle
-        source_frame(plan, victim, source, start, slot - start + 20, l1[source - victim])
+        start = bursts[0]["slot"] - settle
+        bursts.append(source_frame(plan, victim, source, start, slot - start + 20, l1[source - victim]))
+        # the last pairs receive on both antennas, each with its own carrier phases and noise
+        if pair >= NUM_CHANNELS // 2 - both:
+            for channel in (victim, source):
+                plan.antenna_enable[1] |= 1 << channel
+                plan.noise_db[channel] = [0.0, 0.0]
+            for burst in bursts:
+                plan.add_antenna_b(burst)
     plan.config["expect_reference_records"] = f"{frames * NUM_CHANNELS // 2}"
 
 
@@ -1668,7 +1702,8 @@ def write_truth(path, name, plan, periods):
         if burst["kind"] == "signal" and "wide" in burst:
             lines.append(f"bits {index} {sent_payload_bits(burst)}")
             lines.append(f"role {index} {burst['role']} {burst['level']}")
-        if burst["kind"] == "signal" and not any(e[1] == burst["channel"] for e in plan.events):
+        enables = [event for event in plan.events if event[1] == burst["channel"] and event[2] == "enable"]
+        if burst["kind"] == "signal" and not enables:
             weights = expected_weights(plan, burst)
             if weights is not None:
                 lines.append("weights {} {} {} {} {}".format(index, *weights))

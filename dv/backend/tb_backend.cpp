@@ -372,9 +372,10 @@ class Testbench {
   uint64_t equal_off_compared_ = 0;
 
   // The model's canceller computes per victim. A cancelled compute changed the
-  // sample of some antenna (headroom mode), a referenced one also had usable symbols.
+  // sample of some antenna (headroom mode), a referenced one also had usable
+  // symbols, and a one-sided one cancelled one antenna and passed the other.
   struct CancelCount {
-    uint64_t computes = 0, cancelled = 0, referenced = 0, saturated = 0;
+    uint64_t computes = 0, cancelled = 0, referenced = 0, one_sided = 0, saturated = 0;
     std::array<uint64_t, 3> clears{};  // at the enable, at a retune, at a source burst start
   };
   std::array<CancelCount, kChannels> cancel_counts_{};
@@ -1078,6 +1079,8 @@ void Testbench::count_compute(const lrx::CancelObservation &observation) {
   CancelCount &count = cancel_counts_[observation.channel];
   count.computes++;
   if (observation.cancelled[0] || observation.cancelled[1]) count.cancelled++;
+  if (observation.cancelled[0] != observation.cancelled[1] && (enable_ & antenna_fields_[1]) >> observation.channel & 1)
+    count.one_sided++;
   if (observation.referenced) count.referenced++;
   if (observation.saturated) count.saturated++;
   for (int cause = 0; cause < 3; cause++)
@@ -1722,17 +1725,18 @@ void Testbench::report_canceller() {
     if (record.status & 0x40) referenced++;
   std::printf("canceller %s, steps fast %d slow %d, victims 0x%04x\n", cancel_on_ ? "enabled" : "disabled",
               cancel_.step_fast, cancel_.step_slow, ever_victim_);
-  uint16_t cancelled = 0, retuned = 0;
+  uint16_t cancelled = 0, retuned = 0, one_sided = 0;
   for (int channel : scenario_.enabled) {
     const CancelCount &count = cancel_counts_[channel];
     const uint64_t saturations = channel_events_[kCancelSaturation][channel];
     if (count.computes || saturations)
-      std::printf("  channel %d: %" PRIu64 " computes, %" PRIu64 " cancelled, %" PRIu64 " referenced, clears at the "
-                  "enable %" PRIu64 ", at a retune %" PRIu64 ", at a source burst start %" PRIu64
-                  ", saturated %" PRIu64 " (RTL saturation events %" PRIu64 ")\n",
-                  channel, count.computes, count.cancelled, count.referenced, count.clears[0], count.clears[1],
-                  count.clears[2], count.saturated, saturations);
+      std::printf("  channel %d: %" PRIu64 " computes, %" PRIu64 " cancelled, %" PRIu64 " referenced, %" PRIu64
+                  " with one antenna of two cancelled, clears at the enable %" PRIu64 ", at a retune %" PRIu64
+                  ", at a source burst start %" PRIu64 ", saturated %" PRIu64 " (RTL saturation events %" PRIu64 ")\n",
+                  channel, count.computes, count.cancelled, count.referenced, count.one_sided, count.clears[0],
+                  count.clears[1], count.clears[2], count.saturated, saturations);
     if (count.cancelled) cancelled |= uint16_t(1u << channel);
+    if (count.one_sided) one_sided |= uint16_t(1u << channel);
     if (count.clears[1]) retuned |= uint16_t(1u << channel);
     // CANCEL_STATUS.SATURATED is sticky, so the register shows whether a channel saturated at all
     if (bool(count.saturated) != bool(saturations))
@@ -1773,6 +1777,7 @@ void Testbench::report_canceller() {
   expect_channels("expect_cancelled", cancelled, false);
   expect_channels("expect_uncancelled", cancelled, true);
   expect_channels("expect_retune_clears", retuned, false);
+  expect_channels("expect_one_sided", one_sided, false);
   if (!cancelled && !scenario_.has("expect_uncancelled"))
     error("the model cancelled nothing on any victim, so the scenario does not reach the canceller");
 }
