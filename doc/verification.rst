@@ -91,6 +91,13 @@ Test                          What it drives and checks
                               ring-full drops. The frequency of every record of a sent frame
                               must lie within 15 Hz of the sent offset at 30 dB and above and
                               within 80 Hz at 15 dB, and is only reported at other levels.
+``backend_cancel``,           The back end with the interference canceller, victims beside
+``backend_cancel_*``          their adjacent-channel sources, every record against the bit-true
+                              model: sources at L1 and L1 + 10 dB with cancellation off and
+                              on, back-to-back victim frames, silent sources, a source disabled
+                              and phase increments written in mid-frame, a source that becomes
+                              a victim, and eight pairs on all sixteen channels (section
+                              Canceller tests). A victim's frame frequency is only reported
 ``regs_unit``                 ``lrx_regs`` alone: write-one-to-clear of ``IRQ_STATUS`` with an
                               event in the clearing access, refused ring register writes
                               (size above the limit, unaligned base, DMA enabled or not
@@ -1344,6 +1351,155 @@ and prints its counts instead. ``dv/backend/combine_acquisition.py``
 then sums the counts of the eight parts and checks the sums against these
 limits and against at least 500 noise bursts. It fails when a part is
 missing, has failed or shares its seed with another part.
+
+Canceller tests
+---------------
+
+The canceller tests put each victim next to its source on the 25 kHz raster.
+Every channel keeps its own slot of the sixteen in a period, enabled or not,
+so a period lasts 640 cycles, the shortest the Interface specification allows
+while a channel is a victim. The frame generator makes each pair at 840 kS/s
+as the canceller float study does: the victim's frames with the usual pulse,
+the source's with the root-raised cosine cut to six symbols without a window,
+the source's emission moved into the victim's band by the difference of the
+two channels' tuner frequencies, and noise on both, all through the CIC and
+the channel filter. The noise lies two octaves below that of the other
+back-end scenarios, so that a source 50 dB above a victim fits the channel
+filter's range, and the squelch levels move with it. Channel ``c`` sits at
+``(c - 8) x 25 kHz`` and the testbench writes the matching ``PHASE_INC``, so
+the canceller's rotation follows the leakage.
+
+Levels are given against a victim at its own 1e-2 point (16.74 dB). L1, the
+source level at which that victim's symbol error rate without cancellation is
+1e-1, is 39.9 dB for a source 25 kHz above its victim and 39.8 dB for one
+below (section Canceller float study).
+
+The testbench drives ``CANCEL_CTRL``, ``CANCEL_STEP`` and the phase increments
+at the back end's settings and gives the model the same values. A scenario can
+also write ``CHAN_ENABLE``, ``PHASE_INC`` (with its retune pulse) or
+``CANCEL_CTRL`` half a slot before the first sample of a period, in the RTL and
+in the model at once. A disabled channel's slot stays empty. Besides the checks
+of every back-end test, the canceller tests check:
+
+===========================  =================================================
+Check                        Expected value from
+===========================  =================================================
+Status bit 6                 The model's record. Never on a channel that was
+                             not a victim, and never with every
+                             ``CANCEL_CTRL.ENABLE`` clear
+Record deadline              The frame's end, D periods later on a victim
+Saturation events            Present on a channel exactly when the model
+                             saturated one of its outputs, as the sticky
+                             ``CANCEL_STATUS`` bit shows
+Canceller activity           The model's computes per victim: samples
+                             cancelled, outputs referenced, computes that
+                             cancel one antenna of two, and taps cleared at
+                             the enable, at a retune and at a source burst
+                             start. A scenario names the victims that must be
+                             cancelled, those that must not be, those whose
+                             taps a retune must clear, and the number of
+                             records with bit 6
+Records with cancellation    A second model with every ``CANCEL_CTRL.ENABLE``
+off                          clear, fed the same samples and writes, for the
+                             victims a scenario names: every record equal,
+                             time stamp included
+Payload symbols              The model's payload bits of every victim frame
+                             against the bits sent, reported
+===========================  =================================================
+
+A victim's frame frequency is reported but not held to a tolerance, because
+none is stated beside an adjacent-channel source. A victim whose pairing is
+not active leaves its samples as they entered, but its first D periods leave
+as zeros, and the burst detector's noise floor remembers them. At the reset
+value of ``NOISE_SHIFT`` the floors with cancellation off and on still differed
+by one unit 2,500 samples after the enable in the model, and a record 800
+samples after the enable differed in its power and timing fields. The two
+scenarios that compare records with cancellation off therefore set
+``NOISE_SHIFT`` to 4, with which the floors agreed within 400 samples of the
+enable and about 270 samples after the end of a source burst.
+
+================================  ============================================================
+Test                              Scenario
+================================  ============================================================
+``backend_cancel``                Channel 0 with its source 1 and 3 with 2 at L1, 4 with 5 and
+                                  7 with 6 at L1 + 10 dB, the sources of 0 and 4 25 kHz above
+                                  their victims and those of 3 and 7 below. Each source sends
+                                  a frame from symbol 40, and 430 symbols later its victim
+                                  sends a 20-byte frame at 16.74 dB and one at 30 dB. With
+                                  ``CANCEL_STEP.FAST`` 3 the float canceller settled within
+                                  1 dB of its floor, 11 dB below the noise, about 400 symbols
+                                  after its start, against about 800 at FAST 4 and 2,300 at
+                                  FAST 5 (two bursts at L1, our run of the float study's
+                                  trial). The samples run twice, with every ``ENABLE`` clear
+                                  and with the four victims. ``dv/backend/compare_cancel.py``
+                                  then requires every source record to be the same in both
+                                  runs, the same time stamp on every victim frame with a
+                                  record in both, bit 6 only with cancellation on and on at
+                                  least one victim record, and fewer payload symbol errors in
+                                  the model with cancellation on, a frame without decisions
+                                  counted whole. It prints the symbol and codeword errors of
+                                  every victim frame off and on
+``backend_cancel_back_to_back``   Design review case F2. Channel 0 with source 1 and 3 with 2
+                                  at L1. From 60 symbols after its source's start each victim
+                                  sends a 20-byte frame at 40 dB and, 4 symbols after its
+                                  last symbol and half a symbol later, one at 20 dB. All four
+                                  frames give records, each with bit 6
+``backend_cancel_silent``         Case F3. Source 1 never sends, and source 2 sends a
+                                  100-symbol frame at L1 that ends 120 symbols before its
+                                  victim's frames. Victims 0 and 3 each send 20-byte frames at
+                                  20 and 30 dB and must give the records of cancellation off,
+                                  none with bit 6. The model must cancel victim 3 during the
+                                  source's frame and never victim 0
+``backend_cancel_retune``         Case F4 and changes in mid-frame, sources at L1. Victims 0,
+                                  3 and 4 send a 20-byte frame at 25 dB 60 symbols after their
+                                  sources start. 40 symbols into those frames source 1 is
+                                  disabled (its own frame closes as an aborted record) and the
+                                  ``PHASE_INC`` of source 2 and of victim 4 are written with
+                                  their own values, whose retunes must clear the taps of
+                                  victims 3 and 4. Victim 3 and source 2 receive on both
+                                  antennas. The victim's frame reaches B at 66 dB, at exponent
+                                  7, so that only antenna A writes taps after the clear, and a
+                                  second frame 10 symbols later on both antennas at 25 dB finds
+                                  B's taps cleared. Source 6 is disabled, made a victim of
+                                  channel 7 and enabled again while silent, then sends, and
+                                  victim 7's frame during it must give the record of
+                                  cancellation off and neither channel may be cancelled
+``backend_cancel_pairs``          Eight pairs on all sixteen channels at L1, the sources above
+                                  and below their victims in turn, channels 8 to 15 on both
+                                  antennas. Each victim sends two frames of 10 to 30 bytes at
+                                  25 dB from 60 symbols after its source's start. Every frame
+                                  gives a record, nothing overruns, and all 16 victim records
+                                  carry bit 6
+================================  ============================================================
+
+All five passed against the model on the first canceller RTL and model, whose
+step rule has the squelch term. ``backend_cancel`` gave these victim frames
+(payload symbols wrong of 70 in the model, then the record):
+
+=======  =========  =======  ============================  ============================
+Victim   Source     Es/N0    Cancellation off              Cancellation on
+=======  =========  =======  ============================  ============================
+0        L1, +25    16.74    8 wrong, one failed codeword  2 wrong, bit 6
+0        L1, +25    30       0 wrong                       0 wrong, bit 6
+3        L1, -25    16.74    1 wrong                       1 wrong, bit 6
+3        L1, -25    30       0 wrong                       0 wrong, bit 6
+4, 7     L1 + 10    both     no record                     no record
+=======  =========  =======  ============================  ============================
+
+The sources 10 dB above L1 open their victims' squelch. In the model the step
+of victims 4 and 7 stayed slow from their sources' start on, while that of
+victims 0 and 3 was fast until their frames, and victims 4 and 7 gave no frame
+in either run, as the float study found for that rule. The records of the
+sources were the same in both runs.
+
+No scenario saturates a victim's output, and the model saturates none in any
+of them, so the saturation check only holds the events absent. A coverage
+build of the five tests alone hit every line and branch of ``lrx_canceller``,
+its ring and its rise detector, 190 of 191 lines and 57 of 70 branches of its
+LMS unit, and every cover point of the canceller but
+``cover_headroom_saturation``. The five took 65, 16, 24, 18 and 22 processor
+seconds in the plain build and 114, 35, 42, 28 and 27 in the coverage build,
+run two at a time on the shared machine under a load of about eight.
 
 Cost of the back-end tests
 --------------------------
