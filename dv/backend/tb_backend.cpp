@@ -376,7 +376,7 @@ class Testbench {
   // symbols, and a one-sided one cancelled one antenna and passed the other.
   struct CancelCount {
     uint64_t computes = 0, cancelled = 0, referenced = 0, one_sided = 0, saturated = 0;
-    std::array<uint64_t, 3> clears{};  // at the enable, at a retune, at a source burst start
+    std::array<uint64_t, 4> clears{};  // at the enable, a retune, a source burst start, an inactive pairing
   };
   std::array<CancelCount, kChannels> cancel_counts_{};
   std::array<int, kChannels> token_burst_{};
@@ -1083,7 +1083,7 @@ void Testbench::count_compute(const lrx::CancelObservation &observation) {
     count.one_sided++;
   if (observation.referenced) count.referenced++;
   if (observation.saturated) count.saturated++;
-  for (int cause = 0; cause < 3; cause++)
+  for (int cause = 0; cause < 4; cause++)
     if (observation.clear_cause >> cause & 1) count.clears[cause]++;
 }
 
@@ -1732,9 +1732,10 @@ void Testbench::report_canceller() {
     if (count.computes || saturations)
       std::printf("  channel %d: %" PRIu64 " computes, %" PRIu64 " cancelled, %" PRIu64 " referenced, %" PRIu64
                   " with one antenna of two cancelled, clears at the enable %" PRIu64 ", at a retune %" PRIu64
-                  ", at a source burst start %" PRIu64 ", saturated %" PRIu64 " (RTL saturation events %" PRIu64 ")\n",
+                  ", at a source burst start %" PRIu64 ", with the pairing not active %" PRIu64 ", saturated %" PRIu64
+                  " (RTL saturation events %" PRIu64 ")\n",
                   channel, count.computes, count.cancelled, count.referenced, count.one_sided, count.clears[0],
-                  count.clears[1], count.clears[2], count.saturated, saturations);
+                  count.clears[1], count.clears[2], count.clears[3], count.saturated, saturations);
     if (count.cancelled) cancelled |= uint16_t(1u << channel);
     if (count.one_sided) one_sided |= uint16_t(1u << channel);
     if (count.clears[1]) retuned |= uint16_t(1u << channel);
