@@ -1472,34 +1472,54 @@ Test                              Scenario
                                   carry bit 6
 ================================  ============================================================
 
-All five passed against the model on the first canceller RTL and model, whose
-step rule has the squelch term. ``backend_cancel`` gave these victim frames
-(payload symbols wrong of 70 in the model, then the record):
+With the victim's acquisition in the step rule, ``backend_cancel`` gave these
+victim frames (payload symbols wrong of 70 in the model, then the record):
 
-=======  =========  =======  ============================  ============================
-Victim   Source     Es/N0    Cancellation off              Cancellation on
-=======  =========  =======  ============================  ============================
-0        L1, +25    16.74    8 wrong, one failed codeword  2 wrong, bit 6
-0        L1, +25    30       0 wrong                       0 wrong, bit 6
-3        L1, -25    16.74    1 wrong                       1 wrong, bit 6
-3        L1, -25    30       0 wrong                       0 wrong, bit 6
-4, 7     L1 + 10    both     no record                     no record
-=======  =========  =======  ============================  ============================
+=======  =============  =======  ============================  ============================
+Victim   Source         Es/N0    Cancellation off              Cancellation on
+=======  =============  =======  ============================  ============================
+0        L1, +25 kHz    16.74    8 wrong, one failed codeword  2 wrong, bit 6
+0        L1, +25 kHz    30       0 wrong                       0 wrong, bit 6
+3        L1, -25 kHz    16.74    1 wrong                       1 wrong, bit 6
+3        L1, -25 kHz    30       0 wrong                       0 wrong, bit 6
+4        L1 + 10 dB,    16.74    no record                     2 wrong, bit 6
+         +25 kHz
+4        L1 + 10 dB,    30       no record                     0 wrong, bit 6
+         +25 kHz
+7        L1 + 10 dB,    16.74    no record                     3 wrong, bit 6
+         -25 kHz
+7        L1 + 10 dB,    30       no record                     0 wrong, bit 6
+         -25 kHz
+=======  =============  =======  ============================  ============================
 
-The sources 10 dB above L1 open their victims' squelch. In the model the step
-of victims 4 and 7 stayed slow from their sources' start on, while that of
-victims 0 and 3 was fast until their frames, and victims 4 and 7 gave no frame
-in either run, as the float study found for that rule. The records of the
-sources were the same in both runs.
+The records of the sources were the same in both runs. With the first step
+rule, which took the victim's squelch, victims 4 and 7 gave no frame in either
+run, because their step stayed slow from their sources' start on.
+
+The run with cancellation on fails: the two records of victim 3 differ from
+the model's in their power, timing and frequency fields. The difference starts
+in victim 3's compute of period 287, the first cancelled sample after its
+source's burst-start clear. A ``PHASE_INC`` write before period 288 removes it
+and one before period 287 does not, ``FAST`` equal to ``SLOW`` removes it, and
+the model with the slow step in that one compute gives the RTL's records. The
+other four tests pass.
 
 No scenario saturates a victim's output, and the model saturates none in any
 of them, so the saturation check only holds the events absent. A coverage
-build of the five tests alone hit every line and branch of ``lrx_canceller``,
-its ring and its rise detector, 190 of 191 lines and 57 of 70 branches of its
-LMS unit, and every cover point of the canceller but
-``cover_headroom_saturation``. The five took 65, 16, 24, 18 and 22 processor
-seconds in the plain build and 114, 35, 42, 28 and 27 in the coverage build,
-run two at a time on the shared machine under a load of about eight.
+build of the five tests alone hit 260 of 261 lines and every branch of
+``lrx_canceller``, 190 of 191 lines and 57 of 70 branches of
+``lrx_canceller_lms``, every line and branch of the phase, ring, rise and tap
+units, and every cover point of the canceller but the two of headroom
+saturation. In the plain build ``backend_cancel`` (both runs),
+``backend_cancel_back_to_back``, ``backend_cancel_silent``,
+``backend_cancel_retune`` and ``backend_cancel_pairs`` took 82, 20, 30, 23 and
+26 processor seconds, and in the coverage build 118, 35, 46, 34 and 32, two at
+a time on the shared machine under a load of about eight. The figure of 35 s
+is from the first RTL, because the run on the present one also built the
+coverage model. Together that is about 265 s in the coverage build, so no
+coverage instance is used: ``backend_cancel`` alone would cost 82 s in the
+plain build plus an instance of its run with cancellation on, more than
+its two runs in the coverage build.
 
 Cost of the back-end tests
 --------------------------
