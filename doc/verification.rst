@@ -1496,30 +1496,32 @@ The records of the sources were the same in both runs. With the first step
 rule, which took the victim's squelch, victims 4 and 7 gave no frame in either
 run, because their step stayed slow from their sources' start on.
 
-The run with cancellation on fails: the two records of victim 3 differ from
-the model's in their power, timing and frequency fields. The difference starts
-in victim 3's compute of period 287, the first cancelled sample after its
-source's burst-start clear. A ``PHASE_INC`` write before period 288 removes it
-and one before period 287 does not, ``FAST`` equal to ``SLOW`` removes it, and
-the model with the slow step in that one compute gives the RTL's records. The
-other four tests pass.
+All five tests pass. An earlier RTL of the canceller failed the run of
+``backend_cancel`` with cancellation on, where the two records of victim 3
+differed from the model's in their power, timing and frequency fields. The
+difference started in the victim's first cancelled sample after its source's
+burst-start clear, and the model with the slow step in that one compute gave
+the RTL's records.
 
 No scenario saturates a victim's output, and the model saturates none in any
 of them, so the saturation check only holds the events absent. A coverage
-build of the five tests alone hit 260 of 261 lines and every branch of
+build of the five tests alone hit 291 of 294 lines and every branch of
 ``lrx_canceller``, 190 of 191 lines and 57 of 70 branches of
-``lrx_canceller_lms``, every line and branch of the phase, ring, rise and tap
-units, and every cover point of the canceller but the two of headroom
-saturation. In the plain build ``backend_cancel`` (both runs),
+``lrx_canceller_lms``, every line and 33 of 34 branches of the ring, and
+every line and branch of the phase, rise and tap units. Of the canceller's
+cover points it missed the two of headroom saturation and
+``cover_slow_step_acquire_hold``, because in these scenarios the frame sync is
+already searching whenever the acquisition hold runs.
+
+In the coverage build ``backend_cancel`` (both runs),
 ``backend_cancel_back_to_back``, ``backend_cancel_silent``,
-``backend_cancel_retune`` and ``backend_cancel_pairs`` took 82, 20, 30, 23 and
-26 processor seconds, and in the coverage build 118, 35, 46, 34 and 32, two at
-a time on the shared machine under a load of about eight. The figure of 35 s
-is from the first RTL, because the run on the present one also built the
-coverage model. Together that is about 265 s in the coverage build, so no
-coverage instance is used: ``backend_cancel`` alone would cost 82 s in the
-plain build plus an instance of its run with cancellation on, more than
-its two runs in the coverage build.
+``backend_cancel_retune`` and ``backend_cancel_pairs`` took 126, 31, 50, 34
+and 35 processor seconds, 276 s in all, two at a time on the shared machine
+under a load of five to eight. In the plain build they took 82, 20, 30, 23 and
+26 s on the RTL before its last change. No coverage instance is used, because
+``backend_cancel`` in the plain build and an instance of its run with
+cancellation on in the coverage build would cost more than its two runs in
+the coverage build.
 
 Cost of the back-end tests
 --------------------------
