@@ -290,6 +290,27 @@ run --id <row> --jobs 1``. Six are killed by their unit tests, most of them
 by the assertions of the RS decoder, the payload unit and the frame sync, and
 M43 and M48 are proved equivalent as described above.
 
+The interference canceller moved the lines of the timing, frame sync,
+detector, DMA and register rows, and each row follows its line. Rows M51 to
+M58 were drawn with ``python3 scripts/mutants.py draw --count 8 --since
+1dd5966 --seed canceller``, only over the lines that the canceller added or
+changed in the unit RTL (seven in the canceller's own files and one in the
+timing unit), four in control logic and four in data logic, and committed
+before any of them ran. Each was run with ``python3 scripts/mutants.py run
+--id <row> --jobs 2``. M51, M56 and M58 are killed by their unit tests. M52,
+M54 and M55 set a pipeline stage's valid flag at reset, and they first
+survived, because every victim's state is cleared at its enable anyway. We
+added assertions that each stage of the rise detector and the phase advance
+follows its predecessor, also in the first cycle after reset, and these kill
+all three. M57 shifts a tap logically instead of arithmetically before a cast
+that keeps only the low operand bits, and its proof shows that nothing
+changes. M53 also loads the leakage accumulator between leakage passes. The
+first product of a pass restarts the accumulator and its sum is taken in the
+cycle after the pass's last product, and a pass is never interrupted, so no
+output changes, but the equivalence check of the module alone, with free
+inputs, cannot see that protocol and fails. It is waived with that reason,
+the table's second waiver beside M31.
+
 =====  ==============  ==================  ==================  ===========
 Row    Unit            Test                Outcome             Processor s
 =====  ==============  ==================  ==================  ===========
@@ -341,9 +362,17 @@ M47    rs_decoder      rs_decoder          Killed                       48
 M48    rs_decoder      rs_decoder          Proved equivalent            26
 M49    frame_sync      frame_sync          Killed                       37
 M50    rs_decoder      rs_decoder          Killed                       42
+M51    canceller       canceller           Killed                       30
+M52    canceller       canceller           Killed                        8
+M53    canceller       canceller           Waived                      251
+M54    canceller       canceller           Killed                        6
+M55    canceller       canceller           Killed                        7
+M56    timing          timing              Killed                       21
+M57    canceller       proof               Proved equivalent             7
+M58    canceller       canceller           Killed                       28
 =====  ==============  ==================  ==================  ===========
 
-In total 36 rows are killed, 11 are proved equivalent and one is waived.
+In total 42 rows are killed, 12 are proved equivalent and two are waived.
 
 Cost
 ====
