@@ -227,8 +227,10 @@ cancellation off. The latency bounds, which start at the matched filter, do
 not change, and neither do the time stamps: the block subtracts the delay, so
 a frame gets the same time stamp with cancellation on and off. A victim
 named as its own source, whose source is disabled, or whose source is itself
-a victim is not cancelled, but its samples keep the delay and its records
-are otherwise those with cancellation off. Only a source that the block
+a victim is not cancelled, but its samples keep the delay. Its records are
+then those with cancellation off once the first 48 periods after its enable,
+which leave as zeros, have passed out of its noise floor (a time constant of
+``2**NOISE_SHIFT`` samples). Only a source that the block
 receives can be cancelled, and only on the antennas that the source
 receives. Nothing is cancelled during the source's acquisition (about the
 first 26 symbols of each source burst), and a source burst that starts in a
