@@ -31,6 +31,7 @@ constexpr int kVictimSpacing = 640;
 constexpr int kSaturationLatency = 40;  // after the output left
 constexpr int kReferenceWindow = 200;
 constexpr int kRiseWarmup = 64;
+constexpr int kRingAge = 64;
 constexpr uint64_t kWatchdog = 40000000;
 
 int failures = 0;
@@ -82,7 +83,7 @@ struct Counts {
   std::array<int64_t, kAntennas> lane_cancelled{};
   int64_t replayed = 0;
   int64_t slow_rise = 0;
-  std::array<int64_t, 3> clears{};  // enable, retune, source burst start
+  std::array<int64_t, 4> clears{};  // enable, retune, source burst start, inactive pairing
   int64_t saturations = 0;
   int64_t saturation_events = 0;
   int64_t exact = 0;          // outputs checked equal to the delayed input
@@ -102,6 +103,8 @@ struct Counts {
   int64_t passed_full_scale = 0;  // blocks at exponent 7 with usable symbols, passed
   int64_t warmup_rises = 0;       // rises on the first sample after the warm-up
   int64_t warmup_ends = 0;        // computes on the first sample after the warm-up
+  int64_t aged_rings = 0;         // rings whose written slots the ring age dropped
+  int64_t aged_matches = 0;       // active computes that a dropped entry would have served
   std::array<int64_t, kChannels> channel_cancelled{};
 };
 
@@ -112,6 +115,7 @@ struct Pending {
 
 struct RingSlot {
   bool written = false;
+  bool aged = false;  // dropped by the ring age, contents kept to count what it would have served
   int nominal = 0;
   int ready = 0;
   bool replay = false;
@@ -221,6 +225,7 @@ class Bench {
     pending_reference_.reset();
     for (auto& written : written_) written.reset();
     for (auto& slots : ring_) slots = {};
+    ring_age_.fill(0);
     victim_ = 0;
     enable_seen_ = 0;
     victims_shown_ = 0;
@@ -329,6 +334,7 @@ class Bench {
   std::array<int64_t, kChannels> computes_{};
   std::array<std::array<bool, kAntennas>, kChannels> decided_{};
   std::array<std::array<RingSlot, kSlots>, kChannels> ring_{};
+  std::array<int, kChannels> ring_age_{};
   std::array<int, kChannels> toggle_{};
   std::array<int, kChannels> toggle_ready_{};
   std::array<bool, kChannels> toggle_seen_{};
@@ -509,7 +515,8 @@ class Bench {
     // The ring as the specification describes it
     int nominal = (token->symbol.period - token->symbol.slip) & 255;
     RingSlot& slot = ring_[s][(size_t)(nominal >> 2) & 15];
-    slot = {true, nominal, token->symbol.ready, token->symbol.replay, token->symbol.squelch};
+    slot = {true, false, nominal, token->symbol.ready, token->symbol.replay, token->symbol.squelch};
+    ring_age_[s] = 0;
     if (token->symbol.burst_start) {
       toggle_[s] ^= 1;
       toggle_ready_[s] = token->symbol.ready;
@@ -544,17 +551,34 @@ class Bench {
     }
   }
 
-  int usable(int victim, int compute, int delayed, int& replayed) const {
+  int usable(int victim, int compute, int delayed, int& replayed, int& aged) const {
     int count = 0;
     replayed = 0;
+    aged = 0;
     for (const RingSlot& slot : ring_[latched_source_[victim]]) {
-      if (!slot.written || !slot.squelch) continue;
+      if (!(slot.written || slot.aged) || !slot.squelch) continue;
       if (((delayed + kLead - slot.nominal) & 255) >= kTaps) continue;
       if (((compute - slot.ready) & 255) >= 128) continue;
+      if (slot.aged) {
+        aged++;
+        continue;
+      }
       count++;
       replayed += slot.replay;
     }
     return count;
+  }
+
+  // The 64th sample of a channel after its last token drops its slots
+  void age_ring(int channel) {
+    if (ring_age_[channel] >= kRingAge || ++ring_age_[channel] < kRingAge) return;
+    bool dropped = false;
+    for (RingSlot& slot : ring_[channel]) {
+      dropped = dropped || slot.written;
+      slot.aged = slot.written;
+      slot.written = false;
+    }
+    counts.aged_rings += dropped;
   }
 
   bool pairing_active(int victim) const {
@@ -579,6 +603,7 @@ class Bench {
       last_exponent_[c][a] = input.lane[a].exponent;
     }
     if (streams[c].tokens.size() > 0) schedule_tokens(c, p);
+    age_ring(c);
 
     for (Saturation& entry : saturation_queue_) {
       if (entry.channel == c && entry.left == 0) {
@@ -644,12 +669,14 @@ class Bench {
     if (n >= first_period_[c]) delayed = signals[c].at(n);
     bool active = pairing_active(c);
     int replayed = 0;
-    int used = usable(c, (int)(p & 255), (int)(n & 255), replayed);
+    int aged = 0;
+    int used = usable(c, (int)(p & 255), (int)(n & 255), replayed, aged);
     // An inactive pairing has no usable symbols
     if (!active) {
       used = 0;
       replayed = 0;
     }
+    counts.aged_matches += active && aged > 0;
     bool first = computes_[c] == 0;
     computes_[c]++;
     if (m % kBlock == 0 || first) {
@@ -661,14 +688,18 @@ class Bench {
     // A block keeps its decision to its end, also when the pairing goes inactive inside it
     for (int a = 0; a < kAntennas; a++) cancelled[a] = decided_[c][a] && delayed[a].exponent < 7;
 
-    // Clears: enable, retune, and the source's newest burst start once due
+    // Clears: enable, retune, the source's newest burst start once due, and an
+    // inactive pairing, which takes the source's toggle as applied instead
     int cause = 0;
     if (first) cause |= 1;
     if (retune_pending_[c]) cause |= 2;
     retune_pending_[c] = false;
     int s = latched_source_[c];
     bool burst_clear = false;
-    if (toggle_seen_[s] && applied_[c] != toggle_[s] && ((int)(p & 255) - toggle_ready_[s] & 255) < 128) {
+    if (!active) {
+      applied_[c] = toggle_[s];
+      cause |= 8;
+    } else if (toggle_seen_[s] && applied_[c] != toggle_[s] && ((int)(p & 255) - toggle_ready_[s] & 255) < 128) {
       applied_[c] = toggle_[s];
       burst_clear = true;
       cause |= 4;
@@ -699,9 +730,8 @@ class Bench {
     if (obs.referenced != referenced)
       fail(at + ": model referenced " + std::to_string(obs.referenced) + ", specification " +
            std::to_string(referenced));
-    // The enable clears everything, so the first compute may name other causes too
     int model_cause = obs.cleared ? obs.clear_cause : 0;
-    if (active && !first && model_cause != cause)
+    if (model_cause != cause)
       fail(at + ": model clear causes " + std::to_string(model_cause) + ", specification " +
            std::to_string(cause) + (burst_clear ? " (burst start due)" : ""));
     if (first && !(model_cause & 1))
@@ -746,7 +776,7 @@ class Bench {
     }
     for (int a = 0; a < kAntennas; a++) counts.lane_cancelled[a] += obs.cancelled[a];
     if (obs.cleared)
-      for (int k = 0; k < 3; k++) counts.clears[(size_t)k] += obs.clear_cause >> k & 1;
+      for (int k = 0; k < 4; k++) counts.clears[(size_t)k] += obs.clear_cause >> k & 1;
     if (obs.saturated) {
       counts.saturations++;
       saturation_queue_.push_back({c, cycle_, 0});
@@ -939,13 +969,14 @@ void report(const std::string& name, const Bench& bench) {
   const Counts& k = bench.counts;
   std::printf(
       "%s: %lld samples, %lld victim outputs, %lld cancelled (A %lld, B %lld), %lld with a replayed symbol, "
-      "%lld slow from the rise alone, clears enable %lld retune %lld burst start %lld, %lld saturations "
+      "%lld slow from the rise alone, clears enable %lld retune %lld burst start %lld inactive %lld, %lld saturations "
       "(%lld events), %lld exact, %lld after a clear or without leakage (%lld lanes above half scale), %lld unchanged, %lld usable checks (%lld full windows), "
       "%lld reference reads, %lld tokens (%lld replayed, %lld slips, %lld stuffs), exponent changes %lld on "
       "victims and %lld on symbols, %lld full-scale blocks passed, %lld rises right after the warm-up\n",
       name.c_str(), (long long)k.samples, (long long)k.victim_outputs, (long long)k.cancelled,
       (long long)k.lane_cancelled[0], (long long)k.lane_cancelled[1], (long long)k.replayed, (long long)k.slow_rise,
-      (long long)k.clears[0], (long long)k.clears[1], (long long)k.clears[2], (long long)k.saturations,
+      (long long)k.clears[0], (long long)k.clears[1], (long long)k.clears[2], (long long)k.clears[3],
+      (long long)k.saturations,
       (long long)k.saturation_events, (long long)k.exact, (long long)k.zero_tap, (long long)k.zero_tap_large, (long long)k.wire,
       (long long)k.usable_checks, (long long)k.full_windows, (long long)k.references, (long long)k.tokens,
       (long long)k.replay_tokens, (long long)k.slips, (long long)k.stuffs, (long long)k.victim_exponent_changes,
