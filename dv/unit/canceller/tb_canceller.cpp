@@ -1324,6 +1324,49 @@ void case_source_victim(Bench& bench) {
                             {"cancelled output of the new victim", bench.counts.channel_cancelled[13]}});
 }
 
+// Case: the source's stream stops without a token while its victim runs on, and
+// 256 periods after the last positions the victim's windows reach them again
+void case_ring_age(Bench& bench) {
+  const int64_t from = 300;
+  const int64_t stop = from + 200;
+  const int64_t to = stop + 330;
+  std::array<int, kChannels> sources = own_sources();
+  sources[1] = 0;
+  bench.set_cancel(0x0002, sources);
+  for (int c : {0, 1}) bench.increment[c] = (uint32_t)bench.rng();
+  Stream& stream = bench.streams[0];
+  Burst burst;
+  burst.start = from + 20;
+  burst.radius = 22000.0;
+  burst.drift = random_drift(bench.rng(), 30);
+  stream.bursts.push_back(burst);
+  // Burst starts whose acquisitions are abandoned, so no token follows the stop
+  for (int64_t start = stop; start < to; start += 80) {
+    Burst abandoned;
+    abandoned.start = start;
+    stream.bursts.push_back(abandoned);
+  }
+  stream.build(to, bench.rng);
+  int64_t last = 0;
+  for (const Token& token : stream.tokens) last = std::max(last, token.nominal);
+  leak_into(bench, 1, 0, 0.1, 300.0);
+  // From the first block without a usable symbol on, the victim passes, also
+  // where its windows come back to the old positions modulo 256
+  int64_t quiet = last + kTaps - kLead;
+  bench.exact_output = [quiet](int, int64_t m) { return floor_div(m, kBlock) * kBlock - kDelay > quiet; };
+  bench.set_enable(0x0003);
+  bench.run(from, to);
+  bench.finish_run();
+  report("ring_age", bench);
+  std::printf("ring_age: last position %lld, %lld rings dropped by the age, %lld computes would have used a "
+              "dropped entry\n",
+              (long long)last, (long long)bench.counts.aged_rings, (long long)bench.counts.aged_matches);
+  require("ring_age", {{"cancelled output before the stop", bench.counts.cancelled},
+                       {"ring dropped by the age", bench.counts.aged_rings},
+                       {"compute that a dropped entry would have served", bench.counts.aged_matches},
+                       {"exact output after the stop", bench.counts.exact}});
+}
+
 // Case: retunes of the victim and of the source clear the taps at the victim's next compute
 void case_retune(Bench& bench) {
   const int64_t from = 300;
@@ -1551,6 +1594,7 @@ const std::map<std::string, std::function<void(Bench&)>> kCases = {
     {"random", case_random},     {"slips", case_slips},       {"replay", case_replay},
     {"silent", case_silent},     {"headroom", case_headroom}, {"saturation", case_saturation},
     {"shared", case_shared},     {"own_source", case_own_source}, {"source_victim", case_source_victim},
+    {"ring_age", case_ring_age},
     {"retune", case_retune},     {"antennas", case_antennas}, {"settings", case_settings},
     {"reset", case_reset},       {"off", case_off},           {"warmup", case_warmup},
 };
