@@ -105,12 +105,15 @@ struct Counts {
   int64_t warmup_ends = 0;        // computes on the first sample after the warm-up
   int64_t aged_rings = 0;         // rings whose written slots the ring age dropped
   int64_t aged_matches = 0;       // active computes that a dropped entry would have served
+  int64_t inactive_starts = 0;    // burst starts of a source while a victim's pairing is inactive
+  int64_t held_tokens = 0;        // tokens held over a disable of their channel
   std::array<int64_t, kChannels> channel_cancelled{};
 };
 
 struct Pending {
   uint64_t desired = 0;
   const Token* token = nullptr;
+  bool held = false;
 };
 
 struct RingSlot {
@@ -206,6 +209,16 @@ class Bench {
     }, with_sample);
   }
   int64_t settings_while_enabled() const { return settings_while_enabled_; }
+
+  // Tokens of a channel wait while held, as symbols in flight across a short disable
+  void hold_tokens(int channel, bool hold) {
+    hold_until_[channel] = hold ? kHeld : cycle_ + 3;
+    for (Pending& pending : pending_) pending.held = pending.held || pending.token->symbol.channel == channel;
+  }
+
+  // Cycles between the tokens of the quick run after an acquisition
+  int run_gap_min = 1;
+  int run_gap_max = 80;
 
   // Reset in mid-traffic: the enables stay, so every enabled channel rises in
   // the first cycle after it, and tokens of bursts that began before it are dropped
@@ -335,6 +348,8 @@ class Bench {
   std::array<std::array<bool, kAntennas>, kChannels> decided_{};
   std::array<std::array<RingSlot, kSlots>, kChannels> ring_{};
   std::array<int, kChannels> ring_age_{};
+  static constexpr uint64_t kHeld = std::numeric_limits<uint64_t>::max();
+  std::array<uint64_t, kChannels> hold_until_{};
   std::array<int, kChannels> toggle_{};
   std::array<int, kChannels> toggle_ready_{};
   std::array<bool, kChannels> toggle_seen_{};
@@ -501,10 +516,13 @@ class Bench {
     if (rng() % 2 == 0)
       for (int k = 0; k < 5; k++) top_->i_symbol[k] = (uint32_t)rng();
     auto next = pending_.end();
-    for (auto it = pending_.begin(); it != pending_.end(); ++it)
+    for (auto it = pending_.begin(); it != pending_.end(); ++it) {
+      if (hold_until_[it->token->symbol.channel] > cycle_) continue;
       if (it->desired <= cycle_ && (next == pending_.end() || it->desired < next->desired)) next = it;
+    }
     if (next == pending_.end()) return;
     const Token* token = next->token;
+    bool held = next->held;
     pending_.erase(next);
     int s = token->symbol.channel;
     if (!(enable >> s & 1)) return;
@@ -521,7 +539,10 @@ class Bench {
       toggle_[s] ^= 1;
       toggle_ready_[s] = token->symbol.ready;
       toggle_seen_[s] = true;
+      for (int v = 0; v < kChannels; v++)
+        counts.inactive_starts += is_victim(v) && latched_source_[v] == s && !pairing_active(v);
     }
+    counts.held_tokens += held;
     counts.tokens++;
     counts.replay_tokens += token->symbol.replay;
     counts.slips += token->drift < 0;
@@ -543,7 +564,7 @@ class Bench {
       uint64_t at;
       if (token->run) {
         at = run_at;
-        run_at += 1 + rng() % 80;
+        run_at += (uint64_t)(run_gap_min + (int)(rng() % (uint64_t)(run_gap_max - run_gap_min + 1)));
       } else {
         at = cycle_ + 1 + (rng() % 8 == 0 ? 0 : rng() % 400);
       }
@@ -1367,6 +1388,94 @@ void case_ring_age(Bench& bench) {
                        {"exact output after the stop", bench.counts.exact}});
 }
 
+// Case: a pairing goes inactive and active again after its victim learned its taps.
+// Channel 0, the source of 1, is disabled for a few cycles around a sample of 1, and a
+// symbol in flight reaches the ring after the enable. Channel 2, the source of 3,
+// becomes a victim of 0, has a burst start, and is enabled again as a plain source
+// while the tail of its quick run is in flight. Channel 3's applied toggle followed
+// the burst start, so its taps are not cleared again when the replay becomes due.
+void case_source_return(Bench& bench) {
+  const int64_t from = 300;
+  const int64_t to = from + 460;
+  std::array<int, kChannels> sources = own_sources();
+  sources[1] = 0;
+  sources[2] = 0;
+  sources[3] = 2;
+  bench.set_cancel(0x000A, sources);
+  for (int c = 0; c < kChannels; c++) bench.increment[c] = 0x00345000u * (uint32_t)(c + 1);
+  // A slow quick run, so its tail is still in flight one period after the acquisition
+  bench.run_gap_min = 60;
+  bench.run_gap_max = 80;
+  Burst burst;
+  burst.start = from + 20;
+  burst.radius = 22000.0;
+  burst.drift = random_drift(bench.rng(), 30);
+  bench.streams[0].bursts.push_back(burst);
+  bench.streams[0].build(to, bench.rng);
+  bench.streams[2].bursts.push_back(burst);
+  burst.start = from + 260;
+  bench.streams[2].bursts.push_back(burst);
+  bench.streams[2].build(to, bench.rng);
+  leak_into(bench, 1, 0, 0.1, 300.0);
+  leak_into(bench, 3, 2, 0.1, 300.0);
+
+  int64_t short_off = 0;
+  for (const Token& token : bench.streams[0].tokens) {
+    if (!token.run && token.available >= from + 200) {
+      short_off = token.available;
+      break;
+    }
+  }
+  const int64_t victim_off = from + 250;
+  const int64_t victim_on = from + 253;
+  const int64_t plain_on = bench.streams[2].acquired(1) + 1;
+  auto before = std::make_shared<std::array<int64_t, 2>>();
+  bench.hook = [=](Bench& b, int64_t p, int channel) {
+    std::array<int, kChannels> settings = b.source;
+    // Channel 0 off between the samples of 0 and 1, on again before the sample of 2
+    if (p == short_off && channel == 1) {
+      b.hold_tokens(0, true);
+      b.set_enable(b.enable & (uint16_t)~0x0001);
+    }
+    if (p == short_off && channel == 2) {
+      b.set_enable(b.enable | 0x0001);
+      b.hold_tokens(0, false);
+      (*before)[0] = b.counts.channel_cancelled[1];
+    }
+    // Channel 2 a victim, then a plain source again
+    if (p == victim_off && channel == -1) {
+      b.set_enable(b.enable & (uint16_t)~0x0004);
+      b.set_cancel(0x000E, settings);
+    }
+    if (p == victim_on && channel == -1) b.set_enable(b.enable | 0x0004);
+    if (p == plain_on && channel == 3) {
+      b.hold_tokens(2, true);
+      b.set_enable(b.enable & (uint16_t)~0x0004);
+      b.set_cancel(0x000A, settings);
+    }
+    if (p == plain_on && channel == 4) {
+      b.set_enable(b.enable | 0x0004);
+      b.hold_tokens(2, false);
+      (*before)[1] = b.counts.channel_cancelled[3];
+    }
+  };
+  bench.set_enable(0x000F);
+  bench.run(from, to);
+  bench.finish_run();
+  report("source_return", bench);
+  int64_t returned_first = bench.counts.channel_cancelled[1] - (*before)[0];
+  int64_t returned_second = bench.counts.channel_cancelled[3] - (*before)[1];
+  std::printf("source_return: channel 0 off in period %lld, channel 2 a plain source again in period %lld, "
+              "%lld tokens held, cancelled outputs after the return %lld and %lld\n",
+              (long long)short_off, (long long)plain_on, (long long)bench.counts.held_tokens,
+              (long long)returned_first, (long long)returned_second);
+  require("source_return", {{"inactive pairing clear", bench.counts.clears[3]},
+                            {"token held over a disable", bench.counts.held_tokens},
+                            {"burst start of a source under an inactive pairing", bench.counts.inactive_starts},
+                            {"cancelled output of channel 1 after its source returned", returned_first},
+                            {"cancelled output of channel 3 after its source returned", returned_second}});
+}
+
 // Case: retunes of the victim and of the source clear the taps at the victim's next compute
 void case_retune(Bench& bench) {
   const int64_t from = 300;
@@ -1594,7 +1703,7 @@ const std::map<std::string, std::function<void(Bench&)>> kCases = {
     {"random", case_random},     {"slips", case_slips},       {"replay", case_replay},
     {"silent", case_silent},     {"headroom", case_headroom}, {"saturation", case_saturation},
     {"shared", case_shared},     {"own_source", case_own_source}, {"source_victim", case_source_victim},
-    {"ring_age", case_ring_age},
+    {"ring_age", case_ring_age}, {"source_return", case_source_return},
     {"retune", case_retune},     {"antennas", case_antennas}, {"settings", case_settings},
     {"reset", case_reset},       {"off", case_off},           {"warmup", case_warmup},
 };

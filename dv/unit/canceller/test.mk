@@ -7,7 +7,7 @@ CANCELLER_SOURCES := $(RTL)/pkg/lrx_pkg.sv $(RTL)/pkg/lrx_tables_pkg.sv $(RTL)/c
 CANCELLER_MODEL := $(addprefix $(CURDIR)/dv/model/,lrx_canceller.cpp lrx_common.cpp lrx_frontend.cpp \
   lrx_burst_detect.cpp)
 CANCELLER_CASES := random slips replay silent headroom saturation shared own_source source_victim retune \
-  antennas settings warmup reset off ring_age
+  antennas settings warmup reset off ring_age source_return
 CANCELLER_SEEDS := 1 2
 
 # In make test COVERAGE=1 every case runs in the plain build, and
