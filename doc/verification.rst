@@ -70,7 +70,10 @@ Test                          What it drives and checks
                               goes silent, freshly cleared taps on a strong leakage with
                               full-scale blocks, a forced saturation, two victims of one
                               source, a victim named as its own source, a source that becomes
-                              a victim, retunes of the victim and of the source, both
+                              a victim, a stopped source stream whose old positions come back
+                              into the victim's windows 256 periods later, sources disabled
+                              briefly and made a victim and a plain source again under a
+                              running victim, retunes of the victim and of the source, both
                               antennas with a source that lacks antenna B, settings written
                               while enabled, a rise at the end of a victim's warm-up, a reset
                               in mid-traffic and every enable clear, where the unit must be a
@@ -1570,7 +1573,9 @@ Model against the Design        The bench keeps the ring, the pairings, the
 specification                   block decisions and the clears as the Design
                                 specification gives them. The model's usable
                                 and replayed counts, cancelled lanes,
-                                reference flag and clear causes must agree. A
+                                reference flag and clear causes, including
+                                the ring age and the clear of an inactive
+                                pairing, must agree. A
                                 lane that is not cancelled must leave as the
                                 delayed input and a cancelled one with its
                                 exponent raised by one. The first output after
@@ -1581,32 +1586,54 @@ Counts                          Each case prints what it exercised and fails
                                 when a count it was written for is zero.
 ==============================  ==============================================
 
-With the canceller RTL of commit 54a2985 and the model of commit c3c21da,
-13 of the 15 cases pass on seeds 1 and 2. The 30 runs take 27 s on one core
-without the build. ``cover-canceller``, every case once in the coverage
-build, covers every line and branch of the four canceller files (613 lines
-and 306 branches) and hits their three cover points. It was run by hand with
-the coverage flags, not through ``make test COVERAGE=1``. Two cases fail on
-both seeds:
+Two cases cover rules that a short run does not show. In ``ring_age`` the
+source's stream stops at a burst start whose acquisition is abandoned, and
+further burst starts follow every 80 periods, so no token comes for the rest
+of the run. About 200 periods after the stop the victim's windows reach the
+old positions again modulo 256. The bench's ring keeps the entries that the
+ring age dropped and counts the computes that they would have served (108 on
+either seed), and from the first block without a usable symbol every output
+of the victim must equal its delayed input.
 
-* In ``source_victim`` the source is disabled at period 800, inside a block
-  of its victim that was decided as cancelled. The model and the RTL agree and
-  leave outputs 801 to 815 halved at the raised exponent, with no leakage.
-  The Design specification calls a victim whose source is disabled a
-  disabled case whose samples leave exactly as they entered, and the
-  Interface specification says the same of a source that becomes a victim.
-  The same section also wants a victim's output exponent to change only at
-  block boundaries, which exact samples would break inside the block. The
-  bench follows the disabled-case rule until the specification says which
-  rule wins.
-* In ``warmup`` the victims are enabled while their source's symbols are
-  usable, with a steady input, so the rise is found right at the end of the
-  warm-up.
-  The model counts its first rise on the 65th sample after the enable and
-  the RTL already takes the slow step on the 64th. From there every fourth
-  output differs by a few units, because one phase of the taps got the other
-  step once. The constants table gives 64 samples after the enable before a
-  rise can count, so the RTL is taken to be wrong.
+In ``source_return`` two pairings go inactive and active again after their
+victims learned their taps. Channel 0, the source of channel 1, is disabled
+between its own sample and that of channel 1 and enabled again before the
+next channel's sample. The symbol in flight reaches the ring after the enable,
+as the timing unit delivers the symbols already in its FIFO. Channel 2, the
+source of channel 3, is made a victim, receives a burst start and is enabled
+again as a plain source one period after that burst's acquisition, while the
+tail of the quick run is still in flight (the case spaces the run's tokens 60
+to 80 cycles apart). Channel 3 took the burst start as applied in its
+inactive computes, so no burst-start clear comes when the tail is due. The
+channels' phase increments differ, so a clear in the wrong compute also shows
+through the phase difference.
+
+Each of the two cases was seen to fail on both seeds with its rule removed
+from a copy of the RTL built without assertions:
+
+=====================================  =================  ===============================
+Rule removed                           Case               Outputs that differ, seeds 1, 2
+=====================================  =================  ===============================
+Ring age                               ``ring_age``       112 and 112 (channel 1)
+Inactive-pairing clear and toggle      ``source_return``  47 and 48 (channel 1), 8 and 9
+follow                                                    (channel 3)
+Inactive-pairing clear only            ``source_return``  47 and 48 (channel 1), 39 and
+                                                          38 (channel 3)
+Toggle follow only                     ``source_return``  8 and 9 (channel 3)
+=====================================  =================  ===============================
+
+A copy of the model without either rule fails the same case through the
+bench's own checks, with usable counts that disagree with the bench's ring
+and clear causes without bit 3.
+
+With the canceller RTL of commit 991fac2 and the model of commit 87c488f,
+all 17 cases pass on seeds 1 and 2. The two new cases add about 8 % to the
+run time of the other 30 runs, which took 27 s on one core without the
+build. ``cover-canceller`` was last run with the RTL of commit 54a2985. Every
+case once in the coverage build then covered every line and branch of the
+four canceller files of that commit (613 lines and 306 branches) and hit
+their three cover points. It was run by hand with the coverage flags, not
+through ``make test COVERAGE=1``.
 
 The RTL raises ``o_saturation`` when the saturated output leaves with the
 victim's next sample, while the model marks the compute. The specification
