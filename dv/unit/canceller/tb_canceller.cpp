@@ -31,6 +31,7 @@ constexpr int kVictimSpacing = 640;
 constexpr int kSaturationLatency = 40;  // after the output left
 constexpr int kReferenceWindow = 200;
 constexpr int kRiseWarmup = 64;
+constexpr int kRingAge = 64;
 constexpr uint64_t kWatchdog = 40000000;
 
 int failures = 0;
@@ -82,7 +83,7 @@ struct Counts {
   std::array<int64_t, kAntennas> lane_cancelled{};
   int64_t replayed = 0;
   int64_t slow_rise = 0;
-  std::array<int64_t, 3> clears{};  // enable, retune, source burst start
+  std::array<int64_t, 4> clears{};  // enable, retune, source burst start, inactive pairing
   int64_t saturations = 0;
   int64_t saturation_events = 0;
   int64_t exact = 0;          // outputs checked equal to the delayed input
@@ -102,16 +103,22 @@ struct Counts {
   int64_t passed_full_scale = 0;  // blocks at exponent 7 with usable symbols, passed
   int64_t warmup_rises = 0;       // rises on the first sample after the warm-up
   int64_t warmup_ends = 0;        // computes on the first sample after the warm-up
+  int64_t aged_rings = 0;         // rings whose written slots the ring age dropped
+  int64_t aged_matches = 0;       // active computes that a dropped entry would have served
+  int64_t inactive_starts = 0;    // burst starts of a source while a victim's pairing is inactive
+  int64_t held_tokens = 0;        // tokens held over a disable of their channel
   std::array<int64_t, kChannels> channel_cancelled{};
 };
 
 struct Pending {
   uint64_t desired = 0;
   const Token* token = nullptr;
+  bool held = false;
 };
 
 struct RingSlot {
   bool written = false;
+  bool aged = false;  // dropped by the ring age, contents kept to count what it would have served
   int nominal = 0;
   int ready = 0;
   bool replay = false;
@@ -203,6 +210,16 @@ class Bench {
   }
   int64_t settings_while_enabled() const { return settings_while_enabled_; }
 
+  // Tokens of a channel wait while held, as symbols in flight across a short disable
+  void hold_tokens(int channel, bool hold) {
+    hold_until_[channel] = hold ? kHeld : cycle_ + 3;
+    for (Pending& pending : pending_) pending.held = pending.held || pending.token->symbol.channel == channel;
+  }
+
+  // Cycles between the tokens of the quick run after an acquisition
+  int run_gap_min = 1;
+  int run_gap_max = 80;
+
   // Reset in mid-traffic: the enables stay, so every enabled channel rises in
   // the first cycle after it, and tokens of bursts that began before it are dropped
   void reset(int cycles) {
@@ -221,6 +238,7 @@ class Bench {
     pending_reference_.reset();
     for (auto& written : written_) written.reset();
     for (auto& slots : ring_) slots = {};
+    ring_age_.fill(0);
     victim_ = 0;
     enable_seen_ = 0;
     victims_shown_ = 0;
@@ -329,6 +347,9 @@ class Bench {
   std::array<int64_t, kChannels> computes_{};
   std::array<std::array<bool, kAntennas>, kChannels> decided_{};
   std::array<std::array<RingSlot, kSlots>, kChannels> ring_{};
+  std::array<int, kChannels> ring_age_{};
+  static constexpr uint64_t kHeld = std::numeric_limits<uint64_t>::max();
+  std::array<uint64_t, kChannels> hold_until_{};
   std::array<int, kChannels> toggle_{};
   std::array<int, kChannels> toggle_ready_{};
   std::array<bool, kChannels> toggle_seen_{};
@@ -495,10 +516,13 @@ class Bench {
     if (rng() % 2 == 0)
       for (int k = 0; k < 5; k++) top_->i_symbol[k] = (uint32_t)rng();
     auto next = pending_.end();
-    for (auto it = pending_.begin(); it != pending_.end(); ++it)
+    for (auto it = pending_.begin(); it != pending_.end(); ++it) {
+      if (hold_until_[it->token->symbol.channel] > cycle_) continue;
       if (it->desired <= cycle_ && (next == pending_.end() || it->desired < next->desired)) next = it;
+    }
     if (next == pending_.end()) return;
     const Token* token = next->token;
+    bool held = next->held;
     pending_.erase(next);
     int s = token->symbol.channel;
     if (!(enable >> s & 1)) return;
@@ -509,12 +533,16 @@ class Bench {
     // The ring as the specification describes it
     int nominal = (token->symbol.period - token->symbol.slip) & 255;
     RingSlot& slot = ring_[s][(size_t)(nominal >> 2) & 15];
-    slot = {true, nominal, token->symbol.ready, token->symbol.replay, token->symbol.squelch};
+    slot = {true, false, nominal, token->symbol.ready, token->symbol.replay, token->symbol.squelch};
+    ring_age_[s] = 0;
     if (token->symbol.burst_start) {
       toggle_[s] ^= 1;
       toggle_ready_[s] = token->symbol.ready;
       toggle_seen_[s] = true;
+      for (int v = 0; v < kChannels; v++)
+        counts.inactive_starts += is_victim(v) && latched_source_[v] == s && !pairing_active(v);
     }
+    counts.held_tokens += held;
     counts.tokens++;
     counts.replay_tokens += token->symbol.replay;
     counts.slips += token->drift < 0;
@@ -536,7 +564,7 @@ class Bench {
       uint64_t at;
       if (token->run) {
         at = run_at;
-        run_at += 1 + rng() % 80;
+        run_at += (uint64_t)(run_gap_min + (int)(rng() % (uint64_t)(run_gap_max - run_gap_min + 1)));
       } else {
         at = cycle_ + 1 + (rng() % 8 == 0 ? 0 : rng() % 400);
       }
@@ -544,17 +572,34 @@ class Bench {
     }
   }
 
-  int usable(int victim, int compute, int delayed, int& replayed) const {
+  int usable(int victim, int compute, int delayed, int& replayed, int& aged) const {
     int count = 0;
     replayed = 0;
+    aged = 0;
     for (const RingSlot& slot : ring_[latched_source_[victim]]) {
-      if (!slot.written || !slot.squelch) continue;
+      if (!(slot.written || slot.aged) || !slot.squelch) continue;
       if (((delayed + kLead - slot.nominal) & 255) >= kTaps) continue;
       if (((compute - slot.ready) & 255) >= 128) continue;
+      if (slot.aged) {
+        aged++;
+        continue;
+      }
       count++;
       replayed += slot.replay;
     }
     return count;
+  }
+
+  // The 64th sample of a channel after its last token drops its slots
+  void age_ring(int channel) {
+    if (ring_age_[channel] >= kRingAge || ++ring_age_[channel] < kRingAge) return;
+    bool dropped = false;
+    for (RingSlot& slot : ring_[channel]) {
+      dropped = dropped || slot.written;
+      slot.aged = slot.written;
+      slot.written = false;
+    }
+    counts.aged_rings += dropped;
   }
 
   bool pairing_active(int victim) const {
@@ -579,6 +624,7 @@ class Bench {
       last_exponent_[c][a] = input.lane[a].exponent;
     }
     if (streams[c].tokens.size() > 0) schedule_tokens(c, p);
+    age_ring(c);
 
     for (Saturation& entry : saturation_queue_) {
       if (entry.channel == c && entry.left == 0) {
@@ -644,12 +690,14 @@ class Bench {
     if (n >= first_period_[c]) delayed = signals[c].at(n);
     bool active = pairing_active(c);
     int replayed = 0;
-    int used = usable(c, (int)(p & 255), (int)(n & 255), replayed);
+    int aged = 0;
+    int used = usable(c, (int)(p & 255), (int)(n & 255), replayed, aged);
     // An inactive pairing has no usable symbols
     if (!active) {
       used = 0;
       replayed = 0;
     }
+    counts.aged_matches += active && aged > 0;
     bool first = computes_[c] == 0;
     computes_[c]++;
     if (m % kBlock == 0 || first) {
@@ -661,14 +709,18 @@ class Bench {
     // A block keeps its decision to its end, also when the pairing goes inactive inside it
     for (int a = 0; a < kAntennas; a++) cancelled[a] = decided_[c][a] && delayed[a].exponent < 7;
 
-    // Clears: enable, retune, and the source's newest burst start once due
+    // Clears: enable, retune, the source's newest burst start once due, and an
+    // inactive pairing, which takes the source's toggle as applied instead
     int cause = 0;
     if (first) cause |= 1;
     if (retune_pending_[c]) cause |= 2;
     retune_pending_[c] = false;
     int s = latched_source_[c];
     bool burst_clear = false;
-    if (toggle_seen_[s] && applied_[c] != toggle_[s] && ((int)(p & 255) - toggle_ready_[s] & 255) < 128) {
+    if (!active) {
+      applied_[c] = toggle_[s];
+      cause |= 8;
+    } else if (toggle_seen_[s] && applied_[c] != toggle_[s] && ((int)(p & 255) - toggle_ready_[s] & 255) < 128) {
       applied_[c] = toggle_[s];
       burst_clear = true;
       cause |= 4;
@@ -699,9 +751,8 @@ class Bench {
     if (obs.referenced != referenced)
       fail(at + ": model referenced " + std::to_string(obs.referenced) + ", specification " +
            std::to_string(referenced));
-    // The enable clears everything, so the first compute may name other causes too
     int model_cause = obs.cleared ? obs.clear_cause : 0;
-    if (active && !first && model_cause != cause)
+    if (model_cause != cause)
       fail(at + ": model clear causes " + std::to_string(model_cause) + ", specification " +
            std::to_string(cause) + (burst_clear ? " (burst start due)" : ""));
     if (first && !(model_cause & 1))
@@ -746,7 +797,7 @@ class Bench {
     }
     for (int a = 0; a < kAntennas; a++) counts.lane_cancelled[a] += obs.cancelled[a];
     if (obs.cleared)
-      for (int k = 0; k < 3; k++) counts.clears[(size_t)k] += obs.clear_cause >> k & 1;
+      for (int k = 0; k < 4; k++) counts.clears[(size_t)k] += obs.clear_cause >> k & 1;
     if (obs.saturated) {
       counts.saturations++;
       saturation_queue_.push_back({c, cycle_, 0});
@@ -939,13 +990,14 @@ void report(const std::string& name, const Bench& bench) {
   const Counts& k = bench.counts;
   std::printf(
       "%s: %lld samples, %lld victim outputs, %lld cancelled (A %lld, B %lld), %lld with a replayed symbol, "
-      "%lld slow from the rise alone, clears enable %lld retune %lld burst start %lld, %lld saturations "
+      "%lld slow from the rise alone, clears enable %lld retune %lld burst start %lld inactive %lld, %lld saturations "
       "(%lld events), %lld exact, %lld after a clear or without leakage (%lld lanes above half scale), %lld unchanged, %lld usable checks (%lld full windows), "
       "%lld reference reads, %lld tokens (%lld replayed, %lld slips, %lld stuffs), exponent changes %lld on "
       "victims and %lld on symbols, %lld full-scale blocks passed, %lld rises right after the warm-up\n",
       name.c_str(), (long long)k.samples, (long long)k.victim_outputs, (long long)k.cancelled,
       (long long)k.lane_cancelled[0], (long long)k.lane_cancelled[1], (long long)k.replayed, (long long)k.slow_rise,
-      (long long)k.clears[0], (long long)k.clears[1], (long long)k.clears[2], (long long)k.saturations,
+      (long long)k.clears[0], (long long)k.clears[1], (long long)k.clears[2], (long long)k.clears[3],
+      (long long)k.saturations,
       (long long)k.saturation_events, (long long)k.exact, (long long)k.zero_tap, (long long)k.zero_tap_large, (long long)k.wire,
       (long long)k.usable_checks, (long long)k.full_windows, (long long)k.references, (long long)k.tokens,
       (long long)k.replay_tokens, (long long)k.slips, (long long)k.stuffs, (long long)k.victim_exponent_changes,
@@ -1293,6 +1345,137 @@ void case_source_victim(Bench& bench) {
                             {"cancelled output of the new victim", bench.counts.channel_cancelled[13]}});
 }
 
+// Case: the source's stream stops without a token while its victim runs on, and
+// 256 periods after the last positions the victim's windows reach them again
+void case_ring_age(Bench& bench) {
+  const int64_t from = 300;
+  const int64_t stop = from + 200;
+  const int64_t to = stop + 330;
+  std::array<int, kChannels> sources = own_sources();
+  sources[1] = 0;
+  bench.set_cancel(0x0002, sources);
+  for (int c : {0, 1}) bench.increment[c] = (uint32_t)bench.rng();
+  Stream& stream = bench.streams[0];
+  Burst burst;
+  burst.start = from + 20;
+  burst.radius = 22000.0;
+  burst.drift = random_drift(bench.rng(), 30);
+  stream.bursts.push_back(burst);
+  // Burst starts whose acquisitions are abandoned, so no token follows the stop
+  for (int64_t start = stop; start < to; start += 80) {
+    Burst abandoned;
+    abandoned.start = start;
+    stream.bursts.push_back(abandoned);
+  }
+  stream.build(to, bench.rng);
+  int64_t last = 0;
+  for (const Token& token : stream.tokens) last = std::max(last, token.nominal);
+  leak_into(bench, 1, 0, 0.1, 300.0);
+  // From the first block without a usable symbol on, the victim passes, also
+  // where its windows come back to the old positions modulo 256
+  int64_t quiet = last + kTaps - kLead;
+  bench.exact_output = [quiet](int, int64_t m) { return floor_div(m, kBlock) * kBlock - kDelay > quiet; };
+  bench.set_enable(0x0003);
+  bench.run(from, to);
+  bench.finish_run();
+  report("ring_age", bench);
+  std::printf("ring_age: last position %lld, %lld rings dropped by the age, %lld computes would have used a "
+              "dropped entry\n",
+              (long long)last, (long long)bench.counts.aged_rings, (long long)bench.counts.aged_matches);
+  require("ring_age", {{"cancelled output before the stop", bench.counts.cancelled},
+                       {"ring dropped by the age", bench.counts.aged_rings},
+                       {"compute that a dropped entry would have served", bench.counts.aged_matches},
+                       {"exact output after the stop", bench.counts.exact}});
+}
+
+// Case: a pairing goes inactive and active again after its victim learned its taps.
+// Channel 0, the source of 1, is disabled for a few cycles around a sample of 1, and a
+// symbol in flight reaches the ring after the enable. Channel 2, the source of 3,
+// becomes a victim of 0, has a burst start, and is enabled again as a plain source
+// while the tail of its quick run is in flight. Channel 3's applied toggle followed
+// the burst start, so its taps are not cleared again when the replay becomes due.
+void case_source_return(Bench& bench) {
+  const int64_t from = 300;
+  const int64_t to = from + 460;
+  std::array<int, kChannels> sources = own_sources();
+  sources[1] = 0;
+  sources[2] = 0;
+  sources[3] = 2;
+  bench.set_cancel(0x000A, sources);
+  for (int c = 0; c < kChannels; c++) bench.increment[c] = 0x00345000u * (uint32_t)(c + 1);
+  // A slow quick run, so its tail is still in flight one period after the acquisition
+  bench.run_gap_min = 60;
+  bench.run_gap_max = 80;
+  Burst burst;
+  burst.start = from + 20;
+  burst.radius = 22000.0;
+  burst.drift = random_drift(bench.rng(), 30);
+  bench.streams[0].bursts.push_back(burst);
+  bench.streams[0].build(to, bench.rng);
+  bench.streams[2].bursts.push_back(burst);
+  burst.start = from + 260;
+  bench.streams[2].bursts.push_back(burst);
+  bench.streams[2].build(to, bench.rng);
+  leak_into(bench, 1, 0, 0.1, 300.0);
+  leak_into(bench, 3, 2, 0.1, 300.0);
+
+  int64_t short_off = 0;
+  for (const Token& token : bench.streams[0].tokens) {
+    if (!token.run && token.available >= from + 200) {
+      short_off = token.available;
+      break;
+    }
+  }
+  const int64_t victim_off = from + 250;
+  const int64_t victim_on = from + 253;
+  const int64_t plain_on = bench.streams[2].acquired(1) + 1;
+  auto before = std::make_shared<std::array<int64_t, 2>>();
+  bench.hook = [=](Bench& b, int64_t p, int channel) {
+    std::array<int, kChannels> settings = b.source;
+    // Channel 0 off between the samples of 0 and 1, on again before the sample of 2
+    if (p == short_off && channel == 1) {
+      b.hold_tokens(0, true);
+      b.set_enable(b.enable & (uint16_t)~0x0001);
+    }
+    if (p == short_off && channel == 2) {
+      b.set_enable(b.enable | 0x0001);
+      b.hold_tokens(0, false);
+      (*before)[0] = b.counts.channel_cancelled[1];
+    }
+    // Channel 2 a victim, then a plain source again
+    if (p == victim_off && channel == -1) {
+      b.set_enable(b.enable & (uint16_t)~0x0004);
+      b.set_cancel(0x000E, settings);
+    }
+    if (p == victim_on && channel == -1) b.set_enable(b.enable | 0x0004);
+    if (p == plain_on && channel == 3) {
+      b.hold_tokens(2, true);
+      b.set_enable(b.enable & (uint16_t)~0x0004);
+      b.set_cancel(0x000A, settings);
+    }
+    if (p == plain_on && channel == 4) {
+      b.set_enable(b.enable | 0x0004);
+      b.hold_tokens(2, false);
+      (*before)[1] = b.counts.channel_cancelled[3];
+    }
+  };
+  bench.set_enable(0x000F);
+  bench.run(from, to);
+  bench.finish_run();
+  report("source_return", bench);
+  int64_t returned_first = bench.counts.channel_cancelled[1] - (*before)[0];
+  int64_t returned_second = bench.counts.channel_cancelled[3] - (*before)[1];
+  std::printf("source_return: channel 0 off in period %lld, channel 2 a plain source again in period %lld, "
+              "%lld tokens held, cancelled outputs after the return %lld and %lld\n",
+              (long long)short_off, (long long)plain_on, (long long)bench.counts.held_tokens,
+              (long long)returned_first, (long long)returned_second);
+  require("source_return", {{"inactive pairing clear", bench.counts.clears[3]},
+                            {"token held over a disable", bench.counts.held_tokens},
+                            {"burst start of a source under an inactive pairing", bench.counts.inactive_starts},
+                            {"cancelled output of channel 1 after its source returned", returned_first},
+                            {"cancelled output of channel 3 after its source returned", returned_second}});
+}
+
 // Case: retunes of the victim and of the source clear the taps at the victim's next compute
 void case_retune(Bench& bench) {
   const int64_t from = 300;
@@ -1520,6 +1703,7 @@ const std::map<std::string, std::function<void(Bench&)>> kCases = {
     {"random", case_random},     {"slips", case_slips},       {"replay", case_replay},
     {"silent", case_silent},     {"headroom", case_headroom}, {"saturation", case_saturation},
     {"shared", case_shared},     {"own_source", case_own_source}, {"source_victim", case_source_victim},
+    {"ring_age", case_ring_age}, {"source_return", case_source_return},
     {"retune", case_retune},     {"antennas", case_antennas}, {"settings", case_settings},
     {"reset", case_reset},       {"off", case_off},           {"warmup", case_warmup},
 };

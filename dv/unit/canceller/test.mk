@@ -9,7 +9,7 @@ CANCELLER_CHECKS := formal/lrx_canceller_check.sv formal/lrx_canceller_bind.sv
 CANCELLER_MODEL := $(addprefix $(CURDIR)/dv/model/,lrx_canceller.cpp lrx_common.cpp lrx_frontend.cpp \
   lrx_burst_detect.cpp)
 CANCELLER_CASES := random slips replay silent headroom saturation shared own_source source_victim retune \
-  antennas settings warmup reset off
+  antennas settings warmup reset off ring_age source_return
 CANCELLER_SEEDS := 1 2
 
 # In make test COVERAGE=1 every case runs in the plain build, and
