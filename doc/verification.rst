@@ -3139,6 +3139,14 @@ interference canceller. ``make float-canceller-study`` runs
 target and not a test, and its figures are not limits. The run behind the
 figures below took 18 minutes on two cores of the shared 8-core machine, and
 an earlier run without the first rule at ``FAST`` 4 gave the same figures.
+The figures come from a run of the float model before three changes that the
+design review of the specification brought: the acquisition holds the slow
+step for 16 computes after it ends, the rise detector's floor follows the
+short average during the warm-up, and a pairing that is not active keeps its
+taps clear. The float model has them now and agrees with the bit-true model
+in ``test-model``, but the study was not run again with them. They act only
+right after an acquisition, an enable and a pairing change, which the study's
+streams pass once each.
 ``make test-canceller_smoke`` is a test of 7 seconds on one core: two victim
 bursts at 42 dB with the source 25 kHz above, which must stay within 1.5 times
 the SER with no source, below a third of the SER without cancellation, and

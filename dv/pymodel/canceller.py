@@ -44,6 +44,7 @@ LEAK_LIMIT = 2 ** 20 - 1
 LM_MIN, LM_MAX = -2 ** 15, 2 ** 15 - 1
 ES_LIMIT = 2 ** 23
 BLOCK = 16
+ACQUIRE_HOLD = 16
 
 
 @dataclass
@@ -156,7 +157,11 @@ class RiseDetector:
                 continue
             p = log_power(x, e)
             self.short[a] += ((p << 4) - self.short[a]) >> 2
-            self.slow[a] += (self.short[a] - self.slow[a]) >> 6
+            # during the warm-up the floor follows the short average
+            if self.count[a] < cfg.rise_warmup:
+                self.slow[a] = self.short[a]
+            else:
+                self.slow[a] += (self.short[a] - self.slow[a]) >> 6
             # count is the samples since the enable before this one
             if self.count[a] >= cfg.rise_warmup and (self.short[a] >> 4) > (self.slow[a] >> 4) + cfg.rise_delta:
                 rise = True
@@ -202,6 +207,7 @@ class Canceller:
         self.start_ready = 0
         self.applied = 0
         self.retune = False
+        self.acquire_hold = 0
         self.updates = 0
         self.norm_log = []
 
@@ -236,11 +242,13 @@ class Canceller:
                 entries.append((j, token))
         return entries
 
-    def compute(self, c, x, ex, slow_state, dinc, active=True):
+    def compute(self, c, x, ex, slow_state, dinc, active=True, acquiring=False):
         """The compute of period c on the delayed sample x (complex mantissas) with exponents ex.
 
         `slow_state` is the victim's squelch or frame sync activity as the step rule reads it,
         `dinc` is inc[source] - inc[victim] and `active` whether the pairing is active.
+        `acquiring` is the victim's acquisition flag, which holds the slow step for 16 more
+        computes; a driver may also fold it into `slow_state`, without the hold.
         Returns one Output per antenna.
         """
         cfg = self.cfg
@@ -249,14 +257,20 @@ class Canceller:
         if self.retune:
             self.clear_taps()
             self.retune = False
-        if self.start_toggle != self.applied and (c - self.start_ready) % PERIOD_MOD < 128:
+        if not active:
+            # an inactive pairing keeps its taps clear and follows the source's toggle
+            self.clear_taps()
+            self.applied = self.start_toggle
+        elif self.start_toggle != self.applied and (c - self.start_ready) % PERIOD_MOD < 128:
             self.clear_taps()
             self.applied = self.start_toggle
         entries = self.usable(n, c) if active else []
         if m % BLOCK == 0 or self.first:
             self.cancelled = [active and ex[a] < EXP_MAX and bool(entries) for a in range(self.antennas)]
             self.first = False
-        step = cfg.slow if (slow_state or self.rise.hold > 0) else cfg.fast
+        acquisition = acquiring or self.acquire_hold > 0
+        self.acquire_hold = ACQUIRE_HOLD if acquiring else max(self.acquire_hold - 1, 0)
+        step = cfg.slow if (slow_state or acquisition or self.rise.hold > 0) else cfg.fast
         turn = self.phi / PHASE_MOD
         r = complex(math.cos(2 * math.pi * turn), math.sin(2 * math.pi * turn))
         outputs = []

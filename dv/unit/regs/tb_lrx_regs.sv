@@ -360,8 +360,8 @@ module tb_lrx_regs;
     end
     check(!backend_cfg.erasure_enable && backend_cfg.erasure_threshold == 4'd2
           && backend_cfg.erasure_max == 3'd4, {"erasure settings at the outputs ", when});
-    check(backend_cfg.cancel_fast == 5'd5 && backend_cfg.cancel_slow == 5'd10,
-          $sformatf("canceller steps %0d and %0d at the outputs %s, expected 5 and 10",
+    check(backend_cfg.cancel_fast == 5'd4 && backend_cfg.cancel_slow == 5'd10,
+          $sformatf("canceller steps %0d and %0d at the outputs %s, expected 4 and 10",
                     backend_cfg.cancel_fast, backend_cfg.cancel_slow, when));
     check(backend_cfg.cancel_enable == '0 && backend_cfg.cancel_source == '0
           && backend_cfg.retune == '0, {"canceller enables, sources or retune set ", when});
