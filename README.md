@@ -75,6 +75,18 @@ in both models and in the tests. The ID register reads revision 3. With
 erasure decoding disabled, the reset value, the block behaves as release 1.1,
 and every test of release 1.1 passes.
 
+Since release 1.2 the third item of the later work, the adjacent-channel
+interference canceller, has been built in the timing unit, frame sync,
+register block and a new back-end unit, in both models and in the tests
+(unit testbench, five back-end tests and end-to-end cases), after a float
+study that fixed its settings and a review of its specification. With
+cancellation disabled on every channel, the reset value, the block behaves as
+release 1.2 and every test of release 1.2 passes. The ERASURE_CTRL reset
+values are now the recommended setting, THRESHOLD 2 and MAX 4. The
+canceller's statistical targets, its sign-off runs and release 1.3 are not
+done yet (Known issues document), so the release statements and figures
+below are those of release 1.2 unless a row says otherwise.
+
 Every statistical target is measured in four modes: one antenna and both
 antennas, each with erasure decoding off (in `make test`, except the
 2,000-byte loads) and with it enabled at the recommended setting, THRESHOLD 2
