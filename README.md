@@ -171,6 +171,22 @@ decoding).
 | Same received streams with erasure decoding off and on, every codeword compared | identical except errata corrections and counted conflicts, each equal to the bit-true model (6 errata corrections and 3 conflicts in `backend_erasure`) | `make test-backend_erasure`, `make test-backend_erasure_noisy` |
 | RS decoder against the bit-true model and reedsolo | every result field equal on 8,940 jobs, 626 errata corrections and 173 conflicts among them | `make test-rs_decoder` |
 
+### Interference canceller
+
+The float study's figures fix the canceller's settings, and the float
+model's own target at L1 is met. The RTL targets with cancellation enabled
+(Verification document, section Canceller float study) are not measured yet.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Source pulse's emission into the adjacent channel (root-raised-cosine cut to 6 symbols, no window) | figure | -52.4 dBc on both sides | `make float-canceller-study` (outside CI) |
+| L1, source level for a victim SER of 1e-1 at its 1e-2 point, without cancellation | figure | 39.9 dB (+25 kHz), 39.8 dB (-25 kHz) above the victim | `make float-canceller-study` (outside CI) |
+| Float model's victim SER at L1 with cancellation, against no source, 27,760 symbols a side | at most 1.5 x | 1.14 x (+25 kHz), 1.12 x (-25 kHz) | `make float-canceller-study` (outside CI) |
+| Convergence with FAST 4 to within 1 dB of the floor | figure | 720 to 800 symbols at L1, about 1,350 at L1 + 8 dB | `make float-canceller-study` (outside CI) |
+| Float canceller against the bit-true one on one stream | within 30 dB of the leakage | 46 dB (two antennas) and 41 dB (one antenna) below the leakage, every exponent and step decision equal | `make test-model` |
+| Canceller unit against the bit-true model, every output | equal | 17 cases on two seeds, every output equal | `make test-canceller` |
+| Same victim streams with cancellation off and on, every record against the model | figure | payload symbols wrong 289 off, 8 on; the L1 + 10 dB victims lost off and received on | `make test-backend_cancel` |
+
 ## Documents
 
 | Document | Content |
