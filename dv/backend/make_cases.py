@@ -1387,6 +1387,41 @@ def scenario_cancel_pairs(fields, plan):
     plan.config["expect_reference_records"] = f"{frames * NUM_CHANNELS // 2}"
 
 
+def scenario_cancel_accuracy(fields, plan):
+    """Eight pairs on all sixteen channels, sources at L1 on either side. In every round each source sends
+    a frame, and `settle` symbols after its start the victim sends a frame at its own 1e-2 point, offset
+    +-500 Hz in turn on each side. The next round starts `gap` symbols after the last source frame."""
+    reference = cancel_setup(fields, plan)
+    l1 = source_levels(fields)
+    point = read_ser_point()
+    offset = float(point.get("offset_hz", 500))
+    length = int(fields["length"])
+    lead = parse_range(fields["lead"])
+    settle = int(fields["settle"])
+    gap = int(fields["gap"])
+    frame = fg.frame_symbol_count(length)
+    plan.config["payload_check"] = "accuracy"
+    plan.config["float_ser"] = fields["float_ser"]
+    plan.enable = (1 << NUM_CHANNELS) - 1
+    rng = plan.rng
+    sign = {1: 1.0, -1: 1.0}
+    slots = [int(rng.integers(lead[0], lead[1] + 1)) for _ in range(NUM_CHANNELS // 2)]
+    for _ in range(int(fields["rounds"])):
+        for pair in range(NUM_CHANNELS // 2):
+            victim, source = (2 * pair, 2 * pair + 1) if pair % 2 == 0 else (2 * pair + 1, 2 * pair)
+            side = source - victim
+            slot = slots[pair]
+            if (victim, source) in plan.pairs:
+                plan.add_wide_frame(source, slot, symbols_to_length(settle + frame + 20), reference + l1[side],
+                                    source=True, role="source", level=l1[side])
+            else:
+                source_frame(plan, victim, source, slot, settle + frame + 20, l1[side])
+            plan.add_wide_frame(victim, slot + settle, length, reference, role="victim", level=l1[side],
+                                offset_hz=sign[side] * offset, parity=fields["parity"], check="optional")
+            sign[side] = -sign[side]
+            slots[pair] = slot + settle + frame + 20 + gap
+
+
 def scenario_seed(name, fields, part):
     """The seed of a scenario, or of one part of a scenario split over seeds=low:high."""
     if "seeds" not in fields:
@@ -1648,6 +1683,7 @@ SCENARIO_BUILDERS = {
     "cancel_silent": scenario_cancel_silent,
     "cancel_retune": scenario_cancel_retune,
     "cancel_pairs": scenario_cancel_pairs,
+    "cancel_accuracy": scenario_cancel_accuracy,
 }
 
 
