@@ -1526,6 +1526,42 @@ under a load of five to eight. In the plain build they took 82, 20, 30, 23 and
 cancellation on in the coverage build would cost more than its two runs in
 the coverage build.
 
+Canceller accuracy
+------------------
+
+``make test-backend_cancel_accuracy`` measures a victim's symbol error rate
+with cancellation, on one antenna and outside CI. Its scenario
+``cancel_accuracy`` runs eight pairs on all sixteen channels at the full
+boundary rate (640 cycles a period), the sources at L1 above and below their
+victims in turn. Each pair runs three rounds. In a round the source sends a
+frame, and 1,000 symbols after its start the victim sends a 996-byte frame at
+16.74 dB with random parity, offset +500 or -500 Hz in turn on each side and
+at a random timing phase, as in ``backend_accuracy``. ``CANCEL_STEP`` is
+``FAST`` 4 and ``SLOW`` 10, as in the float study, where the canceller came
+within 1 dB of its floor 720 to 800 symbols after the source's start. Every
+record is compared with the bit-true model as in the other tests.
+``dv/backend/check_cancel_accuracy.py`` then counts the errors of the failed
+codewords as ``backend_accuracy`` does, separately for the sources above and
+below, and holds each rate to at most 1.2 times the float model's rate with
+cancellation. That rate is the float study's (section Canceller float study),
+because the float model was not run on these streams. The check also prints
+the bit-true model's errors over every payload symbol of the same frames.
+
+=========================  ==========================  ==========================
+Figure                     Source +25 kHz              Source -25 kHz
+=========================  ==========================  ==========================
+Victim frames, records     12, 12                      12, 12
+RTL symbol error rate      1.13e-2 (338 of 29,835)     1.05e-2 (264 of 25,194)
+Float model, float study   1.11e-2                     1.10e-2
+Ratio (at most 1.2)        1.02, met                   0.95, met
+Bit-true model, every      1.15e-2 (375 of 32,652)     1.08e-2 (351 of 32,652)
+payload symbol
+=========================  ==========================  ==========================
+
+The run took 1,203 processor seconds (24 minutes on the wall clock under a
+load of about 17) for 29.4 million cycles. The 13 victim codewords that did
+not fail decoded to other data, as random parity makes them do.
+
 Cost of the back-end tests
 --------------------------
 
