@@ -261,11 +261,14 @@ Interference canceller
 ======================
 
 The adjacent-channel interference canceller is built in every unit it
-touches, both models and the tests. Its statistical targets with
-cancellation enabled (accuracy against the float model at L1, the silent
-source, acquisition with the source present, latency and load with eight
-pairs), its fault-table rows and its sign-off runs are not done yet, and
-release 1.3 is not made. These limits come from its design (Design
+touches, both models and the tests. Of its statistical targets with
+cancellation enabled, the accuracy against the float model at L1 is met with
+one antenna (``make test-backend_cancel_accuracy``, 1.02 x and 0.95 x). Not
+measured yet: the accuracy with two antennas, the silent source, acquisition
+with the source present and noise-only windows, latency and load with eight
+pairs. Its eight fault-table rows are run (six killed, M57 proved
+equivalent, M53 waived). The sign-off runs (synthesis with the final RTL,
+layout, both equivalence proofs, gate level) and release 1.3 are not done. These limits come from its design (Design
 specification, section Adjacent-channel interference canceller):
 
 .. list-table::

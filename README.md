@@ -174,8 +174,9 @@ decoding).
 ### Interference canceller
 
 The float study's figures fix the canceller's settings, and the float
-model's own target at L1 is met. The RTL targets with cancellation enabled
-(Verification document, section Canceller float study) are not measured yet.
+model's own target at L1 is met. Of the RTL targets with cancellation
+enabled, only the accuracy with one antenna is measured so far (Verification
+document, sections Canceller float study and Canceller accuracy).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -183,6 +184,7 @@ model's own target at L1 is met. The RTL targets with cancellation enabled
 | L1, source level for a victim SER of 1e-1 at its 1e-2 point, without cancellation | figure | 39.9 dB (+25 kHz), 39.8 dB (-25 kHz) above the victim | `make float-canceller-study` (outside CI) |
 | Float model's victim SER at L1 with cancellation, against no source, 27,760 symbols a side | at most 1.5 x | 1.14 x (+25 kHz), 1.12 x (-25 kHz) | `make float-canceller-study` (outside CI) |
 | Convergence with FAST 4 to within 1 dB of the floor | figure | 720 to 800 symbols at L1, about 1,350 at L1 + 8 dB | `make float-canceller-study` (outside CI) |
+| RTL victim SER at L1 with cancellation, one antenna, against the float model's, at least 2 x 10^4 symbols a side (outside CI) | at most 1.2 x | 1.13e-2 against 1.11e-2 (1.02 x, 29,835 symbols, +25 kHz), 1.05e-2 against 1.10e-2 (0.95 x, 25,194 symbols, -25 kHz) | `make test-backend_cancel_accuracy` |
 | Float canceller against the bit-true one on one stream | within 30 dB of the leakage | 46 dB (two antennas) and 41 dB (one antenna) below the leakage, every exponent and step decision equal | `make test-model` |
 | Canceller unit against the bit-true model, every output | equal | 17 cases on two seeds, every output equal | `make test-canceller` |
 | Same victim streams with cancellation off and on, every record against the model | figure | payload symbols wrong 289 off, 8 on; the L1 + 10 dB victims lost off and received on | `make test-backend_cancel` |
