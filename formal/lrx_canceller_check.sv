@@ -260,16 +260,17 @@ module lrx_canceller_check
 `ifdef FORMAL
   always_comb begin
     if (i_rst_n) begin
-      assert (settings_ok);
-      assert (bypass_ok);
-      assert (first_zero_ok);
-      assert (passed_ok);
-      assert (delay_owner_ok);
-      assert (ring_owner_ok);
-      assert (tap_read_owner_ok);
-      assert (tap_write_owner_ok);
-      cover (passed_check);
-      cover (i_ring_read);
+      settings_latched_a : assert (settings_ok);
+      bypass_a : assert (bypass_ok);
+      first_output_zero_a : assert (first_zero_ok);
+      passed_block_exact_a : assert (passed_ok);
+      delay_owner_a : assert (delay_owner_ok);
+      ring_owner_a : assert (ring_owner_ok);
+      tap_read_owner_a : assert (tap_read_owner_ok);
+      tap_write_owner_a : assert (tap_write_owner_ok);
+      passed_block_c : cover (passed_check);
+      ring_read_c : cover (i_ring_read);
+      tap_write_overlap_c :
       cover (i_tap_write && job_age_r[0] <= AGE_W'(TAP_WRITE_LAST - BOUNDARY_MIN_SPACING));
     end
   end
