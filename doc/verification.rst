@@ -1581,6 +1581,11 @@ Counts                          Each case prints what it exercised and fails
                                 when a count it was written for is zero.
 ==============================  ==============================================
 
+The bench also binds the checker of the canceller proof (Formal proofs
+document, section Interference canceller) into the unit, so its concurrent
+assertions watch the same bypass and isolation properties on every channel
+and delay line position in every case.
+
 With the canceller RTL of commit 54a2985 and the model of commit c3c21da,
 13 of the 15 cases pass on seeds 1 and 2. The 30 runs take 27 s on one core
 without the build. ``cover-canceller``, every case once in the coverage
