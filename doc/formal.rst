@@ -28,8 +28,9 @@ about later cycles, and a proof that ends undecided counts as a failure.
 Results
 =======
 
-Every job uses the ``smtbmc`` engine, with the solver given in the table. A
-proof and its cover job read one prepared model. The Yosys script of each
+Every job uses the ``smtbmc`` engine, with the solver given in the table,
+except ``lrx_canceller_paths``, which uses ABC's PDR. A proof and its cover
+job read one prepared model. The Yosys script of each
 shared model (reading the sources, the cut points, ``prep``, flattening and
 splitting) is ``formal/models/<model>.ys``. ``make`` runs it once into
 ``build/formal/models/<model>.il`` before the first job that needs it, and the
@@ -103,6 +104,13 @@ Job                             Unit and size                 Kind     Solver   
                                 results and Berlekamp-Massey
                                 updates free
 ``lrx_rs_selection_cover``      same                          cover    Yices     27     reached  24 s    6 s
+``lrx_canceller_paths``         ``lrx_canceller``, one        full     ABC PDR   n/a    pass     n/a     5 s
+                                watched word per RAM,
+                                leakage cut
+``lrx_canceller_output``        same                          bounded  Bitwuzla  48     pass     n/a     139 s
+``lrx_canceller_tap_read``      same                          bounded  Bitwuzla  44     pass     n/a     246 s
+``lrx_canceller_tap_write``     same                          bounded  Bitwuzla  48     pass     n/a     122 s
+``lrx_canceller_cover``         same                          cover    Bitwuzla  50     reached  n/a     82 s
 ==============================  ============================  =======  ========  =====  =======  ======  ======
 
 ==========================  ======================================================  =========
@@ -116,6 +124,7 @@ Model                       Read by                                             
 ``lrx_rs_selection``        ``lrx_rs_selection``, ``lrx_rs_selection_cover``        4 s
 ``lrx_job_queue``           ``lrx_job_queue``, ``lrx_job_queue_cover``              1 s
 ``lrx_dma_axi``             ``lrx_dma_axi``, ``lrx_dma_axi_cover``                  1 s
+``lrx_canceller``           the five ``lrx_canceller_*`` jobs                       5 s
 ==========================  ======================================================  =========
 
 Preparing a DMA or payload model takes about 6 s of processor time, and before
@@ -928,6 +937,146 @@ errata decode finishing with the errors-only one, which the decoder's own
 assertion ``a_errata_in_time`` checks in simulation), the cycle counts, and
 that every job is answered in the end.
 
+Interference canceller
+======================
+
+This proof covers the parts of ``lrx_canceller`` that must hold whatever the
+arithmetic does: which samples leave unchanged, what a victim sends before it
+has computed anything, and that a compute touches only its own victim's delay
+line and taps and its own source's ring (Design specification, section
+Adjacent-channel interference canceller). The leakage and the tap updates are
+left to the unit testbench.
+
+``formal/lrx_canceller_formal.sv`` drives the whole unit from free inputs:
+enables, cancellation settings and sources, steps, phase increments, retunes,
+symbol tokens, the acquisition and frame flags, reference reads, and resets
+after the first cycle. Samples are at least 40 cycles apart, and a channel's
+samples carry consecutive periods from its enable on. While any channel is a
+victim the boundary keeps a channel's samples 640 cycles apart, and the
+harness asks for only 45, the length of one compute, so that a bounded search
+sees two computes of one victim. Every trace of the real environment is
+therefore also a trace of the harness.
+
+The delay line, the symbol ring and the tap RAM are replaced by
+``formal/lrx_canceller_ram_watch.sv``. Each copy keeps the word of one
+address, chosen freely in the first cycle and then held, and returns a free
+word for every other read. The checker ``formal/lrx_canceller_check.sv``
+follows the watched delay line word, so its output properties hold for every
+channel and position. The model script also cuts the leakage that each
+antenna's datapath subtracts (``lm_re_r`` and ``lm_im_r`` in
+``lrx_canceller_lms``), so the removed part is free in every cycle.
+
+==========================  ==========================================================
+Property                    Check
+==========================  ==========================================================
+``settings_latched_a``      ``o_victim`` equals the cancellation enables latched at
+                            each channel's rising enable, cleared while the channel
+                            is disabled
+``bypass_a``                ``o_valid`` equals ``i_valid``, every output keeps its
+                            channel and period, and a channel that is not a victim
+                            leaves with its lanes unchanged in the same cycle
+``first_output_zero_a``     A victim's output before its first compute since the
+                            enable is zero on both lanes
+``passed_block_exact_a``    In a block decided while the pairing was inactive, the
+                            output equals the input of D periods before, or zero if
+                            that period was not written since the enable
+``delay_owner_a``           The delay line is written and read only in the cycle
+                            after a victim's sample arrives, at that victim's channel
+``ring_owner_a``            The ring is read only in cycles 1 to 13 of a compute
+                            whose pairing is active, in its source's ring
+``tap_read_owner_a``        Taps are read only in cycles 3 to 41 of a compute whose
+                            pairing is active, in that victim's taps
+``tap_write_owner_a``       Taps are written only in cycles 32 to 44 of a compute
+                            whose pairing is active and whose victim was not
+                            disabled since, in that victim's taps
+==========================  ==========================================================
+
+The cycles count from the sample's arrival. The checker follows the last two
+computes, because a compute starts 40 cycles after the previous one at the
+earliest while the previous one still writes its taps.
+
+All five jobs read one model. Each proof job removes the assertions that
+another job proves (``chformal -remove`` in its script), so the solver sees
+only the logic its own properties read. The times were taken with ``make
+formal-<job>``, two jobs at a time, with the model (5 s) already built. The
+load average was 4 to 7, except for ``lrx_canceller_tap_read``, which ran
+under 15 to 18 and took 471 s of wall-clock time.
+
+=============================  ====================================  =======  ========  =====  =======  =========
+Job                            Properties                            Kind     Solver    Depth  Result   Processor
+=============================  ====================================  =======  ========  =====  =======  =========
+``lrx_canceller_paths``        settings, bypass, delay line and      full     ABC PDR   n/a    pass     5 s
+                               ring owners
+``lrx_canceller_output``       first output zero, passed block       bounded  Bitwuzla  48     pass     139 s
+``lrx_canceller_tap_read``     tap reads                             bounded  Bitwuzla  44     pass     246 s
+``lrx_canceller_tap_write``    tap writes                            bounded  Bitwuzla  48     pass     121 s
+``lrx_canceller_cover``        the three cover points below          cover    Bitwuzla  50     reached  82 s
+=============================  ====================================  =======  ========  =====  =======  =========
+
+PDR converges on the four properties of ``lrx_canceller_paths`` by frame 15.
+It did not close the other four in a few minutes (on the first output alone
+it had reached frame 7 after 64 s), and a k-induction of depth 20 failed its
+induction step on the tap write check. Closing them would
+take the whole compute schedule, from the ring reads to the last tap write, as
+invariants of the harness, so they are bounded. The first victim sample can
+arrive in cycle 2 (the reset is in cycle 0 and the settings are latched in
+cycle 1). Its compute can write its last tap in cycle 46, and the victim's next
+sample, 45 cycles later, arrives in cycle 47, where its output is checked.
+Depth 48 covers all of that, as well as the computes of other victims that
+start 40 cycles after the first. The tap read job stops at depth 44, after
+the first compute's last read in cycle 43. At depth 48 it took 254 s, too
+close to the five minutes we allow a job. Yices took 206 s at depth 46 in one
+run, but more than five minutes at depth 44 in another under a load average
+of 16, while Bitwuzla adds about 10 s a step from step 40 on. The reads of
+two computes never meet, because a compute's last read is in its cycle 41 and
+the next compute reads first in its own cycle 3, so depth 44 still sees the
+reads of a whole compute and a next sample arriving in cycle 42.
+
+==========================================================  =====
+Cover point                                                 Cycle
+==========================================================  =====
+Ring read of a compute                                      3
+Tap write of a compute after the next compute has started   43
+Output of a passed block checked against the delay line     47
+==========================================================  =====
+
+Four one-line faults, made in a copy of the RTL, were each found:
+
+=================================================  ==============================================
+Fault                                              Found by
+=================================================  ==============================================
+The stored output leaves before the first compute  ``lrx_canceller_output``, step 2, in 2 s
+The ring read at the victim's own channel          ``lrx_canceller_paths``, frame 3, in 4 s
+The delay line read without the fill check         ``lrx_canceller_output``, step 47, in 134 s
+A tap write without the victim's keep flag         ``lrx_canceller_tap_write``, step 34, in 51 s
+=================================================  ==============================================
+
+Two failures of the first version of the harness were harness errors, not
+faults of the RTL:
+
+* The stand-in kept its watched address in a register that only loaded
+  itself. The optimizer folded it to x, and the proof turns x into a value
+  that is free in every cycle, so the checker watched one channel at a
+  victim's first sample and another at its second and saw a stored output
+  where it expected the first zero (step 42). The address is now taken from a
+  free wire in the first cycle and held.
+* With a victim's samples only 40 cycles apart, a compute started before the
+  victim was disabled wrote its last tap after the victim had been enabled
+  again and its next sample had arrived (step 43). The boundary's 640-cycle
+  rule excludes this, and the harness now keeps 45 cycles.
+
+The proof does not reach a filled delay line, because 47 samples of one
+victim take more than 2,000 cycles even at the harness's spacing. The passed
+block property is therefore only checked against periods not written since
+the enable, where the unit must send zero whatever the RAM holds. Ring and
+tap contents are free and the leakage is cut, so the leakage, the updates,
+saturation and the reference flags are not checked, nor is the exact bypass
+of a filled delay line. These are covered by the simulation twin and the
+unit testbench. The concurrent twin of every property above is bound into
+the unit testbench (``make test-canceller``) with a reference of every channel
+and position, and runs there against the bit-true model with full delay
+lines and real taps.
+
 Simulation twins
 ================
 
@@ -1006,3 +1155,6 @@ and leave overrun closes and dropped results to the simulation twin. The DMA
 ring properties are bounded, use two channels at most, fixed ring settings with
 two channels and records of one data beat, and the buffer contents, the header
 fields and the order rules between final and mid-frame bursts are not proved.
+The canceller's output and tap properties are bounded, never reach a filled
+delay line and leave the arithmetic to the unit testbench (section
+Interference canceller).
