@@ -1809,6 +1809,11 @@ ring age dropped and counts the computes that they would have served (108 on
 either seed), and from the first block without a usable symbol every output
 of the victim must equal its delayed input.
 
+The bench also binds the checker of the canceller proof (Formal proofs
+document, section Interference canceller) into the unit, so its concurrent
+assertions watch the same bypass and isolation properties on every channel
+and delay line position in every case.
+
 In ``source_return`` two pairings go inactive and active again after their
 victims learned their taps. Channel 0, the source of channel 1, is disabled
 between its own sample and that of channel 1 and enabled again before the
