@@ -51,7 +51,9 @@ std::string CaseFile::load(const std::string &path) {
       } else if (key == "adc_words") {
         line >> adc_words;
       } else if (key == "reset_word") {
-        line >> reset_word;
+        uint64_t word = 0;
+        line >> word;
+        if (word) reset_words.push_back(word);
       } else if (key == "reset_cycles") {
         line >> reset_cycles;
       } else if (key == "enable_word") {
@@ -87,6 +89,13 @@ std::string CaseFile::load(const std::string &path) {
         if (values.count("errata_mask")) frame.errata_mask = uint16_t(std::stoul(values.at("errata_mask")));
         if (values.count("conflict_mask")) frame.conflict_mask = uint16_t(std::stoul(values.at("conflict_mask")));
         if (values.count("corrected")) frame.corrected = std::stoi(values.at("corrected"));
+        if (values.count("cancel")) {
+          frame.cancel = values.at("cancel");
+          if (frame.cancel != "cancelled" && frame.cancel != "uncancelled") {
+            return path + ":" + std::to_string(number) + ": unknown cancel " + frame.cancel;
+          }
+        }
+        if (values.count("needs_cancel")) frame.needs_cancel = values.at("needs_cancel") == "1";
         if (values.count("mask")) {
           frame.mask = std::stoi(values.at("mask"));
           frame.power_zero[0] = values.at("power_a_zero") == "1";
@@ -110,6 +119,18 @@ std::string CaseFile::load(const std::string &path) {
           frame.power_zero[1] = true;
         }
         frames.push_back(frame);
+      } else if (key == "victim") {
+        CaseVictim victim;
+        line >> victim.channel;
+        auto values = pairs(line);
+        victim.source = std::stoi(values.at("source"));
+        if (values.count("phases")) {
+          victim.phases = 0;
+          std::istringstream list(values.at("phases"));
+          std::string phase;
+          while (std::getline(list, phase, ',')) victim.phases |= 1u << std::stoi(phase);
+        }
+        victims.push_back(victim);
       } else if (key == "register") {
         std::string register_name;
         std::string value;

@@ -50,15 +50,27 @@ struct CaseFrame {
   int shift_high = 0;
   bool has_floor_difference = false;
   int floor_difference = 0;      // B's floor less A's before the firing sample, in the model
+
+  // Interference canceller: "cancelled" on a victim whose source burst is
+  // established, "uncancelled" on a channel that is not yet a victim while its
+  // source transmits, empty elsewhere
+  std::string cancel;
+  bool needs_cancel = false;  // must fail in the model without cancellation
 };
 
 // A register write or a host action at an ADC word boundary
 struct CaseEvent {
   uint64_t word = 0;
-  std::string action;  // disable, enable, retune, hold, free, freeze, thaw, antennas or erasure
+  std::string action;  // disable, enable, retune, hold, free, freeze, thaw, antennas, erasure or cancel
   int channel = 0;
   uint32_t phase_increment = 0;
-  uint32_t value = 0;  // ANT_ENABLE of an antennas event, ERASURE_CTRL of an erasure event
+  uint32_t value = 0;  // ANT_ENABLE, ERASURE_CTRL or the channel's CANCEL_CTRL
+};
+
+struct CaseVictim {
+  int channel = 0;
+  int source = 0;
+  uint32_t phases = ~0u;  // bit n set: a victim from its enable in phase n
 };
 
 struct CaseFile {
@@ -70,7 +82,8 @@ struct CaseFile {
   bool reference_antenna_a = false;
   bool reference_frames = false;
   uint64_t adc_words = 0;
-  uint64_t reset_word = 0;
+  // Words at which the block is reset, each starting a new phase
+  std::vector<uint64_t> reset_words;
   int reset_cycles = 0;
   // First word of each phase with the channels enabled, counted from the
   // phase's first word. At 0 they are enabled once the configuration is written.
@@ -81,6 +94,9 @@ struct CaseFile {
   std::vector<CaseFrame> frames;
   std::vector<std::pair<std::string, uint32_t>> registers;
   std::vector<CaseEvent> events;
+  // Victims of the canceller and their sources, written to CANCEL_CTRL
+  // before the channels are enabled in the phases listed
+  std::vector<CaseVictim> victims;
 
   // Returns an empty string or what was wrong
   std::string load(const std::string &path);

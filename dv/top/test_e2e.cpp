@@ -37,6 +37,11 @@ constexpr int kPowerTolerance = 64;
 // word 600*q - 26098.5 (Design specification, section Front end)
 constexpr double kMatchedFilterWord = 26098.5;
 constexpr uint64_t kMatchedFilterCycles = 174;
+// One output period, 600 words at 7 words in 100 cycles, rounded up
+constexpr uint64_t kPeriodCycles = 8572;
+// Periods by which a victim's samples are delayed before its matched filter
+// (Interface specification, section Interference canceller settings)
+constexpr int kCancelDelay = 48;
 constexpr int kSamplesPerSymbol = 4;
 
 // Frame accounting bound (Interface specification, section Frame
@@ -52,6 +57,9 @@ constexpr uint64_t kStallTimes = 12;
 // ERASURE_CTRL at reset: disabled, threshold 4, at most 5 candidates
 // (Interface specification, section Register map)
 constexpr uint32_t kErasureCtrlReset = 0x540;
+// CANCEL_STEP at reset: FAST 5, SLOW 10 (Interface specification, section
+// Register map)
+constexpr uint32_t kCancelStepReset = 0x0A05;
 
 // Slow host: consumed slots are freed this long after they were read
 constexpr uint64_t kFreeDelay = 30000;
@@ -87,9 +95,11 @@ const char *header_field(int offset) {
 // Bit-true model of the whole chain, fed with every ADC word the block takes
 // and configured at the same word boundaries as the block. With antenna A
 // alone it sees zero words on B and keeps B disabled whatever is written.
+// Without cancellation it keeps every channel's CANCEL_CTRL at its reset value.
 class ChainModel {
  public:
-  explicit ChainModel(bool antenna_a_alone = false) : antenna_a_alone_(antenna_a_alone) {}
+  explicit ChainModel(bool antenna_a_alone = false, bool without_cancel = false)
+      : antenna_a_alone_(antenna_a_alone), without_cancel_(without_cancel) {}
 
   void reset(const CaseFile &cases) {
     frontend_.reset();
@@ -104,6 +114,8 @@ class ChainModel {
     backend_ = std::make_unique<lrx::Backend>(config);
     for (auto &floors : fire_floors_) floors.clear();
     set_antenna_enable(kAntEnableReset);
+    cancel_ = lrx::CancelConfig{};
+    set_cancel_step(kCancelStepReset);
   }
   bool set_register(const std::string &name, uint32_t value) {
     lrx::BurstDetectConfig &burst = backend_->burst_detect.config;
@@ -117,6 +129,7 @@ class ChainModel {
     else if (name == "SEARCH_LENGTH") backend_->frame_sync.search_length = int(value);
     else if (name == "ANT_ENABLE") set_antenna_enable(value);
     else if (name == "ERASURE_CTRL") backend_->set_erasure(lrx::ErasureConfig::from_register(value));
+    else if (name == "CANCEL_STEP") set_cancel_step(value);
     else return false;
     return true;
   }
@@ -128,7 +141,28 @@ class ChainModel {
     backend_->set_antenna_enable(fields);
   }
   void set_free(int channel, uint16_t index) { backend_->dma.set_free_index(channel, index); }
-  void set_phase_increment(int channel, uint32_t value) { frontend_.config.phase_increment[channel] = value; }
+  // A PHASE_INC write also retunes the canceller of the victims of which the
+  // channel is the victim or the source
+  void set_phase_increment(int channel, uint32_t value) {
+    frontend_.config.phase_increment[channel] = value;
+    cancel_.phase_increment[size_t(channel)] = value;
+    backend_->set_cancel(cancel_);
+    backend_->retune(channel);
+  }
+  void set_cancel_step(uint32_t value) {
+    cancel_.step_fast = int(value & LRX_CANCEL_STEP_FAST_MASK) >> LRX_CANCEL_STEP_FAST_SHIFT;
+    cancel_.step_slow = int(value & LRX_CANCEL_STEP_SLOW_MASK) >> LRX_CANCEL_STEP_SLOW_SHIFT;
+    backend_->set_cancel(cancel_);
+  }
+  // CANCEL_CTRL of one channel, taken by the canceller at the channel's next rising enable
+  void set_cancel_ctrl(int channel, uint32_t value) {
+    if (without_cancel_) return;
+    const uint16_t bit = uint16_t(1u << channel);
+    cancel_.enable = uint16_t((cancel_.enable & ~bit) | (value & LRX_CANCEL_CTRL_ENABLE_MASK ? bit : 0));
+    cancel_.source[size_t(channel)] = int(value & LRX_CANCEL_CTRL_SOURCE_MASK) >> LRX_CANCEL_CTRL_SOURCE_SHIFT;
+    backend_->set_cancel(cancel_);
+  }
+  uint16_t cancel_saturated() const { return backend_->canceller.saturated; }
   void set_enable(uint16_t mask) {
     frontend_.config.enable = mask;
     backend_->set_enable(mask);
@@ -163,6 +197,8 @@ class ChainModel {
   static constexpr uint32_t kAntEnableReset = 0x0000FFFFu;
 
   bool antenna_a_alone_ = false;
+  bool without_cancel_ = false;
+  lrx::CancelConfig cancel_;
   lrx::Frontend frontend_;
   std::unique_ptr<lrx::Backend> backend_;
   std::vector<lrx::CfSample> samples_;
@@ -174,7 +210,7 @@ uint32_t register_address(const std::string &name) {
       {"RAMP_DELTA", LRX_RAMP_DELTA},     {"SQUELCH_OPEN", LRX_SQUELCH_OPEN}, {"SQUELCH_CLOSE", LRX_SQUELCH_CLOSE},
       {"SQUELCH_HANG", LRX_SQUELCH_HANG}, {"BRIDGE_TIME", LRX_BRIDGE_TIME},   {"NOISE_SHIFT", LRX_NOISE_SHIFT},
       {"SYNC_THRESHOLD", LRX_SYNC_THRESHOLD}, {"SEARCH_LENGTH", LRX_SEARCH_LENGTH}, {"ANT_ENABLE", LRX_ANT_ENABLE},
-      {"ERASURE_CTRL", LRX_ERASURE_CTRL}};
+      {"ERASURE_CTRL", LRX_ERASURE_CTRL}, {"CANCEL_STEP", LRX_CANCEL_STEP}};
   auto found = addresses.find(name);
   return found == addresses.end() ? 0 : found->second;
 }
@@ -217,24 +253,30 @@ class E2eTest {
     memory_.set_data_stalls(data);
     memory_.set_response_stalls(response);
     memory_.set_error_rule([this](const AxiBurst &burst) { return error_wanted(burst); });
+    for (const CaseEvent &event : case_.events) cancel_case_ |= event.action == "cancel";
+    cancel_case_ |= !case_.victims.empty();
     adc_.set_observer([this](uint64_t cycle, const AdcWord &word) {
       model_.push(cycle, word);
       if (case_.reference_antenna_a || case_.reference_frames) reference_.push(cycle, word);
+      if (cancel_case_) uncancelled_.push(cycle, word);
     });
     host_.set_free_delay(kFreeDelay);
     host_.set_free_observer([this](int channel, uint16_t index) {
       model_.set_free(channel, index);
       reference_.set_free(channel, index);
+      uncancelled_.set_free(channel, index);
     });
     model_.reset(case_);
     reference_.reset(case_);
+    uncancelled_.reset(case_);
+    if (case_.reset_words.size() + 1 >= size_t(kPhases)) bench_.abort_run("case has more resets than the harness keeps phases");
     for (const auto &entry : case_.registers) {
       if (!register_address(entry.first)) bench_.abort_run("case sets unknown register " + entry.first);
     }
     for (const CaseEvent &event : case_.events) {
       const std::string &action = event.action;
       if (action != "disable" && action != "enable" && action != "retune" && action != "hold" && action != "free" &&
-          action != "freeze" && action != "thaw" && action != "antennas" && action != "erasure") {
+          action != "freeze" && action != "thaw" && action != "antennas" && action != "erasure" && action != "cancel") {
         bench_.abort_run("case has unknown event " + action);
       }
     }
@@ -244,11 +286,11 @@ class E2eTest {
     start();
     phase_ = 1;
     configure();
-    if (case_.reset_word) {
-      run_until_word(case_.reset_word);
+    for (uint64_t reset_word : case_.reset_words) {
+      run_until_word(reset_word);
       finish_phase();
       reset_in_traffic();
-      phase_ = 2;
+      phase_++;
       configure();
     }
     run_until_word(case_.adc_words);
@@ -309,12 +351,17 @@ class E2eTest {
     const uint64_t release = bench_.cycle();
     bench_.set_reset(false);
     // Two-antenna cases read ANT_ENABLE, which must be back at antenna A alone,
-    // and cases that enable erasure decoding read ERASURE_CTRL
+    // cases that enable erasure decoding read ERASURE_CTRL, and cases with
+    // victims read the first victim's CANCEL_CTRL, which must be clear again
     const bool antennas = !case_.adc_b_sha256.empty();
     bool erasure = false;
     for (const auto &entry : case_.registers) erasure |= entry.first == "ERASURE_CTRL";
-    const uint32_t address = erasure ? LRX_ERASURE_CTRL : antennas ? LRX_ANT_ENABLE : LRX_ID;
-    const uint32_t expected = erasure ? kErasureCtrlReset : antennas ? 0x0000FFFFu : 0x4C525803u;
+    uint32_t address = erasure ? LRX_ERASURE_CTRL : antennas ? LRX_ANT_ENABLE : LRX_ID;
+    uint32_t expected = erasure ? kErasureCtrlReset : antennas ? 0x0000FFFFu : 0x4C525803u;
+    if (!case_.victims.empty()) {
+      address = LRX_CANCEL_CTRL(uint32_t(case_.victims.front().channel));
+      expected = 0;
+    }
     auto first = apb_.submit(false, address);
     bench_.step();
     bench_.check(first->setup_cycle == release && adc_.last_word_cycle() == release,
@@ -348,6 +395,7 @@ class E2eTest {
       apb_.write_ok(register_address(entry.first), entry.second);
       model_.set_register(entry.first, entry.second);
       reference_.set_register(entry.first, entry.second);
+      uncancelled_.set_register(entry.first, entry.second);
     }
     ramp_delta_ = apb_.read_ok(LRX_RAMP_DELTA);
     uint32_t enable = 0;
@@ -356,6 +404,7 @@ class E2eTest {
       apb_.write_ok(LRX_PHASE_INC(channel.number), channel.phase_increment);
       model_.set_phase_increment(channel.number, channel.phase_increment);
       reference_.set_phase_increment(channel.number, channel.phase_increment);
+      uncancelled_.set_phase_increment(channel.number, channel.phase_increment);
       enable |= 1u << channel.number;
     }
     apb_.write_ok(LRX_IRQ_ENABLE, LRX_IRQ_STATUS_RECORDS_MASK | LRX_IRQ_STATUS_HEADER_ERROR_MASK |
@@ -363,6 +412,7 @@ class E2eTest {
     host_.enable_dma(true);
     model_.set_dma(true);
     reference_.set_dma(true);
+    uncancelled_.set_dma(true);
 
     // Floors tuned on the model depend on the word a channel starts on,
     // because the tuner's phase starts there, so such a case names that word
@@ -371,10 +421,23 @@ class E2eTest {
       if (adc_.words_sent() >= first_word) bench_.abort_run("configuration not written before the case's enable word");
       while (adc_.words_sent() < first_word) bench_.step();
     }
+    for (const CaseVictim &victim : case_.victims) {
+      if (!(victim.phases >> phase_ & 1)) continue;
+      const uint32_t value = LRX_CANCEL_CTRL_ENABLE_MASK | uint32_t(victim.source) << LRX_CANCEL_CTRL_SOURCE_SHIFT;
+      apb_.write_ok(LRX_CANCEL_CTRL(uint32_t(victim.channel)), value);
+      set_cancel_ctrl(victim.channel, value);
+    }
     write_between_words(LRX_CHAN_ENABLE, enable);
     model_.set_enable(uint16_t(enable));
     reference_.set_enable(uint16_t(enable));
+    uncancelled_.set_enable(uint16_t(enable));
     enable_ = enable;
+  }
+
+  void set_cancel_ctrl(int channel, uint32_t value) {
+    model_.set_cancel_ctrl(channel, value);
+    reference_.set_cancel_ctrl(channel, value);
+    uncancelled_.set_cancel_ctrl(channel, value);
   }
 
   void apply(const CaseEvent &event) {
@@ -398,18 +461,26 @@ class E2eTest {
       write_between_words(LRX_PHASE_INC(event.channel), event.phase_increment);
       model_.set_phase_increment(event.channel, event.phase_increment);
       reference_.set_phase_increment(event.channel, event.phase_increment);
+      uncancelled_.set_phase_increment(event.channel, event.phase_increment);
       return;
     }
     if (event.action == "antennas") {
       write_between_words(LRX_ANT_ENABLE, event.value);
       model_.set_antenna_enable(event.value);
       reference_.set_antenna_enable(event.value);
+      uncancelled_.set_antenna_enable(event.value);
       return;
     }
     if (event.action == "erasure") {
       write_between_words(LRX_ERASURE_CTRL, event.value);
       model_.set_register("ERASURE_CTRL", event.value);
       reference_.set_register("ERASURE_CTRL", event.value);
+      uncancelled_.set_register("ERASURE_CTRL", event.value);
+      return;
+    }
+    if (event.action == "cancel") {
+      write_between_words(LRX_CANCEL_CTRL(uint32_t(event.channel)), event.value);
+      set_cancel_ctrl(event.channel, event.value);
       return;
     }
     if (event.action == "enable") enable_ |= 1u << event.channel;
@@ -417,6 +488,7 @@ class E2eTest {
     write_between_words(LRX_CHAN_ENABLE, enable_);
     model_.set_enable(uint16_t(enable_));
     reference_.set_enable(uint16_t(enable_));
+    uncancelled_.set_enable(uint16_t(enable_));
   }
 
   void service() {
@@ -516,6 +588,93 @@ class E2eTest {
     // The same records from antenna A alone
     if (case_.reference_antenna_a) compare_with_model(reference_, "the model of antenna A alone");
     if (case_.reference_frames) compare_frames_with_antenna_a();
+    if (cancel_case_) check_cancellation();
+  }
+
+  // Record of the frame among the records of a model, or none
+  static const lrx::Record *model_record(const ChainModel &chain, const CaseFrame &frame) {
+    for (const lrx::Record &record : chain.records()) {
+      if (record.channel != frame.channel || record.bytes.size() < size_t(Host::kHeaderBytes)) continue;
+      const lrx::RecordHeader header = lrx::parse_record_header(record.bytes);
+      if (header.length == frame.length && header.frame_type == frame.frame_type &&
+          header.frame_sequence == frame.sequence) {
+        return &record;
+      }
+    }
+    return nullptr;
+  }
+
+  const Record *block_record(const CaseFrame &frame) const {
+    for (const Record &record : host_.records(frame.channel)) {
+      if (record.length == frame.length && record.frame_type == frame.frame_type &&
+          record.frame_sequence == frame.sequence) {
+        return &record;
+      }
+    }
+    return nullptr;
+  }
+
+  // A frame on a channel that is not yet a victim must give the record of the
+  // model without cancellation, byte for byte. A cancelled frame marked as
+  // needing the canceller must fail in that model: no record, a failed
+  // codeword or a payload that is not the one sent. The same frame's time
+  // stamp with cancellation off, where that model has a record of it, lies in
+  // the same output period or next to it.
+  void check_cancellation() {
+    int cancelled = 0, referenced = 0, needed = 0, failing = 0, uncancelled = 0, stamps = 0;
+    for (const CaseFrame &frame : case_.frames) {
+      if (frame.phase != phase_ || frame.cancel.empty()) continue;
+      const Record *found = block_record(frame);
+      const lrx::Record *without = model_record(uncancelled_, frame);
+      if (frame.cancel == "uncancelled") {
+        if (!found || !without) {
+          bench_.error("frame %d: %s has no record of the frame received before the channel became a victim",
+                       frame.id, found ? "the model without cancellation" : "the block");
+          continue;
+        }
+        std::vector<uint8_t> bytes(found->header.begin(), found->header.end());
+        bytes.insert(bytes.end(), found->payload.begin(), found->payload.end());
+        bench_.check(bytes == without->bytes && !(found->status & 0x40),
+                     "frame %d differs from the record of the model without cancellation (%s)", frame.id,
+                     found->describe().c_str());
+        uncancelled++;
+        continue;
+      }
+      if (found) {
+        cancelled++;
+        referenced += found->status >> 6 & 1;
+      }
+      if (without) {
+        const lrx::RecordHeader header = lrx::parse_record_header(without->bytes);
+        const std::vector<uint8_t> payload(without->bytes.begin() + Host::kHeaderBytes, without->bytes.end());
+        const bool intact = header.failed_codewords == 0 && payload == frame.payload;
+        failing += !intact;
+        if (frame.needs_cancel) {
+          bench_.check(!intact, "frame %d: the model without cancellation receives it intact, so the case no "
+                       "longer needs the canceller", frame.id);
+        }
+        if (found) {
+          const int64_t difference = int64_t(found->time_stamp - header.time_stamp);
+          bench_.check(std::llabs(difference) <= int64_t(kPeriodCycles),
+                       "frame %d: time stamp %lld cycles from the one without cancellation", frame.id,
+                       (long long)difference);
+          stamps++;
+          bench_.note("frame %d: time stamp %lld cycles from the one without cancellation", frame.id,
+                      (long long)difference);
+        }
+      } else {
+        failing++;
+      }
+      needed += frame.needs_cancel;
+    }
+    bench_.note("phase %d cancellation: %d victim frames received with cancellation on, %d with status bit 6, "
+                "%d of them fail without it (%d must), %d time stamps compared with cancellation off, %d frames "
+                "before a victim's enable equal to the model without cancellation",
+                phase_, cancelled, referenced, failing, needed, stamps, uncancelled);
+
+    const uint32_t saturated = apb_.read_ok(LRX_CANCEL_STATUS);
+    bench_.check(saturated == model_.cancel_saturated(), "phase %d: CANCEL_STATUS 0x%04X, the model 0x%04X", phase_,
+                 saturated, model_.cancel_saturated());
   }
 
   bool header_error_slot(int channel, int ring_index) const {
@@ -679,6 +838,7 @@ class E2eTest {
     bench_.step(uint64_t(case_.reset_cycles));
     model_.reset(case_);
     reference_.reset(case_);
+    uncancelled_.reset(case_);
     host_.block_reset();
     host_.forget_records();
     release_reset();
@@ -694,7 +854,7 @@ class E2eTest {
     }
   }
 
-  uint64_t phase_origin(const CaseFrame &frame) const { return frame.phase == 1 ? phase_origin_[1] : phase_origin_[2]; }
+  uint64_t phase_origin(const CaseFrame &frame) const { return phase_origin_[frame.phase]; }
 
   // Latest cycle by which the frame must have ended in a record or a counted
   // drop
@@ -702,8 +862,10 @@ class E2eTest {
     const uint64_t origin = phase_origin(frame);
     const double last_symbol = frame.sync_word - double(origin) +
                                double((frame_symbols(frame.length) - 20) * kSamplesPerSymbol * kWordsPerPeriod);
+    // A victim's samples reach the matched filter CANCEL_DELAY periods late
+    const double delay = frame.cancel == "cancelled" ? kCancelDelay : 0;
     const double period =
-        std::ceil((last_symbol + kLastSampleOffset * kWordsPerPeriod + kMatchedFilterWord) / kWordsPerPeriod);
+        std::ceil((last_symbol + kLastSampleOffset * kWordsPerPeriod + kMatchedFilterWord) / kWordsPerPeriod) + delay;
     uint64_t deadline = adc_.word_cycle(origin + uint64_t(period) * kWordsPerPeriod) + kMatchedFilterCycles +
                         kAccountingBound + kStallTimes * uint64_t(StallPattern{}.long_max);
     // Responses withheld by the case move the bound by as long
@@ -776,7 +938,12 @@ class E2eTest {
                  record.close_status(), aborted ? 1 : 0);
     bench_.check(record.data_error() == (frame.error == "payload"), "%s: status bit 2, expected %d", what.c_str(),
                  int(frame.error == "payload"));
-    bench_.check((record.status & 0xC0) == 0, "%s: reserved bits", what.c_str());
+    bench_.check(!(record.status & 0x80), "%s: reserved bit 7", what.c_str());
+    // Status bit 6 only on a victim whose source burst is established
+    // (Interface specification, section Record layout)
+    const bool referenced = frame.cancel == "cancelled";
+    bench_.check(bool(record.status & 0x40) == referenced, "%s: status bit 6 is %d, expected %d", what.c_str(),
+                 int(bool(record.status & 0x40)), int(referenced));
     bench_.check(bool(record.status & 0x10) == (frame.errata_mask != 0) &&
                      bool(record.status & 0x20) == (frame.conflict_mask != 0),
                  "%s: errata and conflict bits, expected %d and %d", what.c_str(), int(frame.errata_mask != 0),
@@ -960,7 +1127,11 @@ class E2eTest {
     }
     bench_.check(host_.failed_slots().size() == header_frames, "phase %d: %zu failed slots, expected %zu", phase_,
                  host_.failed_slots().size(), header_frames);
-    bench_.check(irq_seen_[phase_] & LRX_IRQ_STATUS_RECORDS_MASK, "phase %d: IRQ_STATUS.RECORDS never seen", phase_);
+    bool delivered = false;
+    for (const CaseFrame &frame : case_.frames) delivered |= frame.phase == phase_ && frame.expect_delivered;
+    bench_.check(bool(irq_seen_[phase_] & LRX_IRQ_STATUS_RECORDS_MASK) == delivered,
+                 "phase %d: IRQ_STATUS.RECORDS seen %d, expected %d", phase_,
+                 int(bool(irq_seen_[phase_] & LRX_IRQ_STATUS_RECORDS_MASK)), int(delivered));
     bool bus_errors = false;
     for (const CaseFrame &frame : case_.frames) bus_errors |= frame.phase == phase_ && frame.error != "none";
     bench_.check(bool(irq_seen_[phase_] & LRX_IRQ_STATUS_BUS_ERROR_MASK) == bus_errors,
@@ -1000,6 +1171,8 @@ class E2eTest {
   }
 
   static constexpr int kRingFull = 5;
+  // Phases are counted from 1, and every reset starts the next one
+  static constexpr int kPhases = 5;
 
   Bench bench_;
   AdcSource adc_;
@@ -1009,18 +1182,21 @@ class E2eTest {
   const CaseFile &case_;
   ChainModel model_;
   ChainModel reference_{true};
+  // The same words with CANCEL_CTRL at its reset value, for a case with victims
+  ChainModel uncancelled_{false, true};
+  bool cancel_case_ = false;
   uint32_t ramp_delta_ = 0;
   uint32_t enable_ = 0;
   size_t next_event_ = 0;
   int phase_ = 0;
   uint64_t origin_word_ = 0;
-  uint64_t phase_origin_[3] = {};
+  uint64_t phase_origin_[kPhases] = {};
   uint64_t last_poll_ = 0;
-  uint32_t irq_seen_[3] = {};
-  int irq_services_[3] = {};
+  uint32_t irq_seen_[kPhases] = {};
+  int irq_services_[kPhases] = {};
   std::vector<std::pair<uint32_t, uint32_t>> header_errors_;
-  std::map<int, Counts> totals_[3];
-  std::map<int, std::vector<std::pair<uint64_t, uint32_t>>> drop_log_[3];
+  std::map<int, Counts> totals_[kPhases];
+  std::map<int, std::vector<std::pair<uint64_t, uint32_t>>> drop_log_[kPhases];
   std::vector<std::pair<uint64_t, uint64_t>> freezes_;
 };
 
