@@ -16,6 +16,7 @@ records their SHA-256 as well. A one-antenna case leaves that file empty.
 """
 
 import argparse
+import functools
 import hashlib
 import os
 import sys
@@ -41,6 +42,8 @@ END_CLEARANCE = 20
 # warm-up of 128 samples, so the floor seed in the warm-up's second half sees
 # noise only.
 LEAD = 68
+# Periods by which a victim's samples are delayed before its matched filter
+CANCEL_DELAY = 48
 # Symbols from the last symbol of a frame to the first of the next one on its
 # channel, where a case sends frames back to back
 CLOSE_GAP = 6
@@ -72,6 +75,10 @@ class Channel:
     tone_b: tuple = None
     # False leaves antenna A without noise on this raster
     noise_a: bool = True
+    # Source channel of the canceller when this channel is a victim from its
+    # first enable, in the phases listed or in all of them
+    victim_of: int = None
+    victim_phases: tuple = None
 
 
 @dataclass
@@ -116,16 +123,25 @@ class Burst:
     conflict: bool = False
     # The signal stops after the lock symbol, so noise fills the payload
     fade_payload: bool = False
+    # Sent with the adjacent-channel source transmitter of the frame generator
+    # (the cut RRC without a window), whose sidelobes reach the neighbours
+    source_pulse: bool = False
+    # On a victim: "cancelled" while its source burst is established, so the
+    # record must carry status bit 6 and the frame must fail without
+    # cancellation, or "uncancelled" while the channel is not yet a victim
+    cancel: str = None
+    needs_cancel: bool = False
 
 
 @dataclass
 class Event:
-    period: int  # from the first word of phase 1, applied mid-period
-    action: str  # disable, enable, retune, hold, free, freeze, thaw, antennas, erasure
+    period: int  # from the first word of its phase, applied mid-period
+    action: str  # disable, enable, retune, hold, free, freeze, thaw, antennas, erasure, cancel
     channel: int = 0
     raster: int = None  # new raster of a retune
     antennas: str = None  # antennas enabled from here on
-    value: int = None  # ERASURE_CTRL of an erasure event
+    value: int = None  # ERASURE_CTRL of an erasure event, CANCEL_CTRL of a cancel event
+    phase: int = 1
 
 
 def spread_channels(rng, count, numbers=None, taken=()):
@@ -536,6 +552,56 @@ CASES = {
 }
 
 
+# Interference canceller cases. Channel 5 is the source and sends with the
+# frame generator's source transmitter at L1 above its victims, the level at
+# which the float model's victim loses one symbol in ten without cancellation
+# at its own 1e-2 point (Verification document, section Canceller float study).
+# Channel 4 lies 25 kHz below it with antenna A alone and channel 6 25 kHz
+# above it with both antennas on both channels. The source's noise has the
+# density of channel 4's.
+CANCEL_L1_DB = 39.9
+CANCEL_SOURCE = 5
+CANCEL_ON = 0x01 | CANCEL_SOURCE << 4
+CANCEL_ES_N0_DB = 17.0
+# The two-antenna victim runs 3 dB lower, so that it too fails without
+# cancellation
+CANCEL_ES_N0_B_DB = 14.0
+VICTIM_AMPLITUDE = 25.0
+# The source pulse is 10 symbols shorter than a burst's, so a source burst
+# starts 20 periods later to reach the burst detector after the same warm-up
+SOURCE_START = LEAD + 20
+# Symbols from the source's first symbol to its acquisition, and from there
+# until the float study's residual at FAST 3 lies 6 dB below the noise
+ACQUISITION_SYMBOLS = 26
+SETTLE_SYMBOLS = 128
+SETTLED = SOURCE_START + 4 * (ACQUISITION_SYMBOLS + SETTLE_SYMBOLS)
+ESTABLISHED = SOURCE_START + 4 * ACQUISITION_SYMBOLS + 8
+# The victims' burst detectors fire when the source's leakage arrives, while
+# their floors are still rising after the enable, and their frame sync then
+# searches for 64 symbols at the slow step. At the reset value of CANCEL_STEP
+# the float study's residual settles within 1 dB of its floor after 1,312
+# symbols.
+SEARCH_SYMBOLS = 64
+RESET_STEP_SETTLE_SYMBOLS = 1312
+
+
+def source_length(end):
+    """Payload bytes of the longest source frame from SOURCE_START whose pulses end by period `end`"""
+    length = 1
+    while SOURCE_START + (fg.frame_symbol_count(length + 1) + fg.SOURCE_SPAN) * fg.BACKEND_SPS <= end:
+        length += 1
+    return length
+
+
+def cancel_channels(victims_in=None):
+    source_level = 10 ** (CANCEL_L1_DB / 20)
+    return [
+        Channel(4, 210, 2, VICTIM_AMPLITUDE, CANCEL_ES_N0_DB, "A", victim_of=CANCEL_SOURCE, victim_phases=victims_in),
+        Channel(CANCEL_SOURCE, 211, 2, VICTIM_AMPLITUDE * source_level, CANCEL_ES_N0_DB + CANCEL_L1_DB, "AB", 0.0),
+        Channel(6, 212, 2, VICTIM_AMPLITUDE, CANCEL_ES_N0_B_DB, "AB", 0.0, victim_of=CANCEL_SOURCE),
+    ]
+
+
 # The erasure case shortened: first bursts after LEAD periods, every final
 # codeword of the long frames at 75 bytes, the reset in period 1110 and a
 # 7-byte frame on channel 4 after it. Its faded frame on channel 12 was
@@ -570,6 +636,74 @@ CASES["erasure_short"] = dict(
 )
 
 
+# Both victims send a frame once the source is established, which the model
+# loses without cancellation, with FAST 3 (Verification document, section
+# Canceller float study). Their search after the false burst start at the
+# source's onset leaves them about 100 symbols at the fast step before their
+# frames. The reset comes while the source still sends, and after it the
+# victims are enabled again under the rest of the source's burst.
+CANCEL_BYTES = 12
+CANCEL_RESET = SETTLED + 8 + burst_samples(CANCEL_BYTES) + CANCEL_DELAY + RESET_CLEARANCE + 1
+CASES["cancel"] = dict(
+    seed=2512,
+    antennas=True,
+    reset_period=CANCEL_RESET,
+    reset_cycles=40,
+    enable_word=300,
+    end_period=50,
+    drain_cycles=60000,
+    registers=[("CANCEL_STEP", 0x0A03), ("SQUELCH_OPEN", 0x1100), ("SQUELCH_CLOSE", 0x1000)],
+    channels=cancel_channels(),
+    bursts=lambda rng, channels: [
+        Burst(CANCEL_SOURCE, 1, SOURCE_START, source_length(CANCEL_RESET + 30), source_pulse=True, gain_b_db=0.0,
+              expect="lost"),
+        Burst(4, 1, SETTLED, CANCEL_BYTES, cancel="cancelled", needs_cancel=True),
+        Burst(6, 1, SETTLED + 8, CANCEL_BYTES, gain_b_db=0.0, cancel="cancelled", needs_cancel=True),
+    ],
+)
+
+# The same at the reset value of CANCEL_STEP and after the float study's
+# convergence time for it, with longer frames, between a reset on noise alone
+# and a reset in mid-traffic. In phase 3 channel 4 starts without
+# cancellation. Its CANCEL_CTRL is written while it is enabled, so its first
+# frame under the established source is not cancelled, and after a disable and
+# an enable its second frame is. Both frames and channel 6's last one come 8 dB
+# stronger, so that they are received with cancellation off and before the
+# taps have converged. The seed also puts a rise of channel 4's rise detector
+# on the 64th sample after that enable.
+QUIET_RESET = 90
+LONG_SETTLED = SOURCE_START + 4 * (ACQUISITION_SYMBOLS + SEARCH_SYMBOLS + RESET_STEP_SETTLE_SYMBOLS)
+LONG_RESET = LONG_SETTLED + 600
+CASES["cancel_long"] = dict(
+    seed=2534,
+    antennas=True,
+    # Phase 2 starts in the period after the first reset
+    reset_period=[QUIET_RESET, QUIET_RESET + 1 + LONG_RESET],
+    reset_cycles=40,
+    enable_word=300,
+    end_period=0,
+    tail_periods=80,
+    drain_cycles=60000,
+    registers=[("SQUELCH_OPEN", 0x1100), ("SQUELCH_CLOSE", 0x1000)],
+    channels=cancel_channels(victims_in=(1, 2)),
+    bursts=lambda rng, channels: [
+        Burst(CANCEL_SOURCE, 2, SOURCE_START, source_length(LONG_RESET + 80), source_pulse=True, gain_b_db=0.0,
+              expect="lost"),
+        Burst(4, 2, LONG_SETTLED, 20, cancel="cancelled", needs_cancel=True),
+        Burst(6, 2, LONG_SETTLED + 8, 20, gain_b_db=0.0, cancel="cancelled", needs_cancel=True),
+        Burst(CANCEL_SOURCE, 3, SOURCE_START, 60, source_pulse=True, gain_b_db=0.0),
+        Burst(4, 3, ESTABLISHED, 1, gain_a_db=8.0, cancel="uncancelled"),
+        Burst(4, 3, ESTABLISHED + 400, 1, gain_a_db=8.0, cancel="cancelled"),
+        Burst(6, 3, ESTABLISHED + 408, 1, gain_a_db=8.0, gain_b_db=8.0, cancel="cancelled"),
+    ],
+    events=[
+        Event(150, "cancel", 4, value=CANCEL_ON, phase=3),
+        Event(ESTABLISHED + 320, "disable", 4, phase=3),
+        Event(ESTABLISHED + 324, "enable", 4, phase=3),
+    ],
+)
+
+
 def isolation_bursts(rng, channels):
     """A burst on each antenna of every channel, the second a little later."""
     bursts = []
@@ -587,6 +721,17 @@ def isolation_bursts(rng, channels):
         on_b.expect = "unseen"
         bursts += [on_a, on_b]
     return bursts
+
+
+def wide_per_sample():
+    """Samples of the source transmitter's stream per sample at the back-end rate"""
+    return fg.WIDE_SPS // fg.BACKEND_SPS
+
+
+def source_burst(frame, delay, offset_hz, carrier_phase):
+    """A frame sent by the source transmitter, at 840 kS/s"""
+    shaped = fg.shape_fast(frame.symbols(), fg.WIDE_SPS, delay, fg.SOURCE_SPAN, window=False)
+    return fg.frequency_shift(shaped, offset_hz, fg.WIDE_RATE, carrier_phase)
 
 
 def phase_increment(hertz):
@@ -616,7 +761,7 @@ def erasure_setting(value):
 def erasure_in_force(spec, events, burst_phase, word, reset_word):
     """ERASURE_CTRL when a frame with its sync at `word` opens: the case's value, then the writes before it."""
     value = dict(spec.get("registers", [])).get("ERASURE_CTRL", 0x540)
-    if burst_phase == 2:
+    if burst_phase > 1:
         return value
     for event in events:
         at = event.period * WORDS_PER_PERIOD + WORDS_PER_PERIOD // 2
@@ -729,25 +874,31 @@ def build(name):
     channels = {c.number: c for c in channel_list}
     two_antennas = spec.get("antennas", False)
 
-    reset_word = spec.get("reset_period", 0) * WORDS_PER_PERIOD
+    # A case may reset more than once. Each reset starts the next phase.
+    resets = spec.get("reset_period", 0)
+    resets = [resets] if isinstance(resets, int) else list(resets)
+    reset_words = [period * WORDS_PER_PERIOD for period in resets if period]
+    reset_word = reset_words[0] if reset_words else 0
     reset_cycles = spec.get("reset_cycles", 0)
     # The harness holds reset for reset_cycles and releases it at the next
-    # paced word, so phase 2 starts a few words later. Phase 2 bursts are
+    # paced word, so the next phase starts a few words later. Its bursts are
     # placed from this word; the harness reports the exact one.
-    phase2_word = reset_word + (reset_cycles * 7 + 99) // 100 + 1 if reset_word else 0
+    phase_words = [0] + [word + (reset_cycles * 7 + 99) // 100 + 1 for word in reset_words]
     end_period = spec["end_period"]
     if not end_period:
         # Room after the last burst of the last phase for the front-end delay
         # and the drain
-        final = 2 if reset_word else 1
+        final = len(phase_words)
         last = max(start + burst_samples(b.length) for start, b in phase_starts(burst_list, final))
         end_period = last + spec.get("tail_periods", 60)
-    total_words = phase2_word + end_period * WORDS_PER_PERIOD
+    total_words = phase_words[-1] + end_period * WORDS_PER_PERIOD
     samples = max(total_words // WORDS_PER_PERIOD + 1, spec.get("noise_samples", 0))
 
     lines = [f"# e2e case {name}, written by dv/top/make_cases.py --case {name}", f"case {name}",
              f"seed {spec['seed']}", f"adc_words {total_words}", f"reset_word {reset_word}",
              f"reset_cycles {reset_cycles}"]
+    for word in reset_words[1:]:
+        lines.insert(lines.index(f"reset_cycles {reset_cycles}"), f"reset_word {word}")
     if spec.get("enable_word"):
         lines.append(f"enable_word {spec['enable_word']}")
     if spec.get("drain_cycles"):
@@ -760,17 +911,26 @@ def build(name):
         lines.append(f"channel {channel.number} raster {channel.raster} "
                      f"phase_inc 0x{phase_increment(channel.raster * fg.CHANNEL_RASTER):08X} "
                      f"ring_log2 {channel.ring_log2} amplitude {channel.amplitude} es_n0_db {channel.es_n0_db}")
+    for channel in channel_list:
+        if channel.victim_of is not None:
+            text = f"victim {channel.number} source {channel.victim_of}"
+            if channel.victim_phases is not None:
+                text += " phases " + ",".join(str(phase) for phase in channel.victim_phases)
+            lines.append(text)
     registers = list(spec.get("registers", []))
     timeline = AntennaTimeline(channel_list, events, reset_word)
     if two_antennas and ant_enable_value(timeline.initial) != 0x0000FFFF:
         registers.append(("ANT_ENABLE", ant_enable_value(timeline.initial)))
     for register, value in registers:
         lines.append(f"register {register} 0x{value:X}")
+    if any(event.phase > 1 and event.action in ("antennas", "erasure") for event in events):
+        raise SystemExit("antenna and erasure events are placed in the first phase only")
     # The reset restores ANT_ENABLE, and the harness writes the case's value again
     state = dict(timeline.initial)
     before_reset = True
     for event in events:
-        word = event.period * WORDS_PER_PERIOD + WORDS_PER_PERIOD // 2
+        origin = 0 if event.phase == 1 else (phase_words[event.phase - 1] // WORDS_PER_PERIOD + 1) * WORDS_PER_PERIOD
+        word = origin + event.period * WORDS_PER_PERIOD + WORDS_PER_PERIOD // 2
         text = f"event {word} {event.action} {event.channel}"
         if event.action == "retune":
             text += f" phase_inc 0x{phase_increment(event.raster * fg.CHANNEL_RASTER):08X}"
@@ -780,7 +940,7 @@ def build(name):
         if event.action == "antennas":
             state[event.channel] = event.antennas
             text += f" value 0x{ant_enable_value(state):08X}"
-        if event.action == "erasure":
+        if event.action in ("erasure", "cancel"):
             text += f" value 0x{event.value:08X}"
         lines.append(text)
 
@@ -803,6 +963,10 @@ def build(name):
             if channel.noise_b_db is not None:
                 signal = fg.add_noise(signal, channel.es_n0_db - channel.noise_b_db, fg.BACKEND_SPS, rng)
             baseband_b[channel.raster] = signal
+    # Bursts of the source transmitter at 840 kS/s, where the sidelobes of its
+    # pulse that fall into the neighbouring channels are still represented
+    wide = {}
+    wide_b = {}
 
     previous = {}
     for number, burst in enumerate(burst_list):
@@ -842,12 +1006,19 @@ def build(name):
         delay = float(np.round(rng.uniform(0.0, 1.0), 4))
         carrier_phase = float(np.round(rng.uniform(0.0, 2 * np.pi), 4))
         carrier_phase_b = float(np.round(rng.uniform(0.0, 2 * np.pi), 4)) if two_antennas else None
-        signal = fg.burst(frame, fg.BACKEND_SPS, delay=delay, offset_hz=offset_hz, carrier_phase=carrier_phase,
-                          rotations=rotations)
+        if burst.source_pulse:
+            if burst.cut_symbol is not None or burst.fade_payload or rotations:
+                raise SystemExit(f"burst {number}: the source transmitter sends whole frames only")
+            transmit = functools.partial(source_burst, frame, delay, offset_hz)
+            span = fg.SOURCE_SPAN
+        else:
+            transmit = functools.partial(fg.burst, frame, fg.BACKEND_SPS, delay=delay, offset_hz=offset_hz,
+                                         rotations=rotations)
+            span = SPAN
+        signal = transmit(carrier_phase=carrier_phase)
         signal_b = None
         if two_antennas and burst.gain_b_db is not None:
-            signal_b = fg.burst(frame, fg.BACKEND_SPS, delay=delay, offset_hz=offset_hz,
-                                carrier_phase=carrier_phase_b, rotations=rotations) * 10 ** (burst.gain_b_db / 20)
+            signal_b = transmit(carrier_phase=carrier_phase_b) * 10 ** (burst.gain_b_db / 20)
         if burst.gain_a_db is None:
             signal = np.zeros_like(signal)
         else:
@@ -866,28 +1037,39 @@ def build(name):
             signal[cut - fade:cut] *= np.linspace(1.0, 0.0, fade, endpoint=False)
             signal[cut:] = 0.0
 
-        origin = 0 if burst.phase == 1 else phase2_word // WORDS_PER_PERIOD + 1
+        origin = 0 if burst.phase == 1 else phase_words[burst.phase - 1] // WORDS_PER_PERIOD + 1
         start = origin + burst.start_period
         if burst.gap_symbols is not None:
             start = follow_start(*previous[(burst.phase, burst.channel)], burst.gap_symbols)
         previous[(burst.phase, burst.channel)] = (start, burst.length)
-        end = start + signal.size
+        size = -(-signal.size // wide_per_sample()) if burst.source_pulse else signal.size
+        end = start + size
         if end > samples:
             raise SystemExit(f"burst {number} runs past the end of the case")
-        # A frame of the first phase must be answered and counted before the
-        # reset, which needs the front-end delay and a poll after its end
-        if reset_word and burst.phase == 1 and burst.expect != "lost" and \
-                end + RESET_CLEARANCE > reset_word // WORDS_PER_PERIOD:
+        # A frame must be answered and counted before the reset that ends its
+        # phase, which needs the front-end delay and a poll after its end, and
+        # a victim's frame comes the canceller's delay later
+        delayed = end + (CANCEL_DELAY if burst.cancel == "cancelled" else 0)
+        if burst.phase <= len(reset_words) and burst.expect != "lost" and \
+                delayed + RESET_CLEARANCE > reset_words[burst.phase - 1] // WORDS_PER_PERIOD:
             raise SystemExit(f"burst {number} ends too close to the reset")
         # The harness runs on zero words for the drain after the case's words
         drained = total_words + spec.get("drain_cycles", 200000) * 7 // 100
-        if (end + END_CLEARANCE) * WORDS_PER_PERIOD > drained:
+        if (delayed + END_CLEARANCE) * WORDS_PER_PERIOD > drained:
             raise SystemExit(f"burst {number} ends too close to the end of the drain")
         raster = channel.raster if burst.raster is None else burst.raster
-        baseband[raster][1][start:end] += signal
-        if signal_b is not None:
-            baseband_b[raster][start:end] += signal_b
-        sync_sample = start + (LAST_SYNC_SYMBOL + SPAN / 2 + delay) * fg.BACKEND_SPS
+        if burst.source_pulse:
+            first = start * wide_per_sample()
+            for rows, row in ((wide, signal), (wide_b, signal_b)):
+                if row is None:
+                    continue
+                rows.setdefault(raster, np.zeros(samples * wide_per_sample(), dtype=complex))
+                rows[raster][first:first + row.size] += row
+        else:
+            baseband[raster][1][start:end] += signal
+            if signal_b is not None:
+                baseband_b[raster][start:end] += signal_b
+        sync_sample = start + (LAST_SYNC_SYMBOL + span / 2 + delay) * fg.BACKEND_SPS
         line = (f"frame {number} phase {burst.phase} channel {burst.channel} start_word {start * WORDS_PER_PERIOD} "
                 f"end_word {end * WORDS_PER_PERIOD} sync_word {sync_sample * WORDS_PER_PERIOD:.1f} "
                 f"length {burst.length} type {frame_type} sequence {sequence} offset_hz {offset_hz} "
@@ -898,6 +1080,12 @@ def build(name):
             line += f" errata_mask {errata_mask} conflict_mask {conflict_mask}"
         if burst.expect == "delivered" and corrected is not None:
             line += f" corrected {corrected}"
+        if burst.source_pulse:
+            line += " transmitter source"
+        if burst.cancel is not None:
+            line += f" cancel {burst.cancel}"
+        if burst.needs_cancel:
+            line += " needs_cancel 1"
         if two_antennas:
             # An antenna disabled from before the burst to its last sync
             # symbol reports power 0. The powers of two antennas that both
@@ -925,8 +1113,11 @@ def build(name):
     adc = np.zeros(total_words, dtype=complex)
     for raster, (channel, signal) in baseband.items():
         centre = fg.channel_centre(raster)
-        wide = fg.to_adc_rate(signal, centre)
-        adc += channel.amplitude * wide[:total_words]
+        upsampled = fg.to_adc_rate(signal, centre)
+        adc += channel.amplitude * upsampled[:total_words]
+    for raster, signal in wide.items():
+        adc += baseband[raster][0].amplitude * fg.to_adc_rate(signal, fg.channel_centre(raster), fg.WIDE_RATE)[
+            :total_words]
     words = fg.quantize_adc(adc, full_scale=32767.0)
     raw = words.astype("<i2").tobytes()
     lines.insert(4, f"adc_sha256 {hashlib.sha256(raw).hexdigest()}")
@@ -939,6 +1130,8 @@ def build(name):
             channel = baseband[raster][0]
             centre = fg.channel_centre(raster)
             adc_b += channel.amplitude * fg.to_adc_rate(signal, centre)[:total_words]
+            if raster in wide_b:
+                adc_b += channel.amplitude * fg.to_adc_rate(wide_b[raster], centre, fg.WIDE_RATE)[:total_words]
             if channel.tone_b is not None:
                 amplitude, offset = channel.tone_b
                 adc_b += fg.frequency_shift(np.full(total_words, amplitude, dtype=complex), centre + offset,
