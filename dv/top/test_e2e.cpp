@@ -15,6 +15,7 @@
 #include "host.h"
 #include "lrx_model.h"
 #include "lrx_regs.h"
+#include "register_map.h"
 
 namespace {
 
@@ -57,9 +58,6 @@ constexpr uint64_t kStallTimes = 12;
 // ERASURE_CTRL at reset: disabled, threshold 4, at most 5 candidates
 // (Interface specification, section Register map)
 constexpr uint32_t kErasureCtrlReset = 0x540;
-// CANCEL_STEP at reset: FAST 5, SLOW 10 (Interface specification, section
-// Register map)
-constexpr uint32_t kCancelStepReset = 0x0A05;
 
 // Slow host: consumed slots are freed this long after they were read
 constexpr uint64_t kFreeDelay = 30000;
