@@ -133,6 +133,17 @@ Test                          What it drives and checks
                               with A alone or both antennas in it. Writes 20 words or more
                               ahead give A alone, those 20 words or more after give both,
                               and the mask changes once over the sweep
+``e2e_cancel``,               ``lrx_top`` with the interference canceller: a source at L1
+``e2e_cancel_long``           between a victim 25 kHz below it (antenna A) and one 25 kHz
+                              above it (both antennas on the pair), every record against the
+                              model fed the same words and the same ``CANCEL_CTRL``,
+                              ``CANCEL_STEP`` and ``PHASE_INC`` writes, status bit 6, time
+                              stamps, victim frames that the model without cancellation
+                              loses, ``CANCEL_STATUS``, a reset while the source sends and a
+                              read of ``CANCEL_CTRL`` in the first cycle after it.
+                              ``e2e_cancel_long`` adds the reset value of ``CANCEL_STEP``, a
+                              reset on noise alone and a ``CANCEL_CTRL`` write while the
+                              channel is enabled, and is not part of ``make test``
 ``burst_detect``              The ``enable_at_start`` scenario disables B at one burst and
 (``enable_at_start``)         enables it at the next on every channel, each at a cycle from
                               8 before to 23 after the ``i_valid`` cycle of the firing
@@ -361,6 +372,11 @@ two-antenna lanes they reach are also reached by the instrumented
 the front-end, burst detector and back-end tests with both antennas. The
 coverage of a whole ``make ci`` run with them in the plain build is given
 under Measured times.
+
+``e2e_cancel`` runs in the plain build with no coverage instance as well, so
+that it stays near 300 processor seconds. No instrumented end-to-end run
+reaches the canceller's lanes, so their coverage must come from the
+canceller's own tests.
 
 ``fe_timestamp_records`` runs in the plain build with no coverage instance.
 It links the plain end-to-end model, which the two-antenna cases build
@@ -1576,6 +1592,149 @@ A coverage build of ``e2e`` hits the cover points
 ``cover_burst_start_in_frame``, ``cover_frame_abort`` and
 ``cover_ring_full_drop`` of ``lrx_backend``, and one of ``e2e_stall`` hits
 ``cover_record_stall`` (the DMA holds its ready low for 175,467 cycles).
+
+Interference canceller cases
+----------------------------
+
+``e2e_cancel`` and ``e2e_cancel_long`` put a strong source between two weak
+neighbours. Channel 5 (raster 211) is the source, channel 4 (raster 210) lies
+25 kHz below it with antenna A alone, and channel 6 (raster 212) 25 kHz above
+it with both antennas, as is the source. Both neighbours are victims of
+channel 5. The source sends with the frame generator's source transmitter,
+the RRC cut to 6 symbols without a window, at 840 kS/s, and its bursts are
+brought to the ADC rate like every other signal. The leakage into the
+victims' bands therefore comes from the source's own pulse through the front
+end, as on the air. With the noise off, the victims' channel-filter output
+in the bit-true model lay 52.3 dB (channel 4) and 52.6 dB (channel 6) below
+the source's, against the 52.4 dB of the float study.
+
+The source lies at L1 (39.9 dB) above the victims' symbols, the level of the
+float study (section Canceller float study). The victims receive at 17 dB
+Es/N0 (channel 4) and 14 dB on each antenna (channel 6, which gains about 3 dB
+from its second antenna), and the source's noise has the density of channel
+4's. We raised ``SQUELCH_OPEN`` and ``SQUELCH_CLOSE`` to 17 and 16 octaves. At
+the default close level of 14 octaves the leakage and the noise of these
+victims kept their squelch open from the source's acquisition on, and with
+the squelch term of the step rule their step stayed slow and the taps never
+converged, the effect the float study reports above L1 + 4 dB. The victims'
+own bursts lie near 19 octaves. The source's first burst starts 88 periods
+after the enable, 20 periods later than a burst of the other cases, because
+its pulse is 10 symbols shorter and its ramp would otherwise reach the burst
+detector before the warm-up ends.
+A victim's burst detector can fire on the leakage when the source starts,
+because its floor is still rising then, and its frame sync then searches
+for 64 symbols at the slow step. In the model runs we traced, channel 4 did.
+
+The victims' frames come once the source is established. In ``e2e_cancel``
+they start 26 + 128 symbols after the source's first symbol (its acquisition
+and the 128 symbols after which the float study's residual at ``FAST`` 3 lies
+6 dB below the noise), which after such a search leaves about 100 symbols at
+the fast step, with ``CANCEL_STEP`` at ``FAST`` 3 and ``SLOW`` 10. In
+``e2e_cancel_long`` ``CANCEL_STEP`` keeps its reset value, and the frames
+start 26 + 64 + 1,312 symbols after the source's first symbol (acquisition,
+search and the float study's convergence time of the reset value, within
+1 dB of the residual's floor). The seeds were chosen on the model so that the
+model without cancellation fails every frame marked as needing the canceller
+while the model with it receives them, and the test checks both every run.
+
+==================  ============================================================
+Test                Case
+==================  ============================================================
+``e2e_cancel``      Phase 1: the source from period 88 and a 12-byte frame on
+                    each victim, which needs the canceller, then a reset while
+                    the source still sends. Phase 2: both victims enabled again
+                    under the rest of the source's burst. 740,404 ADC words.
+``e2e_cancel_long`` Phase 1: both victims enabled on noise alone for 90 periods,
+                    then a reset. Phase 2: as phase 1 of ``e2e_cancel`` at the
+                    reset value of ``CANCEL_STEP`` with 20-byte frames, the
+                    reset while the source sends. Phase 3: channel 4 enabled
+                    without cancellation, its ``CANCEL_CTRL`` written in period
+                    150 while it is enabled, a frame under the established
+                    source, a disable and an enable, and a second frame, and a
+                    frame on channel 6. These three frames come 8 dB stronger,
+                    so that they are received before the taps converge and
+                    without cancellation. 4,476,004 ADC words.
+==================  ============================================================
+
+The harness writes each victim's ``CANCEL_CTRL`` (``victim`` lines of the
+case, with the phases in which they hold) before the channel enable of the
+phase, and passes every ``CANCEL_CTRL``, ``CANCEL_STEP`` and ``PHASE_INC``
+write to the model in the same interval between two ADC words. A
+``PHASE_INC`` write also retunes the model's canceller. A second model runs
+the same words with ``CANCEL_CTRL`` held at its reset value, so that each
+victim frame can also be compared with the block without cancellation. Its
+cost is small beside the simulation.
+
+==============================  ==============================================
+Check                           Expected value from
+==============================  ==============================================
+Every header byte, the          The model with the case's register writes,
+payload and the counters        as in the other cases
+Status bit 6                    Set on every victim frame sent while its
+                                source is established, clear on every other
+                                frame, and equal to the model's
+Time stamp                      The period of the sent frame's last sync
+                                symbol, as for every frame, the model's, and
+                                within one period of the stamp of the model
+                                without cancellation where that model has a
+                                record of the frame
+Frames that need the canceller  Lost or with a failed codeword in the model
+                                without cancellation
+Frame before a victim's enable  Byte for byte the record of the model without
+                                cancellation, with bit 6 clear
+Accounting bound                The bound of the other cases, 48 periods
+                                later for a victim frame, whose samples are
+                                delayed by as much
+``CANCEL_STATUS``               The model's saturation bits at the end of
+                                each phase
+First cycle after each reset    An ADC word and a read of channel 4's
+                                ``CANCEL_CTRL``, which must be 0
+==============================  ==============================================
+
+Each phase prints how many victim frames were received with cancellation on,
+how many of them carry bit 6, how many fail without cancellation and how many
+must, so a case that stops testing the canceller shows in the log as well as
+in a failed check. The generator keeps a victim frame 48 periods further from
+the reset and from the end of the drain than other frames. A case may now
+reset more than once, and every reset starts a new phase whose events and
+bursts are placed from its own first word.
+
+We ran both cases once on the integrated tree (the register block of
+``main`` with the canceller, its place in the back end, the bit-true model
+and the frame generator's source transmitter merged in), with the model
+already built. The processor seconds are user time of ``make test-<name>``,
+the case generation included, at a load average of 7 to 17. The second run
+of ``e2e_cancel`` shared the machine with another CI run.
+
+===================  =============  ==========  ===========================
+Test                 Cycles         Processor   Result
+===================  =============  ==========  ===========================
+``e2e_cancel``       10.64 million  310, 356 s  Pass (two runs)
+``e2e_cancel_long``  64.00 million  1,894 s     Fails on one record, below
+===================  =============  ==========  ===========================
+
+In both runs every victim frame was received with cancellation and carried
+bit 6, every frame marked as needing the canceller failed in the model
+without it (two in ``e2e_cancel``, two in phase 2 of ``e2e_cancel_long``),
+and ``CANCEL_STATUS`` equalled the model's. In ``e2e_cancel_long`` the frame
+before channel 4's enable equalled the record of the model without
+cancellation. The time stamps equalled those without cancellation, except
+that of channel 6's frame in phase 2 of ``e2e_cancel_long``, which the model
+without cancellation stamps one period earlier while it fails the frame.
+
+In phase 3 of ``e2e_cancel_long`` the record of channel 4's frame after its
+enable differs from the model's in the timing field (20,165 against 20,168),
+and every other record of the run equals the model's. A first version of
+``e2e_cancel`` with the same phase 3 on other words failed in the same place
+(timing 32,031 against 32,027 and frequency 1,308 against 1,312). A copy of
+the model whose rise detector lets a rise count on the 64th sample after the
+enable, instead of from the 65th, gives the block's record in both runs and
+changes no other record. The
+Design specification gives ``RISE_WARMUP`` as the samples after the enable
+before a rise can count, 64, which the model follows, so the block takes a
+rise one sample early. The seed of ``e2e_cancel_long`` was chosen among those
+whose frames need the canceller so that such a rise falls on channel 4's
+enable, and ``e2e_cancel`` does not reach it.
 
 Run lengths
 -----------

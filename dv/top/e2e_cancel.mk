@@ -9,7 +9,7 @@ test-e2e_cancel: e2e-sim
 
 # The same at the reset value of CANCEL_STEP after its convergence time, a
 # reset on noise alone and a CANCEL_CTRL write while the channel is enabled.
-# It runs for about half an hour, so it is not part of make test.
+# It takes about half an hour, so it is not part of make test.
 .PHONY: test-e2e_cancel_long
 test-e2e_cancel_long: e2e-sim
 	$(call e2e_run,e2e_cancel_long,cancel_long)

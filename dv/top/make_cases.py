@@ -576,8 +576,8 @@ ACQUISITION_SYMBOLS = 26
 SETTLE_SYMBOLS = 128
 SETTLED = SOURCE_START + 4 * (ACQUISITION_SYMBOLS + SETTLE_SYMBOLS)
 ESTABLISHED = SOURCE_START + 4 * ACQUISITION_SYMBOLS + 8
-# The victims' burst detectors fire when the source's leakage arrives, while
-# their floors are still rising after the enable, and their frame sync then
+# A victim's burst detector can fire when the source's leakage arrives, while
+# its floor is still rising after the enable, and its frame sync then
 # searches for 64 symbols at the slow step. At the reset value of CANCEL_STEP
 # the float study's residual settles within 1 dB of its floor after 1,312
 # symbols.
@@ -638,9 +638,8 @@ CASES["erasure_short"] = dict(
 
 # Both victims send a frame once the source is established, which the model
 # loses without cancellation, with FAST 3 (Verification document, section
-# Canceller float study). Their search after the false burst start at the
-# source's onset leaves them about 100 symbols at the fast step before their
-# frames. The reset comes while the source still sends, and after it the
+# Canceller float study). A search after a false burst start at the source's
+# onset leaves a victim about 100 symbols at the fast step before its frame. The reset comes while the source still sends, and after it the
 # victims are enabled again under the rest of the source's burst.
 CANCEL_BYTES = 12
 CANCEL_RESET = SETTLED + 8 + burst_samples(CANCEL_BYTES) + CANCEL_DELAY + RESET_CLEARANCE + 1
