@@ -17,6 +17,7 @@ module lrx_timing_estimator
     input  mf_lane_t   [NUM_ANTENNAS-1:0] i_old_lane,
     output logic                          o_valid,
     output logic                          o_acquired,
+    output chan_mask_t                    o_acquiring,
     output chan_t                         o_channel,
     output period_t                       o_period,
     output timing_t                       o_timing
@@ -24,6 +25,7 @@ module lrx_timing_estimator
 
   assign o_valid    = lrx_timing_weights_formal.i_estimate_valid;
   assign o_acquired = lrx_timing_weights_formal.i_estimate_acquired;
+  assign o_acquiring = lrx_timing_weights_formal.i_estimate_acquiring;
   assign o_channel  = lrx_timing_weights_formal.i_estimate_channel;
   assign o_period   = lrx_timing_weights_formal.i_estimate_period;
   assign o_timing   = lrx_timing_weights_formal.i_estimate_timing;

@@ -18,6 +18,7 @@ module lrx_timing_weights_formal
     // Estimator outputs, read by the stand-in estimator of the proof only
     input logic         i_estimate_valid,
     input logic         i_estimate_acquired,
+    input chan_mask_t   i_estimate_acquiring,
     input chan_t        i_estimate_channel,
     input period_t      i_estimate_period,
     input timing_t      i_estimate_timing
@@ -75,6 +76,7 @@ module lrx_timing_weights_formal
       .i_burst_start_valid(i_burst_start_valid),
       .i_burst_start      (i_burst_start),
       .i_squelch_open     (i_squelch_open),
+      .o_acquiring        (),
       .o_valid            (out_valid),
       .o_symbol           (out_symbol),
       .i_ready            (i_ready)

@@ -38,8 +38,6 @@ constexpr int kPowerTolerance = 64;
 // word 600*q - 26098.5 (Design specification, section Front end)
 constexpr double kMatchedFilterWord = 26098.5;
 constexpr uint64_t kMatchedFilterCycles = 174;
-// One output period, 600 words at 7 words in 100 cycles, rounded up
-constexpr uint64_t kPeriodCycles = 8572;
 // Periods by which a victim's samples are delayed before its matched filter
 // (Interface specification, section Interference canceller settings)
 constexpr int kCancelDelay = 48;
@@ -56,7 +54,7 @@ constexpr uint64_t kAccountingBound = 3600;
 constexpr uint64_t kStallTimes = 12;
 constexpr double kPeriodCycles = kWordsPerPeriod * 100.0 / 7.0;
 
-// ERASURE_CTRL at reset: disabled, threshold 4, at most 5 candidates
+// ERASURE_CTRL at reset: disabled, threshold 2, at most 4 candidates
 // (Interface specification, section Register map)
 constexpr uint32_t kErasureCtrlReset = 0x420;
 
@@ -685,7 +683,7 @@ class E2eTest {
         }
         if (found) {
           const int64_t difference = int64_t(found->time_stamp - header.time_stamp);
-          bench_.check(std::llabs(difference) <= int64_t(kPeriodCycles),
+          bench_.check(std::llabs(difference) <= int64_t(std::ceil(kPeriodCycles)),
                        "frame %d: time stamp %lld cycles from the one without cancellation", frame.id,
                        (long long)difference);
           stamps++;
