@@ -72,22 +72,28 @@ Weights unpack_weights(const Wide &word, int lsb) {
   return w;
 }
 
-// symbol_t, LSB first: weights 6, power A 16, power B 16, timing 16, lane A (q 16, i 16,
-// exponent 3), lane B, period 8, burst_start 1, channel 4
+// symbol_t, LSB first: the canceller's fields (squelch 1, replay 1, ready 8,
+// slip 8), which the detector does not read and which stay zero, then weights 6,
+// power A 16, power B 16, timing 16, lane A (q 16, i 16, exponent 3), lane B,
+// period 8, burst_start 1, channel 4
+constexpr int kCancellerFieldsW = 18;
+
 template <typename Wide>
 void pack_symbol(Wide &word, const Symbol &s) {
-  pack_weights(word, 0, s.weights);
-  for (int a = 0; a < kAntennas; a++) set_field(word, kWeightsW + 16 * a, 16, s.power[a]);
-  set_field(word, 38, 16, s.timing);
+  const int base = kCancellerFieldsW;
+  set_field(word, 0, kCancellerFieldsW, 0);
+  pack_weights(word, base, s.weights);
+  for (int a = 0; a < kAntennas; a++) set_field(word, base + kWeightsW + 16 * a, 16, s.power[a]);
+  set_field(word, base + 38, 16, s.timing);
   for (int a = 0; a < kAntennas; a++) {
-    const int lsb = 54 + kLaneW * a;
+    const int lsb = base + 54 + kLaneW * a;
     set_field(word, lsb, 16, uint16_t(s.lane[a].q));
     set_field(word, lsb + 16, 16, uint16_t(s.lane[a].i));
     set_field(word, lsb + 32, 3, s.lane[a].exponent);
   }
-  set_field(word, 124, 8, s.period);
-  set_field(word, 132, 1, s.burst_start);
-  set_field(word, 133, 4, s.channel);
+  set_field(word, base + 124, 8, s.period);
+  set_field(word, base + 132, 1, s.burst_start);
+  set_field(word, base + 133, 4, s.channel);
 }
 
 // decision_t, LSB first: weights 6, power A 16, power B 16, timing 16, frequency 16,
