@@ -2082,24 +2082,24 @@ search and the float study's convergence time of the reset value, within
 model without cancellation fails every frame marked as needing the canceller
 while the model with it receives them, and the test checks both every run.
 
-==================  ============================================================
-Test                Case
-==================  ============================================================
-``e2e_cancel``      Phase 1: the source from period 88 and a 12-byte frame on
-                    each victim, which needs the canceller, then a reset while
-                    the source still sends. Phase 2: both victims enabled again
-                    under the rest of the source's burst. 740,404 ADC words.
-``e2e_cancel_long`` Phase 1: both victims enabled on noise alone for 90 periods,
-                    then a reset. Phase 2: as phase 1 of ``e2e_cancel`` at the
-                    reset value of ``CANCEL_STEP`` with 20-byte frames, the
-                    reset while the source sends. Phase 3: channel 4 enabled
-                    without cancellation, its ``CANCEL_CTRL`` written in period
-                    150 while it is enabled, a frame under the established
-                    source, a disable and an enable, and a second frame, and a
-                    frame on channel 6. These three frames come 8 dB stronger,
-                    so that they are received before the taps converge and
-                    without cancellation. 4,476,004 ADC words.
-==================  ============================================================
+====================  ============================================================
+Test                  Case
+====================  ============================================================
+``e2e_cancel``        Phase 1: the source from period 88 and a 12-byte frame on
+                      each victim, which needs the canceller, then a reset while
+                      the source still sends. Phase 2: both victims enabled again
+                      under the rest of the source's burst. 740,404 ADC words.
+``e2e_cancel_long`  ` Phase 1: both victims enabled on noise alone for 90 periods,
+                      then a reset. Phase 2: as phase 1 of ``e2e_cancel`` at the
+                      reset value of ``CANCEL_STEP`` with 20-byte frames, the
+                      reset while the source sends. Phase 3: channel 4 enabled
+                      without cancellation, its ``CANCEL_CTRL`` written in period
+                      150 while it is enabled, a frame under the established
+                      source, a disable and an enable, and a second frame, and a
+                      frame on channel 6. These three frames come 8 dB stronger,
+                      so that they are received before the taps converge and
+                      without cancellation. 4,476,004 ADC words.
+====================  ============================================================
 
 The harness writes each victim's ``CANCEL_CTRL`` (``victim`` lines of the
 case, with the phases in which they hold) before the channel enable of the
