@@ -2089,7 +2089,7 @@ Test                  Case
                       each victim, which needs the canceller, then a reset while
                       the source still sends. Phase 2: both victims enabled again
                       under the rest of the source's burst. 740,404 ADC words.
-``e2e_cancel_long`  ` Phase 1: both victims enabled on noise alone for 90 periods,
+``e2e_cancel_long``   Phase 1: both victims enabled on noise alone for 90 periods,
                       then a reset. Phase 2: as phase 1 of ``e2e_cancel`` at the
                       reset value of ``CANCEL_STEP`` with 20-byte frames, the
                       reset while the source sends. Phase 3: channel 4 enabled
