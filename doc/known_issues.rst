@@ -13,16 +13,20 @@ Missed targets and failing tests
 No test of ``make test`` fails and ``dv/known_issues.txt`` is empty.
 
 The CI time aims, about half an hour on 8 cores and 90 minutes on 2, are not
-shown with the interference canceller. One ``.ci/run`` in a fresh clone on all
-8 cores took 43.5 minutes, but other simulations shared the machine for its
-first quarter of an hour, and its processor seconds (tests 15,180 against
-6,272 at release 1.2, fault rows 1,692 against 1,414) are inflated by that
-load: the long back-end tests took about three times their former processor
-time, while the short ones took what they did before. The canceller added
-five back-end tests, two end-to-end cases (``e2e_cancel``, 630 to 780
-processor s), the unit testbench with its coverage instance, eight fault rows
-and five proofs (about 600 processor s). The run has to be repeated on a quiet
-machine, and on 2 cores, before the aims can be called met.
+met with the interference canceller. One ``.ci/run`` in a fresh clone on all
+8 cores took 43.5 minutes, with other simulations sharing the machine for its
+first quarter of an hour (tests 15,180 processor s against 6,272 at release
+1.2, fault rows 1,692 against 1,414). A second run on a quiet machine was
+stopped unfinished, but it showed that the long back-end tests really take
+about three times their release 1.2 processor time (``backend_acquisition_diversity``
+800 s against 278), while the end-to-end tests take what they did
+(``e2e`` 538 s, ``e2e_erasure`` 947 s). The cause was not traced. The
+likely one is the canceller's evaluation in every cycle of the back-end
+model, which the heavier front end hides in the end-to-end model. The canceller
+also added five back-end tests, two end-to-end cases (``e2e_cancel``, about
+700 processor s), the unit testbench with its coverage instance, eight fault
+rows and five proofs (about 600 processor s). The 2-core time was not
+measured.
 
 ``make test-e2e_cancel_long`` (outside CI) failed on one record on an earlier
 RTL, whose rise detector took a rise one sample early. That was fixed in the
