@@ -170,7 +170,9 @@ byte by byte to writable fields.
 
 ``o_pslverr`` is raised, and the write has no effect, in these cases:
 
-* an address that is not in the register map (reads and writes),
+* an address that is not in the register map (reads and writes), which
+  includes every address whose bits 1 to 0 are not zero, also inside the
+  per-channel register arrays,
 * a write to ``RING_BASE`` or ``RING_SIZE`` while ``DMA_CTRL.ENABLE`` is set or
   ``DMA_STATUS.IDLE`` is clear. ``DMA_STATUS.IDLE`` reads as clear for the first
   four cycles after ``DMA_CTRL.ENABLE`` is cleared, because a record opened in
@@ -180,7 +182,9 @@ byte by byte to writable fields.
   with a value above 8,
 * a write to ``RING_FREE`` that would free a slot whose header has not been
   answered, that is when ``(value - RING_DONE) mod 2**16`` is between 1 and
-  32767.
+  32767, where ``value`` is what the register would hold after the write,
+  with ``i_pstrb`` applied. The ``RING_BASE`` and ``RING_SIZE`` checks above
+  apply to ``i_pwdata`` as driven, whatever ``i_pstrb``.
 
 Writes to read-only registers are ignored without an error.
 

@@ -196,14 +196,24 @@ of a frame, while the release after an expired search comes with
 and it is cleared with ``release_pending`` by the sample that uses it.
 
 A channel is armed by the first of its samples that meets the rule below, and
-``armed`` is then held until the channel fires::
+``armed`` is then held until the channel fires. An arming taken while no frame
+was open is not carried into a frame, so on its first sample with the frame
+open the channel stays armed only if the bridge rule holds there::
 
     warm_a    = en_a and n >= 128
     arm_rule  = not frame_open ? (squelch closed after this sample) or release_pending
                                : quiet >= max(bridge_time, 1)
-    armed     = fire ? 0 : armed or (warm and arm_rule)
+    held      = armed and (not frame_open or bridged)
+    armed     = fire ? 0 : held or (warm and arm_rule)
+    bridged   = frame_open and armed          (both after this sample)
 
 ``frame_open`` is ``i_frame_open[ch]`` in the cycle the sample is evaluated.
+``bridged`` marks an arming taken or kept while the frame was open, so inside
+a frame only the bridge rule arms the channel, and once it has, the channel
+stays armed until it fires, as it does outside a frame. Without the mark the
+re-arm on the ramp samples before the squelch opens (see below) would be
+carried into the frame that the burst opens, and a fade of a few symbols,
+which completes a calm spell, would then abort the frame.
 An ``i_release`` pulse sets ``release_pending`` for its channel, and every
 sample of that channel clears it after use. A pulse in the same cycle in which
 a sample of that channel is evaluated is kept for the next sample.
@@ -310,6 +320,7 @@ squelch             1      Squelch open
 below               16     Consecutive samples below the close level
 quiet               16     Consecutive samples with the squelch closed
 armed               1      Channel armed
+bridged             1      Armed while the channel's frame was open
 calm                5      Length of the calm spell, saturating at 16
 after_frame         1      Frame released, power not yet under the threshold
 frame_seen          1      ``i_frame_open`` high since the channel's last sample
