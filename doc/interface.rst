@@ -165,7 +165,9 @@ APB completer
 The completer follows APB4. Every transfer completes in its first access
 cycle (``o_pready`` high, no wait state). The block decodes the address and
 selects the read data in the setup cycle, so a read returns the value the
-register held in the setup cycle. ``i_pprot`` is ignored. ``i_pstrb`` applies
+register held in the setup cycle. It also decides there, from the state of
+that cycle, whether a write is refused, and the access cycle only applies the
+result. ``i_pprot`` is ignored. ``i_pstrb`` applies
 byte by byte to writable fields.
 
 ``o_pslverr`` is raised, and the write has no effect, in these cases:
@@ -175,9 +177,12 @@ byte by byte to writable fields.
   per-channel register arrays,
 * a write to ``RING_BASE`` or ``RING_SIZE`` while ``DMA_CTRL.ENABLE`` is set or
   ``DMA_STATUS.IDLE`` is clear. ``DMA_STATUS.IDLE`` reads as clear for the first
-  four cycles after ``DMA_CTRL.ENABLE`` is cleared, because a record opened in
-  the last enabled cycles reaches the idle flag only then. A ring write in the
-  transfer right after the one that clears the enable is therefore refused,
+  four cycles after a write clears a set ``DMA_CTRL.ENABLE``, because a record
+  opened in the last enabled cycles reaches the idle flag only then. A write
+  of 0 to an enable that is already clear opens no such window, and setting
+  the enable inside the window ends it. A ring write is refused when its
+  setup cycle falls in the window, as it does for the next two transfers
+  after the one that clears the enable when they follow it back to back,
 * a write to ``RING_BASE`` whose bits 10 to 0 are not zero, or to ``RING_SIZE``
   with a value above 8,
 * a write to ``RING_FREE`` that would free a slot whose header has not been
@@ -484,20 +489,42 @@ bursts of codeword 0, 1 and so on, then the header. Writes of different
 channels interleave freely, and the final codeword and header of any record go
 ahead of mid-frame codewords of other channels.
 
-An error response (SLVERR or DECERR) to a payload burst sets bit 2 of the
-record's status and ``IRQ_STATUS.BUS_ERROR`` and counts in ``CNT_BUS_ERROR``.
-An error response to a header write also latches ``HDR_ERR`` and
-``HDR_ERR_SEQ`` if ``HDR_ERR.VALID`` is clear, and sets
-``IRQ_STATUS.HEADER_ERROR``. ``RING_DONE`` advances in both cases.
+Every error response (SLVERR or DECERR) sets ``IRQ_STATUS.BUS_ERROR`` and
+counts in ``CNT_BUS_ERROR``. One to a payload burst also sets bit 2 of the
+record's status. One to a header write latches ``HDR_ERR`` and
+``HDR_ERR_SEQ`` if ``HDR_ERR.VALID`` is clear, and only then sets
+``IRQ_STATUS.HEADER_ERROR``. An error response in the access cycle of the
+write that clears ``HDR_ERR.VALID`` is latched too, but it does not set
+``IRQ_STATUS.HEADER_ERROR``, so software reads ``HDR_ERR`` again after a
+clear. ``RING_DONE`` advances whatever the response.
 
 Interrupts
 ==========
 
-``o_irq`` is high while any bit of ``IRQ_STATUS`` is set whose bit in
-``IRQ_ENABLE`` is set. ``IRQ_STATUS.RECORDS`` is set by coalescing: when
-``IRQ_COUNT`` records (if not zero) have completed since it was last set, or
-when ``IRQ_TIMEOUT`` cycles (if not zero) have passed since the first
-completion that has not been signalled yet, whichever comes first.
+``o_irq`` is registered. It is high in the cycle after any cycle in which a
+bit of ``IRQ_STATUS`` is set whose bit in ``IRQ_ENABLE`` is set, so it follows
+both registers one cycle late, and a read can find an enabled bit set while
+``o_irq`` is still low. Each bit of ``IRQ_STATUS`` reads as set from the
+second cycle after its event (cycle ``t + 2`` for an event in cycle ``t``),
+and with the bit enabled ``o_irq`` is high from cycle ``t + 3``.
+
+=================  ==============================================================
+Bit                Event in cycle ``t``
+=================  ==============================================================
+``RECORDS``        Coalescing fires, as below
+``HEADER_ERROR``   Handshake of a header error response while ``HDR_ERR.VALID``
+                   is clear
+``BUS_ERROR``      Handshake of any error response
+``INPUT_OVERRUN``  ``i_adc_valid`` of the dropped word
+=================  ==============================================================
+
+``IRQ_STATUS.RECORDS`` is set by coalescing: when ``IRQ_COUNT`` records (if
+not zero) have completed since it was last set, or when ``IRQ_TIMEOUT`` cycles
+(if not zero) have passed since the first completion that has not been
+signalled yet, whichever comes first. A record completes in the cycle of its
+header response's handshake. Coalescing fires in the cycle of the handshake
+that reaches the count, or ``IRQ_TIMEOUT`` cycles after the handshake of the
+first unsignalled completion.
 
 Frame format
 ============
