@@ -154,7 +154,15 @@ Warm-up
 
 A channel can report a burst only after its filters and averages hold samples
 written since its enable. The warm-up after reset or after a channel enable is
-given in the Design specification, section Burst detector. A retune (a new
+given in the Design specification, section Burst detector. A burst whose
+short-term power is already above the noise floor plus ``RAMP_DELTA`` on the
+first sample after the warm-up is not detected, because its power does not
+rise across the threshold after a calm spell. On a channel without noise the
+floor is near zero, and the leading tails of a frame's pulses then cross the
+threshold before its first ramp symbol, about 17 samples before it for a
+burst whose short-term power lies near 7,700 power units and fewer for a
+weaker one. On such a channel it is that crossing, not the first ramp symbol,
+that must come after the warm-up. A retune (a new
 ``PHASE_INC``) takes effect at the next ADC word without resetting the phase
 accumulator. The filters then still hold samples of the old frequency for
 their own length, which is the same warm-up, but no state is cleared.
@@ -541,10 +549,14 @@ closed for ``BRIDGE_TIME`` samples, so a short fade does not abort a frame
 that would still decode. The ramp detector fires when the short-term power
 rises across the noise floor plus ``RAMP_DELTA`` after a calm spell near the
 noise floor or after the release of a complete frame, not while it stays
-above the threshold and not when it recovers from a dip, so a burst that is
-already running never fires again. The calm spell is given in the Design
-specification, section Burst detector. An armed channel whose ramp detector
-fires starts a burst and is disarmed.
+above the threshold and not when it recovers from a dip shorter than the calm
+spell. The calm spell is given in the Design specification, section Burst
+detector. An armed channel whose ramp detector fires starts a burst and is
+disarmed. After the release of a complete frame the first sample under the
+threshold completes the calm spell at once, so if the frame's own fading tail
+dips under the threshold and rises again, the channel, armed by the release,
+starts one more burst. That burst counts in ``CNT_BURSTS`` and gets its own search of
+``SEARCH_LENGTH`` symbols.
 
 After a burst start the timing unit acquires over 24 symbols, replays the
 buffered samples from before the detection point and then streams that
