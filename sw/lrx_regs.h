@@ -9,7 +9,7 @@
 #define LRX_ID_VALUE_SHIFT 0u
 #define LRX_ID_VALUE_MASK 0xFFFFFFFFu
 
-/* Channel enables. A rising enable clears the channel's state in every unit. (RW) */
+/* Channel enables. A rising enable clears the channel's state from the tuner to the frame sync. It keeps the channel's counters, which only reset and a read clear, its ring indices and its record sequence numbers. (RW) */
 #define LRX_CHAN_ENABLE 0x004u
 #define LRX_CHAN_ENABLE_ENABLE_SHIFT 0u
 #define LRX_CHAN_ENABLE_ENABLE_MASK 0x0000FFFFu
@@ -75,7 +75,7 @@
 #define LRX_IRQ_STATUS_INPUT_OVERRUN_SHIFT 3u
 #define LRX_IRQ_STATUS_INPUT_OVERRUN_MASK 0x00000008u
 
-/* Interrupt enables. The interrupt output is high while any enabled status bit is set. (RW) */
+/* Interrupt enables. The interrupt output is registered and follows the enabled status bits one cycle later. (RW) */
 #define LRX_IRQ_ENABLE 0x034u
 #define LRX_IRQ_ENABLE_MASK_SHIFT 0u
 #define LRX_IRQ_ENABLE_MASK_MASK 0x0000000Fu
@@ -204,7 +204,7 @@
 #define LRX_CNT_OVERRUN_COUNT_SHIFT 0u
 #define LRX_CNT_OVERRUN_COUNT_MASK 0xFFFFFFFFu
 
-/* Frames closed as aborted on channel n. (RC) */
+/* Frames closed as aborted by a burst start or a channel disable on channel n. A record closed by a DMA disable is not counted. (RC) */
 #define LRX_CNT_ABORTED(n) (0x41Cu + (n) * 0x40u)
 #define LRX_CNT_ABORTED_COUNT_SHIFT 0u
 #define LRX_CNT_ABORTED_COUNT_MASK 0xFFFFFFFFu
