@@ -615,6 +615,7 @@ Ring full or DMA disabled at lock                        Frame dropped, nothing 
 Codeword half still draining, or job queue full          Frame closed as an overrun record            CNT_OVERRUN
 Frame opens while the channel's previous record is open  Frame refused, nothing written               CNT_OVERRUN
 Burst start or channel disable while a frame is open     Frame closed as an aborted record            CNT_ABORTED
+DMA disable while a record is open                       Record closed as aborted                     None
 Decoder failure                                          Codeword written uncorrected and flagged     CNT_FAILED_CW
 Codeword corrected by the errata decode                  Codeword corrected, record status bit 4      CNT_ERRATA_CW
 Errors-only and errata decodes disagree                  Decoder failure, record status bits 3, 5     CNT_FAILED_CW, CNT_CONFLICT
