@@ -440,7 +440,12 @@ byte 12 bit 4, which is set, and in the power field at offset 14, which now
 holds antenna A's running power at the last sync symbol instead of the power
 at the burst start. Timing is a fraction of a symbol, 65,536 per symbol.
 Frequency is a phase step per symbol, 65,536 per turn, so the offset in hertz
-is ``frequency * 10500 / 65536``.
+is ``frequency * 10500 / 65536``. Frames are received, and the field lies
+within the tolerance given in the Design specification, section Frame sync,
+for carrier offsets up to ±650 Hz, the largest that the back-end tests send
+(Verification document, section Back-end tests). This lies inside the
+±656 Hz range of the eighth-power estimate. Reception at larger offsets is
+not specified.
 
 A failed codeword is written uncorrected with its bit set in the failed
 codewords field and status bit 3. Software must treat its bytes as bad data.
