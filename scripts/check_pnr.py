@@ -5,6 +5,12 @@ Fails (exit 1) unless every signal net is routed, the router left no DRC
 violation, the worst setup and hold slack is not negative at any corner, the
 constraints give every data port a minimum and a maximum delay, and the timer
 finds no untimed endpoint. Prints the figures for the README either way.
+
+The DRC report counts only with the record that the hook after detailed routing
+writes once its repair and DRC check have passed. The record names the report's
+size and time, and the report, the record and the routed database of the step
+must follow the step's input in that order, so a report from before the repair
+or from an earlier run fails.
 """
 
 import argparse
@@ -30,6 +36,55 @@ def read_metrics(log_dir):
             continue
         metrics.update(data)
     return metrics, unreadable
+
+
+DRC_REPORT = "5_route_drc.rpt"
+ROUTE_RECORD = "lrx_route_check.rpt"
+
+
+def route_check(reports, results):
+    """Misses of the evidence that the DRC report was written after the repair
+    of the detailed-route step, for the routes that the step wrote."""
+    misses = []
+    report, record = reports / DRC_REPORT, reports / ROUTE_RECORD
+    step_input, step_output = results / "5_1_grt.odb", results / "5_2_route.odb"
+    for what, path in (("DRC report", report), ("record of the post-route check", record),
+                       ("global route of the step", step_input),
+                       ("detailed route of the step", step_output)):
+        if not path.is_file():
+            misses.append("%s %s does not exist" % (what, path))
+    if misses:
+        return misses
+
+    done = set()
+    named = None
+    for line in record.read_text(errors="replace").splitlines():
+        words = line.split()
+        if words in (["repair", "done"], ["drc_check", "done"]):
+            done.add(words[0])
+        elif words[:1] == ["drc_report"] and len(words) == 4 and words[2].isdigit() \
+                and words[3].isdigit():
+            named = (words[1], int(words[2]), int(words[3]))
+        else:
+            misses.append("unparsed line in %s: %r" % (record, line))
+    for step in ("repair", "drc_check"):
+        if step not in done:
+            misses.append("%s does not record a finished %s" % (record, step))
+    if named is None:
+        misses.append("%s names no DRC report" % record)
+    else:
+        status = report.stat()
+        if named != (DRC_REPORT, status.st_size, int(status.st_mtime)):
+            misses.append("%s is not the report recorded in %s (size %d, time %d against %s)"
+                          % (report, record, status.st_size, int(status.st_mtime), named[1:]))
+
+    order = [("global route", step_input), ("DRC report", report),
+             ("record", record), ("detailed route", step_output)]
+    for (earlier, earlier_path), (later, later_path) in zip(order, order[1:]):
+        if later_path.stat().st_mtime < earlier_path.stat().st_mtime:
+            misses.append("%s %s is older than the %s %s"
+                          % (later, later_path, earlier, earlier_path))
+    return misses
 
 
 def module_ports(netlist, top):
@@ -93,7 +148,7 @@ def main():
         "sign-off figures": reports / "lrx_signoff.rpt",
         "routed netlist": results / "6_final.v",
         "final constraints": results / "6_final.sdc",
-        "router DRC report": reports / "5_route_drc.rpt",
+        "router DRC report": reports / DRC_REPORT,
     }
     for what, path in needed.items():
         if not path.is_file():
@@ -136,11 +191,16 @@ def main():
     for line in setup_lines:
         miss("constraint check: " + line)
 
-    # Router DRC: the report of the last detailed-route pass lists each violation
-    drc_text = reports.joinpath("5_route_drc.rpt").read_text(errors="replace")
+    # Router DRC: the check after the repair lists each violation
+    for text in route_check(reports, results):
+        miss(text)
+    routed = results / "5_2_route.odb"
+    if routed.is_file() and (results / "6_final.v").stat().st_mtime < routed.stat().st_mtime:
+        miss("routed netlist %s is older than the detailed route" % (results / "6_final.v"))
+    drc_text = reports.joinpath(DRC_REPORT).read_text(errors="replace")
     drc = len(re.findall(r"^\s*violation type", drc_text, re.M | re.I))
     if drc:
-        miss("%d router DRC violations in %s" % (drc, reports / "5_route_drc.rpt"))
+        miss("%d router DRC violations in %s" % (drc, reports / DRC_REPORT))
 
     # Every data port carries both a min and a max delay in the final constraints
     clock_port = None
