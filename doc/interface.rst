@@ -118,6 +118,61 @@ exact to one output period (23.8 us), whatever the processing delay inside the
 block was. The fixed delay from the antenna to the matched filter output is
 given in the Design specification, section Front end.
 
+Port timing
+===========
+
+Every port is timed against ``i_clk`` at the slow (WC) and the fast (BC)
+corner. Each port has a budget, the part of the cycle that belongs to the
+parent's logic between the port and the parent's register, and the block is
+constrained on the assumption that the parent keeps within it. The budgets
+below are what the integrator must meet.
+
+==============================================  ======================================
+Item                                            Value
+==============================================  ======================================
+Clock ``i_clk``                                 2,778 ps (360 MHz), uncertainty 50 ps
+Input, latest arrival (max)                     1,111 ps after the parent's clock
+Input, earliest arrival (min)                   139 ps after the parent's clock
+``i_rst_n``, latest arrival (max)               417 ps after the parent's clock
+Output, parent's path and setup (max)           1,111 ps
+Output, parent's shortest path less hold (min)  139 ps
+Driver of every input                           ``BUFx2_ASAP7_75t_R`` (RVT), pin ``Y``
+Load on every output                            3 fF
+Parent clock insertion                          400 ps
+==============================================  ======================================
+
+The input times run from the clock edge at the parent's launching register to
+the data at our port, and the output times from our port to the parent's
+capturing register. ``i_rst_n`` has a tighter budget than the other inputs
+because it gates outputs in the same cycle (see below). The driver and the
+load stand in for a typical neighbour, a small buffer and a few register
+inputs with a short wire.
+
+The parent insertion is the delay from the clock at ``i_clk`` to the
+parent's registers on the other side of our ports. The block's own tree
+reaches its registers some 500 ps after ``i_clk``, and a parent that balances
+its tree to them sees about the same, so we assume 400 ps. The constraints
+therefore take every input as arriving 400 ps later than its budget alone
+would say, and every output as captured 400 ps later. A parent clocked
+earlier than that sees our inputs arrive earlier by the difference, so it
+must add that much hold delay on its side of them, and it loses the
+difference from its output budget. A parent clocked later loses the
+difference from its input budget.
+
+Some outputs depend on inputs of the same cycle through logic alone. Such a
+path gets what the period leaves after the input budget, the output budget
+and the clock uncertainty, whatever the parent insertion is.
+
+======================================================  ======================================  ========
+From                                                    To                                      Budget
+======================================================  ======================================  ========
+``i_psel``, ``i_penable``                               ``o_pready``                            506 ps
+``i_psel``, ``i_penable``, ``i_pwrite``                 ``o_pslverr``, ``o_prdata``             506 ps
+``i_rst_n``                                             ``o_pready``, ``o_pslverr``,            1,200 ps
+                                                        ``o_prdata``, ``o_awvalid``,
+                                                        ``o_wvalid``, ``o_bready``, ``o_irq``
+======================================================  ======================================  ========
+
 Reset
 =====
 

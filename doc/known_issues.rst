@@ -360,9 +360,10 @@ passed, with the figures in the README. What they leave out:
   between registers (Verification document, section Layout), and they were
   not counted again for the present layout. The fast-corner hold
   slack is +2.7 ps, the margin that the repair after routing aims at.
-- The port delays are budgeted for a parent clock insertion of 400 ps. A
-  parent whose tree reaches its registers at the ports much earlier than ours
-  must add hold delay on its side of our inputs.
+- The port constraints assume a parent clock insertion of 400 ps for inputs
+  and outputs alike (Interface specification, section Port timing), and
+  nothing checks that against a real parent. The layout has not yet run with
+  the input driver and output load of the present constraints.
 - The equivalence proofs hold under these terms: the netlist may power up in
   any state (registers matched freely, not one to one), and an x in the RTL
   may take any value.

@@ -148,7 +148,7 @@ make targets that `make ci` does not run.
 | Line and branch coverage of the RTL (macro models excluded) | at least 90 % each, every cover point hit | 99.3 % lines, 96.0 % branches, every cover point hit, with the canceller (from the `.ci/run` above; the detector's data was missing from that run because its bench failed before the fix of its symbol packing) | yes | `make test COVERAGE=1` then `make coverage-check` |
 | One-line faults (56 rows: ten on lines the second antenna added or changed, eight on lines erasure decoding added or changed and eight on lines the canceller added or changed, half of each group in control logic) | every fault killed or proved equivalent, at most 2 waived | 42 killed, 12 proved equivalent, 2 waived (M31, M53); M21 and M32 left the table when their lines went | yes | `make mutants` |
 | CI time | about half an hour on 8 cores, 90 minutes on 2 | release 1.2: 25.8 minutes held to 6 of the 8 cores and 71.3 minutes held to 2 (`taskset -c 0,1`). With the canceller: one run through `.ci/run` in a fresh clone on all 8 cores took 43.5 minutes, with other simulations sharing the machine for its first quarter of an hour (tests 15,180 processor s, fault rows 1,692, proofs 28 jobs); the long back-end tests take about three times their former processor time also on a quiet machine; 2 cores not measured | no (Known issues) | `make ci` |
-| Slow-corner timing at 2,778 ps, full design, before layout (outside CI) | no negative slack | 16 ps to spare by the synthesis estimate (574,096 cells, area 114,736 um2) on the RTL of 227bae8, with the interference canceller; 47 ps (501,591 cells) on the release 1.2 RTL and 15 ps (471,516 cells) at release 1.1 | yes | `make synth` |
+| Slow-corner timing at 2,778 ps, full design, before layout (outside CI) | no negative slack | 16 ps to spare by the synthesis estimate (574,001 cells, area 114,834 um2) on the RTL of 0641ff9, with the interference canceller and the port drivers and loads of the constraints; 47 ps (501,591 cells) on the release 1.2 RTL and 15 ps (471,516 cells) at release 1.1 | yes | `make synth` |
 | Layout at 2,778 ps, full design: routing, slow (WC) and fast (BC) corners (outside CI) | every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, minimum and maximum delays on all ports | release 1.2: 679,832 standard cells (24,029 of them taps and row ends) and 14 macros, 882,635 fill cells besides, area 112,671 um2, utilization 46.0 %; WC setup +127.6 ps, hold +37.0 ps; BC setup +318.7 ps, hold +2.7 ps; 0 DRC violations, 0 unrouted nets; 193 inputs and 244 outputs with minimum and maximum delays | yes | `make pnr` |
 | Routed netlist equal to the RTL, macros compared at their pins (outside CI) | proved; undecided or timed out fails | proved in 865 s on the release 1.2 RTL, on a machine loaded by other work (262 s at release 1.1) | yes | `make lec` |
 | Synthesized netlist equal to the RTL, macros compared at their pins (outside CI) | proved; undecided or timed out fails | proved in 656 s on the release 1.2 RTL, on a machine loaded by other work (264 s at release 1.1) | yes | `make lec-synth` |
