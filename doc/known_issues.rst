@@ -362,8 +362,11 @@ passed, with the figures in the README. What they leave out:
   slack is +2.7 ps, the margin that the repair after routing aims at.
 - The port constraints assume a parent clock insertion of 400 ps for inputs
   and outputs alike (Interface specification, section Port timing), and
-  nothing checks that against a real parent. The layout has not yet run with
-  the input driver and output load of the present constraints.
+  nothing checks that against a real parent. The same 400 ps is taken at the
+  fast corner, where the parent's tree is faster too, so there it flatters the
+  hold of our inputs by as much as that insertion falls short of 400 ps. The
+  layout has not yet run with the input driver and output load of the
+  present constraints.
 - The equivalence proofs hold under these terms: the netlist may power up in
   any state (registers matched freely, not one to one), and an x in the RTL
   may take any value.
