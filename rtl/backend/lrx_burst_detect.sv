@@ -133,6 +133,7 @@ module lrx_burst_detect
   count_t below_r[NUM_CHANNELS];
   count_t quiet_r[NUM_CHANNELS];
   chan_mask_t armed_r;
+  chan_mask_t bridged_r;
   calm_t calm_r[NUM_CHANNELS];
   chan_mask_t release_pending_r;
   chan_mask_t release_frame_r;
@@ -326,7 +327,9 @@ module lrx_burst_detect
   logic  after_frame_nxt;
   calm_t calm_nxt;
   logic  arm_rule;
+  logic  held;
   logic  armed_nxt;
+  logic  bridged_nxt;
 
   assign release_used = release_pending_r[s6_channel_r];
   assign frame_release = release_used && release_frame_r[s6_channel_r];
@@ -359,13 +362,18 @@ module lrx_burst_detect
     end
   end
 
+  // An arming taken outside a frame is dropped on the first sample with the
+  // frame open unless the bridge rule holds there. Otherwise the re-arm on the
+  // ramp before the squelch opens lets a short fade abort the frame.
   always_comb begin
     if (!i_frame_open[s6_channel_r]) begin
       arm_rule = !squelch_nxt || release_used;
     end else begin
       arm_rule = quiet_nxt >= bridge_limit;
     end
-    armed_nxt = !fire && (armed_r[s6_channel_r] || (warm && arm_rule));
+    held = armed_r[s6_channel_r] && (!i_frame_open[s6_channel_r] || bridged_r[s6_channel_r]);
+    armed_nxt = !fire && (held || (warm && arm_rule));
+    bridged_nxt = i_frame_open[s6_channel_r] && armed_nxt;
   end
 
   // Diversity weights, with s6_b_noisier_r also the index of the noisier lane
@@ -464,6 +472,7 @@ module lrx_burst_detect
     if (!i_rst_n) begin
       squelch_r         <= '0;
       armed_r           <= '0;
+      bridged_r         <= '0;
       release_pending_r <= '0;
       release_frame_r   <= '0;
       frame_seen_r      <= '0;
@@ -478,6 +487,7 @@ module lrx_burst_detect
         if (!i_enable[channel]) begin
           squelch_r[channel]         <= 1'b0;
           armed_r[channel]           <= 1'b0;
+          bridged_r[channel]         <= 1'b0;
           release_pending_r[channel] <= 1'b0;
           release_frame_r[channel]   <= 1'b0;
           frame_seen_r[channel]      <= 1'b0;
@@ -490,6 +500,7 @@ module lrx_burst_detect
           below_r[channel] <= below_nxt;
           quiet_r[channel] <= quiet_nxt;
           armed_r[channel] <= armed_nxt;
+          bridged_r[channel] <= bridged_nxt;
           calm_r[channel] <= calm_nxt;
           after_frame_r[channel] <= after_frame_nxt;
           frame_seen_r[channel] <= i_frame_open[channel];
@@ -596,6 +607,26 @@ module lrx_burst_detect
                    o_burst_start_valid |-> !armed_r[o_burst_start.channel])
   else $error("lrx_burst_detect: channel still armed after a burst start");
 
+  // Arming inside a frame
+  bridge_arm_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   s6_accept && i_frame_open[s6_channel_r] && !bridged_r[s6_channel_r]
+                   && armed_nxt |-> warm && quiet_nxt >= bridge_limit)
+  else $error("lrx_burst_detect: armed in a frame without the bridge rule");
+
+  bridge_held_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   s6_accept && bridged_r[s6_channel_r] && !fire |-> armed_nxt)
+  else $error("lrx_burst_detect: bridged channel disarmed without a burst start");
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : gen_bridge_check
+    // frame_seen_r holds frame_open of the bridging sample until the next one
+    bridged_armed_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     bridged_r[channel] |-> armed_r[channel] && frame_seen_r[channel])
+    else $error("lrx_burst_detect: bridged channel not armed or without an open frame");
+  end
+
   fire_mask_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    s6_accept && fire |->
@@ -657,12 +688,21 @@ module lrx_burst_detect
   warm_count_t count_seen_r[NUM_ANTENNAS][NUM_CHANNELS];
   chan_mask_t written_r;
 
+  // The copies take the reset too. Reset clears every antenna like a disable,
+  // and an unreset copy would compare pre-reset values with the cleared state.
   always_ff @(posedge i_clk) begin
-    lane_enable_r <= lane_enable;
-    antenna_enable_r <= i_antenna_enable;
-    count_seen_r <= count_r;
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      written_r[channel] <= s6_accept && s6_channel_r == chan_t'(channel);
+    if (!i_rst_n) begin
+      lane_enable_r <= '{default: '0};
+      antenna_enable_r <= '0;
+      count_seen_r <= '{default: '{default: '0}};
+      written_r <= '0;
+    end else begin
+      lane_enable_r <= lane_enable;
+      antenna_enable_r <= i_antenna_enable;
+      count_seen_r <= count_r;
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        written_r[channel] <= s6_accept && s6_channel_r == chan_t'(channel);
+      end
     end
   end
 
@@ -738,9 +778,14 @@ module lrx_burst_detect
   end
 
   always_ff @(posedge i_clk) begin
-    s7_lanes_level_r <= &lane_on && count_now[ANTENNA_A] == count_now[ANTENNA_B];
-    s8_lanes_level_r <= s7_lanes_level_r && lane_enable[ANTENNA_A][s7_channel_r]
-                        && lane_enable[ANTENNA_B][s7_channel_r];
+    if (!i_rst_n) begin
+      s7_lanes_level_r <= 1'b0;
+      s8_lanes_level_r <= 1'b0;
+    end else begin
+      s7_lanes_level_r <= &lane_on && count_now[ANTENNA_A] == count_now[ANTENNA_B];
+      s8_lanes_level_r <= s7_lanes_level_r && lane_enable[ANTENNA_A][s7_channel_r]
+                          && lane_enable[ANTENNA_B][s7_channel_r];
+    end
   end
 
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : gen_lockstep_check
@@ -785,6 +830,11 @@ module lrx_burst_detect
   cover_both_antennas :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     s6_accept && fire && weights_nxt.mask == BOTH_ANTENNAS);
+
+  cover_arming_dropped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    s6_accept && i_frame_open[s6_channel_r] && armed_r[s6_channel_r] && !bridged_r[s6_channel_r]
+    && !fire && !armed_nxt);
 
   cover_antenna_enable_mid_frame :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) |(antenna_enable_change & i_frame_open));
