@@ -143,7 +143,9 @@ bool BurstDetect::push(const MfSample& sample, bool frame_open, BurstStart& star
     st.calm = 0;
   }
   const bool arm_rule = !frame_open ? (!st.squelch || st.release_pending) : st.quiet >= std::max(config.bridge_time, 1);
-  st.armed = fire ? false : (st.armed || (warm && arm_rule));
+  const bool held = st.armed && (!frame_open || st.bridged);
+  st.armed = fire ? false : (held || (warm && arm_rule));
+  st.bridged = frame_open && st.armed;
   st.after_frame = ended && above && !fire;
   st.release_pending = false;
   st.release_frame = false;

@@ -422,6 +422,7 @@ class BurstDetect {
     int below = 0;
     int quiet = 0;
     bool armed = false;
+    bool bridged = false;  // armed while the frame was open
     int calm = 0;
     bool after_frame = false;
     bool frame_seen = false;

@@ -842,7 +842,7 @@ def burst_detect_reference(p, frame_open, config, releases=None):
            for key in ("s", "floor", "noise", "above", "squelch", "armed", "calm")}
     history = [0, 0, 0]
     acc = 0
-    squelch = armed = after_frame = release_pending = release_frame = False
+    squelch = armed = bridged = after_frame = release_pending = release_frame = False
     below = quiet = calm = 0
     fires = []
     for n in range(size):
@@ -888,7 +888,9 @@ def burst_detect_reference(p, frame_open, config, releases=None):
             rule = (not squelch) or release_pending
         else:
             rule = quiet >= max(config["bridge_time"], 1)
-        armed = False if fire else (armed or (warm and rule))
+        held = armed and (not open_level[n] or bridged)
+        armed = False if fire else (held or (warm and rule))
+        bridged = open_level[n] and armed
         after_frame = ended and above and not fire
         release_pending = release_frame = False
         if fire:

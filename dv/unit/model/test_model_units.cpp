@@ -846,7 +846,8 @@ void test_burst_calm_spell() {
   for (int gap = 1; gap <= 24; gap++) {
     const std::string label = " (gap " + std::to_string(gap) + ")";
     const int second = lead + 40 + 10 + gap + 1;
-    fires = calm_fires({{lead, noise}, {40, high, true}, {10, high, false, Release::Pulse}, {gap, noise}, {40, high}});
+    fires = calm_fires(
+        {{lead, noise}, {2, high}, {38, high, true}, {10, high, false, Release::Pulse}, {gap, noise}, {40, high}});
     check(fires.size() == (gap >= 3 ? 2u : 1u) && (gap < 3 || fires[1] == second),
           "release of a frame open at the last sample, then the fading frame and a gap" + label);
     fires = calm_fires(
@@ -859,10 +860,55 @@ void test_burst_calm_spell() {
   }
 
   // a frame release that finds the power already down completes the spell at once
-  fires = calm_fires({{lead, noise}, {40, high, true}, {6, noise, true}, {1, noise, false, Release::Pulse}, {40, high}});
+  fires = calm_fires(
+      {{lead, noise}, {2, high}, {38, high, true}, {6, noise, true}, {1, noise, false, Release::Pulse}, {40, high}});
   check(fires.size() == 2 && fires[1] == lead + 40 + 6 + 1 + 1, "frame release after the power fell: the next rise fires");
   fires = calm_fires({{lead, noise}, {40, high}, {6, noise}, {1, noise, false, Release::Pulse}, {40, high}});
   check(fires.size() == 1, "search release after the power fell: the spell is still short");
+}
+
+// Burst detector bridge: inside a frame only a closed squelch of BRIDGE_TIME samples arms the channel
+std::vector<int> bridge_fires(const std::vector<CalmRun>& runs) {
+  lrx::BurstDetect detector;
+  detector.config.noise_shift = 15;
+  std::vector<int> fires;
+  int n = 0;
+  for (const CalmRun& run : runs) {
+    for (int k = 0; k < run.count; k++, n++) {
+      lrx::MfSample sample;
+      sample.channel = 9;
+      sample.period = n & 255;
+      sample.lane[lrx::ANTENNA_A].i = run.level;
+      lrx::BurstStart start;
+      if (detector.push(sample, run.frame_open, start)) fires.push_back(n);
+    }
+  }
+  return fires;
+}
+
+void test_burst_bridge() {
+  std::printf("burst detector bridge\n");
+  // p is 1536 for noise and 4608 for the burst, so the ramp fires on the burst's second sample (s = 3072) and
+  // the squelch opens on its fourth, and the channel re-arms on the two samples in between
+  const int noise = 8, high = 512;
+  const int lead = 128 + 50;
+
+  // a fade of 24 samples completes a calm spell and closes the squelch, but the re-arm stays out of the frame
+  std::vector<int> fires = bridge_fires({{lead, noise}, {10, high}, {30, high, true}, {24, noise, true}, {40, high, true}});
+  check(fires.size() == 1 && fires[0] == lead + 1, "a fade in a frame opened after the ramp starts no burst");
+
+  // the bridge rule arms the frame's channel after BRIDGE_TIME closed samples, and it stays armed
+  for (int gap : {200, 300}) {
+    fires = bridge_fires({{lead, noise}, {10, high}, {30, high, true}, {gap, noise, true}, {40, high, true}});
+    const bool bridged = gap > 256;
+    const bool again = fires.size() == 2 && fires[1] == lead + 10 + 30 + gap + 1;
+    check(fires.size() >= 1 && fires[0] == lead + 1 && (bridged ? again : fires.size() == 1),
+          "gap of " + std::to_string(gap) + " samples in an open frame: " + (bridged ? "starts again" : "no start"));
+  }
+
+  // an arming taken with no frame open still holds until the channel fires
+  fires = bridge_fires({{lead, noise}, {10, high}, {30, high}, {24, noise}, {40, high}});
+  check(fires.size() == 2 && fires[1] == lead + 10 + 30 + 24 + 1, "without a frame the fade starts a burst");
 }
 
 // Differential phases of a whole frame: three ramp symbols, the sync word, header and scrambled coded bits
@@ -3327,6 +3373,7 @@ int main(int argc, char** argv) {
   test_register_defaults(registers);
   test_burst_warm_up();
   test_burst_calm_spell();
+  test_burst_bridge();
   test_branch_moves();
   test_header_columns();
   test_header_decision_random();
