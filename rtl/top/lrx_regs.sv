@@ -134,6 +134,7 @@ module lrx_regs
 
   // Address map check and write refusal
   logic address_ok;
+  logic word_aligned;
   localparam int DMA_SETTLE = 4;
   localparam int SETTLE_W = 3;
   logic [SETTLE_W-1:0] settle_count_r;
@@ -141,14 +142,20 @@ module lrx_regs
   logic dma_quiet;
   logic ring_locked;
   logic write_refused;
+  ring_index_t free_value;
   ring_index_t free_ahead;
+
+  // Every register is a whole word, so bits 1 to 0 must be zero in every block
+  assign word_aligned = i_paddr[1:0] == 2'b00;
 
   always_comb begin
     address_ok = 1'b0;
-    if (in_phase_block || in_cancel_block) begin
+    if (!word_aligned) begin
+      address_ok = 1'b0;
+    end else if (in_phase_block || in_cancel_block) begin
       address_ok = 1'b1;
     end else if (in_ring_block) begin
-      address_ok = ring_field <= 3'd4 && i_paddr[1:0] == 2'b00;
+      address_ok = ring_field <= 3'd4;
     end else if (in_counter_block) begin
       address_ok = counter_field < 4'(NUM_COUNTERS);
     end else begin
@@ -181,7 +188,12 @@ module lrx_regs
       settle_count_r <= settle_count_r + 1'b1;
     end
   end
-  assign free_ahead = i_pwdata[RING_INDEX_W-1:0] - i_status.done_index[ring_channel];
+
+  // RING_FREE is checked on the value it would hold after the strobes, the
+  // same value the access cycle writes
+  assign free_value = (ring_free_r[ring_channel] & ~byte_mask[RING_INDEX_W-1:0])
+      | (i_pwdata[RING_INDEX_W-1:0] & byte_mask[RING_INDEX_W-1:0]);
+  assign free_ahead = free_value - i_status.done_index[ring_channel];
 
   always_comb begin
     write_refused = 1'b0;
@@ -373,10 +385,7 @@ module lrx_regs
             if (i_pstrb[0]) ring_size_r[ring_channel] <= i_pwdata[RING_LOG2_W-1:0];
             ring_free_r[ring_channel] <= '0;
           end
-          3'd2: begin
-            ring_free_r[ring_channel] <= (ring_free_r[ring_channel] & ~byte_mask[15:0])
-                                         | (i_pwdata[15:0] & byte_mask[15:0]);
-          end
+          3'd2: ring_free_r[ring_channel] <= free_value;
           default: ;
         endcase
       end
