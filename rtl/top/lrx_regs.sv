@@ -678,6 +678,7 @@ module lrx_regs
         saturation_prev_r    <= 1'b0;
         retune_prev_r        <= 1'b0;
         status_prev_r        <= 1'b0;
+        control_prev_r       <= {CANCEL_CTRL_ENABLE_RESET, CANCEL_CTRL_SOURCE_RESET};
       end else begin
         phase_write_prev_r   <= phase_write;
         control_write_prev_r <= control_write;
@@ -685,8 +686,8 @@ module lrx_regs
         saturation_prev_r    <= saturation;
         retune_prev_r        <= o_backend_cfg.retune[ch];
         status_prev_r        <= cancel_status_r[ch];
+        control_prev_r       <= control_value;
       end
-      control_prev_r <= control_value;
     end
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -717,6 +718,61 @@ module lrx_regs
       !control_write_prev_r |-> control_value == control_prev_r)
     else $error("CANCEL_CTRL of channel %0d changed without a write", ch);
   end
+
+  // Unaligned addresses
+  logic unaligned_access;
+  assign unaligned_access = i_psel && i_penable && !word_aligned;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unaligned_access |-> o_pslverr)
+  else $error("unaligned address 0x%03h not refused", i_paddr);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    unaligned_access |-> !write_ok && !counter_clear && retune == '0 && ring_reset == '0
+        && !hdr_err_clear && saturation_clear == '0)
+  else $error("unaligned address 0x%03h reached a register", i_paddr);
+
+  // RING_FREE writes, checked on the register after the write against the
+  // completion index of the setup cycle
+  logic        free_write;
+  logic        free_refused_prev_r;
+  logic        free_accepted_prev_r;
+  chan_t       free_channel_prev_r;
+  ring_index_t free_before_r;
+  ring_index_t done_setup_r;
+  ring_index_t done_prev_r;
+  ring_index_t free_after;
+
+  assign free_write = i_psel && i_penable && i_pwrite && o_pready && word_aligned && in_ring_block
+      && ring_field == 3'd2;
+  assign free_after = ring_free_r[free_channel_prev_r] - done_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_refused_prev_r  <= 1'b0;
+      free_accepted_prev_r <= 1'b0;
+      free_channel_prev_r  <= '0;
+      free_before_r        <= RING_FREE_INDEX_RESET;
+      done_setup_r         <= RING_DONE_INDEX_RESET;
+      done_prev_r          <= RING_DONE_INDEX_RESET;
+    end else begin
+      if (setup) begin
+        done_setup_r <= i_status.done_index[ring_channel];
+      end
+      free_refused_prev_r  <= free_write && o_pslverr;
+      free_accepted_prev_r <= free_write && !o_pslverr;
+      free_channel_prev_r  <= ring_channel;
+      free_before_r        <= ring_free_r[ring_channel];
+      done_prev_r          <= done_setup_r;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    free_refused_prev_r |-> ring_free_r[free_channel_prev_r] == free_before_r)
+  else $error("refused RING_FREE write changed channel %0d", free_channel_prev_r);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    free_accepted_prev_r |-> free_after == '0 || free_after >= ring_index_t'(HALF_RING_SPAN))
+  else $error("RING_FREE of channel %0d passed RING_DONE", free_channel_prev_r);
 `endif
 
 endmodule
