@@ -108,6 +108,7 @@ struct ChannelModel {
   int below = 0;
   int quiet = 0;
   bool armed = false;
+  bool bridged = false;  // armed while the frame was open
   int calm = 0;
   bool release_pending = false;
   bool release_frame = false;  // the pending release ends a frame
@@ -193,7 +194,9 @@ struct ChannelModel {
       calm = 0;
     }
     bool rule = !frame_open ? (!squelch || release_pending) : quiet >= std::max(cfg.bridge_time, 1);
-    armed = fire ? false : (armed || (warm && rule));
+    bool held = armed && (!frame_open || bridged);
+    armed = fire ? false : (held || (warm && rule));
+    bridged = frame_open && armed;
     after_frame = after_now && above && !fire;
     release_pending = false;
     release_frame = false;
