@@ -109,8 +109,10 @@ Test                          What it drives and checks
                               registers (reset values, fields and strobes, sticky
                               ``CANCEL_STATUS`` bits with a saturation before, in and
                               after the clearing access), the retune pulse of each
-                              channel's ``PHASE_INC`` write and accesses in the first
-                              cycle after reset
+                              channel's ``PHASE_INC`` write, accesses in the first
+                              cycle after reset, unaligned addresses next to registers of
+                              every block, and ring register writes with partial strobes
+                              (section Register test)
 ``regs``, ``e2e``,            ``lrx_top``: registers, and bursts from ADC words to records
 ``e2e_stall``                 compared with the model and with what was sent, on all
                               sixteen channels at once with a reset in mid-traffic and the
@@ -1737,6 +1739,25 @@ Refused writes                  Misaligned ``RING_BASE`` (each of bits 10 to
                                 ``RING_FREE`` passing ``RING_DONE``: error and
                                 no effect, also no index reset. The accepted
                                 values around each limit are written too.
+Unaligned addresses             Reads and writes one, two and three bytes past
+                                every single register and past channels 0, 1,
+                                2 and 15 of every array. Each must return
+                                ``o_pslverr`` and leave every register as it
+                                was. The written data is a value that the
+                                aligned register would take and that changes
+                                it, so a write that lands there is seen. The
+                                read data of a refused read is not specified,
+                                so it is not checked. Three unaligned reads
+                                next to a counter that holds 1 leave it at 1.
+Strobed ring writes             ``RING_FREE`` is written from a known value
+                                with partial strobes, and each write is refused
+                                exactly when the merged value would pass
+                                ``RING_DONE`` (for example 0x8005, then 0x0000
+                                with byte 1 alone, gives 0x0005 and is
+                                refused). ``RING_BASE`` and ``RING_SIZE`` are
+                                refused on the driven data even with the bad
+                                bytes not strobed or no strobe at all, and
+                                accepted with legal driven data and one byte.
 Ring index reset                A ``RING_BASE`` or ``RING_SIZE`` write clears
                                 ``RING_FREE``.
 No wait states                  Every transfer of the test.
@@ -1758,6 +1779,14 @@ Interrupts and W1C              An early ADC word sets only
                                 event is recorded leaves the bit set, one
                                 cycle earlier or later behaves as usual.
 ==============================  ==============================================
+
+The register unit bench (``regs_unit``) runs the unaligned and strobed ring
+checks on ``lrx_regs`` alone, where we can drive what the top level cannot
+reach without records. There every tested counter holds a known count of 0
+to 3, ``IRQ_STATUS`` and ``CANCEL_STATUS`` each hold a set bit, and
+``RING_FREE`` is also written against a ``RING_DONE`` of 0x1234. The
+gate-level short form of the register test runs both checks but leaves out
+the counter read, which needs the tone.
 
 Canceller unit test
 ===================

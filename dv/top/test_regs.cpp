@@ -4,6 +4,7 @@
 #include <map>
 #include <string>
 #include <utility>
+#include <vector>
 
 #include "adc_source.h"
 #include "apb_driver.h"
@@ -55,6 +56,8 @@ class RegsTest {
     read_only_writes();
     read_write_fields();
     refused_writes();
+    unaligned_addresses();
+    strobed_ring_writes();
     interrupts();
     counters();
     antenna_enables();
@@ -114,7 +117,9 @@ class RegsTest {
   }
 
   // Every mapped register against its expected value. Counters are read
-  // too, which clears them, so callers expect zero counters.
+  // too, which clears them, so callers expect zero counters. A mismatch is
+  // reported once and the copy then follows the register, so that one wrong
+  // write does not fail every later comparison.
   void check_all(const std::string &when) {
     int mismatches = 0;
     for (const RegisterSpec &spec : register_map()) {
@@ -125,6 +130,7 @@ class RegsTest {
           mismatches++;
           bench_.error("%s: %s[%d] (0x%03X) reads 0x%08X, expected 0x%08X", when.c_str(), spec.name, copy, address,
                        value, shadow_[address]);
+          shadow_[address] = value;
         }
       }
     }
@@ -329,6 +335,151 @@ class RegsTest {
     check_all("after ring writes with the DMA disabled");
   }
 
+  // Data that the aligned register would take and that changes it
+  uint32_t changing_data(const RegisterSpec &spec, uint32_t current) {
+    const std::string name = spec.name;
+    if (spec.access == Access::kWriteOneToClear) return 0xFFFFFFFFu;
+    if (name == "RING_BASE") return ~current & ~0x7FFu;
+    if (name == "RING_SIZE") return (current + 4) % 9;
+    if (name == "RING_FREE") return 0x8000u | (~current & 0x7FFFu);
+    return ~current;
+  }
+
+  static std::string address_list(const std::vector<uint32_t> &addresses) {
+    constexpr size_t kShown = 6;
+    std::string list;
+    for (size_t n = 0; n < addresses.size() && n < kShown; n++) {
+      char text[8];
+      std::snprintf(text, sizeof text, "%s0x%03X", n ? " " : "", addresses[n]);
+      list += text;
+    }
+    return list;
+  }
+
+  // One to three bytes past every single register and past channels 0, 1, 2
+  // and 15 of every array
+  void unaligned_addresses() {
+    const int channels[] = {0, 1, 2, 15};
+    std::vector<std::pair<const RegisterSpec *, int>> targets;
+    for (const RegisterSpec &spec : register_map()) {
+      for (int channel : channels) {
+        if (channel < spec.count) targets.emplace_back(&spec, channel);
+      }
+    }
+
+    // A misdirected ring write would then show as an index reset
+    for (int channel : channels) {
+      const uint32_t free_index = 0x8100u + uint32_t(channel);
+      apb_.write_ok(LRX_RING_FREE(channel), free_index);
+      shadow_[LRX_RING_FREE(channel)] = free_index;
+    }
+
+    // One error line per kind, naming the first few addresses, so that a
+    // decoder that ignores bits 1 to 0 does not use up the error limit here.
+    std::vector<uint32_t> read_misses;
+    for (const auto &[spec, channel] : targets) {
+      const uint32_t address = register_address(*spec, channel);
+      for (uint32_t offset = 1; offset < 4; offset++) {
+        bool slverr = false;
+        apb_.read(address + offset, &slverr);
+        if (!slverr) read_misses.push_back(address + offset);
+      }
+    }
+    bench_.check(read_misses.empty(), "%zu of %zu unaligned reads returned no PSLVERR, first %s", read_misses.size(),
+                 3 * targets.size(), address_list(read_misses).c_str());
+
+    // Writes run from the top of the map down, so that a misdirected DMA_CTRL
+    // enable comes last and cannot refuse the misdirected ring writes.
+    std::vector<uint32_t> write_misses;
+    for (auto target = targets.rbegin(); target != targets.rend(); ++target) {
+      const auto &[spec, channel] = *target;
+      const uint32_t address = register_address(*spec, channel);
+      const uint32_t data = changing_data(*spec, shadow_[address]);
+      for (uint32_t offset = 1; offset < 4; offset++) {
+        if (!apb_.write(address + offset, data)) write_misses.push_back(address + offset);
+      }
+    }
+    bench_.check(write_misses.empty(), "%zu of %zu unaligned writes returned no PSLVERR, first %s",
+                 write_misses.size(), 3 * targets.size(), address_list(write_misses).c_str());
+    bench_.note("%zu unaligned reads and as many writes next to %zu registers", 3 * targets.size(), targets.size());
+    check_all("after unaligned accesses");
+  }
+
+  // RING_FREE from `start` by a strobed write, judged on the value it leaves
+  void free_case(int channel, uint32_t start, uint32_t data, uint8_t strobe, bool refused) {
+    const uint32_t address = LRX_RING_FREE(channel);
+    apb_.write_ok(address, start);
+    const bool slverr = apb_.write(address, data, strobe);
+    bench_.check(slverr == refused, "RING_FREE[%d] from 0x%04X, write 0x%08X strobe 0x%X: PSLVERR %d, expected %d",
+                 channel, start, data, strobe, int(slverr), int(refused));
+    const uint32_t lanes = strobe_mask(strobe);
+    const uint32_t expected = refused ? start : ((start & ~lanes) | (data & lanes)) & LRX_RING_FREE_INDEX_MASK;
+    const uint32_t value = apb_.read_ok(address);
+    bench_.check(value == expected,
+                 "RING_FREE[%d] from 0x%04X after write 0x%08X strobe 0x%X reads 0x%04X, expected 0x%04X", channel,
+                 start, data, strobe, value, expected);
+    shadow_[address] = expected;
+  }
+
+  void expect_ring_write(uint32_t address, uint32_t data, uint8_t strobe, bool refused, const char *what) {
+    const bool slverr = apb_.write(address, data, strobe);
+    bench_.check(slverr == refused, "%s: write 0x%08X strobe 0x%X to 0x%03X, PSLVERR %d, expected %d", what, data,
+                 strobe, address, int(slverr), int(refused));
+  }
+
+  // Strobed ring writes. RING_FREE is judged on the value after the write,
+  // RING_BASE and RING_SIZE on the data as driven. RING_DONE is zero here.
+  void strobed_ring_writes() {
+    free_case(0, 0x8005, 0x00000000u, 0x2, true);
+    free_case(0, 0x0000, 0x00000100u, 0x1, false);
+    free_case(0, 0x8005, 0x00000007u, 0x1, false);
+    free_case(0, 0x0000, 0x00008005u, 0x1, true);
+    free_case(0, 0x8005, 0x00000009u, 0xC, false);
+    free_case(0, 0x0000, 0x00000001u, 0x0, false);
+    free_case(0, 0xFF00, 0x00007F80u, 0x2, true);
+    free_case(9, 0x8005, 0x00000000u, 0x2, true);
+    free_case(9, 0x0000, 0x00000100u, 0x1, false);
+
+    // Driven data out of range, whatever the strobes
+    constexpr int kChannel = 6;
+    const uint32_t base = LRX_RING_BASE(kChannel);
+    const uint32_t size = LRX_RING_SIZE(kChannel);
+    const uint32_t free_index = LRX_RING_FREE(kChannel);
+    apb_.write_ok(base, 0x40000800u);
+    apb_.write_ok(size, 5);
+    apb_.write_ok(free_index, 0x8123);
+    expect_ring_write(base, 0x40010004u, 0xC, true, "unaligned RING_BASE, low bytes off");
+    expect_ring_write(base, 0x00000400u, 0x0, true, "unaligned RING_BASE, no strobe");
+    expect_ring_write(base, 0x7FFFFC01u, 0x8, true, "unaligned RING_BASE, byte 3 alone");
+    expect_ring_write(size, 0x00000009u, 0x2, true, "RING_SIZE of 9, byte 1 alone");
+    expect_ring_write(size, 0x00000103u, 0x1, true, "RING_SIZE of 0x103, byte 0 alone");
+    expect_ring_write(size, 0x0000000Cu, 0x0, true, "RING_SIZE of 12, no strobe");
+    expect_ring(kChannel, 0x40000800u, 5, 0x8123, "after refused strobed writes");
+
+    // Legal driven data, part of it strobed
+    expect_ring_write(base, 0x5A010000u, 0x8, false, "RING_BASE, byte 3 alone");
+    expect_ring(kChannel, 0x5A000800u, 5, 0, "after a RING_BASE write of byte 3");
+    apb_.write_ok(free_index, 0x8123);
+    expect_ring_write(size, 0x00000007u, 0x1, false, "RING_SIZE of 7, byte 0 alone");
+    expect_ring(kChannel, 0x5A000800u, 7, 0, "after a RING_SIZE write of byte 0");
+    expect_ring_write(size, 0x00000002u, 0x2, false, "RING_SIZE of 2, byte 1 alone");
+    bench_.check(apb_.read_ok(size) == 7, "RING_SIZE[%d] changed by a write without byte 0", kChannel);
+
+    // Whether a write that selects no byte of the field resets the indices
+    // is open, so RING_FREE is taken as read.
+    shadow_[base] = 0x5A000800u;
+    shadow_[size] = 7;
+    shadow_[free_index] = apb_.read_ok(free_index);
+  }
+
+  void expect_ring(int channel, uint32_t base, uint32_t size, uint32_t free_index, const char *when) {
+    const uint32_t values[] = {apb_.read_ok(LRX_RING_BASE(channel)), apb_.read_ok(LRX_RING_SIZE(channel)),
+                               apb_.read_ok(LRX_RING_FREE(channel))};
+    bench_.check(values[0] == base && values[1] == size && values[2] == free_index,
+                 "ring %d %s: RING_BASE 0x%08X, RING_SIZE %u, RING_FREE 0x%04X, expected 0x%08X, %u, 0x%04X", channel,
+                 when, values[0], values[1], values[2], base, size, free_index);
+  }
+
   // Cycle of the next paced ADC word, at least `margin` cycles ahead
   uint64_t next_paced_word(int margin) {
     while (adc_.cycles_to_next_word() < margin) bench_.step();
@@ -477,10 +628,18 @@ class RegsTest {
                  kToneChannel);
     bench_.step(uint64_t(kDetectPeriods) * kWordsPerPeriod * 100 / 7);
 
+    // Unaligned reads of the counter are refused and keep its count
+    for (uint32_t offset = 1; offset < 4; offset++) {
+      bool slverr = false;
+      apb_.read(LRX_CNT_BURSTS(kToneChannel) + offset, &slverr);
+      bench_.check(slverr, "read of 0x%03X, %u past CNT_BURSTS[%d], returned no PSLVERR",
+                   LRX_CNT_BURSTS(kToneChannel) + offset, offset, kToneChannel);
+    }
     const uint32_t bursts = apb_.read_ok(LRX_CNT_BURSTS(kToneChannel));
     const uint32_t again = apb_.read_ok(LRX_CNT_BURSTS(kToneChannel));
     bench_.note("CNT_BURSTS[%d] read %u, then %u", kToneChannel, bursts, again);
-    bench_.check(bursts == 1, "CNT_BURSTS[%d] is %u after one tone onset, expected 1", kToneChannel, bursts);
+    bench_.check(bursts == 1, "CNT_BURSTS[%d] is %u after one tone onset and three unaligned reads, expected 1",
+                 kToneChannel, bursts);
     bench_.check(again == 0, "CNT_BURSTS[%d] is %u on the read after a read", kToneChannel, again);
     for (int channel = 0; channel < 16; channel++) {
       if (channel == kToneChannel) continue;

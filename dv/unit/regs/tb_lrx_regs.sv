@@ -1,5 +1,5 @@
 // Register block alone: write-one-to-clear, ring register refusal, counter clear,
-// canceller settings and the retune pulse
+// canceller settings, the retune pulse and unaligned addresses
 module tb_lrx_regs;
   import lrx_pkg::*;
 
@@ -10,6 +10,7 @@ module tb_lrx_regs;
   localparam logic [11:0] DMA_STATUS = 12'h00C;
   localparam logic [11:0] IRQ_STATUS = 12'h030;
   localparam logic [11:0] IRQ_ENABLE = 12'h034;
+  localparam logic [11:0] HDR_ERR = 12'h040;
   localparam logic [11:0] ERASURE_CTRL = 12'h04C;
   localparam logic [11:0] CANCEL_STEP = 12'h050;
   localparam logic [11:0] CANCEL_STATUS = 12'h054;
@@ -19,10 +20,16 @@ module tb_lrx_regs;
   localparam logic [11:0] UNMAPPED_AFTER_CANCEL = 12'h180;
   localparam logic [11:0] RING_BASE_0 = 12'h200;
   localparam logic [11:0] RING_SIZE_0 = 12'h204;
+  localparam logic [11:0] RING_FREE_0 = 12'h208;
+  localparam logic [11:0] RING_DONE_0 = 12'h210;
   localparam logic [11:0] RING_STRIDE = 12'h020;
   localparam logic [11:0] CNT_BURSTS_0 = 12'h400;
   localparam logic [11:0] CNT_LOCKS_0 = 12'h404;
   localparam logic [11:0] COUNTER_STRIDE = 12'h040;
+  localparam logic [11:0] LAST_SINGLE = 12'h054;
+  localparam int RING_REGISTERS = 5;
+  localparam int COUNTERS = 12;
+  localparam int TESTED_CHANNELS[4] = '{0, 1, 2, 15};
   localparam logic [31:0] IRQ_RECORDS = 32'h1;
   localparam logic [31:0] IRQ_BUS_ERROR = 32'h4;
   localparam logic [31:0] IRQ_INPUT_OVERRUN = 32'h8;
@@ -622,6 +629,199 @@ module tb_lrx_regs;
     phase_write(11, '0, 4'hF, '0);
   endtask
 
+  task automatic expect_strobed_write(logic [11:0] address, logic [31:0] data, logic [3:0] strobe, bit refused,
+                                      string what);
+    logic [31:0] unused;
+    logic error;
+    setup_cycle(1'b1, address, data, strobe);
+    access_cycle(unused, error);
+    check(error == refused, $sformatf("%s: write of 0x%0h strobe 0x%0h to 0x%03h %s, expected %s", what, data, strobe,
+                                      address, error ? "refused" : "taken", refused ? "refused" : "taken"));
+  endtask
+
+  task automatic sync_lock(chan_t channel);
+    @(negedge clk);
+    events.sync_lock = '{valid: 1'b1, channel: channel};
+    @(negedge clk);
+    events.sync_lock = '0;
+  endtask
+
+  function automatic logic [11:0] ring_address(logic [11:0] first, int channel);
+    return first + 12'(channel) * RING_STRIDE;
+  endfunction
+
+  // RING_FREE from `start` by a strobed write, judged on the value it leaves
+  task automatic free_case(int channel, logic [15:0] start, logic [31:0] data, logic [3:0] strobe, bit refused);
+    logic [11:0] address = ring_address(RING_FREE_0, channel);
+    logic [31:0] lanes = {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+    logic [15:0] after = refused ? start : 16'((32'(start) & ~lanes) | (data & lanes));
+    string what = $sformatf("RING_FREE(%0d) from 0x%04h", channel, start);
+    expect_write(address, 32'(start), 1'b0, what);
+    expect_strobed_write(address, data, strobe, refused, what);
+    expect_read(address, 32'(after), $sformatf("%s after 0x%0h strobe 0x%0h", what, data, strobe));
+  endtask
+
+  // Strobed ring writes. RING_FREE is judged on the value after the write,
+  // RING_BASE and RING_SIZE on the data as driven.
+  task automatic strobed_ring_writes();
+    logic [11:0] base = ring_address(RING_BASE_0, 6);
+    logic [11:0] size = ring_address(RING_SIZE_0, 6);
+    logic [11:0] free = ring_address(RING_FREE_0, 6);
+
+    status.dma_idle = 1'b1;
+    expect_read(DMA_CTRL, '0, "DMA_CTRL before the strobed ring writes");
+    expect_read(ring_address(RING_DONE_0, 0), '0, "RING_DONE(0)");
+
+    // RING_DONE at zero
+    free_case(0, 16'h8005, 32'h0000_0000, 4'b0010, 1'b1);
+    free_case(0, 16'h0000, 32'h0000_0100, 4'b0001, 1'b0);
+    free_case(0, 16'h8005, 32'h0000_0007, 4'b0001, 1'b0);
+    free_case(0, 16'h0000, 32'h0000_8005, 4'b0001, 1'b1);
+    free_case(0, 16'h8005, 32'h0000_0009, 4'b1100, 1'b0);
+    free_case(0, 16'h0000, 32'h0000_0001, 4'b0000, 1'b0);
+    free_case(0, 16'hFF00, 32'h0000_7F80, 4'b0010, 1'b1);
+
+    // RING_DONE at 0x1234
+    status.done_index[4] = 16'h1234;
+    expect_read(ring_address(RING_DONE_0, 4), 32'h1234, "RING_DONE(4)");
+    free_case(4, 16'h1234, 32'h0000_0035, 4'b0001, 1'b1);
+    free_case(4, 16'h1234, 32'h0000_0033, 4'b0001, 1'b0);
+    free_case(4, 16'h1234, 32'h0000_9300, 4'b0010, 1'b0);
+    free_case(4, 16'h1234, 32'h0000_1300, 4'b0010, 1'b1);
+    free_case(4, 16'h1234, 32'h0000_1235, 4'b1100, 1'b0);
+    free_case(4, 16'h1233, 32'h0000_1240, 4'b0000, 1'b0);
+    expect_write(ring_address(RING_FREE_0, 4), 32'h0000_1234, 1'b0, "RING_FREE(4) at RING_DONE");
+    status.done_index[4] = '0;
+
+    // Driven data out of range, whatever the strobes
+    expect_write(base, 32'h4000_0800, 1'b0, "RING_BASE(6)");
+    expect_write(size, 32'd5, 1'b0, "RING_SIZE(6)");
+    expect_write(free, 32'h0000_8123, 1'b0, "RING_FREE(6)");
+    expect_strobed_write(base, 32'h4001_0004, 4'b1100, 1'b1, "RING_BASE(6) unaligned, low bytes off");
+    expect_strobed_write(base, 32'h0000_0400, 4'b0000, 1'b1, "RING_BASE(6) unaligned, no strobe");
+    expect_strobed_write(base, 32'h7FFF_FC01, 4'b1000, 1'b1, "RING_BASE(6) unaligned, byte 3 alone");
+    expect_strobed_write(size, 32'h0000_0009, 4'b0010, 1'b1, "RING_SIZE(6) of 9, byte 1 alone");
+    expect_strobed_write(size, 32'h0000_0103, 4'b0001, 1'b1, "RING_SIZE(6) of 0x103, byte 0 alone");
+    expect_strobed_write(size, 32'h0000_000C, 4'b0000, 1'b1, "RING_SIZE(6) of 12, no strobe");
+    expect_read(base, 32'h4000_0800, "RING_BASE(6) after refused strobed writes");
+    expect_read(size, 32'd5, "RING_SIZE(6) after refused strobed writes");
+    expect_read(free, 32'h0000_8123, "RING_FREE(6) after refused strobed writes");
+
+    // Legal driven data, part of it strobed
+    expect_strobed_write(base, 32'h5A01_0000, 4'b1000, 1'b0, "RING_BASE(6) byte 3 alone");
+    expect_read(base, 32'h5A00_0800, "RING_BASE(6) after a write of byte 3");
+    expect_read(free, '0, "RING_FREE(6) after a RING_BASE write");
+    expect_write(free, 32'h0000_8123, 1'b0, "RING_FREE(6)");
+    expect_strobed_write(size, 32'h0000_0007, 4'b0001, 1'b0, "RING_SIZE(6) of 7, byte 0 alone");
+    expect_read(size, 32'd7, "RING_SIZE(6) after a write of byte 0");
+    expect_read(free, '0, "RING_FREE(6) after a RING_SIZE write");
+    expect_strobed_write(size, 32'h0000_0002, 4'b0010, 1'b0, "RING_SIZE(6) of 2, byte 1 alone");
+    expect_read(size, 32'd7, "RING_SIZE(6) after a write without byte 0");
+    expect_write(base, '0, 1'b0, "RING_BASE(6) back to zero");
+    expect_write(size, '0, 1'b0, "RING_SIZE(6) back to zero");
+  endtask
+
+  // Aligned addresses of every single register and of channels 0, 1, 2 and
+  // 15 in every per-channel array
+  function automatic void tested_registers(ref logic [11:0] addresses[$]);
+    addresses.delete();
+    for (int offset = 0; offset <= int'(LAST_SINGLE); offset += 4) addresses.push_back(12'(offset));
+    foreach (TESTED_CHANNELS[n]) begin
+      int ch = TESTED_CHANNELS[n];
+      addresses.push_back(phase_address(ch));
+      addresses.push_back(control_address(ch));
+      for (int r = 0; r < RING_REGISTERS; r++) addresses.push_back(ring_address(RING_BASE_0 + 12'(4 * r), ch));
+      for (int c = 0; c < COUNTERS; c++) addresses.push_back(CNT_BURSTS_0 + 12'(4 * c) + 12'(ch) * COUNTER_STRIDE);
+    end
+  endfunction
+
+  // Data that the aligned register would take and that changes it
+  function automatic logic [31:0] changing_data(logic [11:0] address, logic [31:0] current);
+    if (address inside {IRQ_STATUS, HDR_ERR, CANCEL_STATUS}) return '1;
+    if (address >= RING_BASE_0 && address < CNT_BURSTS_0) begin
+      case (address[4:0])
+        5'h00: return ~current & ~32'h7FF;
+        5'h04: return (current + 32'd4) % 32'(MAX_LOG2_SLOTS + 1);
+        5'h08: return 32'h8000 | (~current & 32'h7FFF);
+        default: return ~current;
+      endcase
+    end
+    return ~current;
+  endfunction
+
+  // Counts raised on the channels under test
+  function automatic logic [31:0] expected_count(logic [11:0] address);
+    int channel = int'((address - CNT_BURSTS_0) / COUNTER_STRIDE);
+    logic [11:0] counter = (address - CNT_BURSTS_0) % COUNTER_STRIDE;
+    if (counter == 12'h000) return 32'(channel % 3 + 1);
+    if (counter == 12'h004 && channel == 15) return 32'd1;
+    return '0;
+  endfunction
+
+  // Addresses 1 to 3 bytes past a register: PSLVERR, no write, no read side effect
+  task automatic unaligned_accesses();
+    logic [11:0] addresses[$];
+    logic [31:0] original[$];
+    logic [31:0] data;
+    logic error;
+    int refusals = 0;
+
+    tested_registers(addresses);
+
+    // Settings away from their reset values, counts on the counters
+    status.dma_idle = 1'b1;
+    foreach (addresses[n]) begin
+      if (addresses[n] >= CNT_BURSTS_0) apb_read(addresses[n], data);
+    end
+    foreach (TESTED_CHANNELS[n]) begin
+      int ch = TESTED_CHANNELS[n];
+      phase_write(ch, 32'h2468_0000 | 32'(ch), 4'hF, 32'h2468_0000 | 32'(ch));
+      expect_write(control_address(ch), 32'h0000_0051 | 32'(ch) << 4, 1'b0, $sformatf("CANCEL_CTRL(%0d)", ch));
+      expect_write(ring_address(RING_BASE_0, ch), 32'h3000_0000 | 32'(ch) << 11, 1'b0, $sformatf("RING_BASE(%0d)", ch));
+      expect_write(ring_address(RING_SIZE_0, ch), 32'(ch % 9), 1'b0, $sformatf("RING_SIZE(%0d)", ch));
+      expect_write(ring_address(RING_FREE_0, ch), 32'h8000 | 32'(ch), 1'b0, $sformatf("RING_FREE(%0d)", ch));
+      repeat (ch % 3 + 1) burst_start(chan_t'(ch));
+    end
+    sync_lock(chan_t'(15));
+    overrun_pulse();
+    saturation(chan_t'(7));
+    idle(1);
+    foreach (addresses[n]) begin
+      data = '0;
+      if (addresses[n] < CNT_BURSTS_0) apb_read(addresses[n], data);
+      original.push_back(data);
+    end
+
+    foreach (addresses[n]) begin
+      for (int offset = 1; offset < 4; offset++) begin
+        setup_cycle(1'b0, addresses[n] + 12'(offset), '0, 4'h0);
+        access_cycle(data, error);
+        check(error, $sformatf("read of 0x%03h, %0d past a register, not refused", addresses[n] + 12'(offset),
+                               offset));
+        refusals++;
+      end
+    end
+
+    // Writes run from the top of the map down, so that a misdirected DMA_CTRL
+    // enable comes last and cannot refuse the misdirected ring writes.
+    for (int n = addresses.size() - 1; n >= 0; n--) begin
+      for (int offset = 1; offset < 4; offset++) begin
+        expect_write(addresses[n] + 12'(offset), changing_data(addresses[n], original[n]), 1'b1,
+                     $sformatf("write %0d past a register", offset));
+        refusals++;
+      end
+    end
+
+    foreach (addresses[n]) begin
+      if (addresses[n] >= CNT_BURSTS_0) begin
+        expect_read(addresses[n], expected_count(addresses[n]), "counter after unaligned accesses");
+      end else begin
+        expect_read(addresses[n], original[n], "register after unaligned accesses");
+      end
+    end
+    $display("%0d unaligned accesses to %0d registers", refusals, addresses.size());
+  endtask
+
   initial begin
     logic [31:0] first_read;
 
@@ -639,6 +839,8 @@ module tb_lrx_regs;
     cancel_controls();
     cancel_status();
     retune_pulses_check();
+    strobed_ring_writes();
+    unaligned_accesses();
     retune_after_reset();
     reset_values("after the second reset");
 
