@@ -29,6 +29,8 @@ int main(int argc, char **argv) {
   test.read_only_writes();
   test.read_write_fields();
   test.refused_writes();
+  test.unaligned_addresses();
+  test.strobed_ring_writes();
   test.interrupts();
   test.antenna_enables();
   test.erasure_settings();
