@@ -134,6 +134,7 @@ module lrx_regs
 
   // Address map check and write refusal
   logic address_ok;
+  logic word_aligned;
   localparam int DMA_SETTLE = 4;
   localparam int SETTLE_W = 3;
   logic [SETTLE_W-1:0] settle_count_r;
@@ -141,14 +142,20 @@ module lrx_regs
   logic dma_quiet;
   logic ring_locked;
   logic write_refused;
+  ring_index_t free_value;
   ring_index_t free_ahead;
+
+  // Every register is a whole word, so bits 1 to 0 must be zero in every block
+  assign word_aligned = i_paddr[1:0] == 2'b00;
 
   always_comb begin
     address_ok = 1'b0;
-    if (in_phase_block || in_cancel_block) begin
+    if (!word_aligned) begin
+      address_ok = 1'b0;
+    end else if (in_phase_block || in_cancel_block) begin
       address_ok = 1'b1;
     end else if (in_ring_block) begin
-      address_ok = ring_field <= 3'd4 && i_paddr[1:0] == 2'b00;
+      address_ok = ring_field <= 3'd4;
     end else if (in_counter_block) begin
       address_ok = counter_field < 4'(NUM_COUNTERS);
     end else begin
@@ -181,7 +188,12 @@ module lrx_regs
       settle_count_r <= settle_count_r + 1'b1;
     end
   end
-  assign free_ahead = i_pwdata[RING_INDEX_W-1:0] - i_status.done_index[ring_channel];
+
+  // RING_FREE is checked on the value it would hold after the strobes, the
+  // same value the access cycle writes
+  assign free_value = (ring_free_r[ring_channel] & ~byte_mask[RING_INDEX_W-1:0])
+      | (i_pwdata[RING_INDEX_W-1:0] & byte_mask[RING_INDEX_W-1:0]);
+  assign free_ahead = free_value - i_status.done_index[ring_channel];
 
   always_comb begin
     write_refused = 1'b0;
@@ -373,10 +385,7 @@ module lrx_regs
             if (i_pstrb[0]) ring_size_r[ring_channel] <= i_pwdata[RING_LOG2_W-1:0];
             ring_free_r[ring_channel] <= '0;
           end
-          3'd2: begin
-            ring_free_r[ring_channel] <= (ring_free_r[ring_channel] & ~byte_mask[15:0])
-                                         | (i_pwdata[15:0] & byte_mask[15:0]);
-          end
+          3'd2: ring_free_r[ring_channel] <= free_value;
           default: ;
         endcase
       end
@@ -669,6 +678,7 @@ module lrx_regs
         saturation_prev_r    <= 1'b0;
         retune_prev_r        <= 1'b0;
         status_prev_r        <= 1'b0;
+        control_prev_r       <= {CANCEL_CTRL_ENABLE_RESET, CANCEL_CTRL_SOURCE_RESET};
       end else begin
         phase_write_prev_r   <= phase_write;
         control_write_prev_r <= control_write;
@@ -676,8 +686,8 @@ module lrx_regs
         saturation_prev_r    <= saturation;
         retune_prev_r        <= o_backend_cfg.retune[ch];
         status_prev_r        <= cancel_status_r[ch];
+        control_prev_r       <= control_value;
       end
-      control_prev_r <= control_value;
     end
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -708,6 +718,61 @@ module lrx_regs
       !control_write_prev_r |-> control_value == control_prev_r)
     else $error("CANCEL_CTRL of channel %0d changed without a write", ch);
   end
+
+  // Unaligned addresses
+  logic unaligned_access;
+  assign unaligned_access = i_psel && i_penable && !word_aligned;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unaligned_access |-> o_pslverr)
+  else $error("unaligned address 0x%03h not refused", i_paddr);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    unaligned_access |-> !write_ok && !counter_clear && retune == '0 && ring_reset == '0
+        && !hdr_err_clear && saturation_clear == '0)
+  else $error("unaligned address 0x%03h reached a register", i_paddr);
+
+  // RING_FREE writes, checked on the register after the write against the
+  // completion index of the setup cycle
+  logic        free_write;
+  logic        free_refused_prev_r;
+  logic        free_accepted_prev_r;
+  chan_t       free_channel_prev_r;
+  ring_index_t free_before_r;
+  ring_index_t done_setup_r;
+  ring_index_t done_prev_r;
+  ring_index_t free_after;
+
+  assign free_write = i_psel && i_penable && i_pwrite && o_pready && word_aligned && in_ring_block
+      && ring_field == 3'd2;
+  assign free_after = ring_free_r[free_channel_prev_r] - done_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_refused_prev_r  <= 1'b0;
+      free_accepted_prev_r <= 1'b0;
+      free_channel_prev_r  <= '0;
+      free_before_r        <= RING_FREE_INDEX_RESET;
+      done_setup_r         <= RING_DONE_INDEX_RESET;
+      done_prev_r          <= RING_DONE_INDEX_RESET;
+    end else begin
+      if (setup) begin
+        done_setup_r <= i_status.done_index[ring_channel];
+      end
+      free_refused_prev_r  <= free_write && o_pslverr;
+      free_accepted_prev_r <= free_write && !o_pslverr;
+      free_channel_prev_r  <= ring_channel;
+      free_before_r        <= ring_free_r[ring_channel];
+      done_prev_r          <= done_setup_r;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    free_refused_prev_r |-> ring_free_r[free_channel_prev_r] == free_before_r)
+  else $error("refused RING_FREE write changed channel %0d", free_channel_prev_r);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    free_accepted_prev_r |-> free_after == '0 || free_after >= ring_index_t'(HALF_RING_SPAN))
+  else $error("RING_FREE of channel %0d passed RING_DONE", free_channel_prev_r);
 `endif
 
 endmodule
