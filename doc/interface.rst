@@ -254,7 +254,9 @@ byte by byte to writable fields.
   with ``i_pstrb`` applied. The ``RING_BASE`` and ``RING_SIZE`` checks above
   apply to ``i_pwdata`` as driven, whatever ``i_pstrb``.
 
-Writes to read-only registers are ignored without an error.
+Writes to read-only registers are ignored without an error. ``o_prdata`` is
+zero outside the access cycle of a read and in a read that gets
+``o_pslverr``.
 
 Register map
 ============
@@ -426,7 +428,8 @@ The DMA allocates a slot only while ``(RING_ALLOC - RING_FREE) mod 2**16`` is
 less than the number of slots. Slots from ``RING_DONE`` up to ``RING_ALLOC``
 belong to the DMA, and it writes nowhere else. Slots from ``RING_FREE`` up to
 ``RING_DONE`` belong to the host, and the DMA never writes them. Writing
-``RING_BASE`` or ``RING_SIZE`` resets the channel's three indices to zero.
+``RING_BASE`` or ``RING_SIZE`` resets the channel's three indices to zero,
+whatever ``i_pstrb``, also when no strobe covers the field.
 
 Records complete in ring order, because each record's header is written only
 after the header of the record before it on that channel. A frame that finds
