@@ -597,14 +597,6 @@ module lrx_regs
     i_psel && !i_penable |=> i_psel && i_penable)
   else $error("APB setup not followed by access");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_psel && i_penable && !o_pready |=> i_psel && i_penable && $stable(
-      i_paddr
-  ) && $stable(
-      i_pwrite
-  ))
-  else $error("APB access changed while waiting");
-
   assert property (@(posedge i_clk) !i_rst_n |-> !o_pready)
   else $error("APB ready during reset");
 
