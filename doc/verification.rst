@@ -1889,36 +1889,48 @@ writes a case makes in mid-traffic. Each test runs one case, described in
 ADC words are rebuilt from the case's fixed seed on every run and must match
 the SHA-256 recorded in the description. All cases share one simulation model.
 
-===================  ==============================================================
-Test                 Case
-===================  ==============================================================
-``e2e``              All sixteen channels at once, a reset in mid-traffic and the
-                     error paths of the frame accounting. Channels 1, 4, 7 and 12
-                     receive six bursts before the reset and four after it, among
-                     them a codeword with four byte errors, SLVERR on a payload
-                     write and on a header write. Channels 2, 5, 9 and 14 receive a
-                     frame disabled in its payload and enabled again, a frame
-                     retuned in its payload, a frame that fades after its header
-                     and is aborted by the next burst start, and a one-slot ring
-                     that the host keeps, so that the next frame is dropped. The
-                     other eight channels, each on its own raster centre, receive
-                     a burst of 1 to 6 bytes and then one of 1 to 4 bytes 4 to 9
-                     symbols after it, and the first bursts of all sixteen
-                     channels overlap in time
-``e2e_stall``        One channel, three bursts of 1 byte back to back while the
-                     memory holds back every write response, so that the third
-                     frame's open finds the channel's two record banks taken and
-                     the DMA stops taking record tokens until the responses come
-``e2e_late_end``     One channel at 28 dB, a 30-byte frame whose payload gives
-                     way after the lock symbol to random symbols at the same
-                     level on a symbol clock 2 % slow. The timing unit follows
-                     them, so the frame's last symbol as received must come at
-                     least 4 samples after the sent one (the model puts it 7
-                     samples, about 60,000 cycles, later), and the record with
-                     its failed codeword must still come within the bound
-                     counted from the received end. 424,800 ADC words (6.13
-                     million cycles)
-===================  ==============================================================
+====================  ==============================================================
+Test                  Case
+====================  ==============================================================
+``e2e``               All sixteen channels at once, a reset in mid-traffic and the
+                      error paths of the frame accounting. Channels 1, 4, 7 and 12
+                      receive six bursts before the reset and four after it, among
+                      them a codeword with four byte errors, SLVERR on a payload
+                      write and on a header write. Channels 2, 5, 9 and 14 receive a
+                      frame disabled in its payload and enabled again, a frame
+                      retuned in its payload, a frame that fades after its header
+                      and is aborted by the next burst start, and a one-slot ring
+                      that the host keeps, so that the next frame is dropped. The
+                      other eight channels, each on its own raster centre, receive
+                      a burst of 1 to 6 bytes and then one of 1 to 4 bytes 4 to 9
+                      symbols after it, and the first bursts of all sixteen
+                      channels overlap in time
+``e2e_stall``         One channel, three bursts of 1 byte back to back while the
+                      memory holds back every write response, so that the third
+                      frame's open finds the channel's two record banks taken and
+                      the DMA stops taking record tokens until the responses come
+``e2e_late_end``      One channel at 28 dB, a 30-byte frame whose payload gives
+                      way after the lock symbol to random symbols at the same
+                      level on a symbol clock 2 % slow. The timing unit follows
+                      them, so the frame's last symbol as received must come at
+                      least 4 samples after the sent one (the model puts it 7
+                      samples, about 60,000 cycles, later), and the record with
+                      its failed codeword must still come within the bound
+                      counted from the received end. 424,800 ADC words (6.13
+                      million cycles)
+``e2e_gap_in_frame``  Four channels at 26 to 28 dB with floors of about 2,300,
+                      so that the ramp threshold lies below ``SQUELCH_OPEN`` and
+                      the ramp fires two samples before the squelch opens. Each
+                      frame (12 to 20 bytes) leaves out 12 or 13 symbols in its
+                      payload, which closes the squelch and completes a calm
+                      spell while the frame is open. Every frame must end in a
+                      complete record equal to the model's, with its one
+                      codeword failed and ``CNT_ABORTED`` zero. The model must
+                      show a single burst start with the squelch closed, the
+                      channel armed when the frame opens and the calm spell in
+                      the frame, otherwise the case no longer tests the arming
+                      rule. 335,400 ADC words
+====================  ==============================================================
 
 The signals lie 24 to 28 dB Es/N0 above noise with a random timing phase,
 a random carrier phase and frequency offsets of up to 500 Hz. The first burst

@@ -90,6 +90,11 @@ std::string CaseFile::load(const std::string &path) {
         if (values.count("conflict_mask")) frame.conflict_mask = uint16_t(std::stoul(values.at("conflict_mask")));
         if (values.count("corrected")) frame.corrected = std::stoi(values.at("corrected"));
         if (values.count("late_samples")) frame.late_samples = std::stoi(values.at("late_samples"));
+        if (values.count("gap_in_frame")) {
+          const std::string &gap = values.at("gap_in_frame");
+          frame.gap_first = std::stoi(gap.substr(0, gap.find(':')));
+          frame.gap_symbols = std::stoi(gap.substr(gap.find(':') + 1));
+        }
         if (values.count("cancel")) {
           frame.cancel = values.at("cancel");
           if (frame.cancel != "cancelled" && frame.cancel != "uncancelled") {

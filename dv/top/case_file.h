@@ -39,6 +39,10 @@ struct CaseFrame {
   // Samples by which the received frame's last symbol must come after the
   // sent one, 0 where it is not checked
   int late_samples = 0;
+  // Symbols left out of the payload, counted from the first ramp symbol, 0
+  // for none. The model must show the burst that the case was made for.
+  int gap_first = 0;
+  int gap_symbols = 0;
   std::vector<uint8_t> payload;   // as sent
   std::vector<uint8_t> received;  // as an uncorrected write of the received codewords gives it
 

@@ -134,6 +134,9 @@ class Burst:
     # Whole samples by which the last symbol as received must come after the
     # sent one, checked on the model
     late_samples: int = 0
+    # Frame symbols left out, as (first, count) counted from the first ramp
+    # symbol, so that the burst fades for that long and comes back
+    gap_in_frame: tuple = None
     # Sent with the adjacent-channel source transmitter of the frame generator
     # (the cut RRC without a window), whose sidelobes reach the neighbours
     source_pulse: bool = False
@@ -228,6 +231,32 @@ def slow_tail_burst(frame, burst, rng, delay, offset_hz, carrier_phase):
     tail = np.exp(1j * np.pi * rng.integers(0, 8, size=centres.size - head.size) / 4)
     signal = shape_at(np.concatenate([head, tail]), centres)
     return fg.frequency_shift(signal, offset_hz, fg.SYMBOL_RATE * fg.BACKEND_SPS, carrier_phase)
+
+
+def gap_in_frame_burst(frame, first, count, delay, offset_hz, carrier_phase):
+    """The frame with `count` symbols from `first` not sent."""
+    symbols = frame.symbols()
+    symbols[first:first + count] = 0.0
+    signal = fg.shape(symbols, fg.BACKEND_SPS, delay)
+    return fg.frequency_shift(signal, offset_hz, fg.SYMBOL_RATE * fg.BACKEND_SPS, carrier_phase)
+
+
+def gap_in_frame_codewords(length, first, count):
+    """Mask of the codewords with a byte whose decision needs a symbol that was not sent. A
+    differential decision also needs the symbol before, so the symbol after the gap is lost too."""
+    header_symbols = fg.RAMP_SYMBOLS + len(fg.SYNC_WORD)
+    first_bit = (first - header_symbols) * fg.BITS_PER_SYMBOL - fg.HEADER_BITS
+    last_bit = (first + count + 1 - header_symbols) * fg.BITS_PER_SYMBOL - fg.HEADER_BITS - 1
+    if first_bit < 0:
+        raise SystemExit("a gap in a frame must lie in its payload")
+    mask = 0
+    start = 0
+    for number, k in enumerate(fg.codeword_lengths(length)):
+        end = start + 8 * (k + fg.RS_PARITY)
+        if first_bit < end and last_bit >= start:
+            mask |= 1 << number
+        start = end
+    return mask
 
 
 def follow_start(start, length, gap_symbols):
@@ -617,6 +646,31 @@ CASES["late_end"] = dict(
     drain_cycles=60000,
     channels=[Channel(5, 120, 2, 25.0, 28.0)],
     bursts=[Burst(5, 1, LEAD, 30, expect="faded", slow_tail=0.02, late_samples=4)],
+)
+
+# Four channels whose noise puts the ramp threshold below SQUELCH_OPEN, so
+# that the ramp fires a few samples before the squelch opens and the channel
+# arms again on those samples. Each frame leaves out about twelve symbols in
+# its payload. The gap closes the squelch and completes a calm spell while the
+# frame is open, and the frame must still run to its length, with the
+# codewords under the gap failed.
+CASES["gap_in_frame"] = dict(
+    seed=4813,
+    end_period=0,
+    tail_periods=14,
+    drain_cycles=60000,
+    channels=[
+        Channel(2, -347, 2, 25.0, 28.0),
+        Channel(6, -96, 2, 23.0, 27.0),
+        Channel(11, 158, 2, 26.0, 28.0),
+        Channel(15, 421, 2, 24.0, 26.0),
+    ],
+    bursts=[
+        Burst(2, 1, LEAD, 20, expect="faded", gap_in_frame=(40, 12)),
+        Burst(6, 1, LEAD + 5, 14, expect="faded", gap_in_frame=(36, 13)),
+        Burst(11, 1, LEAD + 10, 16, expect="faded", gap_in_frame=(44, 13)),
+        Burst(15, 1, LEAD + 15, 12, expect="faded", gap_in_frame=(38, 12)),
+    ],
 )
 
 # Interference canceller cases. Channel 5 is the source and sends with the
@@ -1066,6 +1120,8 @@ def build(name):
             failed_mask, errata_mask, conflict_mask = masks
         if burst.fade_payload or burst.slow_tail is not None:
             failed_mask = (1 << len(fg.codeword_lengths(burst.length))) - 1
+        if burst.gap_in_frame is not None:
+            failed_mask = gap_in_frame_codewords(burst.length, *burst.gap_in_frame)
         offset_hz = float(np.round(rng.uniform(-500.0, 500.0), 1))
         if burst.offset_hz is not None:
             offset_hz = burst.offset_hz
@@ -1084,6 +1140,10 @@ def build(name):
         signal = transmit(carrier_phase=carrier_phase)
         if burst.slow_tail is not None:
             signal = slow_tail_burst(frame, burst, rng, delay, offset_hz, carrier_phase)
+        if burst.gap_in_frame is not None:
+            if burst.source_pulse or rotations or (two_antennas and burst.gain_b_db is not None):
+                raise SystemExit(f"burst {number}: a gap in a frame is sent on antenna A alone")
+            signal = gap_in_frame_burst(frame, *burst.gap_in_frame, delay, offset_hz, carrier_phase)
         signal_b = None
         if two_antennas and burst.gain_b_db is not None:
             signal_b = transmit(carrier_phase=carrier_phase_b) * 10 ** (burst.gain_b_db / 20)
@@ -1150,6 +1210,8 @@ def build(name):
             line += f" corrected {corrected}"
         if burst.late_samples:
             line += f" late_samples {burst.late_samples}"
+        if burst.gap_in_frame is not None:
+            line += f" gap_in_frame {burst.gap_in_frame[0]}:{burst.gap_in_frame[1]}"
         if burst.source_pulse:
             line += " transmitter source"
         if burst.cancel is not None:

@@ -110,6 +110,11 @@ class ChainModel {
     config.dma.auto_free = false;
     backend_ = std::make_unique<lrx::Backend>(config);
     for (auto &floors : fire_floors_) floors.clear();
+    for (auto &closed : fire_closed_) closed.clear();
+    armed_.fill(false);
+    seen_open_.fill(false);
+    armed_at_open_.fill(false);
+    calm_in_frame_.fill(false);
     record_ends_.clear();
     for (auto &ends : drop_ends_) ends.clear();
     open_.fill(false);
@@ -166,6 +171,7 @@ class ChainModel {
   uint16_t cancel_saturated() const { return backend_->canceller.saturated; }
   // A disable aborts the channel's open frame in the write's cycle
   void set_enable(uint16_t mask, uint64_t cycle) {
+    enable_ = mask;
     frontend_.config.enable = mask;
     backend_->set_enable(mask);
     for (int channel = 0; channel < lrx::NUM_CHANNELS; channel++) note_ends(channel, cycle);
@@ -181,11 +187,21 @@ class ChainModel {
     samples_.clear();
     frontend_.push(input, samples_);
     for (const lrx::CfSample &sample : samples_) {
-      const uint64_t bursts = backend_->counters.bursts[sample.channel];
-      const uint64_t drops = backend_->counters.ring_full[sample.channel];
+      const int channel = sample.channel;
+      const uint64_t bursts = backend_->counters.bursts[channel];
+      const uint64_t drops = backend_->counters.ring_full[channel];
+      const bool frame_open = backend_->frame_sync.frame_open(channel);
       backend_->push(sample);
-      if (backend_->counters.bursts[sample.channel] != bursts) {
-        fire_floors_[sample.channel].push_back(backend_->burst_detect.last.floor);
+      const lrx::BurstObservation &seen = backend_->burst_detect.last;
+      if (backend_->counters.bursts[channel] != bursts) {
+        fire_floors_[channel].push_back(seen.floor);
+        fire_closed_[channel].push_back(!seen.squelch);
+      }
+      if (seen.channel == channel && (enable_ >> channel & 1)) {
+        if (frame_open && !seen_open_[channel]) armed_at_open_[channel] = armed_[channel];
+        if (frame_open && seen.warm_any && !seen.squelch && seen.calm == 16) calm_in_frame_[channel] = true;
+        armed_[channel] = seen.armed;
+        seen_open_[channel] = frame_open;
       }
       if (backend_->counters.ring_full[sample.channel] != drops) dropping_[sample.channel] = true;
       note_ends(sample.channel, sample.cycle + lrx::MF_LATENCY);
@@ -201,6 +217,12 @@ class ChainModel {
   const std::vector<std::array<int, lrx::NUM_ANTENNAS>> &fire_floors(int channel) const {
     return fire_floors_[channel];
   }
+  // Squelch closed after the firing sample of each burst start, by channel
+  const std::vector<bool> &fire_closed(int channel) const { return fire_closed_[channel]; }
+  // The channel was armed before the first sample its latest frame saw open
+  bool armed_at_open(int channel) const { return armed_at_open_[channel]; }
+  // A calm spell was complete with the squelch closed while a frame was open
+  bool calm_in_frame(int channel) const { return calm_in_frame_[channel]; }
   const std::vector<lrx::Record> &records() const { return backend_->records; }
   const lrx::Counters &counters() const { return backend_->counters; }
   uint64_t input_overruns() const { return frontend_.input_overruns; }
@@ -215,6 +237,13 @@ class ChainModel {
   std::unique_ptr<lrx::Backend> backend_;
   std::vector<lrx::CfSample> samples_;
   std::array<std::vector<std::array<int, lrx::NUM_ANTENNAS>>, lrx::NUM_CHANNELS> fire_floors_;
+  std::array<std::vector<bool>, lrx::NUM_CHANNELS> fire_closed_;
+  uint16_t enable_ = 0;
+  // The detector's view of each channel at its latest sample
+  std::array<bool, lrx::NUM_CHANNELS> armed_{};
+  std::array<bool, lrx::NUM_CHANNELS> seen_open_{};
+  std::array<bool, lrx::NUM_CHANNELS> armed_at_open_{};
+  std::array<bool, lrx::NUM_CHANNELS> calm_in_frame_{};
   std::vector<uint64_t> record_ends_;
   std::array<std::vector<uint64_t>, lrx::NUM_CHANNELS> drop_ends_;
   std::array<bool, lrx::NUM_CHANNELS> open_{};
@@ -610,6 +639,7 @@ class E2eTest {
 
   void finish_phase() {
     service();
+    check_gaps_in_frames();
     check_counters();
     check_records();
     compare_with_model(model_, "the model");
@@ -617,6 +647,23 @@ class E2eTest {
     if (case_.reference_antenna_a) compare_with_model(reference_, "the model of antenna A alone");
     if (case_.reference_frames) compare_frames_with_antenna_a();
     if (cancel_case_) check_cancellation();
+  }
+
+  // A frame with a gap must have met the arming hazard in the model: its ramp
+  // fired with the squelch still closed, the channel was armed again when the
+  // frame opened, and the gap completed a calm spell with the squelch closed.
+  // Otherwise the case no longer tests what it was made for.
+  void check_gaps_in_frames() {
+    for (const CaseFrame &frame : case_.frames) {
+      if (frame.phase != phase_ || !frame.gap_symbols) continue;
+      const std::vector<bool> &closed = model_.fire_closed(frame.channel);
+      bench_.check(closed.size() == 1 && closed[0], "frame %d: %zu burst starts in the model, the case needs one "
+                   "with the squelch still closed", frame.id, closed.size());
+      bench_.check(model_.armed_at_open(frame.channel), "frame %d: channel %d not armed in the model when the frame "
+                   "opened", frame.id, frame.channel);
+      bench_.check(model_.calm_in_frame(frame.channel), "frame %d: the gap of %d symbols completes no calm spell "
+                   "with the squelch closed in the model", frame.id, frame.gap_symbols);
+    }
   }
 
   // Record of the frame among the records of a model, or none
