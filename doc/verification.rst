@@ -1930,6 +1930,17 @@ Test                  Case
                       channel armed when the frame opens and the calm spell in
                       the frame, otherwise the case no longer tests the arming
                       rule. 335,400 ADC words
+``e2e_reset_pulse``   All sixteen channels with both antennas (``ANT_ENABLE``
+                      0xFFFFFFFF) and two resets of exactly one cycle, each
+                      released so that an ADC word and an APB read come in the
+                      first cycle after it. The first comes in period 8, once
+                      the first periods have left the matched filter. The second
+                      comes 35 periods after two frames end, once their records
+                      are written, and while channels 3 and 12 receive frames
+                      that have locked. After each reset the block is programmed
+                      again and new frames must give the model's records. The
+                      harness checks that each reset lasted exactly one cycle.
+                      448,802 ADC words
 ====================  ==============================================================
 
 The signals lie 24 to 28 dB Es/N0 above noise with a random timing phase,

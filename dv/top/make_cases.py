@@ -673,6 +673,37 @@ CASES["gap_in_frame"] = dict(
     ],
 )
 
+# Resets of one cycle, each released so that the first cycle after it
+# carries an ADC word and an APB read. Every channel receives on both
+# antennas. The first reset comes once the samples of the first periods have
+# left the matched filter, the second while channels 3 and 12 are in their
+# frames and the records of two earlier frames have just been written. The
+# block is programmed again after each reset and must then receive as after
+# any other.
+PULSE_FIRST_RESET = 8
+PULSE_SECOND_RESET = 380
+CASES["reset_pulse"] = dict(
+    seed=7140,
+    antennas=True,
+    reset_period=[PULSE_FIRST_RESET, PULSE_FIRST_RESET + 1 + PULSE_SECOND_RESET],
+    reset_cycles=1,
+    end_period=0,
+    tail_periods=14,
+    drain_cycles=60000,
+    channels=lambda rng, count: [
+        Channel(c.number, c.raster, c.ring_log2, c.amplitude, c.es_n0_db, "AB", 0.0)
+        for c in spread_channels(rng, count)
+    ],
+    bursts=[
+        Burst(5, 2, LEAD, 1, gain_b_db=0.0, mask=3),
+        Burst(9, 2, LEAD + 6, 1, gain_b_db=-3.0, mask=3),
+        Burst(3, 2, 150, 6, gain_b_db=0.0, expect="lost"),
+        Burst(12, 2, 156, 6, gain_b_db=-6.0, expect="lost"),
+        Burst(3, 3, LEAD, 1, gain_b_db=0.0, mask=3),
+        Burst(14, 3, LEAD + 4, 1, gain_b_db=0.0, mask=3),
+    ],
+)
+
 # Interference canceller cases. Channel 5 is the source and sends with the
 # frame generator's source transmitter at L1 above its victims, the level at
 # which the float model's victim loses one symbol in ten without cancellation

@@ -406,6 +406,7 @@ class E2eTest {
     while (adc_.running() && adc_.cycles_to_next_word() != 0) bench_.step();
     if (!adc_.running()) adc_.start();
     const uint64_t release = bench_.cycle();
+    release_cycle_ = release;
     bench_.set_reset(false);
     // Two-antenna cases read ANT_ENABLE, which must be back at antenna A alone,
     // cases that enable erasure decoding read ERASURE_CTRL, and cases with
@@ -908,7 +909,14 @@ class E2eTest {
   }
 
   void reset_in_traffic() {
-    bench_.note("reset with %d bursts outstanding", memory_.outstanding());
+    // A reset shorter than the word spacing is placed so that the word after
+    // it comes in the first cycle after the release, and it lasts exactly as
+    // long as the case says
+    if (case_.reset_cycles < AdcSource::kMinSpacing) {
+      while (adc_.cycles_to_next_word() != case_.reset_cycles) bench_.step();
+    }
+    bench_.note("reset for %d cycles with %d bursts outstanding", case_.reset_cycles, memory_.outstanding());
+    const uint64_t asserted = bench_.cycle();
     bench_.set_reset(true);
     bench_.step(uint64_t(case_.reset_cycles));
     model_.reset(case_);
@@ -917,6 +925,10 @@ class E2eTest {
     host_.block_reset();
     host_.forget_records();
     release_reset();
+    if (case_.reset_cycles < AdcSource::kMinSpacing) {
+      bench_.check(release_cycle_ - asserted == uint64_t(case_.reset_cycles), "reset held for %llu cycles, the "
+                   "case needs %d", (unsigned long long)(release_cycle_ - asserted), case_.reset_cycles);
+    }
     bench_.check(apb_.read_ok(LRX_DMA_STATUS) == 1, "DMA_STATUS.IDLE clear after reset");
     for (const CaseChannel &channel : case_.channels) {
       const Counts counts = read_counters(channel.number);
@@ -1312,6 +1324,7 @@ class E2eTest {
   uint64_t origin_word_ = 0;
   uint64_t phase_origin_[kPhases] = {};
   uint64_t last_poll_ = 0;
+  uint64_t release_cycle_ = 0;
   uint32_t irq_seen_[kPhases] = {};
   int irq_services_[kPhases] = {};
   std::vector<std::pair<uint32_t, uint32_t>> header_errors_;
