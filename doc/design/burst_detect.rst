@@ -367,6 +367,11 @@ Assertions and cover points
 
 * No ``i_valid`` while a sample is still in the pipeline.
 * A channel fires only when it was armed, and it is disarmed after firing.
+* On a sample with the frame open and ``bridged`` clear, the channel is armed
+  afterwards only if it is warm and ``quiet`` meets the bridge time. A
+  ``bridged`` channel stays armed until it fires.
+* ``bridged`` is set only on an armed channel whose frame was open at its last
+  sample.
 * The calm count never exceeds 16, and a channel fires only after a complete
   calm spell, which the firing sample clears.
 * A release is marked as the end of a frame only while it is pending.
@@ -393,8 +398,10 @@ in the mask), ``cover_weight_cap_zero`` (a burst start with both floors valid
 and their difference beyond the cap), ``cover_weight_cap_noisier`` (the same
 with the quieter antenna's ramp silent, so the noisier antenna takes the burst
 alone), ``cover_floor_invalid`` (a warm, enabled antenna whose floor is below
-``FLOOR_MIN`` at a burst start) and ``cover_antenna_enable_mid_frame`` (an
-antenna enable changes while ``i_frame_open`` of that channel is high).
+``FLOOR_MIN`` at a burst start), ``cover_arming_dropped`` (an arming taken
+outside a frame is dropped on the first sample with the frame open) and
+``cover_antenna_enable_mid_frame`` (an antenna enable changes while
+``i_frame_open`` of that channel is high).
 
 Tests
 -----
