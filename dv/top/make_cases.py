@@ -679,7 +679,8 @@ CASES["gap_in_frame"] = dict(
 # left the matched filter, the second while channels 3 and 12 are in their
 # frames and the records of two earlier frames have just been written. The
 # block is programmed again after each reset and must then receive as after
-# any other.
+# any other. The frames cut by the second reset go on in the words after it,
+# so the frames after it are sent on other channels.
 PULSE_FIRST_RESET = 8
 PULSE_SECOND_RESET = 380
 CASES["reset_pulse"] = dict(
@@ -699,7 +700,7 @@ CASES["reset_pulse"] = dict(
         Burst(9, 2, LEAD + 6, 1, gain_b_db=-3.0, mask=3),
         Burst(3, 2, 150, 6, gain_b_db=0.0, expect="lost"),
         Burst(12, 2, 156, 6, gain_b_db=-6.0, expect="lost"),
-        Burst(3, 3, LEAD, 1, gain_b_db=0.0, mask=3),
+        Burst(7, 3, LEAD, 1, gain_b_db=0.0, mask=3),
         Burst(14, 3, LEAD + 4, 1, gain_b_db=0.0, mask=3),
     ],
 )
