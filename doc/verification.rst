@@ -110,7 +110,8 @@ Test                          What it drives and checks
                               ``CANCEL_STATUS`` bits with a saturation before, in and
                               after the clearing access), the retune pulse of each
                               channel's ``PHASE_INC`` write, accesses in the first
-                              cycle after reset, unaligned addresses next to registers of
+                              cycle after a reset of five cycles and of one cycle (the
+                              latter with canceller pairings set), unaligned addresses next to registers of
                               every block, and ring register writes with partial strobes
                               (section Register test)
 ``regs``, ``e2e``,            ``lrx_top``: registers, and bursts from ADC words to records

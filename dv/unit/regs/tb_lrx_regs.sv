@@ -329,14 +329,15 @@ module tb_lrx_regs;
     return CANCEL_CTRL_0 + 12'(channel) * CHANNEL_STRIDE;
   endfunction
 
-  // Reset, then a transfer whose setup cycle is the first cycle after reset
+  // Reset for the given number of clock edges, then a transfer whose setup
+  // cycle is the first cycle after reset
   task automatic reset_then_access(logic write, logic [11:0] address, logic [31:0] data,
-                                   output logic [31:0] read_data);
+                                   output logic [31:0] read_data, input int reset_cycles = 5);
     @(negedge clk);
     rst_n = 1'b0;
     psel = 1'b0;
     penable = 1'b0;
-    idle(4);
+    idle(reset_cycles - 1);
     @(negedge clk);
     rst_n = 1'b1;
     psel = 1'b1;
@@ -822,6 +823,23 @@ module tb_lrx_regs;
     $display("%0d unaligned accesses to %0d registers", refusals, addresses.size());
   endtask
 
+  // A reset of one clock edge while canceller pairings, tuning words and the
+  // steps are set must leave every register at its reset value, and no
+  // checker may carry a value from before the reset into the next cycle
+  task automatic one_cycle_reset();
+    logic [31:0] first_read;
+    expect_write(control_address(4), 32'h0000_0031, 1'b0, "CANCEL_CTRL(4) before a one-cycle reset");
+    expect_write(control_address(6), 32'h0000_0051, 1'b0, "CANCEL_CTRL(6) before a one-cycle reset");
+    expect_write(CANCEL_STEP, 32'h0000_0C03, 1'b0, "CANCEL_STEP before a one-cycle reset");
+    phase_write(5, 32'h1234_5678, 4'hF, 32'h1234_5678);
+    idle(2);
+    reset_then_access(1'b0, control_address(4), '0, first_read, 1);
+    check(first_read == '0, $sformatf("CANCEL_CTRL(4) read in the first cycle after a one-cycle reset: 0x%0h",
+                                      first_read));
+    idle(2);
+    reset_values("after a one-cycle reset");
+  endtask
+
   initial begin
     logic [31:0] first_read;
 
@@ -843,6 +861,7 @@ module tb_lrx_regs;
     unaligned_accesses();
     retune_after_reset();
     reset_values("after the second reset");
+    one_cycle_reset();
 
     idle(2);
     check(retune_pulses == phase_writes, $sformatf("%0d retune pulses for %0d PHASE_INC writes", retune_pulses,
