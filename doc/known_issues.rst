@@ -271,6 +271,31 @@ Weaknesses found by tests, reviews and reasoning
        shows the fault equivalent, but the simulator fails ``rs_decoder`` on
        it (``a_roots_bounded``), so the simulator does not drop it. The
        product RTL writes no such term.
+   * - Header error in the cycle of its clear
+     - An error response to a header write that arrives in the access cycle
+       of the write clearing ``HDR_ERR.VALID`` is latched in ``HDR_ERR`` but
+       sets no ``IRQ_STATUS.HEADER_ERROR``, because the interrupt follows the
+       rise of ``HDR_ERR.VALID``, which then never falls. The Interface
+       specification tells software to read ``HDR_ERR`` again after a clear.
+       Found by reading the register block against the specification, and
+       not tested.
+   * - Arming on a frame's first sample
+     - A ramp fires on ``armed`` from before its sample, so an arming from
+       before a frame could still start a burst on the very sample on which
+       the frame is first seen open, if that sample rose across the threshold
+       after a complete calm spell. That needs 16 samples near the floor
+       just before the header decision, while the header's own symbols are
+       being received, so we do not expect it. No test reaches it.
+   * - Resets of one cycle
+     - ``e2e_reset_pulse`` resets all sixteen channels for one cycle twice,
+       both times with no AXI burst outstanding and no canceller pairing
+       set. The register block bench resets for one cycle with pairings
+       set. A one-cycle reset with bursts outstanding or with victims at
+       the top level is not tested, while resets of 40 cycles in those
+       states are (``e2e``, ``e2e_cancel``).
+   * - Frames of the gap case
+     - Each frame of ``e2e_gap_in_frame`` is a single codeword, which the
+       gap fails, so its bytes are checked only against the model's record.
    * - Bit-true model timing
      - The transaction model delivers frame-open and release to the burst
        detector at once, not after the back-end latency, and does not model
