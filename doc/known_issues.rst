@@ -291,8 +291,8 @@ Weaknesses found by tests, reviews and reasoning
        both times with no AXI burst outstanding and no canceller pairing
        set. The register block bench resets for one cycle with pairings
        set. A one-cycle reset with bursts outstanding or with victims at
-       the top level is not tested, while resets of 40 cycles in those
-       states are (``e2e``, ``e2e_cancel``).
+       the top level is not tested. Resets of 40 cycles in mid-traffic are
+       (``e2e``, and ``e2e_cancel`` with victims).
    * - Frames of the gap case
      - Each frame of ``e2e_gap_in_frame`` is a single codeword, which the
        gap fails, so its bytes are checked only against the model's record.
