@@ -312,8 +312,9 @@ one antenna (``make test-backend_cancel_accuracy``, 1.02 x and 0.95 x). Not
 measured yet: the accuracy with two antennas, the silent source, acquisition
 with the source present and noise-only windows, latency and load with eight
 pairs. Its eight fault-table rows are run (six killed, M57 proved
-equivalent, M53 waived). The sign-off runs (synthesis with the final RTL,
-layout, both equivalence proofs, gate level) and release 1.3 are not done. These limits come from its design (Design
+equivalent, M53 waived). Synthesis, the proof of the synthesized netlist
+and its reset from an unknown state pass on the present RTL, but its layout
+does not close yet (Not run, below), and release 1.3 is not made. These limits come from its design (Design
 specification, section Adjacent-channel interference canceller):
 
 .. list-table::
@@ -376,7 +377,25 @@ The layout, equivalence and gate-level targets run outside CI. Synthesis,
 layout at both corners, both equivalence proofs, the reset from an unknown
 state on both netlists, the whole register test on the synthesized netlist
 and its short form on both netlists ran on the RTL of release 1.2 and
-passed, with the figures in the README. What they leave out:
+passed, with the figures in the README.
+
+On the present RTL (d0a24fe, with the interference canceller) synthesis
+passes with 0 ps to spare by its estimate, the synthesized netlist is proved
+equal to the RTL and leaves reset with known control outputs, but ``make
+pnr`` fails. The router cannot reach the signal pins of the canceller's 24
+register-file macros (fakeregfile_128x64), which carry a pin on every M4
+track of one edge. With the 2 um halo the placer packs them with 2 um
+channels in front of those pins, and the run ends with 3,338 violations
+there and unrouted nets. A 10 um halo leaves 1,876, all on the five macros
+whose pin edges an M5 track crosses within about 0.017 um, where the via of
+that track lands on the macro's own M4 supply pins. ``syn/config.mk`` now
+takes the 10 um halo and a fixed macro placement (``syn/macro_placement.tcl``)
+that moves each macro by at most 0.024 um to set its pin edges off the M5
+tracks. That run had not finished when this was written, so the layout, the
+proof of the routed netlist, the gate-level runs on it and the whole
+register test on the synthesized netlist (stopped unfinished) are still to
+be made on the present RTL. The fixed placement must be made again whenever
+the macros change. What the runs of release 1.2 leave out:
 
 - The layout has no DRC check beyond the router's own, because the platform
   has no other deck for ASAP7.
@@ -389,9 +408,12 @@ passed, with the figures in the README. What they leave out:
   and outputs alike (Interface specification, section Port timing), and
   nothing checks that against a real parent. The same 400 ps is taken at the
   fast corner, where the parent's tree is faster too, so there it flatters the
-  hold of our inputs by as much as that insertion falls short of 400 ps. The
-  layout has not yet run with the input driver and output load of the
-  present constraints.
+  hold of our inputs by as much as that insertion falls short of 400 ps. No
+  layout has closed yet with the input driver and output load of the
+  present constraints. With them the synthesized netlist meets its
+  port-to-port paths at both corners (the combinational APB paths with
+  343 ps to spare at WC), while its register-to-output hold depends on our
+  own clock tree, which only the layout builds.
 - The equivalence proofs hold under these terms: the netlist may power up in
   any state (registers matched freely, not one to one), and an x in the RTL
   may take any value.
