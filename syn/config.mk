@@ -33,7 +33,15 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
-export MACRO_PLACE_HALO = 2 2
+# The register files of the canceller carry a pin on every M4 track of one edge. With
+# a 2 um halo the placer packed them in rows with 2 um channels in front of those
+# pins, so we use the platform's 10 um, which also sizes the soft halo on the pin side.
+export MACRO_PLACE_HALO = 10 10
+
+# The placer does not align the macros with the M5 tracks, and every pin edge that a
+# track crosses close to the macro edge left hundreds of router violations. The file
+# fixes the placer's arrangement for these macros with each pin edge off the tracks.
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_placement.tcl
 
 # The reset port drives every register of the design on one net, which is buffered
 # only by the electrical repair after global placement. Before that, its single
