@@ -391,7 +391,8 @@ whose pin edges an M5 track crosses within about 0.017 um, where the via of
 that track lands on the macro's own M4 supply pins. ``syn/config.mk`` now
 takes the 10 um halo and a fixed macro placement (``syn/macro_placement.tcl``)
 that moves each macro by at most 0.024 um to set its pin edges off the M5
-tracks. That run had not finished when this was written, so the layout, the
+tracks. That run was stopped unfinished in clock-tree synthesis, on a
+machine loaded by other work, so the layout, the
 proof of the routed netlist, the gate-level runs on it and the whole
 register test on the synthesized netlist (stopped unfinished) are still to
 be made on the present RTL. The fixed placement must be made again whenever
