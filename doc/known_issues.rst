@@ -12,6 +12,11 @@ Missed targets and failing tests
 
 No test of ``make test`` fails and ``dv/known_issues.txt`` is empty.
 
+The layout of the present RTL does not close, so its sign-off is missed:
+the router leaves violations at the canceller's register-file macros, and
+the proof of the routed netlist and the gate-level runs on it were not made
+(section Not run).
+
 The CI time aims, about half an hour on 8 cores and 90 minutes on 2, are not
 met with the interference canceller. One ``.ci/run`` in a fresh clone on all
 8 cores took 43.5 minutes, with other simulations sharing the machine for its
@@ -26,7 +31,9 @@ model, which the heavier front end hides in the end-to-end model. The canceller
 also added five back-end tests, two end-to-end cases (``e2e_cancel``, about
 700 processor s), the unit testbench with its coverage instance, eight fault
 rows and five proofs (about 600 processor s). The 2-core time was not
-measured.
+measured. Since then ``e2e_reset_pulse`` (648 processor s in the coverage
+build on a loaded machine) and ``e2e_gap_in_frame`` have joined
+``make test``.
 
 ``make test-e2e_cancel_long`` (outside CI) failed on one record on an earlier
 RTL, whose rise detector took a rise one sample early. That was fixed in the
