@@ -1,34 +1,36 @@
 # Macro places of the layout
 
-# Every macro has its signal pins on M4 along one edge, one on each track. Where an M5
-# track crosses such a pin near the macro edge, the router drops its via there and the
-# landing reaches the macro's own M4 supply pins, which it cannot clear. We therefore
-# keep the placer's arrangement and set each pin edge 0.016 um off the M5 track grid
-# (x mod 0.048 is 0.028 for a pin edge on the left, 0.044 on the right).
+# Every register-file macro has its signal pins on M4 along one edge. Where a track of
+# M3 or M5 runs across a pin close to the macro edge, the router drops its via there
+# and the landing reaches the macro's own M4 supply pins, which it cannot clear. We
+# therefore keep the placer's arrangement and put every pin edge in the one phase of
+# the M3 (0.036 um) and M5 (0.048 um) track grids that routed clean: x mod 0.144 is
+# 0.124 for a pin edge on the left and 0.044 for one on the right, so the nearest M5
+# track lies 0.016 um and the nearest M3 track 0.007 or 0.001 um outside the edge.
 set macro_places {
-  {u_backend.u_canceller.u_delay.gen_banked.gen_bank\[0\].gen_column\[0\].gen_128x64.u_macro} 89.788 233.976 MX
-  {u_backend.u_canceller.u_delay.gen_banked.gen_bank\[1\].gen_column\[0\].gen_128x64.u_macro} 124.116 200.664 R180
+  {u_backend.u_canceller.u_delay.gen_banked.gen_bank\[0\].gen_column\[0\].gen_128x64.u_macro} 89.836 233.976 MX
+  {u_backend.u_canceller.u_delay.gen_banked.gen_bank\[1\].gen_column\[0\].gen_128x64.u_macro} 124.164 200.664 R180
   {u_backend.u_canceller.u_delay.gen_banked.gen_bank\[2\].gen_column\[0\].gen_128x64.u_macro} 108.700 200.664 MX
-  {u_backend.u_canceller.u_delay.gen_banked.gen_bank\[3\].gen_column\[0\].gen_128x64.u_macro} 145.380 201.432 R180
+  {u_backend.u_canceller.u_delay.gen_banked.gen_bank\[3\].gen_column\[0\].gen_128x64.u_macro} 145.332 201.432 R180
   {u_backend.u_canceller.u_delay.gen_banked.gen_bank\[4\].gen_column\[0\].gen_128x64.u_macro} 183.204 201.432 R180
   {u_backend.u_canceller.u_delay.gen_banked.gen_bank\[5\].gen_column\[0\].gen_128x64.u_macro} 127.276 234.552 MX
-  {u_backend.u_canceller.u_delay.gen_banked.gen_bank\[6\].gen_column\[0\].gen_128x64.u_macro} 174.172 201.432 MX
+  {u_backend.u_canceller.u_delay.gen_banked.gen_bank\[6\].gen_column\[0\].gen_128x64.u_macro} 174.220 201.432 MX
   {u_backend.u_canceller.u_delay.gen_banked.gen_bank\[7\].gen_column\[0\].gen_128x64.u_macro} 108.700 234.552 MX
-  {u_backend.u_canceller.u_ring.u_entries.gen_banked.gen_bank\[0\].gen_column\[0\].gen_128x64.u_macro} 227.940 334.176 MY
+  {u_backend.u_canceller.u_ring.u_entries.gen_banked.gen_bank\[0\].gen_column\[0\].gen_128x64.u_macro} 227.988 334.176 MY
   {u_backend.u_canceller.u_ring.u_entries.gen_banked.gen_bank\[0\].gen_column\[1\].gen_128x64.u_macro} 200.716 334.176 R0
-  {u_backend.u_canceller.u_ring.u_entries.gen_banked.gen_bank\[1\].gen_column\[0\].gen_128x64.u_macro} 219.340 332.448 R0
-  {u_backend.u_canceller.u_ring.u_entries.gen_banked.gen_bank\[1\].gen_column\[1\].gen_128x64.u_macro} 219.340 366.336 R0
-  {u_backend.u_canceller.u_taps.u_ram.gen_banked.gen_bank\[0\].gen_column\[0\].gen_128x64.u_macro} 126.748 336.240 R0
+  {u_backend.u_canceller.u_ring.u_entries.gen_banked.gen_bank\[1\].gen_column\[0\].gen_128x64.u_macro} 219.292 332.448 R0
+  {u_backend.u_canceller.u_ring.u_entries.gen_banked.gen_bank\[1\].gen_column\[1\].gen_128x64.u_macro} 219.292 366.336 R0
+  {u_backend.u_canceller.u_taps.u_ram.gen_banked.gen_bank\[0\].gen_column\[0\].gen_128x64.u_macro} 126.700 336.240 R0
   {u_backend.u_canceller.u_taps.u_ram.gen_banked.gen_bank\[0\].gen_column\[1\].gen_128x64.u_macro} 108.700 268.464 R0
   {u_backend.u_canceller.u_taps.u_ram.gen_banked.gen_bank\[1\].gen_column\[0\].gen_128x64.u_macro} 108.268 336.240 R0
-  {u_backend.u_canceller.u_taps.u_ram.gen_banked.gen_bank\[1\].gen_column\[1\].gen_128x64.u_macro} 115.276 302.352 R0
-  {u_backend.u_canceller.u_taps.u_ram.gen_banked.gen_bank\[2\].gen_column\[0\].gen_128x64.u_macro} 89.740 336.240 R0
-  {u_backend.u_canceller.u_taps.u_ram.gen_banked.gen_bank\[2\].gen_column\[1\].gen_128x64.u_macro} 89.740 302.352 R0
-  {u_backend.u_canceller.u_taps.u_ram.gen_banked.gen_bank\[3\].gen_column\[0\].gen_128x64.u_macro} 145.228 336.240 R0
-  {u_backend.u_canceller.u_taps.u_ram.gen_banked.gen_bank\[3\].gen_column\[1\].gen_128x64.u_macro} 90.172 268.464 R0
-  {u_backend.u_canceller.u_taps.u_ram.gen_banked.gen_bank\[4\].gen_column\[0\].gen_128x64.u_macro} 172.356 334.176 MY
+  {u_backend.u_canceller.u_taps.u_ram.gen_banked.gen_bank\[1\].gen_column\[1\].gen_128x64.u_macro} 115.324 302.352 R0
+  {u_backend.u_canceller.u_taps.u_ram.gen_banked.gen_bank\[2\].gen_column\[0\].gen_128x64.u_macro} 89.692 336.240 R0
+  {u_backend.u_canceller.u_taps.u_ram.gen_banked.gen_bank\[2\].gen_column\[1\].gen_128x64.u_macro} 89.692 302.352 R0
+  {u_backend.u_canceller.u_taps.u_ram.gen_banked.gen_bank\[3\].gen_column\[0\].gen_128x64.u_macro} 145.276 336.240 R0
+  {u_backend.u_canceller.u_taps.u_ram.gen_banked.gen_bank\[3\].gen_column\[1\].gen_128x64.u_macro} 90.124 268.464 R0
+  {u_backend.u_canceller.u_taps.u_ram.gen_banked.gen_bank\[4\].gen_column\[0\].gen_128x64.u_macro} 172.404 334.176 MY
   {u_backend.u_canceller.u_taps.u_ram.gen_banked.gen_bank\[4\].gen_column\[1\].gen_128x64.u_macro} 127.276 268.464 R0
-  {u_backend.u_canceller.u_taps.u_ram.gen_banked.gen_bank\[5\].gen_column\[0\].gen_128x64.u_macro} 163.756 334.176 R0
+  {u_backend.u_canceller.u_taps.u_ram.gen_banked.gen_bank\[5\].gen_column\[0\].gen_128x64.u_macro} 163.708 334.176 R0
   {u_backend.u_canceller.u_taps.u_ram.gen_banked.gen_bank\[5\].gen_column\[1\].gen_128x64.u_macro} 135.484 302.352 R0
   {u_backend.u_dma.u_buffer.u_data_ram.gen_macro.gen_column\[0\].gen_64x64.u_macro} 519.060 183.608 R180
   {u_backend.u_dma.u_buffer.u_data_ram.gen_macro.gen_column\[1\].gen_64x64.u_macro} 500.196 183.608 R180
