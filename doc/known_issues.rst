@@ -12,11 +12,6 @@ Missed targets and failing tests
 
 No test of ``make test`` fails and ``dv/known_issues.txt`` is empty.
 
-The layout of the present RTL does not close, so its sign-off is missed:
-the router leaves violations at the canceller's register-file macros, and
-the proof of the routed netlist and the gate-level runs on it were not made
-(section Not run).
-
 The CI time aims, about half an hour on 8 cores and 90 minutes on 2, are not
 met with the interference canceller. One ``.ci/run`` in a fresh clone on all
 8 cores took 43.5 minutes, with other simulations sharing the machine for its
@@ -320,9 +315,11 @@ measured yet: the accuracy with two antennas, the silent source, acquisition
 with the source present and noise-only windows, latency and load with eight
 pairs. Its eight fault-table rows are run (six killed, M57 proved
 equivalent, M53 waived). Synthesis, the proof of the synthesized netlist
-and its reset from an unknown state pass on the present RTL, but its layout
-does not close yet (Not run, below), and release 1.3 is not made. These limits come from its design (Design
-specification, section Adjacent-channel interference canceller):
+and its reset from an unknown state, the layout at both corners, the proof
+of the routed netlist and the gate-level runs pass on the present RTL
+(README, Measured results), but release 1.3 is not made. These limits come
+from its design (Design specification, section Adjacent-channel
+interference canceller):
 
 .. list-table::
    :header-rows: 1
@@ -380,48 +377,34 @@ specification, section Adjacent-channel interference canceller):
 Not run
 =======
 
-The layout, equivalence and gate-level targets run outside CI. Synthesis,
-layout at both corners, both equivalence proofs, the reset from an unknown
-state on both netlists, the whole register test on the synthesized netlist
-and its short form on both netlists ran on the RTL of release 1.2 and
-passed, with the figures in the README.
-
-On the present RTL (d0a24fe, with the interference canceller) synthesis
-passes with 0 ps to spare by its estimate, the synthesized netlist is proved
-equal to the RTL and leaves reset with known control outputs, but ``make
-pnr`` fails. The router cannot reach the signal pins of the canceller's 24
-register-file macros (fakeregfile_128x64), which carry a pin on every M4
-track of one edge. With the 2 um halo the placer packs them with 2 um
-channels in front of those pins, and the run ends with 3,338 violations
-there and unrouted nets. A 10 um halo leaves 1,876, all on the five macros
-whose pin edges an M5 track crosses within about 0.017 um, where the via of
-that track lands on the macro's own M4 supply pins. ``syn/config.mk`` now
-takes the 10 um halo and a fixed macro placement (``syn/macro_placement.tcl``)
-that moves each macro by at most 0.024 um to set its pin edges off the M5
-tracks. That run was stopped unfinished in clock-tree synthesis, on a
-machine loaded by other work, so the layout, the
-proof of the routed netlist, the gate-level runs on it and the whole
-register test on the synthesized netlist (stopped unfinished) are still to
-be made on the present RTL. The fixed placement must be made again whenever
-the macros change. What the runs of release 1.2 leave out:
+The layout, equivalence and gate-level targets run outside CI. On the
+present RTL they ran at 58a56f2 and passed: synthesis, layout at both
+corners, both equivalence proofs, the reset from an unknown state on both
+netlists, the short register test on both netlists and the whole register
+test on the synthesized netlist, with the figures in the README. The
+canceller's 24 register-file macros (fakeregfile_128x64) carry a signal pin
+on every M4 track of one edge, and the router reaches them only when each
+pin edge sits in one phase of the M3 and M5 track grids, so
+``syn/macro_placement.tcl`` fixes the place of every macro and
+``syn/config.mk`` takes a 10 um halo. The fixed placement must be made again
+whenever the macros or the floorplan change. What these runs leave out:
 
 - The layout has no DRC check beyond the router's own, because the platform
   has no other deck for ASAP7.
 - Hold needs many buffers. The 50 ps clock uncertainty applies to hold as
-  well, so the layout of release 1.1 added 126,838 hold buffers, nearly all
-  between registers (Verification document, section Layout), and they were
-  not counted again for the present layout. The fast-corner hold
-  slack is +2.7 ps, the margin that the repair after routing aims at.
+  well, so the present layout has 144,068 hold buffers (Verification
+  document, section Layout). Its fast-corner hold slack is +3.1 ps, just
+  above the 2 ps margin that the repair after routing aims at.
 - The port constraints assume a parent clock insertion of 400 ps for inputs
   and outputs alike (Interface specification, section Port timing), and
   nothing checks that against a real parent. The same 400 ps is taken at the
   fast corner, where the parent's tree is faster too, so there it flatters the
-  hold of our inputs by as much as that insertion falls short of 400 ps. No
-  layout has closed yet with the input driver and output load of the
-  present constraints. With them the synthesized netlist meets its
-  port-to-port paths at both corners (the combinational APB paths with
-  343 ps to spare at WC), while its register-to-output hold depends on our
-  own clock tree, which only the layout builds.
+  hold of our inputs by as much as that insertion falls short of 400 ps.
+- The power grid has 326 vias between M4 and M5 missing along two M5 stripes
+  that run within 0.1 um of the edges of two RAM macros (the channel
+  filter's and the payload unit's), where the grid generator placed none.
+  The flow's grid check finds every shape of VDD and VSS connected. No
+  IR-drop analysis was run.
 - The equivalence proofs hold under these terms: the netlist may power up in
   any state (registers matched freely, not one to one), and an x in the RTL
   may take any value.

@@ -80,19 +80,22 @@ interference canceller, has been built in the timing unit, frame sync,
 register block and a new back-end unit, in both models and in the tests
 (unit testbench, five back-end tests and end-to-end cases), after a float
 study that fixed its settings and a review of its specification. With
-cancellation disabled on every channel, the reset value, the block behaves as
-release 1.2 and every test of release 1.2 passes. The ERASURE_CTRL reset
+cancellation disabled on every channel, the reset value, the block behaves
+as release 1.2 and every test of release 1.2 passes. The ERASURE_CTRL reset
 values are now the recommended setting, THRESHOLD 2 and MAX 4. The
 canceller's statistical targets and release 1.3 are not done yet (Known
 issues document), so the release statements and figures below are those of
-release 1.2 unless a row says otherwise. The sign-off runs were started
-again on the RTL of d0a24fe, which also mends the burst detector's arming
-inside a frame and the register block's checks of unaligned addresses and
-strobed `RING_FREE` writes (later commits change assertions, tests, flow
-settings and documents only). Synthesis, the proof of the synthesized
-netlist and its reset from an unknown state pass there, while the layout
-does not close yet, so the proof of the routed netlist and the gate-level
-runs on it were not made (rows below, Known issues document).
+release 1.2 unless a row says otherwise. The sign-off of the present RTL ran
+at 58a56f2. Its RTL is that of d0a24fe, which also mends the burst
+detector's arming inside a frame and the register block's checks of
+unaligned addresses and strobed `RING_FREE` writes, apart from one assertion
+that synthesis drops. Later commits change tests, test scripts and documents
+only. Synthesis, layout at both corners, both equivalence proofs, the reset
+from an unknown state on both netlists, the short register test on both
+netlists and the whole register test on the synthesized netlist were run
+there and passed, with the figures in the rows below. The layout is a new
+run of the whole flow, and no ECO or metal change was made, so the tree
+holds no ECO scripts.
 
 Every statistical target is measured in four modes: one antenna and both
 antennas, each with erasure decoding off (in `make test`, except the
@@ -155,13 +158,13 @@ make targets that `make ci` does not run.
 | Line and branch coverage of the RTL (macro models excluded) | at least 90 % each, every cover point hit | 99.3 % lines, 96.0 % branches, every cover point hit, with the canceller (from the `.ci/run` above; the detector's data was missing from that run because its bench failed before the fix of its symbol packing) | yes | `make test COVERAGE=1` then `make coverage-check` |
 | One-line faults (56 rows: ten on lines the second antenna added or changed, eight on lines erasure decoding added or changed and eight on lines the canceller added or changed, half of each group in control logic) | every fault killed or proved equivalent, at most 2 waived | 42 killed, 12 proved equivalent, 2 waived (M31, M53); M21 and M32 left the table when their lines went | yes | `make mutants` |
 | CI time | about half an hour on 8 cores, 90 minutes on 2 | release 1.2: 25.8 minutes held to 6 of the 8 cores and 71.3 minutes held to 2 (`taskset -c 0,1`). With the canceller: one run through `.ci/run` in a fresh clone on all 8 cores took 43.5 minutes, with other simulations sharing the machine for its first quarter of an hour (tests 15,180 processor s, fault rows 1,692, proofs 28 jobs); the long back-end tests take about three times their former processor time also on a quiet machine; 2 cores not measured | no (Known issues) | `make ci` |
-| Slow-corner timing at 2,778 ps, full design, before layout (outside CI) | no negative slack | 0 ps to spare by the synthesis estimate (571,297 cells, area 114,817 um2) on the RTL of d0a24fe, with the port drivers and loads of the constraints; 16 ps (574,001 cells) on the RTL of 0641ff9 with the same constraints; 47 ps (501,591 cells) on the release 1.2 RTL and 15 ps (471,516 cells) at release 1.1 | yes | `make synth` |
-| Layout at 2,778 ps, full design: routing, slow (WC) and fast (BC) corners (outside CI) | every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, minimum and maximum delays on all ports | RTL of d0a24fe, with the interference canceller's 24 more macros: not closed. The router leaves 3,338 violations on the pin edges of the canceller's register-file macros and unrouted nets; a 10 um macro halo leaves 1,876 on five of them; a run with the macros' pin edges set off the M5 tracks (the present `syn/config.mk`) was stopped unfinished in clock-tree synthesis (Known issues). Release 1.2: 679,832 standard cells (24,029 of them taps and row ends) and 14 macros, 882,635 fill cells besides, area 112,671 um2, utilization 46.0 %; WC setup +127.6 ps, hold +37.0 ps; BC setup +318.7 ps, hold +2.7 ps; 0 DRC violations, 0 unrouted nets; 193 inputs and 244 outputs with minimum and maximum delays | no on the present RTL (Known issues) | `make pnr` |
-| Routed netlist equal to the RTL, macros compared at their pins (outside CI) | proved; undecided or timed out fails | not run on the present RTL, which has no closed layout; proved in 865 s on the release 1.2 RTL, on a machine loaded by other work (262 s at release 1.1) | release 1.2 only | `make lec` |
-| Synthesized netlist equal to the RTL, macros compared at their pins (outside CI) | proved; undecided or timed out fails | proved in about 1,220 s with 2 threads on the RTL of d0a24fe, on a machine loaded by other work; 656 s on the release 1.2 RTL and 264 s at release 1.1 | yes | `make lec-synth` |
-| Register test, whole (dv/top/test_regs.cpp), on the synthesized netlist (outside CI) | pass | on the synthesized netlist of d0a24fe, started and stopped unfinished after about 95 minutes on a machine loaded by other work; 1,649,433 cycles, no error, on the release 1.2 RTL, in 52 minutes with its build | release 1.2 only | `make gatelevel-regs GL_REGS_TEST=dv/top/test_regs.cpp` |
-| Register test without its counter phase on the routed netlist (outside CI) | pass | not run on the present RTL (on the synthesized netlist of d0a24fe it was stopped unfinished in its build); 19,247 cycles, no error, and the same on the synthesized netlist, on the release 1.2 RTL (the ERASURE_CTRL phase and its reset case included) | release 1.2 only | `make gatelevel-regs GL_NETLIST=<routed netlist>` |
-| Synthesized and routed netlist from unknown state, four-state: PREADY, PSLVERR, AWVALID, WVALID, BREADY and IRQ (outside CI) | known in reset and after it | known from the first clock edge in reset and for 200 cycles after it, on the synthesized netlist of d0a24fe and on both netlists of the release 1.2 RTL | yes | `make gatelevel-reset` |
+| Slow-corner timing at 2,778 ps, full design, before layout (outside CI) | no negative slack | 0 ps to spare by the synthesis estimate (571,297 cells, area 114,817 um2) at 58a56f2, with the port drivers and loads of the constraints; 16 ps (574,001 cells) on the RTL of 0641ff9 with the same constraints; 47 ps (501,591 cells) on the release 1.2 RTL and 15 ps (471,516 cells) at release 1.1 | yes | `make synth` |
+| Layout at 2,778 ps, full design: routing, slow (WC) and fast (BC) corners (outside CI) | every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, minimum and maximum delays on all ports | at 58a56f2, with the interference canceller's 24 more macros and the port drivers and loads of the constraints: 791,238 standard cells (34,740 of them taps and row ends) and 38 macros, 1,011,860 fill cells besides, area 132,540 um2, utilization 46.0 %; WC setup +234.3 ps, hold +52.1 ps; BC setup +394.7 ps, hold +3.1 ps; 0 DRC violations, 0 unrouted nets; 193 inputs and 244 outputs with minimum and maximum delays; 9 minutes on 8 cores of a quiet machine. Release 1.2: 679,832 standard cells and 14 macros, area 112,671 um2; WC setup +127.6 ps, hold +37.0 ps; BC setup +318.7 ps, hold +2.7 ps | yes | `make pnr` |
+| Routed netlist equal to the RTL, macros compared at their pins (outside CI) | proved; undecided or timed out fails | proved in 318 s with 4 threads at 58a56f2; 865 s on the release 1.2 RTL, on a machine loaded by other work (262 s at release 1.1) | yes | `make lec` |
+| Synthesized netlist equal to the RTL, macros compared at their pins (outside CI) | proved; undecided or timed out fails | proved in 259 s with 4 threads at 58a56f2; 656 s on the release 1.2 RTL and 264 s at release 1.1 | yes | `make lec-synth` |
+| Register test, whole (dv/top/test_regs.cpp), on the synthesized netlist (outside CI) | pass | 1,655,340 cycles, no error, at 58a56f2, in 30 minutes with its build; 1,649,433 cycles, no error, on the release 1.2 RTL, in 52 minutes with its build | yes | `make gatelevel-regs GL_REGS_TEST=dv/top/test_regs.cpp` |
+| Register test without its counter phase on the routed and the synthesized netlist (outside CI) | pass | 22,797 cycles, no error, on each netlist at 58a56f2 (the unaligned address and strobed `RING_FREE` phases included); 19,247 cycles, no error, on both netlists of the release 1.2 RTL | yes | `make gatelevel-regs GL_NETLIST=<routed netlist>`, `make gatelevel-regs` |
+| Synthesized and routed netlist from unknown state, four-state: PREADY, PSLVERR, AWVALID, WVALID, BREADY and IRQ (outside CI) | known in reset and after it | known from the first clock edge in reset and for 200 cycles after it, on both netlists at 58a56f2 and on both netlists of the release 1.2 RTL | yes | `make gatelevel-reset` |
 
 ### Erasure decoding
 
