@@ -30,10 +30,6 @@ measured. Since then ``e2e_reset_pulse`` (648 processor s in the coverage
 build on a loaded machine) and ``e2e_gap_in_frame`` have joined
 ``make test``.
 
-``make test-e2e_cancel_long`` (outside CI) failed on one record on an earlier
-RTL, whose rise detector took a rise one sample early. That was fixed in the
-RTL since, but the case was not run again on the present RTL.
-
 ``make test-backend_acquisition_4096``, the single-antenna acquisition over
 4,096 bursts outside CI, fails. Its eight parts acquired 4,054 of 4,096
 bursts (98.97 %, from the part logs), above the 98 % target, and the

@@ -2234,6 +2234,10 @@ rise one sample early. The seed of ``e2e_cancel_long`` was chosen among those
 whose frames need the canceller so that such a rise falls on channel 4's
 enable, and ``e2e_cancel`` does not reach it.
 
+The rise detector was mended since. On the RTL of d0a24fe (at e828f77)
+``make test-e2e_cancel_long`` passes in 64.00 million cycles with no error,
+and every record of its three phases equals the model's.
+
 Run lengths
 -----------
 
