@@ -17,7 +17,14 @@
 # at -O2 (a later OPT_FAST overrides the one in VL_FLAGS). It simulates about
 # 14 % faster for about 100 processor seconds more build. The coverage model
 # keeps the flags of VL_FLAGS.
-BACKEND_VL_FLAGS := $(if $(findstring --coverage,$(VL_FLAGS)),$(VL_FLAGS),$(VL_FLAGS) -MAKEFLAGS OPT_FAST=-O2)
+#
+# The plain model also keeps the loops over the sixteen channels rolled, as the
+# coverage builds do. With the canceller its unrolled per-cycle code and state
+# no longer fit in a core's 512 KB second-level cache, and it ran 1.8 times
+# slower than with the loops rolled. A cache simulation of the unrolled model
+# gave 179 million instruction misses in the second level per 50,000 cycles,
+# against 1.2 million with the loops rolled.
+BACKEND_VL_FLAGS := $(if $(findstring --coverage,$(VL_FLAGS)),$(VL_FLAGS),$(VL_FLAGS) -MAKEFLAGS OPT_FAST=-O2 --unroll-count 8)
 
 # One model per set of simulator flags, so that a coverage build never reuses a
 # plain one and the plain and coverage builds of one make ci run side by side
