@@ -32,7 +32,7 @@ BACKEND_SIM_DIR := build/backend_sim/$(shell echo '$(BACKEND_VL_FLAGS)' | md5sum
 BACKEND_SIM := $(BACKEND_SIM_DIR)/sim
 BACKEND_HARNESS := dv/backend/tb_backend.cpp dv/backend/backend_bench.cpp
 BACKEND_DEPS := $(BACKEND_HARNESS) dv/backend/backend_bench.h dv/backend/tb_lrx_backend_wrap.sv \
-  rtl/lrx_backend.f $(wildcard rtl/pkg/*.sv rtl/common/*.sv rtl/backend/*.sv rtl/macros/*.sv)
+  dv/sim_settings.vlt rtl/lrx_backend.f $(wildcard rtl/pkg/*.sv rtl/common/*.sv rtl/backend/*.sv rtl/macros/*.sv)
 BACKEND_CASES := $(PYTHON) dv/backend/make_cases.py
 
 .PHONY: backend-sim
@@ -44,7 +44,7 @@ backend-sim:
 
 $(BACKEND_SIM): $(BACKEND_DEPS)
 	$(VERILATOR) $(BACKEND_VL_FLAGS) --cc --exe --build --top-module tb_lrx_backend_wrap \
-	  -F rtl/lrx_backend.f -F rtl/sim_macros.f dv/backend/tb_lrx_backend_wrap.sv \
+	  dv/sim_settings.vlt -F rtl/lrx_backend.f -F rtl/sim_macros.f dv/backend/tb_lrx_backend_wrap.sv \
 	  $(BACKEND_HARNESS) -CFLAGS -I$(CURDIR)/dv/backend --Mdir $(BACKEND_SIM_DIR) -o sim
 
 # Cycles of a coverage instance: some frames of every scenario past its lead.
