@@ -25,10 +25,21 @@ first quarter of an hour (tests 15,180 processor s against 6,272 at release
 stopped unfinished, but it showed that the long back-end tests really take
 about three times their release 1.2 processor time (``backend_acquisition_diversity``
 800 s against 278), while the end-to-end tests take what they did
-(``e2e`` 538 s, ``e2e_erasure`` 947 s). The cause was not traced. The
-likely one is the canceller's evaluation in every cycle of the back-end
-model, which the heavier front end hides in the end-to-end model. The canceller
-also added five back-end tests, two end-to-end cases (``e2e_cancel``, about
+(``e2e`` 538 s, ``e2e_erasure`` 947 s).
+
+The cause is the size of the plain back-end model, not the C++ reference
+model, which takes under 1 % of the run. With the canceller its unrolled
+per-cycle code and state (the state alone 224 KB against 114 KB) no longer fit in a core's
+512 KB second-level cache, so every Verilated module ran about twice as slow
+as before, and the canceller's delay-line assertion made the model copy its
+32 KB input shadow at every evaluation. The plain back-end model now keeps
+its channel loops rolled and samples only the shadow entry that the assertion
+reads (``dv/sim_settings.vlt``), with the same logs and coverage data.
+``backend_acquisition_diversity`` then took 343 processor s instead of 716 on
+the same machine, and the ten back-end tests measured without coverage took
+3,586 processor s together (before, about three times the 2,491 s of their
+release 1.2 lines). The CI time aims have not been measured since. The
+canceller also added five back-end tests, two end-to-end cases (``e2e_cancel``, about
 700 processor s), the unit testbench with its coverage instance, eight fault
 rows and five proofs (about 600 processor s). The 2-core time was not
 measured. Since then ``e2e_reset_pulse`` (648 processor s in the coverage
