@@ -12,34 +12,33 @@ Missed targets and failing tests
 
 No test of ``make test`` fails and ``dv/known_issues.txt`` is empty.
 
-The CI time aims, about half an hour on 8 cores and 90 minutes on 2, are not
-met with the interference canceller. One ``.ci/run`` in a fresh clone on all
-8 cores took 43.5 minutes, with other simulations sharing the machine for its
-first quarter of an hour (tests 15,180 processor s against 6,272 at release
-1.2, fault rows 1,692 against 1,414). A second run on a quiet machine was
-stopped unfinished, but it showed that the long back-end tests really take
-about three times their release 1.2 processor time (``backend_acquisition_diversity``
-800 s against 278), while the end-to-end tests take what they did
-(``e2e`` 538 s, ``e2e_erasure`` 947 s).
+The CI time aim on 2 cores, 90 minutes, is not met with the interference
+canceller. One ``.ci/run`` in a fresh clone of 5bbe297 on all 8 cores of a
+quiet machine took 33.1 minutes (``make ci`` 1,974 s) and 14,350 processor
+seconds (tests 11,227, fault rows 1,743, the proofs and lint the rest),
+against 6,272 and 1,414 for tests and fault rows at release 1.2. That meets
+the 8-core aim of about half an hour, but two cores need at least 120
+minutes for the same processor time. The 2-core time was not measured.
 
-The cause is the size of the plain back-end model, not the C++ reference
-model, which takes under 1 % of the run. With the canceller its unrolled
-per-cycle code and state (the state alone 224 KB against 114 KB) no longer fit in a core's
-512 KB second-level cache, so every Verilated module ran about twice as slow
-as before, and the canceller's delay-line assertion made the model copy its
-32 KB input shadow at every evaluation. The plain back-end model now keeps
-its channel loops rolled and samples only the shadow entry that the assertion
-reads (``dv/sim_settings.vlt``), with the same logs and coverage data.
-``backend_acquisition_diversity`` then took 343 processor s instead of 716 on
-the same machine, and the ten back-end tests measured without coverage took
-3,586 processor s together (before, about three times the 2,491 s of their
-release 1.2 lines). The CI time aims have not been measured since. The
-canceller also added five back-end tests, two end-to-end cases (``e2e_cancel``, about
-700 processor s), the unit testbench with its coverage instance, eight fault
-rows and five proofs (about 600 processor s). The 2-core time was not
-measured. Since then ``e2e_reset_pulse`` (648 processor s in the coverage
-build on a loaded machine) and ``e2e_gap_in_frame`` have joined
-``make test``.
+The canceller added five back-end tests, two end-to-end cases
+(``e2e_cancel`` 600 processor s in that run), the unit testbench with its
+coverage instance, eight fault rows and five proofs, and
+``e2e_reset_pulse`` and ``e2e_gap_in_frame`` joined ``make test`` since. It
+also made the long back-end tests about three times slower
+(``backend_acquisition_diversity`` 716 processor s against 278 at release
+1.2). The cause was the size of the plain back-end model, not the C++
+reference model, which takes under 1 % of the run. With the canceller the
+model's unrolled per-cycle code and state (the state alone 224 KB against
+114 KB) no longer fitted a core's 512 KB second-level cache, so every
+Verilated module ran about twice as slow as before, and the canceller's
+delay-line assertion made the model copy its 32 KB input shadow at every
+evaluation. The plain back-end model now keeps its channel loops rolled and
+samples only the shadow entry that the assertion reads
+(``dv/sim_settings.vlt``), with the same logs and coverage data, and
+``backend_acquisition_diversity`` took 372 processor s in the run above. The
+model still runs about 1.4 times slower than at release 1.2, which is the
+canceller's own logic and its assertions. The plain end-to-end model still
+unrolls its loops, and whether it gains in the same way was not measured.
 
 ``make test-backend_acquisition_4096``, the single-antenna acquisition over
 4,096 bursts outside CI, fails. Its eight parts acquired 4,054 of 4,096
@@ -244,9 +243,10 @@ Weaknesses found by tests, reviews and reasoning
        a sector edge, so candidate lists driven by noise are tested only in
        the back-end tests and the float study.
    * - Unit testbenches without coverage data
-     - The timing unit, RS decoder and frame sync testbenches write no
-       coverage data, so their directed cases, the RS decoder's errata and
-       conflict cases among them, count for nothing in the coverage figures.
+     - The timing unit, RS decoder, frame sync, detector and DMA unit
+       testbenches write no coverage data, so their directed cases, the RS
+       decoder's errata and conflict cases among them, count for nothing in
+       the coverage figures.
        The errata and conflict cover points are hit by the back-end and
        top-level erasure tests.
    * - Loaded channels in the errata latency run

@@ -322,6 +322,18 @@ Scheduling
   and the measurement below shows that ``-O2`` pays for its longer build
   there. The ``regs`` test took 292 processor seconds with its ``-O2``
   build of the end-to-end model. No fault row uses these models.
+* The plain back-end model keeps its loops over the sixteen channels rolled
+  (``--unroll-count 8``, as in the coverage builds), and its build reads
+  ``dv/sim_settings.vlt``, which makes the simulator sample only the one
+  entry of the canceller's 32 KB input shadow that its delay-line assertion
+  reads, instead of copying the whole shadow at every evaluation. With the
+  canceller the unrolled model no longer fitted a core's 512 KB second-level
+  cache. ``backend_acquisition_diversity`` took 716 processor seconds before
+  and 343 after, with the same log, and the coverage data of
+  ``backend_cancel`` and ``backend_erasure`` stayed the same. A fault
+  planted in a copy of the delay line fired the assertion 32 times with and
+  without the file. The plain end-to-end model still unrolls its loops. It
+  was not measured whether it gains in the same way.
 
 Tests measured without coverage instrumentation
 -----------------------------------------------

@@ -112,7 +112,8 @@ netlists. Not run: a DRC check beyond the router's own (the platform has no
 other deck for ASAP7) and any end-to-end case at gate level.
 
 The Known issues document lists every miss and weakness. At the release the
-misses were the CI time aims, which have since been met, and the 4,096-burst
+misses were the CI time aims, which were met after the release (with the
+canceller the 2-core aim is missed again, Known issues document), and the 4,096-burst
 run, whose rate is met but where two parts each deliver one codeword decoded
 to other data without a flag, in both erasure modes. Neither is a known data corruption or hang of the block. Two
 limits come from the frame format itself: a Reed-Solomon decoder cannot flag
@@ -155,9 +156,9 @@ make targets that `make ci` does not run.
 | Figure | Target | Measured | Met | Make target |
 |---|---|---|---|---|
 | Adjacent-channel rejection at the matched filter output | at least the filter's 70.2 dB less 3 dB | 90.4 to 97.5 dB | yes | `make test-fe_adjacent` |
-| Line and branch coverage of the RTL (macro models excluded) | at least 90 % each, every cover point hit | 99.3 % lines, 96.0 % branches, every cover point hit, with the canceller (from the `.ci/run` above; the detector's data was missing from that run because its bench failed before the fix of its symbol packing) | yes | `make test COVERAGE=1` then `make coverage-check` |
+| Line and branch coverage of the RTL (macro models excluded) | at least 90 % each, every cover point hit | 99.3 % lines, 96.1 % branches, every cover point hit, with the canceller (from the `.ci/run` of 5bbe297; the detector and DMA unit testbenches write no coverage data, Known issues) | yes | `make test COVERAGE=1` then `make coverage-check` |
 | One-line faults (56 rows: ten on lines the second antenna added or changed, eight on lines erasure decoding added or changed and eight on lines the canceller added or changed, half of each group in control logic) | every fault killed or proved equivalent, at most 2 waived | 42 killed, 12 proved equivalent, 2 waived (M31, M53); M21 and M32 left the table when their lines went | yes | `make mutants` |
-| CI time | about half an hour on 8 cores, 90 minutes on 2 | release 1.2: 25.8 minutes held to 6 of the 8 cores and 71.3 minutes held to 2 (`taskset -c 0,1`). With the canceller: one run through `.ci/run` in a fresh clone on all 8 cores took 43.5 minutes, with other simulations sharing the machine for its first quarter of an hour (tests 15,180 processor s, fault rows 1,692, proofs 28 jobs); the long back-end tests take about three times their former processor time also on a quiet machine; 2 cores not measured | no (Known issues) | `make ci` |
+| CI time | about half an hour on 8 cores, 90 minutes on 2 | with the canceller, at 5bbe297: 33.1 minutes through `.ci/run` in a fresh clone on all 8 cores of a quiet machine (`make ci` 1,974 s; tests 11,227 processor s, fault rows 1,743, 14,350 processor s in all), so at least 120 minutes on 2 cores, which were not measured. Release 1.2: 25.8 minutes held to 6 of the 8 cores and 71.3 minutes held to 2 (`taskset -c 0,1`) | 8 cores yes, 2 cores no (Known issues) | `make ci` |
 | Slow-corner timing at 2,778 ps, full design, before layout (outside CI) | no negative slack | 0 ps to spare by the synthesis estimate (571,297 cells, area 114,817 um2) at 58a56f2, with the port drivers and loads of the constraints; 16 ps (574,001 cells) on the RTL of 0641ff9 with the same constraints; 47 ps (501,591 cells) on the release 1.2 RTL and 15 ps (471,516 cells) at release 1.1 | yes | `make synth` |
 | Layout at 2,778 ps, full design: routing, slow (WC) and fast (BC) corners (outside CI) | every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, minimum and maximum delays on all ports | at 58a56f2, with the interference canceller's 24 more macros and the port drivers and loads of the constraints: 791,238 standard cells (34,740 of them taps and row ends) and 38 macros, 1,011,860 fill cells besides, area 132,540 um2, utilization 46.0 %; WC setup +234.3 ps, hold +52.1 ps; BC setup +394.7 ps, hold +3.1 ps; 0 DRC violations, 0 unrouted nets; 193 inputs and 244 outputs with minimum and maximum delays; 9 minutes on 8 cores of a quiet machine. Release 1.2: 679,832 standard cells and 14 macros, area 112,671 um2; WC setup +127.6 ps, hold +37.0 ps; BC setup +318.7 ps, hold +2.7 ps | yes | `make pnr` |
 | Routed netlist equal to the RTL, macros compared at their pins (outside CI) | proved; undecided or timed out fails | proved in 318 s with 4 threads at 58a56f2; 865 s on the release 1.2 RTL, on a machine loaded by other work (262 s at release 1.1) | yes | `make lec` |
