@@ -615,8 +615,12 @@ noise floor or after the release of a complete frame, not while it stays
 above the threshold and not when it recovers from a dip shorter than the calm
 spell. The calm spell is given in the Design specification, section Burst
 detector. An armed channel whose ramp detector fires starts a burst and is
-disarmed. After the release of a complete frame the first sample under the
-threshold completes the calm spell at once, so if the frame's own fading tail
+disarmed. While the frame sync holds a candidate whose header completes on one
+of the channel's next two symbols, the ramp waits for that check and is taken
+on the first later sample still above the threshold, so a frame that locks
+there is not closed by a burst start that its squelch never bridged. After
+the release of a complete frame the first sample under the threshold
+completes the calm spell at once, so if the frame's own fading tail
 dips under the threshold and rises again, the channel, armed by the release,
 starts one more burst. That burst counts in ``CNT_BURSTS`` and gets its own search of
 ``SEARCH_LENGTH`` symbols.

@@ -288,13 +288,18 @@ Weaknesses found by tests, reviews and reasoning
        specification tells software to read ``HDR_ERR`` again after a clear.
        Found by reading the register block against the specification, and
        not tested.
-   * - Arming on a frame's first sample
-     - A ramp fires on ``armed`` from before its sample, so an arming from
-       before a frame could still start a burst on the very sample on which
-       the frame is first seen open, if that sample rose across the threshold
-       after a complete calm spell. That needs 16 samples near the floor
-       just before the header decision, while the header's own symbols are
-       being received, so we do not expect it. No test reaches it.
+   * - Ramps at a lock with the frame sync behind
+     - The burst detector waits for a header check that is due on one of the
+       channel's next two decisions, as the frame sync's state shows it when
+       the sample is evaluated. If the frame sync were more than one decision
+       behind, a ramp on the sample that completes a header could still start
+       a burst and close the frame that locks there as an aborted record.
+       The paced input leaves a whole period between two samples of a
+       channel. The back-end tests can drive a channel's samples 40 cycles
+       apart when few channels are enabled, which is shorter than the way
+       from the matched filter to the frame sync's header decision. This was
+       found by reasoning, and no test drives a ramp at a lock at that
+       spacing.
    * - Resets of one cycle
      - ``e2e_reset_pulse`` resets all sixteen channels for one cycle twice,
        both times with no AXI burst outstanding and no canceller pairing

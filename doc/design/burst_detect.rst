@@ -37,6 +37,7 @@ i_noise_shift            in         4                Noise floor time constant, 
 i_valid                  in         1                Matched filter sample present
 i_sample                 in         mf_sample_t      Matched filter sample, both lanes
 i_frame_open             in         chan_mask_t      A frame is open on the channel (frame sync)
+i_header_due             in         chan_mask_t      A header check is due within two decisions (frame sync)
 i_release                in         chan_event_t     The frame sync has released the channel's burst
 o_burst_start_valid      out        1                Burst start event present (one cycle)
 o_burst_start            out        burst_start_t    Channel, period and weights of the burst start
@@ -167,14 +168,19 @@ lies at or below the floor plus half the ramp delta. The counter ``calm``
     ended   = after_frame or (release_pending and release_frame)
 
     not warm:                    calm = 16
-    above:                       calm = 0
+    above and not wait:          calm = 0
     ended:                       calm = 16
     low:                         calm = min(calm + 1, 16)
     otherwise, calm < 16:        calm = 0
     otherwise, calm = 16:        calm = 16 (held)
 
-    fire        = armed and above and calm == 16      (calm before this sample)
+    fire        = held and above and calm == 16 and not header_due
+    wait        = held and above and calm == 16 and header_due
     after_frame = ended and above and not fire
+
+``calm`` in ``fire`` and ``wait`` is the count before this sample, ``held``
+is given below, and ``header_due`` is ``i_header_due[ch]`` in the cycle the
+sample is evaluated.
 
 So a sample between the two levels breaks a spell that has not yet reached 16
 samples, but it does not undo a completed one, because the ramp of a burst
@@ -198,7 +204,8 @@ and it is cleared with ``release_pending`` by the sample that uses it.
 A channel is armed by the first of its samples that meets the rule below, and
 ``armed`` is then held until the channel fires. An arming taken while no frame
 was open is not carried into a frame, so on its first sample with the frame
-open the channel stays armed only if the bridge rule holds there::
+open the channel neither fires on that arming nor stays armed unless the
+bridge rule holds there::
 
     warm_a    = en_a and n >= 128
     arm_rule  = not frame_open ? (squelch closed after this sample) or release_pending
@@ -217,6 +224,32 @@ which completes a calm spell, would then abort the frame.
 An ``i_release`` pulse sets ``release_pending`` for its channel, and every
 sample of that channel clears it after use. A pulse in the same cycle in which
 a sample of that channel is evaluated is kept for the next sample.
+
+A ramp can also meet a frame that is about to lock. The frame sync decides a
+header only after the decisions of the sample that completes it, which come
+out of the timing unit after the burst detector has evaluated that sample. A
+burst start taken there would stop the running stream after the header and
+close the new frame as an aborted record once its replay arrives, although
+the squelch was never closed for the bridge time. ``i_header_due`` is high
+while the channel's frame sync holds a candidate whose header completes on
+one of the channel's next two decisions, two because a sample completes at
+most two symbols. On such a sample the channel waits: it does not fire, it
+stays armed and ``calm`` stays at 16, so the ramp is taken on the first later
+sample that is still above the threshold and meets the rule. If the header
+passes, that sample sees the frame open and the arming from outside the frame
+is dropped, as above. If it fails, the burst starts a few samples late, well
+inside the ramp symbols that the replay repeats. For example, a frame found in
+the running stream at a level under the threshold, whose power rises across
+it on the sample that completes its header, locks and ends in a complete
+record, while the same rise two symbols before the header's last decision
+starts a burst, which drops the candidate as every burst start does.
+
+This holds when the frame sync has taken the decisions of the channel's
+earlier samples by the time a sample is evaluated, and the window of two
+decisions still covers a frame sync that is one decision behind. The paced
+input gives a whole period (8,571 cycles) between two samples of a channel.
+At the back-end tests' closest spacing with few channels enabled the frame
+sync can fall further behind, and the Known issues document lists that case.
 
 The calm spell is our addition to the arming rule of the life cycle, and it
 keeps a running burst from firing again. The arming rule alone does arm a
@@ -367,6 +400,9 @@ Assertions and cover points
 
 * No ``i_valid`` while a sample is still in the pipeline.
 * A channel fires only when it was armed, and it is disarmed after firing.
+* A channel never fires on a sample that sees its frame open unless it is
+  ``bridged``, nor while ``i_header_due`` of the channel is high. A waiting
+  channel stays armed with ``calm`` at 16.
 * On a sample with the frame open and ``bridged`` clear, the channel is armed
   afterwards only if it is warm and ``quiet`` meets the bridge time. A
   ``bridged`` channel stays armed until it fires.
@@ -399,7 +435,10 @@ and their difference beyond the cap), ``cover_weight_cap_noisier`` (the same
 with the quieter antenna's ramp silent, so the noisier antenna takes the burst
 alone), ``cover_floor_invalid`` (a warm, enabled antenna whose floor is below
 ``FLOOR_MIN`` at a burst start), ``cover_arming_dropped`` (an arming taken
-outside a frame is dropped on the first sample with the frame open) and
+outside a frame is dropped on the first sample with the frame open),
+``cover_rise_at_open`` (the same on a sample above the threshold after a
+complete calm spell), ``cover_wait_for_header`` (a ramp waits for a header
+check) and
 ``cover_antenna_enable_mid_frame`` (an antenna enable changes while
 ``i_frame_open`` of that channel is high).
 

@@ -45,6 +45,7 @@ Port                      Dir    Type             Meaning
 ``i_ready``               in     1                Token taken
 ``o_frame_open``          out    chan_mask_t      A frame is open on the channel
 ``o_frame_active``        out    chan_mask_t      The channel searches or has a frame open
+``o_header_due``          out    chan_mask_t      A header check is due within two decisions
 ``o_release``             out    chan_event_t     The burst has ended for the back end
 ``o_sync_lock``           out    chan_event_t     A candidate passed and locked
 ``o_crc_failure``         out    chan_event_t     A candidate failed its header check
@@ -367,6 +368,20 @@ Decisions of an idle channel only update the correlator and the history.
 ``o_frame_active`` shows the channels that search or have a frame open. The
 canceller adapts a victim at its slow step while it is high.
 
+``o_header_due`` tells the burst detector that the channel may lock on one
+of its next two decisions. After each decision of the channel that reaches
+the control stage, the bit is set when the channel is searching after it and
+a queued candidate (after this decision's check and push) has a check count
+of ``n + 1`` or ``n + 2`` mod 16, where ``n`` is the symbol counter of that
+decision. Entries are queued in order of their check counts, so only the
+queue head needs to be compared. The bit is cleared by every other decision
+of the channel (a lock, a ``burst_start``, an expiry, an empty queue or a
+head due later), by reset and while the channel is disabled. For example, a
+candidate queued on the decision with counter 3 is checked on counter 1 (3 +
+14 mod 16), so the bit rises after the decision with counter 15 and stays up
+through counter 0, and the check on counter 1 clears it unless the next
+candidate is due on counter 2 or 3.
+
 Aborts
 ======
 
@@ -434,6 +449,7 @@ queue head, count      2, 3            Queue pointers                           
 frame reference        16              ``f_frame + 4096`` of the open frame        none
 remaining bits         15              Payload bits still to send                  none
 abort pending          1               Disabled with a frame open, abort not sent  0
+header due             1               ``o_header_due``                            0
 reference run          5               Consecutive referenced decisions, up to 16  0
 =====================  ==============  ==========================================  ===========
 
@@ -593,6 +609,9 @@ Assertions
   every third cycle.
 * No channel has an abort pending while its frame is open, and the backlog
   of a hold never exceeds 20.
+* ``o_header_due`` is high only on a searching channel with a queued
+  candidate, and a decision that checks a candidate comes only after the
+  channel's bit was high.
 * The fill count never exceeds 16, and the correlation sums stay within
   2,048 in magnitude.
 * At most one live queue entry matches the symbol count of a decision in the
