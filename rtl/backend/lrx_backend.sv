@@ -87,6 +87,7 @@ module lrx_backend
   frame_token_t  frame;
   logic          frame_ready;
   chan_mask_t    frame_open;
+  chan_mask_t    header_due;
   chan_event_t   release_event;
 
   // Payload unit and decoder
@@ -156,6 +157,7 @@ module lrx_backend
       .i_valid            (mf_valid),
       .i_sample           (mf_sample),
       .i_frame_open       (frame_open),
+      .i_header_due       (header_due),
       .i_release          (release_event),
       .o_burst_start_valid(burst_start_valid),
       .o_burst_start      (burst_start),
@@ -211,6 +213,7 @@ module lrx_backend
       .o_token             (frame),
       .i_ready             (frame_ready),
       .o_frame_open        (frame_open),
+      .o_header_due        (header_due),
       .o_release           (release_event),
       .o_sync_lock         (o_events.sync_lock),
       .o_crc_failure       (o_events.crc_failure),
@@ -352,6 +355,81 @@ module lrx_backend
   // The matched filter output is never closer than the boundary spacing
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mf_valid |=> !mf_valid)
   else $error("matched filter outputs in consecutive cycles");
+
+  // Frames aborted by a burst start
+  // Only a burst start fired while the channel's frame was open may close the
+  // frame. We match the burst start decision to its event by period, because
+  // the next burst start of the channel can fire before that decision reaches
+  // the frame sync. Symbol 0 lies 13 to 16 periods before its burst start.
+  localparam int START_LEAD = 16;
+  localparam int START_SLOTS = 2;
+
+  chan_mask_t                   frame_open_r;
+  chan_mask_t                   enable_r;
+  period_t    [START_SLOTS-1:0] start_period_r   [NUM_CHANNELS];
+  logic       [START_SLOTS-1:0] start_seen_r     [NUM_CHANNELS];
+  logic       [START_SLOTS-1:0] start_in_frame_r [NUM_CHANNELS];
+  chan_mask_t                   cause_found_r;
+  chan_mask_t                   cause_in_frame_r;
+  logic                         start_decision;
+  logic       [START_SLOTS-1:0] start_match;
+  chan_t                        abort_channel;
+  logic                         abort_on_start;
+
+  assign start_decision = decision_valid && decision_ready && decision.burst_start;
+
+  for (genvar slot = 0; slot < START_SLOTS; slot++) begin : gen_start_match
+    assign start_match[slot] = start_seen_r[decision.channel][slot] &&
+        PERIOD_W'(start_period_r[decision.channel][slot] - decision.period) <=
+        PERIOD_W'(START_LEAD);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_open_r     <= '0;
+      enable_r         <= '0;
+      start_seen_r     <= '{default: '0};
+      start_in_frame_r <= '{default: '0};
+      cause_found_r    <= '0;
+      cause_in_frame_r <= '0;
+    end else begin
+      frame_open_r <= frame_open;
+      enable_r     <= i_cfg.enable;
+
+      // The detector saw frame_open a cycle before its event
+      if (burst_start_valid) begin
+        start_period_r[burst_start.channel] <= {
+          start_period_r[burst_start.channel][0], burst_start.period
+        };
+        start_seen_r[burst_start.channel] <= {start_seen_r[burst_start.channel][0], 1'b1};
+        start_in_frame_r[burst_start.channel] <= {
+          start_in_frame_r[burst_start.channel][0], frame_open_r[burst_start.channel]
+        };
+      end
+
+      if (start_decision) begin
+        cause_found_r[decision.channel] <= |start_match;
+        cause_in_frame_r[decision.channel] <=
+            start_match[0] ? start_in_frame_r[decision.channel][0] :
+            start_match[1] && start_in_frame_r[decision.channel][1];
+      end
+    end
+  end
+
+  // A disable closes the frame a cycle after the enable falls and leaves the
+  // abort pending, so its pulse never comes with the fall of frame_open
+  assign abort_channel = o_events.aborted_frame.channel;
+  assign abort_on_start = o_events.aborted_frame.valid && frame_open_r[abort_channel] &&
+      !frame_open[abort_channel] && enable_r[abort_channel];
+
+  abort_start_in_frame_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    abort_on_start |-> cause_found_r[abort_channel] && cause_in_frame_r[abort_channel])
+  else
+    $error(
+        "frame on channel %0d closed by a burst start that fired with the frame closed",
+        abort_channel
+    );
 
   // Cover points of the test plan
   localparam int unsigned SYMBOL_SPACING = 5;

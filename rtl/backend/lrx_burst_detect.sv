@@ -2,7 +2,8 @@
 // that forms each antenna's log power, one-symbol average and noise floor, runs
 // the channel's squelch over the enabled antennas, and fires a burst start on an
 // armed channel when a warm antenna crosses its ramp threshold after a calm
-// spell. A fire also carries the diversity weights decided from the two floors.
+// spell, unless the frame sync may lock on the channel's next decisions. A
+// fire also carries the diversity weights decided from the two floors.
 // Samples are at least 40 cycles apart, longer than the pipeline, so every
 // sample finds the state of the previous one written back.
 
@@ -22,6 +23,7 @@ module lrx_burst_detect
     input  logic                            i_valid,
     input  mf_sample_t                      i_sample,
     input  chan_mask_t                      i_frame_open,
+    input  chan_mask_t                      i_header_due,
     input  chan_event_t                     i_release,
     output logic                            o_burst_start_valid,
     output burst_start_t                    o_burst_start,
@@ -320,7 +322,9 @@ module lrx_burst_detect
 
   // Ramp and arming
   logic  primed;
+  logic  header_due;
   logic  fire;
+  logic  wait_header;
   logic  release_used;
   logic  frame_release;
   logic  after_frame_now;
@@ -336,7 +340,14 @@ module lrx_burst_detect
   assign after_frame_now = after_frame_r[s6_channel_r] || frame_release;
   assign after_frame_nxt = after_frame_now && above && !fire;
   assign primed = calm_r[s6_channel_r] == calm_t'(CALM_SAMPLES);
-  assign fire = armed_r[s6_channel_r] && above && primed;
+
+  // A ramp waits while the frame sync holds a header check due on one of the
+  // channel's next two decisions. Those decisions leave the timing unit only
+  // after this sample, so a burst start here could abort a frame that locks.
+  assign header_due = i_header_due[s6_channel_r];
+  assign held = armed_r[s6_channel_r] && (!i_frame_open[s6_channel_r] || bridged_r[s6_channel_r]);
+  assign fire = held && above && primed && !header_due;
+  assign wait_header = held && above && primed && header_due;
 
   // Calm spell before a ramp
   // A rise counts only after 16 samples in a row at or below half the ramp
@@ -351,7 +362,7 @@ module lrx_burst_detect
     calm_nxt = calm_r[s6_channel_r];
     if (!warm) begin
       calm_nxt = calm_t'(CALM_SAMPLES);
-    end else if (above) begin
+    end else if (above && !wait_header) begin
       calm_nxt = '0;
     end else if (after_frame_now) begin
       calm_nxt = calm_t'(CALM_SAMPLES);
@@ -371,8 +382,7 @@ module lrx_burst_detect
     end else begin
       arm_rule = quiet_nxt >= bridge_limit;
     end
-    held = armed_r[s6_channel_r] && (!i_frame_open[s6_channel_r] || bridged_r[s6_channel_r]);
-    armed_nxt = !fire && (held || (warm && arm_rule));
+    armed_nxt   = !fire && (held || (warm && arm_rule));
     bridged_nxt = i_frame_open[s6_channel_r] && armed_nxt;
   end
 
@@ -607,7 +617,21 @@ module lrx_burst_detect
                    o_burst_start_valid |-> !armed_r[o_burst_start.channel])
   else $error("lrx_burst_detect: channel still armed after a burst start");
 
-  // Arming inside a frame
+  // Arming inside a frame and waits for a header check
+  fire_held_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   s6_accept && fire |->
+                   (!i_frame_open[s6_channel_r] || bridged_r[s6_channel_r])
+                   && !i_header_due[s6_channel_r])
+  else $error("lrx_burst_detect: fired in an open frame without a bridge or with a header due");
+
+  wait_kept_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   s6_accept && armed_r[s6_channel_r] && i_header_due[s6_channel_r]
+                   && (!i_frame_open[s6_channel_r] || bridged_r[s6_channel_r]) && above && primed
+                   |-> !fire && armed_nxt && calm_nxt == calm_t'(CALM_SAMPLES))
+  else $error("lrx_burst_detect: a ramp waiting for a header check lost its arming or spell");
+
   bridge_arm_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    s6_accept && i_frame_open[s6_channel_r] && !bridged_r[s6_channel_r]
@@ -835,6 +859,14 @@ module lrx_burst_detect
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     s6_accept && i_frame_open[s6_channel_r] && armed_r[s6_channel_r] && !bridged_r[s6_channel_r]
     && !fire && !armed_nxt);
+
+  cover_rise_at_open :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    s6_accept && i_frame_open[s6_channel_r] && armed_r[s6_channel_r] && !bridged_r[s6_channel_r]
+    && above && primed);
+
+  cover_wait_for_header :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) s6_accept && wait_header);
 
   cover_antenna_enable_mid_frame :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) |(antenna_enable_change & i_frame_open));

@@ -36,6 +36,7 @@ module lrx_frame_sync
     input  logic                            i_ready,
     output chan_mask_t                      o_frame_open,
     output chan_mask_t                      o_frame_active,
+    output chan_mask_t                      o_header_due,
     output chan_event_t                     o_release,
     output chan_event_t                     o_sync_lock,
     output chan_event_t                     o_crc_failure,
@@ -157,12 +158,18 @@ module lrx_frame_sync
   angle_t frame_reference_r[NUM_CHANNELS];
   logic [PAYLOAD_BITS_W-1:0] remaining_r[NUM_CHANNELS];
   chan_mask_t abort_pending_r;
+  chan_mask_t header_due_r;
   logic [RUN_W-1:0] reference_run_r[NUM_CHANNELS];
 
   // Control stage
   mode_e mode;
   candidate_t head;
   antenna_power_t head_power;
+  logic [INDEX_W-1:0] second_due;
+  logic [INDEX_W-1:0] head_ahead;
+  logic [INDEX_W-1:0] second_ahead;
+  logic header_soon;
+  logic header_due_nxt;
   logic [SEARCH_LEN_W-1:0] search_step;
   logic [INDEX_W-1:0] index_nxt;
   logic due;
@@ -459,6 +466,18 @@ module lrx_frame_sync
   assign release_now = frame_end ||
       (expire && (decision_r.burst_start || release_pending_r[channel]));
 
+  // Header check due on the channel's next two decisions
+  // We compare both entries that can be the head after this decision, so the
+  // check only selects between them. An entry pushed into an empty queue is
+  // due 14 decisions on and never counts.
+  assign second_due = queue_r[channel][head_r[channel]+1'b1].due;
+  assign head_ahead = head.due - index_nxt;
+  assign second_ahead = second_due - index_nxt;
+  assign header_soon = due ? (second_ahead == INDEX_W'(1) || second_ahead == INDEX_W'(2))
+                           : (head_ahead == INDEX_W'(1) || head_ahead == INDEX_W'(2));
+  assign header_due_nxt = mode_nxt == MODE_SEARCH && count_nxt != '0 && count_after_check != '0 &&
+      header_soon;
+
   // Tokens of this decision
   always_comb begin
     token_first = '0;
@@ -514,6 +533,7 @@ module lrx_frame_sync
       end
       release_pending_r <= '0;
       abort_pending_r   <= '0;
+      header_due_r      <= '0;
     end else begin
       for (int index = 0; index < NUM_CHANNELS; index++) begin
         if (!i_enable[index]) begin
@@ -522,6 +542,7 @@ module lrx_frame_sync
           head_r[index]            <= '0;
           count_r[index]           <= '0;
           release_pending_r[index] <= 1'b0;
+          header_due_r[index]      <= 1'b0;
           reference_run_r[index]   <= '0;
           if (mode_r[index] == MODE_OPEN) begin
             abort_pending_r[index] <= 1'b1;
@@ -531,6 +552,7 @@ module lrx_frame_sync
           search_count_r[index]  <= search_nxt;
           head_r[index]          <= head_r[index] + QUEUE_PTR_W'(due);
           count_r[index]         <= count_nxt;
+          header_due_r[index]    <= header_due_nxt;
           reference_run_r[index] <= reference_run_nxt;
           if (decision_r.burst_start) begin
             release_pending_r[index] <= !expire;
@@ -655,6 +677,8 @@ module lrx_frame_sync
     assign o_frame_open[index]   = mode_r[index] == MODE_OPEN;
     assign o_frame_active[index] = mode_r[index] != MODE_IDLE;
   end
+
+  assign o_header_due = header_due_r;
 
   // Station-time ring: writes wait while the port serves a lock. A victim's
   // samples reach the matched filter the canceller's delay late, so its
@@ -842,6 +866,18 @@ module lrx_frame_sync
   lookup_unique_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_valid_r |-> $onehot0(lookup_match))
   else $error("lrx_frame_sync: two queued candidates are due on the same count");
+
+  // The burst detector sees a check coming before the decision that makes it
+  for (genvar index = 0; index < NUM_CHANNELS; index++) begin : gen_header_due_checks
+    header_due_queued_a :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     header_due_r[index] |-> mode_r[index] == MODE_SEARCH && count_r[index] != '0)
+    else $error("lrx_frame_sync: header due on channel %0d with no queued candidate", index);
+  end
+
+  check_announced_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) active && due |-> header_due_r[channel])
+  else $error("lrx_frame_sync: channel %0d checked a header that was not announced", channel);
 
   head_not_late_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
