@@ -19,9 +19,10 @@ void ChainReference::push(const lrx::CfSample& sample, int64_t period) {
   const lrx::MfSample out = matched_filter_.push(sample);
   mf.push_back(out);
 
-  // the burst start of a sample applies from the channel's next sample, as in lrx::Backend
+  // The burst start of a sample applies from the channel's next sample, as in lrx::Backend. The cases give
+  // frame levels but no header-due level, so a ramp never waits here.
   lrx::BurstStart start;
-  const bool fired = burst_detect_.push(out, frame_open_[channel], start);
+  const bool fired = burst_detect_.push(out, frame_open_[channel], false, start);
   scratch_.clear();
   timing_.push(out, scratch_);
   if (fired) {

@@ -138,7 +138,8 @@ void Backend::push(const CfSample& sample, uint64_t station_time) {
   // the burst detector sees the frame sync's state from before this sample's symbols
   BurstStart start;
   const bool squelch_before = burst_detect.squelch_open(mf.channel);
-  const bool fired = burst_detect.push(mf, frame_sync.frame_open(mf.channel), start);
+  const bool fired =
+      burst_detect.push(mf, frame_sync.frame_open(mf.channel), frame_sync.header_due(mf.channel), start);
   if (trace.keep) trace.detector.push_back(burst_detect.last);
   symbols_.clear();
   timing.push(mf, symbols_, squelch_before);

@@ -59,7 +59,7 @@ void BurstDetect::set_antenna_enable(const std::array<uint16_t, NUM_ANTENNAS>& e
       if (!((enable[a] >> c) & 1)) state_[c].antenna[a] = AntennaState{};
 }
 
-bool BurstDetect::push(const MfSample& sample, bool frame_open, BurstStart& start) {
+bool BurstDetect::push(const MfSample& sample, bool frame_open, bool header_due, BurstStart& start) {
   State& st = state_[sample.channel];
   BurstObservation seen;
   seen.channel = sample.channel;
@@ -130,10 +130,16 @@ bool BurstDetect::push(const MfSample& sample, bool frame_open, BurstStart& star
 
   // ramp after a calm spell or a frame's release, and arming
   const bool ended = st.after_frame || (st.release_pending && st.release_frame);
-  const bool fire = st.armed && above && st.calm == CALM_SPELL;
+  const bool held = st.armed && (!frame_open || st.bridged);
+  const bool ramp = above && st.calm == CALM_SPELL;
+  // The ramp waits, armed and with its spell kept, while a header check is due. The frame sync has not yet
+  // seen this sample's symbols, and a lock on them must not be closed by the burst start.
+  const bool fire = held && ramp && !header_due;
+  const bool wait = held && ramp && header_due;
+  const bool rise_at_open = st.armed && frame_open && !st.bridged && ramp;
   if (!warm) {
     st.calm = CALM_SPELL;
-  } else if (above) {
+  } else if (above && !wait) {
     st.calm = 0;
   } else if (ended) {
     st.calm = CALM_SPELL;
@@ -143,7 +149,6 @@ bool BurstDetect::push(const MfSample& sample, bool frame_open, BurstStart& star
     st.calm = 0;
   }
   const bool arm_rule = !frame_open ? (!st.squelch || st.release_pending) : st.quiet >= std::max(config.bridge_time, 1);
-  const bool held = st.armed && (!frame_open || st.bridged);
   st.armed = fire ? false : (held || (warm && arm_rule));
   st.bridged = frame_open && st.armed;
   st.after_frame = ended && above && !fire;
@@ -168,6 +173,8 @@ bool BurstDetect::push(const MfSample& sample, bool frame_open, BurstStart& star
   seen.armed = st.armed;
   seen.calm = st.calm;
   seen.fire = fire;
+  seen.wait = wait;
+  seen.rise_at_open = rise_at_open;
   if (fire) {
     seen.weights = decide_weights(seen.warm, floor_before, seen.above);
     start.channel = sample.channel;

@@ -307,6 +307,10 @@ void FrameSync::push(const Decision& decision, std::vector<FrameToken>& out, Fra
     if (st.search_from_start) events.release = true;
   }
 
+  // queue head checked on one of the next two decisions
+  const int due_in = st.queue.empty() ? 0 : (st.queue.front().check - st.counter) & 15;
+  st.header_due = st.mode == Mode::Search && (due_in == 1 || due_in == 2);
+
   std::rotate(st.phase.begin(), st.phase.begin() + 1, st.phase.end());
   st.phase[SYNC_LEN - 2] = uint16_t(p);
 }

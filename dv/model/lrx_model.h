@@ -384,7 +384,9 @@ struct BurstObservation {
   bool armed = false;    // after the sample
   int calm = 0;          // after the sample
   bool fire = false;
-  Weights weights;       // at a fire
+  bool wait = false;          // ramp held back for a due header check
+  bool rise_at_open = false;  // ramp on an arming from outside the frame, with the frame open
+  Weights weights;            // at a fire
 };
 
 class BurstDetect {
@@ -392,8 +394,8 @@ class BurstDetect {
   BurstDetectConfig config;
   BurstObservation last;
   BurstDetect() { reset(); }
-  // frame_open is the frame sync's level for the sample's channel
-  bool push(const MfSample& sample, bool frame_open, BurstStart& start);
+  // frame_open and header_due are the frame sync's levels for the sample's channel, before its symbols
+  bool push(const MfSample& sample, bool frame_open, bool header_due, BurstStart& start);
   // The frame sync's level went high between two samples of the channel
   void frame_open_seen(int channel) { state_[channel].frame_seen = true; }
   // A release ends a frame when the channel's frame was open at its last sample or since
@@ -613,6 +615,8 @@ class FrameSync {
   void disable_channel(int channel, std::vector<FrameToken>& out, FrameSyncEvents& events);
   bool frame_open(int channel) const { return state_[channel].mode == Mode::Open; }
   bool frame_active(int channel) const { return state_[channel].mode != Mode::Idle; }
+  // A header check is due on one of the channel's next two decisions
+  bool header_due(int channel) const { return state_[channel].header_due; }
   void reset();
   // Figures of the latest decision, for the tests
   int last_cx = 0, last_cy = 0;
@@ -644,6 +648,7 @@ class FrameSync {
     int f_frame = 0;
     int remaining = 0;
     int referenced = 0;  // consecutive referenced decisions, saturating at SYNC_LEN
+    bool header_due = false;
   };
   std::array<State, NUM_CHANNELS> state_;
   std::array<uint64_t, 256> ring_{};

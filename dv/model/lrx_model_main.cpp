@@ -17,7 +17,7 @@
 namespace {
 
 const char* const USAGE =
-    "usage: lrx_model <frontend|backend|chain|payload|frame-sync|canceller> [options]\n"
+    "usage: lrx_model <frontend|backend|chain|payload|frame-sync|canceller|burst-detect> [options]\n"
     "inputs:\n"
     "  --adc FILE             ADC words, text lines 'cycle i q [b_i b_q]', and 'enable MASK', 'ant-enable VALUE',\n"
     "                         'erasure-ctrl VALUE' or 'phase-inc CH VALUE'\n"
@@ -30,6 +30,9 @@ const char* const USAGE =
     "  --decisions FILE       decisions for the frame sync, lines as written by --out-decisions\n"
     "  --symbols FILE         symbol tokens for the canceller command, lines as written by --out-symbols; a\n"
     "                         token of cycle C is taken after every sample of --cf with a cycle up to C\n"
+    "  --mf FILE              matched filter samples for the burst-detect command, lines as written by --out-mf,\n"
+    "                         and 'frame MASK' and 'header-due MASK' (the frame sync's levels, zero by default),\n"
+    "                         each applying from the next sample\n"
     "  The --cf input also takes 'phase-inc CH VALUE' (PHASE_INC and a retune of CH), 'cancel-ctrl LIST' and\n"
     "  'cancel-step FAST,SLOW', and in the canceller command 'acquiring MASK' and 'frame MASK' (the canceller's\n"
     "  acquiring and frame-active flags, zero by default), each applying from the next sample\n"
@@ -62,8 +65,10 @@ const char* const USAGE =
     "          for the next period, which leaves with the victim's next sample\n"
     "  mf: channel period exponent i q, then exponent_b i_b q_b\n"
     "  detector: channel p s floor accumulator above squelch armed calm, then p_b s_b floor_b accumulator_b\n"
-    "            above_a above_b valid_a valid_b, one line per matched filter sample of an enabled channel, the\n"
-    "            floors before the sample and the rest after it, above being either antenna's\n"
+    "            above_a above_b valid_a valid_b fire wait rise_at_open, one line per matched filter sample of an\n"
+    "            enabled channel, the floors before the sample and the rest after it, above being either antenna's,\n"
+    "            wait a ramp held back for a due header check and rise_at_open a ramp on an arming from outside\n"
+    "            the frame on a sample that sees the frame open\n"
     "  bursts: channel period power sample, then mask shifted shift, the power being antenna A's short-term\n"
     "          power and the sample the channel's sample count since the start\n"
     "  cancel-input: the samples at the canceller's input in the --cf format, with an 'acquiring MASK' or 'frame\n"
@@ -146,7 +151,7 @@ void read_antenna_b(std::istringstream& fields, std::array<int, lrx::NUM_ANTENNA
 
 struct Options {
   std::string command;
-  std::string adc, adc_bin, adc_b_bin, cf, frame_tokens, decisions, symbols;
+  std::string adc, adc_bin, adc_b_bin, cf, frame_tokens, decisions, symbols, mf;
   std::map<std::string, std::string> out;
   lrx::FrontendConfig frontend;
   lrx::BackendConfig backend;
@@ -181,6 +186,8 @@ Options parse(int argc, char** argv) {
       options.decisions = value();
     } else if (flag == "--symbols") {
       options.symbols = value();
+    } else if (flag == "--mf") {
+      options.mf = value();
     } else if (flag == "--cancel-ctrl") {
       cancel_ctrl(value(), options.backend.cancel);
     } else if (flag == "--cancel-step") {
@@ -351,6 +358,14 @@ void write_cancel(FILE* file, const lrx::CancelCompute& compute) {
                int(o.cleared), o.clear_cause, int(o.saturated), int(o.referenced));
 }
 
+void write_detector(FILE* file, const lrx::BurstObservation& d) {
+  constexpr int A = lrx::ANTENNA_A, B = lrx::ANTENNA_B;
+  std::fprintf(file, "%d %d %d %d %u %d %d %d %d %d %d %d %u %d %d %d %d %d %d %d\n", d.channel, d.power[A],
+               d.short_term[A], d.floor[A], unsigned(d.noise[A]), int(d.above_any), int(d.squelch), int(d.armed),
+               d.calm, d.power[B], d.short_term[B], d.floor[B], unsigned(d.noise[B]), int(d.above[A]),
+               int(d.above[B]), int(d.valid[A]), int(d.valid[B]), int(d.fire), int(d.wait), int(d.rise_at_open));
+}
+
 void write_sample(FILE* file, const lrx::CfSample& s) {
   std::fprintf(file, "%" PRIu64 " %d %d %d %d %d %d %d %d\n", s.cycle, s.channel, s.period,
                s.lane[lrx::ANTENNA_A].exponent, s.lane[lrx::ANTENNA_A].i, s.lane[lrx::ANTENNA_A].q,
@@ -423,11 +438,7 @@ void write_records(const Options& options, lrx::Backend& backend) {
       std::fprintf(f.get(), "%d %d %d %d %d %d %d %d\n", s.channel, s.period, s.lane[A].exponent, s.lane[A].i, s.lane[A].q,
                    s.lane[B].exponent, s.lane[B].i, s.lane[B].q);
   if (Writer f = trace_file("detector"))
-    for (const auto& d : trace.detector)
-      std::fprintf(f.get(), "%d %d %d %d %u %d %d %d %d %d %d %d %u %d %d %d %d\n", d.channel, d.power[A], d.short_term[A],
-                   d.floor[A], unsigned(d.noise[A]), int(d.above_any), int(d.squelch), int(d.armed), d.calm, d.power[B],
-                   d.short_term[B], d.floor[B], unsigned(d.noise[B]), int(d.above[A]), int(d.above[B]), int(d.valid[A]),
-                   int(d.valid[B]));
+    for (const auto& d : trace.detector) write_detector(f.get(), d);
   if (Writer f = trace_file("bursts"))
     for (size_t k = 0; k < trace.bursts.size(); k++) {
       const lrx::BurstStart& b = trace.bursts[k];
@@ -560,6 +571,52 @@ int run_canceller(const Options& options) {
   return 0;
 }
 
+// The burst detector alone, fed with matched filter samples and the frame sync's levels
+int run_burst_detect(const Options& options) {
+  lrx::BurstDetect detector;
+  detector.config = options.backend.burst;
+  std::array<uint16_t, lrx::NUM_ANTENNAS> effective{};
+  for (int a = 0; a < lrx::NUM_ANTENNAS; a++)
+    effective[a] = uint16_t(options.backend.enable & options.backend.antenna_enable[a]);
+  detector.set_antenna_enable(effective);
+  Writer detector_out(options.out.count("detector") ? options.out.at("detector") : "");
+
+  std::ifstream input(options.mf);
+  if (!input) fail("cannot read " + options.mf);
+  uint16_t frame = 0, header_due = 0;
+  std::string line;
+  while (std::getline(input, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream fields(line);
+    if (std::isalpha(static_cast<unsigned char>(line[0]))) {
+      std::string key, a;
+      fields >> key >> a;
+      if (key == "frame") {
+        frame = uint16_t(number(a));
+      } else if (key == "header-due") {
+        header_due = uint16_t(number(a));
+      } else {
+        fail("bad matched filter line: " + line);
+      }
+      continue;
+    }
+    lrx::MfSample s;
+    lrx::Lane& lane_a = s.lane[lrx::ANTENNA_A];
+    lrx::Lane& lane_b = s.lane[lrx::ANTENNA_B];
+    if (!(fields >> s.channel >> s.period >> lane_a.exponent >> lane_a.i >> lane_a.q))
+      fail("bad matched filter line: " + line);
+    if (fields >> lane_b.exponent) {
+      if (!(fields >> lane_b.i >> lane_b.q)) fail("bad matched filter line: " + line);
+    }
+    if (s.channel < 0 || s.channel >= lrx::NUM_CHANNELS) fail("channel out of range: " + line);
+    if (!((options.backend.enable >> s.channel) & 1)) continue;
+    lrx::BurstStart start;
+    detector.push(s, (frame >> s.channel) & 1, (header_due >> s.channel) & 1, start);
+    if (detector_out) write_detector(detector_out.get(), detector.last);
+  }
+  return 0;
+}
+
 void keep_trace(const Options& options, lrx::Backend& backend) {
   for (const char* key : {"mf", "detector", "bursts", "symbols", "decisions", "frame-tokens", "record-tokens", "cancel",
                           "cancel-input"})
@@ -575,6 +632,7 @@ int main(int argc, char** argv) {
   const bool run_payload = options.command == "payload";
   const bool run_frame_sync = options.command == "frame-sync";
   if (options.command == "canceller") return run_canceller(options);
+  if (options.command == "burst-detect") return run_burst_detect(options);
   if (!run_frontend && !run_backend && !run_payload && !run_frame_sync) fail("unknown command " + options.command);
 
   lrx::BackendConfig backend_config = options.backend;

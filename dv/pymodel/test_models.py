@@ -827,19 +827,20 @@ def log_power_reference(i, q, exponent):
 CALM_SPELL = 16
 
 
-def burst_detect_reference(p, frame_open, config, releases=None):
+def burst_detect_reference(p, frame_open, config, releases=None, header_due=False):
     """Integer burst detector of one channel, written from its section.
 
-    `frame_open` is the channel's frame level, one value or one a sample, and
-    `releases` maps a sample index to the release_frame of a release pending at
-    that sample. Returns s, the floor before each sample, the accumulator after
-    it, above, and the squelch, armed and calm after each sample, and the fire
-    indices.
+    `frame_open` and `header_due` are the channel's frame sync levels, one value
+    or one a sample, and `releases` maps a sample index to the release_frame of a
+    release pending at that sample. Returns s, the floor before each sample, the
+    accumulator after it, above, the squelch, armed and calm after each sample,
+    the wait and rise-at-open flags of each sample, and the fire indices.
     """
     size = p.size
     open_level = np.broadcast_to(np.asarray(frame_open, dtype=bool), (size,))
+    due_level = np.broadcast_to(np.asarray(header_due, dtype=bool), (size,))
     out = {key: np.zeros(size, dtype=np.int64)
-           for key in ("s", "floor", "noise", "above", "squelch", "armed", "calm")}
+           for key in ("s", "floor", "noise", "above", "squelch", "armed", "calm", "wait", "rise_at_open")}
     history = [0, 0, 0]
     acc = 0
     squelch = armed = bridged = after_frame = release_pending = release_frame = False
@@ -873,10 +874,13 @@ def burst_detect_reference(p, frame_open, config, releases=None):
             acc += ((s << 16) - acc) >> shift
 
         ended = after_frame or (release_pending and release_frame)
-        fire = armed and above and calm == CALM_SPELL
+        held = armed and (not open_level[n] or bridged)
+        fire = held and above and calm == CALM_SPELL and not due_level[n]
+        wait = held and above and calm == CALM_SPELL and due_level[n]
+        rise_at_open = armed and open_level[n] and not bridged and above and calm == CALM_SPELL
         if not warm:
             calm = CALM_SPELL
-        elif above:
+        elif above and not wait:
             calm = 0
         elif ended:
             calm = CALM_SPELL
@@ -888,7 +892,6 @@ def burst_detect_reference(p, frame_open, config, releases=None):
             rule = (not squelch) or release_pending
         else:
             rule = quiet >= max(config["bridge_time"], 1)
-        held = armed and (not open_level[n] or bridged)
         armed = False if fire else (held or (warm and rule))
         bridged = open_level[n] and armed
         after_frame = ended and above and not fire
@@ -896,7 +899,7 @@ def burst_detect_reference(p, frame_open, config, releases=None):
         if fire:
             fires.append(n)
         for key, value in (("s", s), ("floor", floor), ("noise", acc), ("above", above), ("squelch", squelch),
-                           ("armed", armed), ("calm", calm)):
+                           ("armed", armed), ("calm", calm), ("wait", wait), ("rise_at_open", rise_at_open)):
             out[key][n] = value
     return out, fires
 
@@ -1036,6 +1039,80 @@ def test_burst_firing(model):
     check(same, "detector figures, calm included, equal the integer version sample for sample")
     check(fired >= 20, "the noise steps fire the detector at least 20 times")
     check(held >= 20, "the calm spell holds back at least 20 rises")
+
+
+# p is 1536 for the noise (i = 8) and 6656 for the burst (i = 1024, exponent 3), so the floor stays at 1536 and
+# s first exceeds the threshold of 2752 on the burst's first sample, with 2816
+HEADER_DUE_SAMPLES = 360
+HEADER_DUE_RAMP = 200
+
+
+def test_header_due(model):
+    print("burst detector ramps at a frame's first sample and at a due header check")
+    config = register_defaults()
+    ramp = HEADER_DUE_RAMP
+    size = HEADER_DUE_SAMPLES
+    # Every channel is armed from sample 128 on by its closed squelch, with a complete calm spell. The quiet count
+    # stays under the bridge time up to the ramp, so an arming from outside a frame is dropped when the frame
+    # opens. Each case gives its ramp sample, the samples with the frame open and with a header due, and then
+    # what the rules give: the fires, the waits and the rises on an arming from outside the open frame.
+    cases = [
+        ("ramp outside a frame", ramp, [], [], [ramp], [], []),
+        ("ramp on the first sample with the frame open", ramp, range(ramp, size), [], [], [], [ramp]),
+        # the wait keeps the arming and the spell for the lock, which then drops the arming
+        ("ramp with a header due, then a lock", ramp, range(ramp + 1, size), [ramp - 1, ramp], [], [ramp],
+         [ramp + 1]),
+        # the ramp is taken on the first sample after the failed check, still above the threshold
+        ("ramp with a header due, then a failed check", ramp, [], range(ramp - 1, ramp + 2), [ramp + 2],
+         [ramp, ramp + 1], []),
+        # the frame opens on sample 150 and drops the arming, and the bridge rule arms the channel again on
+        # sample 255, its 256th with the squelch closed
+        ("bridged ramp in a frame", 300, range(150, size), [], [300], [], []),
+    ]
+    check(config["bridge_time"] == 256, "the traces are laid out for a bridge time of 256 samples")
+    frame = np.zeros((size, len(cases)), dtype=bool)
+    due = np.zeros((size, len(cases)), dtype=bool)
+    lines = []
+    for channel, (_, _, open_samples, due_samples, *_) in enumerate(cases):
+        frame[list(open_samples), channel] = True
+        due[list(due_samples), channel] = True
+    frame_mask = frame.astype(np.int64) @ (1 << np.arange(len(cases)))
+    due_mask = due.astype(np.int64) @ (1 << np.arange(len(cases)))
+    for n in range(size):
+        if n == 0 or frame_mask[n] != frame_mask[n - 1]:
+            lines.append(f"frame 0x{frame_mask[n]:04x}")
+        if n == 0 or due_mask[n] != due_mask[n - 1]:
+            lines.append(f"header-due 0x{due_mask[n]:04x}")
+        for channel, case in enumerate(cases):
+            lines.append(f"{channel} {n % 256} 3 1024 0" if n >= case[1] else f"{channel} {n % 256} 0 8 0")
+    path = model.work / "header_due.mf.txt"
+    path.write_text("\n".join(lines) + "\n")
+    out, _ = model.run("burst-detect", "header_due", ["--mf", path, "--enable", hex((1 << len(cases)) - 1)],
+                       ["detector"])
+    trace = parse_rows(out["detector"], 20)
+    check(trace.shape[0] == size * len(cases), "a detector line for every sample")
+    for channel, (name, start, _, _, fires, waits, rises) in enumerate(cases):
+        mine = trace[trace[:, 0] == channel]
+        p = np.where(np.arange(size) >= start, 6656, 1536)
+        expected, reference_fires = burst_detect_reference(p, frame[:, channel], config,
+                                                           header_due=due[:, channel])
+        above = np.flatnonzero(expected["above"])
+        check(above.size == size - start and above[0] == start,
+              f"{name}: s is above the threshold from the ramp sample {start} on")
+        columns = ("s", "floor", "noise", "above", "squelch", "armed", "calm")
+        same = mine.shape[0] == size and np.array_equal(mine[:, 1], p) and \
+            all(np.array_equal(mine[:, 2 + k], expected[key]) for k, key in enumerate(columns)) and \
+            np.array_equal(np.flatnonzero(mine[:, 17]), reference_fires) and \
+            np.array_equal(mine[:, 18], expected["wait"]) and np.array_equal(mine[:, 19], expected["rise_at_open"])
+        check(same, f"{name}: detector figures and flags equal the integer version sample for sample")
+        check(reference_fires == fires, f"{name}: the integer version fires on {fires} ({reference_fires})")
+        check(list(np.flatnonzero(mine[:, 17])) == fires, f"{name}: the model fires on {fires}")
+        check(list(np.flatnonzero(expected["wait"])) == waits, f"{name}: the ramp waits on {waits}")
+        check(list(np.flatnonzero(expected["rise_at_open"])) == rises,
+              f"{name}: a rise on an arming from outside the frame on {rises}")
+        check(all(expected["calm"][n] == CALM_SPELL and expected["armed"][n] for n in waits),
+              f"{name}: armed with calm at 16 after every wait")
+        check(not any(expected["armed"][n] for n in rises), f"{name}: the arming is dropped at the frame's open")
 
 
 def test_life_cycle(model):
@@ -2309,6 +2386,7 @@ def main():
     test_ring_and_abort(model)
     test_noise_floor(model)
     test_burst_firing(model)
+    test_header_due(model)
     test_float_receiver()
     test_float_diversity()
     test_float_retry()

@@ -730,7 +730,7 @@ void test_burst_warm_up() {
         lane.exponent = 4;
       }
       lrx::BurstStart start;
-      if (detector.push(sample, false, start)) fires.push_back(n);
+      if (detector.push(sample, false, false, start)) fires.push_back(n);
       powers.push_back(detector.last.power[lrx::ANTENNA_A]);
       above_in_warm_up |= n < 128 && detector.last.above_any;
       floor_early |= n < 64 && detector.last.noise[lrx::ANTENNA_A] != 0;
@@ -759,7 +759,7 @@ void test_burst_warm_up() {
   lrx::BurstStart start;
   lrx::MfSample quiet;
   quiet.lane[lrx::ANTENNA_A].i = 10;
-  for (int n = 0; n < 300; n++) detector.push(quiet, false, start);
+  for (int n = 0; n < 300; n++) detector.push(quiet, false, false, start);
   detector.clear_channel(0);
   int fires = 0;
   for (int n = 0; n < 140; n++) {
@@ -768,7 +768,7 @@ void test_burst_warm_up() {
       sample.lane[lrx::ANTENNA_A].i = 3200;
       sample.lane[lrx::ANTENNA_A].exponent = 4;
     }
-    fires += detector.push(sample, false, start);
+    fires += detector.push(sample, false, false, start);
   }
   check(fires == 0 && detector.noise_floor(0) > 0, "after a disable the warm-up runs again");
 }
@@ -800,7 +800,7 @@ std::vector<int> calm_fires(const std::vector<CalmRun>& runs) {
       sample.period = n & 255;
       sample.lane[lrx::ANTENNA_A].i = run.level;
       lrx::BurstStart start;
-      if (detector.push(sample, run.frame_open, start)) fires.push_back(n);
+      if (detector.push(sample, run.frame_open, false, start)) fires.push_back(n);
     }
   }
   return fires;
@@ -880,7 +880,7 @@ std::vector<int> bridge_fires(const std::vector<CalmRun>& runs) {
       sample.period = n & 255;
       sample.lane[lrx::ANTENNA_A].i = run.level;
       lrx::BurstStart start;
-      if (detector.push(sample, run.frame_open, start)) fires.push_back(n);
+      if (detector.push(sample, run.frame_open, false, start)) fires.push_back(n);
     }
   }
   return fires;
@@ -1650,6 +1650,113 @@ void test_burst_start_rules() {
   check(releases == 1 && release_at == 33, "release after the last check empties the queue");
 }
 
+std::string counter_list(const std::vector<int>& counters) {
+  std::string text;
+  for (int n : counters) text += (text.empty() ? "" : " ") + std::to_string(n);
+  return "{" + text + "}";
+}
+
+// Frame sync header due: high after a decision when the queue head is checked on one of the next two decisions
+void test_frame_sync_header_due() {
+  std::printf("frame sync header due\n");
+  std::mt19937 rng(37);
+  std::vector<uint8_t> payload(40);
+  for (auto& byte : payload) byte = uint8_t(rng());
+  const std::vector<int> dphases = frame_dphases(40, 1, 2, payload);
+  lrx::Decision start;
+  start.burst_start = true;
+
+  // The sync word ends on counter 19 (3 mod 16), so the check and the lock fall on counter 33 (1 mod 16). The
+  // bit rises after counter 31 (15), stays through 32 (0) and the lock clears it.
+  {
+    lrx::FrameSync sync;
+    sync.sync_threshold = 320;
+    std::vector<lrx::FrameToken> tokens;
+    lrx::FrameSyncEvents events;
+    sync.push(start, tokens, events);
+    std::vector<int> due;
+    int lock_at = -1;
+    for (int k = 0; k < int(dphases.size()); k++) {
+      events = lrx::FrameSyncEvents{};
+      sync.push(decide(0, dphases[k], 0, 0), tokens, events);
+      if (events.lock) lock_at = k + 1;
+      if (sync.header_due(0)) due.push_back(k + 1);
+    }
+    check(lock_at == 33, "the frame locks on counter 33 (" + std::to_string(lock_at) + ")");
+    check(due == std::vector<int>{31, 32}, "header due after counters 31 and 32 only, cleared by the lock " +
+                                               counter_list(due));
+  }
+
+  // Constant phases never reach a threshold of 511, so a threshold of 0 on chosen decisions queues exactly
+  // those as candidates. Their decided headers fail the CRC. The first is queued on counter 19 and checked on
+  // 33. A second queued on 20 or 21 is due on 34 or 35 (2 or 3 mod 16) and keeps the bit up through the first
+  // check, while one queued on 22 is due on 36, so the first check clears the bit and it rises again after 34.
+  const std::vector<std::pair<int, std::vector<int>>> second_cases = {
+      {20, {31, 32, 33}}, {21, {31, 32, 33, 34}}, {22, {31, 32, 34, 35}}};
+  for (const auto& [second, expected] : second_cases) {
+    lrx::FrameSync sync;
+    std::vector<lrx::FrameToken> tokens;
+    lrx::FrameSyncEvents events;
+    sync.push(start, tokens, events);
+    std::vector<int> due, failures;
+    for (int n = 1; n <= 48; n++) {
+      sync.sync_threshold = n == 19 || n == second ? 0 : 511;
+      events = lrx::FrameSyncEvents{};
+      sync.push(decide(0, 0, 0, 0), tokens, events);
+      if (events.crc_failure) failures.push_back(n);
+      if (events.lock) failures.push_back(-n);
+      if (sync.header_due(0)) due.push_back(n);
+    }
+    const std::string label = " (second candidate on counter " + std::to_string(second) + ")";
+    check(failures == std::vector<int>{33, second + 14}, "both candidates fail their checks" + label);
+    check(due == expected,
+          "header due after counters " + counter_list(expected) + label + ", seen " + counter_list(due));
+  }
+
+  // a burst start clears the bit with the queue, and the frame behind it never locks
+  {
+    lrx::FrameSync sync;
+    sync.sync_threshold = 320;
+    std::vector<lrx::FrameToken> tokens;
+    lrx::FrameSyncEvents events;
+    sync.push(start, tokens, events);
+    std::vector<int> due;
+    bool locked = false;
+    for (int k = 0; k < int(dphases.size()); k++) {
+      events = lrx::FrameSyncEvents{};
+      if (k + 1 == 32) {
+        sync.push(start, tokens, events);
+        check(!sync.header_due(0), "a burst start decision clears the header due");
+      }
+      sync.push(decide(0, dphases[k], 0, 0), tokens, events);
+      locked |= events.lock;
+      if (sync.header_due(0)) due.push_back(k + 1);
+    }
+    check(due == std::vector<int>{31} && !locked, "after the burst start no header is due and none locks " +
+                                                      counter_list(due));
+  }
+
+  // a disable and a reset clear the bit of their channels only
+  {
+    lrx::FrameSync sync;
+    sync.sync_threshold = 320;
+    std::vector<lrx::FrameToken> tokens;
+    lrx::FrameSyncEvents events;
+    for (int channel : {3, 5}) {
+      start.channel = channel;
+      sync.push(start, tokens, events);
+    }
+    for (int k = 0; k < 31; k++)
+      for (int channel : {3, 5}) sync.push(decide(channel, dphases[k], 0, 0), tokens, events);
+    check(sync.header_due(3) && sync.header_due(5) && !sync.header_due(0),
+          "header due on both channels after counter 31");
+    sync.disable_channel(3, tokens, events);
+    check(!sync.header_due(3) && sync.header_due(5), "a disable clears the header due of its channel only");
+    sync.reset();
+    check(!sync.header_due(5), "a reset clears the header due");
+  }
+}
+
 // Record sequence numbers: 1 after reset, in allocation order, 0 skipped on wrap
 void test_record_sequence() {
   std::printf("record sequence numbers\n");
@@ -1785,7 +1892,7 @@ struct TwoAntennaRun {
     sample.lane[lrx::ANTENNA_B] = lrx::Lane{exponent_b, level_b, 0};
     n++;
     lrx::BurstStart fired;
-    if (detector.push(sample, false, fired)) {
+    if (detector.push(sample, false, false, fired)) {
       fires++;
       start = fired;
     }
@@ -3380,6 +3487,7 @@ int main(int argc, char** argv) {
   test_header_decision_frames();
   test_strong_gate();
   test_burst_start_rules();
+  test_frame_sync_header_due();
   test_record_sequence();
   test_weight_table();
   test_burst_two_antennas();
