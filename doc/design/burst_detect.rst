@@ -446,9 +446,11 @@ Tests
 -----
 
 The unit test drives the scenarios above with antenna B disabled, as in
-release 1.0, and these with both antennas. Every event, its weights and the
-squelch state are compared with the bit-true model, which is also compared
-sample by sample with a reference written from this section.
+release 1.0, and those in the table with both antennas or with a frame sync
+that is about to lock. Every event, its weights and the squelch state are
+compared with the bit-true model, which is also compared sample by sample
+with a reference written from this section (squelch, floors, ``armed``,
+``calm`` and the wait).
 
 ====================  ==============================================================
 Scenario              Stimulus
@@ -470,6 +472,12 @@ Scenario              Stimulus
 ``weights_no_floor``  One antenna on zeros and the other on a pattern whose floor is
                       128 or 192, then a tone on both, so that no floor is valid and
                       both ramps fire
+``lock_race``         A ramp per channel that meets a lock: the frame opens on the
+                      ramp's firing sample, ``i_header_due`` is high there and the
+                      frame opens after it, or ``i_header_due`` falls again without a
+                      lock (on a quarter of the channels with B 24 times noisier and
+                      its burst six samples ahead). A fade longer than the bridge
+                      time and a second burst inside the frame follow
 ====================  ==============================================================
 
 In ``diversity`` the squelch levels are raised by 0x200 and antenna A carries
@@ -478,3 +486,16 @@ The test also checks from the table of the Weights subsection that B is left
 out when dead, disabled or 36 dB noisier, takes part with a shift of at least 5
 when 20 dB noisier, joins only after its own warm-up, and that the tone on B
 stops every burst start while it lasts, because it keeps ``above`` high.
+
+In ``lock_race`` the reference finds each ramp's firing sample before the run,
+and the frame and ``i_header_due`` are placed around it. During the run we
+count, from the reference's view of each sample, the rises on a frame's first
+sample after an arming from outside the frame, the waits that end in a lock,
+the waits that end in a late fire, and the bridged fires inside a frame. The
+test fails if any count is zero. A late fire must come on the sample on which
+``i_header_due`` has fallen, and at least one must carry other weights than
+its first waiting sample would have had, because A's ramp rose during the
+wait. The detector of the earlier rule, which fired on ``armed`` from before
+the sample and had no ``i_header_due``, starts 32 bursts in this scenario
+instead of 24. Eight of them fall on the ramps of frames that lock, and the
+late fires come on the first waiting sample.

@@ -118,6 +118,8 @@ struct ChannelModel {
   int last_floor = 0;
   bool last_above = false;
   bool last_low = false;
+  bool last_wait = false;          // the ramp waited for a header check
+  bool last_rise_at_open = false;  // an arming from outside the frame met a ramp on an open frame
   LaneFigures last_lane[kAntennas];  // both antennas at the last sample
 
   static int log_power(const Sample &s) {
@@ -137,7 +139,8 @@ struct ChannelModel {
 
   // One sample on both lanes with the effective enables (bit a for antenna a).
   // Returns true when the sample fires, with the burst's weights.
-  bool step(const Sample *sample, const Config &cfg, unsigned enabled, bool frame_open, lrx::Weights &weights) {
+  bool step(const Sample *sample, const Config &cfg, unsigned enabled, bool frame_open, bool header_due,
+            lrx::Weights &weights) {
     int p[kAntennas], s[kAntennas], floor_now[kAntennas], count[kAntennas];
     bool on[kAntennas], warm_a[kAntennas], above_a[kAntennas], low_a[kAntennas];
     for (int a = 0; a < kAntennas; a++) {
@@ -180,11 +183,16 @@ struct ChannelModel {
 
     // Ramp and arming
     bool primed = calm == kCalmSamples;
-    bool fire = armed && above && primed;
+    bool held = armed && (!frame_open || bridged);
+    bool ramp = held && above && primed;
+    bool fire = ramp && !header_due;
+    bool wait = ramp && header_due;
+    last_wait = wait;
+    last_rise_at_open = armed && frame_open && !bridged && above && primed;
     bool after_now = after_frame || (release_pending && release_frame);
     if (!warm) {
       calm = kCalmSamples;
-    } else if (above) {
+    } else if (above && !wait) {
       calm = 0;
     } else if (after_now) {
       calm = kCalmSamples;
@@ -194,7 +202,6 @@ struct ChannelModel {
       calm = 0;
     }
     bool rule = !frame_open ? (!squelch || release_pending) : quiet >= std::max(cfg.bridge_time, 1);
-    bool held = armed && (!frame_open || bridged);
     armed = fire ? false : (held || (warm && rule));
     bridged = frame_open && armed;
     after_frame = after_now && above && !fire;
@@ -235,7 +242,7 @@ struct ChannelModel {
   bool step(const Sample &sample, const Config &cfg, bool frame_open) {
     Sample lanes[kAntennas] = {sample, Sample()};
     lrx::Weights weights;
-    return step(lanes, cfg, 1, frame_open, weights);
+    return step(lanes, cfg, 1, frame_open, false, weights);
   }
 };
 
@@ -419,14 +426,18 @@ class Bench {
   std::function<std::array<uint16_t, kAntennas>(int64_t)> antenna_at = [](int64_t) {
     return std::array<uint16_t, kAntennas>{0xFFFF, 0};
   };
-  // Test-driven frame sync: frame_open(channel, sample) and release after a sample
+  // Test-driven frame sync: frame_open(channel, sample), header_due(channel,
+  // sample) and release after a sample
   std::function<bool(int, int64_t)> frame_open = [](int, int64_t) { return false; };
+  std::function<bool(int, int64_t)> header_due = [](int, int64_t) { return false; };
   std::function<int(int, int64_t)> release_gap = [](int, int64_t) { return -1; };
   std::function<uint32_t(int64_t)> enable_at = nullptr;
   // Samples inside the body of a burst, and the rises across the threshold
   // there that found the channel armed
   std::function<bool(int, int64_t)> body = nullptr;
   int armed_rises = 0;
+  // Called after the reference has taken each sample, with the levels it saw
+  std::function<void(int, int64_t, const ChannelModel &, bool, bool, bool)> observe = nullptr;
   std::vector<int64_t> resets;
   std::vector<Switch> switches;
   std::vector<Event> got;
@@ -509,6 +520,7 @@ class Bench {
     bit_true_.config.noise_shift = cfg.noise_shift;
     top_->i_enable = enable;
     top_->i_frame_open = 0;
+    top_->i_header_due = 0;
     reset_dut(4);
     if (!switches.empty() && (!resets.empty() || enable_at)) fail("switches need a run without resets or enable changes");
     for (int c = 0; c < kChannels; c++) override_[c] = -1;
@@ -549,9 +561,13 @@ class Bench {
         if (!(enable >> c & 1)) continue;
         Sample lanes[kAntennas] = {signal[c][n], signal_b[c].empty() ? Sample() : signal_b[c][n]};
         bool open = frame_open(c, n);
+        bool due = header_due(c, n);
         uint32_t mask = top_->i_frame_open;
         mask = open ? (mask | 1u << c) : (mask & ~(1u << c));
         top_->i_frame_open = mask;
+        mask = top_->i_header_due;
+        mask = due ? (mask | 1u << c) : (mask & ~(1u << c));
+        top_->i_header_due = mask;
         top_->i_valid = 1;
         drive(c, n, lanes);
         last_valid_cycle_ = cycle_;
@@ -593,14 +609,15 @@ class Bench {
         bool was_armed = model_[c].armed;
         bool was_above = model_[c].last_above;
         lrx::Weights weights;
-        bool fire = model_[c].step(lanes, cfg, enabled, open, weights);
+        bool fire = model_[c].step(lanes, cfg, enabled, open, due, weights);
         lrx::MfSample sample;
         sample.channel = c;
         sample.period = (int)(n & 255);
         for (int a = 0; a < kAntennas; a++) sample.lane[a] = {lanes[a].exponent, lanes[a].i, lanes[a].q};
         lrx::BurstStart start;
-        bool model_fire = bit_true_.push(sample, open, start);
+        bool model_fire = bit_true_.push(sample, open, due, start);
         cross_check(c, n, fire, weights, model_fire, start);
+        if (observe) observe(c, n, model_[c], fire, open, due);
         if (fire) fired.push_back({c, n, {model_[c].last_lane[0], model_[c].last_lane[1]}});
         if (model_fire) want.push_back({c, (int)(n & 255), start.weights, n});
         if (body && body(c, n) && was_armed && model_[c].last_above && !was_above) armed_rises++;
@@ -679,6 +696,15 @@ class Bench {
       fail(where + "reference weights " + describe(weights) + ", bit-true model " + describe(start.weights));
     }
     if (model_[c].squelch != bit_true_.squelch_open(c)) fail(where + "reference and bit-true squelch differ");
+    if (model_[c].armed != bit_true_.last.armed || model_[c].calm != bit_true_.last.calm) {
+      fail(where + "reference armed " + std::to_string(model_[c].armed) + " calm " + std::to_string(model_[c].calm) +
+           ", bit-true model " + std::to_string(bit_true_.last.armed) + " " + std::to_string(bit_true_.last.calm));
+    }
+    if (model_[c].last_wait != bit_true_.last.wait || model_[c].last_rise_at_open != bit_true_.last.rise_at_open) {
+      fail(where + "reference wait " + std::to_string(model_[c].last_wait) + " rise at open " +
+           std::to_string(model_[c].last_rise_at_open) + ", bit-true model " + std::to_string(bit_true_.last.wait) +
+           " " + std::to_string(bit_true_.last.rise_at_open));
+    }
     for (int a = 0; a < kAntennas; a++) {
       if ((int)(model_[c].antenna[a].acc >> 16) != bit_true_.noise_floor(c, a)) {
         fail(where + "antenna " + std::to_string(a) + " floor: reference " +
@@ -1557,11 +1583,11 @@ int main(int argc, char **argv) {
           Sample lanes[kAntennas] = {bench.signal[c][n], bench.signal_b[c][n]};
           lrx::Weights weights;
           ChannelModel trial = model;
-          if (trial.step(lanes, bench.cfg, enabled, false, weights) && n >= burst_from[plan.burst]) {
+          if (trial.step(lanes, bench.cfg, enabled, false, false, weights) && n >= burst_from[plan.burst]) {
             std::string where = "ch " + std::to_string(c) + " sample " + std::to_string(n) + ": ";
             unsigned at_fire = seen(plan.before, plan.after, plan.offset);
             trial = model;
-            if (!trial.step(lanes, bench.cfg, at_fire, false, weights) || !trial.last_lane[0].above)
+            if (!trial.step(lanes, bench.cfg, at_fire, false, false, weights) || !trial.last_lane[0].above)
               fail(where + "antenna A's ramp does not fire");
             plan.sample = n;
             enabled = plan.after;
@@ -1681,6 +1707,145 @@ int main(int argc, char **argv) {
     }
     std::printf("silent_warmup: %zu burst starts on %d channels, %d model checks\n", bench.got.size(), kChannels,
                 bench.model_checks);
+  } else if (scenario == "lock_race") {
+    // A ramp per channel that meets a frame sync about to lock, then a fade
+    // longer than the bridge time and a second burst inside the frame. By
+    // channel c % 4 at the first burst: 0 the frame opens on the ramp's
+    // firing sample, 1 header_due is high there for a few samples and the
+    // frame opens after them, 2 header_due falls again without a lock, and 3
+    // the same on both antennas with B 24 times noisier and its burst six
+    // samples ahead, with header_due held until A's ramp rises too. The
+    // firing sample of each ramp comes from the reference ahead of the run.
+    const int64_t length = 1800;
+    const int64_t first_from = 300;
+    const int64_t never = length + 1;
+    bench.enable = 0xFFFF;
+    bench.cfg.bridge_time = 120;
+    bench.cfg.squelch_open += 0x400;
+    bench.cfg.squelch_close += 0x400;
+    uint16_t field_b = 0;
+    struct Plan {
+      int kind;
+      int lead;  // samples of header_due before the ramp
+      int wait;  // samples of header_due from the ramp on
+      int64_t burst = 0;
+      int64_t ramp = -1;  // fires here with no frame and no header due
+      int64_t due_from = never;
+      int64_t due_to = never;
+      int64_t open_from = never;
+    };
+    std::vector<Plan> plans;
+    for (int c = 0; c < kChannels; c++) {
+      const int kind = c % 4;
+      const int lead[] = {0, 1, 3, 2};
+      const int wait[] = {1, 2, 4, 3};
+      Plan plan{kind, lead[c / 4], wait[(c / 4 + kind) % 4]};
+      plan.burst = first_from + (int64_t)(rng() % 60);
+      int64_t fade = 250 + (int64_t)(rng() % 50);
+      int64_t second = plan.burst + 500 + fade;
+      std::vector<std::pair<double, double>> x_a = shaped_noise(length, kind == 3 ? 2.0 : noise, rng);
+      std::vector<std::pair<double, double>> x_b(length, {0.0, 0.0});
+      if (kind == 3) {
+        field_b |= 1u << c;
+        x_b = shaped_noise(length, 48.0, rng);
+        add_burst(x_b, plan.burst - 6, 506, strong * 4, rng);
+        add_burst(x_b, second, 400, strong * 4, rng);
+      }
+      add_burst(x_a, plan.burst, 500, strong * 4, rng);
+      add_burst(x_a, second, 400, strong * 4, rng);
+      bench.signal[c] = quantize(x_a);
+      bench.signal_b[c] = quantize(x_b);
+      plans.push_back(plan);
+    }
+    bench.antenna_at = [=](int64_t) { return std::array<uint16_t, kAntennas>{0xFFFF, field_b}; };
+    bench.frame_open = [&plans](int c, int64_t n) { return n >= plans[c].open_from; };
+    bench.header_due = [&plans](int c, int64_t n) { return n >= plans[c].due_from && n < plans[c].due_to; };
+
+    // Plans from the reference: the first sample that would fire with no
+    // frame and no header due, and for kind 3 the first sample after it on
+    // which A is above too
+    for (int c = 0; c < kChannels; c++) {
+      Plan &plan = plans[c];
+      unsigned enabled = plan.kind == 3 ? 3u : 1u;
+      ChannelModel model;
+      for (int64_t n = 0; n < length; n++) {
+        Sample lanes[kAntennas] = {bench.signal[c][n], bench.signal_b[c][n]};
+        lrx::Weights weights;
+        if (plan.ramp < 0 && n >= plan.burst - 8) {
+          ChannelModel trial = model;
+          if (trial.step(lanes, bench.cfg, enabled, false, false, weights)) {
+            plan.ramp = n;
+            int wait = plan.wait;
+            if (plan.kind == 3) {
+              ChannelModel ahead = model;
+              for (wait = 0; n + wait < length; wait++) {
+                Sample later[kAntennas] = {bench.signal[c][n + wait], bench.signal_b[c][n + wait]};
+                ahead.step(later, bench.cfg, enabled, false, true, weights);
+                if (ahead.last_lane[0].above) break;
+              }
+              plan.wait = wait;
+            }
+            if (plan.kind == 0) {
+              plan.open_from = n;
+            } else {
+              plan.due_from = n - plan.lead;
+              plan.due_to = n + plan.wait;
+              plan.open_from = plan.kind == 1 ? plan.due_to : plan.due_to + 20;
+            }
+          }
+        }
+        model.step(lanes, bench.cfg, enabled, bench.frame_open(c, n), bench.header_due(c, n), weights);
+      }
+      if (plan.ramp < 0) fail("ch " + std::to_string(c) + ": the reference fires on no ramp");
+    }
+
+    // Each case counted from the reference's view of every sample
+    int rise_at_open = 0;
+    int wait_then_lock = 0;
+    int wait_then_fire = 0;
+    int moved_weights = 0;
+    int bridged_fire = 0;
+    int waits = 0;
+    bool was_waiting[kChannels] = {};
+    bool was_open[kChannels] = {};
+    lrx::Weights weights_at_wait[kChannels];
+    bench.observe = [&](int c, int64_t, const ChannelModel &m, bool fire, bool open, bool due) {
+      waits += m.last_wait;
+      if (m.last_wait && !was_waiting[c]) weights_at_wait[c] = spec_weights(m.last_lane);
+      if (open && !was_open[c] && m.last_rise_at_open && !was_waiting[c] && !fire) rise_at_open++;
+      if (open && !was_open[c] && was_waiting[c] && !fire) wait_then_lock++;
+      if (fire && was_waiting[c] && !due && !open) {
+        wait_then_fire++;
+        if (!(spec_weights(m.last_lane) == weights_at_wait[c])) moved_weights++;
+      }
+      if (fire && open) bridged_fire++;
+      was_waiting[c] = m.last_wait;
+      was_open[c] = open;
+    };
+    bench.run(length);
+
+    // One start per burst: the late fire of kinds 2 and 3 exactly when
+    // header_due falls, the second burst inside the frame on every channel
+    for (int c = 0; c < kChannels; c++) {
+      const Plan &plan = plans[c];
+      std::string where = "ch " + std::to_string(c) + " ramp at sample " + std::to_string(plan.ramp) + ": ";
+      int at_first = bench.count_starts(c, plan.burst - 8, plan.burst + 500);
+      int at_second = bench.count_starts(c, plan.burst + 500, length);
+      int late = bench.count_starts(c, plan.due_to, plan.due_to + 1);
+      if (plan.kind <= 1 && at_first != 0) fail(where + "a burst start closed the frame that opened on the ramp");
+      if (plan.kind >= 2 && (at_first != 1 || late != 1)) fail(where + "no single start as header_due fell");
+      if (at_second != 1) fail(where + "the burst after the fade did not start exactly once");
+    }
+    std::printf("lock_race: %zu burst starts, %d rises on a frame's first sample, %d waits, %d waits ended by a "
+                "lock and %d by a late fire (%d with weights other than at the wait), %d bridged fires in a frame, "
+                "%d model checks\n",
+                bench.got.size(), rise_at_open, waits, wait_then_lock, wait_then_fire, moved_weights, bridged_fire,
+                bench.model_checks);
+    if (rise_at_open == 0) fail("no arming from outside a frame met a ramp on the frame's first sample");
+    if (wait_then_lock == 0) fail("no ramp waited for a header that then locked");
+    if (wait_then_fire == 0) fail("no ramp fired late after header_due fell");
+    if (moved_weights == 0) fail("no late fire had weights other than those of its first waiting sample");
+    if (bridged_fire == 0) fail("no bridged fire inside a frame");
   } else if (scenario == "noise_both") {
     // Independent noise on both antennas of every channel at the default thresholds
     int64_t length = 6000;

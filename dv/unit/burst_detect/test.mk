@@ -3,7 +3,7 @@ TESTS += burst_detect
 BURST_DETECT_SOURCES := rtl/pkg/lrx_pkg.sv rtl/backend/lrx_burst_detect.sv
 BURST_DETECT_MODEL := $(CURDIR)/dv/model/lrx_burst_detect.cpp
 BURST_DETECT_SCENARIOS := ramp bridge bridge_edge release noise reset diversity antenna_enable enable_at_start \
-  noise_both silent_warmup weights_cap weights_no_floor
+  noise_both silent_warmup weights_cap weights_no_floor lock_race
 # Noise and burst runs, one per line of arguments (commas stand for spaces).
 # The weak runs give the signal level per sample, and the noise follows from Es/N0.
 BURST_DETECT_RUNS := \
@@ -22,12 +22,13 @@ BURST_DETECT_RUNS := \
   weak,+level=60,+es_n0=25
 
 # In make test COVERAGE=1 the whole test runs in the plain build, and
-# cover-burst_detect runs four scenarios once (seed 1) in the coverage build.
-# These four hit every line, branch and cover point of the unit that all 13
-# scenarios hit, and each of the others hits none of its own.
+# cover-burst_detect runs five scenarios once (seed 1) in the coverage build.
+# These five hit every line, branch and cover point of the unit that all 14
+# scenarios hit, and each of the others hits none of its own. lock_race is
+# the only one that reaches cover_rise_at_open and cover_wait_for_header.
 UNINSTRUMENTED_TESTS += burst_detect
 COVER_INSTANCES += burst_detect
-BURST_DETECT_COVER_SCENARIOS := antenna_enable bridge diversity weights_cap
+BURST_DETECT_COVER_SCENARIOS := antenna_enable bridge diversity weights_cap lock_race
 
 # $(call burst_detect_build,<folder>)
 define burst_detect_build
