@@ -193,6 +193,18 @@ Test                          What it drives and checks
                               evaluation leaves A alone, a later one keeps both with the
                               floors' shift, and a new B, never warm, leaves A alone. The
                               next burst must use the new enables, with B warm again
+``frame_sync``,               Beside the tokens, the events and the searching and open state
+``frame_sync_directed``       against their own reference, ``o_header_due`` of every channel
+(``o_header_due``)            is compared in every cycle with the bit-true frame sync, which
+                              takes the same decisions and must raise the same events. The
+                              bit of a decision is due from the cycle after its control
+                              stage, 8 pipeline moves after the decision was taken, and a
+                              disabled channel must read 0 from the cycle after its disable.
+                              The ``header_due`` case makes every symbol a candidate, so on
+                              each of its eight channels the bit stays up over failed checks
+                              whose next candidate is due one decision later, and is cleared
+                              by a failed check and by the lock, and on four of them by a
+                              burst start taken while it is up
 ``backend_diversity``,        The back end at the full boundary rate with both antennas: equal
 ``backend_antenna_switch``,   branches, B 20 dB noisier, noise on B, a dead B, B beyond the
 ``backend_dead_antenna``,     weight cap, records' powers and weights at high Es/N0 including

@@ -11,6 +11,7 @@
 #include <string>
 #include <vector>
 
+#include "../../model/lrx_model.h"
 #include "Vlrx_frame_sync.h"
 #include "frame_sync_model.h"
 #include "frame_sync_ports.h"
@@ -55,6 +56,43 @@ struct IntendedFrame {
   bool false_sync_seen = false;
   bool in_false_sync_phase = false;
   int weak_errors = 0;
+};
+
+lrx::Decision bit_true_decision(const FsDecision &d) {
+  lrx::Decision b;
+  b.channel = d.channel;
+  b.burst_start = d.burst_start;
+  b.period = d.period;
+  b.bits = d.bits;
+  b.margin = d.margin;
+  b.margin_up = d.margin_up;
+  b.diff_phase = d.diff_phase;
+  b.frequency = d.frequency;
+  b.timing = d.timing;
+  b.power = {d.power, d.power_b};
+  b.weights.mask = d.weights >> 4 & 3;
+  b.weights.shifted = d.weights >> 3 & 1;
+  b.weights.shift = d.weights & 7;
+  return b;
+}
+
+// Events of the bit-true model in the order of EventKind
+std::vector<int> bit_true_events(const lrx::FrameSyncEvents &e) {
+  std::vector<int> list;
+  if (e.crc_failure) list.push_back(kCrcFailure);
+  if (e.candidate_overflow) list.push_back(kOverflow);
+  if (e.lock) list.push_back(kLock);
+  if (e.aborted) list.push_back(kAborted);
+  if (e.release) list.push_back(kRelease);
+  return list;
+}
+
+// A decision on its way to the control stage, with the header-due bit that
+// the bit-true model gives after it
+struct InFlight {
+  int channel;
+  bool due;
+  int moves;
 };
 
 double exact_correlation(const std::vector<int> &diffs, int end) {
@@ -110,6 +148,10 @@ int main(int argc, char **argv) {
   model.debug = trace;
   model.search_length = kSearchLength;
   model.threshold = kNormalThreshold;
+  // The bit-true model takes the same decisions, for o_header_due
+  lrx::FrameSync bit_true;
+  bit_true.search_length = kSearchLength;
+  bit_true.sync_threshold = kNormalThreshold;
 
   std::vector<IntendedFrame> intents;
   std::deque<Step> script[kChannels];
@@ -457,6 +499,18 @@ int main(int argc, char **argv) {
   bool offer_now = true;
   int offered_first_cycle = 0;
   uint64_t last_any_accept = 0;
+  // o_header_due as the control stage must have written it, the decisions on
+  // their way there, and what the bit did at the decisions
+  bool due_register[kChannels] = {};
+  std::vector<InFlight> flight;
+  uint16_t disabled_now = 0;
+  uint64_t due_checks = 0;
+  uint64_t due_high_checks = 0;
+  int due_rises = 0;
+  int due_held_over_failure = 0;
+  int due_cleared_by_lock = 0;
+  int due_cleared_by_failure = 0;
+  int due_cleared_by_burst_start = 0;
 
   auto all_scripts_empty = [&]() {
     for (int c = 0; c < kChannels; c++)
@@ -507,8 +561,11 @@ int main(int argc, char **argv) {
     }
     if (in_reset > 0) {
       dut->i_rst_n = 0;
+      flight.clear();
+      for (bool &due : due_register) due = false;
       if (--in_reset == 0) {
         model.reset();
+        bit_true.reset();
         for (int c = 0; c < kChannels; c++) {
           expected[c].clear();
           expected_events[c].clear();
@@ -543,6 +600,7 @@ int main(int argc, char **argv) {
     if (phase == 1 && drained) {
       phase = 2;
       model.threshold = false_sync_threshold;
+      bit_true.sync_threshold = false_sync_threshold;
       dut->i_sync_threshold = false_sync_threshold;
       build_phase_two();
     } else if (phase == 2 && drained) {
@@ -565,6 +623,7 @@ int main(int argc, char **argv) {
     }
 
     // Channel disables: wait for the channel's decisions to pass, then disable
+    disabled_now = 0;
     for (int c = 0; c < kChannels; c++) {
       if (disabled_left[c] > 0) {
         if (--disabled_left[c] == 0) enable |= uint16_t(1u << c);
@@ -574,6 +633,11 @@ int main(int argc, char **argv) {
           enable &= uint16_t(~(1u << c));
           disabled_left[c] = 60;
           model.disable(c);
+          std::vector<lrx::FrameToken> dropped;
+          lrx::FrameSyncEvents closed;
+          bit_true.disable_channel(c, dropped, closed);
+          due_register[c] = false;
+          disabled_now |= uint16_t(1u << c);
           record_model_output(c, -1);
         }
       }
@@ -652,6 +716,34 @@ int main(int argc, char **argv) {
       }
     }
 
+    // o_header_due against the bit-true model. The control stage writes the
+    // bit, so it shows from the cycle after the decision's control stage,
+    // which is 8 pipeline moves after the decision was taken. A channel
+    // disabled in this cycle is left out, and from the next cycle on it must
+    // read 0.
+    if (dut->i_rst_n) {
+      for (int c = 0; c < kChannels; c++) {
+        if (disabled_now >> c & 1) continue;
+        const bool rtl = dut->o_header_due >> c & 1;
+        due_checks++;
+        due_high_checks += rtl;
+        if (rtl != due_register[c]) {
+          fail("channel " + std::to_string(c) + " o_header_due " + std::to_string(rtl) + ", bit-true model " +
+               std::to_string(int(due_register[c])));
+        }
+      }
+      if (dut->o_ready) {
+        for (auto it = flight.begin(); it != flight.end();) {
+          if (it->moves == 8) {
+            due_register[it->channel] = it->due;
+            it = flight.erase(it);
+          } else {
+            ++it;
+          }
+        }
+      }
+    }
+
     const bool in_fire = dut->i_rst_n && dut->i_valid && dut->o_ready;
     const bool out_fire = dut->i_rst_n && dut->o_valid && dut->i_ready;
     if (dut->i_rst_n && dut->o_valid && !dut->i_ready) stall_cycles++;
@@ -691,6 +783,24 @@ int main(int argc, char **argv) {
         last_accept[c] = cycle;
         last_any_accept = cycle;
         model.process(pending);
+        const bool due_before = bit_true.header_due(c);
+        std::vector<lrx::FrameToken> bit_true_tokens;
+        lrx::FrameSyncEvents bit_true_raised;
+        bit_true.push(bit_true_decision(pending), bit_true_tokens, bit_true_raised,
+                      model.reference_flag(c, (pending.period - kReferenceLag) & 255));
+        const bool due_after = bit_true.header_due(c);
+        std::vector<int> raised = model.events;
+        std::sort(raised.begin(), raised.end());
+        if (raised != bit_true_events(bit_true_raised))
+          fail("channel " + std::to_string(c) + ": the bit-true model's events differ from the reference's");
+        flight.push_back({c, due_after, 0});
+        due_rises += due_after && !due_before;
+        if (due_before) {
+          due_held_over_failure += bit_true_raised.crc_failure && due_after;
+          due_cleared_by_failure += bit_true_raised.crc_failure && !due_after;
+          due_cleared_by_lock += bit_true_raised.lock;
+          due_cleared_by_burst_start += pending.burst_start;
+        }
         if (pending_step.watch_candidate && model.last_candidate) false_sync_windows++;
         if (pending_step.intent >= 0) pending_intents[c].push_back(pending_step.intent);
         for (int e : model.events) {
@@ -739,6 +849,8 @@ int main(int argc, char **argv) {
       pending_valid = false;
     }
     last_cycle_accept = in_fire;
+    if (dut->i_rst_n && dut->o_ready)
+      for (InFlight &f : flight) f.moves++;
 
     dut->i_clk = 1;
     dut->eval();
@@ -834,6 +946,13 @@ int main(int argc, char **argv) {
   std::printf("frame_sync: %d frames opened with the reference flag and %d without, %d on victims, "
               "searching and open state compared in %d channel cycles\n",
               referenced_opens, unreferenced_opens, victim_opens, active_checks);
+  std::printf("frame_sync: o_header_due compared in %llu channel cycles, high in %llu; it rose %d times, stayed "
+              "up over %d failed checks and was cleared by %d failed checks, %d locks and %d burst starts\n",
+              (unsigned long long)due_checks, (unsigned long long)due_high_checks, due_rises,
+              due_held_over_failure, due_cleared_by_failure, due_cleared_by_lock, due_cleared_by_burst_start);
+  if (due_high_checks == 0 || due_rises == 0) fail("o_header_due was never high");
+  if (due_cleared_by_lock == 0) fail("no lock cleared o_header_due");
+  if (due_cleared_by_failure == 0) fail("no failed check cleared o_header_due");
   (void)intended_checked;
   (void)reset_cycle;
   if (referenced_opens == 0 || unreferenced_opens == 0) fail("the reference flag of a frame did not take both values");

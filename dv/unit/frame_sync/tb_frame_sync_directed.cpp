@@ -14,6 +14,7 @@
 #include <string>
 #include <vector>
 
+#include "../../model/lrx_model.h"
 #include "Vlrx_frame_sync.h"
 #include "frame_sync_model.h"
 #include "frame_sync_ports.h"
@@ -34,6 +35,44 @@ int channel_weights(int channel) {
                                 weights_code(3, 1, 3),  weights_code(3, 1, 7)};
   return kCodes[channel % 8];
 }
+
+lrx::Decision bit_true_decision(const FsDecision &d) {
+  lrx::Decision b;
+  b.channel = d.channel;
+  b.burst_start = d.burst_start;
+  b.period = d.period;
+  b.bits = d.bits;
+  b.margin = d.margin;
+  b.margin_up = d.margin_up;
+  b.diff_phase = d.diff_phase;
+  b.frequency = d.frequency;
+  b.timing = d.timing;
+  b.power = {d.power, d.power_b};
+  b.weights.mask = d.weights >> 4 & 3;
+  b.weights.shifted = d.weights >> 3 & 1;
+  b.weights.shift = d.weights & 7;
+  return b;
+}
+
+// Events of the bit-true model in the order of EventKind
+std::vector<int> bit_true_events(const lrx::FrameSyncEvents &e) {
+  std::vector<int> list;
+  if (e.crc_failure) list.push_back(kCrcFailure);
+  if (e.candidate_overflow) list.push_back(kOverflow);
+  if (e.lock) list.push_back(kLock);
+  if (e.aborted) list.push_back(kAborted);
+  if (e.release) list.push_back(kRelease);
+  return list;
+}
+
+// The header-due bit of the bit-true model around one decision of a channel
+struct DueStep {
+  bool before = false;
+  bool after = false;
+  bool burst_start = false;
+  bool crc_failure = false;
+  bool lock = false;
+};
 
 // Decision with checks on the model before or after it is processed
 enum Mark { kNoMark = 0, kQueueBefore = 1, kMagnitudeAfter = 2 };
@@ -61,6 +100,8 @@ struct Outcome {
   std::vector<int> magnitude_at_mark[kChannels];
   // Header checks of the model, in order
   std::vector<FrameSyncModel::HeaderCheck> checks[kChannels];
+  // The header-due bit at every decision, in order
+  std::vector<DueStep> due[kChannels];
   uint64_t tokens_checked = 0;
 };
 
@@ -205,6 +246,55 @@ class Bench {
 
   void begin(const std::string &name) { test_ = name; }
 
+  // o_header_due over all runs
+  uint64_t due_checks = 0;
+  uint64_t due_high_checks = 0;
+  int due_rises = 0;
+  int due_held_over_failure = 0;
+  int due_cleared_by_failure = 0;
+  int due_cleared_by_lock = 0;
+  int due_cleared_by_burst_start = 0;
+
+  // The bit-true model takes the decision after the reference, must raise the
+  // same events, and gives the header-due bit after it
+  DueStep bit_true_step(lrx::FrameSync &bit_true, const FrameSyncModel &model, const FsDecision &d) {
+    DueStep step;
+    step.before = bit_true.header_due(d.channel);
+    std::vector<lrx::FrameToken> tokens;
+    lrx::FrameSyncEvents raised;
+    const bool referenced = model.reference_flag && model.reference_flag(d.channel, (d.period - kReferenceLag) & 255);
+    bit_true.push(bit_true_decision(d), tokens, raised, referenced);
+    step.after = bit_true.header_due(d.channel);
+    step.burst_start = d.burst_start;
+    step.crc_failure = raised.crc_failure;
+    step.lock = raised.lock;
+    std::vector<int> want = model.events;
+    std::sort(want.begin(), want.end());
+    if (want != bit_true_events(raised))
+      fail("channel " + std::to_string(d.channel) + ": the bit-true model's events differ from the reference's");
+    due_rises += step.after && !step.before;
+    if (step.before) {
+      due_held_over_failure += step.crc_failure && step.after;
+      due_cleared_by_failure += step.crc_failure && !step.after;
+      due_cleared_by_lock += step.lock;
+      due_cleared_by_burst_start += step.burst_start;
+    }
+    return step;
+  }
+
+  // o_header_due against the expected bits, except on the channels in skip
+  void compare_due(const bool *expected, uint16_t skip, uint64_t cycle) {
+    for (int c = 0; c < kChannels; c++) {
+      if (skip >> c & 1) continue;
+      const bool rtl = dut_->o_header_due >> c & 1;
+      due_checks++;
+      due_high_checks += rtl;
+      if (rtl != expected[c])
+        fail("cycle " + std::to_string(cycle) + " channel " + std::to_string(c) + " o_header_due " +
+             std::to_string(rtl) + ", bit-true model " + std::to_string(int(expected[c])));
+    }
+  }
+
   // The canceller as the unit sees it: its victims and its reference flags, one mask a period
   uint16_t victims = 0;
   std::array<uint16_t, 256> reference_table{};
@@ -253,6 +343,9 @@ class Bench {
     model.search_length = search_length;
     attach_canceller(model);
     std::deque<Token> expected[kChannels];
+    lrx::FrameSync bit_true;
+    bit_true.sync_threshold = threshold;
+    bit_true.search_length = search_length;
 
     dut_->i_rst_n = 0;
     dut_->i_valid = 0;
@@ -263,6 +356,17 @@ class Bench {
     dut_->i_search_length = search_length;
     for (int n = 0; n < 4; n++) tick();
     dut_->i_rst_n = 1;
+
+    // The model takes each decision as it is taken. The header-due bit it
+    // gives after the decision is written in the decision's control stage, 8
+    // pipeline moves later, and shows from the next cycle on.
+    struct InFlight {
+      int channel;
+      bool due;
+      int moves;
+    };
+    std::vector<InFlight> flight;
+    bool due_register[kChannels] = {};
 
     uint64_t cycle = 0;
     uint64_t last_accept = 0;
@@ -340,6 +444,18 @@ class Bench {
       }
       answer_reference();
 
+      compare_due(due_register, 0, cycle);
+      if (dut_->o_ready) {
+        for (auto it = flight.begin(); it != flight.end();) {
+          if (it->moves == 8) {
+            due_register[it->channel] = it->due;
+            it = flight.erase(it);
+          } else {
+            ++it;
+          }
+        }
+      }
+
       const bool in_fire = dut_->i_valid && dut_->o_ready;
       const bool out_fire = dut_->o_valid && dut_->i_ready;
 
@@ -368,6 +484,9 @@ class Bench {
           out.events_at_mark[c].push_back(out.model_events[c].size());
         }
         model.process(pending.d);
+        const DueStep step = bit_true_step(bit_true, model, pending.d);
+        out.due[c].push_back(step);
+        flight.push_back({c, step.after, 0});
         if (pending.mark == kMagnitudeAfter) out.magnitude_at_mark[c].push_back(model.last_magnitude);
         if (model.last_checked) out.checks[c].push_back(model.last_check);
         for (const Token &t : model.tokens) expected[c].push_back(t);
@@ -378,6 +497,8 @@ class Bench {
         pending_valid = false;
       }
       last_fire = in_fire;
+      if (dut_->o_ready)
+        for (InFlight &f : flight) f.moves++;
       tick();
     }
 
@@ -403,6 +524,9 @@ class Bench {
     model.search_length = search_length;
     attach_canceller(model);
     std::deque<Token> expected[kChannels];
+    lrx::FrameSync bit_true;
+    bit_true.sync_threshold = threshold;
+    bit_true.search_length = search_length;
 
     dut_->i_rst_n = 0;
     dut_->i_valid = 0;
@@ -468,6 +592,12 @@ class Bench {
       if (offering) pack_decision(dut_->i_decision, offered);
       answer_reference();
 
+      // The bit of every decision taken in an earlier control stage; a
+      // channel disabled in this cycle is left out
+      bool due[kChannels];
+      for (int c = 0; c < kChannels; c++) due[c] = bit_true.header_due(c);
+      compare_due(due, uint16_t(enable_before & ~enable), cycle);
+
       const bool moving = dut_->o_ready;
       out.ready_out.push_back(moving);
       out.frame_open.push_back(dut_->o_frame_open);
@@ -505,6 +635,7 @@ class Bench {
           out.control[it->offer] = cycle;
           if (enable & (1u << d.channel)) {
             model.process(d);
+            bit_true_step(bit_true, model, d);
             for (const Token &t : model.tokens) expected[d.channel].push_back(t);
             for (int e : model.events) out.model_events[d.channel].push_back(e);
             pushed += model.tokens.size();
@@ -515,6 +646,9 @@ class Bench {
       for (int c = 0; c < kChannels; c++) {
         if ((enable_before >> c & 1) && !(enable >> c & 1)) {
           model.disable(c);
+          std::vector<lrx::FrameToken> dropped;
+          lrx::FrameSyncEvents closed;
+          bit_true.disable_channel(c, dropped, closed);
           for (const Token &t : model.tokens) expected[c].push_back(t);
           for (int e : model.events) out.model_events[c].push_back(e);
         }
@@ -1476,6 +1610,80 @@ void test_back_to_back_checks(Bench &bench) {
   std::printf("back_to_back_checks: about %d checks ahead of the locks, %d streams drawn again\n", checked, redrawn);
 }
 
+// o_header_due with every symbol a candidate (threshold 0). The queue takes
+// decisions 16 to 19, 30 to 33 and so on after a burst start, each checked 14
+// later, so the bit stays up over the failed checks of 30 to 32 (the next one
+// due one later) and the check of 33 clears it. Channels 0 to 3 then lock on
+// a frame. Channels 4 to 7 take a burst start while the bit is up, as decision
+// 29 or 30, and lock on a frame of the new stream.
+void test_header_due(Bench &bench) {
+  bench.begin("header_due");
+  const int offset = 2560;
+  std::deque<Item> script[kChannels];
+  std::vector<Frame> frames;
+  int redrawn = 0;
+  // A burst start, lead random symbols and a frame, drawn again while a
+  // queued candidate ahead of the frame's own would pass
+  auto draw = [&](int c, int lead, Frame &f) {
+    std::vector<FsDecision> sent;
+    for (int attempt = 0; attempt < 20; attempt++) {
+      f = bench.make_frame(bench.uniform(5, 40));
+      sent.assign(1, bench.burst_start(c, 0));
+      for (int n = 0; n < lead; n++) sent.push_back(bench.placed(c, bench.uniform(0, 7), offset, 0, offset));
+      for (int sector : f.sectors) sent.push_back(bench.placed(c, sector, offset, 0, offset));
+      const int true_end = lead + kSyncEnd;
+      bool early_lock = false;
+      for (int k = 16; k < true_end; k++)
+        if ((k - 16) % 14 < 4 && expect_after(sent, k).lock) early_lock = true;
+      if (!early_lock && expect_after(sent, true_end).lock) break;
+      redrawn++;
+    }
+    return sent;
+  };
+  for (int c = 0; c < 8; c++) {
+    if (c >= 4) {
+      script[c].push_back({bench.burst_start(c, 0)});
+      for (int n = 0; n < 28 + c % 2; n++)
+        script[c].push_back({bench.placed(c, bench.uniform(0, 7), offset, 0, offset)});
+    }
+    Frame f;
+    const std::vector<FsDecision> sent = draw(c, 38 + 14 * (c % 2) + c % 4, f);
+    frames.push_back(f);
+    for (const FsDecision &d : sent) script[c].push_back({d});
+    bench.noise(script[c], c, 20, offset, offset);
+  }
+  Outcome out;
+  bench.run("header_due", script, 0, 255, out);
+
+  for (int c = 0; c < 8; c++) {
+    const std::string where = "header_due: channel " + std::to_string(c);
+    const std::vector<Assembled> got = assemble(out.tokens[c]);
+    if (got.empty()) {
+      bench.fail(where + " delivered no frame");
+    } else {
+      bench.check_frame(c, got[0], frames[c], offset);
+    }
+    int held = 0;
+    int cleared_by_failure = 0;
+    int cleared_by_lock = 0;
+    int cleared_by_burst_start = 0;
+    for (size_t n = 0; n < out.due[c].size(); n++) {
+      const DueStep &step = out.due[c][n];
+      if (!step.before) continue;
+      held += step.crc_failure && step.after;
+      cleared_by_failure += step.crc_failure && !step.after;
+      cleared_by_lock += step.lock && !step.after;
+      cleared_by_burst_start += step.burst_start && !step.after;
+    }
+    if (held == 0) bench.fail(where + ": the bit never stayed up over a failed check");
+    if (cleared_by_failure == 0) bench.fail(where + ": no failed check cleared the bit");
+    if (cleared_by_lock != 1) bench.fail(where + ": the lock did not clear the bit");
+    if ((cleared_by_burst_start == 1) != (c >= 4))
+      bench.fail(where + ": " + std::to_string(cleared_by_burst_start) + " burst starts cleared the bit");
+  }
+  std::printf("header_due: 8 channels, %d streams drawn again\n", redrawn);
+}
+
 // Second choices only for a strong candidate. The sync symbols are turned by whole correlator directions (1,024
 // units) at offset 0, with turns that sum to zero so that f_frame stays 0, and m follows from the tables.
 void test_strong_gate(Bench &bench) {
@@ -2319,6 +2527,7 @@ int main(int argc, char **argv) {
   test_payload_k_sym(bench);
   test_false_candidate(bench);
   test_back_to_back_checks(bench);
+  test_header_due(bench);
   test_strong_gate(bench);
   test_disable_at_lock(bench);
   test_disable_stalled(bench);
@@ -2327,6 +2536,16 @@ int main(int argc, char **argv) {
   test_reliability(bench);
   test_longest_hold(bench);
   test_reference_run(bench);
+  bench.begin("header_due");
+  std::printf("header_due: o_header_due compared in %llu channel cycles, high in %llu; it rose %d times, stayed up "
+              "over %d failed checks and was cleared by %d failed checks, %d locks and %d burst starts\n",
+              (unsigned long long)bench.due_checks, (unsigned long long)bench.due_high_checks, bench.due_rises,
+              bench.due_held_over_failure, bench.due_cleared_by_failure, bench.due_cleared_by_lock,
+              bench.due_cleared_by_burst_start);
+  if (bench.due_held_over_failure == 0 || bench.due_cleared_by_failure == 0 || bench.due_cleared_by_lock == 0 ||
+      bench.due_cleared_by_burst_start == 0)
+    bench.fail("o_header_due was not seen held over a failed check and cleared by a failed check, a lock and a "
+               "burst start");
   dut->final();
   if (bench.failures) {
     std::printf("FAIL: %d errors\n", bench.failures);
