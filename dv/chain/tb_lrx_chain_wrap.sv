@@ -129,6 +129,7 @@ module tb_lrx_chain_wrap
       .i_valid            (mf_valid),
       .i_sample           (mf_sample),
       .i_frame_open       (i_frame_open),
+      .i_header_due       ('0),
       .i_release          (release_event),
       .o_burst_start_valid(burst_start_valid),
       .o_burst_start      (burst_start),
