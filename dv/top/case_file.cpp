@@ -95,6 +95,7 @@ std::string CaseFile::load(const std::string &path) {
           frame.gap_first = std::stoi(gap.substr(0, gap.find(':')));
           frame.gap_symbols = std::stoi(gap.substr(gap.find(':') + 1));
         }
+        frame.rise = values.count("rise") != 0;
         if (values.count("cancel")) {
           frame.cancel = values.at("cancel");
           if (frame.cancel != "cancelled" && frame.cancel != "uncancelled") {

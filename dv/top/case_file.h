@@ -24,8 +24,10 @@ struct CaseFrame {
   int frame_type = 0;
   int sequence = 0;
   double offset_hz = 0.0;
-  // delivered, lost, aborted, dropped, garbled, faded or unseen. A faded
-  // frame's failed codewords hold what the noise gave, known to the model only.
+  // delivered, lost, aborted, dropped, garbled, faded, unseen or restarted. A
+  // faded frame's failed codewords hold what the noise gave, known to the model
+  // only. A restarted frame starts a burst on its own rise before its header
+  // completes, which drops its candidate, so it never locks.
   std::string expect = "delivered";
   bool expect_delivered = true;      // ends in a record
   std::string error = "none";
@@ -43,6 +45,8 @@ struct CaseFrame {
   // for none. The model must show the burst that the case was made for.
   int gap_first = 0;
   int gap_symbols = 0;
+  // The frame's level rises across the ramp threshold near the end of its header
+  bool rise = false;
   std::vector<uint8_t> payload;   // as sent
   std::vector<uint8_t> received;  // as an uncorrected write of the received codewords gives it
 

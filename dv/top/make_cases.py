@@ -54,6 +54,10 @@ LOCK_SYMBOL_INDEX = LAST_SYNC_SYMBOL + 1 + fg.LOCK_SYMBOL
 # Symbols a slow tail runs on past the frame's own count, so that it still
 # fills the support of the last symbol the timing unit finds in it
 SLOW_TAIL_EXTRA = 8
+# A lead-in is the frame's ramp and its first four sync symbols, and a rise
+# takes four symbols
+LEAD_IN_SYMBOLS = 8
+RISE_SAMPLES = 16
 
 # Erasure decoding cases. Wrong bytes sit 4.5 margin steps past a sector edge,
 # so that the noise at 45 dB and the filters' residual distortion neither move
@@ -91,8 +95,9 @@ class Burst:
     phase: int  # 1 before the reset, 2 after it
     start_period: int  # from the first word of its phase
     length: int
-    # delivered, lost, aborted (record closed early), dropped (ring full) or
-    # garbled (complete record with its codewords flagged as failed)
+    # delivered, lost, aborted (record closed early), dropped (ring full),
+    # garbled (complete record with its codewords flagged as failed) or
+    # restarted (a burst start on the frame's own rise drops its candidate)
     expect: str = "delivered"
     corrupt: bool = False
     error: str = "none"  # SLVERR on this record's "payload" or "header" write
@@ -137,6 +142,13 @@ class Burst:
     # Frame symbols left out, as (first, count) counted from the first ramp
     # symbol, so that the burst fades for that long and comes back
     gap_in_frame: tuple = None
+    # A short burst ahead of the frame: its first eight symbols at this level
+    # in dB against the frame, then this many symbols of noise before the
+    # frame's first symbol. The burst's start period is the lead-in's.
+    lead_in: tuple = None
+    # The frame's level rises by this many dB over four symbols from the
+    # given sample, counted from the sample at the lock symbol's centre
+    rise: tuple = None
     # Sent with the adjacent-channel source transmitter of the frame generator
     # (the cut RRC without a window), whose sidelobes reach the neighbours
     source_pulse: bool = False
@@ -203,6 +215,8 @@ def slow_tail_centres(length, slow, delay):
 
 def burst_span(burst):
     """Samples the burst takes at the back-end rate, tails included."""
+    if burst.lead_in is not None:
+        return lead_in_samples(burst) + burst_samples(burst.length)
     if burst.slow_tail is None:
         return burst_samples(burst.length)
     return int(np.ceil((slow_tail_centres(burst.length, burst.slow_tail, 1.0)[-1] + SPAN / 2) * fg.BACKEND_SPS)) + 1
@@ -239,6 +253,31 @@ def gap_in_frame_burst(frame, first, count, delay, offset_hz, carrier_phase):
     symbols[first:first + count] = 0.0
     signal = fg.shape(symbols, fg.BACKEND_SPS, delay)
     return fg.frequency_shift(signal, offset_hz, fg.SYMBOL_RATE * fg.BACKEND_SPS, carrier_phase)
+
+
+def lead_in_samples(burst):
+    """Samples from the start of a lead-in to the start of its frame"""
+    return (LEAD_IN_SYMBOLS - 1 + burst.lead_in[1]) * fg.BACKEND_SPS
+
+
+def rise_burst(frame, burst, delay, offset_hz, carrier_phase):
+    """The frame behind its lead-in, if any, with its level rise. Returns the signal and the sample
+    of it on which the frame starts."""
+    symbols = frame.symbols()
+    first = 0
+    if burst.lead_in is not None:
+        level, gap = burst.lead_in
+        first = LEAD_IN_SYMBOLS - 1 + gap
+        lead = symbols[:LEAD_IN_SYMBOLS] * 10 ** (level / 20)
+        symbols = np.concatenate([lead, np.zeros(gap - 1, dtype=complex), symbols])
+    signal = fg.frequency_shift(fg.shape(symbols, fg.BACKEND_SPS, delay), offset_hz,
+                                fg.SYMBOL_RATE * fg.BACKEND_SPS, carrier_phase)
+    if burst.rise is not None:
+        offset, rise_db = burst.rise
+        lock = int(np.floor((first + LOCK_SYMBOL_INDEX + SPAN / 2 + delay) * fg.BACKEND_SPS))
+        steps = (np.arange(signal.size) - (lock + offset)) / RISE_SAMPLES
+        signal = signal * 10 ** (rise_db / 20 * np.clip(steps, 0.0, 1.0))
+    return signal, first * fg.BACKEND_SPS
 
 
 def gap_in_frame_codewords(length, first, count):
@@ -670,6 +709,41 @@ CASES["gap_in_frame"] = dict(
         Burst(6, 1, LEAD + 5, 14, expect="faded", gap_in_frame=(36, 13)),
         Burst(11, 1, LEAD + 10, 16, expect="faded", gap_in_frame=(44, 13)),
         Burst(15, 1, LEAD + 15, 12, expect="faded", gap_in_frame=(38, 12)),
+    ],
+)
+
+# Sixteen channels, each with a frame that the frame sync finds in a running
+# search at a level between SQUELCH_OPEN and the ramp threshold. A lead-in
+# 15 dB up starts the search, and the 48 symbols of noise after it close the
+# squelch, arm the channel and complete a calm spell. Near the end of its
+# header the frame rises by 10 dB across the threshold, first above it from
+# 12 samples before the sample that completes the header to 5 samples after
+# it. A ramp there must wait for the header check or meet the open frame, so
+# the frame ends in a complete record. The rises of frames 0, 2 and 7 come 8
+# and 12 samples before that sample, before the check is due, so their burst
+# starts drop the candidate as every burst start does and the frames never
+# lock. The long tail lets a burst started at a lock finish its acquisition,
+# so that the abort it causes falls inside the case.
+RISE_LEAD_IN = (15.0, 48)
+RISE_DB = 10.0
+# Start of each channel's rise in samples from its lock symbol's centre, chosen
+# with the bit-true model for the channels enabled from word 200. In channel
+# order, they put the first sample above the threshold at -8, -3, -12, -2, +2,
+# -2, 0, -8, -7, +1, 0, +5, -5, -1, -1 and +1 samples from the lock sample.
+RISE_STARTS = [-23, -13, -22, -11, -8, -10, -12, -21, -21, -9, -14, -10, -21, -10, -10, -15]
+RISE_RESTARTED = (0, 2, 7)
+CASES["rise_at_lock"] = dict(
+    seed=3917,
+    end_period=0,
+    tail_periods=40,
+    drain_cycles=60000,
+    enable_word=200,
+    registers=[("RAMP_DELTA", 3000), ("SEARCH_LENGTH", 255)],
+    channels=lambda rng, count: [Channel(c.number, c.raster, 2, 37.5, 27.0) for c in spread_channels(rng, count)],
+    bursts=lambda rng, channels: [
+        Burst(c.number, 1, LEAD + c.number, 1, lead_in=RISE_LEAD_IN, rise=(RISE_STARTS[c.number], RISE_DB),
+              expect="restarted" if c.number in RISE_RESTARTED else "delivered")
+        for c in channels
     ],
 )
 
@@ -1176,6 +1250,12 @@ def build(name):
             if burst.source_pulse or rotations or (two_antennas and burst.gain_b_db is not None):
                 raise SystemExit(f"burst {number}: a gap in a frame is sent on antenna A alone")
             signal = gap_in_frame_burst(frame, *burst.gap_in_frame, delay, offset_hz, carrier_phase)
+        lead = 0
+        if burst.lead_in is not None or burst.rise is not None:
+            if burst.source_pulse or rotations or burst.gap_in_frame is not None or burst.slow_tail is not None or \
+                    (two_antennas and burst.gain_b_db is not None):
+                raise SystemExit(f"burst {number}: a lead-in or a rise goes with a plain frame on antenna A alone")
+            signal, lead = rise_burst(frame, burst, delay, offset_hz, carrier_phase)
         signal_b = None
         if two_antennas and burst.gain_b_db is not None:
             signal_b = transmit(carrier_phase=carrier_phase_b) * 10 ** (burst.gain_b_db / 20)
@@ -1229,8 +1309,9 @@ def build(name):
             baseband[raster][1][start:end] += signal
             if signal_b is not None:
                 baseband_b[raster][start:end] += signal_b
-        sync_sample = start + (LAST_SYNC_SYMBOL + span / 2 + delay) * fg.BACKEND_SPS
-        line = (f"frame {number} phase {burst.phase} channel {burst.channel} start_word {start * WORDS_PER_PERIOD} "
+        sync_sample = start + lead + (LAST_SYNC_SYMBOL + span / 2 + delay) * fg.BACKEND_SPS
+        line = (f"frame {number} phase {burst.phase} channel {burst.channel} "
+                f"start_word {(start + lead) * WORDS_PER_PERIOD} "
                 f"end_word {end * WORDS_PER_PERIOD} sync_word {sync_sample * WORDS_PER_PERIOD:.1f} "
                 f"length {burst.length} type {frame_type} sequence {sequence} offset_hz {offset_hz} "
                 f"delay {delay} carrier_phase {carrier_phase} expect {burst.expect} error {burst.error} "
@@ -1244,6 +1325,10 @@ def build(name):
             line += f" late_samples {burst.late_samples}"
         if burst.gap_in_frame is not None:
             line += f" gap_in_frame {burst.gap_in_frame[0]}:{burst.gap_in_frame[1]}"
+        if burst.lead_in is not None:
+            line += f" lead_in {burst.lead_in[0]}:{burst.lead_in[1]}"
+        if burst.rise is not None:
+            line += f" rise {burst.rise[0]}:{burst.rise[1]}"
         if burst.source_pulse:
             line += " transmitter source"
         if burst.cancel is not None:

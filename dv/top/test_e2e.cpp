@@ -113,6 +113,11 @@ class ChainModel {
     for (auto &closed : fire_closed_) closed.clear();
     armed_.fill(false);
     seen_open_.fill(false);
+    sample_.fill(0);
+    calm_.fill(0);
+    bursts_.fill(0);
+    lock_sample_.fill(-1);
+    rise_sample_.fill(-1);
     armed_at_open_.fill(false);
     calm_in_frame_.fill(false);
     record_ends_.clear();
@@ -171,6 +176,9 @@ class ChainModel {
   uint16_t cancel_saturated() const { return backend_->canceller.saturated; }
   // A disable aborts the channel's open frame in the write's cycle
   void set_enable(uint16_t mask, uint64_t cycle) {
+    for (int channel = 0; channel < lrx::NUM_CHANNELS; channel++) {
+      if ((mask & ~enable_) >> channel & 1) sample_[channel] = 0;
+    }
     enable_ = mask;
     frontend_.config.enable = mask;
     backend_->set_enable(mask);
@@ -202,6 +210,7 @@ class ChainModel {
         if (frame_open && seen.warm_any && !seen.squelch && seen.calm == 16) calm_in_frame_[channel] = true;
         armed_[channel] = seen.armed;
         seen_open_[channel] = frame_open;
+        note_rise(channel, frame_open, backend_->counters.bursts[channel] != bursts);
       }
       if (backend_->counters.ring_full[sample.channel] != drops) dropping_[sample.channel] = true;
       note_ends(sample.channel, sample.cycle + lrx::MF_LATENCY);
@@ -223,6 +232,11 @@ class ChainModel {
   bool armed_at_open(int channel) const { return armed_at_open_[channel]; }
   // A calm spell was complete with the squelch closed while a frame was open
   bool calm_in_frame(int channel) const { return calm_in_frame_[channel]; }
+  // In samples of the channel since its enable: the latest sample whose
+  // symbols opened a frame, and the first sample after the first burst start
+  // that is above the ramp threshold after a complete calm spell, -1 for none
+  int lock_sample(int channel) const { return lock_sample_[channel]; }
+  int rise_sample(int channel) const { return rise_sample_[channel]; }
   const std::vector<lrx::Record> &records() const { return backend_->records; }
   const lrx::Counters &counters() const { return backend_->counters; }
   uint64_t input_overruns() const { return frontend_.input_overruns; }
@@ -244,10 +258,26 @@ class ChainModel {
   std::array<bool, lrx::NUM_CHANNELS> seen_open_{};
   std::array<bool, lrx::NUM_CHANNELS> armed_at_open_{};
   std::array<bool, lrx::NUM_CHANNELS> calm_in_frame_{};
+  std::array<int, lrx::NUM_CHANNELS> sample_{};
+  std::array<int, lrx::NUM_CHANNELS> calm_{};
+  std::array<int, lrx::NUM_CHANNELS> bursts_{};
+  std::array<int, lrx::NUM_CHANNELS> lock_sample_{};
+  std::array<int, lrx::NUM_CHANNELS> rise_sample_{};
   std::vector<uint64_t> record_ends_;
   std::array<std::vector<uint64_t>, lrx::NUM_CHANNELS> drop_ends_;
   std::array<bool, lrx::NUM_CHANNELS> open_{};
   std::array<bool, lrx::NUM_CHANNELS> dropping_{};
+
+  void note_rise(int channel, bool frame_open, bool fired) {
+    const lrx::BurstObservation &seen = backend_->burst_detect.last;
+    const int sample = sample_[channel]++;
+    if (!frame_open && backend_->frame_sync.frame_open(channel)) lock_sample_[channel] = sample;
+    if (bursts_[channel] > 0 && rise_sample_[channel] < 0 && seen.above_any && calm_[channel] == 16) {
+      rise_sample_[channel] = sample;
+    }
+    bursts_[channel] += fired;
+    calm_[channel] = seen.calm;
+  }
 
   // The model has no latency, so a frame closes in the step that takes the
   // sample completing its last symbol or the event that aborts it
@@ -609,8 +639,10 @@ class E2eTest {
       Counts expected;
       for (const CaseFrame &frame : case_.frames) {
         if (frame.phase != phase_ || frame.channel != channel.number || frame.expect == "unseen") continue;
-        expected.value[0]++;
-        expected.value[1]++;
+        // A frame behind a lead-in is found in the search that the lead-in
+        // started, and a restarted frame starts one more burst on its rise
+        expected.value[0] += 1 + (frame.expect == "restarted");
+        if (frame.expect != "restarted") expected.value[1]++;
         if (frame.expect_delivered) expected.value[2]++;
         if (frame.expect == "dropped") expected.value[kRingFull]++;
         if (frame.expect == "aborted") expected.value[7]++;
@@ -641,6 +673,7 @@ class E2eTest {
   void finish_phase() {
     service();
     check_gaps_in_frames();
+    check_rises();
     check_counters();
     check_records();
     compare_with_model(model_, "the model");
@@ -664,6 +697,21 @@ class E2eTest {
                    "opened", frame.id, frame.channel);
       bench_.check(model_.calm_in_frame(frame.channel), "frame %d: the gap of %d symbols completes no calm spell "
                    "with the squelch closed in the model", frame.id, frame.gap_symbols);
+    }
+  }
+
+  // A frame's rise across the ramp threshold in the model, against the sample
+  // that completes its header
+  void check_rises() {
+    for (const CaseFrame &frame : case_.frames) {
+      if (frame.phase != phase_ || !frame.rise) continue;
+      const int rise = model_.rise_sample(frame.channel);
+      const int lock = model_.lock_sample(frame.channel);
+      const Record *found = block_record(frame);
+      bench_.note("frame %d: rise above the threshold at sample %d, lock at sample %d, %s", frame.id, rise, lock,
+                  found ? found->describe().c_str() : "no record");
+      bench_.check(rise >= 0, "frame %d: no rise above the ramp threshold after a calm spell in the model",
+                   frame.id);
     }
   }
 
