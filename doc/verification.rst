@@ -1984,6 +1984,30 @@ Test                  Case
                       channel armed when the frame opens and the calm spell in
                       the frame, otherwise the case no longer tests the arming
                       rule. 335,400 ADC words
+``e2e_rise_at_lock``  All sixteen channels with ``RAMP_DELTA`` 3000 and
+                      ``SEARCH_LENGTH`` 255, floors of 2,580 to 2,740 and 1-byte
+                      frames at 27 dB, which lie between ``SQUELCH_OPEN`` and
+                      the ramp threshold. A lead-in of eight symbols 15 dB up
+                      starts a burst on sample 150 to 166, and the 48 symbols
+                      of noise after it close the squelch, arm the channel and
+                      complete a calm spell. The frame sync then finds the frame
+                      in the running search, and near the end of its header the
+                      frame rises by 10 dB over four symbols. Its first sample
+                      above the threshold lies 12 or 8 samples before the sample
+                      whose symbols complete the header (frames 0, 2 and 7), 7
+                      to 1 samples before it, on it, on the first sample that
+                      sees the frame open, or 2 and 5 samples after it. Frames
+                      0, 2 and 7 start a burst on the rise before their header
+                      check is due, which drops the candidate, so they must
+                      give no lock and no record. Every other frame must end
+                      in a complete record equal to the model's, with
+                      ``CNT_ABORTED`` zero on every channel. Among those
+                      frames, the model must show a ramp that waited for the
+                      header check on two channels or more and a ramp that met
+                      the open frame on an arming from outside it on two or
+                      more (nine and six in the committed case). The RTL and
+                      model before the wait closed four frames as aborted
+                      records and lost seven. 369,600 ADC words
 ``e2e_reset_pulse``   All sixteen channels with both antennas (``ANT_ENABLE``
                       0xFFFFFFFF) and two resets of exactly one cycle, each
                       released so that an ADC word and an APB read come in the

@@ -118,6 +118,8 @@ class ChainModel {
     bursts_.fill(0);
     lock_sample_.fill(-1);
     rise_sample_.fill(-1);
+    wait_sample_.fill(-1);
+    open_sample_.fill(-1);
     armed_at_open_.fill(false);
     calm_in_frame_.fill(false);
     record_ends_.clear();
@@ -237,6 +239,10 @@ class ChainModel {
   // that is above the ramp threshold after a complete calm spell, -1 for none
   int lock_sample(int channel) const { return lock_sample_[channel]; }
   int rise_sample(int channel) const { return rise_sample_[channel]; }
+  // The first sample on which a ramp waited for a header check, and the first
+  // on which a ramp met the frame open with an arming from outside the frame
+  int wait_sample(int channel) const { return wait_sample_[channel]; }
+  int open_sample(int channel) const { return open_sample_[channel]; }
   const std::vector<lrx::Record> &records() const { return backend_->records; }
   const lrx::Counters &counters() const { return backend_->counters; }
   uint64_t input_overruns() const { return frontend_.input_overruns; }
@@ -263,6 +269,8 @@ class ChainModel {
   std::array<int, lrx::NUM_CHANNELS> bursts_{};
   std::array<int, lrx::NUM_CHANNELS> lock_sample_{};
   std::array<int, lrx::NUM_CHANNELS> rise_sample_{};
+  std::array<int, lrx::NUM_CHANNELS> wait_sample_{};
+  std::array<int, lrx::NUM_CHANNELS> open_sample_{};
   std::vector<uint64_t> record_ends_;
   std::array<std::vector<uint64_t>, lrx::NUM_CHANNELS> drop_ends_;
   std::array<bool, lrx::NUM_CHANNELS> open_{};
@@ -275,6 +283,8 @@ class ChainModel {
     if (bursts_[channel] > 0 && rise_sample_[channel] < 0 && seen.above_any && calm_[channel] == 16) {
       rise_sample_[channel] = sample;
     }
+    if (seen.wait && wait_sample_[channel] < 0) wait_sample_[channel] = sample;
+    if (seen.rise_at_open && open_sample_[channel] < 0) open_sample_[channel] = sample;
     bursts_[channel] += fired;
     calm_[channel] = seen.calm;
   }
@@ -700,19 +710,40 @@ class E2eTest {
     }
   }
 
-  // A frame's rise across the ramp threshold in the model, against the sample
-  // that completes its header
+  // Frames that rise across the ramp threshold near their lock. Among those
+  // that end in a complete record in the model, the model must show a ramp
+  // that waited for a header check and a ramp that met the first sample with
+  // the frame open on an arming from outside the frame, each on kRiseChannels
+  // channels or more. Otherwise the case no longer tests the wait.
   void check_rises() {
+    int frames = 0, waited = 0, met_open = 0;
     for (const CaseFrame &frame : case_.frames) {
       if (frame.phase != phase_ || !frame.rise) continue;
+      frames++;
       const int rise = model_.rise_sample(frame.channel);
       const int lock = model_.lock_sample(frame.channel);
-      const Record *found = block_record(frame);
-      bench_.note("frame %d: rise above the threshold at sample %d, lock at sample %d, %s", frame.id, rise, lock,
-                  found ? found->describe().c_str() : "no record");
+      const int wait = model_.wait_sample(frame.channel);
+      const int open = model_.open_sample(frame.channel);
+      const lrx::Record *record = model_record(model_, frame);
+      bool complete = false;
+      if (record) {
+        const lrx::RecordHeader header = lrx::parse_record_header(record->bytes);
+        complete = (header.status & 3) == 0 && header.payload_bytes == frame.length;
+      }
+      bench_.note("frame %d: in the model the rise is above the threshold at sample %d, the lock at sample %d, a "
+                  "wait at %d and a rise at the open frame at %d (-1 for none), %s",
+                  frame.id, rise, lock, wait, open, complete ? "complete record" : "no complete record");
       bench_.check(rise >= 0, "frame %d: no rise above the ramp threshold after a calm spell in the model",
                    frame.id);
+      if (!complete) continue;
+      waited += wait >= 0;
+      met_open += open >= 0;
     }
+    if (!frames) return;
+    bench_.check(waited >= kRiseChannels, "phase %d: a ramp waited for a header check on %d channels of complete "
+                 "frames in the model, the case needs %d", phase_, waited, kRiseChannels);
+    bench_.check(met_open >= kRiseChannels, "phase %d: a ramp met the open frame on an arming from outside it on %d "
+                 "channels of complete frames in the model, the case needs %d", phase_, met_open, kRiseChannels);
   }
 
   // Record of the frame among the records of a model, or none
@@ -1351,6 +1382,7 @@ class E2eTest {
   }
 
   static constexpr int kRingFull = 5;
+  static constexpr int kRiseChannels = 2;
   // Phases are counted from 1, and every reset starts the next one
   static constexpr int kPhases = 5;
 
