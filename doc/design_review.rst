@@ -91,12 +91,16 @@ or run that covers it.
      - Data loss, counted
      - A channel with an open frame is armed only after the squelch has stayed
        closed for the bridge time, and an arming from before the frame is not
-       carried into it.
+       carried into it, not even on the frame's first sample. A ramp waits
+       while a header check is due on the channel's next two decisions.
      - ``chain_fade``: a 200-sample fade in an open frame starts no burst, a
        400-sample silence followed by a new frame starts exactly one.
        ``e2e_gap_in_frame``: at the reset-value registers, frames whose ramp
        fires before the squelch opens carry a gap of 12 or 13 symbols and
-       each ends in a complete record.
+       each ends in a complete record. ``e2e_rise_at_lock``: frames found in
+       the running stream rise across the ramp threshold on the samples around
+       their lock and end in complete records. ``burst_detect``, scenario
+       ``lock_race``.
    * - 7
      - A final codeword queues behind mid-frame work of 15 other channels at
        the decoder, the drain, the AXI slots and the timing replay, breaking

@@ -405,22 +405,24 @@ test COVERAGE=1`` writes the same back-end coverage for 960 processor
 seconds less. A branch point belongs to its hierarchy, so no other
 testbench could make up one that a back-end run stopped hitting.
 
-``burst_detect`` is in ``UNINSTRUMENTED_TESTS`` too. Its 39 runs take 330
-to 385 processor seconds in the plain build (two measurements, see Cost of
-builds and simulations) and about 517 in the coverage build.
-``cover-burst_detect`` runs four of its 13 scenarios (``antenna_enable``,
-``bridge``, ``diversity`` and ``weights_cap``) once (seed 1) in the coverage
-build, and each run writes its own file (``burst_detect_<scenario>_seed1.dat``).
-All 13 scenarios at seed 1 cover the 270 lines and 98 of the 101 branches of
-the burst detector and hit its five cover points. We merged the coverage
-files of the last CI run as ``coverage-check`` does, once with all 13
-scenario files and once with only the four above, and the summary of every
-file and the lines, branches and cover points hit were the same. Only
-``antenna_enable`` and ``weights_cap`` hit a branch that no other scenario
-hits. In the coverage build the four runs took 18.4 processor seconds and
-the nine left out 31.2 (one set, model built), and the instance in the last
-CI run took 60 with its build. The full test writes one file per
-run whenever it runs with coverage.
+``burst_detect`` is in ``UNINSTRUMENTED_TESTS`` too. It has 41 runs (14
+scenarios at two seeds and 13 noise and burst runs). Before ``lock_race``
+was added its 39 runs took 330 to 385 processor seconds in the plain build
+(two measurements, see Cost of builds and simulations) and about 517 in the
+coverage build, and ``lock_race`` adds about 10 seconds a seed.
+``cover-burst_detect`` runs five of its 14 scenarios (``antenna_enable``,
+``bridge``, ``diversity``, ``lock_race`` and ``weights_cap``) once (seed 1)
+in the coverage build, and each run writes its own file
+(``burst_detect_<scenario>_seed1.dat``). Merged as ``coverage-check`` merges
+them, the five files hit the same 118 of the unit's 121 line and branch
+points as all 14 scenarios at seed 1, and all eight cover points. The three
+points that no scenario hits are the ones missed before ``lock_race`` was
+added, and ``lock_race`` is the only scenario that hits
+``cover_rise_at_open`` and ``cover_wait_for_header``. Earlier, with 13
+scenarios, the four runs took 18.4 processor seconds in the coverage build
+and the nine left out 31.2 (one set, model built), and the instance in a CI
+run took 60 with its build. The full test writes one file per run whenever
+it runs with coverage.
 
 The two-antenna end-to-end cases (``e2e_diversity``,
 ``e2e_diversity_noisy``, ``e2e_diversity_off``, ``e2e_diversity_isolation``
