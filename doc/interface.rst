@@ -715,7 +715,10 @@ index and come in increasing channel order, one per enabled channel. The
 period index increments by one from one period to the next and wraps at 256.
 In normal operation a period is 600 ADC words, which is 8,571.4 cycles at the
 paced rate of 7 words in 100 cycles. The statistical tests may shorten it to
-as little as the spacing of its samples allows, except that while any channel
-is a victim of the interference canceller each channel's consecutive samples
-must be at least 640 cycles apart, the length of a period of sixteen
-channels at the closest spacing.
+as little as the spacing of its samples allows, but each channel's
+consecutive samples must be at least 160 cycles apart, so that the frame sync
+has decided the symbols of one sample of a channel before the burst detector
+takes the next (Design specification, section Burst detector). While any
+channel is a victim of the interference canceller they must be at least 640
+cycles apart, the length of a period of sixteen channels at the closest
+spacing.

@@ -288,18 +288,18 @@ Weaknesses found by tests, reviews and reasoning
        specification tells software to read ``HDR_ERR`` again after a clear.
        Found by reading the register block against the specification, and
        not tested.
-   * - Ramps at a lock with the frame sync behind
-     - The burst detector waits for a header check that is due on one of the
-       channel's next two decisions, as the frame sync's state shows it when
-       the sample is evaluated. If the frame sync were more than one decision
-       behind, a ramp on the sample that completes a header could still start
-       a burst and close the frame that locks there as an aborted record.
-       The paced input leaves a whole period between two samples of a
-       channel. The back-end tests can drive a channel's samples 40 cycles
-       apart when few channels are enabled, which is shorter than the way
-       from the matched filter to the frame sync's header decision. This was
-       found by reasoning, and no test drives a ramp at a lock at that
-       spacing.
+   * - Frame sync behind a replay
+     - After an acquisition the timing unit replays some 28 symbols of the
+       channel back to back, and the frame sync takes 100 to 130 cycles to
+       decide them. At the back-end tests' shortened periods the channel's
+       next samples are evaluated before that, so their arming, release and
+       wait decisions see an older frame sync state than the Design
+       specification gives. This matters only for a channel that is armed
+       again within a few samples of its acquisition, which needs its squelch
+       closed in that time, and no test was seen to depend on it. The paced
+       input leaves a whole period between two samples of a channel. Measured
+       with a monitor of the decisions in flight on ``backend_latency`` at 40
+       to 200 cycles a period, not kept in the tree.
    * - Resets of one cycle
      - ``e2e_reset_pulse`` resets all sixteen channels for one cycle twice,
        both times with no AXI burst outstanding and no canceller pairing

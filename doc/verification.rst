@@ -1183,8 +1183,10 @@ bit-true model. It answers the AXI writes from a host memory that can stall
 each AXI channel at random or hold all three for a stretch, and it plays the host software, which reads each
 completed record, clears its sequence word and frees the slot some time
 later. Most record-level scenarios enable only the channels they use. A
-period then takes 40 cycles per enabled channel, so the runs stay short while
-the samples still come at the full boundary rate.
+period then takes 40 cycles per enabled channel, but at least the 160 cycles
+that the Interface specification asks for between two samples of a channel,
+so the runs stay short while the samples still come at the full boundary
+rate. An assertion in ``lrx_backend`` checks that rule in every test.
 
 Every back-end test makes these checks:
 

@@ -245,11 +245,17 @@ record, while the same rise two symbols before the header's last decision
 starts a burst, which drops the candidate as every burst start does.
 
 This holds when the frame sync has taken the decisions of the channel's
-earlier samples by the time a sample is evaluated, and the window of two
-decisions still covers a frame sync that is one decision behind. The paced
-input gives a whole period (8,571 cycles) between two samples of a channel.
-At the back-end tests' closest spacing with few channels enabled the frame
-sync can fall further behind, and the Known issues document lists that case.
+earlier samples by the time a sample is evaluated. The paced input gives a
+whole period (8,571 cycles) between two samples of a channel. In a
+one-channel back-end run a real-time decision reached the frame sync's control
+stage between 80 and 120 cycles after the matched filter sample that completed
+it, so the Interface specification asks
+for at least 160 cycles between two samples of a channel, and the back-end
+testbench pads shorter periods to that length. For example, one channel alone
+at the 40-cycle boundary spacing left the frame sync one decision behind on
+most samples, and the back-end latency test then saw ramps wait on other
+samples than the model's. A replay is the exception, because its 28 or so
+decisions come back to back, and the Known issues document lists it.
 
 The calm spell is our addition to the arming rule of the life cycle, and it
 keeps a running burst from firing again. The arming rule alone does arm a

@@ -22,6 +22,9 @@ constexpr int kCodewordData = 249;
 constexpr int kParity = 6;
 constexpr int kSamplesPerSymbol = 4;
 constexpr int kAntennas = 2;
+// Closest spacing of two samples of one channel that the boundary allows. A
+// period of fewer channels is padded to it.
+constexpr uint64_t kChannelSpacing = 160;
 constexpr int kSampleWords = 3 * kAntennas;  // i, q and exponent of antennas A and B
 constexpr uint32_t kRingRegion = 0x80000000u;
 constexpr uint32_t kRingStride = 0x00080000u;

@@ -25,6 +25,9 @@ SAMPLE_RATE = fg.BACKEND_RATE
 SHAPE_LEAD = fg.RRC_SPAN // 2
 MF_DELAY = 16
 BOUNDARY_SPACING = 40
+# Closest spacing of two samples of one channel, so a period of fewer than four
+# channels is padded to it
+CHANNEL_SPACING = 160
 REAL_PERIOD_CYCLES = 8400
 BLOCK = 16
 CF_MIN = -262144
@@ -858,7 +861,7 @@ def with_errata(builder):
 
 
 # Record-level scenarios. They enable only the channels they use, so a period
-# takes 40 cycles a channel and the runs stay short.
+# takes 40 cycles a channel, at least 160, and the runs stay short.
 
 def enable_channels(plan, count):
     plan.enable = (1 << count) - 1
@@ -1121,7 +1124,7 @@ def scenario_overrun(fields, plan):
     first = plan.add_frame(0, slot, int(fields["length"]), es_n0, status=2)
     hold = parse_range(fields["hold"])
     plan.holds.append((SPS * (slot + hold[0]), SPS * (slot + hold[1])))
-    plan.config["stall_bound"] = SPS * (hold[1] - hold[0] + 1) * BOUNDARY_SPACING
+    plan.config["stall_bound"] = SPS * (hold[1] - hold[0] + 1) * period_cycles(1)
     plan.config["lock_bound"] = BUDGET_ALL_CYCLES + plan.config["stall_bound"]
     plan.add_frame(0, slot + first["count"] + int(fields["gap"]), int(fields["next_length"]), es_n0)
     plan.tail = int(fields["tail"])
@@ -1698,13 +1701,16 @@ def write_stimulus(path, samples, plan):
         handle.write(np.ascontiguousarray(samples[:, enabled, :]).astype("<i2").tobytes())
 
 
+def period_cycles(enabled):
+    return max(enabled * BOUNDARY_SPACING, CHANNEL_SPACING)
+
+
 def write_truth(path, name, plan, periods):
     enabled = plan.slots or bin(plan.enable).count("1")
-    period_cycles = enabled * BOUNDARY_SPACING
     lines = [f"# back-end scenario {name}, written by dv/backend/make_cases.py"]
     config = dict(plan.config)
     config.update(scenario=name, seed=plan.seed, enable=hex(plan.enable), spacing=BOUNDARY_SPACING, periods=periods,
-                  period_cycles=period_cycles, budget_one=BUDGET_ONE_CYCLES, budget_all=BUDGET_ALL_CYCLES,
+                  period_cycles=period_cycles(enabled), budget_one=BUDGET_ONE_CYCLES, budget_all=BUDGET_ALL_CYCLES,
                   noise_log2=plan.wide_noise_log2 or NOISE_LOG2, antenna_enable_a=hex(plan.antenna_enable[0]),
                   antenna_enable_b=hex(plan.antenna_enable[1]), power_tolerance=POWER_TOLERANCE)
     for key, value in config.items():

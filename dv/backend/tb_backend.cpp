@@ -98,7 +98,7 @@ class Testbench {
     enabled_count_ = int(scenario_.enabled.size());
     // With slots every channel keeps its own sample slot in the period, enabled or not
     slots_ = scenario_.has("slots") ? int(scenario_.integer("slots")) : 0;
-    period_cycles_ = uint64_t(spacing_) * (slots_ ? slots_ : enabled_count_);
+    period_cycles_ = std::max(uint64_t(spacing_) * (slots_ ? slots_ : enabled_count_), kChannelSpacing);
     payload_check_ = scenario_.text("payload_check");
     latency_mode_ = scenario_.text("latency");
     lock_bound_ = uint64_t(scenario_.integer("lock_bound"));

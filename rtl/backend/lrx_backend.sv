@@ -431,6 +431,34 @@ module lrx_backend
         abort_channel
     );
 
+  // Samples of one channel
+  // The burst detector takes a sample's life-cycle decisions on the frame
+  // sync's state after the symbols of the channel's earlier samples, which
+  // needs the channel's samples at least CHANNEL_SPACING cycles apart.
+  localparam int CHANNEL_SPACING = 160;
+  localparam int SPACING_COUNT_W = $clog2(CHANNEL_SPACING + 1);
+
+  logic [SPACING_COUNT_W-1:0] since_sample_r[NUM_CHANNELS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_sample_r <= '{default: SPACING_COUNT_W'(CHANNEL_SPACING)};
+    end else begin
+      for (int index = 0; index < NUM_CHANNELS; index++) begin
+        if (i_cf_valid && i_cf_sample.channel == chan_t'(index)) begin
+          since_sample_r[index] <= SPACING_COUNT_W'(1);
+        end else if (since_sample_r[index] != SPACING_COUNT_W'(CHANNEL_SPACING)) begin
+          since_sample_r[index] <= since_sample_r[index] + 1'b1;
+        end
+      end
+    end
+  end
+
+  channel_spacing_a :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cf_valid |-> since_sample_r[i_cf_sample.channel] == SPACING_COUNT_W'(CHANNEL_SPACING))
+  else $error("channel %0d samples closer than %0d cycles", i_cf_sample.channel, CHANNEL_SPACING);
+
   // Cover points of the test plan
   localparam int unsigned SYMBOL_SPACING = 5;
 
