@@ -2882,14 +2882,16 @@ Layout
 ======
 
 ``make pnr`` takes the netlist of ``make synth`` through the OpenROAD flow on
-ASAP7 at 2,778 ps with the slow (WC) and fast (BC) corners. At 58a56f2 it
-placed 791,238 standard cells and 38 macros against 571,297 cells from
-synthesis, 38 % more. Its step logs give 144,068 hold buffers (129,431
-after clock tree synthesis for 99,420 endpoints, where the repair stopped at
-its buffer limit and left the rest to the repairs after routing, 14,018
-after global routing for 9,672 endpoints and 619 after detailed routing for
-29), 7,485 clock tree buffers and 404 port buffers (185 on inputs, 219 on
-outputs). On the RTL of release 1.2 it placed 679,832 standard cells and 14
+ASAP7 at 2,778 ps with the slow (WC) and fast (BC) corners. At 2b1bc4d it
+placed 784,978 standard cells and 38 macros against 569,953 cells from
+synthesis, 38 % more. Its step logs give 141,539 hold buffers (128,690
+after clock tree synthesis for 99,322 endpoints, where the repair stopped at
+its buffer limit and left the rest to the repairs after routing, 10,837
+after global routing and 2,012 after detailed routing for 54 endpoints) and
+3,656 clock buffers created by clock tree synthesis. At 58a56f2 it placed
+791,238 standard cells against 571,297 cells from synthesis, with 144,068
+hold buffers, 7,485 clock tree buffers and 404 port buffers (185 on inputs,
+219 on outputs). On the RTL of release 1.2 it placed 679,832 standard cells and 14
 macros against 501,591 cells from synthesis, 36 % more. On the RTL of
 release 1.1 it placed 650,108 against 471,516, 38 % more, and the table
 sorts those added cells by kind. The counts come from the flow's step logs (``build/pnr/logs``) and, where the logs give
