@@ -389,9 +389,9 @@ interference canceller):
 Not run
 =======
 
-The layout, equivalence and gate-level targets run outside CI. On the
-present RTL they ran at 58a56f2 and passed: synthesis, layout at both
-corners, both equivalence proofs, the reset from an unknown state on both
+The layout, equivalence and gate-level targets run outside CI. They ran on
+the RTL of 2b1bc4d, the present RTL but for simulation-only assertions, and
+passed: synthesis, layout at both corners, both equivalence proofs, the reset from an unknown state on both
 netlists, the short register test on both netlists and the whole register
 test on the synthesized netlist, with the figures in the README. The
 canceller's 24 register-file macros (fakeregfile_128x64) carry a signal pin

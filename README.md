@@ -81,21 +81,23 @@ register block and a new back-end unit, in both models and in the tests
 (unit testbench, five back-end tests and end-to-end cases), after a float
 study that fixed its settings and a review of its specification. With
 cancellation disabled on every channel, the reset value, the block behaves
-as release 1.2 and every test of release 1.2 passes. The ERASURE_CTRL reset
+as release 1.2, except where a channel's ramp meets a frame that is about to
+lock or has just locked: the ramp now waits for the header check and never
+closes such a frame (Interface specification, section Burst life cycle).
+Every test of release 1.2 passes, the back-end tests with a channel's
+boundary samples at least 160 cycles apart, as the Interface specification
+now asks. The ERASURE_CTRL reset
 values are now the recommended setting, THRESHOLD 2 and MAX 4. The
 canceller's statistical targets and release 1.3 are not done yet (Known
 issues document), so the release statements and figures below are those of
 release 1.2 unless a row says otherwise. The sign-off of the present RTL ran
-at 58a56f2. Its RTL is that of d0a24fe, which also mends the burst
-detector's arming inside a frame and the register block's checks of
-unaligned addresses and strobed `RING_FREE` writes, apart from one assertion
-that synthesis drops. Later commits change tests, test scripts and documents
-only. Synthesis, layout at both corners, both equivalence proofs, the reset
-from an unknown state on both netlists, the short register test on both
-netlists and the whole register test on the synthesized netlist were run
-there and passed, with the figures in the rows below. The layout is a new
-run of the whole flow, and no ECO or metal change was made, so the tree
-holds no ECO scripts.
+on the RTL of 2b1bc4d. Later commits add simulation-only assertions and
+change tests, test scripts and documents only. Synthesis, layout at both
+corners, both equivalence proofs, the reset from an unknown state on both
+netlists, the short register test on both netlists and the whole register
+test on the synthesized netlist were run there and passed, with the figures
+in the rows below. The layout is a new run of the whole flow, and no ECO or
+metal change was made, so the tree holds no ECO scripts.
 
 Every statistical target is measured in four modes: one antenna and both
 antennas, each with erasure decoding off (in `make test`, except the
@@ -159,13 +161,13 @@ make targets that `make ci` does not run.
 | Line and branch coverage of the RTL (macro models excluded) | at least 90 % each, every cover point hit | 99.3 % lines, 96.1 % branches, every cover point hit, with the canceller (from the `.ci/run` of 5bbe297; the detector and DMA unit testbenches write no coverage data, Known issues) | yes | `make test COVERAGE=1` then `make coverage-check` |
 | One-line faults (56 rows: ten on lines the second antenna added or changed, eight on lines erasure decoding added or changed and eight on lines the canceller added or changed, half of each group in control logic) | every fault killed or proved equivalent, at most 2 waived | 42 killed, 12 proved equivalent, 2 waived (M31, M53); M21 and M32 left the table when their lines went | yes | `make mutants` |
 | CI time | about half an hour on 8 cores, 90 minutes on 2 | with the canceller, at 5bbe297: 33.1 minutes through `.ci/run` in a fresh clone on all 8 cores of a quiet machine (`make ci` 1,974 s; tests 11,227 processor s, fault rows 1,743, 14,350 processor s in all), so at least 120 minutes on 2 cores, which were not measured. Release 1.2: 25.8 minutes held to 6 of the 8 cores and 71.3 minutes held to 2 (`taskset -c 0,1`) | 8 cores yes, 2 cores no (Known issues) | `make ci` |
-| Slow-corner timing at 2,778 ps, full design, before layout (outside CI) | no negative slack | 0 ps to spare by the synthesis estimate (571,297 cells, area 114,817 um2) at 58a56f2, with the port drivers and loads of the constraints; 16 ps (574,001 cells) on the RTL of 0641ff9 with the same constraints; 47 ps (501,591 cells) on the release 1.2 RTL and 15 ps (471,516 cells) at release 1.1 | yes | `make synth` |
-| Layout at 2,778 ps, full design: routing, slow (WC) and fast (BC) corners (outside CI) | every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, minimum and maximum delays on all ports | at 58a56f2, with the interference canceller's 24 more macros and the port drivers and loads of the constraints: 791,238 standard cells (34,740 of them taps and row ends) and 38 macros, 1,011,860 fill cells besides, area 132,540 um2, utilization 46.0 %; WC setup +234.3 ps, hold +52.1 ps; BC setup +394.7 ps, hold +3.1 ps; 0 DRC violations, 0 unrouted nets; 193 inputs and 244 outputs with minimum and maximum delays; 9 minutes on 8 cores of a quiet machine. Release 1.2: 679,832 standard cells and 14 macros, area 112,671 um2; WC setup +127.6 ps, hold +37.0 ps; BC setup +318.7 ps, hold +2.7 ps | yes | `make pnr` |
-| Routed netlist equal to the RTL, macros compared at their pins (outside CI) | proved; undecided or timed out fails | proved in 318 s with 4 threads at 58a56f2; 865 s on the release 1.2 RTL, on a machine loaded by other work (262 s at release 1.1) | yes | `make lec` |
-| Synthesized netlist equal to the RTL, macros compared at their pins (outside CI) | proved; undecided or timed out fails | proved in 259 s with 4 threads at 58a56f2; 656 s on the release 1.2 RTL and 264 s at release 1.1 | yes | `make lec-synth` |
-| Register test, whole (dv/top/test_regs.cpp), on the synthesized netlist (outside CI) | pass | 1,655,340 cycles, no error, at 58a56f2, in 30 minutes with its build; 1,649,433 cycles, no error, on the release 1.2 RTL, in 52 minutes with its build | yes | `make gatelevel-regs GL_REGS_TEST=dv/top/test_regs.cpp` |
-| Register test without its counter phase on the routed and the synthesized netlist (outside CI) | pass | 22,797 cycles, no error, on each netlist at 58a56f2 (the unaligned address and strobed `RING_FREE` phases included); 19,247 cycles, no error, on both netlists of the release 1.2 RTL | yes | `make gatelevel-regs GL_NETLIST=<routed netlist>`, `make gatelevel-regs` |
-| Synthesized and routed netlist from unknown state, four-state: PREADY, PSLVERR, AWVALID, WVALID, BREADY and IRQ (outside CI) | known in reset and after it | known from the first clock edge in reset and for 200 cycles after it, on both netlists at 58a56f2 and on both netlists of the release 1.2 RTL | yes | `make gatelevel-reset` |
+| Slow-corner timing at 2,778 ps, full design, before layout (outside CI) | no negative slack | 19 ps to spare by the synthesis estimate (569,953 cells, area 114,865 um2) on the RTL of 2b1bc4d; 0 ps (571,297 cells) at 58a56f2, both with the port drivers and loads of the constraints; 16 ps (574,001 cells) on the RTL of 0641ff9 with the same constraints; 47 ps (501,591 cells) on the release 1.2 RTL and 15 ps (471,516 cells) at release 1.1 | yes | `make synth` |
+| Layout at 2,778 ps, full design: routing, slow (WC) and fast (BC) corners (outside CI) | every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, minimum and maximum delays on all ports | on the RTL of 2b1bc4d, with the interference canceller's 24 more macros and the port drivers and loads of the constraints: 784,978 standard cells (34,826 of them taps and row ends) and 38 macros, 1,019,690 fill cells besides, area 132,029 um2, utilization 45.8 %; WC setup +239.9 ps, hold +62.3 ps; BC setup +374.2 ps, hold +2.1 ps; 0 DRC violations, 0 unrouted nets; 193 inputs and 244 outputs with minimum and maximum delays; 43 minutes on 4 cores of a machine busy with tests. At 58a56f2: 791,238 standard cells; WC setup +234.3 ps, hold +52.1 ps; BC setup +394.7 ps, hold +3.1 ps. Release 1.2: 679,832 standard cells and 14 macros, area 112,671 um2; WC setup +127.6 ps, hold +37.0 ps; BC setup +318.7 ps, hold +2.7 ps | yes | `make pnr` |
+| Routed netlist equal to the RTL, macros compared at their pins (outside CI) | proved; undecided or timed out fails | proved in 552 s with 4 threads on the RTL of 2b1bc4d, on a machine busy with tests; 318 s at 58a56f2; 865 s on the release 1.2 RTL, on a machine loaded by other work (262 s at release 1.1) | yes | `make lec` |
+| Synthesized netlist equal to the RTL, macros compared at their pins (outside CI) | proved; undecided or timed out fails | proved in 322 s with 4 threads on the RTL of 2b1bc4d, on a machine busy with tests; 259 s at 58a56f2; 656 s on the release 1.2 RTL and 264 s at release 1.1 | yes | `make lec-synth` |
+| Register test, whole (dv/top/test_regs.cpp), on the synthesized netlist (outside CI) | pass | 1,655,340 cycles, no error, on the RTL of 2b1bc4d, in 56 minutes with its build on a machine busy with CI; the same at 58a56f2 in 30 minutes; 1,649,433 cycles, no error, on the release 1.2 RTL, in 52 minutes with its build | yes | `make gatelevel-regs GL_REGS_TEST=dv/top/test_regs.cpp` |
+| Register test without its counter phase on the routed and the synthesized netlist (outside CI) | pass | 22,797 cycles, no error, on each netlist of the RTL of 2b1bc4d and of 58a56f2 (the unaligned address and strobed `RING_FREE` phases included); 19,247 cycles, no error, on both netlists of the release 1.2 RTL | yes | `make gatelevel-regs GL_NETLIST=<routed netlist>`, `make gatelevel-regs` |
+| Synthesized and routed netlist from unknown state, four-state: PREADY, PSLVERR, AWVALID, WVALID, BREADY and IRQ (outside CI) | known in reset and after it | known from the first clock edge in reset and for 200 cycles after it, on both netlists of the RTL of 2b1bc4d, at 58a56f2 and on both netlists of the release 1.2 RTL | yes | `make gatelevel-reset` |
 
 ### Erasure decoding
 
