@@ -193,6 +193,13 @@ Test                          What it drives and checks
                               evaluation leaves A alone, a later one keeps both with the
                               floors' shift, and a new B, never warm, leaves A alone. The
                               next burst must use the new enables, with B warm again
+``burst_detect``              The scenario and its counts are given in the Design
+(``lock_race``)               specification, section Burst detector. It fails on the
+                              detector that fired on ``armed`` from before the sample and
+                              had no ``i_header_due``, which starts 32 bursts there instead
+                              of 24. Eight fall on the ramps of frames that lock, and the
+                              late fires come on the first waiting sample. We ran it on
+                              that detector before the mend
 ``frame_sync``,               Beside the tokens, the events and the searching and open state
 ``frame_sync_directed``       against their own reference, ``o_header_due`` of every channel
 (``o_header_due``)            is compared in every cycle with the bit-true frame sync, which

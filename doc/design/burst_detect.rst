@@ -245,17 +245,13 @@ record, while the same rise two symbols before the header's last decision
 starts a burst, which drops the candidate as every burst start does.
 
 This holds when the frame sync has taken the decisions of the channel's
-earlier samples by the time a sample is evaluated. The paced input gives a
-whole period (8,571 cycles) between two samples of a channel. In a
-one-channel back-end run a real-time decision reached the frame sync's control
-stage between 80 and 120 cycles after the matched filter sample that completed
-it, so the Interface specification asks
-for at least 160 cycles between two samples of a channel, and the back-end
-testbench pads shorter periods to that length. For example, one channel alone
-at the 40-cycle boundary spacing left the frame sync one decision behind on
-most samples, and the back-end latency test then saw ramps wait on other
-samples than the model's. A replay is the exception, because its 28 or so
-decisions come back to back, and the Known issues document lists it.
+earlier samples by the time a sample is evaluated. A decision of a channel
+running alone reaches the frame sync's control stage 80 to 120 cycles after
+the matched filter sample that completes it, so the Interface specification
+asks for at least 160 cycles between two samples of a channel. The paced
+input gives a whole period (8,571 cycles), and the back-end testbench pads
+shorter periods to 160 cycles. A replay is the exception, because its 28 or
+so decisions come back to back, and the Known issues document lists it.
 
 The calm spell is our addition to the arming rule of the life cycle, and it
 keeps a running burst from firing again. The arming rule alone does arm a
@@ -501,7 +497,4 @@ the waits that end in a late fire, and the bridged fires inside a frame. The
 test fails if any count is zero. A late fire must come on the sample on which
 ``i_header_due`` has fallen, and at least one must carry other weights than
 its first waiting sample would have had, because A's ramp rose during the
-wait. The detector of the earlier rule, which fired on ``armed`` from before
-the sample and had no ``i_header_due``, starts 32 bursts in this scenario
-instead of 24. Eight of them fall on the ramps of frames that lock, and the
-late fires come on the first waiting sample.
+wait.
