@@ -404,19 +404,21 @@ whenever the macros or the floorplan change. What these runs leave out:
 - The layout has no DRC check beyond the router's own, because the platform
   has no other deck for ASAP7.
 - Hold needs many buffers. The 50 ps clock uncertainty applies to hold as
-  well, so the present layout has 144,068 hold buffers (Verification
-  document, section Layout). Its fast-corner hold slack is +3.1 ps, just
+  well, so the present layout has 141,539 hold buffers (Verification
+  document, section Layout). Its fast-corner hold slack is +2.1 ps, just
   above the 2 ps margin that the repair after routing aims at.
 - The port constraints assume a parent clock insertion of 400 ps for inputs
   and outputs alike (Interface specification, section Port timing), and
   nothing checks that against a real parent. The same 400 ps is taken at the
   fast corner, where the parent's tree is faster too, so there it flatters the
   hold of our inputs by as much as that insertion falls short of 400 ps.
-- The power grid has 326 vias between M4 and M5 missing along two M5 stripes
-  that run within 0.1 um of the edges of two RAM macros (the channel
-  filter's and the payload unit's), where the grid generator placed none.
-  The flow's grid check finds every shape of VDD and VSS connected. No
-  IR-drop analysis was run.
+- In the layout of 58a56f2 the power grid had 326 vias between M4 and M5
+  missing along two M5 stripes that run within 0.1 um of the edges of two
+  RAM macros (the channel filter's and the payload unit's), where the grid
+  generator placed none, and a grid check found every shape of VDD and VSS
+  connected. The present layout has the same grid settings and macro
+  placement, and neither the vias nor the connection were checked on it.
+  No IR-drop analysis was run.
 - The equivalence proofs hold under these terms: the netlist may power up in
   any state (registers matched freely, not one to one), and an x in the RTL
   may take any value.
