@@ -14,8 +14,8 @@ NUM_CHANNELS = 16
 # access: RW, RO, W1C, RC (read-only, write clears)
 # field: (name, lsb, width, reset, description)
 REGISTERS = [
-    ("ID", 0x000, "RO", 1, 0, [("VALUE", 0, 32, 0x4C525803, "Block identifier and revision")],
-     "Block identifier. Bits 31:8 read LRX in ASCII and bits 7:0 the revision, 1 for release 1.0, 2 for release 1.1 and 3 for release 1.2."),
+    ("ID", 0x000, "RO", 1, 0, [("VALUE", 0, 32, 0x4C525804, "Block identifier and revision")],
+     "Block identifier. Bits 31:8 read LRX in ASCII and bits 7:0 the revision, 1 for release 1.0, 2 for release 1.1, 3 for release 1.2 and 4 for release 1.3."),
     ("CHAN_ENABLE", 0x004, "RW", 1, 0, [("ENABLE", 0, 16, 0, "Channel enables, bit n is channel n")],
      "Channel enables. A rising enable clears the channel's state from the tuner to the frame sync. "
      "It keeps the channel's counters, which only reset and a read clear, its ring indices and its record sequence numbers."),

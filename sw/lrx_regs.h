@@ -4,7 +4,7 @@
 
 #define LRX_NUM_CHANNELS 16u
 
-/* Block identifier. Bits 31:8 read LRX in ASCII and bits 7:0 the revision, 1 for release 1.0, 2 for release 1.1 and 3 for release 1.2. (RO) */
+/* Block identifier. Bits 31:8 read LRX in ASCII and bits 7:0 the revision, 1 for release 1.0, 2 for release 1.1, 3 for release 1.2 and 4 for release 1.3. (RO) */
 #define LRX_ID 0x000u
 #define LRX_ID_VALUE_SHIFT 0u
 #define LRX_ID_VALUE_MASK 0xFFFFFFFFu

@@ -70,7 +70,7 @@ inline uint32_t erasure_max_stored(uint32_t written) {
 
 inline const std::vector<RegisterSpec> &register_map() {
   static const std::vector<RegisterSpec> map = {
-      {"ID", LRX_ID, 0, 1, Access::kReadOnly, LRX_ID_VALUE_MASK, 0x4C525803u, 0},
+      {"ID", LRX_ID, 0, 1, Access::kReadOnly, LRX_ID_VALUE_MASK, 0x4C525804u, 0},
       {"CHAN_ENABLE", LRX_CHAN_ENABLE, 0, 1, Access::kReadWrite, LRX_CHAN_ENABLE_ENABLE_MASK, 0, 0},
       {"DMA_CTRL", LRX_DMA_CTRL, 0, 1, Access::kReadWrite, LRX_DMA_CTRL_ENABLE_MASK, 0, 0},
       {"DMA_STATUS", LRX_DMA_STATUS, 0, 1, Access::kReadOnly, LRX_DMA_STATUS_IDLE_MASK, 0x1u, 0},

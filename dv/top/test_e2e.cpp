@@ -455,7 +455,7 @@ class E2eTest {
     bool erasure = false;
     for (const auto &entry : case_.registers) erasure |= entry.first == "ERASURE_CTRL";
     uint32_t address = erasure ? LRX_ERASURE_CTRL : antennas ? LRX_ANT_ENABLE : LRX_ID;
-    uint32_t expected = erasure ? kErasureCtrlReset : antennas ? 0x0000FFFFu : 0x4C525803u;
+    uint32_t expected = erasure ? kErasureCtrlReset : antennas ? 0x0000FFFFu : 0x4C525804u;
     if (!case_.victims.empty()) {
       address = LRX_CANCEL_CTRL(uint32_t(case_.victims.front().channel));
       expected = 0;

@@ -162,7 +162,7 @@ class RegsTest {
     bench_.step(kResetCycles);
     auto first = release_reset_with_read(LRX_ID);
     bench_.check(held->aborted, "an APB write held through reset completed");
-    bench_.check(first->rdata == 0x4C525803u, "ID read in the first cycle after reset returned 0x%08X",
+    bench_.check(first->rdata == 0x4C525804u, "ID read in the first cycle after reset returned 0x%08X",
                  first->rdata);
   }
 

@@ -4,7 +4,7 @@ package lrx_regs_pkg;
   localparam logic [11:0] ADDR_ID = 12'h000;
   localparam int unsigned ID_VALUE_LSB = 0;
   localparam int unsigned ID_VALUE_WIDTH = 32;
-  localparam logic [31:0] ID_VALUE_RESET = 32'h4C525803;
+  localparam logic [31:0] ID_VALUE_RESET = 32'h4C525804;
 
   localparam logic [11:0] ADDR_CHAN_ENABLE = 12'h004;
   localparam int unsigned CHAN_ENABLE_ENABLE_LSB = 0;
