@@ -223,6 +223,8 @@ def trial(job):
 # The study
 
 SEED = 7919
+# The two-antenna L1 and the float reference of the two-antenna accuracy run on their own bursts
+DIVERSITY_SEED = 7927
 SIDES = (1, -1)
 RAW = []
 
@@ -247,9 +249,9 @@ class Pool:
         return list(self.pool.map(trial, jobs))
 
 
-def jobs_for(bursts, antennas, level, side, es_n0, conditions, settle=None, **extra):
+def jobs_for(bursts, antennas, level, side, es_n0, conditions, settle=None, seed=SEED, **extra):
     settle = SETTLE if settle is None else settle
-    return [dict(seed=SEED, index=i, antennas=antennas, level=level, side=side, es_n0=es_n0, settle=settle,
+    return [dict(seed=seed, index=i, antennas=antennas, level=level, side=side, es_n0=es_n0, settle=settle,
                  conditions=conditions, **extra) for i in range(bursts)]
 
 
@@ -272,15 +274,16 @@ def ser_text(point):
     return f"{point['ser']:.2e}{lost}"
 
 
-def find_l1(pool, antennas, side, es_n0, bursts, low=34.0, high=46.0, steps=6):
+def find_l1(pool, antennas, side, es_n0, bursts, low=34.0, high=46.0, steps=6, seed=SEED):
     """Source level at which the victim's SER without cancellation is 1e-1, by bisection on log SER."""
     history = []
     for _ in range(steps):
         middle = (low + high) / 2
-        point = total(pool.run(jobs_for(bursts, antennas, middle, side, es_n0, [("plain", None)])), "plain")
+        point = total(pool.run(jobs_for(bursts, antennas, middle, side, es_n0, [("plain", None)], seed=seed)),
+                      "plain")
         history.append((middle, point["ser"]))
         print(f"  L1 search, {antennas} antenna(s), side {side:+d}: {middle:.2f} dB, SER {point['ser']:.3e}"
-              f" over {point['symbols']} symbols", flush=True)
+              f" over {point['symbols']} symbols ({point['missed']} missed, {point['slipped']} slipped)", flush=True)
         if point["ser"] > 0.1:
             high = middle
         else:
@@ -318,6 +321,10 @@ def main():
     parser.add_argument("--bursts", type=int, default=8, help="victim bursts per sweep point (2,776 symbols each)")
     parser.add_argument("--check-bursts", type=int, default=10, help="victim bursts of the check at L1")
     parser.add_argument("--levels", type=float, nargs="+", default=[32.0, 36.0, 40.0, 44.0, 48.0])
+    parser.add_argument("--diversity-bursts", type=int, default=32,
+                        help="victim bursts per step of the two-antenna L1 search")
+    parser.add_argument("--diversity-check-bursts", type=int, default=24,
+                        help="victim bursts a side of the two-antenna check at L1")
     parser.add_argument("--smoke", action="store_true", help="a short run for CI: two bursts at one level")
     parser.add_argument("--output", type=pathlib.Path, default=ROOT / "build/float_canceller/results.json")
     parser.add_argument("--designs", nargs="+", default=["spec", "fast4", "acquire"],
@@ -363,13 +370,15 @@ def main():
             print(f"L1 side {side:+d}: {l1[side]:.1f} dB", flush=True)
         results["l1"] = l1
 
-    if "check" in args.parts:
-        results["check"] = {}
+    def check(antennas, es_n0, levels, bursts, designs, last, seed=SEED):
+        """The victim's SER at L1 with no source, without cancellation and with each design, on the same
+        bursts and noise. The last design must stay within 1.5 x of no source over 2 x 10^4 symbols."""
+        table, met_all = {}, True
         for side in SIDES:
-            level = l1.get(side, 40.5)
-            jobs = jobs_for(args.check_bursts, 1, level, side, es_one, [("none", None), ("plain", None)])
+            level = levels.get(side, 40.5)
+            jobs = jobs_for(bursts, antennas, level, side, es_n0, [("none", None), ("plain", None)], seed=seed)
             for name, design in designs.items():
-                jobs += jobs_for(args.check_bursts, 1, level, side, es_one, [("cancel", design)], label=name)
+                jobs += jobs_for(bursts, antennas, level, side, es_n0, [("cancel", design)], seed=seed, label=name)
             res = pool.run(jobs)
             points = {k: total(res, k) for k in ["none", "plain"] + list(designs)}
             text = []
@@ -379,13 +388,37 @@ def main():
                     [r[name + "_info"]["burst_all"] for r in res if name + "_info" in r])))
                 met = points[name + "_ratio"] <= 1.5 and points[name]["symbols"] >= 20000
                 points[name + "_met"] = met
-                if name == args.designs[-1]:
-                    status |= 0 if met else 1
+                if name == last:
+                    met_all &= met
                 text.append(f"{name} {ser_text(points[name])} ({points[name + '_ratio']:.2f} x, "
                             f"{points[name]['symbols']} symbols, {'met' if met else 'NOT met'})")
-            results["check"][side] = points
-            print(f"check at L1 = {level:.1f} dB, side {side:+d}: no source {ser_text(points['none'])}, without "
-                  f"{ser_text(points['plain'])}, " + ", ".join(text), flush=True)
+            table[side] = points
+            print(f"check at L1 = {level:.1f} dB, {antennas} antenna(s), side {side:+d}: no source "
+                  f"{ser_text(points['none'])}, without {ser_text(points['plain'])}, " + ", ".join(text), flush=True)
+        return table, met_all
+
+    if "check" in args.parts:
+        results["check"], met = check(1, es_one, l1, args.check_bursts, designs, args.designs[-1])
+        status |= 0 if met else 1
+
+    # Two antennas, on bursts of their own: L1 found as for one antenna, and the adopted design at it
+    l1_two = {}
+    if "l1_two" in args.parts:
+        for side in SIDES:
+            l1_two[side], history = find_l1(pool, 2, side, es_two, args.diversity_bursts, low=38.0, high=50.0,
+                                            steps=7, seed=DIVERSITY_SEED)
+            results.setdefault("l1_two_search", {})[side] = history
+            print(f"L1 with two antennas, side {side:+d}: {l1_two[side]:.1f} dB", flush=True)
+        results["l1_two"] = l1_two
+
+    if "check_two" in args.parts:
+        if not l1_two:
+            print("FAIL: check_two needs the part l1_two in the same run")
+            return 1
+        adopted = {"acquire": study}
+        results["check_two"], met = check(2, es_two, l1_two, args.diversity_check_bursts, adopted, "acquire",
+                                          seed=DIVERSITY_SEED)
+        status |= 0 if met else 1
 
     def sweep(antennas, es_n0, designs):
         table = {}
