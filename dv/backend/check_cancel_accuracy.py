@@ -34,6 +34,40 @@ def read_model_symbols(path):
     return counts
 
 
+def count_victims(records, bursts, group_of, groups):
+    """Symbols and symbol errors in the failed codewords of the victims' records, by group, with the
+    full-length codewords and their failures, the frames with a record, and the codewords that decoded to
+    other data without a flag."""
+    symbols = {group: 0 for group in groups}
+    errors = {group: 0 for group in groups}
+    full = {group: [0, 0] for group in groups}
+    delivered = {group: set() for group in groups}
+    miscorrected = 0
+    for record in records:
+        if record["burst"] not in group_of:
+            continue
+        group = group_of[record["burst"]]
+        burst = bursts[record["burst"]]
+        delivered[group].add(record["burst"])
+        for index, coded_start, start, k in codewords(record["length"]):
+            if start + k > record["payload_bytes"]:
+                break
+            sent = burst["payload"][start:start + k]
+            received = record["payload"][start:start + k]
+            failed = record["failed"] >> index & 1
+            if k == RS_K:
+                full[group][0] += 1
+                full[group][1] += failed
+            if not failed:
+                if received != sent:
+                    miscorrected += 1
+                continue
+            counted, wrong = count_codeword(sent, received, coded_start)
+            symbols[group] += counted
+            errors[group] += wrong
+    return symbols, errors, full, delivered, miscorrected
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("folder", type=pathlib.Path)
@@ -46,36 +80,11 @@ def main():
     float_ser = dict(zip(SIDES, (float(value) for value in config["float_ser"].split(","))))
     side_of = {burst: sources[bursts[burst]["channel"]] - bursts[burst]["channel"] for burst in victims}
 
-    symbols = {side: 0 for side in SIDES}
-    errors = {side: 0 for side in SIDES}
-    full = {side: [0, 0] for side in SIDES}
-    delivered = {side: set() for side in SIDES}
-    miscorrected = 0
-    for record in records:
-        if record["burst"] not in victims:
-            continue
-        side = side_of[record["burst"]]
-        burst = bursts[record["burst"]]
-        delivered[side].add(record["burst"])
-        for index, coded_start, start, k in codewords(record["length"]):
-            if start + k > record["payload_bytes"]:
-                break
-            sent = burst["payload"][start:start + k]
-            received = record["payload"][start:start + k]
-            failed = record["failed"] >> index & 1
-            if k == RS_K:
-                full[side][0] += 1
-                full[side][1] += failed
-            if not failed:
-                if received != sent:
-                    miscorrected += 1
-                continue
-            counted, wrong = count_codeword(sent, received, coded_start)
-            symbols[side] += counted
-            errors[side] += wrong
+    symbols, errors, full, delivered, miscorrected = count_victims(records, bursts, side_of, SIDES)
 
     status = 0
-    print(f"victims at Es/N0 {config['es_n0']} dB with cancellation, sources at L1, CANCEL_STEP FAST "
+    antennas = "two antennas" if int(config.get("antenna_enable_b", "0"), 0) else "one antenna"
+    print(f"victims at Es/N0 {config['es_n0']} dB on {antennas} with cancellation, sources at L1, CANCEL_STEP FAST "
           f"{config['cancel_fast']} SLOW {config['cancel_slow']}")
     for side in SIDES:
         frames = [burst for burst in victims if side_of[burst] == side]
@@ -97,7 +106,7 @@ def main():
         limit = TARGET_RATIO * float_ser[side]
         print(f"  RTL symbol error rate {ser:.4e} +- {sigma:.1e} ({errors[side]} of {symbols[side]} payload "
               "symbols in failed codewords)")
-        print(f"  float model {float_ser[side]:.3e} (canceller float study), limit {TARGET_RATIO} x = {limit:.4e}, "
+        print(f"  float model with cancellation {float_ser[side]:.3e}, limit {TARGET_RATIO} x = {limit:.4e}, "
               f"ratio {ser / float_ser[side]:.3f}")
         if ser > limit:
             print(f"FAIL: source {name}: RTL symbol error rate {ser:.4e} above {limit:.4e}")

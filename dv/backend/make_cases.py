@@ -1425,6 +1425,47 @@ def scenario_cancel_accuracy(fields, plan):
             slots[pair] = slot + settle + frame + 20 + gap
 
 
+def scenario_cancel_silent_rate(fields, plan):
+    """Eight pairs on all sixteen channels, victims at their own 1e-2 point with random parity. The sources
+    of pairs 0, 1, 4 and 5 never send. Each other source sends a frame of `source_symbols` at L1 that ends
+    `after` symbols before each frame of its victim. Every victim sends `frames` frames, offset +-500 Hz in
+    turn on each side, so half of the victim frames meet a source silent since the enable."""
+    reference = cancel_setup(fields, plan)
+    l1 = source_levels(fields)
+    offset = float(read_ser_point().get("offset_hz", 500))
+    length = int(fields["length"])
+    lead = parse_range(fields["lead"])
+    after = parse_range(fields["after"])
+    source_symbols = int(fields["source_symbols"])
+    gap = int(fields["gap"])
+    plan.config["payload_check"] = "accuracy"
+    plan.enable = (1 << NUM_CHANNELS) - 1
+    rng = plan.rng
+    sign = {1: 1.0, -1: 1.0}
+    silent_victims = ended_victims = 0
+    for pair in range(NUM_CHANNELS // 2):
+        victim, source = (2 * pair, 2 * pair + 1) if pair % 2 == 0 else (2 * pair + 1, 2 * pair)
+        side = source - victim
+        silent = pair % 4 < 2
+        plan.add_pair(victim, source)
+        slot = int(rng.integers(lead[0], lead[1] + 1))
+        for _ in range(int(fields["frames"])):
+            if not silent:
+                burst = plan.add_wide_frame(source, slot, symbols_to_length(source_symbols), reference + l1[side],
+                                            source=True, role="source", level=l1[side])
+                slot += burst["count"] + int(rng.integers(after[0], after[1] + 1))
+            frame = plan.add_wide_frame(victim, slot, length, reference, role="victim",
+                                        level="-" if silent else l1[side], offset_hz=sign[side] * offset,
+                                        parity=fields["parity"], check="optional")
+            sign[side] = -sign[side]
+            slot += frame["count"] + gap
+        if silent:
+            silent_victims |= 1 << victim
+        else:
+            ended_victims |= 1 << victim
+    plan.config.update(expect_reference_records=0, expect_cancelled=hex(ended_victims),
+                       expect_uncancelled=hex(silent_victims))
+
 def scenario_seed(name, fields, part):
     """The seed of a scenario, or of one part of a scenario split over seeds=low:high."""
     if "seeds" not in fields:
@@ -1687,6 +1728,7 @@ SCENARIO_BUILDERS = {
     "cancel_retune": scenario_cancel_retune,
     "cancel_pairs": scenario_cancel_pairs,
     "cancel_accuracy": scenario_cancel_accuracy,
+    "cancel_silent_rate": scenario_cancel_silent_rate,
 }
 
 
