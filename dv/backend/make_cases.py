@@ -1181,10 +1181,11 @@ CANCEL_NOISE_LOG2 = 18.0
 
 def cancel_setup(fields, plan):
     """Slots, levels and step sizes of a canceller scenario. Levels are in dB against a victim at its own
-    1e-2 point, whose Es/N0 comes from the float model."""
-    point = read_ser_point()
+    1e-2 point, whose Es/N0 comes from the float model, that of two antennas with antennas=2."""
+    path = SER_POINT if int(fields.get("antennas", 1)) == 1 else SER_POINT_DIVERSITY
+    point = read_ser_point(path)
     if point is None:
-        raise SystemExit(f"FAIL: {SER_POINT.relative_to(ROOT)} does not exist, so the canceller scenarios have "
+        raise SystemExit(f"FAIL: {path.relative_to(ROOT)} does not exist, so the canceller scenarios have "
                          "no victim Es/N0")
     plan.cancel = dict(enable=0, source=[0] * NUM_CHANNELS, fast=int(fields["fast"]), slow=int(fields["slow"]),
                        es_n0=float(point["es_n0_db"]))
@@ -1728,6 +1729,7 @@ SCENARIO_BUILDERS = {
     "cancel_retune": scenario_cancel_retune,
     "cancel_pairs": scenario_cancel_pairs,
     "cancel_accuracy": scenario_cancel_accuracy,
+    "cancel_accuracy_diversity": scenario_cancel_accuracy,
     "cancel_silent_rate": scenario_cancel_silent_rate,
 }
 
