@@ -103,6 +103,15 @@ def main():
         if miscorrected:
             print(f"  victim codewords decoded to other data without a failure flag: {miscorrected}")
 
+    # A silent source leaves the victim's samples as they came, so most records should repeat
+    by_burst = [{r["burst"]: r for r in runs[run][0] if r["burst"] in group_of} for run in RUNS]
+    for group in GROUPS:
+        both = [b for b, value in group_of.items() if value == group and b in by_burst[0] and b in by_burst[1]]
+        same = sum(1 for b in both if all(by_burst[0][b][key] == by_burst[1][b][key]
+                                          for key in ("status", "failed", "corrected", "payload")))
+        print(f"{GROUP_NAMES[group]}: {len(both)} victim frames with a record in both runs, {same} of them with the "
+              "same status, codewords and payload")
+
     for group in GROUPS + ("all",):
         if ("off", group) not in rates or ("on", group) not in rates:
             continue
