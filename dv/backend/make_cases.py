@@ -1731,6 +1731,7 @@ SCENARIO_BUILDERS = {
     "cancel_accuracy": scenario_cancel_accuracy,
     "cancel_accuracy_diversity": scenario_cancel_accuracy,
     "cancel_silent_rate": scenario_cancel_silent_rate,
+    "cancel_silent_rate_diversity": scenario_cancel_silent_rate,
 }
 
 
