@@ -1616,6 +1616,181 @@ The run took 1,203 processor seconds (24 minutes on the wall clock under a
 load of about 17) for 29.4 million cycles. The 13 victim codewords that did
 not fail decoded to other data, as random parity makes them do.
 
+Canceller accuracy with two antennas
+------------------------------------
+
+``make test-backend_cancel_accuracy_diversity`` measures the same rate with
+both antennas enabled on every channel, outside CI. Its scenario
+``cancel_accuracy_diversity`` is ``cancel_accuracy`` with ``antennas=2`` and a
+seed of its own. Every burst, the sources' included, reaches antenna B at A's
+level with a carrier phase of its own, B's noise is independent of A's, and
+the source leaks into the victim's B lane as into its A lane, so the
+canceller works on both antennas of every victim. The victims send at the
+two-antenna 1e-2 point (13.82 dB per antenna) and the sources sit at the
+two-antenna L1 below. ``check_cancel_accuracy.py`` counts and checks the
+errors as in the one-antenna run.
+
+The float study checked its canceller at L1 with one antenna only, and its
+two-antenna sweep stayed below a SER of 1e-1 without cancellation up to about
+44 dB, so we measured both the level and the reference rate again with the
+float model. ``make float-canceller-diversity`` (outside CI) runs
+``dv/pymodel/canceller_study.py`` with the streams, receiver and settings of
+the study, on bursts of their own (seed 7927) with both antennas at 13.82 dB.
+It finds L1 as the study did, by bisection on the SER without cancellation,
+here on 32 bursts a step between 38 and 50 dB. At that level it then runs 24
+bursts a side with no source, without cancellation and with the adopted
+design (``FAST`` 4, ``SLOW`` 10, the acquisition rule), all on the same bursts
+and noise. Unlike the study's figures, these come from the float model with
+the three changes of the design review. The run took 25 minutes on one core
+of the loaded machine (472 processor seconds), and the scenario takes L1 and
+the rates with cancellation from it.
+
+======================================  ===========================  ===========================
+Float model, two antennas               Source +25 kHz               Source -25 kHz
+======================================  ===========================  ===========================
+L1, SER 1e-1 without cancellation       43.7 dB                      43.6 dB
+SER with no source                      9.38e-3 (625 of 66,624)      9.38e-3 (625 of 66,624)
+SER at L1 without cancellation          9.19e-2, 2 bursts missed     9.48e-2, 1 missed and 3
+                                        and 3 slipped                slipped
+SER at L1 with cancellation             1.12e-2 (745 of 66,624)      1.03e-2 (686 of 66,624)
+Against no source (at most 1.5)         1.19, met                    1.10, met
+Residual over the victim's bursts       14.3 dB under the noise      14.2 dB under the noise
+======================================  ===========================  ===========================
+
+L1 with two antennas lies 3.8 dB above that of one antenna. Without
+cancellation the float receiver missed or slipped up to 10 of the 32 bursts
+of a search step, which the SER leaves out as in the study. Near 1e-1 the SER
+rose unevenly with the level (+25 kHz: 9.73e-2 at 43.63 dB, 9.71e-2 at 43.72
+dB and 1.07e-1 at 43.81 dB), which is the scatter of 32 bursts. With
+cancellation no burst was missed or slipped.
+
+=========================  ==========================  ==========================
+Figure                     Source +25 kHz              Source -25 kHz
+=========================  ==========================  ==========================
+Victim frames, records     12, 12                      12, 12
+RTL symbol error rate      1.15e-2 (297 of 25,857)     1.09e-2 (260 of 23,868)
+Float model, two antennas  1.12e-2                     1.03e-2
+Ratio (at most 1.2)        1.03, met                   1.06, met
+Bit-true model, every      1.19e-2 (388 of 32,652)     1.04e-2 (341 of 32,652)
+payload symbol
+=========================  ==========================  ==========================
+
+The simulation took 542 processor seconds (12 minutes on the wall clock under
+a load of about 19) for 29.4 million cycles, and making the case 24 s. All 48
+records combined both antennas with the weights of the sent levels, and all 24
+victim records carried status bit 6. The 21 victim codewords that did not fail
+decoded to other data, as random parity makes them do.
+
+Canceller with a silent source
+------------------------------
+
+``make test-backend_cancel_silent_rate`` measures a victim's symbol error rate
+with cancellation enabled while its source is silent, against the rate with
+cancellation disabled on the same samples, on one antenna and outside CI. Its
+scenario ``cancel_silent_rate`` runs eight pairs on all sixteen channels at
+the full boundary rate, the sources above and below their victims in turn.
+The sources of victims 0, 3, 8 and 11 never send. Each of the other four
+sources sends a frame of about 1,000 symbols at L1 three times, long enough
+for the taps to converge, and each of these frames ends 40 to 200 symbols
+before the next frame of its victim. Every victim sends three 996-byte frames
+at 16.74 dB with random parity, offset +500 or -500 Hz in turn on each side
+and at a random timing phase, as in ``cancel_accuracy``. Half of the 24
+victim frames therefore meet a source silent since the enable and half a
+source whose frame has ended. The first frames of the silent pairs start
+about 100 symbols after the enable, and ``NOISE_SHIFT`` keeps its reset
+value, so they still meet the burst detector's memory of the zeros with which a
+victim's first 48 periods leave the canceller.
+
+As in ``backend_cancel`` the samples run twice, with every
+``CANCEL_CTRL.ENABLE`` clear and with the eight victims, and every record of
+each run is compared with the bit-true model. The run with cancellation also
+requires that no victim record carries status bit 6, that the model cancels
+samples of every victim whose source sent and of no other.
+``dv/backend/check_cancel_silent_rate.py`` then counts the errors of the
+failed codewords as ``backend_accuracy`` does, in each run and separately for
+the frames after a silent source and after an ended one. It holds the rate
+with cancellation to at most 1.1 times the rate without it in each group and
+over all victim frames, and needs at least 2 x 10^4 symbols in each group of
+each run. It also counts the victim records that are the same in both runs.
+``make test-backend_cancel_silent_rate_diversity`` runs the same check on both
+antennas of every channel, with the victims at 13.82 dB and the sources at
+the two-antenna L1 (section Canceller accuracy with two antennas).
+
+=================================  ==========================  ==========================  ==========================
+One antenna (16.74 dB)             Source silent since         After a source frame        Every victim frame
+                                   the enable                  that ended
+=================================  ==========================  ==========================  ==========================
+Victim frames, records off, on     12, 12, 12                  12, 12, 12                  24, 24, 24
+RTL SER, cancellation off          9.26e-3 (264 of 28,509)     1.03e-2 (294 of 28,509)     9.79e-3 (558 of 57,018)
+RTL SER, cancellation on           9.26e-3 (264 of 28,509)     1.03e-2 (294 of 28,509)     9.79e-3 (558 of 57,018)
+Ratio (at most 1.1)                1.00, met                   1.00, met                   1.00, met
+Bit-true model, every payload      9.68e-3 (316 of 32,652),    9.98e-3 (326 of 32,652),    9.83e-3 (642 of 65,304),
+symbol, off and on                 the same on                 the same on                 the same on
+=================================  ==========================  ==========================  ==========================
+
+=================================  ==========================  ==========================  ==========================
+Two antennas (13.82 dB)            Source silent since         After a source frame        Every victim frame
+                                   the enable                  that ended
+=================================  ==========================  ==========================  ==========================
+Victim frames, records off, on     12, 12, 12                  12, 12, 12                  24, 24, 24
+RTL SER, cancellation off          8.83e-3 (246 of 27,846)     1.02e-2 (257 of 25,194)     9.48e-3 (503 of 53,040)
+RTL SER, cancellation on           9.30e-3 (259 of 27,846)     1.02e-2 (257 of 25,194)     9.73e-3 (516 of 53,040)
+Ratio (at most 1.1)                1.05, met                   1.00, met                   1.03, met
+Bit-true model, every payload      8.45e-3 (276 of 32,652)     9.98e-3 (326 of 32,652),    9.22e-3 (602 of 65,304)
+symbol, off                                                    the same on
+Bit-true model, on                 8.97e-3 (293 of 32,652)                                 9.48e-3 (619 of 65,304)
+=================================  ==========================  ==========================  ==========================
+
+Both targets pass, and every record of every run was equal to the bit-true
+model's. No victim record carried status bit 6, and the model cancelled
+samples only of the four victims whose sources sent. With one antenna every
+victim record had the same status, codewords and payload in both runs, but 7
+of the 24 differed in their timing, frequency or power fields, and one of
+them also in its time stamp, by one period. With two antennas 2 of the 12
+frames after a silent source (both on victim 8) were decided differently,
+which gives the ratio of 1.05, and 10 of the 24 differed in some field.
+
+We fed the bit-true model the same samples to see why. The matched filter of
+a victim whose source never sent saw exactly the samples of cancellation
+off, 48 periods later, in the one- and the two-antenna run, but its burst
+detector's floor was not the same. The first 48 periods after the enable
+leave the canceller as zeros, and with the matched filter's 33 taps its
+output reaches the noise level only at about the 81st sample, inside the
+floor's seed window of samples 65 to 128. In the two-antenna run every
+victim's floors were seeded 280 to 670 units (1.1 to 2.6 log2 units) lower
+with cancellation on. A floor rises with its time constant of 256 samples
+only while the squelch is closed, so the first frames, which open the
+squelch 400 to 460 samples after the enable, met floors 70 to 140 units low,
+which then held through each frame. The 160-sample gaps between the frames
+closed the rest slowly, and the floors of the silent victims were equal
+again only 37,600 to 38,800 samples after the enable, after 4,400 to 5,400
+samples of closed squelch. This is far longer than the time constant of
+``2**NOISE_SHIFT`` samples that the Interface specification gives for the
+records of a victim whose pairing is not active.
+
+The low floors moved some burst starts by a sample, and they started one
+more burst on the victims with cancellation on with one antenna (37 against
+36 in all) and five more with two (42 against 37), as in the model. With two
+antennas they also moved the weights. At its first frame victim 8's two
+floors lay 148 units apart with cancellation on, more than the half octave
+(128 units) at which the shift rounds to one, and 100 units apart without,
+so its first two frames took a shift of one octave on antenna A with
+cancellation on and none without.
+
+The floors of the victims whose sources sent differed to the end of the
+runs, because with cancellation on they did not see the leakage during the
+source frames. Such a source's timing unit keeps streaming noise symbols
+after its frame, and its squelch opened on the noise now and then, which
+made 4 to 31 of those symbols present per source in the one-antenna run.
+The canceller used them with the taps of the ended frame, so 6 to 606
+matched-filter samples per victim differed from cancellation off outside
+the source frames in the two runs. The frames of these victims were still
+decided the same with cancellation off and on.
+
+The runs with cancellation off and on took 558 and 590 processor seconds
+with one antenna and 546 and 608 s with two, for 30.5 and 30.7 million
+cycles a run on the shared machine, and making the cases 10 and 19 s.
+
 Cost of the back-end tests
 --------------------------
 
