@@ -1467,6 +1467,7 @@ def scenario_cancel_silent_rate(fields, plan):
     plan.config.update(expect_reference_records=0, expect_cancelled=hex(ended_victims),
                        expect_uncancelled=hex(silent_victims))
 
+
 def scenario_seed(name, fields, part):
     """The seed of a scenario, or of one part of a scenario split over seeds=low:high."""
     if "seeds" not in fields:
