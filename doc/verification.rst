@@ -1787,9 +1787,10 @@ matched-filter samples per victim differed from cancellation off outside
 the source frames in the two runs. The frames of these victims were still
 decided the same with cancellation off and on.
 
-The runs with cancellation off and on took 558 and 590 processor seconds
-with one antenna and 546 and 608 s with two, for 30.5 and 30.7 million
-cycles a run on the shared machine, and making the cases 10 and 19 s.
+The runs with cancellation off and on took 605 and 591 processor seconds
+with one antenna (558 and 590 in an earlier run with the same results) and
+546 and 608 s with two, for 30.5 and 30.7 million cycles a run on the shared
+machine, and making the cases 11 and 19 s.
 
 Cost of the back-end tests
 --------------------------
