@@ -299,12 +299,18 @@ A victim's samples are delayed by 48 periods (1.14 ms) before its matched
 filter, so its records reach the host that much later in air time than with
 cancellation off. The latency bounds, which start at the matched filter, do
 not change, and neither do the time stamps: the block subtracts the delay, so
-a frame gets the same time stamp with cancellation on and off. A victim
-named as its own source, whose source is disabled, or whose source is itself
-a victim is not cancelled, but its samples keep the delay. Its records are
-then those with cancellation off once the first 48 periods after its enable,
-which leave as zeros, have passed out of its noise floor (a time constant of
-``2**NOISE_SHIFT`` samples). Only a source that the block
+a frame whose sync is found on the same sample gets the same time stamp with
+cancellation on and off. The first 48 periods after a victim's enable leave
+as zeros and fall into the burst detector's seed window of its noise floor
+(Design specification, section Burst detector), so a victim's floors start
+lower than with cancellation off. The floor follows the noise only while the
+squelch is closed, with a time constant of ``2**NOISE_SHIFT`` samples, so
+while bursts follow each other the difference can last for many thousands of
+samples, and burst starts, weights and the fields that depend on them can
+differ from those with cancellation off. A victim named as its own source,
+whose source is disabled, or whose source is itself a victim is not
+cancelled, but its samples keep the delay, and its records are those with
+cancellation off once its floors have forgotten those zeros. Only a source that the block
 receives can be cancelled, and only on the antennas that the source
 receives. Nothing is cancelled during the source's acquisition (about the
 first 26 symbols of each source burst), and a source burst that starts in a

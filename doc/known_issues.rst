@@ -380,6 +380,25 @@ interference canceller):
        8 victim ramps in the float study, at L1 + 8 dB none, where the
        leakage sits 9.5 dB above the noise. It cost nothing there (SER 1.33e-2
        with and without it).
+   * - Victim floors after an enable
+     - The first 48 periods after a victim's enable leave the canceller as
+       zeros and fall into the burst detector's seed window (samples 65 to
+       128), so the victim's noise floors start low, by 280 to 670 units in
+       ``make test-backend_cancel_silent_rate_diversity``. A floor follows
+       the noise only while the squelch is closed, and in that run the floors
+       of victims whose source never sent equalled those with cancellation
+       off only some 38,000 samples after the enable. Until then noise peaks
+       can start bursts (one more than with cancellation off in 37 with one
+       antenna, five more in 42 with two) and the diversity weights can
+       differ. No frame was lost. Starting a victim's seed window 48 samples
+       later would mend it, and was not done.
+   * - Noise symbols of a silent source
+     - After a source frame ends, the source's squelch can open on noise, which
+       makes its noise symbols present, so the victim gets their leakage
+       through the old taps subtracted. In ``make
+       test-backend_cancel_silent_rate`` 4 to 31 such symbols per source
+       changed 6 to 606 matched-filter samples per victim outside the source
+       frames, and no decision changed.
    * - Float study receiver
      - The float study runs the victim's frame sync outside the canceller's
        loop: its search and open-frame windows come from the burst starts

@@ -137,8 +137,10 @@ A ring entry ``k`` is *usable* for the delayed sample ``n`` in compute period
 
 A symbol taken with the source's squelch closed is *absent*. It adds no
 leakage and no update, so a source that has gone silent, whose timing unit
-keeps streaming noise symbols, leaves the victim's samples exactly as with
-cancellation off. The window of a sample holds N / 4 = 12 nominal positions
+keeps streaming noise symbols, leaves the victim's samples as with
+cancellation off for as long as its squelch stays closed. A squelch that
+opens on the noise makes those noise symbols present, and the victim then
+gets their leakage through the taps of the last burst subtracted. The window of a sample holds N / 4 = 12 nominal positions
 of one burst's grid, so at most 12 entries are usable.
 
 ``ready`` makes the use of a symbol independent of the cycles in which the
@@ -227,8 +229,8 @@ no leakage, no update and no saturation.
 The exponent cannot be raised past 7, so a block at exponent 7, whose
 victim signal is within 6 dB of the channel filter's full scale and far
 above any leakage, is passed. A victim without usable symbols at the start of
-a block passes that block unchanged, so a silent source gives exactly the
-stream with cancellation off, and the 11-bit resolution of the headroom mode
+a block passes that block unchanged, so a source whose squelch stays closed
+gives exactly the stream with cancellation off, and the 11-bit resolution of the headroom mode
 is spent only where there is something to cancel. An exponent change inside
 a cancelled block can only come from the zeros after an enable, whose
 exponent does not matter.
