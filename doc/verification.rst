@@ -3065,13 +3065,16 @@ Layout
 ======
 
 ``make pnr`` takes the netlist of ``make synth`` through the OpenROAD flow on
-ASAP7 at 2,778 ps with the slow (WC) and fast (BC) corners. At 2b1bc4d it
-placed 784,978 standard cells and 38 macros against 569,953 cells from
-synthesis, 38 % more. Its step logs give 141,539 hold buffers (128,690
-after clock tree synthesis for 99,322 endpoints, where the repair stopped at
-its buffer limit and left the rest to the repairs after routing, 10,837
-after global routing and 2,012 after detailed routing for 54 endpoints) and
-3,656 clock buffers created by clock tree synthesis. At 58a56f2 it placed
+ASAP7 at 2,778 ps with the slow (WC) and fast (BC) corners. On the RTL of
+release 1.3 (44bc523) it placed 792,607 standard cells and 38 macros against
+571,592 cells from synthesis, 39 % more. Its step logs give 144,759 hold
+buffers (129,534 after clock tree synthesis for 99,382 endpoints, where the
+repair stopped at its buffer limit and left the rest to the repairs after
+routing, 13,427 after global routing for 8,128 endpoints and 1,798 after
+detailed routing for 63), 8,210 clock buffers created by clock tree
+synthesis and 404 port buffers (185 on inputs, 219 on outputs). At 2b1bc4d it
+placed 784,978 standard cells against 569,953 cells from synthesis, with
+141,539 hold buffers and 3,656 clock buffers. At 58a56f2 it placed
 791,238 standard cells against 571,297 cells from synthesis, with 144,068
 hold buffers, 7,485 clock tree buffers and 404 port buffers (185 on inputs,
 219 on outputs). On the RTL of release 1.2 it placed 679,832 standard cells and 14
