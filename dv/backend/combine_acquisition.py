@@ -18,15 +18,21 @@ FREQUENCY = re.compile(r"^part frequency es_n0 (\S+) records (\d+) misses (\d+) 
 
 
 def read_truth(folder):
+    """Config, signal and noise bursts of a part. A canceller source's frame only carries the interference
+    and is not counted, as the testbench does not count it."""
     config = {}
-    signal = noise = 0
+    kinds = {}
+    sources = set()
     for line in (folder / "truth.txt").read_text().splitlines():
         fields = line.split()
         if len(fields) >= 3 and fields[0] == "config":
             config[fields[1]] = fields[2]
         elif len(fields) >= 4 and fields[0] == "burst":
-            signal += fields[3] == "signal"
-            noise += fields[3] == "noise"
+            kinds[fields[1]] = fields[3]
+        elif len(fields) >= 3 and fields[0] == "role" and fields[2] == "source":
+            sources.add(fields[1])
+    signal = sum(1 for burst, kind in kinds.items() if kind == "signal" and burst not in sources)
+    noise = sum(1 for kind in kinds.values() if kind == "noise")
     return config, signal, noise
 
 

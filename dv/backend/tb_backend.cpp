@@ -74,6 +74,7 @@ struct Latency {
   int timing = 0;
   int base = 0;
   double centre = 0;
+  int lag = 0;  // periods a victim's samples spend in the canceller's delay line
   int channel = 0;
   double delay = 0;
   int length = 0;
@@ -802,6 +803,7 @@ void Testbench::check_record(Record &record) {
   // The estimate is tracked from symbol to symbol, so we place the last symbol
   // by its true centre, which the scenario keeps 0.2 sample or more off the
   // sample grid, and check that the record's estimate does not cross the grid.
+  // A victim's last symbol leaves its matched filter CANCEL_DELAY periods late.
   const bool measured = burst->group == "one" || burst->group.rfind("round", 0) == 0;
   if (measured || burst->group == "other") {
     const double last_centre = burst->centre(burst->symbols - 1);
@@ -823,10 +825,11 @@ void Testbench::check_record(Record &record) {
       latency.timing = record.timing;
       latency.base = last_base;
       latency.centre = last_centre;
-      latency.start = sample_cycle(channel, last_base + 2) + kMatchedFilterLatency;
+      latency.lag = delay;
+      latency.start = sample_cycle(channel, last_base + 2 + delay) + kMatchedFilterLatency;
       latency.end = record.header_cycle;
       latency.lock = (long long)record.lock_cycle -
-                     (long long)(sample_cycle(channel, header_base + 2) + kMatchedFilterLatency);
+                     (long long)(sample_cycle(channel, header_base + 2 + delay) + kMatchedFilterLatency);
       latencies_.push_back(latency);
     }
   }
@@ -1525,9 +1528,16 @@ int Testbench::run(const std::string &records_path, bool verdict) {
 
 void Testbench::report_acquisition() {
   int sent = 0, detected = 0, acquired = 0, clean = 0, flagged = 0, noise = 0;
+  int sources = 0, sources_acquired = 0, referenced = 0;
   for (const Burst &burst : scenario_.bursts) {
     if (!burst.signal) {
       noise++;
+      continue;
+    }
+    // A source frame only carries the interference, so the share counts the victims' bursts
+    if (burst.role == "source") {
+      sources++;
+      if (burst.record >= 0) sources_acquired++;
       continue;
     }
     sent++;
@@ -1536,7 +1546,8 @@ void Testbench::report_acquisition() {
     acquired++;
     const Record &record = records_[burst.record];
     if (record.failed_codewords) flagged++;
-    if (record.status == 0 && record.payload == burst.payload) clean++;
+    if ((record.status & 0x3F) == 0 && record.payload == burst.payload) clean++;
+    if (record.status & 0x40) referenced++;
   }
   auto rms = [](const std::vector<double> &values) {
     double sum = 0;
@@ -1555,6 +1566,9 @@ void Testbench::report_acquisition() {
   std::printf("noise bursts %d, records matching no frame %" PRIu64 ", codewords delivered as good with wrong data %" PRIu64
               "\n",
               noise, false_records_, bad_codewords_);
+  if (sources)
+    std::printf("source frames %d, %d with a record; victim records with status bit 6: %d of %d\n", sources,
+                sources_acquired, referenced, acquired);
   std::printf("timing error at the last sync symbol: rms %.4f, worst %.4f symbol; frequency error rms %.1f Hz, worst %.1f Hz\n",
               rms(timing_errors_), peak(timing_errors_), rms(frequency_errors_), peak(frequency_errors_));
   if (part_of_run_) {
@@ -1620,7 +1634,7 @@ void Testbench::report_latency() {
   if (!scenario_.stretches.empty()) {
     for (const Latency &latency : latencies_) {
       if (scenario_.bursts[latency.burst].group == "other") continue;
-      const int start_period = latency.base + 2;
+      const int start_period = latency.base + 2 + latency.lag;
       const Stretch *around = nullptr;
       for (const Stretch &stretch : scenario_.stretches)
         if (start_period >= stretch.first && start_period <= stretch.last) around = &stretch;
