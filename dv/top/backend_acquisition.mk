@@ -25,22 +25,33 @@ ACQUISITION_4096 := build/backend_acquisition_4096
 ACQUISITION_PARTS := 0 1 2 3 4 5 6 7
 ACQUISITION_PARTS_JOBS ?= 8
 
-# A part that fails still leaves the others running, and the sum then fails on it
-test-backend_acquisition_4096: backend-sim
-	@status=0; \
+# $(call acquisition_parts,<part target prefix>,<part folder prefix>,<parts>) runs
+# the parts ACQUISITION_PARTS_JOBS at a time and checks their sum. A part that
+# fails still leaves the others running, and the sum then fails on it.
+define acquisition_parts
+	+@status=0; \
 	$(MAKE) --no-print-directory -k -j$(ACQUISITION_PARTS_JOBS) \
-	  $(addprefix test-backend_acquisition_4096_part,$(ACQUISITION_PARTS)) || status=1; \
-	$(PYTHON) dv/backend/combine_acquisition.py $(addprefix $(ACQUISITION_4096)/part,$(ACQUISITION_PARTS)) || status=1; \
+	  $(addprefix $(1),$(3)) || status=1; \
+	$(PYTHON) dv/backend/combine_acquisition.py $(addprefix $(2),$(3)) || status=1; \
 	exit $$status
+endef
 
-# Clear the part's folder first, so that the sum never reads the log of an earlier run
-test-backend_acquisition_4096_part%: backend-sim
-	@rm -rf $(ACQUISITION_4096)/part$*
-	$(BACKEND_CASES) acquisition_4096 --part $* --out $(ACQUISITION_4096)/part$*
-	@if $(BACKEND_SIM) $(VL_RUN_ARGS) +case=$(ACQUISITION_4096)/part$* +verdict=0 \
-	  > $(ACQUISITION_4096)/part$*/sim.log 2>&1; then \
-	  grep -E "^acquisition at|^noise bursts|^frame frequency|^harness checks passed" $(ACQUISITION_4096)/part$*/sim.log \
-	    | sed 's/^/part $*: /'; \
+# $(call acquisition_part,<case command>,<scenario>,<folder>,<part>) runs one part
+# and prints its counts. The folder is cleared first, so that the sum never reads
+# the log of an earlier run.
+define acquisition_part
+	@rm -rf $(3)
+	$(1) $(2) --part $(4) --out $(3)
+	@if $(BACKEND_SIM) $(VL_RUN_ARGS) +case=$(3) +verdict=0 > $(3)/sim.log 2>&1; then \
+	  grep -E "^erasure decoding|^acquisition at|^noise bursts|^source frames|^frame frequency|^harness checks passed" \
+	    $(3)/sim.log | sed 's/^/part $(4): /'; \
 	else \
-	  tail -n 40 $(ACQUISITION_4096)/part$*/sim.log | sed 's/^/part $*: /'; exit 1; \
+	  tail -n 40 $(3)/sim.log | sed 's/^/part $(4): /'; exit 1; \
 	fi
+endef
+
+test-backend_acquisition_4096: backend-sim
+	$(call acquisition_parts,test-backend_acquisition_4096_part,$(ACQUISITION_4096)/part,$(ACQUISITION_PARTS))
+
+test-backend_acquisition_4096_part%: backend-sim
+	$(call acquisition_part,$(BACKEND_CASES),acquisition_4096,$(ACQUISITION_4096)/part$*,$*)

@@ -76,20 +76,8 @@ test-backend_erasure_codewords test-backend_erasure_codewords_diversity: test-ba
 ERASURE_ACQUISITION_4096 := build/backend_erasure_acquisition_4096
 
 test-backend_erasure_acquisition_4096: backend-sim
-	@status=0; \
-	$(MAKE) --no-print-directory -k -j$(ACQUISITION_PARTS_JOBS) \
-	  $(addprefix test-backend_erasure_acquisition_4096_part,$(ACQUISITION_PARTS)) || status=1; \
-	$(PYTHON) dv/backend/combine_acquisition.py $(addprefix $(ERASURE_ACQUISITION_4096)/part,$(ACQUISITION_PARTS)) \
-	  || status=1; \
-	exit $$status
+	$(call acquisition_parts,test-backend_erasure_acquisition_4096_part,$(ERASURE_ACQUISITION_4096)/part,\
+	  $(ACQUISITION_PARTS))
 
 test-backend_erasure_acquisition_4096_part%: backend-sim
-	@rm -rf $(ERASURE_ACQUISITION_4096)/part$*
-	$(ERASURE_CASES) acquisition_4096 --part $* --out $(ERASURE_ACQUISITION_4096)/part$*
-	@if $(BACKEND_SIM) $(VL_RUN_ARGS) +case=$(ERASURE_ACQUISITION_4096)/part$* +verdict=0 \
-	  > $(ERASURE_ACQUISITION_4096)/part$*/sim.log 2>&1; then \
-	  grep -E "^erasure decoding|^acquisition at|^noise bursts|^frame frequency|^harness checks passed" \
-	    $(ERASURE_ACQUISITION_4096)/part$*/sim.log | sed 's/^/part $*: /'; \
-	else \
-	  tail -n 40 $(ERASURE_ACQUISITION_4096)/part$*/sim.log | sed 's/^/part $*: /'; exit 1; \
-	fi
+	$(call acquisition_part,$(ERASURE_CASES),acquisition_4096,$(ERASURE_ACQUISITION_4096)/part$*,$*)
