@@ -732,7 +732,8 @@ def stretch_frame_ends(fields, plan):
     stretch periods before the last symbol's centre and stretch_after periods
     after it are stretched. The measurement starts at period last + 2 and ends
     within that period's real length, which the testbench checks, so two
-    periods after the end are enough.
+    periods after the end are enough. A victim's end reaches its matched filter
+    "lag" periods later, and its periods are stretched there.
     """
     if "stretch" not in fields:
         return
@@ -740,7 +741,7 @@ def stretch_frame_ends(fields, plan):
     after = int(fields.get("stretch_after", before))
     for burst in plan.bursts:
         if burst["group"] == "one" or burst["group"].startswith("round"):
-            last = int(np.floor(burst["centre0"] + SPS * (burst["count"] - 1)))
+            last = int(np.floor(burst["centre0"] + SPS * (burst["count"] - 1))) + burst.get("lag", 0)
             plan.stretches.append((last - before, last + after, REAL_PERIOD_CYCLES))
 
 
@@ -1466,6 +1467,80 @@ def scenario_cancel_silent_rate(fields, plan):
             ended_victims |= 1 << victim
     plan.config.update(expect_reference_records=0, expect_cancelled=hex(ended_victims),
                        expect_uncancelled=hex(silent_victims))
+# The acquisition, latency and load measurements on eight pairs. A victim's samples
+# reach its matched filter CANCEL_DELAY periods (12 symbols) after they enter, so
+# the latency and load scenarios send every victim frame that much earlier than
+# the measurement they follow, and the victims' frame ends meet the sources' at
+# the matched filters as all channels' ends met there before.
+CANCEL_DELAY = 48
+CANCEL_LAG_SYMBOLS = CANCEL_DELAY // SPS
+
+
+def eight_pairs():
+    """(victim, source) of the eight pairs on all sixteen channels, the sources above and below in turn."""
+    return [(2 * pair, 2 * pair + 1) if pair % 2 == 0 else (2 * pair + 1, 2 * pair)
+            for pair in range(NUM_CHANNELS // 2)]
+
+
+def victim_mask():
+    return sum(1 << victim for victim, _ in eight_pairs())
+
+
+def scenario_cancel_acquisition(fields, plan):
+    """Victim bursts at es_n0, each followed by a noise burst, inside one source frame at L1 per pair, from
+    `settle` symbols after the source's start to `gap` symbols before its end."""
+    reference = cancel_setup(fields, plan)
+    l1 = source_levels(fields)
+    es_n0 = float(fields["es_n0"])
+    plan.config["payload_check"] = "acquisition"
+    plan.config["es_n0"] = es_n0
+    plan.config["expect_cancelled"] = hex(victim_mask())
+    lead = parse_range(fields["lead"])
+    gap = parse_range(fields["gap"])
+    length = parse_range(fields["length"])
+    noise = parse_range(fields["noise_burst"])
+    settle = int(fields["settle"])
+    rng = plan.rng
+    plan.enable = (1 << NUM_CHANNELS) - 1
+    for victim, source in eight_pairs():
+        level = l1[source - victim]
+        start = int(rng.integers(lead[0], lead[1] + 1))
+        slot = start + settle
+        for _ in range(int(fields["pairs"])):
+            burst = plan.add_wide_frame(victim, slot, int(rng.integers(length[0], length[1] + 1)), es_n0,
+                                        role="victim", level=level)
+            slot += burst["count"] + int(rng.integers(gap[0], gap[1] + 1))
+            burst = plan.add_noise_burst(victim, slot, int(rng.integers(noise[0], noise[1] + 1)), es_n0)
+            burst.update(wide=(fg.RRC_SPAN, True), role="victim", level=level)
+            slot += burst["count"] + int(rng.integers(gap[0], gap[1] + 1))
+        plan.add_pair(victim, source)
+        plan.add_wide_frame(source, start, symbols_to_length(slot - start), reference + level, source=True,
+                            role="source", level=level)
+
+
+def on_eight_pairs(builder):
+    """A measurement's scenario with its even channels' frames turned into victims' and its odd channels'
+    into sources' at L1, on the pairs of eight_pairs. Each victim frame goes CANCEL_LAG_SYMBOLS earlier."""
+    def build(fields, plan):
+        reference = cancel_setup(fields, plan)
+        l1 = source_levels(fields)
+        builder(fields, plan)
+        parts = {}
+        for victim, source in eight_pairs():
+            plan.add_pair(victim, source)
+            parts[victim] = ("victim", l1[source - victim])
+            parts[source] = ("source", l1[source - victim])
+        for burst in plan.bursts:
+            role, level = parts[burst["channel"]]
+            burst.update(role=role, level=level)
+            if role == "source":
+                burst.update(wide=(fg.SOURCE_SPAN, False), es_n0_db=reference + level)
+            else:
+                burst.update(wide=(fg.RRC_SPAN, True), slot=burst["slot"] - CANCEL_LAG_SYMBOLS,
+                             centre0=burst["centre0"] - SPS * CANCEL_LAG_SYMBOLS, lag=CANCEL_DELAY)
+        plan.enable = (1 << NUM_CHANNELS) - 1
+        plan.config["expect_cancelled"] = hex(victim_mask())
+    return build
 
 
 def scenario_seed(name, fields, part):
@@ -1733,6 +1808,11 @@ SCENARIO_BUILDERS = {
     "cancel_accuracy_diversity": scenario_cancel_accuracy,
     "cancel_silent_rate": scenario_cancel_silent_rate,
     "cancel_silent_rate_diversity": scenario_cancel_silent_rate,
+    "cancel_acquisition": scenario_cancel_acquisition,
+    "cancel_latency_loaded": on_eight_pairs(scenario_latency_loaded),
+    "cancel_latency_all16": on_eight_pairs(scenario_latency_all16),
+    "cancel_load": on_eight_pairs(scenario_load),
+    "cancel_load_full": on_eight_pairs(scenario_load),
 }
 
 
