@@ -1519,8 +1519,8 @@ def scenario_cancel_acquisition(fields, plan):
 
 
 def on_eight_pairs(builder):
-    """A measurement's scenario with its even channels' frames turned into victims' and its odd channels'
-    into sources' at L1, on the pairs of eight_pairs. Each victim frame goes CANCEL_LAG_SYMBOLS earlier."""
+    """A measurement's scenario on the pairs of eight_pairs, every frame of a victim channel sent
+    CANCEL_LAG_SYMBOLS earlier and every frame of a source channel made a source's frame at L1."""
     def build(fields, plan):
         reference = cancel_setup(fields, plan)
         l1 = source_levels(fields)
