@@ -8,6 +8,7 @@ import sys
 from collections import defaultdict
 
 TARGET_SHARE = 0.98
+BURSTS_LEAST = 500
 NOISE_WINDOWS_LEAST = 500
 # The frequency tolerance may be missed by one record in a thousand
 FREQUENCY_MISSES_PER_RECORD = 1 / 1000
@@ -102,6 +103,8 @@ def main():
           f"{bad_codewords} codewords delivered as good with wrong data")
     if share < TARGET_SHARE:
         failures.append(f"acquired {acquired} of {sent} bursts ({100 * share:.2f} %), target {100 * TARGET_SHARE:.0f} %")
+    if sent < BURSTS_LEAST:
+        failures.append(f"{sent} bursts, the target is stated over {BURSTS_LEAST}")
     if noise < NOISE_WINDOWS_LEAST:
         failures.append(f"{noise} noise bursts, the target is stated over {NOISE_WINDOWS_LEAST}")
     if bad_codewords:
