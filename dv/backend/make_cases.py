@@ -1518,6 +1518,42 @@ def scenario_cancel_acquisition(fields, plan):
                             role="source", level=level)
 
 
+def scenario_cancel_latency_alone(fields, plan):
+    """The frames of latency_alone on the first pair's victim, each inside a source frame at L1 from
+    `settle` symbols before it. The other pairs are set up but idle, so only that victim is cancelled.
+    A source frame holds as many victim frames as fit, and the next one starts `gap` symbols after it."""
+    reference = cancel_setup(fields, plan)
+    l1 = source_levels(fields)
+    es_n0 = float(fields["es_n0"])
+    plan.config["latency"] = "alone"
+    plan.config["es_n0"] = es_n0
+    errors = parse_range(fields["errors"])
+    gap = int(fields["gap"])
+    settle = int(fields["settle"])
+    for pair in eight_pairs():
+        plan.add_pair(*pair)
+    victim, source = eight_pairs()[0]
+    level = l1[source - victim]
+    plan.config["expect_cancelled"] = hex(1 << victim)
+    waiting = [(length, phase, phases) for length, phases in zip(parse_list(fields["lengths"]),
+                                                                  parse_list(fields["phases"]))
+               for phase in range(phases)]
+    longest = fg.frame_symbol_count(fg.LENGTH_MAX)
+    slot = int(fields["lead"])
+    while waiting:
+        start = slot
+        slot += settle
+        while waiting and slot + fg.frame_symbol_count(waiting[0][0]) + gap - start <= longest:
+            length, phase, phases = waiting.pop(0)
+            burst = plan.add_wide_frame(victim, slot, length, es_n0, delay=swept_delay(phase, phases), errors=errors,
+                                        group="one", role="victim", level=level)
+            burst["lag"] = CANCEL_DELAY
+            slot += burst["count"] + gap
+        plan.add_wide_frame(source, start, symbols_to_length(slot - start), reference + level, source=True,
+                            role="source", level=level)
+        slot += gap
+
+
 def on_eight_pairs(builder):
     """A measurement's scenario on the pairs of eight_pairs, every frame of a victim channel sent
     CANCEL_LAG_SYMBOLS earlier and every frame of a source channel made a source's frame at L1."""
@@ -1809,6 +1845,7 @@ SCENARIO_BUILDERS = {
     "cancel_silent_rate": scenario_cancel_silent_rate,
     "cancel_silent_rate_diversity": scenario_cancel_silent_rate,
     "cancel_acquisition": scenario_cancel_acquisition,
+    "cancel_latency_alone": scenario_cancel_latency_alone,
     "cancel_latency_loaded": on_eight_pairs(scenario_latency_loaded),
     "cancel_latency_all16": on_eight_pairs(scenario_latency_all16),
     "cancel_load": on_eight_pairs(scenario_load),

@@ -1,9 +1,12 @@
 # Frame end to record latency with the interference canceller on eight pairs at L1,
-# outside make test: one victim's frames ending while the fifteen other channels
-# complete codewords in the same symbol (cancel_latency_loaded), and all sixteen
-# channels ending together (cancel_latency_all16). A victim's frame is measured from
-# its last symbol leaving the matched filter, after the canceller's delay.
+# outside make test: one victim alone with its source (cancel_latency_alone), one
+# victim's frames ending while the fifteen other channels complete codewords in the
+# same symbol (cancel_latency_loaded), and all sixteen channels ending together
+# (cancel_latency_all16). A victim's frame is measured from its last symbol leaving
+# the matched filter, after the canceller's delay.
 .PHONY: test-backend_cancel_latency
 
+CANCEL_LATENCY_RUNS := cancel_latency_alone cancel_latency_loaded cancel_latency_all16
+
 test-backend_cancel_latency: backend-sim
-	$(call backend_latency_runs,backend_cancel_latency,cancel_latency_loaded cancel_latency_all16)
+	$(call backend_latency_runs,backend_cancel_latency,$(CANCEL_LATENCY_RUNS))
