@@ -1792,6 +1792,181 @@ with one antenna (558 and 590 in an earlier run with the same results) and
 546 and 608 s with two, for 30.5 and 30.7 million cycles a run on the shared
 machine, and making the cases 11 and 19 s.
 
+Canceller acquisition
+---------------------
+
+``make test-backend_cancel_acquisition`` measures the victims' burst
+acquisition with their sources present, on one antenna and outside CI. Its
+scenario ``cancel_acquisition`` sets up the eight pairs of
+``cancel_accuracy`` at the full boundary rate (640 cycles a period), the
+sources at L1 above and below their victims in turn, with ``CANCEL_STEP``
+``FAST`` 4 and ``SLOW`` 10. Each source sends one frame. From 1,000 symbols
+after the source's start its victim sends 16 bursts at 15 dB, each followed by
+a noise burst, with the lengths and gaps of ``acquisition`` (frames of 1 to 40
+bytes, noise bursts of 40 to 80 symbols, 20 to 40 symbols between any two).
+The source's frame lasts until 20 to 40 symbols after its victim's last noise
+burst (4,199 to 4,860 symbols), so every victim burst and noise burst starts
+after the source burst is established, which took 720 to 800 symbols in the
+float study, and ends before the source does. The victims' bursts and noise
+bursts are made at 840 kS/s like the victims of the other canceller tests.
+
+The scenario runs in four parts on the seeds 4191 to 4194, each a simulation
+of about 12.6 million cycles with 128 victim bursts and 128 noise bursts,
+``ACQUISITION_PARTS_JOBS`` parts at a time. Each part makes the checks of
+every back-end test, every record against the bit-true model included, and
+the model must cancel on all eight victims. The testbench counts a victim
+burst as acquired when a record carries its sent header, as in
+``backend_acquisition``, and leaves the source frames out of the count.
+``dv/backend/combine_acquisition.py`` then sums the parts as for
+``test-backend_acquisition_4096``. The sum must hold at least 500 bursts, 98 %
+of them acquired, at least 500 noise bursts, and no codeword delivered as good
+with data that was not sent.
+
+=========================================  ==========================  ==========================
+Figure                                     Source +25 kHz              Source -25 kHz
+=========================================  ==========================  ==========================
+Victim bursts acquired                     255 of 256                  248 of 256
+Victim records with status bit 6           255                         248
+Noise bursts, records from them            256, none                   256, none
+Bit-true model, victim payload symbols     4.97e-2 (897 of 18,065)     5.12e-2 (913 of 17,836)
+=========================================  ==========================  ==========================
+
+=====  ======  ========  ==============  ==============  ======
+Part   Seed    Acquired  Records with    Good with       Result
+                         failed          wrong data
+                         codewords
+=====  ======  ========  ==============  ==============  ======
+0      4191    127       51              0               passed
+1      4192    125       49              0               passed
+2      4193    125       49              1               failed
+3      4194    126       43              0               passed
+=====  ======  ========  ==============  ==============  ======
+
+The parts acquired 503 of 512 bursts (98.24 %), which meets the 98 % target,
+but the run fails. Part 2 delivered codeword 0 of a 19-byte victim frame
+(channel 4, sequence 153) as good with data that was not sent. The record
+equals the bit-true model's, which decided 6 of the frame's 67 payload
+symbols wrong, so this is a codeword decoded to other data without a flag,
+as in the failing parts of ``test-backend_acquisition_4096`` (Known issues
+document, Undetected decoder errors). The combining script sums only the parts
+whose checks passed, which gives 98.44 % (378 of 384), and it fails on part 2
+and on the 384 bursts and noise bursts, fewer than 500. No noise burst gave a
+record, and all 32 source frames gave one. The victims' frame frequencies are
+reported and not checked, and the worst was 64.6 Hz off.
+
+192 of the 503 victim records carry failed codewords (38 %). The
+one-antenna acquisition with erasure decoding, on its own streams and without
+a source, failed 115 codewords in 505 records (section Targets with erasure
+decoding), so the victims fail about 1.7 times as many. This run has no twin
+without a source, so we cannot tell how much of that the residual leakage
+causes. We ran part 0 again with every ``CANCEL_CTRL.ENABLE`` clear
+(``+cancel=0`` on the same case, 251 processor seconds): 121 of the 128
+bursts started a burst, 81 were acquired (63.3 %) and 72 of those carried
+failed codewords, where the canceller gave 127 and 51.
+
+The four parts took 1,058 processor seconds (user and system time of ``make
+test-backend_cancel_acquisition``, case generation included, two parts at a
+time) and 31 minutes on the wall clock, 50.5 million cycles in all, under a
+load of about 20.
+
+Canceller latency
+-----------------
+
+``make test-backend_cancel_latency`` measures the back end's latency with
+cancellation on, outside CI, in three cases. Each latency runs from the
+matched filter's last support sample of a frame's last symbol to its header
+write response, as in ``backend_latency``, with the AXI slave answering 180
+cycles (500 ns) after a burst's last beat and the periods around each
+measured end at their real length (section Back-end tests). A victim's
+samples reach its matched filter D = 48 periods after they enter, so its
+measure starts in period ``floor(centre) + 2 + D``, where ``centre`` is the
+last symbol's centre in air time, and its real-length periods lie there. D
+lies ahead of the matched filter and outside the bound's span.
+
+``cancel_latency_alone`` sends frames of 1, 249 and 498 bytes at 30 dB with 1
+to 3 byte errors on victim 0, each length at four timing phases, one on each
+sample, 40 symbols apart. Its source (channel 1) sends a frame at L1 from 100
+symbols before the first of them that holds as many as fit, and a second
+source frame holds the rest. The other seven pairs are set up and idle.
+``cancel_latency_loaded`` and ``cancel_latency_all16`` are ``latency_loaded``
+and ``latency_all16`` on the eight pairs. Every frame of a source channel is
+sent at L1 with the source's pulse, and every frame of a victim channel 12
+symbols (D) earlier than in the release scenario. The frames therefore end at
+the matched filters as in the release runs: in ``cancel_latency_loaded``
+victim 0 ends a 249-byte frame in the symbol in which the fifteen other
+channels complete a codeword in mid-frame, and in ``cancel_latency_all16`` all
+sixteen channels end in the same symbol, four rounds of 249 and 498 bytes.
+Sent this way, a victim frame that lines up with a source frame starts 12
+symbols before it. The victims' frames of ``cancel_latency_all16`` and the
+2,000-byte frames of the seven other victims of ``cancel_latency_loaded`` are
+therefore received while the canceller learns at the slow step, and only 7 of
+the 38 records of ``cancel_latency_loaded`` (victim 0's frames that start
+inside a source frame) and none of ``cancel_latency_all16`` carry bit 6. That
+does not change the measure, whose span begins behind the canceller.
+
+===============================================  ====================  ==========================================  ====
+Target (case)                                    Requirement           Measured                                    Met
+===============================================  ====================  ==========================================  ====
+Latency, one victim alone with its source        at most 720 cycles    582 cycles (481, 580 and 582 for 1, 249     yes
+(``cancel_latency_alone``)                                             and 498 bytes at every timing phase)
+Latency, one victim with fifteen channels in     at most 720 cycles    580 cycles at all 8 timing phases           yes
+mid-frame (``cancel_latency_loaded``)
+Latency, all 16 channels ending in the same      at most 3,600 cycles  1,401 cycles (2,001 from the first          yes
+symbol (``cancel_latency_all16``)                                      channel's end)
+===============================================  ====================  ==========================================  ====
+
+These are the figures of the release runs of ``latency_realtime`` (582),
+``latency_loaded`` (580) and ``latency_all16`` (2,001). The fifteen loaded
+channels' own records came within 483 cycles, and every record equalled the
+bit-true model's. The three cases simulate 24.6, 30.4 and 11.8 million cycles
+and took 1,373 processor seconds together (user and system time of the make
+target, case generation included) and 23 minutes on the wall clock under a
+load of about 8. An earlier run of the target, before it ran
+``cancel_latency_alone``, gave the same latencies for the other two cases.
+
+Canceller load
+--------------
+
+``make test-backend_cancel_load`` runs ``load`` on the eight pairs in the same
+way as the latency cases: eight frames of 250 bytes per channel, 4 symbols
+apart, with 0 to 3 byte errors, at 30 dB on the victims and at L1 on the
+sources, rings of 1, 2, 4 and 8 slots, and each AXI channel stalled at random
+for up to 1,440 cycles (4 us). ``make test-backend_cancel_load_full`` sends
+two frames of 2,000 bytes per channel in the same way. Every frame must give
+a complete record, equal to the bit-true model's and to the data sent, with
+no overrun and no ring-full drop.
+
+====================================  ====================  ====================  ====================
+Figure                                Required              250-byte frames       2,000-byte frames
+====================================  ====================  ====================  ====================
+Frames delivered complete             every frame           128 of 128            32 of 32
+Overruns, ring-full drops             none                  0, 0                  0, 0
+Longest frame end to header           at most 19,480        3,243 cycles          1,813 cycles
+response                              (the bench's bound)
+Run                                                         fails                 passes
+====================================  ====================  ====================  ====================
+
+The load target is met with both frame sizes, but the 250-byte run fails on
+the frame frequency of five source records, 31 to 100 Hz off the sent offset
+at 56.6 dB, where the testbench holds every record at 30 dB or more to ±15 Hz
+(Design specification, section Frame frequency). A run with the burst starts
+traced showed that 16 of the 64 source frames started no burst and were found
+in the running stream, 4 symbols after the source's previous frame, and the
+five records are among those 16. Every record equals the bit-true model's.
+The source channels are not changed by the canceller, and a run of the same
+case with every ``CANCEL_CTRL.ENABLE`` clear (``+cancel=0``, 314 processor
+seconds) gave the same five records. A run of ``load`` made by hand with its
+frames at 50.6 dB, the sources' level against that scenario's noise, started
+a burst on all 128 frames and stayed within 3.3 Hz. The cause was not traced
+further. The victims' frames of both sizes stayed within 12.5 Hz, and so did
+the sources' frames of the 2,000-byte run, of which one started no burst.
+
+The 250-byte and 2,000-byte runs simulate 15.4 and 28.6 million cycles and
+took 317 and 581 processor seconds (user and system time of their make
+targets, case generation included), side by side on the shared machine under
+a load of about 3. None of the three measurements was run with two antennas or
+with erasure decoding enabled.
+
 Cost of the back-end tests
 --------------------------
 
