@@ -1852,7 +1852,10 @@ document, Undetected decoder errors). The combining script sums only the parts
 whose checks passed, which gives 98.44 % (378 of 384), and it fails on part 2
 and on the 384 bursts and noise bursts, fewer than 500. No noise burst gave a
 record, and all 32 source frames gave one. The victims' frame frequencies are
-reported and not checked, and the worst was 64.6 Hz off.
+reported and not checked, and the worst was 64.6 Hz off. Eight of the nine
+lost bursts had their source 25 kHz below, four of them on channel 3, while
+the bit-true model's symbol error rates of the two sides differ by 3 %. We did
+not trace the lost bursts.
 
 192 of the 503 victim records carry failed codewords (38 %). The
 one-antenna acquisition with erasure decoding, on its own streams and without
