@@ -1857,12 +1857,11 @@ lost bursts had their source 25 kHz below, four of them on channel 3, while
 the bit-true model's symbol error rates of the two sides differ by 3 %. We did
 not trace the lost bursts.
 
-192 of the 503 victim records carry failed codewords (38 %). The
-one-antenna acquisition with erasure decoding, on its own streams and without
-a source, failed 115 codewords in 505 records (section Targets with erasure
-decoding), so the victims fail about 1.7 times as many. This run has no twin
-without a source, so we cannot tell how much of that the residual leakage
-causes. We ran part 0 again with every ``CANCEL_CTRL.ENABLE`` clear
+192 of the 503 victim records carry failed codewords (38 %). A run of
+``test-backend_acquisition`` on the same tree, on its own streams and without
+a source, gave 117 in 505 records (23 %), so the victims fail about 1.6 times
+as many. This run has no twin without a source, so we cannot tell how much of
+that the residual leakage causes. We ran part 0 again with every ``CANCEL_CTRL.ENABLE`` clear
 (``+cancel=0`` on the same case, 251 processor seconds): 121 of the 128
 bursts started a burst, 81 were acquired (63.3 %) and 72 of those carried
 failed codewords, where the canceller gave 127 and 51.
