@@ -1554,6 +1554,14 @@ def scenario_cancel_latency_alone(fields, plan):
         slot += gap
 
 
+def drop_sources(plan):
+    """The scenario without its sources' frames. The stream keeps its length, so that every noise sample
+    and every other burst stays as it was."""
+    end = plan.end_slot()
+    plan.bursts = [burst for burst in plan.bursts if burst.get("role") != "source"]
+    plan.tail += end - plan.end_slot()
+
+
 def on_eight_pairs(builder):
     """A measurement's scenario on the pairs of eight_pairs, every frame of a victim channel sent
     CANCEL_LAG_SYMBOLS earlier and every frame of a source channel made a source's frame at L1."""
@@ -1940,6 +1948,8 @@ def main():
     parser.add_argument("scenario", choices=sorted(SCENARIO_BUILDERS))
     parser.add_argument("--out", type=pathlib.Path, required=True, help="output folder")
     parser.add_argument("--part", type=int, help="part of a scenario that runs on several seeds")
+    parser.add_argument("--without-sources", action="store_true",
+                        help="leave out the canceller sources' frames, keeping every other sample")
     parser.add_argument("--erasure", metavar="THRESHOLD,MAX",
                         help="run the scenario with erasure decoding enabled at this ERASURE_CTRL setting")
     args = parser.parse_args()
@@ -1950,6 +1960,8 @@ def main():
     if args.erasure:
         enable_erasure(plan, *parse_list(args.erasure))
     SCENARIO_BUILDERS[args.scenario](fields, plan)
+    if args.without_sources:
+        drop_sources(plan)
     if int(fields.get("antennas", 1)) == 2:
         equal_branches(plan)
     if parts is not None:
