@@ -1469,9 +1469,9 @@ def scenario_cancel_silent_rate(fields, plan):
                        expect_uncancelled=hex(silent_victims))
 # The acquisition, latency and load measurements on eight pairs. A victim's samples
 # reach its matched filter CANCEL_DELAY periods (12 symbols) after they enter, so
-# the latency and load scenarios send every victim frame that much earlier than
-# the measurement they follow, and the victims' frame ends meet the sources' at
-# the matched filters as all channels' ends met there before.
+# the scenarios that follow a release measurement (on_eight_pairs) send every
+# victim frame that much earlier, and the victims' frame ends meet the sources'
+# at the matched filters as all channels' ends met there before.
 CANCEL_DELAY = 48
 CANCEL_LAG_SYMBOLS = CANCEL_DELAY // SPS
 
