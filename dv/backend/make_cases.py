@@ -1556,10 +1556,14 @@ def scenario_cancel_latency_alone(fields, plan):
 
 def drop_sources(plan):
     """The scenario without its sources' frames. The stream keeps its length, so that every noise sample
-    and every other burst stays as it was."""
+    and every other burst stays as it was. The victims' frames are then plain frames, whose frequency the
+    testbench checks."""
     end = plan.end_slot()
     plan.bursts = [burst for burst in plan.bursts if burst.get("role") != "source"]
     plan.tail += end - plan.end_slot()
+    for burst in plan.bursts:
+        if "role" in burst:
+            burst.update(role="-", level="-")
 
 
 def on_eight_pairs(builder):
