@@ -1853,23 +1853,48 @@ whose checks passed, which gives 98.44 % (378 of 384), and it fails on part 2
 and on the 384 bursts and noise bursts, fewer than 500. No noise burst gave a
 record, and all 32 source frames gave one. The victims' frame frequencies are
 reported and not checked, and the worst was 64.6 Hz off. Eight of the nine
-lost bursts had their source 25 kHz below, four of them on channel 3, while
-the bit-true model's symbol error rates of the two sides differ by 3 %. We did
-not trace the lost bursts.
+lost bursts were on the victims whose sources lie 25 kHz below (channels 3, 7,
+11 and 15). The reference run without sources, below, also lost eight of its
+nine bursts there, four of them the same bursts, so the side of the source
+does not explain it. We did not trace the lost bursts.
 
-192 of the 503 victim records carry failed codewords (38 %). A run of
-``test-backend_acquisition`` on the same tree, on its own streams and without
-a source, gave 117 in 505 records (23 %), so the victims fail about 1.6 times
-as many. This run has no twin without a source, so we cannot tell how much of
-that the residual leakage causes. We ran part 0 again with every ``CANCEL_CTRL.ENABLE`` clear
-(``+cancel=0`` on the same case, 251 processor seconds): 121 of the 128
-bursts started a burst, 81 were acquired (63.3 %) and 72 of those carried
-failed codewords, where the canceller gave 127 and 51.
+``make test-backend_cancel_acquisition_no_source`` is the reference. It runs
+the same four parts with the sources' frames left out (``make_cases.py
+--without-sources``, which keeps every other sample as it was) and every
+``CANCEL_CTRL.ENABLE`` clear, so the victims' bursts and noise bursts meet no
+interference, and it checks their frame frequencies as those of plain frames
+(±80 Hz at 15 dB). It passed:
 
-The four parts took 1,058 processor seconds (user and system time of ``make
-test-backend_cancel_acquisition``, case generation included, two parts at a
-time) and 31 minutes on the wall clock, 50.5 million cycles in all, under a
-load of about 20.
+==================================  ======================  ======================
+Figure                              Sources at L1,          No source
+                                    cancellation on
+==================================  ======================  ======================
+Victim bursts acquired              503 of 512 (98.24 %)    503 of 512 (98.24 %)
+Records with failed codewords       192 (38 %)              127 (25 %)
+Codewords good with wrong data      1                       0
+Noise bursts, records from them     512, none               512, none
+Worst frame frequency error         64.6 Hz, not checked    59.9 Hz
+Bit-true model, victim payload      5.04e-2 (1,810 of       3.66e-2 (1,306 of
+symbols                             35,901)                 35,715)
+Processor seconds, wall clock       1,058 s, 31 minutes     1,008 s, 8 minutes
+==================================  ======================  ======================
+
+With its source at L1 and cancellation on, a victim thus loses no more bursts
+than without a source, while 1.5 times as many of its codewords fail. The
+bit-true model's symbol error rate is 1.34 times that without a source for
+the sources above and 1.42 times for those below, where the float study gave
+1.14 and 1.12 at 16.74 dB over 996-byte frames (section Canceller float
+study, which aims at no more than 1.5). The model's counts of the reference
+come from its four parts run again by hand with ``+records``, because the
+part rule writes no record file. Part 0 run again with every
+``CANCEL_CTRL.ENABLE`` clear and the sources present (``+cancel=0`` on the
+same case, 251 processor seconds) started a burst on 121 of the 128 bursts,
+acquired 81 (63.3 %), and 72 of those carried failed codewords.
+
+The four parts simulate 50.5 million cycles. The processor seconds are the
+user and system time of the make target, case generation included. The run
+with sources had two parts at a time under a load of about 20, the reference
+three at a time under a load of about 8.
 
 Canceller latency
 -----------------
