@@ -75,6 +75,34 @@ decoding off does. Parts 0 and 1 each deliver one codeword decoded to other
 data without a flag, which the errata decode does not change. The rate is
 98.97 % in both modes.
 
+``make test-backend_cancel_acquisition``, the victims' acquisition with their
+sources at L1 outside CI, fails in the same way. Its four parts acquired 503
+of 512 victim bursts (98.24 %), above the 98 % target, and the 512 noise
+bursts gave no record. Part 2 (seed 4193) delivered codeword 0 of a 19-byte
+victim frame as good with data that was not sent. Its record equals the
+bit-true model's, which decided 6 of the frame's 67 payload symbols wrong, so
+this too is an undetectable error of the decoder. The combining script sums
+only the passing parts, so it also reports fewer than the 500 bursts it
+needs. With the sources present 38 % of the victims' records carry failed
+codewords, against 25 % on the same bursts without sources
+(``make test-backend_cancel_acquisition_no_source``), because the residual
+leakage raises the victims' symbol error rate at 15 dB by 1.34 and 1.42 times
+in the bit-true model, and failed codewords raise the chance of such an
+error.
+
+``make test-backend_cancel_load``, the load with 250-byte frames on eight
+pairs outside CI, meets the load target (128 of 128 frames, no overrun, no
+drop) but fails on the frame frequency of five source records, 31 to 100 Hz
+off the sent offset at 56.6 dB, where the testbench holds every frame at 30
+dB or more to ±15 Hz. All five are among the 16 of 64 source frames that
+started no burst and were found in the running stream 4 symbols after the
+source's previous frame, and the same five come out with cancellation off.
+Every record equals the bit-true model's. The release ``load`` case, whose
+frames all start a burst, stays within 3.3 Hz at the same level. The cause
+was not traced, so the frame frequency of a frame found in the running
+stream close behind another has no known bound (Design specification,
+section Frame frequency).
+
 Weaknesses found by tests, reviews and reasoning
 ================================================
 
@@ -320,16 +348,13 @@ Interference canceller
 ======================
 
 The adjacent-channel interference canceller is built in every unit it
-touches, both models and the tests. Of its statistical targets with
-cancellation enabled, the accuracy against the float model at L1 is met with
-one antenna (``make test-backend_cancel_accuracy``, 1.02 x and 0.95 x). Not
-measured yet: the accuracy with two antennas, the silent source, acquisition
-with the source present and noise-only windows, latency and load with eight
-pairs. Its eight fault-table rows are run (six killed, M57 proved
-equivalent, M53 waived). Synthesis, the proof of the synthesized netlist
-and its reset from an unknown state, the layout at both corners, the proof
-of the routed netlist and the gate-level runs pass on the present RTL
-(README, Measured results), but release 1.3 is not made. These limits come
+touches, both models and the tests, and release 1.3 carries it. Every
+statistical target was measured with cancellation enabled on eight pairs,
+outside CI, and each is met (README, Measured results). Acquisition, latency
+and load ran with one antenna only, and none of the canceller's runs had
+erasure decoding enabled. The acquisition and the 250-byte load runs fail on
+other checks, as the first section says. Its eight fault-table rows are run
+(six killed, M57 proved equivalent, M53 waived). These limits come
 from its design (Design specification, section Adjacent-channel
 interference canceller):
 
@@ -409,9 +434,8 @@ Not run
 =======
 
 The layout, equivalence and gate-level targets run outside CI. They ran on
-the RTL of 2b1bc4d, the present RTL but for simulation-only assertions, and
-passed: synthesis, layout at both corners, both equivalence proofs, the reset from an unknown state on both
-netlists, the short register test on both netlists and the whole register
+the release 1.3 RTL (44bc523) and passed: synthesis, layout at both corners,
+both equivalence proofs, the reset from an unknown state on both netlists, the short register test on both netlists and the whole register
 test on the synthesized netlist, with the figures in the README. The
 canceller's 24 register-file macros (fakeregfile_128x64) carry a signal pin
 on every M4 track of one edge, and the router reaches them only when each
@@ -423,8 +447,8 @@ whenever the macros or the floorplan change. What these runs leave out:
 - The layout has no DRC check beyond the router's own, because the platform
   has no other deck for ASAP7.
 - Hold needs many buffers. The 50 ps clock uncertainty applies to hold as
-  well, so the present layout has 141,539 hold buffers (Verification
-  document, section Layout). Its fast-corner hold slack is +2.1 ps, just
+  well, so the present layout has 144,759 hold buffers (Verification
+  document, section Layout). Its fast-corner hold slack is +4.9 ps, not far
   above the 2 ps margin that the repair after routing aims at.
 - The port constraints assume a parent clock insertion of 400 ps for inputs
   and outputs alike (Interface specification, section Port timing), and

@@ -122,6 +122,10 @@ With the quantization above, ``f_frame`` of the true candidate lies within
 ±15 Hz of the sent offset at 30 dB and within ±80 Hz at 15 dB in at least
 99.9 % of frames, for offsets up to ±650 Hz (rms 3.6 Hz and 19 Hz, largest
 errors 12 Hz in 4,077 frames and 79 Hz in 30,615 frames of the float model).
+Those frames each started a burst. A frame found in the running stream close
+behind another frame can be far worse, by up to 100 Hz at 56.6 dB in
+``make test-backend_cancel_load``, and no bound is known for it (Known issues
+document).
 
 ``f_frame`` is stored with the candidate, re-decides the candidate's header symbols, corrects
 the payload after a lock and goes into the record as its frequency.

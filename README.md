@@ -67,60 +67,53 @@ host memory over AXI4. Software configures it over APB.
 
 ## Release
 
-This is release 1.2. Release 1.0 built every unit and feature of the
-requirements, release 1.1 added two-antenna diversity, and release 1.2 adds
-the second item of the later work, erasure decoding from symbol reliability,
-in the detector, frame sync, payload unit, RS decoder, DMA and register block,
-in both models and in the tests. The ID register reads revision 3. With
-erasure decoding disabled, the reset value, the block behaves as release 1.1,
-and every test of release 1.1 passes.
+This is release 1.3. Release 1.0 built every unit and feature of the
+requirements, release 1.1 added two-antenna diversity, release 1.2 erasure
+decoding from symbol reliability, and release 1.3 adds the third item of the
+later work, the adjacent-channel interference canceller, in the timing unit,
+frame sync, register block and a new back-end unit, in both models and in
+the tests, after a float study that fixed its settings and a review of its
+specification. The ID register reads revision 4. With cancellation disabled
+on every channel, the reset value, the block behaves as release 1.2, except
+where a channel's ramp meets a frame that is about to lock or has just
+locked: the ramp now waits for the header check and never closes such a
+frame (Interface specification, section Burst life cycle). Every test of
+release 1.2 passes, the back-end tests with a channel's boundary samples at
+least 160 cycles apart, as the Interface specification now asks. The
+ERASURE_CTRL reset values are now the recommended setting, THRESHOLD 2 and
+MAX 4.
 
-Since release 1.2 the third item of the later work, the adjacent-channel
-interference canceller, has been built in the timing unit, frame sync,
-register block and a new back-end unit, in both models and in the tests
-(unit testbench, five back-end tests and end-to-end cases), after a float
-study that fixed its settings and a review of its specification. With
-cancellation disabled on every channel, the reset value, the block behaves
-as release 1.2, except where a channel's ramp meets a frame that is about to
-lock or has just locked: the ramp now waits for the header check and never
-closes such a frame (Interface specification, section Burst life cycle).
-Every test of release 1.2 passes, the back-end tests with a channel's
-boundary samples at least 160 cycles apart, as the Interface specification
-now asks. The ERASURE_CTRL reset
-values are now the recommended setting, THRESHOLD 2 and MAX 4. The
-canceller's statistical targets and release 1.3 are not done yet (Known
-issues document), so the release statements and figures below are those of
-release 1.2 unless a row says otherwise. The sign-off of the present RTL ran
-on the RTL of 2b1bc4d. Later commits add simulation-only assertions and
-change tests, test scripts and documents only. Synthesis, layout at both
-corners, both equivalence proofs, the reset from an unknown state on both
-netlists, the short register test on both netlists and the whole register
-test on the synthesized netlist were run there and passed, with the figures
-in the rows below. The layout is a new run of the whole flow, and no ECO or
-metal change was made, so the tree holds no ECO scripts.
-
-Every statistical target is measured in four modes: one antenna and both
-antennas, each with erasure decoding off (in `make test`, except the
-2,000-byte loads) and with it enabled at the recommended setting, THRESHOLD 2
-and MAX 4 (the rows marked "with erasure decoding", all outside CI). The
-4,096-burst acquisition ran with one antenna in both erasure modes. The
-tables below give each figure with the make target that measured it.
-
-All release checks ran on the RTL of this release (cda7533; later commits
-change tests and documents only): synthesis, layout at both corners, both
+All release checks ran on the RTL of 44bc523, and later commits change tests,
+test scripts and documents only: synthesis, layout at both corners, both
 equivalence proofs, the whole register test on the synthesized netlist, its
 short form on both netlists, and the reset from an unknown state on both
-netlists. Not run: a DRC check beyond the router's own (the platform has no
+netlists, with the figures in the rows below. The layout is a new run of the
+whole flow, and no ECO or metal change was made, so the tree holds no ECO
+scripts. Not run: a DRC check beyond the router's own (the platform has no
 other deck for ASAP7) and any end-to-end case at gate level.
 
-The Known issues document lists every miss and weakness. At the release the
-misses were the CI time aims, which were met after the release (with the
-canceller the 2-core aim is missed again, Known issues document), and the 4,096-burst
-run, whose rate is met but where two parts each deliver one codeword decoded
-to other data without a flag, in both erasure modes. Neither is a known data corruption or hang of the block. Two
-limits come from the frame format itself: a Reed-Solomon decoder cannot flag
-a word that lies within three bytes of another codeword, and a false header
-passes its CRC with a probability of 2^-16.
+Every statistical target is measured in five modes: one antenna and both
+antennas, each with erasure decoding off (in `make test`, except the
+2,000-byte loads) and with it enabled at the recommended setting, THRESHOLD 2
+and MAX 4 (the rows marked "with erasure decoding", all outside CI), and with
+cancellation on eight victim and source pairs (section Interference
+canceller below, outside CI, the accuracy and the silent source with one and
+two antennas, acquisition, latency and load with one). The 4,096-burst
+acquisition ran with one antenna in both erasure modes. The tables below give
+each figure with the make target that measured it.
+
+The Known issues document lists every miss and weakness. At this release
+three runs outside CI fail, although the targets they measure are met. The
+4,096-burst acquisition and the canceller's acquisition each have parts that
+deliver one codeword decoded to other data without a flag, with every record
+equal to the bit-true model's. The canceller's load with 250-byte frames
+reports a frame frequency 31 to 100 Hz off in five frames that were found in
+the running stream at 56.6 dB. The CI time aim on 2 cores is missed (Known
+issues document). None of these is a known data
+corruption or hang of the block. Two limits come from the frame format
+itself: a Reed-Solomon decoder cannot flag a word that lies within three
+bytes of another codeword, and a false header passes its CRC with a
+probability of 2^-16.
 
 ## Measured results
 
@@ -161,13 +154,13 @@ make targets that `make ci` does not run.
 | Line and branch coverage of the RTL (macro models excluded) | at least 90 % each, every cover point hit | 99.3 % lines, 96.1 % branches, every cover point hit, with the canceller (from the `.ci/run` of 5bbe297; the detector and DMA unit testbenches write no coverage data, Known issues) | yes | `make test COVERAGE=1` then `make coverage-check` |
 | One-line faults (56 rows: ten on lines the second antenna added or changed, eight on lines erasure decoding added or changed and eight on lines the canceller added or changed, half of each group in control logic) | every fault killed or proved equivalent, at most 2 waived | 42 killed, 12 proved equivalent, 2 waived (M31, M53); M21 and M32 left the table when their lines went | yes | `make mutants` |
 | CI time | about half an hour on 8 cores, 90 minutes on 2 | with the canceller, at 5bbe297: 33.1 minutes through `.ci/run` in a fresh clone on all 8 cores of a quiet machine (`make ci` 1,974 s; tests 11,227 processor s, fault rows 1,743, 14,350 processor s in all), so at least 120 minutes on 2 cores, which were not measured. Release 1.2: 25.8 minutes held to 6 of the 8 cores and 71.3 minutes held to 2 (`taskset -c 0,1`) | 8 cores yes, 2 cores no (Known issues) | `make ci` |
-| Slow-corner timing at 2,778 ps, full design, before layout (outside CI) | no negative slack | 19 ps to spare by the synthesis estimate (569,953 cells, area 114,865 um2) on the RTL of 2b1bc4d; 0 ps (571,297 cells) at 58a56f2, both with the port drivers and loads of the constraints; 16 ps (574,001 cells) on the RTL of 0641ff9 with the same constraints; 47 ps (501,591 cells) on the release 1.2 RTL and 15 ps (471,516 cells) at release 1.1 | yes | `make synth` |
-| Layout at 2,778 ps, full design: routing, slow (WC) and fast (BC) corners (outside CI) | every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, minimum and maximum delays on all ports | on the RTL of 2b1bc4d, with the interference canceller's 24 more macros and the port drivers and loads of the constraints: 784,978 standard cells (34,826 of them taps and row ends) and 38 macros, 1,019,690 fill cells besides, area 132,029 um2, utilization 45.8 %; WC setup +239.9 ps, hold +62.3 ps; BC setup +374.2 ps, hold +2.1 ps; 0 DRC violations, 0 unrouted nets; 193 inputs and 244 outputs with minimum and maximum delays; 43 minutes on 4 cores of a machine busy with tests. At 58a56f2: 791,238 standard cells; WC setup +234.3 ps, hold +52.1 ps; BC setup +394.7 ps, hold +3.1 ps. Release 1.2: 679,832 standard cells and 14 macros, area 112,671 um2; WC setup +127.6 ps, hold +37.0 ps; BC setup +318.7 ps, hold +2.7 ps | yes | `make pnr` |
-| Routed netlist equal to the RTL, macros compared at their pins (outside CI) | proved; undecided or timed out fails | proved in 552 s with 4 threads on the RTL of 2b1bc4d, on a machine busy with tests; 318 s at 58a56f2; 865 s on the release 1.2 RTL, on a machine loaded by other work (262 s at release 1.1) | yes | `make lec` |
-| Synthesized netlist equal to the RTL, macros compared at their pins (outside CI) | proved; undecided or timed out fails | proved in 322 s with 4 threads on the RTL of 2b1bc4d, on a machine busy with tests; 259 s at 58a56f2; 656 s on the release 1.2 RTL and 264 s at release 1.1 | yes | `make lec-synth` |
-| Register test, whole (dv/top/test_regs.cpp), on the synthesized netlist (outside CI) | pass | 1,655,340 cycles, no error, on the RTL of 2b1bc4d, in 56 minutes with its build on a machine busy with CI; the same at 58a56f2 in 30 minutes; 1,649,433 cycles, no error, on the release 1.2 RTL, in 52 minutes with its build | yes | `make gatelevel-regs GL_REGS_TEST=dv/top/test_regs.cpp` |
-| Register test without its counter phase on the routed and the synthesized netlist (outside CI) | pass | 22,797 cycles, no error, on each netlist of the RTL of 2b1bc4d and of 58a56f2 (the unaligned address and strobed `RING_FREE` phases included); 19,247 cycles, no error, on both netlists of the release 1.2 RTL | yes | `make gatelevel-regs GL_NETLIST=<routed netlist>`, `make gatelevel-regs` |
-| Synthesized and routed netlist from unknown state, four-state: PREADY, PSLVERR, AWVALID, WVALID, BREADY and IRQ (outside CI) | known in reset and after it | known from the first clock edge in reset and for 200 cycles after it, on both netlists of the RTL of 2b1bc4d, at 58a56f2 and on both netlists of the release 1.2 RTL | yes | `make gatelevel-reset` |
+| Slow-corner timing at 2,778 ps, full design, before layout (outside CI) | no negative slack | 15 ps to spare by the synthesis estimate (571,592 cells, area 114,796 um2) on the release 1.3 RTL (44bc523); 19 ps (569,953 cells) on the RTL of 2b1bc4d; 0 ps (571,297 cells) at 58a56f2, both with the port drivers and loads of the constraints; 16 ps (574,001 cells) on the RTL of 0641ff9 with the same constraints; 47 ps (501,591 cells) on the release 1.2 RTL and 15 ps (471,516 cells) at release 1.1 | yes | `make synth` |
+| Layout at 2,778 ps, full design: routing, slow (WC) and fast (BC) corners (outside CI) | every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, minimum and maximum delays on all ports | on the release 1.3 RTL (44bc523), with the interference canceller's 24 more macros and the port drivers and loads of the constraints: 792,607 standard cells (34,740 of them taps and row ends) and 38 macros, 1,017,407 fill cells besides, area 132,331 um2, utilization 46.0 %; WC setup +179.7 ps, hold +39.5 ps; BC setup +393.9 ps, hold +4.9 ps; 0 DRC violations, 0 unrouted nets; 193 inputs and 244 outputs with minimum and maximum delays; 16 minutes on 4 cores. At 2b1bc4d: 784,978 standard cells; WC setup +239.9 ps, hold +62.3 ps; BC setup +374.2 ps, hold +2.1 ps. At 58a56f2: 791,238 standard cells; WC setup +234.3 ps, hold +52.1 ps; BC setup +394.7 ps, hold +3.1 ps. Release 1.2: 679,832 standard cells and 14 macros, area 112,671 um2; WC setup +127.6 ps, hold +37.0 ps; BC setup +318.7 ps, hold +2.7 ps | yes | `make pnr` |
+| Routed netlist equal to the RTL, macros compared at their pins (outside CI) | proved; undecided or timed out fails | proved in 288 s with 3 threads on the release 1.3 RTL (44bc523); 552 s with 4 threads on the RTL of 2b1bc4d, on a machine busy with tests; 318 s at 58a56f2; 865 s on the release 1.2 RTL, on a machine loaded by other work (262 s at release 1.1) | yes | `make lec` |
+| Synthesized netlist equal to the RTL, macros compared at their pins (outside CI) | proved; undecided or timed out fails | proved in 514 s with 2 threads on the release 1.3 RTL (44bc523); 322 s with 4 threads on the RTL of 2b1bc4d, on a machine busy with tests; 259 s at 58a56f2; 656 s on the release 1.2 RTL and 264 s at release 1.1 | yes | `make lec-synth` |
+| Register test, whole (dv/top/test_regs.cpp), on the synthesized netlist (outside CI) | pass | 1,655,340 cycles, no error, on the release 1.3 RTL (44bc523), in 24 minutes with its build; the same on the RTL of 2b1bc4d and at 58a56f2; 1,649,433 cycles, no error, on the release 1.2 RTL, in 52 minutes with its build | yes | `make gatelevel-regs GL_REGS_TEST=dv/top/test_regs.cpp` |
+| Register test without its counter phase on the routed and the synthesized netlist (outside CI) | pass | 22,797 cycles, no error, on each netlist of the release 1.3 RTL (44bc523), of 2b1bc4d and of 58a56f2 (the unaligned address and strobed `RING_FREE` phases included); 19,247 cycles, no error, on both netlists of the release 1.2 RTL | yes | `make gatelevel-regs GL_NETLIST=<routed netlist>`, `make gatelevel-regs` |
+| Synthesized and routed netlist from unknown state, four-state: PREADY, PSLVERR, AWVALID, WVALID, BREADY and IRQ (outside CI) | known in reset and after it | known from the first clock edge in reset and for 200 cycles after it, on both netlists of the release 1.3 RTL (44bc523), of 2b1bc4d, of 58a56f2 and of the release 1.2 RTL | yes | `make gatelevel-reset` |
 
 ### Erasure decoding
 
@@ -187,9 +180,13 @@ decoding).
 ### Interference canceller
 
 The float study's figures fix the canceller's settings, and the float
-model's own target at L1 is met. Of the RTL targets with cancellation
-enabled, only the accuracy with one antenna is measured so far (Verification
-document, sections Canceller float study and Canceller accuracy).
+model's own target at L1 is met with one antenna and with two. Every RTL
+target is measured with cancellation enabled on eight pairs at the full
+boundary rate, all outside CI, and each is met (Verification document,
+section Canceller float study and the sections from Canceller accuracy to
+Canceller load). Two of those runs fail on
+other checks, as the Known issues document describes. Acquisition, latency
+and load ran with one antenna only.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -198,6 +195,12 @@ document, sections Canceller float study and Canceller accuracy).
 | Float model's victim SER at L1 with cancellation, against no source, 27,760 symbols a side | at most 1.5 x | 1.14 x (+25 kHz), 1.12 x (-25 kHz) | `make float-canceller-study` (outside CI) |
 | Convergence with FAST 4 to within 1 dB of the floor | figure | 720 to 800 symbols at L1, about 1,350 at L1 + 8 dB | `make float-canceller-study` (outside CI) |
 | RTL victim SER at L1 with cancellation, one antenna, against the float model's, at least 2 x 10^4 symbols a side (outside CI) | at most 1.2 x | 1.13e-2 against 1.11e-2 (1.02 x, 29,835 symbols, +25 kHz), 1.05e-2 against 1.10e-2 (0.95 x, 25,194 symbols, -25 kHz) | `make test-backend_cancel_accuracy` |
+| L1 and float model's victim SER at L1 with cancellation, two antennas at 13.82 dB, against no source, 66,624 symbols a side | at most 1.5 x | L1 43.7 dB (+25 kHz) and 43.6 dB (-25 kHz); 1.19 x and 1.10 x | `make float-canceller-diversity` (outside CI) |
+| RTL victim SER at L1 with cancellation, two antennas, against the float model's, at least 2 x 10^4 symbols a side (outside CI) | at most 1.2 x | 1.15e-2 against 1.12e-2 (1.03 x, 25,857 symbols, +25 kHz), 1.09e-2 against 1.03e-2 (1.06 x, 23,868 symbols, -25 kHz) | `make test-backend_cancel_accuracy_diversity` |
+| Victim SER with its source silent since the enable and after a source frame has ended, cancellation on against off on the same samples, at least 2 x 10^4 symbols in each group (outside CI) | at most 1.1 x | one antenna 1.00 x in both groups; two antennas 1.05 x silent since the enable, 1.00 x after a source frame, 1.03 x in all | `make test-backend_cancel_silent_rate`, `make test-backend_cancel_silent_rate_diversity` |
+| Victim bursts acquired at 15 dB with the source at L1 and established, one antenna (outside CI) | at least 98 % of at least 500, and no frame with a failed check delivered as good in at least 500 noise-only windows | 98.24 % (503 of 512), 512 noise bursts and no record from them; part 2 delivers one codeword decoded to other data without a flag, so the run fails (Known issues) | `make test-backend_cancel_acquisition` |
+| Latency with eight pairs, 500 ns AXI response latency, one antenna (outside CI) | at most 720 cycles for one channel, 3,600 for all 16 ending together | one victim alone 582 cycles, with fifteen channels in mid-frame 580, all 16 ending on the same sample 2,001 from the first channel's end | `make test-backend_cancel_latency` |
+| Load with eight pairs, back-to-back frames on all 16 channels, AXI stalls up to 4 us, one antenna (outside CI) | no overflow, no lost frame | 250-byte frames 128 of 128, 2,000-byte frames 32 of 32, no overrun, no drop; the 250-byte run fails on five frame frequencies (Known issues) | `make test-backend_cancel_load`, `make test-backend_cancel_load_full` |
 | Float canceller against the bit-true one on one stream | within 30 dB of the leakage | 46 dB (two antennas) and 41 dB (one antenna) below the leakage, every exponent and step decision equal | `make test-model` |
 | Canceller unit against the bit-true model, every output | equal | 17 cases on two seeds, every output equal | `make test-canceller` |
 | Same victim streams with cancellation off and on, every record against the model | figure | payload symbols wrong 289 off, 8 on; the L1 + 10 dB victims lost off and received on | `make test-backend_cancel` |
