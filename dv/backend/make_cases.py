@@ -1862,6 +1862,12 @@ SCENARIO_BUILDERS = {
     "cancel_latency_all16": on_eight_pairs(scenario_latency_all16),
     "cancel_load": on_eight_pairs(scenario_load),
     "cancel_load_full": on_eight_pairs(scenario_load),
+    "cancel_acquisition_diversity": scenario_cancel_acquisition,
+    "cancel_latency_alone_diversity": scenario_cancel_latency_alone,
+    "cancel_latency_loaded_diversity": on_eight_pairs(scenario_latency_loaded),
+    "cancel_latency_all16_diversity": on_eight_pairs(scenario_latency_all16),
+    "cancel_load_diversity": on_eight_pairs(scenario_load),
+    "cancel_load_full_diversity": on_eight_pairs(scenario_load),
 }
 
 
