@@ -1822,13 +1822,32 @@ burst as acquired when a record carries its sent header, as in
 of them acquired, at least 500 noise bursts, and no codeword delivered as good
 with data that was not sent.
 
+``make test-backend_cancel_acquisition_diversity`` runs the same measurement
+with both antennas enabled on every channel, also outside CI. Its scenario
+``cancel_acquisition_diversity`` is ``cancel_acquisition`` with ``antennas=2``
+on the seeds 4201 to 4204. Every burst reaches antenna B as in
+``cancel_accuracy_diversity``, noise bursts and source frames included. The
+sources sit at the two-antenna L1 (43.7 and 43.6 dB above the two-antenna 1e-2
+point, section Canceller accuracy with two antennas), and the victims' bursts
+and noise bursts are sent at 15 dB per antenna, as in
+``backend_acquisition_diversity``. The parts are checked and summed as with
+one antenna.
+
 =========================================  ==========================  ==========================
 Figure                                     Source +25 kHz              Source -25 kHz
 =========================================  ==========================  ==========================
+**One antenna**
+-------------------------------------------------------------------------------------------------
 Victim bursts acquired                     255 of 256                  248 of 256
 Victim records with status bit 6           255                         248
 Noise bursts, records from them            256, none                   256, none
 Bit-true model, victim payload symbols     4.97e-2 (897 of 18,065)     5.12e-2 (913 of 17,836)
+**Two antennas**
+-------------------------------------------------------------------------------------------------
+Victim bursts acquired                     253 of 256                  255 of 256
+Victim records with status bit 6           253                         255
+Noise bursts, records from them            256, none                   256, none
+Bit-true model, victim payload symbols     3.78e-3 (68 of 17,999)      4.31e-3 (79 of 18,310)
 =========================================  ==========================  ==========================
 
 =====  ======  ========  ==============  ==============  ======
@@ -1836,10 +1855,18 @@ Part   Seed    Acquired  Records with    Good with       Result
                          failed          wrong data
                          codewords
 =====  ======  ========  ==============  ==============  ======
+**One antenna**
+---------------------------------------------------------------
 0      4191    127       51              0               passed
 1      4192    125       49              0               passed
 2      4193    125       49              1               failed
 3      4194    126       43              0               passed
+**Two antennas**
+---------------------------------------------------------------
+0      4201    127       0               0               passed
+1      4202    128       0               0               passed
+2      4203    126       0               0               passed
+3      4204    127       0               0               passed
 =====  ======  ========  ==============  ==============  ======
 
 The parts acquired 503 of 512 bursts (98.24 %), which meets the 98 % target,
@@ -1858,6 +1885,17 @@ lost bursts were on the victims whose sources lie 25 kHz below (channels 3, 7,
 nine bursts there, four of them the same bursts, so the side of the source
 does not explain it. We did not trace the lost bursts.
 
+The two-antenna run passed. Its parts acquired 508 of 512 bursts (99.22 %),
+and the four lost bursts (channels 0, 3, 8 and 12) started no burst in the RTL
+or in the bit-true model. No codeword failed, none was delivered as good with
+other data, and no noise burst gave a record. All 32 source frames gave a
+record within 2.8 Hz of their sent offset, and the victims' frame frequencies
+were at most 39.3 Hz off (not checked). Every record equalled the bit-true
+model's. The two branches give the victims about 3 dB more than one antenna
+at the same Es/N0, so their error rates do not compare with the one-antenna
+run, and we cannot tell from 512 bursts whether the undetected decoder error
+of its part 2 would occur here too.
+
 ``make test-backend_cancel_acquisition_no_source`` is the reference. It runs
 the same four parts with the sources' frames left out (``make_cases.py
 --without-sources``, which keeps every other sample as it was) and every
@@ -1865,19 +1903,20 @@ the same four parts with the sources' frames left out (``make_cases.py
 interference, and it checks their frame frequencies as those of plain frames
 (±80 Hz at 15 dB). It passed:
 
-==================================  ======================  ======================
-Figure                              Sources at L1,          No source
-                                    cancellation on
-==================================  ======================  ======================
-Victim bursts acquired              503 of 512 (98.24 %)    503 of 512 (98.24 %)
-Records with failed codewords       192 (38 %)              127 (25 %)
-Codewords good with wrong data      1                       0
-Noise bursts, records from them     512, none               512, none
-Worst frame frequency error         64.6 Hz, not checked    59.9 Hz
-Bit-true model, victim payload      5.04e-2 (1,810 of       3.66e-2 (1,306 of
-symbols                             35,901)                 35,715)
-Processor seconds, wall clock       1,058 s, 31 minutes     1,008 s, 8 minutes
-==================================  ======================  ======================
+==================================  ======================  ======================  ======================
+Figure                              Sources at L1,          No source               Two antennas, sources
+                                    cancellation on                                 at the two-antenna L1,
+                                                                                    cancellation on
+==================================  ======================  ======================  ======================
+Victim bursts acquired              503 of 512 (98.24 %)    503 of 512 (98.24 %)    508 of 512 (99.22 %)
+Records with failed codewords       192 (38 %)              127 (25 %)              0
+Codewords good with wrong data      1                       0                       0
+Noise bursts, records from them     512, none               512, none               512, none
+Worst frame frequency error         64.6 Hz, not checked    59.9 Hz                 39.3 Hz, not checked
+Bit-true model, victim payload      5.04e-2 (1,810 of       3.66e-2 (1,306 of       4.05e-3 (147 of
+symbols                             35,901)                 35,715)                 36,309)
+Processor seconds, wall clock       1,058 s, 31 minutes     1,008 s, 8 minutes      1,115 s, 9 minutes
+==================================  ======================  ======================  ======================
 
 With its source at L1 and cancellation on, a victim thus loses no more bursts
 than without a source, while 1.5 times as many of its codewords fail. The
@@ -1891,10 +1930,11 @@ part rule writes no record file. Part 0 run again with every
 same case, 251 processor seconds) started a burst on 121 of the 128 bursts,
 acquired 81 (63.3 %), and 72 of those carried failed codewords.
 
-The four parts simulate 50.5 million cycles. The processor seconds are the
-user and system time of the make target, case generation included. The run
-with sources had two parts at a time under a load of about 20, the reference
-three at a time under a load of about 8.
+The four parts simulate 50.5 million cycles, and the four two-antenna parts
+49.5 million. The processor seconds are the user and system time of the make
+target, case generation included. The run with sources had two parts at a
+time under a load of about 20, the reference three at a time under a load of
+about 8, and the two-antenna run two at a time under a load of about 5.
 
 Canceller latency
 -----------------
@@ -1934,12 +1974,22 @@ does not change the measure, whose span begins behind the canceller.
 ===============================================  ====================  ==========================================  ====
 Target (case)                                    Requirement           Measured                                    Met
 ===============================================  ====================  ==========================================  ====
+**One antenna**
+-----------------------------------------------------------------------------------------------------------------------
 Latency, one victim alone with its source        at most 720 cycles    582 cycles (481, 580 and 582 for 1, 249     yes
 (``cancel_latency_alone``)                                             and 498 bytes at every timing phase)
 Latency, one victim with fifteen channels in     at most 720 cycles    580 cycles at all 8 timing phases           yes
 mid-frame (``cancel_latency_loaded``)
 Latency, all 16 channels ending in the same      at most 3,600 cycles  1,401 cycles (2,001 from the first          yes
 symbol (``cancel_latency_all16``)                                      channel's end)
+**Two antennas**
+-----------------------------------------------------------------------------------------------------------------------
+Latency, one victim alone with its source        at most 720 cycles    582 cycles for the three 498-byte frames    no
+(``cancel_latency_alone_diversity``)                                   with a record, 9 of the 12 frames lost
+Latency, one victim with fifteen channels in     at most 720 cycles    580 cycles at all 8 timing phases           yes
+mid-frame (``cancel_latency_loaded_diversity``)
+Latency, all 16 channels ending in the same      at most 3,600 cycles  1,401 cycles (2,001 from the first          yes
+symbol (``cancel_latency_all16_diversity``)                            channel's end)
 ===============================================  ====================  ==========================================  ====
 
 These are the figures of the release runs of ``latency_realtime`` (582),
@@ -1951,6 +2001,36 @@ target, case generation included) and 23 minutes on the wall clock under a
 load of about 8. An earlier run of the target, before it ran
 ``cancel_latency_alone``, gave the same latencies for the other two cases.
 
+``make test-backend_cancel_latency_diversity`` runs the three cases with both
+antennas enabled on every channel, outside CI. Its scenarios are those above
+with ``antennas=2`` and seeds of their own (4205 to 4207), the sources at the
+two-antenna L1 and the victims at 30 dB per antenna, as in
+``backend_latency_diversity`` and ``backend_latency_loaded_diversity``. The
+loaded and all16 cases passed with the latencies of one antenna. The fifteen
+loaded channels' own records came within 641 cycles, and every record of the
+three cases equalled the bit-true model's. The three cases simulate the same
+cycles as with one antenna and took 1,375 processor seconds together and 23
+minutes on the wall clock under a load of about 5.
+
+``cancel_latency_alone_diversity`` fails. Victim 0 gave no record for any of
+the nine frames (1, 249 and 498 bytes) inside the first source frame, and a
+record for each of the three inside the second. Every record and every
+channel's count of burst starts equalled the bit-true model's, so the model
+loses the same frames. A traced run of the first 3 million cycles showed a
+burst start on victim 0 about 32 symbols after its source's first symbol, on
+the leakage alone before any victim frame, three CRC failures, and then no
+burst start on victim 0 for the five victim frames of the trace.
+The first source frame starts 40 symbols after the enable, so it meets
+floors that still remember the zeros of the victim's first 48 periods (Known
+issues document, Victim floors after an enable). The one-antenna case, traced
+the same way, showed no burst start on the leakage and one on each victim
+frame. The same two-antenna case with ``NOISE_SHIFT`` 4 written into its
+settings by hand, so that the floors forget the zeros sooner, started a burst
+on each of the five victim frames and locked on each, and so did the case
+with every ``CANCEL_CTRL.ENABLE`` clear (``+cancel=0``). The four traced runs
+(``+trace=1 +stop=3000000``) took 64, 60, 52 and 66 processor seconds. We did
+not trace the cause further.
+
 Canceller load
 --------------
 
@@ -1961,17 +2041,26 @@ sources, rings of 1, 2, 4 and 8 slots, and each AXI channel stalled at random
 for up to 1,440 cycles (4 us). ``make test-backend_cancel_load_full`` sends
 two frames of 2,000 bytes per channel in the same way. Every frame must give
 a complete record, equal to the bit-true model's and to the data sent, with
-no overrun and no ring-full drop.
+no overrun and no ring-full drop. ``make test-backend_cancel_load_diversity``
+and ``make test-backend_cancel_load_full_diversity`` run the same loads with
+both antennas enabled on every channel, also outside CI. Their scenarios are
+those above with ``antennas=2`` and seeds of their own (4208 and 4209), the
+sources at the two-antenna L1 and the victims at 30 dB per antenna, as in
+``backend_load_diversity``.
 
-====================================  ====================  ====================  ====================
-Figure                                Required              250-byte frames       2,000-byte frames
-====================================  ====================  ====================  ====================
-Frames delivered complete             every frame           128 of 128            32 of 32
-Overruns, ring-full drops             none                  0, 0                  0, 0
-Longest frame end to header           at most 19,480        3,243 cycles          1,813 cycles
+====================================  ====================  ==============  ==============  ==============  ==============
+Figure                                Required              250-byte        2,000-byte      250-byte        2,000-byte
+                                                            frames          frames          frames, two     frames, two
+                                                                                            antennas        antennas
+====================================  ====================  ==============  ==============  ==============  ==============
+Frames delivered complete             every frame           128 of 128      32 of 32        128 of 128      32 of 32
+Overruns, ring-full drops             none                  0, 0            0, 0            0, 0            0, 0
+Longest frame end to header           at most 19,480        3,243 cycles    1,813 cycles    3,227 cycles    2,899 cycles
 response                              (the bench's bound)
-Run                                                         fails                 passes
-====================================  ====================  ====================  ====================
+Source records beyond ±15 Hz          none                  5 of 64         0 of 16         11 of 64        1 of 16
+Run                                                         fails           passes          fails           fails
+Processor seconds                                           317             581             326             565
+====================================  ====================  ==============  ==============  ==============  ==============
 
 The load target is met with both frame sizes, but the 250-byte run fails on
 the frame frequency of five source records, 31 to 100 Hz off the sent offset
@@ -1988,11 +2077,26 @@ a burst on all 128 frames and stayed within 3.3 Hz. The cause was not traced
 further. The victims' frames of both sizes stayed within 12.5 Hz, and so did
 the sources' frames of the 2,000-byte run, of which one started no burst.
 
-The 250-byte and 2,000-byte runs simulate 15.4 and 28.6 million cycles and
-took 317 and 581 processor seconds (user and system time of their make
-targets, case generation included), side by side on the shared machine under
-a load of about 3. None of the three measurements was run with two antennas or
-with erasure decoding enabled.
+With two antennas both runs meet the load target and both fail in the same
+way, on the frame frequency of source records at 57.4 and 57.5 dB. The
+250-byte run has 11 such records, 19.8 to 102.6 Hz off. The same case run
+again with the burst starts traced (330 processor seconds) showed that 28 of
+its 64 source frames started no burst, and the 11 records are among them. The
+2,000-byte run has one, 58.5 Hz off, from the second frame of source channel
+2. A trace of its first 15 million cycles (316 processor seconds) showed that
+5 of the 8 second source frames started no burst, that one among them. Every
+record of both runs equalled the bit-true model's, and the victims' frames
+stayed within 8.6 Hz. The failure is thus that of the one-antenna run: some
+of the source frames found in the running stream fall outside ±15 Hz, and
+with two antennas more of them do (11 of 28 against 5 of 16 in the 250-byte
+runs).
+
+The 250-byte and 2,000-byte runs simulate 15.4 and 28.6 million cycles with
+one antenna or two. With one antenna they took 317 and 581 processor seconds
+(user and system time of their make targets, case generation included), side
+by side on the shared machine under a load of about 3. With two antennas they
+took 326 and 565, side by side under a load of about 5. None of the three
+canceller measurements was run with erasure decoding enabled.
 
 Cost of the back-end tests
 --------------------------
