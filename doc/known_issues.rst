@@ -90,6 +90,21 @@ leakage raises the victims' symbol error rate at 15 dB by 1.34 and 1.42 times
 in the bit-true model, and failed codewords raise the chance of such an
 error.
 
+``make test-backend_cancel_latency_diversity``, the latency on eight pairs
+with both antennas outside CI, meets the latency bounds on every record but
+fails because victim 0 of ``cancel_latency_alone_diversity`` gives no record
+for the nine frames inside the first source frame, which starts 40 symbols
+after the enable (the first victim frame 100 symbols after the source's
+start, the last about 3,500). The bit-true model loses the same frames. A
+traced run showed a burst start on the leakage alone about 32 symbols after
+the source's start and then no burst start on the victim frames. With
+``NOISE_SHIFT`` 4, or with cancellation off, every frame started a burst and
+locked, and the one-antenna twin receives every frame. This points to the
+victim floors that remember the zeros after the enable (below, Victim floors
+after an enable), but the cause was not traced further. A victim whose
+frames follow its enable and its source's start this closely is not
+protected.
+
 ``make test-backend_cancel_load``, the load with 250-byte frames on eight
 pairs outside CI, meets the load target (128 of 128 frames, no overrun, no
 drop) but fails on the frame frequency of five source records, 31 to 100 Hz
@@ -102,6 +117,11 @@ frames all start a burst, stays within 3.3 Hz at the same level. The cause
 was not traced, so the frame frequency of a frame found in the running
 stream close behind another has no known bound (Design specification,
 section Frame frequency).
+The two-antenna twins fail in the same way, with 11 source records 19.8 to
+102.6 Hz off in the 250-byte run and one 58.5 Hz off in the 2,000-byte run,
+all among the frames found in the running stream, while the load target is
+met in both (``make test-backend_cancel_load_diversity``, ``make
+test-backend_cancel_load_full_diversity``).
 
 Weaknesses found by tests, reviews and reasoning
 ================================================
@@ -350,10 +370,11 @@ Interference canceller
 The adjacent-channel interference canceller is built in every unit it
 touches, both models and the tests, and release 1.3 carries it. Every
 statistical target was measured with cancellation enabled on eight pairs,
-outside CI, and each is met (README, Measured results). Acquisition, latency
-and load ran with one antenna only, and none of the canceller's runs had
-erasure decoding enabled. The acquisition and the 250-byte load runs fail on
-other checks, as the first section says. Its eight fault-table rows are run
+outside CI, with one antenna and with two, and each is met (README,
+Measured results), apart from the nine victim frames that the two-antenna
+latency run loses. None of the canceller's runs had erasure decoding
+enabled. Several of these runs fail on other checks, as the first section
+says. Its eight fault-table rows are run
 (six killed, M57 proved equivalent, M53 waived). These limits come
 from its design (Design specification, section Adjacent-channel
 interference canceller):
@@ -415,8 +436,11 @@ interference canceller):
        off only some 38,000 samples after the enable. Until then noise peaks
        can start bursts (one more than with cancellation off in 37 with one
        antenna, five more in 42 with two) and the diversity weights can
-       differ. No frame was lost. Starting a victim's seed window 48 samples
-       later would mend it, and was not done.
+       differ. With a source that starts soon after the enable this loses
+       frames (first section, ``make
+       test-backend_cancel_latency_diversity``). Starting a victim's seed
+       window 48 samples later, so that it sees what a channel without the
+       delay sees, would mend it, and was not done.
    * - Noise symbols of a silent source
      - After a source frame ends, the source's squelch can open on noise, which
        makes its noise symbols present, so the victim gets their leakage
