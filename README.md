@@ -96,21 +96,23 @@ Every statistical target is measured in five modes: one antenna and both
 antennas, each with erasure decoding off (in `make test`, except the
 2,000-byte loads) and with it enabled at the recommended setting, THRESHOLD 2
 and MAX 4 (the rows marked "with erasure decoding", all outside CI), and with
-cancellation on eight victim and source pairs (section Interference
-canceller below, outside CI, the accuracy and the silent source with one and
-two antennas, acquisition, latency and load with one). The 4,096-burst
+cancellation on eight victim and source pairs with one antenna and with two
+(section Interference canceller below, outside CI). The 4,096-burst
 acquisition ran with one antenna in both erasure modes. The tables below give
 each figure with the make target that measured it.
 
 The Known issues document lists every miss and weakness. At this release
-three runs outside CI fail, although the targets they measure are met. The
-4,096-burst acquisition and the canceller's acquisition each have parts that
-deliver one codeword decoded to other data without a flag, with every record
-equal to the bit-true model's. The canceller's load with 250-byte frames
-reports a frame frequency 31 to 100 Hz off in five frames that were found in
-the running stream at 56.6 dB. The CI time aim on 2 cores is missed (Known
-issues document). None of these is a known data
-corruption or hang of the block. Two limits come from the frame format
+several runs outside CI fail, although the targets they measure are met. The
+4,096-burst acquisition and the canceller's one-antenna acquisition each have
+parts that deliver one codeword decoded to other data without a flag, with
+every record equal to the bit-true model's. The canceller's loads report
+frame frequencies up to 103 Hz off in frames that were found in the running
+stream close behind another at about 57 dB. With two antennas a victim whose
+frames follow its enable and its source's start closely can lose them, and
+its noise floors, which still remember the zeros of its delay line, are the
+likely cause (nine of twelve frames in the canceller's two-antenna latency
+run). The CI time aim on 2 cores is missed (Known issues document). None of
+these is a known data corruption or hang of the block. Two limits come from the frame format
 itself: a Reed-Solomon decoder cannot flag a word that lies within three
 bytes of another codeword, and a false header passes its CRC with a
 probability of 2^-16.
@@ -182,11 +184,10 @@ decoding).
 The float study's figures fix the canceller's settings, and the float
 model's own target at L1 is met with one antenna and with two. Every RTL
 target is measured with cancellation enabled on eight pairs at the full
-boundary rate, all outside CI, and each is met (Verification document,
-section Canceller float study and the sections from Canceller accuracy to
-Canceller load). Two of those runs fail on
-other checks, as the Known issues document describes. Acquisition, latency
-and load ran with one antenna only.
+boundary rate, all outside CI, with one antenna and with two, and each is
+met (Verification document, section Canceller float study and the sections
+from Canceller accuracy to Canceller load). Several of those runs fail on
+other checks, as the Known issues document describes.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -198,9 +199,9 @@ and load ran with one antenna only.
 | L1 and float model's victim SER at L1 with cancellation, two antennas at 13.82 dB, against no source, 66,624 symbols a side | at most 1.5 x | L1 43.7 dB (+25 kHz) and 43.6 dB (-25 kHz); 1.19 x and 1.10 x | `make float-canceller-diversity` (outside CI) |
 | RTL victim SER at L1 with cancellation, two antennas, against the float model's, at least 2 x 10^4 symbols a side (outside CI) | at most 1.2 x | 1.15e-2 against 1.12e-2 (1.03 x, 25,857 symbols, +25 kHz), 1.09e-2 against 1.03e-2 (1.06 x, 23,868 symbols, -25 kHz) | `make test-backend_cancel_accuracy_diversity` |
 | Victim SER with its source silent since the enable and after a source frame has ended, cancellation on against off on the same samples, at least 2 x 10^4 symbols in each group (outside CI) | at most 1.1 x | one antenna 1.00 x in both groups; two antennas 1.05 x silent since the enable, 1.00 x after a source frame, 1.03 x in all | `make test-backend_cancel_silent_rate`, `make test-backend_cancel_silent_rate_diversity` |
-| Victim bursts acquired at 15 dB with the source at L1 and established, one antenna (outside CI) | at least 98 % of at least 500, and no frame with a failed check delivered as good in at least 500 noise-only windows | 98.24 % (503 of 512), 512 noise bursts and no record from them; part 2 delivers one codeword decoded to other data without a flag, so the run fails (Known issues) | `make test-backend_cancel_acquisition` |
-| Latency with eight pairs, 500 ns AXI response latency, one antenna (outside CI) | at most 720 cycles for one channel, 3,600 for all 16 ending together | one victim alone 582 cycles, with fifteen channels in mid-frame 580, all 16 ending on the same sample 2,001 from the first channel's end | `make test-backend_cancel_latency` |
-| Load with eight pairs, back-to-back frames on all 16 channels, AXI stalls up to 4 us, one antenna (outside CI) | no overflow, no lost frame | 250-byte frames 128 of 128, 2,000-byte frames 32 of 32, no overrun, no drop; the 250-byte run fails on five frame frequencies (Known issues) | `make test-backend_cancel_load`, `make test-backend_cancel_load_full` |
+| Victim bursts acquired at 15 dB with the source at L1 and established (outside CI) | at least 98 % of at least 500, and no frame with a failed check delivered as good in at least 500 noise-only windows | one antenna 98.24 % (503 of 512), two antennas 99.22 % (508 of 512), 512 noise bursts each and no record from them; with one antenna part 2 delivers one codeword decoded to other data without a flag, so that run fails (Known issues) | `make test-backend_cancel_acquisition`, `make test-backend_cancel_acquisition_diversity` |
+| Latency with eight pairs, 500 ns AXI response latency (outside CI) | at most 720 cycles for one channel, 3,600 for all 16 ending together | with one antenna and with two: one victim alone 582 cycles, with fifteen channels in mid-frame 580, all 16 ending on the same sample 2,001 from the first channel's end; with two antennas the lone victim loses 9 of its 12 frames, so that run fails (Known issues) | `make test-backend_cancel_latency`, `make test-backend_cancel_latency_diversity` |
+| Load with eight pairs, back-to-back frames on all 16 channels, AXI stalls up to 4 us (outside CI) | no overflow, no lost frame | with one antenna and with two: 250-byte frames 128 of 128, 2,000-byte frames 32 of 32, no overrun, no drop; three of the four runs fail on frame frequencies of frames found in the running stream (Known issues) | `make test-backend_cancel_load`, `make test-backend_cancel_load_full`, `make test-backend_cancel_load_diversity`, `make test-backend_cancel_load_full_diversity` |
 | Float canceller against the bit-true one on one stream | within 30 dB of the leakage | 46 dB (two antennas) and 41 dB (one antenna) below the leakage, every exponent and step decision equal | `make test-model` |
 | Canceller unit against the bit-true model, every output | equal | 17 cases on two seeds, every output equal | `make test-canceller` |
 | Same victim streams with cancellation off and on, every record against the model | figure | payload symbols wrong 289 off, 8 on; the L1 + 10 dB victims lost off and received on | `make test-backend_cancel` |
