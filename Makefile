@@ -52,8 +52,8 @@ export CCACHE_BASEDIR ?= $(CURDIR)
 # Loops of more than eight iterations, such as those over the sixteen
 # channels, stay loops in these builds: the instrumented code is then about a
 # quarter smaller and simulates up to twice as fast, with the same points hit.
-# Plain builds keep the default and unroll them, except the back-end model
-# (dv/top/backend_common.mk).
+# Plain builds keep the default and unroll them, except the back-end and
+# end-to-end models (dv/top/backend_common.mk, dv/top/e2e.mk).
 VL_COVERAGE_FLAGS := --coverage-line --coverage-user --unroll-count 8
 
 # Test runner settings. A simulation runs on one core, so the runner keeps one

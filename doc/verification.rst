@@ -351,8 +351,21 @@ Scheduling
   and 343 after, with the same log, and the coverage data of
   ``backend_cancel`` and ``backend_erasure`` stayed the same. A fault
   planted in a copy of the delay line fired the assertion 32 times with and
-  without the file. The plain end-to-end model still unrolls its loops. It
-  was not measured whether it gains in the same way.
+  without the file.
+* The plain end-to-end model keeps its loops rolled as well, and both
+  end-to-end builds read ``dv/sim_settings.vlt`` (``E2E_VL_FLAGS`` in
+  ``dv/top/e2e.mk``). We built the plain model three ways, with the loops
+  unrolled as before, rolled, and rolled with the settings file, and ran
+  the simulation of ``make test-e2e_cancel`` (10,637,303 cycles) in the
+  three side by side on the shared machine. It took 464, 346 and 315
+  processor seconds, and the three logs are the same line for line.
+  ``e2e_diversity_weights`` and ``e2e_diversity_noisy`` printed the same
+  logs in the rolled model with the settings file as in the last CI run. The builds took 250, 212 and 211 processor
+  seconds with one build job. In the coverage build, which already kept its
+  loops rolled, the settings file made no difference: ``e2e_stall`` took
+  381 s without it and 389 s with it, with the same log and byte for byte
+  the same coverage file. It is read there too, so that both builds come
+  from one rule.
 
 Tests measured without coverage instrumentation
 -----------------------------------------------
@@ -982,7 +995,9 @@ coverage executable's code shrinks from 4.6 MB to 3.3 MB. With
 ``--unroll-count 2`` it shrinks to 3.0 MB, but the stretch took 18.9 s against
 18.5 s for ``--unroll-count 8`` run right after it, so eight stays. The plain models
 are the other way round: rolled loops made them slower (table below), so they
-keep Verilator's default.
+kept Verilator's default. With the canceller this no longer holds, and the
+plain back-end and end-to-end models now keep their loops rolled too
+(Scheduling above).
 
 The other settings:
 
@@ -1007,7 +1022,8 @@ The other settings:
   ``-fprofile-use`` were not measured.
 
 ``--unroll-count 8`` is now in ``VL_COVERAGE_FLAGS``, so every coverage
-build has it and no plain build does. It was measured on the coverage builds
+build has it. Of the plain builds only the back-end and end-to-end models
+have it. It was measured on the coverage builds
 of ``lrx_top`` and of the back-end model, and the other coverage builds (the
 chain, front-end and unit models) took it on the strength of those results;
 their coverage is compared in the whole runs under Runs on eight and two

@@ -4,13 +4,18 @@ TESTS += e2e
 
 # Every case runs for a million cycles or more, so the model's per-cycle code is
 # compiled at -O2 in both builds (a later OPT_FAST overrides the one in VL_FLAGS)
-E2E_VL_FLAGS := $(VL_FLAGS) -MAKEFLAGS OPT_FAST=-O2
+#
+# The plain model keeps the loops over the sixteen channels rolled, as the
+# coverage build does. Unrolled, its code no longer fits a core's second-level
+# cache with the canceller, and it ran e2e_cancel about a third slower. Both
+# builds read dv/sim_settings.vlt.
+E2E_VL_FLAGS := $(VL_FLAGS) -MAKEFLAGS OPT_FAST=-O2 $(if $(findstring --coverage,$(VL_FLAGS)),,--unroll-count 8)
 
 # One model per set of simulator flags, so a coverage build never reuses a plain one
 E2E_SIM_DIR := build/e2e_sim/$(shell echo '$(E2E_VL_FLAGS)' | md5sum | cut -c1-8)
 E2E_SIM := $(E2E_SIM_DIR)/sim
 E2E_DEPS := $(wildcard dv/top/*.cpp dv/top/*.h dv/model/*.cpp dv/model/*.h sw/*.h) rtl/lrx_top.f \
-  rtl/sim_macros.f $(wildcard rtl/*/*.sv)
+  rtl/sim_macros.f dv/sim_settings.vlt $(wildcard rtl/*/*.sv)
 
 .PHONY: e2e-sim
 
@@ -19,7 +24,7 @@ e2e-sim:
 	@flock $(E2E_SIM_DIR)/.lock $(MAKE) --no-print-directory $(E2E_SIM)
 
 $(E2E_SIM): $(E2E_DEPS)
-	$(VERILATOR) $(E2E_VL_FLAGS) $(TOP_HARNESS_FLAGS) -CFLAGS -I$(CURDIR)/dv/model $(TOP_HARNESS_SOURCES) \
+	$(VERILATOR) $(E2E_VL_FLAGS) dv/sim_settings.vlt $(TOP_HARNESS_FLAGS) -CFLAGS -I$(CURDIR)/dv/model $(TOP_HARNESS_SOURCES) \
 	  $(filter-out %_main.cpp,$(wildcard $(CURDIR)/dv/model/*.cpp)) $(CURDIR)/dv/top/case_file.cpp \
 	  $(CURDIR)/dv/top/test_e2e.cpp --Mdir $(E2E_SIM_DIR) -o sim
 
