@@ -468,6 +468,19 @@ branches and all 27 cover points). They are the same. It took 131 processor
 seconds in the plain build after ``make e2e-sim``, against 314 in the
 coverage build in the last CI run.
 
+``e2e_reset_pulse``, ``e2e_gap_in_frame`` and ``e2e_late_end`` run in the
+plain build as well, with no coverage instance. We merged the coverage files
+of a ``.ci/run`` at 52dfe40 (the tests and RTL of this change) without their
+three files and compared the result with the whole run's. The same 11,859
+points of every hierarchy are hit, the summary is the same (5,310 of 5,350
+lines, 25,079 of 26,095 branches) and every cover point is hit, and only the
+counts differ. The three took 314, 245 and 312 processor seconds in the
+coverage build in that run. ``e2e_rise_at_lock`` stays in the coverage
+build, because without it the ``lrx_top`` hierarchy loses the cover points
+``cover_rise_at_open`` and ``cover_wait_for_header`` of the burst detector,
+which the summary counts as three branches. Without ``e2e_stall``, ``e2e``, ``e2e_erasure`` or
+``regs`` branches or lines are lost too.
+
 The other fe tests and the chain tests stay in the coverage build, although
 most of them add nothing to the merged coverage either. The same comparison
 gives the whole run's summary without six of the seven fe tests and without
