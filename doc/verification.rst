@@ -360,12 +360,19 @@ Scheduling
   three side by side on the shared machine. It took 464, 346 and 315
   processor seconds, and the three logs are the same line for line.
   ``e2e_diversity_weights`` and ``e2e_diversity_noisy`` printed the same
-  logs in the rolled model with the settings file as in the last CI run. The builds took 250, 212 and 211 processor
-  seconds with one build job. In the coverage build, which already kept its
-  loops rolled, the settings file made no difference: ``e2e_stall`` took
-  381 s without it and 389 s with it, with the same log and byte for byte
-  the same coverage file. It is read there too, so that both builds come
-  from one rule.
+  logs in the rolled model with the settings file as in the last CI run.
+  The builds took 250, 212 and 211 processor seconds with one build job. In
+  the coverage build, which already kept its loops rolled, the settings
+  file made no difference: ``e2e_stall`` took 381 s without it and 389 s
+  with it, with the same log and byte for byte the same coverage file. It
+  is read there too, so that both builds come from one rule.
+* Both builds of the canceller unit test read ``dv/sim_settings.vlt`` too.
+  Eight of its cases on both seeds (16 runs of the plain model, one after
+  the other and each build in turn) took 122.9 processor seconds without
+  the file and 108.8 with it, with the same logs. Rolling the loops as well
+  gave 108.8 again, so the unit's plain build keeps the default. In the
+  coverage build five cases gave the same logs and byte for byte the same
+  coverage files with and without the file, in the same time.
 
 Tests measured without coverage instrumentation
 -----------------------------------------------

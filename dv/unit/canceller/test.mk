@@ -21,7 +21,7 @@ CANCELLER_COVER_CASES := $(CANCELLER_CASES)
 # $(call canceller_build,<folder>)
 define canceller_build
 	@mkdir -p $(1)
-	$(VERILATOR) $(VL_FLAGS) --cc --exe --build --top-module lrx_canceller \
+	$(VERILATOR) $(VL_FLAGS) --cc --exe --build --top-module lrx_canceller dv/sim_settings.vlt \
 	  $(CANCELLER_SOURCES) $(CANCELLER_CHECKS) dv/unit/canceller/tb_canceller.cpp $(CANCELLER_MODEL) \
 	  -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/dv/unit/canceller" --Mdir $(1) -o sim
 endef
