@@ -466,6 +466,16 @@ that it stays near 300 processor seconds. No instrumented end-to-end run
 reaches the canceller's lanes, so their coverage must come from the
 canceller's own tests.
 
+``canceller`` runs its 17 cases on two seeds in the plain build, and its
+coverage instance ``cover-canceller`` ran every case once more on seed 1 in
+the coverage build. The instance now runs four of them, ``shared``,
+``source_return``, ``random`` and ``retune``. In the coverage files of a
+``.ci/run`` at 52dfe40 these four hit all 485 points that the 17 hit
+(``shared`` alone 477), and the whole run's data merged without the other
+13 files hits the same 11,859 points with the same summary and every cover
+point. The 13 runs took about 6 processor seconds each in the coverage
+build.
+
 ``fe_timestamp_records`` runs in the plain build with no coverage instance.
 It links the plain end-to-end model, which the two-antenna cases build
 anyway. We merged the coverage files of the last CI run without its file and

@@ -13,10 +13,11 @@ CANCELLER_CASES := random slips replay silent headroom saturation shared own_sou
 CANCELLER_SEEDS := 1 2
 
 # In make test COVERAGE=1 every case runs in the plain build, and
-# cover-canceller runs every case once more, on one seed, in the coverage build
+# cover-canceller runs the four cases that hit every coverage point of the
+# seventeen once more, on one seed, in the coverage build
 UNINSTRUMENTED_TESTS += canceller
 COVER_INSTANCES += canceller
-CANCELLER_COVER_CASES := $(CANCELLER_CASES)
+CANCELLER_COVER_CASES := shared source_return random retune
 
 # $(call canceller_build,<folder>)
 define canceller_build
