@@ -373,6 +373,37 @@ Scheduling
   gave 108.8 again, so the unit's plain build keeps the default. In the
   coverage build five cases gave the same logs and byte for byte the same
   coverage files with and without the file, in the same time.
+* The plain back-end model is compiled with profile feedback
+  (``dv/top/backend_common.mk``). Its rule builds the model with
+  ``-fprofile-generate``, runs the first ``BACKEND_PROFILE_CYCLES``
+  (1,000,000) cycles of the ``accuracy`` case and builds the model again
+  with ``-fprofile-use`` from the profile of that run, which fails the build
+  if the run does not reach its stop. The profile changes only how the
+  compiler lays out and optimizes the code. We ran the first 3,000,000
+  cycles of four measurement cases in the model built as before, in the
+  model built by the new rule and in one trained on three other cases as
+  well, the three side by side (user seconds):
+
+  ====================  ==========  ==================  =====================
+  Case                  Before      Profile of          Profile of
+                                    ``accuracy``        four cases
+  ====================  ==========  ==================  =====================
+  ``latency_loaded``    58.9        54.4                56.9
+  ``latency_realtime``  82.7        74.0                72.7
+  ``load``              64.8        58.6                62.5
+  ``acquisition``       58.7        52.4                54.9
+  ====================  ==========  ==================  =====================
+
+  The logs of each case are the same in all three models, and ``make
+  test-backend_accuracy`` and ``make test-backend_accuracy_diversity``
+  printed the same logs in the new model as in the last CI run. Shorter
+  pairs of 1,000,000 cycles scattered from 5 % more to 18 % less, so we take
+  the gain as about a tenth.
+  The training on four cases gained no more and stays out. The rule takes
+  171 processor seconds without the compile cache, both builds and the
+  profile run included, against 71 for the single build before, on the
+  quiet machine. The plain measurements simulate for about 4,000 processor
+  seconds, so the rule saves about 300 net.
 
 Tests measured without coverage instrumentation
 -----------------------------------------------
@@ -1048,8 +1079,9 @@ The other settings:
   as measured above). It stays, because ``make coverage-check`` requires the
   cover points.
 * ``OPT_FAST=-Os`` makes the models smaller but much slower, and ``-O3`` was
-  no faster than ``-O2``. ``--output-split``, ``--output-split-cfuncs`` and
-  ``-fprofile-use`` were not measured.
+  no faster than ``-O2``. ``--output-split`` and ``--output-split-cfuncs``
+  were not measured. Profile feedback (``-fprofile-use``) was measured
+  later on the plain back-end model and is used there (Scheduling).
 
 ``--unroll-count 8`` is now in ``VL_COVERAGE_FLAGS``, so every coverage
 build has it. Of the plain builds only the back-end and end-to-end models

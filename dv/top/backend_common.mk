@@ -42,10 +42,35 @@ backend-sim:
 	@mkdir -p $(BACKEND_SIM_DIR)
 	@flock $(BACKEND_SIM_DIR)/.lock $(MAKE) --no-print-directory $(BACKEND_SIM)
 
+# $(call backend_build,<more Verilator options>)
+backend_build = $(VERILATOR) $(BACKEND_VL_FLAGS) --cc --exe --build --top-module tb_lrx_backend_wrap \
+  dv/sim_settings.vlt -F rtl/lrx_backend.f -F rtl/sim_macros.f dv/backend/tb_lrx_backend_wrap.sv \
+  $(BACKEND_HARNESS) -CFLAGS -I$(CURDIR)/dv/backend --Mdir $(BACKEND_SIM_DIR) $(1)
+
+# The plain model is compiled with profile feedback. A first build with
+# -fprofile-generate runs the first BACKEND_PROFILE_CYCLES cycles of the
+# accuracy case, and the model is then compiled again from the profile that
+# run wrote, which makes the measurements about a tenth faster. The objects
+# are removed between the builds, because make would keep them, and so is an
+# old profile, which the compiler would refuse for changed sources.
+BACKEND_PROFILE_CYCLES ?= 1000000
+BACKEND_PROFILE := $(BACKEND_SIM_DIR)/profile
+BACKEND_PROFILE_RUN_ARGS := $(filter-out +verilator+coverage+file+%,$(VL_RUN_ARGS))
+
 $(BACKEND_SIM): $(BACKEND_DEPS)
-	$(VERILATOR) $(BACKEND_VL_FLAGS) --cc --exe --build --top-module tb_lrx_backend_wrap \
-	  dv/sim_settings.vlt -F rtl/lrx_backend.f -F rtl/sim_macros.f dv/backend/tb_lrx_backend_wrap.sv \
-	  $(BACKEND_HARNESS) -CFLAGS -I$(CURDIR)/dv/backend --Mdir $(BACKEND_SIM_DIR) -o sim
+ifneq ($(findstring --coverage,$(BACKEND_VL_FLAGS)),)
+	$(call backend_build,-o sim)
+else
+	rm -rf $(BACKEND_SIM_DIR)/*.gcda $(BACKEND_SIM_DIR)/*.o $(BACKEND_SIM_DIR)/*.gch $(BACKEND_SIM_DIR)/*.a
+	$(call backend_build,-CFLAGS -fprofile-generate -LDFLAGS -fprofile-generate -o profile)
+	$(BACKEND_CASES) accuracy --out $(BACKEND_PROFILE)_case
+	$(BACKEND_PROFILE) $(BACKEND_PROFILE_RUN_ARGS) +stop=$(BACKEND_PROFILE_CYCLES) +case=$(BACKEND_PROFILE)_case \
+	  > $(BACKEND_PROFILE).log 2>&1 || true
+	@grep -q "^stopped at cycle $(BACKEND_PROFILE_CYCLES) as asked" $(BACKEND_PROFILE).log \
+	  || { cat $(BACKEND_PROFILE).log; echo "FAIL: the profile run of the back-end model did not reach its stop"; exit 1; }
+	rm -f $(BACKEND_SIM_DIR)/*.o $(BACKEND_SIM_DIR)/*.gch $(BACKEND_SIM_DIR)/*.a
+	$(call backend_build,-CFLAGS -fprofile-use -CFLAGS -fprofile-partial-training -CFLAGS -Wno-missing-profile -o sim)
+endif
 
 # Cycles of a coverage instance: some frames of every scenario past its lead.
 # Both instances hit the same lines, branches and cover points at 3,000,000 as
