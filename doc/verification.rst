@@ -507,6 +507,23 @@ the coverage build. The instance now runs four of them, ``shared``,
 point. The 13 runs took about 6 processor seconds each in the coverage
 build.
 
+Ten of the record-level and canceller back-end tests run in the plain
+build as well: ``backend_cancel``, ``backend_cancel_back_to_back``,
+``backend_cancel_silent``, ``backend_cancel_pairs``,
+``backend_erasure_noisy``, ``backend_offset``, ``backend_drift``,
+``backend_antenna_switch``, ``backend_back_to_back`` and
+``backend_false_sync``. With their files and those of the changes above
+left out (28 of the 94 files of the run at 52dfe40), the merged data still
+hits the same 11,859 points with the same summary and every cover point.
+Each of the other eight instrumented back-end tests hits points that no
+other test hits (``backend_cancel_retune`` 15, ``backend_overrun`` 11,
+``backend_ring_full`` 4, ``backend_abort`` and ``backend_erasure`` 2, and
+``backend_rs_errors``, ``backend_diversity`` and ``backend_dead_antenna``
+1), so they stay in the coverage build. The ten took 393 processor seconds
+in the coverage build in that run and 287 in the plain build with the
+model built, three at a time on the quieter machine, where each printed the
+same log as in that run.
+
 ``fe_timestamp_records`` runs in the plain build with no coverage instance.
 It links the plain end-to-end model, which the two-antenna cases build
 anyway. We merged the coverage files of the last CI run without its file and

@@ -8,6 +8,8 @@
 # cancellation off.
 TESTS += backend_cancel backend_cancel_back_to_back backend_cancel_silent backend_cancel_retune \
          backend_cancel_pairs
+# Plain build in make test COVERAGE=1 (Verification document, section CI time)
+UNINSTRUMENTED_TESTS += backend_cancel backend_cancel_back_to_back backend_cancel_silent backend_cancel_pairs
 
 test-backend_cancel: backend-sim
 	$(BACKEND_CASES) cancel --out build/backend_cancel

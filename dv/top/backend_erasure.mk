@@ -6,6 +6,8 @@
 # fall in the three bands of the check syndromes. backend_erasure_noisy_full
 # sends 192 such frames on eight channels and is not part of make test.
 TESTS += backend_erasure backend_erasure_noisy
+# Plain build in make test COVERAGE=1 (Verification document, section CI time)
+UNINSTRUMENTED_TESTS += backend_erasure_noisy
 
 test-backend_erasure test-backend_erasure_noisy test-backend_erasure_noisy_full: test-backend_%: backend-sim
 	$(BACKEND_CASES) $* --out build/backend_$*
