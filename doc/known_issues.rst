@@ -13,12 +13,17 @@ Missed targets and failing tests
 No test of ``make test`` fails and ``dv/known_issues.txt`` is empty.
 
 The CI time aim on 2 cores, 90 minutes, is not met with the interference
-canceller. One ``.ci/run`` in a fresh clone of 5bbe297 on all 8 cores of a
-quiet machine took 33.1 minutes (``make ci`` 1,974 s) and 14,350 processor
-seconds (tests 11,227, fault rows 1,743, the proofs and lint the rest),
-against 6,272 and 1,414 for tests and fault rows at release 1.2. That meets
-the 8-core aim of about half an hour, but two cores need at least 120
-minutes for the same processor time. The 2-core time was not measured.
+canceller. A ``.ci/run`` in a fresh clone held to two cores (``taskset -c
+6,7``, with other work on the other six) took 120.5 minutes (``make ci``
+7,227 s: proofs 2,341 s, tests 6,241 s for 11,196 processor seconds, fault
+rows 1,844 processor seconds). That run had the CI settings and tests of
+39960ab, before the ID register's revision 4 and the back-end test changes
+outside CI were added. Keeping the end-to-end model's loops rolled, compiling
+the back-end model with profile feedback and running thirteen more tests in
+the plain build took about 850 processor seconds off the tests against the
+run before, which is not enough. An earlier
+``.ci/run`` of 5bbe297 on all 8 cores of a quiet machine took 33.1 minutes
+(``make ci`` 1,974 s), which meets the 8-core aim.
 
 The canceller added five back-end tests, two end-to-end cases
 (``e2e_cancel`` 600 processor s in that run), the unit testbench with its
