@@ -291,7 +291,10 @@ Scheduling
   test's time in the same table, except that the rows of one test take turns:
   the first row of every test starts before the second row of any, so that
   the later rows find the first row's objects in the compile cache described
-  below. Rows print in table order. Each row has
+  below. A row with a line of its own in the table starts by that line
+  alone. These are the proofs and M53, which survives with its waiver and so
+  runs its whole test. On two cores M53 had started as the third canceller
+  row and ran alone for the last two minutes. Rows print in table order. Each row has
   ``TEST_TIMEOUT`` (one hour), as a test has.
 * The back-end tests share one model per set of simulator flags
   (``build/backend_sim/<hash>``), as the chain tests already did, so the plain

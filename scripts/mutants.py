@@ -404,11 +404,14 @@ def run(units, ids, timeout, jobs, durations_path=None, slots=None):
     # Rows of one test take turns: the first row of every test starts before
     # the second of any, so that a row's build finds the test bench and the
     # unchanged model files in the compile cache that the test's first row left
-    # there
+    # there. A row with a line of its own (a proof, or a waived survivor that
+    # runs its whole test) is placed by that line alone, so that it does not
+    # start last and run on after every other row.
     turn = {}
     seen = {}
     for index, row in enumerate(selected):
-        group = row["id"] if equivalence_proof(row) else row["test"]
+        own = equivalence_proof(row) or "mutant:" + row["id"] in durations
+        group = row["id"] if own else row["test"]
         turn[index] = seen.get(group, 0)
         seen[group] = turn[index] + 1
     order = sorted(range(len(selected)), key=lambda index: (turn[index], -expected(selected[index]), index))
