@@ -1276,6 +1276,119 @@ without compression (``CCACHE_NOCOMPRESS=1``) gave 136.6 and 144.5 s for the
 cold tests and 55.2 and 47.6 s for the cold rows, no better than the
 defaults, and without compression the cache grew to 384 MB.
 
+Cuts for two cores
+------------------
+
+With the canceller ``make ci`` needed more processor time than two cores
+give in 90 minutes. A ``.ci/run`` at 52dfe40 on all eight cores, while other
+work kept the load average near 20, took 2,598 s (43.3 minutes). Its runners
+counted 12,053 processor seconds for the tests and 1,666 for the fault rows,
+and the proofs and lint come on top. We made the changes below one at a
+time, each in a commit of its own. The sections named give how each was
+measured and how its results were shown to be the same.
+
+===========================================  ==============================  ============================
+Change                                       Processor seconds, before and   Section
+                                             after
+===========================================  ==============================  ============================
+Plain end-to-end model with rolled loops     ``e2e_cancel`` simulation 464,  Scheduling
+and the settings file                        315
+``e2e_reset_pulse``, ``e2e_gap_in_frame``    314, 245 and 312 in the         Tests measured without
+and ``e2e_late_end`` in the plain build      coverage build                  coverage instrumentation
+Settings file in the canceller unit test     16 plain runs 122.9, 108.8      Scheduling
+``cover-canceller`` with four cases          13 coverage runs of about 6 s   Tests measured without
+                                             each left out                   coverage instrumentation
+Plain back-end model with profile feedback   3,000,000 cycles of four        Scheduling
+                                             cases 265.1, 239.4; rule 71,
+                                             171
+Ten back-end tests in the plain build        393 in the coverage build, 287  Tests measured without
+                                                                             coverage instrumentation
+Fault row M53 started by its own line        ran alone for about two         Scheduling
+                                             minutes at the end on two
+                                             cores
+===========================================  ==============================  ============================
+
+A fresh clone of b0bb889, which holds all but the last of these changes,
+then ran ``.ci/run`` with an empty ``HOME`` held to two of the eight cores
+(``taskset -c 6,7``), while other work kept the load average of the
+machine near 5:
+
+============================  ==========  =================  =====================================
+Step                          Wall        Processor seconds  Note
+============================  ==========  =================  =====================================
+``lint``                      46 s
+``elab``                      3 s
+``formal``                    2,341 s                        28 proofs, one at a time beside the
+                                                             tests
+``test``                      6,241 s     11,196             90 tests in 94 runs on 2 slots, none
+                                                             failed and none known to fail
+``coverage-check``            within                         99.3 % of lines (5,310 of 5,350),
+                              ``test``                       96.1 % of branches (25,079 of
+                                                             26,095), every cover point hit
+``mutants``                   7,227 s     1,844              56 rows: 42 killed, 12 proved
+                                                             equivalent, 2 waived
+``make ci``                   7,227 s                        120.5 minutes; ``.ci/run`` 7,237 s
+============================  ==========  =================  =====================================
+
+The aim of 90 minutes on two cores is not met, and the run took as long as
+the limit above which a ``.ci/run`` does not land. The merged coverage hits
+the same 11,859 points as the run at 52dfe40, with the same summary. Every
+test log of the two runs is the same once the command lines are left out,
+except two. ``backend_latency`` also prints the line of the profile case,
+because it built the plain back-end model, and ``cover-canceller`` prints the
+four cases it now runs, each line as before. The fault rows ran almost wholly
+after the last test had started, about 990 s of the run, and both slots
+were busy but for the last two minutes, in which M53 ran alone.
+
+No run of the tree before these changes was held to two cores, so the
+saving there is an estimate. The 60 tests that no change touched took
+3,169 processor seconds in the two-core run against 2,867 in the run at
+52dfe40, 10.5 % more. The tests that the changes touched took 8,027 against
+9,186, or 10,150 with the same 10.5 % added, so the changes saved about
+2,100 processor seconds of tests on these two cores, about 18 minutes of
+the run. At 120.5 minutes ``make ci`` uses about 14,400 processor seconds
+on two cores, and 90 minutes would need about 10,800, so about 3,600 more
+would have to go. Nearly all of what is left is simulation of the RTL at the
+sizes that the measurements and their checks fix: the plain back-end
+measurements (4,400 s in this run), the end-to-end cases (4,300 s, 2,300 of
+them in the coverage build), the proofs and the fault rows.
+
+We also looked at these and left them:
+
+* The fault rows M29, M15, M40 and M23 cost far more in the durations table
+  (1,031, 769, 650 and 529 s) than their tests take. They run no test: their
+  faults are proved equivalent, so no test can kill them, and the table's
+  figures were older ones that served only for the start order. The proofs
+  took 84, 47, 440 and 81 processor seconds in the run at 52dfe40 and 104,
+  54, 525 and 93 in the two-core run. The table now holds the figures of the
+  two-core run. The proof of M40 is discussed in the Mutation table
+  document, section Cost.
+* ``latency_realtime`` simulates 147,776 periods (25.6 million cycles). Its
+  48 frames and a matched-filter span on either side take all but 8,144 of
+  them, and those 8,144 periods (lead, tail and the gaps between the
+  frames) are 1.3 million cycles. The real-length periods around the frame
+  ends add 2.0 million. In ``latency_all16`` the lead, tail and gaps are
+  0.76 and the real-length periods 2.5 of 14.1 million cycles. Frames run
+  at the 160-cycle minimum period of a channel, so cutting the lead, tail
+  and gaps would save at most about 5 % of ``backend_latency`` and its twin,
+  about 85 processor seconds, and would draw new noise, so that every
+  latency would have to be compared again. They were not cut.
+* The other end-to-end and back-end tests of the coverage build cannot move
+  to the plain build. Each of ``e2e``, ``e2e_erasure``, ``e2e_stall``,
+  ``e2e_rise_at_lock``, ``regs`` and eight back-end tests hits points that no
+  other test hits (Tests measured without coverage instrumentation).
+* The short unit models at ``OPT_FAST=-O0``: the build and run of
+  ``dma_props``, ``matched_filter`` and ``detector_diversity_props`` in the
+  coverage build took 31.7, 17.4 and 30.6 processor seconds as now and 37.0,
+  28.5 and 35.1 at ``-O0``, without the compile cache.
+* Three simulations sharing two cores took the same processor time each as
+  two with a core each (24.3 to 26.2 s for 1,500,000 cycles of
+  ``latency_loaded``), so the proofs that run beside the tests on two cores
+  cost no processor time through the sharing.
+* Profile feedback for the end-to-end models: at about a tenth of their
+  runs it would save about 200 processor seconds in each build, against a
+  second build and a profile run of about the same cost. Not measured.
+
 Back-end tests
 ==============
 
