@@ -155,7 +155,7 @@ make targets that `make ci` does not run.
 | Adjacent-channel rejection at the matched filter output | at least the filter's 70.2 dB less 3 dB | 90.4 to 97.5 dB | yes | `make test-fe_adjacent` |
 | Line and branch coverage of the RTL (macro models excluded) | at least 90 % each, every cover point hit | 99.3 % lines (5,310 of 5,350), 96.1 % branches (25,079 of 26,095), every cover point hit (from the two-core `.ci/run` with the CI settings and tests of 39960ab; the detector and DMA unit testbenches write no coverage data, Known issues) | yes | `make test COVERAGE=1` then `make coverage-check` |
 | One-line faults (56 rows: ten on lines the second antenna added or changed, eight on lines erasure decoding added or changed and eight on lines the canceller added or changed, half of each group in control logic) | every fault killed or proved equivalent, at most 2 waived | 42 killed, 12 proved equivalent, 2 waived (M31, M53); M21 and M32 left the table when their lines went | yes | `make mutants` |
-| CI time | about half an hour on 8 cores, 90 minutes on 2 | held to 2 cores (`taskset -c 6,7`) with the CI settings and tests of 39960ab, before the ID register's revision 4 and back-end test changes outside CI were added: 120.5 minutes through `.ci/run` in a fresh clone (`make ci` 7,227 s; proofs 2,341 s, tests 6,241 s and 11,196 processor s, fault rows 1,844 processor s), with other work on the remaining cores. With the canceller, at 5bbe297: 33.1 minutes on all 8 cores of a quiet machine (`make ci` 1,974 s). Release 1.2: 25.8 minutes held to 6 of the 8 cores and 71.3 minutes held to 2 | 8 cores yes at 5bbe297, 2 cores no (Known issues) | `make ci` |
+| CI time | about half an hour on 8 cores, 90 minutes on 2 | held to 2 cores (`taskset -c 6,7`) with the CI settings and tests of 39960ab, before the ID register's revision 4 and back-end test changes outside CI were added: 120.5 minutes through `.ci/run` in a fresh clone (`make ci` 7,227 s; proofs 2,341 s, tests 6,241 s and 11,196 processor s, fault rows 1,844 processor s), with other work on the remaining cores. At 39960ab held to the other 6 cores while that run and other work shared the machine: 48.0 minutes (`make ci` 2,882 s). With the canceller, at 5bbe297: 33.1 minutes on all 8 cores of a quiet machine (`make ci` 1,974 s). Release 1.2: 25.8 minutes held to 6 of the 8 cores and 71.3 minutes held to 2 | 8 cores yes at 5bbe297, 2 cores no (Known issues) | `make ci` |
 | Slow-corner timing at 2,778 ps, full design, before layout (outside CI) | no negative slack | 15 ps to spare by the synthesis estimate (571,592 cells, area 114,796 um2) on the release 1.3 RTL (44bc523); 19 ps (569,953 cells) on the RTL of 2b1bc4d; 0 ps (571,297 cells) at 58a56f2, both with the port drivers and loads of the constraints; 16 ps (574,001 cells) on the RTL of 0641ff9 with the same constraints; 47 ps (501,591 cells) on the release 1.2 RTL and 15 ps (471,516 cells) at release 1.1 | yes | `make synth` |
 | Layout at 2,778 ps, full design: routing, slow (WC) and fast (BC) corners (outside CI) | every net routed, no router DRC violation, no negative setup or hold slack at WC or BC, minimum and maximum delays on all ports | on the release 1.3 RTL (44bc523), with the interference canceller's 24 more macros and the port drivers and loads of the constraints: 792,607 standard cells (34,740 of them taps and row ends) and 38 macros, 1,017,407 fill cells besides, area 132,331 um2, utilization 46.0 %; WC setup +179.7 ps, hold +39.5 ps; BC setup +393.9 ps, hold +4.9 ps; 0 DRC violations, 0 unrouted nets; 193 inputs and 244 outputs with minimum and maximum delays; 16 minutes on 4 cores. At 2b1bc4d: 784,978 standard cells; WC setup +239.9 ps, hold +62.3 ps; BC setup +374.2 ps, hold +2.1 ps. At 58a56f2: 791,238 standard cells; WC setup +234.3 ps, hold +52.1 ps; BC setup +394.7 ps, hold +3.1 ps. Release 1.2: 679,832 standard cells and 14 macros, area 112,671 um2; WC setup +127.6 ps, hold +37.0 ps; BC setup +318.7 ps, hold +2.7 ps | yes | `make pnr` |
 | Routed netlist equal to the RTL, macros compared at their pins (outside CI) | proved; undecided or timed out fails | proved in 288 s with 3 threads on the release 1.3 RTL (44bc523); 552 s with 4 threads on the RTL of 2b1bc4d, on a machine busy with tests; 318 s at 58a56f2; 865 s on the release 1.2 RTL, on a machine loaded by other work (262 s at release 1.1) | yes | `make lec` |
